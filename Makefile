@@ -1,0 +1,58 @@
+# =============================================================================
+# Makefile : lint, test, elaboration and protocol-model targets
+# =============================================================================
+
+SHELL       := /bin/bash
+BUILD       ?= build
+FULL_TOP    := th_home
+REDUCED_TOP := th_home_reduced
+export TMPDIR := /tmp
+
+.PHONY: ci lint lint-verilator lint-slang test elab model clean
+
+ci: lint test elab
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on the full and reduced builds
+# -----------------------------------------------------------------------------
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall -Irtl -f rtl/th_home.f --top-module $(FULL_TOP)
+	verilator --lint-only -Wall -Irtl -f rtl/th_home_reduced.f --top-module $(REDUCED_TOP)
+
+lint-slang:
+	slang -q -Wextra -f rtl/th_home.f --top $(FULL_TOP)
+	slang -q -Wextra -f rtl/th_home_reduced.f --top $(REDUCED_TOP)
+
+# -----------------------------------------------------------------------------
+# Tests: unit and top-level lists on fixed seeds
+# -----------------------------------------------------------------------------
+
+test:
+	BUILD_DIR=$(CURDIR)/$(BUILD)/test dv/run_tests.sh
+
+# -----------------------------------------------------------------------------
+# Elaboration: no latch, loop, undriven or multiply driven net
+# -----------------------------------------------------------------------------
+
+ELAB_CHECKS := proc; check -assert; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
+
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/full.log \
+	  -p 'read_slang -f rtl/th_home.f --top $(FULL_TOP); hierarchy -top $(FULL_TOP); $(ELAB_CHECKS)'
+	yosys -q -l $(BUILD)/elab/reduced.log \
+	  -p 'read_slang -f rtl/th_home_reduced.f --top $(REDUCED_TOP); hierarchy -top $(REDUCED_TOP); $(ELAB_CHECKS)'
+
+# -----------------------------------------------------------------------------
+# Protocol models (outside CI)
+# -----------------------------------------------------------------------------
+
+model:
+	dv/murphi/run_models.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)

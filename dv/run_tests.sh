@@ -1,0 +1,102 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_tests.sh : build and run the unit and top-level test lists
+# =============================================================================
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+build=${BUILD_DIR:-$root/build/test}
+jobs=${JOBS:-$(nproc)}
+filter=${TEST_FILTER:-}
+cd "$root"
+
+vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
+        --x-assign unique --x-initial unique -Irtl -j 2)
+reduced=(-GNUM_TRACKERS=32 -GINTERNAL_TRACKERS=4 -GWB_ENTRIES=16
+         -GSF_SETS=512 -GSLC_SETS=256)
+
+# ---------------------------------------------------------------------------
+# Sub-commands used through xargs
+# ---------------------------------------------------------------------------
+
+case ${1:-} in
+  --build-unit)
+    out=$build/unit/$2
+    mkdir -p "$out"
+    verilator "${vflags[@]}" -f rtl/th_home.f dv/unit/"$2"/*.sv \
+      --top-module "$3" -Mdir "$out" -o sim >"$out/build.log" 2>&1 ||
+      echo "BUILD-FAIL unit $2 (see $out/build.log)"
+    exit 0 ;;
+  --build-top)
+    out=$build/top_$2
+    params=()
+    [[ $2 == reduced ]] && params=("${reduced[@]}")
+    mkdir -p "$out"
+    verilator "${vflags[@]}" "${params[@]}" -f rtl/th_home.f -f dv/tb_top.f \
+      --top-module tb_th_home -Mdir "$out" -o sim >"$out/build.log" 2>&1 ||
+      echo "BUILD-FAIL top $2 (see $out/build.log)"
+    exit 0 ;;
+  --run)
+    # A test passes when the simulator exits 0 and prints its PASS line.
+    # Tests marked xfail are listed known issues and do not fail the run.
+    kind=$2 name=$3 bin=$4 seed=$5 expect=$6
+    shift 6
+    log=$build/logs/$kind-$name-$seed.log
+    mkdir -p "$build/logs"
+    if [[ -x $bin ]] && timeout 1200 "$bin" +verilator+rand+reset+2 \
+         +verilator+seed+"$seed" "$@" >"$log" 2>&1 && grep -q "^PASS" "$log"; then
+      status=PASS
+    else
+      status=FAIL
+    fi
+    if [[ $expect == xfail ]]; then
+      [[ $status == PASS ]] && status=XPASS || status=XFAIL
+    fi
+    echo "$status $kind $name seed=$seed $*"
+    exit 0 ;;
+esac
+
+# ---------------------------------------------------------------------------
+# Test lists
+# ---------------------------------------------------------------------------
+
+mkdir -p "$build"
+runs=$build/run_list.txt
+: >"$runs"
+
+grep -v '^\s*\(#\|$\)' dv/tests/cases/unit_tests.txt |
+  while read -r dir top seed expect _; do
+    [[ -n $filter && $dir != *$filter* ]] && continue
+    echo "$dir $top" >>"$build/unit_builds.txt.new"
+    echo "unit $dir $build/unit/$dir/sim $seed ${expect:-pass}" >>"$runs"
+  done
+sort -u "$build/unit_builds.txt.new" >"$build/unit_builds.txt" 2>/dev/null
+rm -f "$build/unit_builds.txt.new"
+
+if [[ -f dv/tests/cases/top_tests.txt && ( -z $filter || $filter == top* ) ]]; then
+  grep -v '^\s*\(#\|$\)' dv/tests/cases/top_tests.txt |
+    while read -r name seed variant rest; do
+      expect=pass
+      if [[ $rest == xfail* ]]; then expect=xfail; rest=${rest#xfail}; fi
+      echo "top $name $build/top_$variant/sim $seed $expect +TEST=$name $rest" >>"$runs"
+    done
+fi
+
+# ---------------------------------------------------------------------------
+# Build and run
+# ---------------------------------------------------------------------------
+
+{
+  [[ -s $build/unit_builds.txt ]] && sed 's/^/--build-unit /' "$build/unit_builds.txt"
+  grep -o '/top_[a-z]*/' "$runs" | sort -u | sed 's#/top_\(.*\)/#--build-top \1#'
+} | xargs -P "$jobs" -L 1 "$0" | tee "$build/build_results.txt"
+
+sed 's/^/--run /' "$runs" | xargs -P "$jobs" -L 1 "$0" | sort | tee "$build/results.txt"
+
+passed=$(grep -c "^PASS" "$build/results.txt")
+failed=$(grep -c "^FAIL" "$build/results.txt")
+xfailed=$(grep -c "^XFAIL" "$build/results.txt")
+xpassed=$(grep -c "^XPASS" "$build/results.txt")
+echo "known issues: $xfailed failing as listed, $xpassed listed but passing"
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 && ! -s $build/build_results.txt ]]
