@@ -19,8 +19,8 @@ ci: lint test elab
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	verilator --lint-only -Wall -Irtl -f rtl/th_home.f --top-module $(FULL_TOP)
-	verilator --lint-only -Wall -Irtl -f rtl/th_home_reduced.f --top-module $(REDUCED_TOP)
+	verilator --lint-only -Wall -Irtl rtl/th_lint.vlt -f rtl/th_home.f --top-module $(FULL_TOP)
+	verilator --lint-only -Wall -Irtl rtl/th_lint.vlt -f rtl/th_home_reduced.f --top-module $(REDUCED_TOP)
 
 lint-slang:
 	slang -q -Wextra -f rtl/th_home.f --top $(FULL_TOP)

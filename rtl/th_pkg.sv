@@ -522,10 +522,14 @@ package th_pkg;
     MEM_EVT_COMP     = 3'd3,
     MEM_EVT_COMP_CMO = 3'd4,
     MEM_EVT_PERSIST  = 3'd5,
-    MEM_EVT_COMP_ACK = 3'd6
+    MEM_EVT_COMP_ACK = 3'd6,
+    MEM_EVT_COMP_PERSIST = 3'd7
   } mem_evt_kind_e;
 
-  // Downstream progress reported to the owning tracker
+  // Downstream progress reported to the owning tracker, on three ports:
+  // subordinate responses, subordinate read data and write data sent
+  localparam int unsigned MEM_EVT_PORTS = 3;
+
   typedef struct packed {
     trk_idx_t      trk;
     mem_evt_kind_e kind;

@@ -1,0 +1,29 @@
+rtl/th_pkg.sv
+rtl/th_secded_pkg.sv
+rtl/th_secded_enc.sv
+rtl/th_secded_dec.sv
+rtl/th_ram_sp.sv
+rtl/th_fifo.sv
+rtl/th_rr_arb.sv
+rtl/th_age_arb.sv
+rtl/th_link_rx.sv
+rtl/th_link_tx.sv
+rtl/th_ingress.sv
+rtl/th_hazard.sv
+rtl/th_trk_pkg.sv
+rtl/th_trk_decide.sv
+rtl/th_trk_table.sv
+rtl/th_tracker.sv
+rtl/th_sf.sv
+rtl/th_slc.sv
+rtl/th_snoop.sv
+rtl/th_dbuf.sv
+rtl/th_dat_tx.sv
+rtl/th_atomic.sv
+rtl/th_excl.sv
+rtl/th_mem.sv
+rtl/th_regs.sv
+rtl/th_rsp_route.sv
+rtl/th_dat_route.sv
+rtl/th_rsp_tx.sv
+rtl/th_home.sv

@@ -1,0 +1,2 @@
+-f rtl/th_home.f
+rtl/th_home_reduced.sv

@@ -1,0 +1,701 @@
+// =============================================================================
+// th_tracker.sv : main pipeline, tracker entries, flow plans and schedulers
+// =============================================================================
+
+module th_tracker
+  import th_pkg::*;
+  import th_trk_pkg::*;
+#(
+    parameter int unsigned NUM_TRACKERS      = FULL_NUM_TRACKERS,
+    parameter int unsigned INTERNAL_TRACKERS = FULL_INTERNAL_TRACKERS,
+    parameter int unsigned WB_ENTRIES        = FULL_WB_ENTRIES,
+    parameter int unsigned SF_SETS           = FULL_SF_SETS,
+    parameter int unsigned SLC_SETS          = FULL_SLC_SETS
+) (
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input node_id_t i_home_nid,
+    input cfg_t     i_cfg,
+    input logic     i_init_done,
+
+    // ---- P0 candidates
+    input  logic             i_req_valid,
+    input  trk_idx_t         i_req_trk,
+    input  req_flit_t        i_req,
+    output logic             o_req_ready,
+    input  logic             i_maint_valid,
+    input  maint_op_e        i_maint_op,
+    input  logic      [10:0] i_maint_set,
+    input  way_t             i_maint_way,
+    output logic             o_maint_ready,
+    output logic             o_maint_done,
+
+    // ---- tracker pool
+    output logic     o_trk_free_valid,
+    output trk_idx_t o_trk_free,
+    input  logic     i_int_avail,
+    input  trk_idx_t i_int_trk,
+    output logic     o_int_take,
+
+    // ---- th_sf
+    output logic                       o_sf_p0_valid,
+    output line_addr_t                 o_sf_p0_addr,
+    input  logic       [TAG_BANKS-1:0] i_sf_p0_bank_block,
+    input  logic       [TAG_BANKS-1:0] i_sf_wbuf_valid,
+    input  line_addr_t [TAG_BANKS-1:0] i_sf_wbuf_addr,
+    input  logic                       i_sf_p2_hit,
+    input  way_t                       i_sf_p2_hit_way,
+    input  presence_t                  i_sf_p2_presence,
+    input  logic                       i_sf_p2_owner_valid,
+    input  cluster_t                   i_sf_p2_owner,
+    input  logic                       i_sf_p2_err_single,
+    input  logic                       i_sf_p2_err_double,
+    output logic                       o_sf_p2_own_way_valid,
+    output way_t                       o_sf_p2_own_way,
+    input  logic                       i_sf_p2_alloc_avail,
+    input  way_t                       i_sf_p2_alloc_way,
+    input  logic                       i_sf_p2_victim_valid,
+    input  line_addr_t                 i_sf_p2_victim_addr,
+    input  presence_t                  i_sf_p2_victim_presence,
+    input  logic                       i_sf_p2_victim_owner_valid,
+    input  cluster_t                   i_sf_p2_victim_owner,
+    output logic                       o_sf_p3_valid,
+    output logic                       o_sf_p3_write,
+    output logic                       o_sf_p3_scrub,
+    output way_t                       o_sf_p3_way,
+    output logic                       o_sf_p3_entry_valid,
+    output presence_t                  o_sf_p3_presence,
+    output logic                       o_sf_p3_owner_valid,
+    output cluster_t                   o_sf_p3_owner,
+
+    // ---- th_slc tags
+    output logic                       o_slc_p0_valid,
+    output line_addr_t                 o_slc_p0_addr,
+    input  logic       [TAG_BANKS-1:0] i_slc_p0_bank_block,
+    input  logic       [TAG_BANKS-1:0] i_slc_wbuf_valid,
+    input  line_addr_t [TAG_BANKS-1:0] i_slc_wbuf_addr,
+    input  logic                       i_slc_p0_data_block,
+    input  logic                       i_slc_p2_hit,
+    input  way_t                       i_slc_p2_hit_way,
+    input  logic                       i_slc_p2_hit_dirty,
+    input  logic                       i_slc_p2_err_single,
+    input  logic                       i_slc_p2_err_double,
+    output pgroup_t                    o_slc_p2_pgroup,
+    input  logic                       i_slc_p2_alloc_avail,
+    input  way_t                       i_slc_p2_alloc_way,
+    input  logic                       i_slc_p2_victim_valid,
+    input  logic                       i_slc_p2_victim_dirty,
+    input  line_addr_t                 i_slc_p2_victim_addr,
+    input  logic                       i_slc_p3_sfv_hit,
+    input  way_t                       i_slc_p3_sfv_way,
+    input  logic                       i_slc_p3_sfv_dirty,
+    output logic                       o_slc_p3_valid,
+    output logic                       o_slc_p3_fill,
+    output logic                       o_slc_p3_set_dirty,
+    output logic                       o_slc_p3_invalidate,
+    output logic                       o_slc_p3_touch,
+    output logic                       o_slc_p3_scrub,
+    output way_t                       o_slc_p3_way,
+    output logic                       o_slc_p3_dirty,
+    output logic                       o_slc_p3_sfv_set_dirty,
+
+    // ---- th_slc data
+    output logic          o_slc_p3_data_valid,
+    output slc_data_cmd_t o_slc_p3_data_cmd,
+    output logic          o_slc_sched_data_valid,
+    output slc_data_cmd_t o_slc_sched_data_cmd,
+    input  logic          i_slc_sched_data_ready,
+    input  logic          i_slc_rd_valid,          // SLC data landed in a line buffer
+    input  logic          i_slc_rd_to_wb,
+    input  trk_idx_t      i_slc_rd_trk,
+    input  line_poison_t  i_slc_rd_poison,
+    input  logic          i_slc_wr_done_valid,
+    input  trk_idx_t      i_slc_wr_done_trk,
+
+    // ---- th_hazard
+    output logic             o_hz_p1_valid,
+    output line_addr_t       o_hz_p1_addr,
+    output trk_idx_t         o_hz_p1_trk,
+    input  logic             i_hz_p2_match,
+    input  hz_idx_t          i_hz_p2_tail,
+    input  logic             i_hz_p2_own,
+    input  logic             i_hz_p2_own_sf_way_valid,
+    input  way_t             i_hz_p2_own_sf_way,
+    input  logic             i_hz_p2_own_slc_way_valid,
+    input  way_t             i_hz_p2_own_slc_way,
+    output logic             o_hz_p2_victim_valid,
+    output line_addr_t       o_hz_p2_victim_addr,
+    output logic             o_hz_p3_valid,
+    output logic             o_hz_p3_insert,
+    output logic             o_hz_p3_waiter,
+    output trk_idx_t         o_hz_p3_trk,
+    output line_addr_t       o_hz_p3_addr,
+    output logic             o_hz_p3_sf_way_valid,
+    output way_t             o_hz_p3_sf_way,
+    output logic             o_hz_p3_slc_way_valid,
+    output way_t             o_hz_p3_slc_way,
+    output logic             o_hz_p3_victim_valid,
+    output trk_idx_t         o_hz_p3_victim_trk,
+    output logic             o_hz_p3_victim_slc_way_valid,
+    output way_t             o_hz_p3_victim_slc_way,
+    input  logic             i_hz_p3_victim_waits,
+    output logic             o_hz_p3_wb_valid,
+    output wb_idx_t          o_hz_p3_wb,
+    output line_addr_t       o_hz_p3_wb_addr,
+    output logic             o_hz_trk_release_valid,
+    output trk_idx_t         o_hz_trk_release,
+    input  logic       [1:0] i_hz_wake_valid,
+    input  trk_idx_t   [1:0] i_hz_wake_trk,
+    input  logic             i_hz_wb_release_valid,
+
+    // ---- th_excl
+    output logic       o_excl_p1_valid,
+    output line_addr_t o_excl_p1_addr,
+    output node_id_t   o_excl_p1_src,
+    output lpid_t      o_excl_p1_lpid,
+    output logic       o_excl_p2_excl,
+    output logic       o_excl_p2_snoopable,
+    input  logic       i_excl_p2_pass,
+    output logic       o_excl_p3_valid,
+    output logic       o_excl_p3_excl_load,
+    output logic       o_excl_p3_write,
+    output line_addr_t o_excl_p3_addr,
+    output lpid_t      o_excl_p3_lpid,
+
+    // ---- th_snoop
+    output logic      o_snp_cmd_valid,
+    output snp_cmd_t  o_snp_cmd,
+    input  logic      i_snp_done_valid,
+    input  snp_done_t i_snp_done,
+
+    // ---- th_mem
+    output logic             o_mem_cmd_valid,
+    output mem_cmd_t         o_mem_cmd,
+    input  logic             i_mem_cmd_ready,
+    input  logic             i_mem_wb_avail,
+    input  wb_idx_t          i_mem_wb_idx,
+    output logic             o_mem_wb_take,
+    output line_addr_t       o_mem_wb_addr,
+    input  logic       [MEM_EVT_PORTS-1:0] i_mem_evt_valid,
+    input  mem_evt_t   [MEM_EVT_PORTS-1:0] i_mem_evt,
+
+    // ---- th_dbuf control
+    output logic                        o_dbuf_clear_valid,
+    output trk_idx_t                    o_dbuf_clear_trk,
+    output logic                        o_dbuf_zero_valid,
+    output trk_idx_t                    o_dbuf_zero_trk,
+    input  logic     [NUM_TRACKERS-1:0] i_dbuf_full,
+
+    // ---- th_atomic
+    input  logic              i_atomic_slot_avail,
+    output logic              o_atomic_alloc_valid,
+    output trk_idx_t          o_atomic_alloc_trk,
+    output req_opcode_e       o_atomic_alloc_opcode,
+    output req_size_e         o_atomic_alloc_size,
+    output logic        [5:0] o_atomic_alloc_offset,
+    output logic              o_atomic_exec_valid,
+    output trk_idx_t          o_atomic_exec_trk,
+    input  logic              i_atomic_exec_ready,
+    input  logic              i_atomic_done_valid,
+    input  trk_idx_t          i_atomic_done_trk,
+
+    // ---- inbound events from the routers
+    input logic     i_comp_ack_valid,  // CompAck on rx_rsp, txn_id = tracker
+    input trk_idx_t i_comp_ack_trk,
+    input logic     i_wdat_valid,      // write data or WriteDataCancel on rx_dat
+    input dat_evt_t i_wdat,
+
+    // ---- tx_rsp and tx_dat
+    output logic      o_rsp_valid,
+    output rsp_flit_t o_rsp,
+    input  logic      i_rsp_ready,
+    output logic      o_dat_valid,
+    output dat_hdr_t  o_dat_hdr,
+    input  logic      i_dat_ready,
+    input  logic      i_dat_sent_valid,
+    input  dat_hdr_t  i_dat_sent_hdr,
+
+    output err_evt_t o_err,
+    output logic     o_cnt_slc_hit,
+    output logic     o_cnt_slc_miss,
+    output logic     o_cnt_sf_victim
+);
+
+  localparam int unsigned SLC_SET_W = $clog2(SLC_SETS);
+
+  // ---------------------------------------------------------------------------
+  // Pass registers
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic      valid;
+    trk_idx_t  trk;
+    req_flit_t req;
+    logic      replay_flag;
+    logic      rsv_valid;
+    trk_idx_t  rsv_trk;
+  } pass_t;
+
+  pass_t      p0;
+  pass_t      p1_r;
+  pass_t      p2_r;
+  pass_t      p3_r;
+  decision_t  dec_p2;
+  decision_t  dec_p3_r;
+  trk_idx_t   victim_trk_p2;
+  trk_idx_t   victim_trk_p3_r;
+  line_addr_t victim_addr_p3_r;
+  logic       int_take_p2;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic line_addr_t line_of(req_flit_t req);
+    return req.addr[PA_W-1:LINE_OFFSET_W];
+  endfunction
+
+  function automatic logic [SLC_SET_W-1:0] slc_set_of(line_addr_t addr);
+    return addr[SLC_SET_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Tracker table
+  // ---------------------------------------------------------------------------
+
+  logic      rpl_valid;
+  trk_idx_t  rpl_trk;
+  req_flit_t rpl_req;
+  logic      rpl_replay_flag;
+  logic      rpl_rsv_valid;
+  trk_idx_t  rpl_rsv_trk;
+  logic      launch_ing;
+  logic      launch_rpl;
+  logic      park_tracker_busy;
+  logic      park_wb_busy;
+  logic      snoop_deferred;
+  logic      table_snp_valid;
+  snp_cmd_t  table_snp;
+  logic      table_snp_ready;
+  logic      release_valid;
+  trk_idx_t  release_trk;
+  err_evt_t  table_err;
+  logic      p3_commit;
+  logic      p3_snoop;
+
+  // ---------------------------------------------------------------------------
+  // P0: candidate choice and same-set interlock
+  // ---------------------------------------------------------------------------
+
+  logic ing_blocked;
+  logic rpl_blocked;
+  logic last_ing_r;
+
+  function automatic logic blocked(line_addr_t addr);
+    logic                  hit;
+    logic [SLC_SET_W-1:0]  set;
+    logic [1:0]            bank;
+    set  = slc_set_of(addr);
+    bank = addr[1:0];
+    hit  = i_slc_p0_data_block || i_sf_p0_bank_block[bank] || i_slc_p0_bank_block[bank];
+    // The SLC set index is the low part of the SF set index, so an SLC set
+    // compare covers both arrays.
+    if (p1_r.valid && slc_set_of(line_of(p1_r.req)) == set) hit = 1'b1;
+    if (p2_r.valid && slc_set_of(line_of(p2_r.req)) == set) hit = 1'b1;
+    if (p3_r.valid && slc_set_of(line_of(p3_r.req)) == set) hit = 1'b1;
+    for (int bank_index = 0; bank_index < TAG_BANKS; bank_index++) begin
+      if (i_sf_wbuf_valid[bank_index] && slc_set_of(i_sf_wbuf_addr[bank_index]) == set) hit = 1'b1;
+      if (i_slc_wbuf_valid[bank_index] && slc_set_of(i_slc_wbuf_addr[bank_index]) == set) hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  assign ing_blocked = blocked(line_of(i_req));
+  assign rpl_blocked = blocked(line_of(rpl_req));
+
+  // The ingress head gets at least every other launch while it waits.
+  always_comb begin
+    launch_ing = 1'b0;
+    launch_rpl = 1'b0;
+    if (i_init_done) begin
+      if (rpl_valid && !rpl_blocked && (last_ing_r || !i_req_valid || ing_blocked)) begin
+        launch_rpl = 1'b1;
+      end else if (i_req_valid && !ing_blocked) begin
+        launch_ing = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) last_ing_r <= 1'b0;
+    else if (launch_ing || launch_rpl) last_ing_r <= launch_ing;
+  end
+
+  always_comb begin
+    p0             = '0;
+    p0.valid       = launch_ing || launch_rpl;
+    p0.trk         = launch_ing ? i_req_trk : rpl_trk;
+    p0.req         = launch_ing ? i_req : rpl_req;
+    p0.replay_flag = launch_rpl && rpl_replay_flag;
+    p0.rsv_valid   = launch_rpl && rpl_rsv_valid;
+    p0.rsv_trk     = rpl_rsv_trk;
+  end
+
+  assign o_req_ready    = launch_ing;
+  assign o_sf_p0_valid  = p0.valid;
+  assign o_sf_p0_addr   = line_of(p0.req);
+  assign o_slc_p0_valid = p0.valid;
+  assign o_slc_p0_addr  = line_of(p0.req);
+
+  // Maintenance passes are not built: the command stays pending behind busy.
+  assign o_maint_ready = 1'b0;
+  assign o_maint_done  = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // P1
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_r.valid <= 1'b0;
+      p2_r.valid <= 1'b0;
+      p3_r.valid <= 1'b0;
+    end else begin
+      p1_r.valid <= p0.valid;
+      p2_r.valid <= p1_r.valid;
+      p3_r.valid <= p2_r.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    p1_r.trk         <= p0.trk;
+    p1_r.req         <= p0.req;
+    p1_r.replay_flag <= p0.replay_flag;
+    p1_r.rsv_valid   <= p0.rsv_valid;
+    p1_r.rsv_trk     <= p0.rsv_trk;
+    p2_r.trk         <= p1_r.trk;
+    p2_r.req         <= p1_r.req;
+    p2_r.replay_flag <= p1_r.replay_flag;
+    p2_r.rsv_valid   <= p1_r.rsv_valid;
+    p2_r.rsv_trk     <= p1_r.rsv_trk;
+    p3_r.trk         <= p2_r.trk;
+    p3_r.req         <= p2_r.req;
+    p3_r.replay_flag <= p2_r.replay_flag;
+    p3_r.rsv_valid   <= p2_r.rsv_valid;
+    p3_r.rsv_trk     <= p2_r.rsv_trk;
+  end
+
+  assign o_hz_p1_valid   = p1_r.valid;
+  assign o_hz_p1_addr    = line_of(p1_r.req);
+  assign o_hz_p1_trk     = p1_r.trk;
+  assign o_excl_p1_valid = p1_r.valid;
+  assign o_excl_p1_addr  = line_of(p1_r.req);
+  assign o_excl_p1_src   = p1_r.req.src_id;
+  assign o_excl_p1_lpid  = p1_r.req.lpid;
+
+  // ---------------------------------------------------------------------------
+  // P2: decision
+  // ---------------------------------------------------------------------------
+
+  assign o_sf_p2_own_way_valid = i_hz_p2_own && i_hz_p2_own_sf_way_valid;
+  assign o_sf_p2_own_way       = i_hz_p2_own_sf_way;
+  assign o_slc_p2_pgroup       = p2_r.req.pgroup;
+  assign o_excl_p2_excl        = p2_r.valid && p2_r.req.excl;
+  assign o_excl_p2_snoopable   = p2_r.req.snp_attr;
+
+  logic int_take_dec;
+
+  th_trk_decide #(
+    .SF_SETS  (SF_SETS),
+    .SLC_SETS (SLC_SETS)
+  ) u_decide (
+    .i_trk                (p2_r.trk),
+    .i_req                (p2_r.req),
+    .i_replay_flag        (p2_r.replay_flag),
+    .i_rsv_valid          (p2_r.rsv_valid),
+    .i_rsv_trk            (p2_r.rsv_trk),
+    .i_cfg                (i_cfg),
+    .i_sf_hit             (i_sf_p2_hit),
+    .i_sf_hit_way         (i_sf_p2_hit_way),
+    .i_sf_presence        (i_sf_p2_presence),
+    .i_sf_owner_valid     (i_sf_p2_owner_valid),
+    .i_sf_owner           (i_sf_p2_owner),
+    .i_sf_err             (i_sf_p2_err_single || i_sf_p2_err_double),
+    .i_sf_alloc_avail     (i_sf_p2_alloc_avail),
+    .i_sf_alloc_way       (i_sf_p2_alloc_way),
+    .i_sf_victim_valid    (i_sf_p2_victim_valid),
+    .i_sf_victim_addr     (i_sf_p2_victim_addr),
+    .i_sf_victim_presence (i_sf_p2_victim_presence),
+    .i_slc_hit            (i_slc_p2_hit),
+    .i_slc_hit_way        (i_slc_p2_hit_way),
+    .i_slc_hit_dirty      (i_slc_p2_hit_dirty),
+    .i_slc_err            (i_slc_p2_err_single || i_slc_p2_err_double),
+    .i_slc_alloc_avail    (i_slc_p2_alloc_avail),
+    .i_slc_alloc_way      (i_slc_p2_alloc_way),
+    .i_slc_victim_valid   (i_slc_p2_victim_valid),
+    .i_slc_victim_dirty   (i_slc_p2_victim_dirty),
+    .i_slc_victim_addr    (i_slc_p2_victim_addr),
+    .i_hz_match           (i_hz_p2_match),
+    .i_hz_own             (i_hz_p2_own),
+    .i_excl_pass          (i_excl_p2_pass),
+    .i_int_avail          (i_int_avail),
+    .i_int_trk            (i_int_trk),
+    .i_tracker_list_busy  (park_tracker_busy),
+    .i_wb_avail           (i_mem_wb_avail),
+    .i_wb_list_busy       (park_wb_busy),
+    .o_dec                (dec_p2),
+    .o_int_take           (int_take_dec),
+    .o_victim_trk         (victim_trk_p2)
+  );
+
+  assign int_take_p2          = p2_r.valid && (dec_p2.outcome == OUT_COMMIT) && int_take_dec;
+  assign o_int_take           = int_take_p2;
+  assign o_hz_p2_victim_valid = p2_r.valid && dec_p2.victim;
+  assign o_hz_p2_victim_addr  = i_sf_p2_victim_addr;
+
+  // ---------------------------------------------------------------------------
+  // P3: commit
+  // ---------------------------------------------------------------------------
+
+  logic p3_own_r;
+
+  always_ff @(posedge i_clk) begin
+    p3_own_r         <= i_hz_p2_own;
+    dec_p3_r         <= dec_p2;
+    victim_trk_p3_r  <= victim_trk_p2;
+    victim_addr_p3_r <= i_sf_p2_victim_addr;
+  end
+
+  logic p3_scrub;
+  logic p3_wait;
+  logic p3_error;
+  logic [10:0] p3_slc_set;
+
+  assign p3_commit  = p3_r.valid && (dec_p3_r.outcome == OUT_COMMIT);
+  assign p3_scrub   = p3_r.valid && (dec_p3_r.outcome == OUT_SCRUB);
+  assign p3_wait    = p3_r.valid && (dec_p3_r.outcome == OUT_WAIT);
+  assign p3_error   = p3_r.valid && (dec_p3_r.outcome == OUT_ERROR);
+  assign p3_slc_set = 11'(slc_set_of(line_of(p3_r.req)));
+
+  // snoop filter
+  assign o_sf_p3_valid       = p3_commit || p3_scrub;
+  assign o_sf_p3_write       = p3_commit && dec_p3_r.sf_write;
+  assign o_sf_p3_scrub       = p3_scrub;
+  assign o_sf_p3_way         = dec_p3_r.sf_way;
+  assign o_sf_p3_entry_valid = dec_p3_r.sf_entry_valid;
+  assign o_sf_p3_presence    = dec_p3_r.sf_presence;
+  assign o_sf_p3_owner_valid = dec_p3_r.sf_owner_valid;
+  assign o_sf_p3_owner       = dec_p3_r.sf_owner;
+
+  // SLC tags
+  assign o_slc_p3_valid         = p3_commit || p3_scrub;
+  assign o_slc_p3_fill          = p3_commit && dec_p3_r.slc_fill;
+  assign o_slc_p3_set_dirty     = p3_commit && dec_p3_r.slc_set_dirty;
+  assign o_slc_p3_invalidate    = p3_commit && dec_p3_r.slc_invalidate;
+  assign o_slc_p3_touch         = p3_commit && dec_p3_r.slc_touch;
+  assign o_slc_p3_scrub         = p3_scrub;
+  assign o_slc_p3_way           = dec_p3_r.slc_way;
+  assign o_slc_p3_dirty         = dec_p3_r.slc_dirty;
+  assign o_slc_p3_sfv_set_dirty = p3_commit && dec_p3_r.slc_sfv_set_dirty;
+
+  // SLC data read of a hit line, or of a dirty victim into the write-back pool
+  always_comb begin
+    o_slc_p3_data_valid     = p3_commit && (dec_p3_r.slc_read || dec_p3_r.wb_take);
+    o_slc_p3_data_cmd       = '0;
+    o_slc_p3_data_cmd.write = 1'b0;
+    o_slc_p3_data_cmd.to_wb = dec_p3_r.wb_take;
+    o_slc_p3_data_cmd.trk   = p3_r.trk;
+    o_slc_p3_data_cmd.wb    = i_mem_wb_idx;
+    o_slc_p3_data_cmd.set   = p3_slc_set;
+    o_slc_p3_data_cmd.way   = dec_p3_r.wb_take ? dec_p3_r.wb_way : dec_p3_r.slc_way;
+  end
+
+  // hazard table
+  assign o_hz_p3_valid                = p3_commit || p3_wait;
+  assign o_hz_p3_insert               = p3_wait || (p3_commit && !p3_own_r);
+  assign o_hz_p3_waiter               = p3_wait;
+  assign o_hz_p3_trk                  = p3_r.trk;
+  assign o_hz_p3_addr                 = line_of(p3_r.req);
+  assign o_hz_p3_sf_way_valid         = dec_p3_r.rec_sf_valid;
+  assign o_hz_p3_sf_way               = dec_p3_r.rec_sf_way;
+  assign o_hz_p3_slc_way_valid        = dec_p3_r.rec_slc_valid;
+  assign o_hz_p3_slc_way              = dec_p3_r.rec_slc_way;
+  assign o_hz_p3_victim_valid         = p3_commit && dec_p3_r.victim;
+  assign o_hz_p3_victim_trk           = victim_trk_p3_r;
+  assign o_hz_p3_victim_slc_way_valid = i_slc_p3_sfv_hit;
+  assign o_hz_p3_victim_slc_way       = i_slc_p3_sfv_way;
+  assign o_hz_p3_wb_valid             = p3_commit && dec_p3_r.wb_take;
+  assign o_hz_p3_wb                   = i_mem_wb_idx;
+  assign o_hz_p3_wb_addr              = dec_p3_r.wb_addr;
+  assign o_hz_trk_release_valid       = release_valid;
+  assign o_hz_trk_release             = release_trk;
+
+  // write-back pool
+  assign o_mem_wb_take = p3_commit && dec_p3_r.wb_take;
+  assign o_mem_wb_addr = dec_p3_r.wb_addr;
+
+  // exclusives are not built: the monitor sees no update
+  assign o_excl_p3_valid     = 1'b0;
+  assign o_excl_p3_excl_load = 1'b0;
+  assign o_excl_p3_write     = 1'b0;
+  assign o_excl_p3_addr      = line_of(p3_r.req);
+  assign o_excl_p3_lpid      = p3_r.req.lpid;
+
+  // snoops: P3 first, deferred victim snoops when P3 sends none
+  assign p3_snoop        = p3_commit && dec_p3_r.snoop && !snoop_deferred;
+  assign table_snp_ready = !p3_snoop;
+  assign o_snp_cmd_valid = p3_snoop || table_snp_valid;
+  assign o_snp_cmd       = p3_snoop ? dec_p3_r.snp : table_snp;
+
+  // atomics are not built
+  assign o_atomic_alloc_valid  = 1'b0;
+  assign o_atomic_alloc_trk    = p3_r.trk;
+  assign o_atomic_alloc_opcode = p3_r.req.opcode;
+  assign o_atomic_alloc_size   = p3_r.req.size;
+  assign o_atomic_alloc_offset = p3_r.req.addr[LINE_OFFSET_W-1:0];
+  assign o_atomic_exec_valid   = 1'b0;
+  assign o_atomic_exec_trk     = '0;
+
+  // line buffers are cleared as their tracker frees, so every new owner
+  // starts from an empty buffer
+  assign o_dbuf_clear_valid = release_valid;
+  assign o_dbuf_clear_trk   = release_trk;
+  assign o_dbuf_zero_valid  = 1'b0;
+  assign o_dbuf_zero_trk    = '0;
+
+  // ---------------------------------------------------------------------------
+  // Table
+  // ---------------------------------------------------------------------------
+
+  logic free_valid;
+  trk_idx_t free_trk;
+
+  th_trk_table #(
+    .NUM_TRACKERS (NUM_TRACKERS)
+  ) u_table (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_home_nid          (i_home_nid),
+    .i_alloc_valid       (launch_ing),
+    .i_alloc_trk         (i_req_trk),
+    .i_alloc_req         (i_req),
+    .o_rpl_valid         (rpl_valid),
+    .o_rpl_trk           (rpl_trk),
+    .o_rpl_req           (rpl_req),
+    .o_rpl_replay_flag   (rpl_replay_flag),
+    .o_rpl_rsv_valid     (rpl_rsv_valid),
+    .o_rpl_rsv_trk       (rpl_rsv_trk),
+    .i_rpl_launch        (launch_rpl),
+    .o_park_tracker_busy (park_tracker_busy),
+    .o_park_wb_busy      (park_wb_busy),
+    .i_p3_valid          (p3_r.valid),
+    .i_p3_trk            (p3_r.trk),
+    .i_p3_rsv_valid      (p3_r.rsv_valid),
+    .i_p3_rsv_trk        (p3_r.rsv_trk),
+    .i_p3_dec            (dec_p3_r),
+    .i_p3_victim_trk     (victim_trk_p3_r),
+    .i_p3_victim_addr    (victim_addr_p3_r),
+    .i_p3_victim_waits   (i_hz_p3_victim_waits),
+    .i_p3_sfv_hit        (i_slc_p3_sfv_hit),
+    .i_p3_sfv_way        (i_slc_p3_sfv_way),
+    .i_p3_slc_set        (p3_slc_set),
+    .o_p3_snoop_deferred (snoop_deferred),
+    .i_wake_valid        (i_hz_wake_valid),
+    .i_wake_trk          (i_hz_wake_trk),
+    .i_wb_release_valid  (i_hz_wb_release_valid),
+    .i_snp_done_valid    (i_snp_done_valid),
+    .i_snp_done          (i_snp_done),
+    .i_mem_evt_valid     (i_mem_evt_valid),
+    .i_mem_evt           (i_mem_evt),
+    .i_slc_rd_valid      (i_slc_rd_valid && !i_slc_rd_to_wb),
+    .i_slc_rd_trk        (i_slc_rd_trk),
+    .i_slc_rd_poisoned   (i_slc_rd_poison != '0),
+    .i_slc_wr_done_valid (i_slc_wr_done_valid),
+    .i_slc_wr_done_trk   (i_slc_wr_done_trk),
+    .i_wdat_valid        (i_wdat_valid),
+    .i_wdat              (i_wdat),
+    .i_comp_ack_valid    (i_comp_ack_valid),
+    .i_comp_ack_trk      (i_comp_ack_trk),
+    .i_dbuf_full         (i_dbuf_full),
+    .o_rsp_valid         (o_rsp_valid),
+    .o_rsp               (o_rsp),
+    .i_rsp_ready         (i_rsp_ready),
+    .o_dat_valid         (o_dat_valid),
+    .o_dat_hdr           (o_dat_hdr),
+    .i_dat_ready         (i_dat_ready),
+    .o_mem_cmd_valid     (o_mem_cmd_valid),
+    .o_mem_cmd           (o_mem_cmd),
+    .i_mem_cmd_ready     (i_mem_cmd_ready),
+    .o_slc_cmd_valid     (o_slc_sched_data_valid),
+    .o_slc_cmd           (o_slc_sched_data_cmd),
+    .i_slc_cmd_ready     (i_slc_sched_data_ready),
+    .o_snp_valid         (table_snp_valid),
+    .o_snp               (table_snp),
+    .i_snp_ready         (table_snp_ready),
+    .o_release_valid     (release_valid),
+    .o_release_trk       (release_trk),
+    .o_free_valid        (free_valid),
+    .o_free_trk          (free_trk),
+    .o_err               (table_err)
+  );
+
+  assign o_trk_free_valid = free_valid;
+  assign o_trk_free       = free_trk;
+
+  // ---------------------------------------------------------------------------
+  // Errors and counters
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    o_err = table_err;
+    if (p3_r.valid && dec_p3_r.hard_error) begin
+      o_err        = '0;
+      o_err.valid  = 1'b1;
+      o_err.code   = ERR_TAG_HARD;
+      o_err.addr   = line_of(p3_r.req);
+      o_err.src_id = p3_r.req.src_id;
+    end else if (p3_error) begin
+      o_err        = '0;
+      o_err.valid  = 1'b1;
+      o_err.code   = ERR_MALFORMED;
+      o_err.addr   = line_of(p3_r.req);
+      o_err.src_id = p3_r.req.src_id;
+    end
+  end
+
+  assign o_cnt_slc_hit   = p3_commit && (dec_p3_r.slc_read || dec_p3_r.slc_touch);
+  assign o_cnt_slc_miss  = p3_commit && !(dec_p3_r.slc_read || dec_p3_r.slc_touch);
+  assign o_cnt_sf_victim = p3_commit && dec_p3_r.victim;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{i_atomic_slot_avail, i_atomic_exec_ready,
+                           i_atomic_done_valid, i_atomic_done_trk, i_dat_sent_valid,
+                           i_dat_sent_hdr, i_maint_valid, i_maint_op, i_maint_set,
+                           i_maint_way, i_slc_p3_sfv_dirty, i_hz_p2_tail,
+                           i_hz_p2_own_slc_way_valid, i_hz_p2_own_slc_way, i_home_nid,
+                           i_sf_p2_victim_owner_valid, i_sf_p2_victim_owner, p3_r.replay_flag,
+                           INTERNAL_TRACKERS, WB_ENTRIES, p1_r, p2_r.valid};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_no_launch_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sf_p0_valid |-> i_init_done);
+
+  a_one_launch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(launch_ing && launch_rpl));
+
+  a_interlock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p0.valid && p1_r.valid |-> slc_set_of(line_of(p0.req)) != slc_set_of(line_of(p1_r.req)));
+
+  a_victim_tracker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_int_take |-> i_int_avail);
+
+  a_snoop_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p3_snoop && table_snp_valid |-> !table_snp_ready);
+`endif
+
+endmodule

@@ -1,0 +1,162 @@
+// =============================================================================
+// th_trk_pkg.sv : tracker plan steps and pipeline decision types
+// =============================================================================
+
+package th_trk_pkg;
+
+  import th_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Plan steps
+  // ---------------------------------------------------------------------------
+
+  typedef enum int unsigned {
+    STEP_SNP_SEND    = 0,   // deferred snoop command
+    STEP_SNP_WAIT    = 1,   // every snoop response gathered
+    STEP_MEM_RD      = 2,   // downstream read to issue
+    STEP_MEM_DATA    = 3,   // downstream data into the line buffer
+    STEP_SLC_RD      = 4,   // SLC data read to issue
+    STEP_SLC_DATA    = 5,   // SLC data into the line buffer
+    STEP_WDATA       = 6,   // requester write data
+    STEP_RSP_EARLY   = 7,   // first response, no precondition
+    STEP_COMPDATA    = 8,   // CompData from the line buffer
+    STEP_MEM_WR      = 9,   // downstream write to issue
+    STEP_MEM_ACC     = 10,  // downstream write accepted (or DWT Comp)
+    STEP_SLC_WR      = 11,  // SLC data write to issue
+    STEP_SLC_WR_DONE = 12,  // SLC data write finished
+    STEP_RSP_LATE    = 13,  // last response, after every other step
+    STEP_COMPACK     = 14,  // requester CompAck
+    STEP_ATOMIC      = 15,  // atomic execute to issue
+    STEP_ATOMIC_DONE = 16   // atomic result in the line buffer
+  } step_e;
+
+  localparam int unsigned NUM_STEPS = 17;
+  typedef logic [NUM_STEPS-1:0] steps_t;
+
+  function automatic steps_t step_bit(step_e step);
+    return steps_t'(1) << step;
+  endfunction
+
+  // Steps that must be finished before a step issues
+  localparam steps_t DATA_IN_STEPS = (steps_t'(1) << STEP_SNP_SEND) | (steps_t'(1) << STEP_SNP_WAIT)
+      | (steps_t'(1) << STEP_MEM_RD) | (steps_t'(1) << STEP_MEM_DATA)
+      | (steps_t'(1) << STEP_SLC_RD) | (steps_t'(1) << STEP_SLC_DATA)
+      | (steps_t'(1) << STEP_WDATA) | (steps_t'(1) << STEP_ATOMIC)
+      | (steps_t'(1) << STEP_ATOMIC_DONE);
+  localparam steps_t FETCH_AFTER = (steps_t'(1) << STEP_SNP_SEND) | (steps_t'(1) << STEP_SNP_WAIT);
+  localparam steps_t WRITE_STEPS = (steps_t'(1) << STEP_MEM_WR) | (steps_t'(1) << STEP_MEM_ACC)
+      | (steps_t'(1) << STEP_SLC_WR) | (steps_t'(1) << STEP_SLC_WR_DONE);
+  localparam steps_t READ_ISSUE_STEPS = (steps_t'(1) << STEP_MEM_RD);
+
+  // What a snoop result selects
+  typedef enum logic [2:0] {
+    SNP_MODE_NONE      = 3'd0,
+    SNP_MODE_FALLBACK  = 3'd1,  // shared or once read: CompData from snoop data or a fetch
+    SNP_MODE_UNIQUE    = 3'd2,  // unique read: dirty data goes to the requester as UD
+    SNP_MODE_WRITEBACK = 3'd3,  // dirty data is written to the SLC copy or down
+    SNP_MODE_MERGE     = 3'd4   // write: snooped dirty bytes merge under requester data
+  } snp_mode_e;
+
+  // What a copy-back's data state selects
+  typedef enum logic [1:0] {
+    CB_MODE_NONE    = 2'd0,
+    CB_MODE_SLC_OLD = 2'd1,     // the line was already in the SLC
+    CB_MODE_SLC_NEW = 2'd2,     // a way was allocated for it at P3
+    CB_MODE_MEM     = 2'd3      // no SLC way, written downstream
+  } cb_mode_e;
+
+  // ---------------------------------------------------------------------------
+  // Per-tracker plan parameters
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    rsp_opcode_e  rsp_early_op;
+    rsp_opcode_e  rsp_late_op;
+    resp_state_e  rsp_late_resp;
+    resp_err_e    rsp_err;
+    resp_state_e  cd_resp;
+    resp_err_e    cd_err;
+    snp_mode_e    snp_mode;
+    cb_mode_e     cb_mode;
+    logic         slc_way_valid;
+    logic [10:0]  slc_set;
+    way_t         slc_way;
+    logic         mem_rd_dmt;
+    logic         fallback_dmt;
+    req_opcode_e  mem_wr_opcode;
+    logic         mem_wr_dwt;
+    logic         late_after_write;
+    logic         late_after_read;
+    logic         mem_rd_sep;
+    logic         internal;
+  } plan_t;
+
+  // ---------------------------------------------------------------------------
+  // P2 decision
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    OUT_COMMIT = 3'd0,
+    OUT_WAIT   = 3'd1,
+    OUT_SCRUB  = 3'd2,
+    OUT_PARK   = 3'd3,
+    OUT_ERROR  = 3'd4
+  } outcome_e;
+
+  typedef enum logic [1:0] {
+    PARK_TRACKER = 2'd0,
+    PARK_WB      = 2'd1,
+    PARK_SF_WAY  = 2'd2,
+    PARK_ATOMIC  = 2'd3
+  } park_e;
+
+  typedef struct packed {
+    outcome_e   outcome;
+    park_e      park;
+    logic       hard_error;
+
+    // snoop filter
+    logic       sf_write;
+    way_t       sf_way;
+    logic       sf_entry_valid;
+    presence_t  sf_presence;
+    logic       sf_owner_valid;
+    cluster_t   sf_owner;
+
+    // SLC tags
+    logic       slc_fill;
+    logic       slc_set_dirty;
+    logic       slc_invalidate;
+    logic       slc_touch;
+    way_t       slc_way;
+    logic       slc_dirty;
+    logic       slc_sfv_set_dirty;
+
+    // hazard record of the line
+    logic       rec_sf_valid;
+    way_t       rec_sf_way;
+    logic       rec_slc_valid;
+    way_t       rec_slc_way;
+
+    // SF victim flow
+    logic       victim;
+    presence_t  victim_presence;
+
+    // dirty SLC victim to the write-back pool
+    logic       wb_take;
+    line_addr_t wb_addr;
+    way_t       wb_way;
+
+    // SLC data read of a hit line at P3
+    logic       slc_read;
+
+    // snoop at P3
+    logic       snoop;
+    snp_cmd_t   snp;
+
+    // plan of the pass's tracker
+    steps_t     steps;
+    plan_t      plan;
+  } decision_t;
+
+endpackage

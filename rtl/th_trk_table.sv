@@ -1,0 +1,777 @@
+// =============================================================================
+// th_trk_table.sv : tracker entries, plans, events and step schedulers
+// =============================================================================
+
+module th_trk_table
+  import th_pkg::*;
+  import th_trk_pkg::*;
+#(
+  parameter int unsigned NUM_TRACKERS = FULL_NUM_TRACKERS
+) (
+  input  logic                          i_clk,
+  input  logic                          i_rst_n,
+  input  node_id_t                      i_home_nid,
+
+  // ---- P0: new request and replay candidate
+  input  logic                          i_alloc_valid,
+  input  trk_idx_t                      i_alloc_trk,
+  input  req_flit_t                     i_alloc_req,
+  output logic                          o_rpl_valid,
+  output trk_idx_t                      o_rpl_trk,
+  output req_flit_t                     o_rpl_req,
+  output logic                          o_rpl_replay_flag,
+  output logic                          o_rpl_rsv_valid,
+  output trk_idx_t                      o_rpl_rsv_trk,
+  input  logic                          i_rpl_launch,
+
+  // ---- P2: resource wait lists seen by the decision
+  output logic                          o_park_tracker_busy,
+  output logic                          o_park_wb_busy,
+
+  // ---- P3 commit
+  input  logic                          i_p3_valid,
+  input  trk_idx_t                      i_p3_trk,
+  input  logic                          i_p3_rsv_valid,
+  input  trk_idx_t                      i_p3_rsv_trk,
+  // only the plan-related fields of the decision and event are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  decision_t                     i_p3_dec,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  trk_idx_t                      i_p3_victim_trk,
+  input  line_addr_t                    i_p3_victim_addr,
+  input  logic                          i_p3_victim_waits,
+  input  logic                          i_p3_sfv_hit,
+  input  way_t                          i_p3_sfv_way,
+  input  logic [10:0]                   i_p3_slc_set,
+  output logic                          o_p3_snoop_deferred,
+
+  // ---- events
+  input  logic [1:0]                    i_wake_valid,
+  input  trk_idx_t [1:0]                i_wake_trk,
+  input  logic                          i_wb_release_valid,
+  input  logic                          i_snp_done_valid,
+  input  snp_done_t                     i_snp_done,
+  input  logic [MEM_EVT_PORTS-1:0]      i_mem_evt_valid,
+  input  mem_evt_t [MEM_EVT_PORTS-1:0]  i_mem_evt,
+  input  logic                          i_slc_rd_valid,
+  input  trk_idx_t                      i_slc_rd_trk,
+  input  logic                          i_slc_rd_poisoned,
+  input  logic                          i_slc_wr_done_valid,
+  input  trk_idx_t                      i_slc_wr_done_trk,
+  input  logic                          i_wdat_valid,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  dat_evt_t                      i_wdat,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                          i_comp_ack_valid,
+  input  trk_idx_t                      i_comp_ack_trk,
+  input  logic [NUM_TRACKERS-1:0]       i_dbuf_full,
+
+  // ---- schedulers
+  output logic                          o_rsp_valid,
+  output rsp_flit_t                     o_rsp,
+  input  logic                          i_rsp_ready,
+  output logic                          o_dat_valid,
+  output dat_hdr_t                      o_dat_hdr,
+  input  logic                          i_dat_ready,
+  output logic                          o_mem_cmd_valid,
+  output mem_cmd_t                      o_mem_cmd,
+  input  logic                          i_mem_cmd_ready,
+  output logic                          o_slc_cmd_valid,
+  output slc_data_cmd_t                 o_slc_cmd,
+  input  logic                          i_slc_cmd_ready,
+  output logic                          o_snp_valid,
+  output snp_cmd_t                      o_snp,
+  input  logic                          i_snp_ready,
+
+  // ---- tracker release
+  output logic                          o_release_valid,
+  output trk_idx_t                      o_release_trk,
+  output logic                          o_free_valid,
+  output trk_idx_t                      o_free_trk,
+
+  output err_evt_t                      o_err
+);
+
+  localparam int unsigned N = NUM_TRACKERS;
+
+  typedef enum logic [2:0] {
+    ST_FREE     = 3'd0,
+    ST_PIPE     = 3'd1,
+    ST_WAITER   = 3'd2,
+    ST_PARKED   = 3'd3,
+    ST_REPLAY   = 3'd4,
+    ST_ACTIVE   = 3'd5,
+    ST_VWAIT    = 3'd6,
+    ST_RESERVED = 3'd7
+  } entry_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Entry storage
+  // ---------------------------------------------------------------------------
+
+  entry_state_e [N-1:0] state_r;
+  steps_t [N-1:0]       steps_r;
+  plan_t [N-1:0]        plan_r;
+  req_flit_t [N-1:0]    req_r;
+  logic [N-1:0]         replay_flag_r;
+  logic [N-1:0]         rsv_valid_r;
+  logic [N-1:0]         owns_r;
+  trk_idx_t [N-1:0]     rsv_trk_r;
+  park_e [N-1:0]        park_r;
+  snp_cmd_t [N-1:0]     snp_r;
+
+  // ---------------------------------------------------------------------------
+  // Replay candidate
+  // ---------------------------------------------------------------------------
+
+  logic [N-1:0]         replay_req;
+  logic [N-1:0]         replay_gnt;
+  logic [$clog2(N)-1:0] replay_idx;
+
+  always_comb begin
+    for (int index = 0; index < N; index++) begin
+      replay_req[index] = state_r[index] == ST_REPLAY;
+    end
+  end
+
+  th_rr_arb #(
+    .N (N)
+  ) u_replay_arb (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_req     (replay_req),
+    .i_advance (i_rpl_launch),
+    .o_gnt     (replay_gnt),
+    .o_gnt_idx (replay_idx),
+    .o_valid   (o_rpl_valid)
+  );
+
+  assign o_rpl_trk         = trk_idx_t'(replay_idx);
+  assign o_rpl_req         = req_r[replay_idx];
+  assign o_rpl_replay_flag = replay_flag_r[replay_idx];
+  assign o_rpl_rsv_valid   = rsv_valid_r[replay_idx];
+  assign o_rpl_rsv_trk     = rsv_trk_r[replay_idx];
+
+  // ---------------------------------------------------------------------------
+  // Resource wait lists
+  // ---------------------------------------------------------------------------
+
+  // A freed tracker is held for the oldest pass parked on trackers, so the
+  // tracker list is a FIFO. The other lists are woken whole when their
+  // resource frees, and a woken pass that still finds nothing parks again.
+  logic                 tracker_list_push;
+  logic                 tracker_list_pop;
+  logic                 tracker_list_full;
+  logic                 tracker_list_empty;
+  trk_idx_t             tracker_list_head;
+  logic [$clog2(N+1)-1:0] tracker_list_count;
+  logic                 wb_wake;
+  logic                 sf_way_wake;
+  logic                 atomic_wake;
+  logic [N-1:0]         parked_on_wb;
+
+  always_comb begin
+    for (int index = 0; index < N; index++) begin
+      parked_on_wb[index] = (state_r[index] == ST_PARKED) && (park_r[index] == PARK_WB);
+    end
+  end
+
+  assign o_park_tracker_busy = !tracker_list_empty;
+  assign o_park_wb_busy      = |parked_on_wb;
+
+  th_fifo #(
+    .WIDTH (TRK_W),
+    .DEPTH (N)
+  ) u_tracker_list (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_push  (tracker_list_push),
+    .i_data  (i_p3_trk),
+    .o_full  (tracker_list_full),
+    .i_pop   (tracker_list_pop),
+    .o_data  (tracker_list_head),
+    .o_empty (tracker_list_empty),
+    .o_count (tracker_list_count)
+  );
+
+  assign tracker_list_push = i_p3_valid && (i_p3_dec.outcome == OUT_PARK)
+                             && (i_p3_dec.park == PARK_TRACKER);
+
+  // Write-back entries free inside th_mem, so every cycle with a parked pass
+  // and no pass in flight for it retries the oldest ones.
+  assign wb_wake     = i_wb_release_valid;
+  assign sf_way_wake = i_wb_release_valid || o_release_valid;
+  assign atomic_wake = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // Step readiness
+  // ---------------------------------------------------------------------------
+
+  // The last response follows the snoops, and for a DWT write the
+  // subordinate's Comp as well.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic steps_t late_deps(plan_t plan);
+    return FETCH_AFTER | (plan.late_after_write ? WRITE_STEPS : '0)
+           | (plan.late_after_read ? READ_ISSUE_STEPS : '0);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [N-1:0] active;
+  logic [N-1:0] rdy_rsp;
+  logic [N-1:0] rdy_dat;
+  logic [N-1:0] rdy_mem;
+  logic [N-1:0] rdy_slc;
+  logic [N-1:0] rdy_snp;
+  logic [N-1:0] rdy_free;
+
+  always_comb begin
+    for (int index = 0; index < N; index++) begin
+      steps_t pending;
+      pending          = steps_r[index];
+      active[index]    = state_r[index] == ST_ACTIVE;
+      rdy_rsp[index]   = active[index]
+                         && (pending[STEP_RSP_EARLY]
+                             || (pending[STEP_RSP_LATE] && !pending[STEP_RSP_EARLY]
+                                 && ((pending & late_deps(plan_r[index])) == '0)));
+      rdy_dat[index]   = active[index] && pending[STEP_COMPDATA]
+                         && ((pending & DATA_IN_STEPS) == '0);
+      rdy_mem[index]   = active[index]
+                         && ((pending[STEP_MEM_RD] && ((pending & FETCH_AFTER) == '0))
+                             || (pending[STEP_MEM_WR] && ((pending & DATA_IN_STEPS) == '0)));
+      rdy_slc[index]   = active[index]
+                         && ((pending[STEP_SLC_RD] && ((pending & FETCH_AFTER) == '0))
+                             || (pending[STEP_SLC_WR] && ((pending & DATA_IN_STEPS) == '0)));
+      rdy_snp[index]   = active[index] && pending[STEP_SNP_SEND];
+      rdy_free[index]  = active[index] && (pending == '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Response scheduler (tx_rsp)
+  // ---------------------------------------------------------------------------
+
+  logic [N-1:0]         rsp_gnt;
+  logic [$clog2(N)-1:0] rsp_idx;
+  logic                 rsp_fire;
+  logic                 rsp_early;
+
+  th_rr_arb #(
+    .N (N)
+  ) u_rsp_arb (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_req     (rdy_rsp),
+    .i_advance (rsp_fire),
+    .o_gnt     (rsp_gnt),
+    .o_gnt_idx (rsp_idx),
+    .o_valid   (o_rsp_valid)
+  );
+
+  assign rsp_early = steps_r[rsp_idx][STEP_RSP_EARLY];
+  assign rsp_fire  = o_rsp_valid && i_rsp_ready;
+
+  always_comb begin
+    o_rsp          = '0;
+    o_rsp.tgt_id   = req_r[rsp_idx].src_id;
+    o_rsp.src_id   = i_home_nid;
+    o_rsp.txn_id   = req_r[rsp_idx].txn_id;
+    o_rsp.opcode   = rsp_early ? plan_r[rsp_idx].rsp_early_op : plan_r[rsp_idx].rsp_late_op;
+    o_rsp.resp_err = plan_r[rsp_idx].rsp_err;
+    o_rsp.resp     = rsp_early ? RESP_I : plan_r[rsp_idx].rsp_late_resp;
+    o_rsp.dbid     = txn_id_t'(rsp_idx);
+    o_rsp.qos      = req_r[rsp_idx].qos;
+  end
+
+  // ---------------------------------------------------------------------------
+  // CompData scheduler (tx_dat)
+  // ---------------------------------------------------------------------------
+
+  logic [N-1:0]         dat_gnt;
+  logic [$clog2(N)-1:0] dat_idx;
+  logic                 dat_fire;
+
+  th_rr_arb #(
+    .N (N)
+  ) u_dat_arb (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_req     (rdy_dat),
+    .i_advance (dat_fire),
+    .o_gnt     (dat_gnt),
+    .o_gnt_idx (dat_idx),
+    .o_valid   (o_dat_valid)
+  );
+
+  assign dat_fire = o_dat_valid && i_dat_ready;
+
+  always_comb begin
+    o_dat_hdr          = '0;
+    o_dat_hdr.tgt_id   = req_r[dat_idx].src_id;
+    o_dat_hdr.txn_id   = req_r[dat_idx].txn_id;
+    o_dat_hdr.opcode   = DAT_COMP_DATA;
+    o_dat_hdr.resp_err = plan_r[dat_idx].cd_err;
+    o_dat_hdr.resp     = plan_r[dat_idx].cd_resp;
+    o_dat_hdr.dbid     = txn_id_t'(dat_idx);
+    o_dat_hdr.home_nid = i_home_nid;
+    o_dat_hdr.qos      = req_r[dat_idx].qos;
+    o_dat_hdr.trk      = trk_idx_t'(dat_idx);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Downstream scheduler (th_mem)
+  // ---------------------------------------------------------------------------
+
+  logic [N-1:0]         mem_gnt;
+  logic [$clog2(N)-1:0] mem_idx;
+  logic                 mem_fire;
+  logic                 mem_is_read;
+
+  th_rr_arb #(
+    .N (N)
+  ) u_mem_arb (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_req     (rdy_mem),
+    .i_advance (mem_fire),
+    .o_gnt     (mem_gnt),
+    .o_gnt_idx (mem_idx),
+    .o_valid   (o_mem_cmd_valid)
+  );
+
+  assign mem_is_read = steps_r[mem_idx][STEP_MEM_RD]
+                       && ((steps_r[mem_idx] & FETCH_AFTER) == '0);
+  assign mem_fire    = o_mem_cmd_valid && i_mem_cmd_ready;
+
+  always_comb begin
+    o_mem_cmd               = '0;
+    o_mem_cmd.trk           = trk_idx_t'(mem_idx);
+    o_mem_cmd.addr          = req_r[mem_idx].addr[PA_W-1:LINE_OFFSET_W];
+    o_mem_cmd.qos           = req_r[mem_idx].qos;
+    o_mem_cmd.return_nid    = req_r[mem_idx].src_id;
+    o_mem_cmd.return_txn_id = req_r[mem_idx].txn_id;
+    if (mem_is_read) begin
+      o_mem_cmd.opcode       = plan_r[mem_idx].mem_rd_sep ? REQ_READ_NO_SNP_SEP : REQ_READ_NO_SNP;
+      o_mem_cmd.dmt          = plan_r[mem_idx].mem_rd_dmt;
+      o_mem_cmd.exp_comp_ack = plan_r[mem_idx].mem_rd_dmt && req_r[mem_idx].exp_comp_ack;
+    end else begin
+      o_mem_cmd.opcode       = plan_r[mem_idx].mem_wr_opcode;
+      o_mem_cmd.dwt          = plan_r[mem_idx].mem_wr_dwt;
+      // a slice-issued write is full or partial by what the line buffer holds
+      if (!plan_r[mem_idx].mem_wr_dwt
+          && plan_r[mem_idx].mem_wr_opcode inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL}) begin
+        o_mem_cmd.opcode = i_dbuf_full[mem_idx] ? REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SLC data scheduler
+  // ---------------------------------------------------------------------------
+
+  logic [N-1:0]         slc_gnt;
+  logic [$clog2(N)-1:0] slc_idx;
+  logic                 slc_fire;
+  logic                 slc_is_read;
+
+  th_rr_arb #(
+    .N (N)
+  ) u_slc_arb (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_req     (rdy_slc),
+    .i_advance (slc_fire),
+    .o_gnt     (slc_gnt),
+    .o_gnt_idx (slc_idx),
+    .o_valid   (o_slc_cmd_valid)
+  );
+
+  assign slc_is_read = steps_r[slc_idx][STEP_SLC_RD]
+                       && ((steps_r[slc_idx] & FETCH_AFTER) == '0);
+  assign slc_fire    = o_slc_cmd_valid && i_slc_cmd_ready;
+
+  always_comb begin
+    o_slc_cmd       = '0;
+    o_slc_cmd.write = !slc_is_read;
+    o_slc_cmd.trk   = trk_idx_t'(slc_idx);
+    o_slc_cmd.set   = plan_r[slc_idx].slc_set;
+    o_slc_cmd.way   = plan_r[slc_idx].slc_way;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Deferred snoops
+  // ---------------------------------------------------------------------------
+
+  logic [N-1:0]         snp_gnt;
+  logic [$clog2(N)-1:0] snp_idx;
+  logic                 snp_fire;
+
+  th_rr_arb #(
+    .N (N)
+  ) u_snp_arb (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_req     (rdy_snp),
+    .i_advance (snp_fire),
+    .o_gnt     (snp_gnt),
+    .o_gnt_idx (snp_idx),
+    .o_valid   (o_snp_valid)
+  );
+
+  assign snp_fire = o_snp_valid && i_snp_ready;
+  assign o_snp    = snp_r[snp_idx];
+
+  // ---------------------------------------------------------------------------
+  // Release
+  // ---------------------------------------------------------------------------
+
+  logic [N-1:0]         free_gnt;
+  logic [$clog2(N)-1:0] free_idx;
+  logic                 free_fire;
+  logic                 free_to_list;
+  logic                 free_internal;
+
+  th_rr_arb #(
+    .N (N)
+  ) u_free_arb (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_req     (rdy_free),
+    .i_advance (free_fire),
+    .o_gnt     (free_gnt),
+    .o_gnt_idx (free_idx),
+    .o_valid   (free_fire)
+  );
+
+  // A finished tracker releases its line at once. It returns to th_ingress
+  // unless a pass is parked waiting for a tracker, which then gets it.
+  assign free_internal   = plan_r[free_idx].internal;
+  assign free_to_list    = free_fire && !tracker_list_empty;
+  assign tracker_list_pop = free_to_list;
+  assign o_release_valid = free_fire && owns_r[free_idx];
+  assign o_release_trk   = trk_idx_t'(free_idx);
+  assign o_free_valid    = free_fire && !free_to_list;
+  assign o_free_trk      = trk_idx_t'(free_idx);
+
+  // ---------------------------------------------------------------------------
+  // Snoop result
+  // ---------------------------------------------------------------------------
+
+  // Fallback steps a gathered snoop result enables
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic steps_t snoop_fallback(plan_t plan, snp_done_t done, logic full);
+    steps_t add;
+    steps_t fetch;
+    add = '0;
+    if (plan.slc_way_valid) begin
+      fetch = step_bit(STEP_SLC_RD) | step_bit(STEP_SLC_DATA);
+    end else begin
+      fetch = step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA);
+    end
+    unique case (plan.snp_mode)
+      SNP_MODE_FALLBACK, SNP_MODE_UNIQUE: begin
+        if (!done.forwarded) begin
+          add |= step_bit(STEP_COMPDATA);
+          if (done.data_received) begin
+            if (!full) add |= fetch;
+          end else if (plan.fallback_dmt && !plan.slc_way_valid) begin
+            // DMT: the subordinate sends the data, so the slice sends none
+            add = step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA);
+          end else begin
+            add |= fetch;
+          end
+          if (done.dirty_received && plan.snp_mode == SNP_MODE_FALLBACK) begin
+            add |= plan.slc_way_valid ? (step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE))
+                                      : (step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC));
+          end
+        end
+      end
+      SNP_MODE_WRITEBACK: begin
+        if (done.dirty_received) begin
+          if (plan.slc_way_valid) begin
+            add |= step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE);
+            if (!full) add |= step_bit(STEP_SLC_RD) | step_bit(STEP_SLC_DATA);
+          end else begin
+            add |= step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC);
+          end
+        end
+      end
+      default: add = '0;
+    endcase
+    return add;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Entry update
+  // ---------------------------------------------------------------------------
+
+  logic [N-1:0] wake_hit;
+  logic         mem_evt_hit [N][MEM_EVT_PORTS];
+
+  always_comb begin
+    for (int index = 0; index < N; index++) begin
+      wake_hit[index] = (i_wake_valid[0] && (i_wake_trk[0] == trk_idx_t'(index)))
+                        || (i_wake_valid[1] && (i_wake_trk[1] == trk_idx_t'(index)));
+      for (int port = 0; port < MEM_EVT_PORTS; port++) begin
+        mem_evt_hit[index][port] = i_mem_evt_valid[port]
+                                   && (i_mem_evt[port].trk == trk_idx_t'(index));
+      end
+    end
+  end
+
+  assign o_p3_snoop_deferred = i_p3_valid && (i_p3_dec.outcome == OUT_COMMIT)
+                               && i_p3_dec.victim && i_p3_victim_waits;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r       <= '{default: ST_FREE};
+      steps_r       <= '0;
+      replay_flag_r <= '0;
+      rsv_valid_r   <= '0;
+      owns_r        <= '0;
+    end else begin
+      for (int index = 0; index < N; index++) begin
+        entry_state_e state_nxt;
+        steps_t       steps_nxt;
+        logic         is_p3;
+        logic         is_victim;
+        logic         is_unused_rsv;
+
+        state_nxt = state_r[index];
+        steps_nxt = steps_r[index];
+        is_p3     = i_p3_valid && (i_p3_trk == trk_idx_t'(index));
+        is_victim = i_p3_valid && (i_p3_dec.outcome == OUT_COMMIT) && i_p3_dec.victim
+                    && (i_p3_victim_trk == trk_idx_t'(index));
+        // a tracker held for a pass that no longer needs a victim goes back
+        is_unused_rsv = i_p3_valid && (i_p3_dec.outcome inside {OUT_COMMIT, OUT_ERROR})
+                        && i_p3_rsv_valid && !i_p3_dec.victim
+                        && (i_p3_rsv_trk == trk_idx_t'(index));
+
+        // launch
+        if (i_alloc_valid && (i_alloc_trk == trk_idx_t'(index))) begin
+          state_nxt = ST_PIPE;
+          replay_flag_r[index] <= 1'b0;
+          rsv_valid_r[index]   <= 1'b0;
+        end
+        if (i_rpl_launch && (o_rpl_trk == trk_idx_t'(index))) state_nxt = ST_PIPE;
+
+        // pass outcome
+        if (is_p3) begin
+          unique case (i_p3_dec.outcome)
+            OUT_COMMIT, OUT_ERROR: begin
+              state_nxt = ST_ACTIVE;
+              steps_nxt = i_p3_dec.steps;
+              replay_flag_r[index] <= 1'b0;
+              rsv_valid_r[index]   <= 1'b0;
+              owns_r[index]        <= i_p3_dec.outcome == OUT_COMMIT;
+            end
+            OUT_WAIT: begin
+              state_nxt = ST_WAITER;
+              owns_r[index] <= 1'b1;
+            end
+            OUT_SCRUB: begin
+              state_nxt = ST_REPLAY;
+              replay_flag_r[index] <= 1'b1;
+            end
+            default:   state_nxt = ST_PARKED;
+          endcase
+        end
+
+        // victim tracker taken at P2
+        if (is_victim) begin
+          state_nxt = i_p3_victim_waits ? ST_VWAIT : ST_ACTIVE;
+          steps_nxt = step_bit(STEP_SNP_WAIT);
+          if (i_p3_victim_waits) steps_nxt |= step_bit(STEP_SNP_SEND);
+          if (i_p3_dec.victim_presence == '0) steps_nxt = '0;
+          owns_r[index] <= 1'b1;
+        end
+        if (is_unused_rsv) begin
+          state_nxt = ST_ACTIVE;
+          steps_nxt = '0;
+          owns_r[index] <= 1'b0;
+        end
+
+        // hazard hand-over
+        if (wake_hit[index]) begin
+          if (state_nxt == ST_VWAIT) state_nxt = ST_ACTIVE;
+          else if (state_nxt inside {ST_WAITER, ST_PIPE}) state_nxt = ST_REPLAY;
+        end
+
+        // resource wake-ups
+        if (state_r[index] == ST_PARKED) begin
+          if ((park_r[index] == PARK_WB && wb_wake) || (park_r[index] == PARK_SF_WAY && sf_way_wake)
+              || (park_r[index] == PARK_ATOMIC && atomic_wake)) begin
+            state_nxt = ST_REPLAY;
+          end
+          if (park_r[index] == PARK_TRACKER && free_to_list
+              && (tracker_list_head == trk_idx_t'(index))) begin
+            state_nxt            = ST_REPLAY;
+            rsv_valid_r[index]   <= 1'b1;
+          end
+        end
+
+        // step events
+        if (i_snp_done_valid && (i_snp_done.trk == trk_idx_t'(index))) begin
+          steps_nxt[STEP_SNP_WAIT] = 1'b0;
+          steps_nxt |= snoop_fallback(plan_r[index], i_snp_done, i_dbuf_full[index]);
+        end
+        if (snp_fire && (snp_idx == $clog2(N)'(index))) steps_nxt[STEP_SNP_SEND] = 1'b0;
+        for (int port = 0; port < MEM_EVT_PORTS; port++) begin
+          if (mem_evt_hit[index][port]) begin
+            unique case (i_mem_evt[port].kind)
+              MEM_EVT_DATA:     steps_nxt[STEP_MEM_DATA] = 1'b0;
+              MEM_EVT_ACCEPTED: if (!plan_r[index].mem_wr_dwt) steps_nxt[STEP_MEM_ACC] = 1'b0;
+              MEM_EVT_COMP:     if (plan_r[index].mem_wr_dwt) steps_nxt[STEP_MEM_ACC] = 1'b0;
+              MEM_EVT_COMP_ACK: steps_nxt[STEP_COMPACK] = 1'b0;
+              // DMT data is known delivered when the subordinate's receipt arrives
+              MEM_EVT_RECEIPT:  if (plan_r[index].mem_rd_dmt) steps_nxt[STEP_MEM_DATA] = 1'b0;
+              default:          ;
+            endcase
+          end
+        end
+        if (i_slc_rd_valid && (i_slc_rd_trk == trk_idx_t'(index))) begin
+          steps_nxt[STEP_SLC_DATA] = 1'b0;
+        end
+        if (i_slc_wr_done_valid && (i_slc_wr_done_trk == trk_idx_t'(index))) begin
+          steps_nxt[STEP_SLC_WR_DONE] = 1'b0;
+        end
+        if (i_comp_ack_valid && (i_comp_ack_trk == trk_idx_t'(index))) begin
+          steps_nxt[STEP_COMPACK] = 1'b0;
+        end
+        if (i_wdat_valid && (i_wdat.trk == trk_idx_t'(index))) begin
+          steps_nxt[STEP_WDATA] = 1'b0;
+          if (i_wdat.opcode == DAT_NCB_WR_DATA_COMP_ACK) steps_nxt[STEP_COMPACK] = 1'b0;
+          // A copy-back acts on the state in its data: with I nothing is
+          // written and a newly allocated way is filled from memory, and
+          // clean data is written only into a newly allocated way.
+          if (plan_r[index].cb_mode != CB_MODE_NONE) begin
+            if (i_wdat.resp == RESP_I || i_wdat.be_empty) begin
+              if (plan_r[index].cb_mode == CB_MODE_SLC_NEW) begin
+                steps_nxt |= step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA);
+              end else begin
+                steps_nxt &= ~(step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE)
+                               | step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC));
+              end
+            end else if (i_wdat.resp inside {RESP_SC, RESP_UC}
+                         && plan_r[index].cb_mode != CB_MODE_SLC_NEW) begin
+              steps_nxt &= ~(step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE)
+                             | step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC));
+            end
+          end
+        end
+
+        // schedulers
+        if (rsp_fire && (rsp_idx == $clog2(N)'(index))) begin
+          if (rsp_early) steps_nxt[STEP_RSP_EARLY] = 1'b0;
+          else steps_nxt[STEP_RSP_LATE] = 1'b0;
+        end
+        if (dat_fire && (dat_idx == $clog2(N)'(index))) steps_nxt[STEP_COMPDATA] = 1'b0;
+        if (mem_fire && (mem_idx == $clog2(N)'(index))) begin
+          if (mem_is_read) steps_nxt[STEP_MEM_RD] = 1'b0;
+          else steps_nxt[STEP_MEM_WR] = 1'b0;
+        end
+        if (slc_fire && (slc_idx == $clog2(N)'(index))) begin
+          if (slc_is_read) steps_nxt[STEP_SLC_RD] = 1'b0;
+          else steps_nxt[STEP_SLC_WR] = 1'b0;
+        end
+
+        // finished
+        if (free_fire && (free_idx == $clog2(N)'(index))) begin
+          state_nxt = ST_FREE;
+          owns_r[index] <= 1'b0;
+        end
+
+        state_r[index] <= state_nxt;
+        steps_r[index] <= steps_nxt;
+      end
+
+      // the freed tracker is held for the parked pass
+      if (free_to_list) begin
+        state_r[free_idx]               <= ST_RESERVED;
+        rsv_trk_r[tracker_list_head]    <= trk_idx_t'(free_idx);
+      end
+      // a reserved tracker becomes a victim tracker at P3 like any other
+    end
+  end
+
+  // Plan parameters and request copies. A unique read learns its grant from
+  // the snoop result: UD when dirty data came back.
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) req_r[i_alloc_trk] <= i_alloc_req;
+    if (i_snp_done_valid && plan_r[i_snp_done.trk].snp_mode == SNP_MODE_UNIQUE
+        && i_snp_done.dirty_received) begin
+      plan_r[i_snp_done.trk].cd_resp <= RESP_UC_PD;
+    end
+    if (i_p3_valid) begin
+      if (i_p3_dec.outcome inside {OUT_COMMIT, OUT_ERROR}) begin
+        plan_r[i_p3_trk] <= i_p3_dec.plan;
+      end
+      if (i_p3_dec.outcome inside {OUT_COMMIT, OUT_ERROR} && i_p3_rsv_valid && !i_p3_dec.victim) begin
+        plan_r[i_p3_rsv_trk] <= '0;
+      end
+      if (i_p3_dec.outcome == OUT_PARK) park_r[i_p3_trk] <= i_p3_dec.park;
+      if (i_p3_dec.outcome == OUT_COMMIT && i_p3_dec.victim) begin
+        req_r[i_p3_victim_trk]                       <= '0;
+        req_r[i_p3_victim_trk].src_id                <= i_home_nid;
+        req_r[i_p3_victim_trk].addr                  <= {i_p3_victim_addr, LINE_OFFSET_W'(0)};
+        plan_r[i_p3_victim_trk]                      <= '0;
+        plan_r[i_p3_victim_trk].snp_mode             <= SNP_MODE_WRITEBACK;
+        plan_r[i_p3_victim_trk].slc_way_valid        <= i_p3_sfv_hit;
+        plan_r[i_p3_victim_trk].slc_set              <= i_p3_slc_set;
+        plan_r[i_p3_victim_trk].slc_way              <= i_p3_sfv_way;
+        plan_r[i_p3_victim_trk].mem_wr_opcode        <= REQ_WRITE_NO_SNP_FULL;
+        plan_r[i_p3_victim_trk].internal             <= 1'b1;
+        snp_r[i_p3_victim_trk]                       <= i_p3_dec.snp;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error log
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    o_err        = '0;
+    o_err.valid  = i_wdat_valid && (i_wdat.opcode == DAT_WRITE_DATA_CANCEL);
+    o_err.code   = ERR_WRITE_CANCEL;
+    o_err.addr   = req_r[i_wdat.trk].addr[PA_W-1:LINE_OFFSET_W];
+    o_err.src_id = req_r[i_wdat.trk].src_id;
+  end
+
+  logic unused_signals;
+  assign unused_signals = ^{replay_gnt, rsp_gnt, dat_gnt, mem_gnt, slc_gnt, snp_gnt, free_gnt,
+                            tracker_list_full, tracker_list_count, free_internal,
+                            i_slc_rd_poisoned};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_valid |-> state_r[i_alloc_trk] == ST_FREE)
+  else $error("tracker %0d allocated while in use", i_alloc_trk);
+
+  a_event_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_snp_done_valid |-> state_r[i_snp_done.trk] == ST_ACTIVE
+                         && steps_r[i_snp_done.trk][STEP_SNP_WAIT])
+  else $error("snoop result for tracker %0d that waits for none", i_snp_done.trk);
+
+  a_slc_data_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_slc_rd_valid |-> steps_r[i_slc_rd_trk][STEP_SLC_DATA])
+  else $error("SLC data for tracker %0d that waits for none", i_slc_rd_trk);
+
+  a_wdat_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wdat_valid |-> steps_r[i_wdat.trk][STEP_WDATA])
+  else $error("write data for tracker %0d that waits for none", i_wdat.trk);
+
+  a_tracker_list_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tracker_list_push |-> !tracker_list_full);
+`endif
+
+endmodule
