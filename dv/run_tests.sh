@@ -21,10 +21,14 @@ reduced=(-GNUM_TRACKERS=32 -GINTERNAL_TRACKERS=4 -GWB_ENTRIES=16
 
 case ${1:-} in
   --build-unit)
+    # name, testbench folder, top module, then -G parameter overrides
+    # A testbench folder may name its RTL in files.f, else the whole design.
     out=$build/unit/$2
+    rtl_list=rtl/th_home.f
+    [[ -f dv/unit/$3/files.f ]] && rtl_list=dv/unit/$3/files.f
     mkdir -p "$out"
-    verilator "${vflags[@]}" -f rtl/th_home.f dv/unit/"$2"/*.sv \
-      --top-module "$3" -Mdir "$out" -o sim >"$out/build.log" 2>&1 ||
+    verilator "${vflags[@]}" "${@:5}" -f "$rtl_list" dv/unit/"$3"/*.sv \
+      --top-module "$4" -Mdir "$out" -o sim >"$out/build.log" 2>&1 ||
       echo "BUILD-FAIL unit $2 (see $out/build.log)"
     exit 0 ;;
   --build-top)
@@ -64,11 +68,14 @@ mkdir -p "$build"
 runs=$build/run_list.txt
 : >"$runs"
 
+# unit_tests.txt: name folder top seed [xfail] [-Gparameter=value ...]
 grep -v '^\s*\(#\|$\)' dv/tests/cases/unit_tests.txt |
-  while read -r dir top seed expect _; do
-    [[ -n $filter && $dir != *$filter* ]] && continue
-    echo "$dir $top" >>"$build/unit_builds.txt.new"
-    echo "unit $dir $build/unit/$dir/sim $seed ${expect:-pass}" >>"$runs"
+  while read -r name dir top seed rest; do
+    [[ -n $filter && $name != *$filter* ]] && continue
+    expect=pass
+    if [[ $rest == xfail* ]]; then expect=xfail; rest=${rest#xfail}; fi
+    echo "$name $dir $top $rest" >>"$build/unit_builds.txt.new"
+    echo "unit $name $build/unit/$name/sim $seed $expect" >>"$runs"
   done
 sort -u "$build/unit_builds.txt.new" >"$build/unit_builds.txt" 2>/dev/null
 rm -f "$build/unit_builds.txt.new"

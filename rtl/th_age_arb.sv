@@ -1,0 +1,148 @@
+// =============================================================================
+// th_age_arb.sv : oldest-first arbiter over an age matrix
+// =============================================================================
+
+module th_age_arb #(
+    parameter int unsigned N = 4
+) (
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_set_valid,
+    input  logic [$clog2(N)-1:0] i_set_idx,
+    input  logic                 i_clr_valid,
+    input  logic [$clog2(N)-1:0] i_clr_idx,
+    input  logic [        N-1:0] i_req,
+    output logic [        N-1:0] o_gnt,
+    output logic [$clog2(N)-1:0] o_gnt_idx,
+    output logic                 o_valid
+);
+
+  if (N < 2) begin : g_bad_n
+    $error("th_age_arb N must be at least 2");
+  end
+
+  localparam int unsigned IDX_W = $clog2(N);
+
+  // Constant mask of the indices above one entry
+  function automatic logic [N-1:0] above_mask(int unsigned index);
+    logic [N-1:0] result;
+    for (int unsigned i = 0; i < N; i++) result[i] = (i > index);
+    return result;
+  endfunction
+
+  // Constant mask of the indices that have one index bit set
+  function automatic logic [N-1:0] index_bit_mask(int unsigned index_bit);
+    logic [N-1:0] result;
+    for (int unsigned i = 0; i < N; i++) result[i] = ((i >> index_bit) & 1) == 1;
+    return result;
+  endfunction
+
+  // OR of N vectors as a balanced tree of log2(N) levels
+  function automatic logic [N-1:0] or_tree(logic [N-1:0] terms[N]);
+    logic [N-1:0] partial[N];
+    partial = terms;
+    for (int unsigned stride = 1; stride < N; stride = stride * 2) begin
+      for (int unsigned k = 0; k + stride < N; k += 2 * stride) begin
+        partial[k] = partial[k] | partial[k+stride];
+      end
+    end
+    return partial[0];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Age matrix
+  // ---------------------------------------------------------------------------
+
+  // older_r[a][b] for b > a is set when entry a is older than entry b. Only the
+  // upper triangle is stored, and the bits at and below the diagonal are tied
+  // to zero. Reset orders the entries by index, which is a valid total order.
+  logic [N-1:0] older_r   [N];
+  logic [N-1:0] older_nxt [N];
+  logic [N-1:0] set_onehot;
+
+  assign set_onehot = i_set_valid ? (N'(1) << i_set_idx) : '0;
+
+  // A set entry becomes younger than every other
+  for (genvar a = 0; a < N; a++) begin : g_older
+    localparam logic [N-1:0] ABOVE = above_mask(a);
+
+    assign older_nxt[a] = (set_onehot[a] ? '0 : (older_r[a] | set_onehot)) & ABOVE;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) older_r[a] <= ABOVE;
+      else older_r[a] <= older_nxt[a];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Grant
+  // ---------------------------------------------------------------------------
+
+  // An entry loses to a lower-index requester that is older, found by column,
+  // or to a higher-index requester that is older, found along its own row.
+  logic [N-1:0] lower_terms      [N];
+  logic [N-1:0] older_lower_req;
+  logic [N-1:0] older_higher_req;
+
+  for (genvar a = 0; a < N; a++) begin : g_blocked
+    localparam logic [N-1:0] ABOVE = above_mask(a);
+
+    assign lower_terms[a]      = i_req[a] ? older_r[a] : '0;
+    assign older_higher_req[a] = |(i_req & ~older_r[a] & ABOVE);
+  end
+
+  assign older_lower_req = or_tree(lower_terms);
+  assign o_gnt = i_req & ~older_lower_req & ~older_higher_req;
+
+  assign o_valid = |o_gnt;
+
+  for (genvar b = 0; b < IDX_W; b++) begin : g_index
+    localparam logic [N-1:0] INDEX_BIT_MASK = index_bit_mask(b);
+    assign o_gnt_idx[b] = |(o_gnt & INDEX_BIT_MASK);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Entries set and not yet cleared
+  logic [N-1:0] live_r;
+  logic [N-1:0] clr_onehot;
+
+  assign clr_onehot = i_clr_valid ? (N'(1) << i_clr_idx) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) live_r <= '0;
+    else live_r <= (live_r & ~clr_onehot) | set_onehot;
+  end
+
+  a_request_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_req & ~live_r) == '0)
+  else $error("th_age_arb: request from an entry that is not set");
+
+  a_clear_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clr_valid |-> live_r[i_clr_idx])
+  else $error("th_age_arb: clear of an entry that is not set");
+
+  a_set_clear_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_set_valid && i_clr_valid) |-> (i_set_idx != i_clr_idx))
+  else $error("th_age_arb: set and clear of one entry in one cycle");
+
+  a_index_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_set_valid || (int'(i_set_idx) < N)) && (!i_clr_valid || (int'(i_clr_idx) < N)))
+  else $error("th_age_arb: index out of range");
+
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_gnt))
+  else $error("th_age_arb: grant not one-hot");
+
+  // An empty grant under requests means the matrix lost its total order
+  a_grant_when_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (i_req != '0))
+  else $error("th_age_arb: requests but no grant");
+`endif
+
+endmodule
