@@ -1,0 +1,553 @@
+// =============================================================================
+// th_snoop.sv : snoop fan-out and response gathering
+// =============================================================================
+
+module th_snoop
+  import th_pkg::*;
+#(
+    parameter int unsigned NUM_TRACKERS = FULL_NUM_TRACKERS
+) (
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input node_id_t i_home_nid,
+
+    // from P3, always accepted (one command per tracker at a time)
+    input logic     i_cmd_valid,
+    input snp_cmd_t i_cmd,
+
+    // tx_snp link (credit counter inside; one credit kept for forwarding snoops)
+    output logic      o_tx_snp_flitv,
+    output snp_flit_t o_tx_snp_flit,
+    input  logic      i_tx_snp_lcrdv,
+
+    // snoop responses from rx_rsp (SnpResp, SnpRespFwded), always accepted
+    input logic      i_rsp_valid,
+    input rsp_flit_t i_rsp,
+
+    // snoop data headers from rx_dat (SnpRespData, SnpRespDataPtl, SnpRespDataFwded);
+    // the payload goes to the line buffer at snooped rank
+    input logic     i_dat_valid,
+    input dat_evt_t i_dat,
+    input node_id_t i_dat_src,
+
+    // every response gathered, at most one per cycle
+    output logic      o_done_valid,
+    output snp_done_t o_done,
+    output logic      o_cnt_snoop
+);
+
+  localparam int unsigned IDX_W = $clog2(NUM_TRACKERS);
+  localparam int unsigned CREDIT_W = $clog2(LINK_TX_CREDITS + 1);
+  localparam logic [CREDIT_W-1:0] MULTICAST_MIN_CREDITS = CREDIT_W'(2);
+
+  typedef logic [IDX_W-1:0] line_idx_t;
+
+  // Fields shared by every flit of one command
+  typedef struct packed {
+    snp_opcode_e opcode;
+    line_addr_t  addr;
+    logic        ret_to_src;
+    logic        do_not_goto_sd;
+    qos_t        qos;
+  } snp_fields_t;
+
+  // Forwarding queue entry
+  typedef struct packed {
+    trk_idx_t trk;
+    cluster_t target;
+  } fwd_entry_t;
+
+  // Lowest set bit of a presence vector
+  function automatic presence_t lowest_target(presence_t targets);
+    presence_t above;
+    above = targets;
+    for (int level = 0; level < $clog2(NUM_CLUSTERS); level++) begin
+      above = above | (above << (1 << level));
+    end
+    return targets & ~(above << 1);
+  endfunction
+
+  // Index of a one-hot presence vector
+  function automatic cluster_t target_index(presence_t onehot);
+    cluster_t index;
+    index = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (onehot[c]) index = index | cluster_t'(c);
+    end
+    return index;
+  endfunction
+
+  // Final state in Resp keeps a copy
+  function automatic logic keeps_copy(resp_state_e resp);
+    return resp inside {RESP_SC, RESP_UC, RESP_SD, RESP_SC_PD, RESP_UC_PD, RESP_SD_PD};
+  endfunction
+
+  function automatic logic passes_dirty(resp_state_e resp);
+    return resp inside {RESP_I_PD, RESP_SC_PD, RESP_UC_PD, RESP_SD_PD};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Command intake
+  // ---------------------------------------------------------------------------
+
+  line_idx_t   cmd_line;
+  cluster_t    cmd_fwd_target;
+  snp_fields_t cmd_fields;
+
+  assign cmd_line       = i_cmd.trk[IDX_W-1:0];
+  assign cmd_fwd_target = target_index(i_cmd.targets);
+
+  always_comb begin
+    cmd_fields.opcode         = i_cmd.opcode;
+    cmd_fields.addr           = i_cmd.addr;
+    cmd_fields.ret_to_src     = i_cmd.ret_to_src;
+    cmd_fields.do_not_goto_sd = i_cmd.do_not_goto_sd;
+    cmd_fields.qos            = i_cmd.qos;
+  end
+
+  // per-tracker command table
+  snp_fields_t fields_r    [NUM_TRACKERS];
+  node_id_t    fwd_nid_r   [NUM_TRACKERS];
+  txn_id_t     fwd_txn_id_r[NUM_TRACKERS];
+
+  always_ff @(posedge i_clk) begin
+    if (i_cmd_valid) begin
+      fields_r[cmd_line]     <= cmd_fields;
+      fwd_nid_r[cmd_line]    <= i_cmd.fwd_nid;
+      fwd_txn_id_r[cmd_line] <= i_cmd.fwd_txn_id;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Response decode
+  // ---------------------------------------------------------------------------
+
+  line_idx_t rsp_line;
+  presence_t rsp_cluster;
+  logic      rsp_forwarded;
+  logic      rsp_kept;
+  logic      rsp_error;
+  line_idx_t dat_line;
+  presence_t dat_cluster;
+  logic      dat_forwarded;
+  logic      dat_dirty;
+  logic      dat_partial;
+  logic      dat_kept;
+  logic      dat_error;
+
+  assign rsp_line      = i_rsp.txn_id[IDX_W-1:0];
+  assign rsp_cluster   = presence_t'(1) << i_rsp.src_id[CLUSTER_W-1:0];
+  assign rsp_forwarded = i_rsp.opcode == RSP_SNP_RESP_FWDED;
+  assign rsp_kept      = keeps_copy(i_rsp.resp);
+  assign rsp_error     = i_rsp.resp_err != RESP_ERR_OK;
+
+  assign dat_line      = i_dat.trk[IDX_W-1:0];
+  assign dat_cluster   = presence_t'(1) << i_dat_src[CLUSTER_W-1:0];
+  assign dat_forwarded = i_dat.opcode == DAT_SNP_RESP_DATA_FWDED;
+  assign dat_partial   = i_dat.opcode == DAT_SNP_RESP_DATA_PTL;
+  assign dat_dirty     = dat_partial || passes_dirty(i_dat.resp);
+  assign dat_kept      = keeps_copy(i_dat.resp);
+  assign dat_error     = i_dat.resp_err != RESP_ERR_OK;
+
+  // ---------------------------------------------------------------------------
+  // Per-tracker state
+  // ---------------------------------------------------------------------------
+
+  // busy from the command until its done report is taken
+  logic      [NUM_TRACKERS-1:0] busy_r;
+  // multicast targets not yet snooped
+  presence_t                    pending_r        [NUM_TRACKERS];
+  // targets not yet answered
+  presence_t                    awaiting_r       [NUM_TRACKERS];
+  logic      [NUM_TRACKERS-1:0] done_pending_r;
+
+  // gathered summary
+  logic      [NUM_TRACKERS-1:0] forwarded_r;
+  logic      [NUM_TRACKERS-1:0] data_received_r;
+  logic      [NUM_TRACKERS-1:0] dirty_received_r;
+  logic      [NUM_TRACKERS-1:0] partial_dirty_r;
+  logic      [NUM_TRACKERS-1:0] any_error_r;
+  presence_t                    kept_copy_r      [NUM_TRACKERS];
+
+  logic      [NUM_TRACKERS-1:0] pending_any;
+  logic      [NUM_TRACKERS-1:0] done_take;
+  logic                         mc_send;
+  line_idx_t                    mc_line_r;
+  presence_t                    mc_lowest;
+
+  for (genvar t = 0; t < NUM_TRACKERS; t++) begin : g_trk
+    localparam line_idx_t LINE = line_idx_t'(t);
+
+    logic      cmd_hit;
+    logic      rsp_hit;
+    logic      dat_hit;
+    logic      sent_hit;
+    presence_t answered;
+    presence_t awaiting_left;
+    presence_t pending_nxt;
+    presence_t awaiting_nxt;
+    logic      busy_nxt;
+    logic      done_pending_nxt;
+
+    assign cmd_hit = i_cmd_valid && (cmd_line == LINE);
+    assign rsp_hit = i_rsp_valid && (rsp_line == LINE);
+    assign dat_hit = i_dat_valid && (dat_line == LINE);
+    assign sent_hit = mc_send && (mc_line_r == LINE);
+
+    assign answered = (rsp_hit ? rsp_cluster : '0) | (dat_hit ? dat_cluster : '0);
+    assign awaiting_left = awaiting_r[t] & ~answered;
+
+    always_comb begin
+      pending_nxt = pending_r[t];
+      awaiting_nxt = awaiting_left;
+      busy_nxt = busy_r[t] && !done_take[t];
+      done_pending_nxt = (done_pending_r[t] && !done_take[t])
+                         || ((awaiting_r[t] != '0) && (awaiting_left == '0));
+      if (sent_hit) pending_nxt = pending_r[t] & ~mc_lowest;
+      if (cmd_hit) begin
+        pending_nxt  = i_cmd.forward ? '0 : i_cmd.targets;
+        awaiting_nxt = i_cmd.targets;
+        busy_nxt     = 1'b1;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        busy_r[t]         <= 1'b0;
+        pending_r[t]      <= '0;
+        awaiting_r[t]     <= '0;
+        done_pending_r[t] <= 1'b0;
+      end else begin
+        busy_r[t]         <= busy_nxt;
+        pending_r[t]      <= pending_nxt;
+        awaiting_r[t]     <= awaiting_nxt;
+        done_pending_r[t] <= done_pending_nxt;
+      end
+    end
+
+    // Summary bits are cleared by the command and read only after the last
+    // response, so they need no reset.
+    always_ff @(posedge i_clk) begin
+      if (cmd_hit) begin
+        forwarded_r[t]      <= 1'b0;
+        data_received_r[t]  <= 1'b0;
+        dirty_received_r[t] <= 1'b0;
+        partial_dirty_r[t]  <= 1'b0;
+        any_error_r[t]      <= 1'b0;
+        kept_copy_r[t]      <= '0;
+      end else begin
+        forwarded_r[t] <= forwarded_r[t] || (rsp_hit && rsp_forwarded)
+                          || (dat_hit && dat_forwarded);
+        data_received_r[t] <= data_received_r[t] || dat_hit;
+        dirty_received_r[t] <= dirty_received_r[t] || (dat_hit && dat_dirty);
+        partial_dirty_r[t] <= partial_dirty_r[t] || (dat_hit && dat_partial);
+        any_error_r[t] <= any_error_r[t] || (rsp_hit && rsp_error) || (dat_hit && dat_error);
+        kept_copy_r[t] <= kept_copy_r[t] | ((rsp_hit && rsp_kept) ? rsp_cluster : '0)
+                          | ((dat_hit && dat_kept) ? dat_cluster : '0);
+      end
+    end
+
+    assign pending_any[t] = pending_r[t] != '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Multicast scheduler
+  // ---------------------------------------------------------------------------
+
+  // The arbiter picks the next tracker while the send stage holds the current
+  // one. The tracker in the send stage is masked out, which keeps every table
+  // vector the arbiter reads exact. When nobody else is waiting, the send
+  // stage stays on its tracker and sends one flit per cycle.
+  logic                           mc_valid_r;
+  logic        [NUM_TRACKERS-1:0] mc_onehot_r;
+  presence_t                      mc_targets_r;
+  snp_fields_t                    mc_fields_r;
+
+  logic        [NUM_TRACKERS-1:0] mc_request;
+  logic        [NUM_TRACKERS-1:0] mc_grant;
+  line_idx_t                      mc_grant_idx;
+  logic                           mc_grant_valid;
+  logic                           mc_load;
+  presence_t                      mc_pick_targets;
+  snp_fields_t                    mc_pick_fields;
+  presence_t                      mc_remaining;
+
+  assign mc_request = pending_any & ~(mc_valid_r ? mc_onehot_r : '0);
+
+  th_rr_arb #(
+      .N(NUM_TRACKERS)
+  ) u_mc_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (mc_request),
+      .i_advance(mc_load),
+      .o_gnt    (mc_grant),
+      .o_gnt_idx(mc_grant_idx),
+      .o_valid  (mc_grant_valid)
+  );
+
+  always_comb begin
+    mc_pick_targets = '0;
+    mc_pick_fields  = '0;
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      mc_pick_targets = mc_pick_targets | (mc_grant[t] ? pending_r[t] : '0);
+      mc_pick_fields  = mc_pick_fields | (mc_grant[t] ? fields_r[t] : '0);
+    end
+  end
+
+  assign mc_lowest    = lowest_target(mc_targets_r);
+  assign mc_remaining = mc_targets_r & ~mc_lowest;
+  assign mc_load      = mc_grant_valid && (!mc_valid_r || mc_send);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mc_valid_r  <= 1'b0;
+      mc_onehot_r <= '0;
+    end else if (mc_load) begin
+      mc_valid_r  <= 1'b1;
+      mc_onehot_r <= mc_grant;
+    end else if (mc_send) begin
+      mc_valid_r <= mc_remaining != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mc_load) begin
+      mc_line_r    <= mc_grant_idx;
+      mc_targets_r <= mc_pick_targets;
+      mc_fields_r  <= mc_pick_fields;
+    end else if (mc_send) begin
+      mc_targets_r <= mc_remaining;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Forwarding queue
+  // ---------------------------------------------------------------------------
+
+  // Holds at most one entry per tracker, so it never overflows.
+  fwd_entry_t                              fwd_push_entry;
+  fwd_entry_t                              fwd_head;
+  logic                                    fwd_empty;
+  logic                                    fwd_full;
+  logic       [$clog2(NUM_TRACKERS+1)-1:0] fwd_count;
+  logic                                    fwd_send;
+  line_idx_t                               fwd_line;
+
+  assign fwd_push_entry.trk    = i_cmd.trk;
+  assign fwd_push_entry.target = cmd_fwd_target;
+
+  th_fifo #(
+      .WIDTH($bits(fwd_entry_t)),
+      .DEPTH(NUM_TRACKERS)
+  ) u_fwd_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_cmd_valid && i_cmd.forward),
+      .i_data (fwd_push_entry),
+      .o_full (fwd_full),
+      .i_pop  (fwd_send),
+      .o_data (fwd_head),
+      .o_empty(fwd_empty),
+      .o_count(fwd_count)
+  );
+
+  assign fwd_line = fwd_head.trk[IDX_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Link
+  // ---------------------------------------------------------------------------
+
+  // A forwarding snoop goes first whenever any credit is held. Multicast needs
+  // two, which keeps the last credit for a forwarding snoop.
+  logic      [CREDIT_W-1:0] credits;
+  logic                     link_ready;
+  logic                     link_valid;
+  snp_flit_t                fwd_flit;
+  snp_flit_t                mc_flit;
+  snp_flit_t                link_flit;
+
+  assign fwd_send   = !fwd_empty && (credits != '0);
+  assign mc_send    = mc_valid_r && fwd_empty && (credits >= MULTICAST_MIN_CREDITS);
+  assign link_valid = fwd_send || mc_send;
+
+  always_comb begin
+    fwd_flit                = '0;
+    fwd_flit.tgt_id         = node_id_t'(fwd_head.target);
+    fwd_flit.src_id         = i_home_nid;
+    fwd_flit.txn_id         = txn_id_t'(fwd_head.trk);
+    fwd_flit.fwd_nid        = fwd_nid_r[fwd_line];
+    fwd_flit.fwd_txn_id     = fwd_txn_id_r[fwd_line];
+    fwd_flit.opcode         = fields_r[fwd_line].opcode;
+    fwd_flit.addr           = fields_r[fwd_line].addr;
+    fwd_flit.ret_to_src     = fields_r[fwd_line].ret_to_src;
+    fwd_flit.do_not_goto_sd = fields_r[fwd_line].do_not_goto_sd;
+    fwd_flit.qos            = fields_r[fwd_line].qos;
+
+    mc_flit                 = '0;
+    mc_flit.tgt_id          = node_id_t'(target_index(mc_lowest));
+    mc_flit.src_id          = i_home_nid;
+    mc_flit.txn_id          = txn_id_t'(mc_line_r);
+    mc_flit.opcode          = mc_fields_r.opcode;
+    mc_flit.addr            = mc_fields_r.addr;
+    mc_flit.ret_to_src      = mc_fields_r.ret_to_src;
+    mc_flit.do_not_goto_sd  = mc_fields_r.do_not_goto_sd;
+    mc_flit.qos             = mc_fields_r.qos;
+
+    link_flit               = fwd_send ? fwd_flit : mc_flit;
+  end
+
+  th_link_tx #(
+      .WIDTH      (SNP_FLIT_W),
+      .MAX_CREDITS(LINK_TX_CREDITS)
+  ) u_link (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (link_valid),
+      .i_flit   (link_flit),
+      .o_ready  (link_ready),
+      .o_flitv  (o_tx_snp_flitv),
+      .o_flit   (o_tx_snp_flit),
+      .i_lcrdv  (i_tx_snp_lcrdv),
+      .o_credits(credits)
+  );
+
+  assign o_cnt_snoop = o_tx_snp_flitv;
+
+  // ---------------------------------------------------------------------------
+  // Done reports
+  // ---------------------------------------------------------------------------
+
+  // A response and a data flit can finish two trackers in one cycle. Each
+  // finished tracker holds one pending bit until its report is picked, so the
+  // backlog is bounded by the tracker count and cannot overflow.
+  logic      [NUM_TRACKERS-1:0] done_grant;
+  line_idx_t                    done_grant_idx;
+  logic                         done_grant_valid;
+  snp_done_t                    done_pick;
+  logic                         done_valid_r;
+  snp_done_t                    done_r;
+
+  th_rr_arb #(
+      .N(NUM_TRACKERS)
+  ) u_done_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (done_pending_r),
+      .i_advance(done_grant_valid),
+      .o_gnt    (done_grant),
+      .o_gnt_idx(done_grant_idx),
+      .o_valid  (done_grant_valid)
+  );
+
+  assign done_take = done_grant;
+
+  always_comb begin
+    done_pick     = '0;
+    done_pick.trk = trk_idx_t'(done_grant_idx);
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      done_pick.forwarded      = done_pick.forwarded | (done_grant[t] & forwarded_r[t]);
+      done_pick.data_received  = done_pick.data_received | (done_grant[t] & data_received_r[t]);
+      done_pick.dirty_received = done_pick.dirty_received | (done_grant[t] & dirty_received_r[t]);
+      done_pick.partial_dirty  = done_pick.partial_dirty | (done_grant[t] & partial_dirty_r[t]);
+      done_pick.any_error      = done_pick.any_error | (done_grant[t] & any_error_r[t]);
+      done_pick.kept_copy      = done_pick.kept_copy | (done_grant[t] ? kept_copy_r[t] : '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) done_valid_r <= 1'b0;
+    else done_valid_r <= done_grant_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (done_grant_valid) done_r <= done_pick;
+  end
+
+  assign o_done_valid = done_valid_r;
+  assign o_done       = done_r;
+
+  // response fields that gathering does not use
+  logic unused_inputs;
+  assign unused_inputs = ^{i_rsp.tgt_id, i_rsp.src_id[NODE_W-1:CLUSTER_W], i_rsp.txn_id,
+                           i_rsp.fwd_state, i_rsp.dbid, i_rsp.pcrd_type, i_rsp.qos, i_dat.trk,
+                           i_dat.be_empty, i_dat.be_full, i_dat_src[NODE_W-1:CLUSTER_W], i_cmd.trk,
+                           fwd_head.trk, fwd_full, fwd_count};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  localparam trk_idx_t LAST_TRK = trk_idx_t'(NUM_TRACKERS - 1);
+
+  a_cmd_idle_tracker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> !busy_r[cmd_line])
+  else $error("th_snoop: command for busy tracker %0d", i_cmd.trk);
+
+  a_cmd_has_targets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid |-> (i_cmd.targets != '0) && (!i_cmd.forward || $onehot(
+      i_cmd.targets
+  )))
+  else $error("th_snoop: tracker %0d command with targets %h", i_cmd.trk, i_cmd.targets);
+
+  if (NUM_TRACKERS < 2 ** TRK_W) begin : g_range_check
+    a_index_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (!i_cmd_valid || i_cmd.trk <= LAST_TRK) && (!i_dat_valid || i_dat.trk <= LAST_TRK))
+    else $error("th_snoop: tracker index beyond NUM_TRACKERS");
+  end
+
+  a_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid |-> is_cluster(
+      i_rsp.src_id
+  ) && (i_rsp.txn_id <= TXN_W'(LAST_TRK)) &&
+      ((awaiting_r[rsp_line] & ~pending_r[rsp_line] & rsp_cluster) != '0))
+  else
+    $error(
+        "th_snoop: response from node %0d for tracker %0d not expected", i_rsp.src_id, i_rsp.txn_id
+    );
+
+  a_dat_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dat_valid |-> is_cluster(
+      i_dat_src
+  ) && ((awaiting_r[dat_line] & ~pending_r[dat_line] & dat_cluster) != '0))
+  else
+    $error("th_snoop: snoop data from node %0d for tracker %0d not expected", i_dat_src, i_dat.trk);
+
+  a_rsp_dat_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_rsp_valid && i_dat_valid && rsp_line == dat_line) |-> (rsp_cluster != dat_cluster))
+  else $error("th_snoop: node %0d answered tracker %0d twice in one cycle", i_dat_src, i_dat.trk);
+
+  a_credit_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mc_send |-> (credits >= MULTICAST_MIN_CREDITS) && fwd_empty)
+  else $error("th_snoop: multicast snoop took the reserved credit");
+
+  a_link_has_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_valid |-> link_ready)
+  else $error("th_snoop: snoop sent without a credit");
+
+  a_send_stage_matches_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mc_valid_r |-> (mc_targets_r != '0) && (mc_targets_r == pending_r[mc_line_r])
+                     && (mc_onehot_r == (NUM_TRACKERS'(1) << mc_line_r)))
+  else $error("th_snoop: send stage disagrees with tracker %0d pending targets", mc_line_r);
+
+  a_done_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      done_grant_valid |-> busy_r[done_grant_idx] && (awaiting_r[done_grant_idx] == '0)
+                           && (pending_r[done_grant_idx] == '0))
+  else $error("th_snoop: done report for tracker %0d with snoops outstanding", done_grant_idx);
+
+  for (genvar t = 0; t < NUM_TRACKERS; t++) begin : g_trk_check
+    a_pending_awaited :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ((pending_r[t] & ~awaiting_r[t]) == '0) && ((awaiting_r[t] == '0) || busy_r[t]))
+    else $error("th_snoop: tracker %0d pending or awaiting targets while idle", t);
+  end
+`endif
+
+endmodule
