@@ -1,0 +1,111 @@
+==================================
+Tenorite-HN Design Review Findings
+==================================
+
+The slice architecture was reviewed before design work by reviewers who had
+no part in it and who worked concrete cases through it. Each finding below
+was shown with a failing case and has been fixed in the architecture. None
+of the covering tests has been run yet, so every entry in the last column is
+a plan, not a result.
+
+1. Findings
+===========
+
+The findings are given in the following table. Severity is high when the
+case corrupts data, hangs or misses a stated target, and medium when it
+loses information or bookkeeping without corrupting data.
+
+====  ==============================  ========  ==============================  ==============================
+ID    Failing case                    Severity  Fix                             Coverage
+====  ==============================  ========  ==============================  ==============================
+R1    An SF or SLC way is chosen as   high      Ways of lines with any hazard   planned: SF and SLC set
+      victim while its line has a               entry are locked. The way       conflict with a chain on the
+      chain in flight, so a waiter              record passes along the chain.  victim line, and the Murphi
+      later reads stale memory, or              A full locked SF set parks the  pipeline model with victim
+      copy-back data lands under a              pass, and an SLC set with no    choice
+      new tag                                   unlocked way does not allocate
+R2    Atomic operand and old data     high      Operands go to a separate       planned: AtomicLoad ADD on a
+      share one rank-merged buffer,             store in th_atomic, and         line held SD elsewhere, with
+      so the operand hides the                  InitialData is taken before     snoop data before and after
+      snooped old value                         the result is written           the operand
+R3    A forwarding snoop to an owner  high      Every DCT plan holds a          planned: DCT to an owner that
+      that dropped the line is not              fallback, and a forwarding      evicted silently and to one
+      forwarded, and the read hangs             owner keeps the dirty state     with a copy-back in flight,
+                                                                                random runs with silent
+                                                                                eviction
+R4    An immediate write leaves a     high      The pass invalidates a clean    planned: full and partial
+      stale SLC copy that a later               SLC hit, and a dirty SLC hit    immediate writes to lines
+      read or eviction returns                  is updated in place without     clean and dirty in the SLC,
+                                                DWT                             then read and eviction
+R5    An allocating fill that         high      An allocating plan always       planned: DERR on an
+      returns an error leaves a                 writes its way, with poison on  allocating fill, then a hit
+      valid tag over the previous               error                           returns poison and the log
+      occupant's bytes                                                          holds the error
+R6    Maintenance or scrub runs       high      Nothing launches and no         planned: APB maintenance in
+      during the tag sweep and                  credits are issued until the    the first cycle after reset,
+      writes garbage                            sweep ends, and maintenance     and a request on the first
+                                                waits behind busy               credit, from random RAM state
+R7    A stuck tag bit makes every     high      The replay after a scrub        planned: forced stuck bit in
+      pass to its set abort and                 decides on the corrected words  a tag RAM model under traffic,
+      replay forever                            and logs a repeat as a hard     traffic completes and the log
+                                                error                           shows the hard error
+R8    Passes short of a downstream    high      Downstream entries are taken    planned: memory-bound
+      entry or victim resource spin             at the send step, short passes  saturation with SLC hits from
+      in the replay FIFO and starve             park and are woken oldest-      other clusters, hit latency
+      new requests                              first, and P0 serves its        printed
+                                                sources round-robin
+R9    A DMT read error goes straight  medium    The subordinate sends           planned: DERR on a DMT read is
+      to the requester and is never             ReadReceipt with RespErr after  logged
+      logged                                    every read
+R10   A request from a non-cluster    medium    The source is checked before    planned: non-cluster request
+      node is retried into another              the retry path and answered by  while trackers are full,
+      cluster's credit slot                     the error responder             credit counts stay exact
+R11   Dirty SLC victims hold          high      Dirty victims use the write-    planned: throughput workload
+      internal trackers for a                   back pool, and                  with copy-backs that evict
+      memory round trip and cap                 INTERNAL_TRACKERS is a floor    dirty lines, figure printed
+      throughput near 0.2 lines per
+      cycle
+R12   A 32-target broadcast holds     high      Forwarding snoops go ahead of   planned: DCT latency measured
+      tx_snp and delays a DCT snoop             multicast with one reserved     alone and during a broadcast
+      past its 8-cycle target                   credit and a direct P3
+                                                hand-off
+R13   The reduced build is too large  high      Line buffers in word lanes,     planned: make synth cell and
+      to place and route whole on               early whole synthesis, make     flop counts of the reduced
+      the available machines                    pnr unit by unit from one       build, make pnr per unit
+                                                config and SDC
+R14   The retry bounds were never     high      Reservation floors, an age      planned: wide set, hot set and
+      computed and fail under a                 limit, and slice writes         single-line convoy saturation
+      hot-line convoy                           released at DBIDResp. The       runs printing the longest wait
+                                                bounds are computed in the      per class
+                                                interface specification
+R15   An SF victim whose line still   high      At P2 the victim address is     planned: SF back-invalidation
+      has an SLC write-back entry in            compared with every write-back  of a line whose dirty SLC
+      flight is not locked, so its              entry, and on a match the       victim is still being written
+      dirty snoop data can reach                victim flow waits behind that   back
+      memory before the older                   entry
+      write-back
+R16   A copy-back from a cluster      high      The copy-back plan decides on   planned: copy-back after a
+      that has lost the line brings             the data state. State I keeps   snoop took the line, with and
+      state I and no bytes, leaving             an existing SLC copy and fills  without an SLC copy and with
+      a newly allocated SLC way                 a new way from memory first     allocation on
+      holding leftover bytes
+R17   A tracker index reused as a     high      Downstream TxnIDs are 0x80      planned: back-to-back reuse of
+      downstream TxnID while an old             plus the downstream table       a tracker while a slow
+      subordinate response is still             index, and the entry frees      subordinate still owes
+      outstanding reaches the new               only after the last             ReadReceipt or Persist
+      transaction                               subordinate response and any
+                                                DMT CompAck
+R18   A woken request is locked out   high      Lock masks exclude ways         planned: chain of three
+      of the SF ways recorded by its            recorded by the pass's own      requests on one line in a
+      own line's chain, parks and               line, and a pass that misses    full SF set, and the Murphi
+      never wakes                               with an inherited record        pipeline model
+                                                allocates that way
+R19   Dirty snoop data is written     high      At P3 the dirty bit is set on   planned: DCT fallback and
+      into an SLC way whose tag says            every SLC copy the plan may     back-invalidation returning
+      clean, and is later dropped as            update with snooped dirty       dirty data into a clean SLC
+      a clean victim                            data                            copy, then eviction
+R20   Stored poison bits have no      medium    Each word's poison bit is       planned: single and double
+      protection, so a flip silently            encoded with its data, SECDED   flips on poison bits in the
+      poisons or unpoisons a word               over 65 bits, so a data row is  SLC and write-back pool RAM
+                                                584 bits                        models
+====  ==============================  ========  ==============================  ==============================

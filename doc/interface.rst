@@ -1,0 +1,1576 @@
+=====================================
+Tenorite-HN Slice Interface
+=====================================
+
+The slice is the home node for one sixteenth of physical memory. It
+serializes every request to the lines it owns, keeps an inclusive snoop
+filter (SF) over the 32 cluster caches, holds a system-level cache (SLC) and
+issues reads and writes to the memory subordinates. Everything in this
+document is seen at the ports and registers, and a testbench built from it
+needs no knowledge of the RTL. The flit layouts and opcode values are the
+slice's own and claim conformance to no published standard.
+
+Two reference documents supply the transaction set and message names:
+"CHI write transaction flows" (immediate, write-zero, copy-back, combined
+write-plus-CMO and persist flows) and "Part 3: CHI transaction types and
+flows" (reads, DMT, DCT, separate responses, byte enables, DWT, atomics,
+dataless requests, CMOs and exclusives). Where this document fixes a
+sequence that differs from them, the difference is listed in section 10.
+
+1. Ports and Link Layer
+=======================
+
+1.1 Clock and reset
+-------------------
+
+All ports, including APB4, are synchronous to ``i_clk`` (450 MHz target).
+``i_rst_n`` is a synchronous active-low reset and the slice has no other
+reset domain, so a reset always covers the whole slice, its registers
+included.
+
+A reset drops every transaction in flight without a response. Link partners
+(mesh, cluster caches and subordinates) must be reset together with the
+slice, because the slice forgets every credit it has given or received. No
+port accepts a transfer while the logic behind it is in reset or
+initializing:
+
+* While ``i_rst_n`` is low, every ``o_*_lcrdv`` and ``o_*_flitv`` output is
+  low and APB4 transfers are not completed.
+* After ``i_rst_n`` rises, the slice invalidates every tag row in a sweep of
+  1,024 cycles (full build) or 128 cycles (reduced build). No receive credit
+  is issued and no request is taken into the pipeline during the sweep.
+* The first credit on each receive channel appears no later than cycle 1,032
+  (full) or 136 (reduced), where cycle 0 is the first rising edge that
+  samples ``i_rst_n`` high. The remaining seven credits follow one per cycle.
+* APB4 accesses are accepted from cycle 1. A set/way maintenance command
+  written during the sweep is held behind the busy bit until the sweep ends.
+
+1.2 Port list
+-------------
+
+The ports are listed in the following table. Flit widths are given in
+section 2. Every channel port has a one-bit flit valid, the flit itself and a
+one-bit link credit return in the opposite direction.
+
+=====================  =========  =====  =====================================
+Port                   Direction  Width  Description
+=====================  =========  =====  =====================================
+``i_clk``              in         1      Clock
+``i_rst_n``            in         1      Synchronous reset, active low
+``i_rx_req_flitv``     in         1      Request from a cluster valid
+``i_rx_req_flit``      in         127    Request flit
+``o_rx_req_lcrdv``     out        1      Request link credit to the mesh
+``o_tx_req_flitv``     out        1      Request to a subordinate valid
+``o_tx_req_flit``      out        127    Request flit
+``i_tx_req_lcrdv``     in         1      Request link credit from the mesh
+``o_tx_snp_flitv``     out        1      Snoop to a cluster valid
+``o_tx_snp_flit``      out        90     Snoop flit
+``i_tx_snp_lcrdv``     in         1      Snoop link credit from the mesh
+``i_rx_rsp_flitv``     in         1      Response from a cluster or subordinate
+``i_rx_rsp_flit``      in         48     Response flit
+``o_rx_rsp_lcrdv``     out        1      Response link credit to the mesh
+``o_tx_rsp_flitv``     out        1      Response from the slice valid
+``o_tx_rsp_flit``      out        48     Response flit
+``i_tx_rsp_lcrdv``     in         1      Response link credit from the mesh
+``i_rx_dat_flitv``     in         1      Data from a cluster or subordinate
+``i_rx_dat_flit``      in         634    Data flit
+``o_rx_dat_lcrdv``     out        1      Data link credit to the mesh
+``o_tx_dat_flitv``     out        1      Data from the slice valid
+``o_tx_dat_flit``      out        634    Data flit
+``i_tx_dat_lcrdv``     in         1      Data link credit from the mesh
+``i_psel``             in         1      APB4 select
+``i_penable``          in         1      APB4 enable
+``i_pwrite``           in         1      APB4 write
+``i_paddr``            in         12     APB4 byte address
+``i_pwdata``           in         32     APB4 write data
+``i_pstrb``            in         4      APB4 write strobes
+``i_pprot``            in         3      APB4 protection, ignored
+``o_prdata``           out        32     APB4 read data
+``o_pready``           out        1      APB4 ready
+``o_pslverr``          out        1      APB4 error
+``o_irq``              out        1      Level interrupt, see section 8
+=====================  =========  =====  =====================================
+
+1.3 Link layer
+--------------
+
+Each channel carries at most one flit per cycle. A sender may drive a flit
+only while it holds a credit, and spends one credit per flit. The rules are
+given in the following table.
+
+=============================  ===============================================
+Item                           Rule
+=============================  ===============================================
+Receive buffer                 8 flits on each of rx_req, rx_rsp and rx_dat
+Credit return                  One ``lcrdv`` pulse per cycle at most, each
+                               pulse is one credit, returned as a buffer slot
+                               frees
+Transmit credit counter        Holds up to 15 credits per channel. A partner
+                               must never have more than 15 credits
+                               outstanding to the slice
+Credits after reset            The slice holds no transmit credit. Partners
+                               return credits after reset as they see fit
+Delivery order                 In order between one source and one target on
+                               one channel. No order across channels
+rx_rsp and rx_dat              Always drain at one flit per cycle, because
+                               every inbound response and data flit has a
+                               sink reserved before the message that causes it
+rx_req                         May stall when the request path is busy, but
+                               never blocks another channel
+=============================  ===============================================
+
+2. Flits and Fields
+===================
+
+2.1 Flit layouts
+----------------
+
+Each flit is a packed vector with the first field listed at the most
+significant end. Every field is an unsigned binary value. The request flit is
+127 bits wide and is laid out as in the following table.
+
+================  =====  ==========  =========================================
+Field             Width  Bits        Use
+================  =====  ==========  =========================================
+TgtID             7      [126:120]   Destination node
+SrcID             7      [119:113]   Sending node
+TxnID             8      [112:105]   Transaction ID of the sender
+ReturnNID         7      [104:98]    Downstream only, node that receives data
+                                     or DBIDResp (DMT, DWT)
+ReturnTxnID       8      [97:90]     Downstream only, TxnID used toward
+                                     ReturnNID
+StashNID          7      [89:83]     Stash target
+StashNIDValid     1      [82]        StashNID is meaningful
+Opcode            7      [81:75]     Request opcode, table 2.2
+Size              3      [74:72]     log2 of the byte count, 0 to 6
+Addr              48     [71:24]     Byte address
+SnpAttr           1      [23]        Carried, not used by the slice
+Order             2      [22:21]     Nonzero marks an ordered write
+PCrdType          1      [20]        Always 0
+AllowRetry        1      [19]        1 on a first send, 0 on a re-send that
+                                     uses a granted credit
+ExpCompAck        1      [18]        Requester will send CompAck
+Excl              1      [17]        Exclusive access
+DoDWT             1      [16]        Downstream only, direct write transfer
+MemCacheable      1      [15]        Carried, not used by the slice
+MemAllocate       1      [14]        Carried, not used by the slice
+MemDevice         1      [13]        Carried, not used by the slice
+MemEWA            1      [12]        Carried, not used by the slice
+LPID              6      [11:6]      Logical processor, {cluster, core}
+QoS               4      [5:2]       QoS, class is QoS[3:2]
+PGroup            2      [1:0]       SLC partition group
+================  =====  ==========  =========================================
+
+The response flit is 48 bits wide and is laid out as in the following table.
+
+================  =====  ==========  =========================================
+Field             Width  Bits        Use
+================  =====  ==========  =========================================
+TgtID             7      [47:41]     Destination node
+SrcID             7      [40:34]     Sending node
+TxnID             8      [33:26]     Transaction ID, table 2.9
+Opcode            5      [25:21]     Response opcode, table 2.3
+RespErr           2      [20:19]     Table 2.6
+Resp              3      [18:16]     Cache state, table 2.7
+FwdState          3      [15:13]     State forwarded, SnpRespFwded only
+DBID              8      [12:5]      Data buffer ID, table 2.9
+PCrdType          1      [4]         Always 0
+QoS               4      [3:0]       QoS, PCrdGrant names its class here
+================  =====  ==========  =========================================
+
+The snoop flit is 90 bits wide and is laid out as in the following table.
+
+================  =====  ==========  =========================================
+Field             Width  Bits        Use
+================  =====  ==========  =========================================
+TgtID             7      [89:83]     Snooped cluster
+SrcID             7      [82:76]     The slice
+TxnID             8      [75:68]     Tracker index of the slice
+FwdNID            7      [67:61]     Forwarding snoops, requester node
+FwdTxnID          8      [60:53]     Forwarding snoops, requester TxnID
+Opcode            5      [52:48]     Snoop opcode, table 2.4
+Addr              42     [47:6]      Line address, PA[47:6]
+RetToSrc          1      [5]         Always 0
+DoNotGoToSD       1      [4]         1 on every non-forwarding snoop
+QoS               4      [3:0]       QoS of the transaction
+================  =====  ==========  =========================================
+
+The data flit is 634 bits wide and carries a whole line, so there are no
+beats. Byte n of the line (address offset n) is Data[8n+7:8n] and is
+enabled by BE[n]. Poison bit w covers bytes 8w to 8w+7. The layout is given
+in the following table.
+
+================  =====  ==========  =========================================
+Field             Width  Bits        Use
+================  =====  ==========  =========================================
+TgtID             7      [633:627]   Destination node
+SrcID             7      [626:620]   Sending node
+TxnID             8      [619:612]   Transaction ID, table 2.9
+HomeNID           7      [611:605]   The slice, on CompData and DataSepResp
+Opcode            4      [604:601]   Data opcode, table 2.5
+RespErr           2      [600:599]   Table 2.6
+Resp              3      [598:596]   Cache state, table 2.7
+DBID              8      [595:588]   Where CompAck goes, table 2.9
+QoS               4      [587:584]   QoS of the transaction
+Poison            8      [583:576]   One bit per 64-bit word
+BE                64     [575:512]   Byte enables
+Data              512    [511:0]     Line data, little-endian
+================  =====  ==========  =========================================
+
+2.2 Request opcodes
+-------------------
+
+Every request opcode is listed in the following table with the sizes it
+allows. A request whose opcode is missing from the table, or whose size or
+address breaks the rule in its row, is malformed (section 3). "Line" means
+Size = 6 and Addr[5:0] = 0. "Aligned" means the address is a multiple of the
+byte count.
+
+======  ====================================  =================================
+Value   Opcode                                Size and address
+======  ====================================  =================================
+0x00    ReadNoSnp                             1 to 64 bytes, aligned
+0x01    ReadOnce                              1 to 64 bytes, aligned
+0x02    ReadOnceCleanInvalid                  1 to 64 bytes, aligned
+0x03    ReadOnceMakeInvalid                   1 to 64 bytes, aligned
+0x04    ReadClean                             Line
+0x05    ReadNotSharedDirty                    Line
+0x06    ReadShared                            Line
+0x07    ReadUnique                            Line
+0x08    ReadPreferUnique                      Line
+0x09    MakeReadUnique                        Line
+0x0A    ReadNoSnpSep                          Sent downstream only, malformed
+                                              from a cluster
+0x10    CleanUnique                           Line
+0x11    MakeUnique                            Line
+0x12    Evict                                 Line
+0x13    StashOnceUnique                       Line
+0x14    StashOnceShared                       Line
+0x18    CleanShared                           Line
+0x19    CleanSharedPersist                    Line
+0x1A    CleanSharedPersistSep                 Line
+0x1B    CleanInvalid                          Line
+0x1C    MakeInvalid                           Line
+0x20    WriteNoSnpPtl                         1 to 64 bytes, aligned
+0x21    WriteNoSnpFull                        Line
+0x22    WriteUniquePtl                        1 to 64 bytes, aligned
+0x23    WriteUniqueFull                       Line
+0x24    WriteNoSnpZero                        Line
+0x25    WriteUniqueZero                       Line
+0x26    WriteUniqueFullStash                  Line
+0x28    WriteBackPtl                          Line
+0x29    WriteBackFull                         Line
+0x2A    WriteCleanFull                        Line
+0x2B    WriteEvictFull                        Line
+0x2C    WriteEvictOrEvict                     Line
+0x30    WriteNoSnpFullCleanSh                 Line
+0x31    WriteNoSnpFullCleanInv                Line
+0x32    WriteNoSnpFullCleanShPerSep           Line
+0x33    WriteNoSnpPtlCleanSh                  1 to 64 bytes, aligned
+0x34    WriteNoSnpPtlCleanInv                 1 to 64 bytes, aligned
+0x35    WriteNoSnpPtlCleanShPerSep            1 to 64 bytes, aligned
+0x36    WriteUniqueFullCleanSh                Line
+0x37    WriteUniqueFullCleanShPerSep          Line
+0x38    WriteUniquePtlCleanSh                 1 to 64 bytes, aligned
+0x39    WriteUniquePtlCleanShPerSep           1 to 64 bytes, aligned
+0x3A    WriteBackFullCleanSh                  Line
+0x3B    WriteBackFullCleanInv                 Line
+0x3C    WriteBackFullCleanShPerSep            Line
+0x3D    WriteCleanFullCleanSh                 Line
+0x3E    WriteCleanFullCleanShPerSep           Line
+0x40    AtomicStore, operation in bits [2:0]  1, 2, 4 or 8 bytes, aligned
+  to
+0x47
+0x48    AtomicLoad, operation in bits [2:0]   1, 2, 4 or 8 bytes, aligned
+  to
+0x4F
+0x50    AtomicSwap                            1, 2, 4 or 8 bytes, aligned
+0x51    AtomicCompare                         2, 4, 8, 16 or 32 bytes (compare
+                                              and swap data together),
+                                              address aligned to half the size
+======  ====================================  =================================
+
+The atomic operation in opcode bits [2:0] is encoded as in the following
+table. Signed operations treat the operand as two's complement of the
+operand size.
+
+=====  =========  ============================================================
+Value  Operation  New value
+=====  =========  ============================================================
+0      ADD        old + operand, modulo the operand size
+1      CLR        old AND NOT operand
+2      EOR        old XOR operand
+3      SET        old OR operand
+4      SMAX       signed maximum of old and operand
+5      SMIN       signed minimum of old and operand
+6      UMAX       unsigned maximum of old and operand
+7      UMIN       unsigned minimum of old and operand
+=====  =========  ============================================================
+
+2.3 Response opcodes
+--------------------
+
+The response opcodes are listed in the following table.
+
+======  ===================  ============  ====================================
+Value   Opcode               Sent by       Meaning
+======  ===================  ============  ====================================
+0x01    SnpResp              cluster       Snoop answered, no data
+0x02    SnpRespFwded         cluster       Data forwarded to the requester
+0x03    CompAck              cluster       Completion seen by the requester
+0x04    RetryAck             slice         Request not accepted, wait for
+                                           PCrdGrant
+0x05    Comp                 slice, sub.   Completion
+0x06    CompDBIDResp         slice, sub.   Completion and write buffer
+0x07    DBIDResp             slice, sub.   Write buffer ready
+0x08    DBIDRespOrd          slice         Write buffer ready, ordered write
+                                           now serialized
+0x09    PCrdGrant            slice         Credit for one re-sent request
+0x0A    ReadReceipt          subordinate   Read finished, after its data
+0x0B    RespSepData          slice         Read accepted, data follows from
+                                           the subordinate
+0x0C    CompCMO              slice, sub.   Maintenance part complete
+0x0D    Persist              slice, sub.   Data is at the point of persistence
+0x0E    CompPersist          slice, sub.   CompCMO and Persist together
+0x0F    CompStashDone        none          Not used
+0x10    StashDone            none          Not used
+======  ===================  ============  ====================================
+
+2.4 Snoop opcodes
+-----------------
+
+The snoop opcodes are listed in the following table with the responses that
+a cluster may give. "PD" marks dirty data handed to the slice. A cluster
+with a copy-back in flight answers any snoop as if it held the line in I,
+returning its dirty copy-back data as SnpRespData with Resp I_PD when it has
+some (section 5).
+
+======  ======================  =============================================
+Value   Opcode                  Allowed responses and final snoopee state
+======  ======================  =============================================
+0x01    SnpShared               SnpResp SC or I, SnpRespData SC, SC_PD, I or
+                                I_PD. Never keeps SD (DoNotGoToSD is 1)
+0x02    SnpClean                As SnpShared
+0x03    SnpOnce                 Snoopee keeps its state. SnpResp with its
+                                state, or SnpRespData UC, SC, SD or I without
+                                PD, or SnpResp I
+0x04    SnpNotSharedDirty       As SnpShared
+0x05    SnpUnique               SnpResp I, SnpRespData I or I_PD,
+                                SnpRespDataPtl I_PD
+0x07    SnpCleanShared          SnpResp UC, SC or I, SnpRespData UC_PD,
+                                SC_PD or I_PD, SnpRespDataPtl I_PD
+0x08    SnpCleanInvalid         As SnpUnique
+0x09    SnpMakeInvalid          SnpResp I only
+0x11    SnpSharedFwd            Forwards CompData SC to FwdNID and answers
+                                SnpRespFwded (Resp SC or SD, FwdState SC),
+                                or does not forward and answers SnpResp I or
+                                SnpRespData I_PD
+0x12    SnpCleanFwd             As SnpSharedFwd
+0x13    SnpOnceFwd              Forwards CompData I and keeps its state
+                                (SnpRespFwded, FwdState I), or SnpResp I, or
+                                SnpRespData I_PD
+0x14    SnpNotSharedDirtyFwd    As SnpSharedFwd
+0x15    SnpUniqueFwd            Forwards CompData UC (clean) or UC_PD
+                                (dirty) and goes to I (SnpRespFwded Resp I),
+                                or SnpResp I, or SnpRespData I_PD
+0x1A    SnpStashUnique          SnpResp with the snoopee's state, no change
+0x1B    SnpStashShared          As SnpStashUnique
+======  ======================  =============================================
+
+SnpPreferUnique (0x06), SnpPreferUniqueFwd (0x16), SnpUniqueStash (0x18)
+and SnpMakeInvalidStash (0x19) are never sent.
+
+2.5 Data opcodes
+----------------
+
+The data opcodes are listed in the following table.
+
+======  ========================  ============================================
+Value   Opcode                    Use
+======  ========================  ============================================
+0x1     CompData                  Read data to a requester, or subordinate
+                                  read data to the slice
+0x2     SnpRespData               Snoop response with the whole line
+0x3     SnpRespDataPtl            Snoop response with partial dirty data
+0x4     SnpRespDataFwded          Never sent to the slice
+0x5     CopyBackWrData            Copy-back write data
+0x6     NonCopyBackWrData         Immediate, atomic and downstream write data
+0x7     NCBWrDataCompAck          NonCopyBackWrData with CompAck
+0x8     WriteDataCancel           Write cancelled, no bytes enabled
+0x9     DataSepResp               Subordinate data after RespSepData
+======  ========================  ============================================
+
+2.6 RespErr
+-----------
+
+RespErr is encoded as in the following table.
+
+=====  =======  ==============================================================
+Value  Name     Meaning
+=====  =======  ==============================================================
+0      OK       Normal. On an exclusive store, the store failed
+1      EXOK     Exclusive store passed, or non-snoopable exclusive load
+                monitored
+2      DERR     Data error, the data is poisoned or unreliable
+3      NDERR    Request not performed (malformed or bad source)
+=====  =======  ==============================================================
+
+2.7 Resp states
+---------------
+
+Resp carries a cache state, encoded as in the following table. On CompData
+and CopyBackWrData, UC_PD stands for UD and SD_PD for SD handed over dirty.
+On a snoop response, UC stands for UC or UD kept by the snoopee.
+
+=====  =====  ================================================================
+Value  Name   Meaning
+=====  =====  ================================================================
+0      I      Invalid
+1      SC     Shared clean
+2      UC     Unique clean
+3      SD     Shared dirty, kept by the sender
+4      I_PD   Invalid, dirty data passed
+5      SC_PD  Shared clean, dirty data passed
+6      UC_PD  Unique, dirty data passed (UD on CompData and copy-back data)
+7      SD_PD  Shared dirty passed (SD on copy-back data)
+=====  =====  ================================================================
+
+The subordinate's Comp for a DWT write reports a cancellation in Resp: 0
+means the data was written, 1 means the requester sent WriteDataCancel. Resp
+is 0 on every other subordinate response.
+
+2.8 Node IDs, QoS, LPID and partition group
+-------------------------------------------
+
+Node IDs are 7 bits, assigned as in the following table.
+
+=============  ===============================================================
+Node ID        Node
+=============  ===============================================================
+0 to 31        Clusters
+32 to 47       Slices, 32 + SLICE_ID
+48 to 55       DDR subordinates
+56, 57         Persistent-memory subordinates
+58 to 127      Unused. A request from any node other than 0 to 31 is refused
+               (section 3)
+=============  ===============================================================
+
+The subordinate of a line is chosen from its address by the persistent-memory
+windows and DDR interleave set in the register map (section 8).
+
+The QoS class is QoS[3:2], and class 3 is the highest. It sets the retry
+reservation (section 7) and is copied to every snoop, response and
+downstream request of the transaction. Flows started by the slice itself
+(back-invalidation, write-back, maintenance) use QoS 0xF.
+
+LPID is {cluster[4:0], core}, so every core of the 32 dual-core clusters has
+its own value. It selects the non-snoopable exclusive monitor entry.
+
+PGroup selects one of the four SLC partition masks for any SLC way the
+request allocates. It never restricts hits.
+
+2.9 Transaction IDs
+-------------------
+
+The slice uses three ID spaces, so that every inbound response and data flit
+indexes its sink directly. They are given in the following table.
+
+==============  ==============================================================
+Value           Meaning
+==============  ==============================================================
+0x00 to 0x7F    Tracker index (0 to NUM_TRACKERS-1). Used as the DBID of every
+                response and CompData the slice sends, and as the TxnID of
+                every snoop
+0x80 to 0xBF    0x80 plus the downstream table index. Used as the TxnID of
+                every downstream request, and therefore as the DBID in a
+                subordinate's DMT CompData, so that the requester's CompAck
+                reaches the downstream table
+0xFF            DBID of the error responder (section 3)
+==============  ==============================================================
+
+The field rules of every message are given in the following table. R is the
+requester, H the slice, C a snooped cluster and S the subordinate.
+
+===================  =====  ============  ============  =========================
+Message              TgtID  TxnID         DBID          Other fields
+===================  =====  ============  ============  =========================
+R to H request       H      R's own       n/a           AllowRetry 1 on first send
+H to R response      R      R's           tracker       RespErr, Resp
+H to R CompData      R      R's           tracker       HomeNID H, BE all ones
+                                                        except atomics (4.10)
+R to H write data    H      H's DBID      n/a           BE, Poison
+R to H CompAck       H      DBID of the   n/a
+                            completion
+H to C snoop         C      tracker       n/a           FwdNID R and FwdTxnID R's
+                                                        TxnID when forwarding
+C to H snoop resp.   H      snoop's       n/a
+C to R DCT CompData  R      FwdTxnID      snoop TxnID   HomeNID H
+H to S request       S      0x80+idx      n/a           ReturnNID, ReturnTxnID
+S to H response      H      0x80+idx      S's own       Resp, RespErr
+S to H CompData      H      0x80+idx      any           ReturnNID was H
+S to R DMT CompData  R      R's           0x80+idx      HomeNID H, Resp UC
+H to S write data    S      S's DBID      n/a           BE, Poison
+===================  =====  ============  ============  =========================
+
+3. Request Checks and Errors
+============================
+
+3.1 Checks at intake
+--------------------
+
+Every request is checked in the following order as it leaves the request
+receive buffer.
+
+1. Source. A request whose SrcID is not a cluster (0 to 31) is refused.
+2. Form. A request whose opcode is not in table 2.2, or whose Size or Addr
+   breaks its row, is malformed.
+3. Tracker. A good request gets a tracker, or RetryAck (section 4.17).
+
+Refused and malformed requests never take a tracker, are never retried and
+never change any cache, SF or SLC state. They are answered by the error
+responder, one at a time in arrival order, while later requests wait in the
+receive buffer. The error responder answers with the following messages.
+
+=========================================  ===================================
+Request                                    Answer
+=========================================  ===================================
+Opcode in table 2.2 that carries write     CompDBIDResp, RespErr NDERR, DBID
+data (immediate writes except Zero,        0xFF. The write data (or
+copy-backs except WriteEvictOrEvict,       WriteDataCancel) sent to DBID 0xFF
+atomics)                                   is taken and dropped
+Any other request                          Comp, RespErr NDERR, Resp I
+=========================================  ===================================
+
+The requester sends no CompAck after an error responder answer. Each event
+is logged (bad source or malformed, with address and SrcID) and can raise
+``o_irq``.
+
+3.2 Error actions
+-----------------
+
+The action for each error case is given in the following table.
+
+===========================  =================================================
+Error                        Action
+===========================  =================================================
+Single-bit tag error (SF or  Corrected and written back, the request is
+SLC)                         replayed on the corrected row and completes
+                             normally. Logged as corrected. A repeat on the
+                             replay is logged as a hard error
+Double-bit tag error         The way is invalidated and the error logged as
+                             uncorrectable with its set and way, interrupt.
+                             Coherence of that line is lost
+Single-bit data error (SLC   Corrected on read and logged
+or write-back pool)
+Double-bit data error        The word is returned with its poison bit set and
+                             the poison stays with the line. Logged, interrupt
+Poisoned write data          Poison is kept with the word in the SLC and sent
+                             downstream with it. Not an error of the slice
+Subordinate RespErr DERR or  Passed in the CompData or Comp of the requester
+NDERR (Comp, CompData,       where one is still to be sent, logged. An
+ReadReceipt)                 allocating fill that returns an error is written
+                             to the SLC with every poison bit set
+WriteDataCancel from the     The requester's bytes have no effect, the flow
+requester                    completes normally, logged
+DWT cancel reported in the   The flow completes normally, logged
+subordinate's Comp
+Malformed request or bad     Section 3.1
+source
+===========================  =================================================
+
+4. Transaction Flows
+====================
+
+4.1 How flows are built
+-----------------------
+
+A request passes the slice pipeline once. The pass reads the SF and SLC,
+decides the whole flow and writes the final SF and SLC tag state. The flow
+then runs as a plan of independent steps: snoops, downstream read, downstream
+write, SLC data read and write, responses to the requester, wait for write
+data and wait for CompAck. A snoop result may select between two prepared
+steps (the DCT fallback), but never changes the SF or SLC tags. A step runs
+as soon as what it waits for has arrived, so two steps with no dependence may
+appear in either order at the ports. The tables below give one legal order
+and state which orders are free.
+
+The line is held from the pass until the flow releases it (the "release"
+column). A later request to the same line, from any source, waits until
+then and sees every effect of the earlier one.
+
+The following terms are used in the flow tables.
+
+=================  ===========================================================
+Term               Meaning
+=================  ===========================================================
+R                  The requester
+O                  The owner recorded by the SF, if it is not R
+Others             Clusters listed in the SF presence vector other than R
+S                  The subordinate of the line
+SLC hit            The line is valid in the SLC, clean or dirty
+Grant              Resp of the CompData or Comp sent to R
+Memory read        Downstream ReadNoSnp with ReturnNID H, data to the slice
+DMT                Downstream ReadNoSnp with ReturnNID R, CompData UC from S
+Sep                Downstream ReadNoSnpSep with ReturnNID R
+Write down         Downstream WriteNoSnpFull if all 64 bytes are valid,
+                   otherwise WriteNoSnpPtl with the valid bytes enabled
+=================  ===========================================================
+
+Data from several sources is merged per byte with a fixed priority, highest
+first: the requester's data (including zero fill and atomic results), dirty
+snoop data, SLC data, memory data. The merge gives the same line in any
+arrival order. An SLC way allocated by a flow is always written with a whole
+line, so bytes that no other source supplies are first read from memory. A
+fill that returns an error is written with every poison bit set.
+
+4.2 Reads
+---------
+
+The following table gives the decision for every read. Shared reads are
+ReadClean, ReadNotSharedDirty and ReadShared. Unique reads are ReadUnique,
+ReadPreferUnique and MakeReadUnique. Once reads are ReadOnce,
+ReadOnceCleanInvalid and ReadOnceMakeInvalid, whose hints are not acted on.
+
+==============  ===========================  ================  =============  =================
+Read            SF state                     Snoops            Grant          Final SF
+==============  ===========================  ================  =============  =================
+Shared          No others                    none              UC             {R}, owner R
+Shared          Others, no O                 none              SC             add R
+Shared          O, DCT enabled               SnpSharedFwd,     SC             add R, owner O
+                                             SnpCleanFwd or
+                                             SnpNotShared-
+                                             DirtyFwd to O
+Shared          O, DCT disabled              SnpShared,        SC             add R, no owner
+                                             SnpClean or
+                                             SnpNotShared-
+                                             Dirty to O
+Unique          No others                    none              UC             {R}, owner R
+Unique          O is the only other, DCT     SnpUniqueFwd to   UC or UD       {R}, owner R
+                enabled                      O
+Unique          Any other case with others   SnpUnique to      UC, or UD if   {R}, owner R
+                                             every other       dirty data
+                                                               returned
+Once            No O                         none              I              unchanged
+Once            O, DCT enabled               SnpOnceFwd to O   I              unchanged
+Once            O, DCT disabled              SnpOnce to O      I              unchanged
+ReadNoSnp       any                          none              I              unchanged
+==============  ===========================  ================  =============  =================
+
+Data comes from the first source in this list that applies: the forwarding
+owner (DCT), dirty or clean snoop data returned to the slice, the SLC, then
+memory. A memory read uses DMT when all of the following hold, and otherwise
+goes through the slice: DMT is enabled, the read does not allocate in the SLC,
+R set ExpCompAck, the request is not a ReadNoSnp with Excl, the grant is UC
+or I, and every snoop of the flow has been answered. A once read or ReadNoSnp without ExpCompAck that would
+use DMT uses Sep instead. Dirty data returned to a shared or once read is
+written to the SLC copy if the line is an SLC hit, otherwise written down.
+Dirty data returned to a unique read is handed to R with grant UD and not
+written. A read allocates in the SLC only on a miss and only when its class
+is enabled (section 8). An allocated way is filled with the line the
+requester receives.
+
+The release is at the last of: every snoop answered, CompData sent (or DMT
+data known sent by ReadReceipt), every slice write accepted, and CompAck
+received when R set ExpCompAck.
+
+The sequence for a read served by the SLC is given in the following table.
+
+====  ======  ========  ==============  ======================================
+Step  From    To        Message         Key fields
+====  ======  ========  ==============  ======================================
+1     R       H         ReadShared      TxnID t, ExpCompAck 1
+2     H       R         CompData        TxnID t, DBID k, Resp UC or SC
+3     R       H         CompAck         TxnID k
+====  ======  ========  ==============  ======================================
+
+The sequence for a read with DMT is given in the following table. Steps 4 and
+5 are in either order.
+
+====  ======  ========  ==============  ======================================
+Step  From    To        Message         Key fields
+====  ======  ========  ==============  ======================================
+1     R       H         ReadShared      TxnID t, ExpCompAck 1
+2     H       S         ReadNoSnp       TxnID m = 0x80+idx, ReturnNID R,
+                                        ReturnTxnID t, ExpCompAck 1
+3     S       R         CompData        TxnID t, HomeNID H, DBID m, Resp UC
+4     S       H         ReadReceipt     TxnID m, RespErr
+5     R       H         CompAck         TxnID m
+====  ======  ========  ==============  ======================================
+
+The sequence for a read with DCT is given in the following table. Steps 3
+and 4 are in either order, and step 5 follows step 3.
+
+====  ======  ========  ==============  ======================================
+Step  From    To        Message         Key fields
+====  ======  ========  ==============  ======================================
+1     R       H         ReadShared      TxnID t, ExpCompAck 1
+2     H       O         SnpSharedFwd    TxnID k, FwdNID R, FwdTxnID t
+3     O       R         CompData        TxnID t, HomeNID H, DBID k, Resp SC
+4     O       H         SnpRespFwded    TxnID k, Resp SC or SD, FwdState SC
+5     R       H         CompAck         TxnID k
+====  ======  ========  ==============  ======================================
+
+When the owner does not forward, the flow takes its fallback, given in the
+following table. The SF and SLC tags are as decided at the pass.
+
+=====================  =======================================================
+Owner's answer         Fallback
+=====================  =======================================================
+SnpRespData I_PD or    Shared or once read: CompData from the slice with the
+SnpRespDataPtl I_PD    grant (SC or I), merged over SLC or memory data as
+                       needed, and the dirty data written to the SLC copy if
+                       the line is an SLC hit, otherwise written down.
+                       Unique read: CompData UD from the slice, nothing
+                       written
+SnpResp I              CompData from the SLC copy if the line is an SLC hit,
+                       otherwise from memory. DMT is used under the usual
+                       rule, so only a unique read fallback can use it
+=====================  =======================================================
+
+The sequence for a once read or ReadNoSnp without CompAck that misses the SLC
+is given in the following table. Steps 3 and 4 are in either order. The
+release is at step 5.
+
+====  ======  ========  ==============  ======================================
+Step  From    To        Message         Key fields
+====  ======  ========  ==============  ======================================
+1     R       H         ReadOnce        TxnID t, ExpCompAck 0
+2     H       S         ReadNoSnpSep    TxnID m, ReturnNID R, ReturnTxnID t
+3     H       R         RespSepData     TxnID t, DBID k, Resp I
+4     S       R         DataSepResp     TxnID t, HomeNID H, Resp I
+5     S       H         ReadReceipt     TxnID m, RespErr
+====  ======  ========  ==============  ======================================
+
+RespSepData is sent once the ReadNoSnpSep has left the slice.
+
+A unique read with others present sends its snoops first and takes its data
+only after every snoop is answered, as in the following table.
+
+====  ======  ========  ==============  ======================================
+Step  From    To        Message         Key fields
+====  ======  ========  ==============  ======================================
+1     R       H         ReadUnique      TxnID t, ExpCompAck 1
+2     H       each C    SnpUnique       TxnID k
+3     C       H         SnpResp or      TxnID k, Resp I or I_PD
+                        SnpRespData
+4     H or S  R         CompData        Resp UD if dirty data returned, else
+                                        UC from the SLC, through the slice or
+                                        by DMT
+5     R       H         CompAck         TxnID k (m with DMT)
+====  ======  ========  ==============  ======================================
+
+4.3 Dataless requests
+---------------------
+
+Every dataless request is answered with one Comp, as given in the following
+table. CleanUnique and MakeUnique require ExpCompAck and are released at
+CompAck. The others are released when Comp is sent.
+
+=================  ===================  ============  ===========  ===========
+Request            Snoops               Dirty data    Comp Resp    Final SF
+=================  ===================  ============  ===========  ===========
+CleanUnique        SnpCleanInvalid to   To SLC copy   UC           {R}, owner
+                   every other          if hit, else               R
+                                        written down
+MakeUnique         SnpMakeInvalid to    none          UC           {R}, owner
+                   every other                                     R
+Evict              none                 n/a           I            R removed
+StashOnceUnique    SnpStashUnique to    n/a           I            unchanged
+                   StashNID
+StashOnceShared    SnpStashShared to    n/a           I            unchanged
+                   StashNID
+=================  ===================  ============  ===========  ===========
+
+Comp is sent after every snoop of the flow is answered and any dirty data is
+written (SLC written, or the downstream write accepted and its data sent). A
+stash snoop is sent only when StashNIDValid is 1, StashNID is a cluster and
+StashNID is not R. The stash target answers SnpResp and keeps its state. The
+response flit has no data-pull field, so a target that wants the line sends
+its own read. The SLC copy is unchanged by every dataless request.
+
+4.4 Cache maintenance
+---------------------
+
+The slice is the point of coherence, so CleanShared, CleanInvalid and
+MakeInvalid act on the cluster caches only and may leave dirty data in the
+SLC. Persistent CMOs take every dirty copy down to the subordinate. The
+requester must already hold the line clean (CleanShared forms) or invalid
+(CleanInvalid and MakeInvalid) and is not snooped. The table below gives the
+decision.
+
+=======================  ===================  ===========================  =================
+CMO                      Snoops to others     Dirty data                   Final SF and SLC
+=======================  ===================  ===========================  =================
+CleanShared              SnpCleanShared       To SLC copy if hit, else     SF unchanged
+                                              written down
+CleanSharedPersist,      SnpCleanShared       Snooped and SLC-dirty data   SF unchanged, SLC
+CleanSharedPersistSep                         written down                 copy invalidated
+CleanInvalid             SnpCleanInvalid      To SLC copy if hit, else     SF entry removed
+                                              written down
+MakeInvalid              SnpMakeInvalid       Dropped                      SF entry removed,
+                                                                           SLC unchanged
+=======================  ===================  ===========================  =================
+
+CleanShared, CleanInvalid and MakeInvalid complete with one Comp when every
+snoop is answered and any write is accepted. The persistent CMOs send
+CleanSharedPersistSep to S after the write of dirty data has been accepted
+(or at once when there is none). CleanSharedPersist then completes with one
+Comp after both CompCMO and Persist from S. CleanSharedPersistSep completes
+with Comp once S has sent CompCMO and with Persist once S has sent Persist.
+Comp is never sent after Persist, so when S's Persist arrives first, or both
+are known before Comp leaves, R receives one CompPersist instead. The
+sequence is given in the following table.
+
+====  ======  ========  ======================  ==============================
+Step  From    To        Message                 Key fields
+====  ======  ========  ======================  ==============================
+1     R       H         CleanSharedPersistSep   TxnID t
+2     H       each C    SnpCleanShared          TxnID k
+3     C       H         SnpResp or              TxnID k
+                        SnpRespData
+4     H       S         WriteNoSnpFull or Ptl   If dirty data exists, with
+                                                DBIDResp, data and Comp as in
+                                                section 4.16
+5     H       S         CleanSharedPersistSep   TxnID m, after step 4 is
+                                                accepted
+6     S       H         CompCMO                 TxnID m
+7     H       R         Comp                    TxnID t, DBID k
+8     S       H         Persist                 TxnID m
+9     H       R         Persist                 TxnID t
+====  ======  ========  ======================  ==============================
+
+S may send CompPersist in place of steps 6 and 8, in which case R receives
+CompPersist in place of steps 7 and 9. The line is released at the last
+response to R.
+
+4.5 Immediate writes
+--------------------
+
+WriteNoSnp sends no snoops. WriteUnique (all forms) sends SnpCleanInvalid to
+every other cluster listed in the SF. The requester must hold no copy, and
+the final SF entry is removed (WriteUnique) or unchanged (WriteNoSnp). The
+SLC copy is handled at the pass: a clean copy is invalidated, a dirty copy
+stays and is updated in place with the merged line, and an allocating write
+on a miss takes a way (default off).
+
+The slice chooses DWT at the pass when all of the following hold: DWT is
+enabled, the request carries data (not Zero), Order is 0, Excl is 0, the SF
+records no owner other than R, the line is not dirty in the SLC and the write
+does not allocate. Because dirty cluster data is always recorded by an owner,
+a DWT write never meets snooped dirty data, so a cancelled DWT write loses
+nothing. A DWT write is sent to S after every snoop is answered.
+
+Without DWT the slice takes the data, merges it over any dirty snoop data
+(SnpRespDataPtl included) and the SLC copy, and writes the result to the
+dirty SLC copy in place, or to an allocated way, or down. The response form
+to R depends only on the pass, as given in the following table.
+
+===========================  =================================================
+Case                         Responses from the slice to R
+===========================  =================================================
+DWT                          Comp after S's Comp. S sends DBIDResp to R
+Order nonzero                DBIDRespOrd at the pass, then Comp when every
+                             snoop is answered
+No snoops sent               CompDBIDResp at the pass
+Snoops sent                  DBIDResp at the pass, then Comp when every snoop
+                             is answered
+===========================  =================================================
+
+The requester sends its data after DBIDResp, DBIDRespOrd or CompDBIDResp,
+as NonCopyBackWrData, or as NCBWrDataCompAck when it has already received
+Comp and set ExpCompAck, or as WriteDataCancel. When ExpCompAck is set and
+data was sent without CompAck, R sends CompAck after it has received Comp.
+An ordered write must set ExpCompAck. WriteDataCancel writes none of R's
+bytes, but dirty snoop data already collected is still written. The line is
+released at the last of: Comp sent, data received, the merged write
+committed (SLC written, or S's DBIDResp received and the data sent), S's Comp
+for a DWT write, and CompAck when expected.
+
+The sequence without DWT, with snoops and with CompAck is given in the
+following table. Step 4 may come before step 3.
+
+====  ======  ========  ==================  ==================================
+Step  From    To        Message             Key fields
+====  ======  ========  ==================  ==================================
+1     R       H         WriteUniquePtl      TxnID t, ExpCompAck 1
+2     H       R         DBIDResp            TxnID t, DBID k
+3     H       each C    SnpCleanInvalid     TxnID k
+4     R       H         NonCopyBackWrData   TxnID k, BE within the window
+5     C       H         SnpResp or          TxnID k
+                        SnpRespData(Ptl)
+6     H       R         Comp                TxnID t, DBID k
+7     R       H         CompAck             TxnID k
+8     H       S         WriteNoSnpFull or   Merged line, section 4.16
+                        WriteNoSnpPtl
+====  ======  ========  ==================  ==================================
+
+Without snoops, steps 2 and 6 become one CompDBIDResp, and R may then send
+NCBWrDataCompAck in place of steps 4 and 7. Without CompAck, step 7 is
+absent. For an ordered write, step 2 is DBIDRespOrd.
+
+The sequence with DWT is given in the following table.
+
+====  ======  ========  ==================  ==================================
+Step  From    To        Message             Key fields
+====  ======  ========  ==================  ==================================
+1     R       H         WriteNoSnpFull      TxnID t
+2     H       S         WriteNoSnpFull      TxnID m, DoDWT 1, ReturnNID R,
+                                            ReturnTxnID t
+3     S       R         DBIDResp            TxnID t, DBID d
+4     R       S         NonCopyBackWrData   TxnID d, or WriteDataCancel
+5     S       H         Comp                TxnID m, Resp 1 if cancelled
+6     H       R         Comp                TxnID t, DBID k
+7     R       H         CompAck             TxnID k, when ExpCompAck
+====  ======  ========  ==================  ==================================
+
+4.6 Zero writes
+---------------
+
+WriteNoSnpZero and WriteUniqueZero follow section 4.5 without DWT. The line
+is filled with zeros at requester priority, so zeros win over any snooped
+dirty data, and R sends no data flit. The responses to R are the same as for
+a non-DWT write (CompDBIDResp, or DBIDResp then Comp, or DBIDRespOrd then
+Comp). The zero line goes to the dirty SLC copy, an allocated way, or S as
+WriteNoSnpFull.
+
+4.7 WriteUniqueFullStash
+------------------------
+
+WriteUniqueFullStash runs the WriteUniqueFull flow. After Comp has been sent,
+and when StashNID is a valid cluster other than R, the slice sends
+SnpStashUnique to StashNID and releases the line when its SnpResp arrives.
+
+4.8 Copy-backs
+--------------
+
+Every copy-back is answered with CompDBIDResp at the pass. R then sends
+CopyBackWrData with Resp set to its state at the time of sending and BE set
+on the bytes it holds (all 64 for the Full forms). A copy-back needs no
+CompAck, except WriteEvictOrEvict. The decision is given in the following
+table.
+
+======================  =====================================================
+Case                    Action
+======================  =====================================================
+SF does not list R      The data must have Resp I and no byte enabled, and is
+                        dropped. No allocation
+Data Resp I             Nothing is written. An existing SLC copy is kept. A
+                        way allocated at the pass is filled by a memory read
+Data clean (UC, SC)     Written only to a way allocated at the pass
+Data dirty (UC_PD,      Written to the SLC copy (hit) or to an allocated way,
+SD_PD)                  marked dirty. Otherwise written down
+======================  =====================================================
+
+A copy-back allocates on an SLC miss when its class is enabled (copy-back and
+write-evict classes, both on by default). The final SF entry removes R for
+WriteBackPtl, WriteBackFull and WriteEvictFull and is unchanged for
+WriteCleanFull. The line is released when the data has been handled.
+
+WriteEvictOrEvict is always answered as an eviction: the slice sends Comp
+(Resp I), R sends CompAck and keeps no copy, and R is removed from the SF.
+The slice never takes data for it.
+
+The copy-back sequence is given in the following table.
+
+====  ======  ========  ==================  ==================================
+Step  From    To        Message             Key fields
+====  ======  ========  ==================  ==================================
+1     R       H         WriteBackFull       TxnID t
+2     H       R         CompDBIDResp        TxnID t, DBID k
+3     R       H         CopyBackWrData      TxnID k, Resp UC_PD, all BE
+====  ======  ========  ==================  ==================================
+
+4.9 Combined write and CMO
+--------------------------
+
+A combined request runs its write flow (section 4.5 or 4.8) and then the
+maintenance part. The CleanSh and CleanInv parts need no extra action in the
+slice, except that WriteBackFullCleanInv also sends SnpCleanInvalid to every
+other cluster and removes the SF entry. CompCMO is sent after Comp (or after
+the copy-back data has been handled) once the write is committed. These forms
+allocate only when the CMO class is enabled (default off).
+
+The persist forms (CleanShPerSep) never allocate. At the pass the SLC copy is
+invalidated and, if it was dirty, its data is read for merging. The merged
+line is written down, using DWT under the rule of section 4.5. After S has
+accepted it (DBIDResp, or S's Comp for DWT) the slice sends
+CleanSharedPersistSep to S. R then receives CompCMO and Persist, or one
+CompPersist, under the same rule as section 4.4. The sequence for
+WriteNoSnpFullCleanShPerSep with DWT is given in the following table.
+
+====  ======  ========  ======================  ==============================
+Step  From    To        Message                 Key fields
+====  ======  ========  ======================  ==============================
+1     R       H         WriteNoSnpFull-         TxnID t
+                        CleanShPerSep
+2     H       S         WriteNoSnpFull          TxnID m, DoDWT 1, ReturnNID R,
+                                                ReturnTxnID t
+3     S       R         DBIDResp                TxnID t, DBID d
+4     R       S         NonCopyBackWrData       TxnID d
+5     S       H         Comp                    TxnID m
+6     H       R         Comp                    TxnID t, DBID k
+7     H       S         CleanSharedPersistSep   TxnID m2
+8     S       H         CompCMO                 TxnID m2
+9     H       R         CompCMO                 TxnID t
+10    S       H         Persist                 TxnID m2
+11    H       R         Persist                 TxnID t
+====  ======  ========  ======================  ==============================
+
+For the copy-back persist forms, steps 2 to 6 are replaced by CompDBIDResp,
+CopyBackWrData and the slice's own write down.
+
+4.10 Atomics
+------------
+
+An atomic runs in the slice on a line made unique there. SnpCleanInvalid is
+sent to every cluster listed in the SF, R included. The old line is built
+from dirty snoop data, the SLC copy and, on a miss, a memory read through the
+slice (never DMT). The result is written to the SLC copy, or to an allocated
+way (atomic class, on by default), otherwise down. The final SF entry is
+removed. The sequence is given in the following table.
+
+====  ======  ========  ==================  ==================================
+Step  From    To        Message             Key fields
+====  ======  ========  ==================  ==================================
+1     R       H         AtomicLoad          TxnID t, Size, Addr
+2     H       R         DBIDResp            TxnID t, DBID k
+3     R       H         NonCopyBackWrData   TxnID k, operand, BE on the
+                                            outbound window only
+4     H       each C    SnpCleanInvalid     TxnID k
+5     H       R         CompData            TxnID t, old value, Resp I
+====  ======  ========  ==================  ==================================
+
+AtomicStore ends with Comp (Resp I) in place of CompData. Step 4 is free
+against steps 2 and 3. Atomics carry ExpCompAck 0 and are released when the
+result is committed and the last response is sent.
+
+Operands are little-endian and placed at their byte offset in the line. For
+AtomicStore, AtomicLoad and AtomicSwap the operand occupies bytes Addr[5:0]
+to Addr[5:0]+Size-1. For AtomicCompare of outbound size N (2 to 32 bytes),
+the window is the N bytes starting at Addr[5:0] rounded down to a multiple of
+N. The compare value occupies the N/2 bytes at Addr[5:0], and the swap value
+occupies the other half of the window. The memory is replaced by the swap
+value when the N/2 bytes at Addr equal the compare value. In CompData the old
+value occupies the inbound window (Size bytes at Addr, or N/2 bytes at Addr
+for AtomicCompare) with its byte enables set. Bytes and byte enables outside
+the inbound window carry no meaning. For example, a 16-byte AtomicCompare at
+offset 0x28 has its window at 0x20 to 0x2F, compare data at 0x28 to 0x2F and
+swap data at 0x20 to 0x27.
+
+4.11 Exclusives
+---------------
+
+Snoopable exclusive loads (ReadClean, ReadNotSharedDirty, ReadShared,
+ReadPreferUnique with Excl) run as ordinary reads and answer RespErr OK. A
+snoopable exclusive store (CleanUnique or MakeReadUnique with Excl) passes
+when the SF lists R at the pass. A passing store runs its normal flow and
+answers EXOK. A failing CleanUnique answers Comp with OK, sends no snoops and
+changes nothing. A failing MakeReadUnique runs as a ReadShared and answers
+OK.
+
+The non-snoopable monitor has one entry per LPID. ReadNoSnp with Excl sets
+its LPID's entry to the line and answers EXOK. It never uses DMT or Sep.
+WriteNoSnpFull or WriteNoSnpPtl with Excl passes when its LPID's entry holds
+the line. It answers EXOK and runs as a non-DWT write. A failing store
+answers OK, takes its data and drops it. Every write that changes a line
+(any write, copy-back data, atomic or passing exclusive store) clears the
+entries of all other LPIDs that hold that line.
+
+4.12 Back-invalidation
+----------------------
+
+When a request needs an SF way and its set has no free way, the slice evicts
+an SF entry whose line has no transaction in flight. An internal flow sends
+SnpCleanInvalid to every cluster listed for the victim line. Dirty data is
+written to the victim line's SLC copy if it has one, otherwise down. The
+victim line is held until every snoop is answered and the write is committed.
+When a write-back of the same line from the SLC is still in flight, the
+snoops are sent only after that write has been accepted by S.
+
+4.13 Retry
+----------
+
+A request that finds no tracker for its class is answered with RetryAck. The
+slice later sends PCrdGrant for that class, and R re-sends one of its retried
+requests of that class with AllowRetry 0. That request is always accepted.
+The sequence is given in the following table.
+
+====  ======  ========  ==============  ======================================
+Step  From    To        Message         Key fields
+====  ======  ========  ==============  ======================================
+1     R       H         any request     TxnID t, AllowRetry 1, QoS q
+2     H       R         RetryAck        TxnID t, PCrdType 0, QoS q
+3     H       R         PCrdGrant       TxnID 0, PCrdType 0, QoS
+                                        {class, 2'b00}
+4     R       H         same request    AllowRetry 0, PCrdType 0, QoS class
+                                        as granted
+====  ======  ========  ==============  ======================================
+
+4.14 Subordinate sequences
+--------------------------
+
+The slice sends these downstream requests only: ReadNoSnp, ReadNoSnpSep,
+WriteNoSnpFull, WriteNoSnpPtl and CleanSharedPersistSep. Each uses its own
+downstream table entry (TxnID 0x80 plus index), which is freed only after the
+last subordinate response and, for DMT, the requester's CompAck. The
+subordinate's side is given in the following table.
+
+=========================  ===================================================
+Request                    Subordinate sends
+=========================  ===================================================
+ReadNoSnp, ReturnNID H     CompData to H (TxnID m), then ReadReceipt to H
+ReadNoSnp, DMT             CompData UC to R (TxnID ReturnTxnID, HomeNID H,
+                           DBID m), then ReadReceipt to H
+ReadNoSnpSep               DataSepResp to R (TxnID ReturnTxnID, HomeNID H),
+                           then ReadReceipt to H
+WriteNoSnp, DoDWT 0        DBIDResp then Comp, or Comp then DBIDResp, or one
+                           CompDBIDResp, to H. The slice then sends
+                           NonCopyBackWrData with TxnID = S's DBID
+WriteNoSnp, DoDWT 1        DBIDResp to R (TxnID ReturnTxnID, DBID d), and Comp
+                           to H after R's data or WriteDataCancel, with the
+                           cancel reported in Resp
+CleanSharedPersistSep      CompCMO and Persist in either order, or one
+                           CompPersist, to H
+=========================  ===================================================
+
+Every subordinate response carries RespErr, and ReadReceipt carries the error
+of the read it closes.
+
+5. Obligations of Clusters and Subordinates
+===========================================
+
+The slice is correct only if its link partners keep the rules in the
+following table. The testbench models keep them, and checkers flag a
+break.
+
+===========================================  =================================
+Rule                                         Reason
+===========================================  =================================
+A cluster answers every snoop without        Snoops and copy-backs would
+waiting for its own outstanding requests,    otherwise wait on each other
+including a copy-back of the same line
+A cluster with a copy-back in flight         The slice never updates tags
+answers every snoop of that line with        from responses, and the SF
+SnpResp I, or SnpRespData I_PD (or           must stay a superset
+SnpRespDataPtl I_PD) from its copy-back
+data, and goes to I
+A copy-back sent after the line was          The slice drops it
+invalidated carries CopyBackWrData with
+Resp I and no byte enabled
+An owner that forwards (DCT) keeps the       The SF owner written at the
+dirty state (SD or, for SnpOnceFwd, its own  pass stays exact
+state) and sends SnpRespFwded, never
+SnpRespDataFwded
+A cluster holds only UC, UD, SC, SD or I,    Dirty lines always have an SF
+may drop UC or SC silently, may change UC    owner
+to UD silently, and never drops UD or SD
+without a copy-back
+A cluster that holds the line in UC, UD, SC  A fallback is only for lost lines
+or SD forwards when it gets a forwarding
+snoop
+A requester of WriteUnique, an atomic, a     The slice does not snoop R
+CleanInvalid or a MakeInvalid holds no
+copy, and a requester of CleanShared or a
+persist CMO holds no dirty copy
+Shared and unique reads, CleanUnique,        The slice waits for CompAck
+MakeUnique, WriteEvictOrEvict and ordered
+writes set ExpCompAck. Atomics do not
+A MakeUnique requester writes every byte     MakeUnique carries no data
+of the line before it gives the line up
+A cluster that has sent a request with       Only then is the line serialized
+Order set sends the next ordered write only
+after DBIDRespOrd
+A cluster re-sends a retried request only    The credit reserves its tracker
+with a PCrdGrant of its class, and re-sends
+one for every PCrdGrant it receives
+Write data BE is zero outside the window     Merged by byte
+set by Addr and Size, all ones for Full
+writes and for atomics inside the window,
+and zero on WriteDataCancel and
+CopyBackWrData with Resp I
+A subordinate orders requests to one         Slice writes release their line
+address in the order it accepts them, and    at DBIDResp
+it accepts a write when it sends DBIDResp
+A subordinate sends ReadReceipt to the       Frees the downstream entry and
+slice after the data of every read, with     logs DMT errors
+the RespErr of that read
+DMT CompData carries HomeNID = the slice,    The CompAck reaches the
+DBID = the downstream TxnID and Resp UC      downstream table
+Persist (or CompPersist) for                 Gives the Persist to R its
+CleanSharedPersistSep means every write to   meaning
+that line accepted earlier is persistent
+===========================================  =================================
+
+6. Ordering and Collisions
+==========================
+
+6.1 Serialization
+-----------------
+
+The slice serializes requests per line in the order of their pipeline
+passes. A request that finds the line held waits in a queue behind it and
+runs, in queue order, after the holder releases the line. Requests from one
+cluster are taken in arrival order, except that a retried request is taken
+when it is re-sent. The order between requests of different clusters to one
+line is free. Requests to different lines are unordered, but every response
+the slice sends to one cluster on one channel leaves in the order the slice
+sends it.
+
+6.2 Collision outcomes
+----------------------
+
+Every case where requests meet on one address or resource is listed in the
+following table with its outcome. "First" means first to pass the pipeline.
+
+===============================  =============================================
+Case                             Outcome
+===============================  =============================================
+Two requesters on one line       Serialized. The second sees every effect of
+                                 the first. Which goes first is free
+Copy-back racing a snoop, snoop  The cluster answers SnpResp I or SnpRespData
+first                            I_PD from its copy-back data. Its copy-back
+                                 data later arrives with Resp I and is dropped
+Copy-back racing a snoop,        The copy-back is handled first. The other
+copy-back first                  request then finds R gone from the SF and
+                                 sends it no snoop
+WriteUniquePtl while the owner   Either order gives the same line: R's bytes
+has WriteBackFull in flight      over the owner's dirty data. Ptl first: the
+                                 owner's SnpRespData I_PD is merged under R's
+                                 bytes (no DWT, an owner is recorded) and the
+                                 copy-back data (Resp I) is dropped. Copy-back
+                                 first: its data lands in the SLC or memory
+                                 and the Ptl write merges over it
+Back-invalidation and a line     Never meet. A line with a transaction in
+under DCT                        flight is never chosen as an SF victim. A
+                                 read arriving after a victim was chosen waits
+                                 for the back-invalidation and then misses in
+                                 the SF
+DWT write cancelled after        S reports the cancel in its Comp, R receives
+DBIDResp                         a normal Comp, the line keeps its previous
+                                 value and the cancel is logged
+Exclusive store whose copy is    The invalidating request passes first and
+invalidated in flight            removes R from the SF, so R's CleanUnique or
+                                 MakeReadUnique with Excl fails (OK). Of two
+                                 LPIDs racing exclusive stores to one line, at
+                                 most one passes
+Atomic to a line held SD         SnpCleanInvalid to the SD owner and every
+elsewhere                        sharer. The owner's I_PD data forms the old
+                                 value, whether it arrives before or after the
+                                 operand. InitialData is that old value
+Non-snoopable exclusive pair     A write that changes the line between
+                                 ReadNoSnp Excl and WriteNoSnp Excl makes the
+                                 store fail
+Retries racing grants            RetryAck precedes every PCrdGrant that it
+                                 causes. A grant is for a class, not a
+                                 request. A cluster never receives more grants
+                                 of a class than it has outstanding retries
+                                 of that class
+New request while retries wait   A freed tracker goes to a waiting retry
+                                 before any new request, so new requests of a
+                                 class with waiting retries receive RetryAck
+Set/way maintenance racing       The maintenance command is serialized with
+traffic                          the requests to the line held in that way,
+                                 like a request. Traffic before it sees the
+                                 old state, traffic after it the new state
+Write-back of an SLC victim and  The later request waits until S has accepted
+a later request to that line     the write-back and its data has been sent
+SF victim line with an SLC       The back-invalidation waits until S has
+write-back in flight             accepted the write-back, then snoops
+Reset in mid-traffic             Every transaction is dropped. Partners are
+                                 reset with the slice. After the sweep the SF
+                                 and SLC are empty, so dirty SLC data is lost
+===============================  =============================================
+
+7. Retry and QoS
+================
+
+7.1 Tracker allocation
+----------------------
+
+Of the NUM_TRACKERS trackers, INTERNAL_TRACKERS are never given to requests
+and serve back-invalidation and maintenance flows. The rest form the ingress
+pool. Each QoS class has a reservation that only that class may use, and the
+remainder of the pool is shared by all classes. A request takes a shared
+tracker first and a reserved one of its own class only when no shared tracker
+is free. The reservation of each class is the larger of its register value
+and its hardware floor. The values are given in the following table.
+
+==========================  =========  ===========  ==========================
+Item                        Full       Reduced      Notes
+==========================  =========  ===========  ==========================
+NUM_TRACKERS                128        32
+INTERNAL_TRACKERS           16         4
+Ingress pool                112        28
+Floor, class 0              8          2
+Floor, class 1              8          2
+Floor, class 2              8          2
+Floor, class 3              16         4
+Shared at the floors        72         18
+Retry age limit (default)   600        600          Cycles from RetryAck
+==========================  =========  ===========  ==========================
+
+7.2 Grant order
+---------------
+
+For each class the slice keeps a count of ungranted retries per cluster and
+a queue of clusters ordered by their oldest ungranted retry. When a tracker
+frees, it goes to the first of:
+
+1. The oldest ungranted retry that is older than the age limit and may use
+   the tracker, whatever its class.
+2. The head of the queue of the highest class that has an ungranted retry
+   and may use the tracker.
+3. A new request.
+
+A granted tracker is held for the re-sent request. The cluster re-sends its
+oldest retried request of the granted class, so grants within a class are
+oldest-first by retry.
+
+7.3 Retry bounds
+----------------
+
+The bounds are computed for the workloads of section 9.3 with these
+figures: every cluster keeps at most 8 requests outstanding and at most one
+per line, so at most 256 requests exist and at most 144 retries wait (256
+minus the ingress pool). A flow that does not wait behind another on its
+line holds its tracker at most H = 160 cycles (a memory read or write at 120
+cycles of subordinate latency, plus the pipeline, the mesh and CompAck). A
+re-send takes at most 20 cycles from PCrdGrant to acceptance.
+
+Class 3. Every cluster has at most one class-3 request outstanding, so at
+most 32 exist. 16 sit in the class-3 reservation, so at most 16 class-3
+retries wait. Suppose a class-3 retry has 15 class-3 retries ahead of it and
+no retry older than the age limit exists. Within any window of H cycles,
+every tracker that was busy at its start frees, and the class-3 reservation
+alone supplies 16 frees, so the retry is granted within 160 cycles and
+accepted within 160 + 20 = 180 cycles, inside the 200-cycle target.
+
+Any class. A retry that is not granted within 600 cycles becomes aged. At
+most 143 retries can be ahead of it in the aged order, and at most 16
+class-3 retries can take a tracker that it could also use. A class-0 retry
+may use the 72 shared trackers and its own 8. Under the convoy at most 33
+trackers wait behind the hot line, so at least 80 - 33 = 47 of them free in
+every window of H. The 159 grants ahead take at most ceil(159 / 47) = 4
+windows, 640 cycles. The wait is therefore at most 600 + 640 + 20 = 1,260
+cycles, inside the 1,500-cycle target.
+
+Where the bound cannot be shown. The class-3 figure above assumes that no
+aged retry is waiting and that class-3 flows do not wait behind their line.
+When aged retries exist, they take shared trackers ahead of class 3, and a
+class-3 retry then relies on its own reservation. In the single-line convoy,
+class-3 requests queued on the hot line can hold that reservation for up to
+33 line holds (about 1,300 cycles at 40 cycles per hold), so the 200-cycle
+bound cannot be shown for the convoy when it carries class-3 requests and
+aged retries exist at the same time. The testbench measures it on every
+workload, and a miss is reported against the unchanged target.
+
+8. Registers
+============
+
+The register map, with addresses, fields and reset values, is given in the
+register specification (``doc/registers.rst``). The rules that tie the
+registers to the behaviour in this document are given in the following
+table.
+
+=============================  ===============================================
+Register function              Rule
+=============================  ===============================================
+Allocation table               One enable per class, read at the pass. A
+                               request allocates an SLC way only on a miss and
+                               only when its class is enabled
+DCT, DMT and DWT enables       Each clear bit removes that option. Flows then
+                               use the non-forwarding snoop, a memory read
+                               through the slice, or a write through the
+                               slice. All are set after reset
+Partition masks                Four 16-bit way masks, selected by PGroup. An
+                               allocating request chooses only among the ways
+                               of its mask. A request whose mask is zero does
+                               not allocate. Hits are not restricted
+QoS reservations               One count per class, raised to the floor of
+                               section 7.1
+Retry age limit                Cycles after RetryAck at which a retry becomes
+                               aged
+Persistent-memory windows and  Select the subordinate node of each line
+DDR interleave
+Set/way maintenance            Clean, invalidate or clean-and-invalidate one
+                               SLC set and way. Busy is set when the command
+                               is written and clears when its flow ends.
+                               Commands wait for the tag sweep
+Error log and counts           The first error since the log was cleared is
+                               held with its type, line address and SrcID.
+                               Corrected and uncorrected events are counted
+Interrupt status and enable    Status bits are write-one-to-clear. ``o_irq``
+                               is high while any status bit and its enable
+                               are both set
+=============================  ===============================================
+
+The allocation classes and their defaults are given in the following table.
+Persistent forms, dataless requests and CMOs never allocate.
+
+=====  =============  ===========================================  ========
+Bit    Class          Requests                                     Default
+=====  =============  ===========================================  ========
+0      READ           ReadClean, ReadNotSharedDirty, ReadShared,   0
+                      ReadUnique, ReadPreferUnique and
+                      MakeReadUnique
+1      READ_ONCE      ReadNoSnp and once reads                     0
+2      WRITE          WriteNoSnp and WriteUnique, Ptl, Full and    0
+                      Zero
+3      COPY_BACK      WriteBackPtl, WriteBackFull, WriteCleanFull  1
+4      WRITE_EVICT    WriteEvictFull                               1
+5      ATOMIC         All atomics                                  1
+6      STASH          WriteUniqueFullStash                         0
+7      CMO            Combined write with CleanSh or CleanInv      0
+=====  =============  ===========================================  ========
+
+9. Performance
+==============
+
+9.1 Targets
+-----------
+
+The targets are given in the following table. They hold with a subordinate
+latency of 60 to 120 cycles and 32 requesters, and they are not changed to
+fit results.
+
+===============================================  =============================
+Measure                                          Target
+===============================================  =============================
+Uncontended SLC read hit, from the request       At most 14 cycles
+flit valid on rx_req to the CompData flit valid
+on tx_dat
+SF hit with no hazard, from the request flit     At most 8 cycles
+valid on rx_req to the forwarding snoop valid
+on tx_snp, alone and during a 32-target
+broadcast
+50/50 read/write mix on the SLC-resident         At least 0.85 lines per cycle
+workload
+Longest wait from the first RetryAck of a        At most 1,500 cycles
+request to its acceptance, any class
+The same for class 3                             At most 200 cycles
+===============================================  =============================
+
+9.2 Measurement conditions
+--------------------------
+
+Every subordinate model draws one latency per request, uniform over 60 to
+120 cycles, from the request (or, for a write, its data) to its first
+response. ReadReceipt follows the data within 4 cycles. Mesh links deliver
+each flit 2 to 4 cycles after it is sent and return credits without extra
+stalls in measurement runs. Every cluster keeps at most 8 requests
+outstanding and at most one per line. Seeds are chosen by the testbench and
+printed with each result.
+
+Throughput counts each line once: CompData flits sent by the slice on
+tx_dat plus write data flits received on rx_dat, over a window of 20,000
+cycles that starts after warm-up, divided by the window length.
+
+9.3 Workloads
+-------------
+
+Addresses are given as line addresses owned by the slice under test. The
+workloads are defined in the following table.
+
+==================  ==========================================================
+Workload            Definition
+==================  ==========================================================
+SLC-resident hot    16,384 consecutive lines from 0x10000000 (1 MiB, exactly
+set                 8 lines per SLC set). Warm-up: each line is read with
+                    ReadUnique and written back with WriteBackFull, so it is
+                    dirty in the SLC and cached nowhere. Mix: 50% ReadOnce
+                    (Size 64, ExpCompAck 0) and 50% WriteUniqueFull (Order 0,
+                    ExpCompAck 0), addresses uniform over the set, QoS class
+                    0. The throughput target is met here
+Memory-bound        The same mix with addresses uniform over 2^24 lines from
+                    0x0. Reported next to the Little's-law bound of 64
+                    downstream entries over a 90-cycle mean latency (about
+                    0.71 lines per cycle). Not a target
+Wide set (retry)    Addresses uniform over 2^24 lines from 0x0. Mix: 30%
+                    ReadShared, 15% ReadUnique, 10% ReadOnce, 15%
+                    WriteUniqueFull, 10% WriteUniquePtl, 10% WriteBackFull of
+                    held lines, 5% CleanShared, 5% atomics
+Hot set (retry)     The wide-set mix over the 16,384 hot lines
+Single-line convoy  Every cluster keeps one request outstanding to line
+                    0x20000000 (50% ReadUnique, 25% ReadShared, 25%
+                    WriteUniquePtl) and fills its other 7 slots from the wide
+                    set
+QoS in retry runs   Classes 0, 1, 2 and 3 drawn with weights 40, 30, 20 and
+                    10%, with at most one class-3 request per cluster
+==================  ==========================================================
+
+The latency targets are measured on an idle slice with credits available:
+ReadShared to a line valid in the SLC and absent from the SF (first target),
+and ReadShared to a line whose SF owner is another cluster (second target),
+the latter also while a back-invalidation broadcasts to 32 clusters. Each
+run prints the longest retry wait per class, the throughput, the memory-bound
+figure and the mean tracker occupancy.
+
+10. Departures from the Reference Documents
+===========================================
+
+The sequences above depart from the reference documents where those are
+loose or describe options that the slice does not offer. Every departure is
+given in the following table.
+
+======================================  ======================================
+Reference, section                      This specification
+======================================  ======================================
+CHI write transaction flows, Immediate  The subordinate sends DBIDResp to the
+Write, section 2, scenario 1 (DWT)      requester, the requester sends its
+                                        data to the subordinate, and the
+                                        subordinate sends Comp to the slice
+                                        (as in Part 3, section 8.5)
+CHI write transaction flows, Immediate  A write gets DBIDResp or DBIDRespOrd,
+Write, section 2, scenarios 2a and 3a;  never both, then Comp
+Write Zero, section 2, scenario 1
+CHI write transaction flows, Immediate  Write data (NonCopyBackWrData,
+Write, section 2, scenarios 2b and 3b   NCBWrDataCompAck or WriteDataCancel)
+                                        is always sent by the requester, never
+                                        by the slice to the requester
+CHI write transaction flows, Immediate  The subordinate sends DBIDResp then
+Write, section 2, scenario 3c           Comp, or one CompDBIDResp, and the
+                                        slice sends the data
+CHI write transaction flows, Write      WriteUniqueZero invalidates copies
+Zero, section 3                         with SnpCleanInvalid, and a zero write
+                                        goes to the subordinate as
+                                        WriteNoSnpFull of zeros
+CHI write transaction flows, CopyBack   The slice never takes data for
+Write, section 2, scenario 2            WriteEvictOrEvict. It answers Comp and
+                                        the requester, which must hold the
+                                        line clean, sends CompAck
+CHI write transaction flows, CopyBack   WriteBackPtl and WriteBackFull leave
+Write, section 3                        the requester in I, and WriteCleanFull
+                                        leaves it holding a clean copy
+CHI write transaction flows, Combined   The slice sends the subordinate a
+Immediate Write + CMO, section 2,       plain WriteNoSnp (with DoDWT when
+scenarios 1 and 2; Combined Immediate   allowed) and, for persist forms only,
+Write + Persist CMO, section 2,         a separate CleanSharedPersistSep after
+scenarios 1 and 2                       the write is accepted. CompCMO always
+                                        follows Comp
+CHI write transaction flows, Combined   The subordinate never sends write data
+Immediate Write + CMO, section 2,       or WriteDataCancel to the requester
+scenario 3b
+CHI write transaction flows, Combined   The subordinate answers
+Immediate Write + Persist CMO, section  CleanSharedPersistSep with CompCMO and
+2, scenario 2a; Combined CopyBack       Persist or one CompPersist, never
+Write + CMO, section 2, scenario 2c     Comp
+CHI write transaction flows, Combined   Copy-back data always goes to the
+CopyBack Write + CMO, section 2,        slice as CopyBackWrData, and the slice
+scenario 2b                             writes it down itself
+Part 3: CHI transaction types and       DMT data is CompData from the
+flows, section 7.3                      subordinate, with DBID = the
+                                        downstream TxnID for CompAck.
+                                        DataSepResp is used only after
+                                        ReadNoSnpSep
+Part 3: CHI transaction types and       RespSepData is used only for reads
+flows, section 7.5                      without CompAck, and the slice
+                                        releases them at ReadReceipt
+Part 3: CHI transaction types and       WriteNoSnpDef, WriteUniquePtlStash,
+flows, sections 8.1, 8.2 and 9.3        CleanInvalidPoPA and
+                                        CleanInvalidStorage are not supported
+                                        and are malformed
+Part 3: CHI transaction types and       The hints of ReadOnceCleanInvalid and
+flows, section 7.1                      ReadOnceMakeInvalid are not acted on
+Part 3: CHI transaction types and       ReadPreferUnique always grants a
+flows, section 7.2                      unique state
+======================================  ======================================
