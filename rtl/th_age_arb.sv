@@ -60,7 +60,7 @@ module th_age_arb #(
   logic [N-1:0] older_nxt [N];
   logic [N-1:0] set_onehot;
 
-  assign set_onehot = i_set_valid ? (N'(1) << i_set_idx) : '0;
+  assign set_onehot = i_set_valid ? ({{(N-1){1'b0}}, 1'b1} << i_set_idx) : '0;
 
   // A set entry becomes younger than every other
   for (genvar a = 0; a < N; a++) begin : g_older
@@ -110,7 +110,7 @@ module th_age_arb #(
   logic [N-1:0] live_r;
   logic [N-1:0] clr_onehot;
 
-  assign clr_onehot = i_clr_valid ? (N'(1) << i_clr_idx) : '0;
+  assign clr_onehot = i_clr_valid ? ({{(N-1){1'b0}}, 1'b1} << i_clr_idx) : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) live_r <= '0;

@@ -87,7 +87,7 @@ module th_dat_route
                                                 DAT_NCB_WR_DATA_COMP_ACK, DAT_WRITE_DATA_CANCEL};
   assign is_cancel = head.opcode == DAT_WRITE_DATA_CANCEL;
   assign to_error = from_cluster && is_write_data && (head.txn_id == ERR_DBID);
-  assign to_atomic = i_trk_atomic[trk] && !is_cancel;
+  assign to_atomic = i_trk_atomic[trk[$clog2(NUM_TRACKERS)-1:0]] && !is_cancel;
 
   always_comb begin
     event_fields          = '0;

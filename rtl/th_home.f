@@ -1,5 +1,6 @@
 rtl/th_pkg.sv
 rtl/th_secded_pkg.sv
+rtl/th_trk_pkg.sv
 rtl/th_secded_enc.sv
 rtl/th_secded_dec.sv
 rtl/th_ram_sp.sv
@@ -8,17 +9,22 @@ rtl/th_rr_arb.sv
 rtl/th_age_arb.sv
 rtl/th_link_rx.sv
 rtl/th_link_tx.sv
+rtl/th_ingress_pool.sv
+rtl/th_ingress_retry.sv
 rtl/th_ingress.sv
 rtl/th_hazard.sv
-rtl/th_trk_pkg.sv
 rtl/th_trk_decide.sv
 rtl/th_trk_table.sv
 rtl/th_tracker.sv
+rtl/th_tag_array.sv
 rtl/th_sf.sv
+rtl/th_slc_data.sv
 rtl/th_slc.sv
 rtl/th_snoop.sv
+rtl/th_dbuf_lane.sv
 rtl/th_dbuf.sv
 rtl/th_dat_tx.sv
+rtl/th_atomic_alu.sv
 rtl/th_atomic.sv
 rtl/th_excl.sv
 rtl/th_mem.sv

@@ -291,7 +291,10 @@ module th_home
   logic dbuf_rdb_valid;
   trk_idx_t dbuf_rdb_trk;
   line_data_t dbuf_rdb_data;
+  // port B readers always take whole lines, so its byte enables are unused
+  /* verilator lint_off UNUSEDSIGNAL */
   line_be_t dbuf_rdb_be;
+  /* verilator lint_on UNUSEDSIGNAL */
   line_poison_t dbuf_rdb_poison;
   logic [NUM_TRACKERS-1:0] dbuf_full;
 

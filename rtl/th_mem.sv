@@ -5,100 +5,100 @@
 module th_mem
   import th_pkg::*;
 #(
-  parameter int unsigned NUM_TRACKERS = FULL_NUM_TRACKERS,
-  parameter int unsigned WB_ENTRIES   = FULL_WB_ENTRIES
+    parameter int unsigned NUM_TRACKERS = FULL_NUM_TRACKERS,
+    parameter int unsigned WB_ENTRIES   = FULL_WB_ENTRIES
 ) (
-  input  logic                          i_clk,
-  input  logic                          i_rst_n,
-  input  node_id_t                      i_home_nid,
-  // Only the memory map fields of the configuration are used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  cfg_t                          i_cfg,
-  /* verilator lint_on UNUSEDSIGNAL */
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input node_id_t i_home_nid,
+    // Only the memory map fields of the configuration are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t     i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // downstream commands from the tracker's schedulers
-  input  logic                          i_cmd_valid,
-  input  mem_cmd_t                      i_cmd,
-  output logic                          o_cmd_ready,
+    // downstream commands from the tracker's schedulers
+    input  logic     i_cmd_valid,
+    input  mem_cmd_t i_cmd,
+    output logic     o_cmd_ready,
 
-  // write-back pool: free entry offered at P2, taken at P3 with the victim address
-  output logic                          o_wb_avail,
-  output wb_idx_t                       o_wb_idx,
-  input  logic                          i_wb_take,
-  input  line_addr_t                    i_wb_addr,
+    // write-back pool: free entry offered at P2, taken at P3 with the victim address
+    output logic       o_wb_avail,
+    output wb_idx_t    o_wb_idx,
+    input  logic       i_wb_take,
+    input  line_addr_t i_wb_addr,
 
-  // victim data from the SLC data banks
-  input  logic                          i_wb_fill_valid,
-  input  wb_idx_t                       i_wb_fill,
-  input  line_data_t                    i_wb_fill_data,
-  input  line_poison_t                  i_wb_fill_poison,
+    // victim data from the SLC data banks
+    input logic         i_wb_fill_valid,
+    input wb_idx_t      i_wb_fill,
+    input line_data_t   i_wb_fill_data,
+    input line_poison_t i_wb_fill_poison,
 
-  // write-back entry leaves the hazard table (write accepted and data sent)
-  output logic                          o_wb_release_valid,
-  output wb_idx_t                       o_wb_release,
+    // write-back entry leaves the hazard table (write accepted and data sent)
+    output logic    o_wb_release_valid,
+    output wb_idx_t o_wb_release,
 
-  // tx_req link
-  output logic                          o_tx_req_flitv,
-  output req_flit_t                     o_tx_req_flit,
-  input  logic                          i_tx_req_lcrdv,
+    // tx_req link
+    output logic      o_tx_req_flitv,
+    output req_flit_t o_tx_req_flit,
+    input  logic      i_tx_req_lcrdv,
 
-  // subordinate responses and DMT CompAck from rx_rsp, always accepted
-  input  logic                          i_rsp_valid,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  rsp_flit_t                     i_rsp,
-  /* verilator lint_on UNUSEDSIGNAL */
+    // subordinate responses and DMT CompAck from rx_rsp, always accepted
+    input logic      i_rsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rsp_flit_t i_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // subordinate read data from rx_dat, turned into a line buffer write
-  input  logic                          i_dat_valid,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  dat_flit_t                     i_dat,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic                          o_dbuf_wr_valid,
-  output dbuf_wr_t                      o_dbuf_wr,
+    // subordinate read data from rx_dat, turned into a line buffer write
+    input  logic      i_dat_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dat_flit_t i_dat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      o_dbuf_wr_valid,
+    output dbuf_wr_t  o_dbuf_wr,
 
-  // write data to send on tx_dat
-  output logic                          o_dat_valid,
-  output dat_hdr_t                      o_dat_hdr,
-  input  logic                          i_dat_ready,
-  input  logic                          i_dat_sent_valid,
-  input  dat_hdr_t                      i_dat_sent_hdr,
+    // write data to send on tx_dat
+    output logic     o_dat_valid,
+    output dat_hdr_t o_dat_hdr,
+    input  logic     i_dat_ready,
+    input  logic     i_dat_sent_valid,
+    input  dat_hdr_t i_dat_sent_hdr,
 
-  // write-back pool read port for th_dat_tx, data one cycle after the request
-  input  logic                          i_wb_rd_valid,
-  input  wb_idx_t                       i_wb_rd,
-  output line_data_t                    o_wb_rd_data,
-  output line_poison_t                  o_wb_rd_poison,
+    // write-back pool read port for th_dat_tx, data one cycle after the request
+    input  logic         i_wb_rd_valid,
+    input  wb_idx_t      i_wb_rd,
+    output line_data_t   o_wb_rd_data,
+    output line_poison_t o_wb_rd_poison,
 
-  // progress of tracker-owned downstream transactions: responses, read data, sent data
-  output logic [MEM_EVT_PORTS-1:0]      o_evt_valid,
-  output mem_evt_t [MEM_EVT_PORTS-1:0]  o_evt,
+    // progress of tracker-owned downstream transactions: responses, read data, sent data
+    output logic     [MEM_EVT_PORTS-1:0] o_evt_valid,
+    output mem_evt_t [MEM_EVT_PORTS-1:0] o_evt,
 
-  output err_evt_t                      o_err,
-  output logic                          o_cnt_read,
-  output logic                          o_cnt_write
+    output err_evt_t o_err,
+    output logic     o_cnt_read,
+    output logic     o_cnt_write
 );
 
   // ---------------------------------------------------------------------------
   // Parameters and types
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned ENTRIES     = MEM_OUTSTANDING;
+  localparam int unsigned ENTRIES = MEM_OUTSTANDING;
   localparam int unsigned WORD_DATA_W = WORD_BITS + 1;
   localparam int unsigned WORD_CHECK_W = th_secded_pkg::check_width(WORD_DATA_W);
   localparam int unsigned WORD_CODE_W = WORD_DATA_W + WORD_CHECK_W;
-  localparam int unsigned ROW_W       = WORDS_PER_LINE * WORD_CODE_W;
-  localparam int unsigned FILL_DEPTH  = 4;
-  localparam int unsigned FILL_W      = WB_IDX_W + LINE_BITS + WORDS_PER_LINE;
+  localparam int unsigned ROW_W = WORDS_PER_LINE * WORD_CODE_W;
+  localparam int unsigned FILL_DEPTH = 4;
+  localparam int unsigned FILL_W = WB_IDX_W + LINE_BITS + WORDS_PER_LINE;
 
   // Responses an entry waits for
   localparam int unsigned RSP_BITS = 7;
-  localparam int unsigned B_DBID     = 0;
-  localparam int unsigned B_SENT     = 1;
-  localparam int unsigned B_COMP     = 2;
+  localparam int unsigned B_DBID = 0;
+  localparam int unsigned B_SENT = 1;
+  localparam int unsigned B_COMP = 2;
   localparam int unsigned B_COMP_CMO = 3;
-  localparam int unsigned B_PERSIST  = 4;
-  localparam int unsigned B_DATA     = 5;
-  localparam int unsigned B_RECEIPT  = 6;
+  localparam int unsigned B_PERSIST = 4;
+  localparam int unsigned B_DATA = 5;
+  localparam int unsigned B_RECEIPT = 6;
   localparam int unsigned B_COMP_ACK = RSP_BITS;
   typedef logic [RSP_BITS:0] rsp_mask_t;
 
@@ -127,9 +127,9 @@ module th_mem
   // State
   // ---------------------------------------------------------------------------
 
-  logic [ENTRIES-1:0]         valid_r;
-  entry_t [ENTRIES-1:0]       entry_r;
-  wb_state_e [WB_ENTRIES-1:0] wb_state_r;
+  logic       [   ENTRIES-1:0] valid_r;
+  entry_t     [   ENTRIES-1:0] entry_r;
+  wb_state_e  [WB_ENTRIES-1:0] wb_state_r;
   line_addr_t [WB_ENTRIES-1:0] wb_addr_r;
 
   // ---------------------------------------------------------------------------
@@ -156,7 +156,7 @@ module th_mem
   function automatic rsp_mask_t wanted_of(mem_cmd_t cmd);
     rsp_mask_t mask;
     mask = '0;
-    unique case (cmd.opcode)
+    case (cmd.opcode)
       REQ_READ_NO_SNP: begin
         mask[B_RECEIPT] = 1'b1;
         if (cmd.dmt) mask[B_COMP_ACK] = cmd.exp_comp_ack;
@@ -186,7 +186,7 @@ module th_mem
         mask[B_COMP]    = 1'b1;
         mask[B_PERSIST] = 1'b1;
       end
-      default: mask[B_COMP] = 1'b1;
+      default:             mask[B_COMP] = 1'b1;
     endcase
     return mask;
   endfunction
@@ -210,7 +210,7 @@ module th_mem
   // ---------------------------------------------------------------------------
 
   logic                    entry_free_avail;
-  logic [MEM_IDX_W-1:0]    entry_free_idx;
+  logic    [MEM_IDX_W-1:0] entry_free_idx;
   logic                    wb_free_avail;
   wb_idx_t                 wb_free_idx;
 
@@ -243,22 +243,23 @@ module th_mem
   // Request issue: tracker commands and write-back writes share tx_req
   // ---------------------------------------------------------------------------
 
-  logic [WB_ENTRIES-1:0] wb_ready;
-  logic [WB_ENTRIES-1:0] wb_pick_gnt;
-  wb_idx_t               wb_pick_idx;
-  logic                  wb_pick_valid;
-  logic [1:0]            issue_req;
-  logic [1:0]            issue_gnt;
-  logic                  issue_gnt_idx;
-  logic                  issue_valid;
-  logic                  link_ready;
-  logic                  issue_fire;
-  logic                  issue_cmd;
-  logic                  issue_wb;
-  req_flit_t             issue_flit;
-  mem_cmd_t              wb_cmd;
-  mem_cmd_t              new_cmd;
-  logic [$clog2(LINK_TX_CREDITS+1)-1:0] link_credits;
+  logic      [               WB_ENTRIES-1:0] wb_ready;
+  logic      [               WB_ENTRIES-1:0] wb_pick_gnt;
+  wb_idx_t                                   wb_pick_idx;
+  logic      [$clog2(WB_ENTRIES)-1:0]        wb_pick_local;
+  logic                                      wb_pick_valid;
+  logic      [                          1:0] issue_req;
+  logic      [                          1:0] issue_gnt;
+  logic                                      issue_gnt_idx;
+  logic                                      issue_valid;
+  logic                                      link_ready;
+  logic                                      issue_fire;
+  logic                                      issue_cmd;
+  logic                                      issue_wb;
+  req_flit_t                                 issue_flit;
+  mem_cmd_t                                  wb_cmd;
+  mem_cmd_t                                  new_cmd;
+  logic      [$clog2(LINK_TX_CREDITS+1)-1:0] link_credits;
 
   always_comb begin
     for (int index = 0; index < WB_ENTRIES; index++) begin
@@ -267,29 +268,30 @@ module th_mem
   end
 
   th_rr_arb #(
-    .N (WB_ENTRIES)
+      .N(WB_ENTRIES)
   ) u_wb_pick (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_req     (wb_ready),
-    .i_advance (issue_wb),
-    .o_gnt     (wb_pick_gnt),
-    .o_gnt_idx (wb_pick_idx),
-    .o_valid   (wb_pick_valid)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (wb_ready),
+      .i_advance(issue_wb),
+      .o_gnt    (wb_pick_gnt),
+      .o_gnt_idx(wb_pick_local),
+      .o_valid  (wb_pick_valid)
   );
 
+  assign wb_pick_idx = wb_idx_t'(wb_pick_local);
   assign issue_req = {wb_pick_valid, i_cmd_valid} & {2{entry_free_avail && link_ready}};
 
   th_rr_arb #(
-    .N (2)
+      .N(2)
   ) u_issue_arb (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_req     (issue_req),
-    .i_advance (issue_fire),
-    .o_gnt     (issue_gnt),
-    .o_gnt_idx (issue_gnt_idx),
-    .o_valid   (issue_valid)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (issue_req),
+      .i_advance(issue_fire),
+      .o_gnt    (issue_gnt),
+      .o_gnt_idx(issue_gnt_idx),
+      .o_valid  (issue_valid)
   );
 
   assign issue_fire  = issue_valid;
@@ -305,36 +307,36 @@ module th_mem
   end
 
   always_comb begin
-    issue_flit               = '0;
-    issue_flit.tgt_id        = target_of(new_cmd.addr);
-    issue_flit.src_id        = i_home_nid;
-    issue_flit.txn_id        = MEM_TXN_BASE | TXN_W'(entry_free_idx);
-    issue_flit.return_nid    = (new_cmd.dmt || new_cmd.dwt) ? new_cmd.return_nid : i_home_nid;
+    issue_flit = '0;
+    issue_flit.tgt_id = target_of(new_cmd.addr);
+    issue_flit.src_id = i_home_nid;
+    issue_flit.txn_id = MEM_TXN_BASE | TXN_W'(entry_free_idx);
+    issue_flit.return_nid = (new_cmd.dmt || new_cmd.dwt) ? new_cmd.return_nid : i_home_nid;
     issue_flit.return_txn_id = (new_cmd.dmt || new_cmd.dwt) ? new_cmd.return_txn_id
                                                             : MEM_TXN_BASE | TXN_W'(entry_free_idx);
-    issue_flit.opcode        = new_cmd.opcode;
-    issue_flit.size          = SIZE_64;
-    issue_flit.addr          = {new_cmd.addr, LINE_OFFSET_W'(0)};
-    issue_flit.do_dwt        = new_cmd.dwt;
-    issue_flit.exp_comp_ack  = 1'b0;
+    issue_flit.opcode = new_cmd.opcode;
+    issue_flit.size = SIZE_64;
+    issue_flit.addr = {new_cmd.addr, LINE_OFFSET_W'(0)};
+    issue_flit.do_dwt = new_cmd.dwt;
+    issue_flit.exp_comp_ack = 1'b0;
     issue_flit.mem_cacheable = 1'b1;
-    issue_flit.mem_ewa       = 1'b1;
-    issue_flit.qos           = new_cmd.qos;
+    issue_flit.mem_ewa = 1'b1;
+    issue_flit.qos = new_cmd.qos;
   end
 
   th_link_tx #(
-    .WIDTH       (REQ_FLIT_W),
-    .MAX_CREDITS (LINK_TX_CREDITS)
+      .WIDTH      (REQ_FLIT_W),
+      .MAX_CREDITS(LINK_TX_CREDITS)
   ) u_link (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_valid   (issue_fire),
-    .i_flit    (issue_flit),
-    .o_ready   (link_ready),
-    .o_flitv   (o_tx_req_flitv),
-    .o_flit    (o_tx_req_flit),
-    .i_lcrdv   (i_tx_req_lcrdv),
-    .o_credits (link_credits)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (issue_fire),
+      .i_flit   (issue_flit),
+      .o_ready  (link_ready),
+      .o_flitv  (o_tx_req_flitv),
+      .o_flit   (o_tx_req_flit),
+      .i_lcrdv  (i_tx_req_lcrdv),
+      .o_credits(link_credits)
   );
 
   assign o_cnt_read  = issue_fire && (new_cmd.opcode inside {REQ_READ_NO_SNP, REQ_READ_NO_SNP_SEP});
@@ -344,11 +346,11 @@ module th_mem
   // Inbound response and data decode
   // ---------------------------------------------------------------------------
 
-  logic               rsp_hit;
-  logic [MEM_IDX_W-1:0] rsp_idx;
-  rsp_mask_t          rsp_bits;
-  logic               dat_hit;
-  logic [MEM_IDX_W-1:0] dat_idx;
+  logic                      rsp_hit;
+  logic      [MEM_IDX_W-1:0] rsp_idx;
+  rsp_mask_t                 rsp_bits;
+  logic                      dat_hit;
+  logic      [MEM_IDX_W-1:0] dat_idx;
 
   assign rsp_idx = MEM_IDX_W'(i_rsp.txn_id - MEM_TXN_BASE);
   assign rsp_hit = i_rsp_valid && (i_rsp.txn_id >= MEM_TXN_BASE)
@@ -360,23 +362,23 @@ module th_mem
 
   always_comb begin
     rsp_bits = '0;
-    unique case (i_rsp.opcode)
-      RSP_DBID_RESP:      rsp_bits[B_DBID] = 1'b1;
+    case (i_rsp.opcode)
+      RSP_DBID_RESP:    rsp_bits[B_DBID] = 1'b1;
       RSP_COMP_DBID_RESP: begin
         rsp_bits[B_DBID] = 1'b1;
         rsp_bits[B_COMP] = 1'b1;
       end
-      RSP_COMP:           rsp_bits[B_COMP] = 1'b1;
-      RSP_COMP_CMO:       rsp_bits[B_COMP_CMO] = 1'b1;
-      RSP_PERSIST:        rsp_bits[B_PERSIST] = 1'b1;
+      RSP_COMP:         rsp_bits[B_COMP] = 1'b1;
+      RSP_COMP_CMO:     rsp_bits[B_COMP_CMO] = 1'b1;
+      RSP_PERSIST:      rsp_bits[B_PERSIST] = 1'b1;
       RSP_COMP_PERSIST: begin
         rsp_bits[B_PERSIST] = 1'b1;
         if (entry_r[rsp_idx].wanted[B_COMP_CMO]) rsp_bits[B_COMP_CMO] = 1'b1;
         else rsp_bits[B_COMP] = 1'b1;
       end
-      RSP_READ_RECEIPT:   rsp_bits[B_RECEIPT] = 1'b1;
-      RSP_COMP_ACK:       rsp_bits[B_COMP_ACK] = 1'b1;
-      default:            rsp_bits = '0;
+      RSP_READ_RECEIPT: rsp_bits[B_RECEIPT] = 1'b1;
+      RSP_COMP_ACK:     rsp_bits[B_COMP_ACK] = 1'b1;
+      default:          rsp_bits = '0;
     endcase
   end
 
@@ -396,8 +398,8 @@ module th_mem
   // Write data offers
   // ---------------------------------------------------------------------------
 
-  logic [ENTRIES-1:0]   data_due;
-  logic [ENTRIES-1:0]   offer_gnt;
+  logic [  ENTRIES-1:0] data_due;
+  logic [  ENTRIES-1:0] offer_gnt;
   logic [MEM_IDX_W-1:0] offer_idx;
   logic                 offer_valid;
   logic                 offer_fire;
@@ -414,15 +416,15 @@ module th_mem
   end
 
   th_rr_arb #(
-    .N (ENTRIES)
+      .N(ENTRIES)
   ) u_offer_arb (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_req     (data_due),
-    .i_advance (offer_fire),
-    .o_gnt     (offer_gnt),
-    .o_gnt_idx (offer_idx),
-    .o_valid   (offer_valid)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (data_due),
+      .i_advance(offer_fire),
+      .o_gnt    (offer_gnt),
+      .o_gnt_idx(offer_idx),
+      .o_valid  (offer_valid)
   );
 
   always_comb begin
@@ -449,16 +451,16 @@ module th_mem
   // Table update
   // ---------------------------------------------------------------------------
 
-  logic [ENTRIES-1:0]   got_rsp;
-  logic [ENTRIES-1:0]   got_dat;
-  logic [ENTRIES-1:0]   got_sent;
-  logic [ENTRIES-1:0]   done;
+  logic [ENTRIES-1:0] got_rsp;
+  logic [ENTRIES-1:0] got_dat;
+  logic [ENTRIES-1:0] got_sent;
+  logic [ENTRIES-1:0] done;
   rsp_mask_t [ENTRIES-1:0] got_nxt;
 
   always_comb begin
     for (int index = 0; index < ENTRIES; index++) begin
-      got_rsp[index]  = rsp_hit && (rsp_idx == MEM_IDX_W'(index));
-      got_dat[index]  = dat_hit && (dat_idx == MEM_IDX_W'(index));
+      got_rsp[index] = rsp_hit && (rsp_idx == MEM_IDX_W'(index));
+      got_dat[index] = dat_hit && (dat_idx == MEM_IDX_W'(index));
       got_sent[index] = offer_fire && (offer_idx == MEM_IDX_W'(index));
       got_nxt[index]  = entry_r[index].got
                         | (got_rsp[index] ? rsp_bits : '0)
@@ -487,16 +489,16 @@ module th_mem
       if (got_sent[index]) entry_r[index].offered <= 1'b1;
     end
     if (issue_fire) begin
-      entry_r[entry_free_idx].is_wb    <= issue_wb;
-      entry_r[entry_free_idx].trk      <= new_cmd.trk;
-      entry_r[entry_free_idx].wb       <= wb_pick_idx;
-      entry_r[entry_free_idx].addr     <= new_cmd.addr;
-      entry_r[entry_free_idx].tgt      <= issue_flit.tgt_id;
-      entry_r[entry_free_idx].partial  <= is_partial(new_cmd.opcode);
-      entry_r[entry_free_idx].dwt      <= new_cmd.dwt;
-      entry_r[entry_free_idx].offered  <= 1'b0;
-      entry_r[entry_free_idx].wanted   <= wanted_of(new_cmd);
-      entry_r[entry_free_idx].got      <= '0;
+      entry_r[entry_free_idx].is_wb   <= issue_wb;
+      entry_r[entry_free_idx].trk     <= new_cmd.trk;
+      entry_r[entry_free_idx].wb      <= wb_pick_idx;
+      entry_r[entry_free_idx].addr    <= new_cmd.addr;
+      entry_r[entry_free_idx].tgt     <= issue_flit.tgt_id;
+      entry_r[entry_free_idx].partial <= is_partial(new_cmd.opcode);
+      entry_r[entry_free_idx].dwt     <= new_cmd.dwt;
+      entry_r[entry_free_idx].offered <= 1'b0;
+      entry_r[entry_free_idx].wanted  <= wanted_of(new_cmd);
+      entry_r[entry_free_idx].got     <= '0;
     end
   end
 
@@ -506,13 +508,13 @@ module th_mem
 
   always_comb begin
     o_evt_valid = '0;
-    o_evt       = '0;
+    o_evt = '0;
 
     o_evt_valid[0]    = rsp_hit && !entry_r[rsp_idx].is_wb && (rsp_bits != '0)
                         && (i_rsp.opcode != RSP_DBID_RESP);
-    o_evt[0].trk      = entry_r[rsp_idx].trk;
+    o_evt[0].trk = entry_r[rsp_idx].trk;
     o_evt[0].resp_err = i_rsp.resp_err;
-    unique case (i_rsp.opcode)
+    case (i_rsp.opcode)
       RSP_READ_RECEIPT: o_evt[0].kind = MEM_EVT_RECEIPT;
       RSP_COMP_CMO:     o_evt[0].kind = MEM_EVT_COMP_CMO;
       RSP_PERSIST:      o_evt[0].kind = MEM_EVT_PERSIST;
@@ -536,49 +538,49 @@ module th_mem
   // Write-back pool
   // ---------------------------------------------------------------------------
 
-  logic                 fill_push;
-  logic                 fill_pop;
-  logic                 fill_full;
-  logic                 fill_empty;
-  logic [FILL_W-1:0]    fill_head;
-  logic [$clog2(FILL_DEPTH+1)-1:0] fill_count;
-  wb_idx_t              fill_wb;
-  line_data_t           fill_data;
-  line_poison_t         fill_poison;
-  logic [ROW_W-1:0]     fill_row;
-  logic [ROW_W-1:0]     pool_row;
-  logic                 pool_en;
-  logic                 pool_we;
-  wb_idx_t              pool_addr;
-  logic [WORDS_PER_LINE-1:0] pool_double;
-  logic [WORDS_PER_LINE-1:0] pool_single;
+  logic                                    fill_push;
+  logic                                    fill_pop;
+  logic                                    fill_full;
+  logic                                    fill_empty;
+  logic         [              FILL_W-1:0] fill_head;
+  logic         [$clog2(FILL_DEPTH+1)-1:0] fill_count;
+  wb_idx_t                                 fill_wb;
+  line_data_t                              fill_data;
+  line_poison_t                            fill_poison;
+  logic         [               ROW_W-1:0] fill_row;
+  logic         [               ROW_W-1:0] pool_row;
+  logic                                    pool_en;
+  logic                                    pool_we;
+  logic      [$clog2(WB_ENTRIES)-1:0]      pool_addr;
+  logic         [      WORDS_PER_LINE-1:0] pool_double;
+  logic         [      WORDS_PER_LINE-1:0] pool_single;
 
   assign fill_push    = i_wb_fill_valid;
   assign fill_pending = !fill_empty;
   assign fill_pop     = !fill_empty && !i_wb_rd_valid;
 
   th_fifo #(
-    .WIDTH (FILL_W),
-    .DEPTH (FILL_DEPTH)
+      .WIDTH(FILL_W),
+      .DEPTH(FILL_DEPTH)
   ) u_fill (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_push  (fill_push),
-    .i_data  ({i_wb_fill, i_wb_fill_poison, i_wb_fill_data}),
-    .o_full  (fill_full),
-    .i_pop   (fill_pop),
-    .o_data  (fill_head),
-    .o_empty (fill_empty),
-    .o_count (fill_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (fill_push),
+      .i_data ({i_wb_fill, i_wb_fill_poison, i_wb_fill_data}),
+      .o_full (fill_full),
+      .i_pop  (fill_pop),
+      .o_data (fill_head),
+      .o_empty(fill_empty),
+      .o_count(fill_count)
   );
 
   assign {fill_wb, fill_poison, fill_data} = fill_head;
 
   // Each word's poison bit is coded with its data.
   for (genvar word = 0; word < WORDS_PER_LINE; word++) begin : g_word
-    logic [WORD_DATA_W-1:0]  enc_data;
+    logic [ WORD_DATA_W-1:0] enc_data;
     logic [WORD_CHECK_W-1:0] enc_check;
-    logic [WORD_DATA_W-1:0]  dec_data;
+    logic [ WORD_DATA_W-1:0] dec_data;
     logic [WORD_CHECK_W-1:0] dec_check_in;
     // the pool row is never written back, so the corrected check bits are unused
     /* verilator lint_off UNUSEDSIGNAL */
@@ -591,27 +593,27 @@ module th_mem
     assign enc_data = {fill_poison[word], fill_data[word*WORD_BITS+:WORD_BITS]};
 
     th_secded_enc #(
-      .DATA_W  (WORD_DATA_W),
-      .CHECK_W (WORD_CHECK_W)
+        .DATA_W (WORD_DATA_W),
+        .CHECK_W(WORD_CHECK_W)
     ) u_enc (
-      .i_data  (enc_data),
-      .o_check (enc_check)
+        .i_data (enc_data),
+        .o_check(enc_check)
     );
 
     assign fill_row[word*WORD_CODE_W+:WORD_CODE_W] = {enc_check, enc_data};
     assign dec_check_in = pool_row[word*WORD_CODE_W+WORD_DATA_W+:WORD_CHECK_W];
 
     th_secded_dec #(
-      .DATA_W  (WORD_DATA_W),
-      .CHECK_W (WORD_CHECK_W)
+        .DATA_W (WORD_DATA_W),
+        .CHECK_W(WORD_CHECK_W)
     ) u_dec (
-      .i_data   (pool_row[word*WORD_CODE_W+:WORD_DATA_W]),
-      .i_check  (dec_check_in),
-      .o_data   (dec_data),
-      .o_check  (dec_check),
-      .o_error  (dec_error),
-      .o_single (dec_single),
-      .o_double (dec_double)
+        .i_data  (pool_row[word*WORD_CODE_W+:WORD_DATA_W]),
+        .i_check (dec_check_in),
+        .o_data  (dec_data),
+        .o_check (dec_check),
+        .o_error (dec_error),
+        .o_single(dec_single),
+        .o_double(dec_double)
     );
 
     assign o_wb_rd_data[word*WORD_BITS+:WORD_BITS] = dec_data[WORD_BITS-1:0];
@@ -622,29 +624,29 @@ module th_mem
 
   assign pool_en   = i_wb_rd_valid || fill_pop;
   assign pool_we   = !i_wb_rd_valid;
-  assign pool_addr = i_wb_rd_valid ? i_wb_rd : fill_wb;
+  assign pool_addr = $clog2(WB_ENTRIES)'(i_wb_rd_valid ? i_wb_rd : fill_wb);
 
   th_ram_sp #(
-    .DEPTH (WB_ENTRIES),
-    .WIDTH (ROW_W)
+      .DEPTH(WB_ENTRIES),
+      .WIDTH(ROW_W)
   ) u_pool (
-    .i_clk   (i_clk),
-    .i_en    (pool_en),
-    .i_we    (pool_we),
-    .i_addr  (pool_addr),
-    .i_wdata (fill_row),
-    .o_rdata (pool_row)
+      .i_clk  (i_clk),
+      .i_en   (pool_en),
+      .i_we   (pool_we),
+      .i_addr (pool_addr),
+      .i_wdata(fill_row),
+      .o_rdata(pool_row)
   );
 
   // write-back entry life: taken at P3, filled, issued, released once the
   // subordinate has accepted the write and its data has left
-  logic                 wb_release;
-  wb_idx_t              wb_release_idx;
-  logic                 pool_read_r;
-  wb_idx_t              pool_read_wb_r;
+  logic    wb_release;
+  wb_idx_t wb_release_idx;
+  logic    pool_read_r;
+  wb_idx_t pool_read_wb_r;
 
-  assign wb_release     = offer_fire && entry_r[offer_idx].is_wb;
-  assign wb_release_idx = entry_r[offer_idx].wb;
+  assign wb_release         = offer_fire && entry_r[offer_idx].is_wb;
+  assign wb_release_idx     = entry_r[offer_idx].wb;
   assign o_wb_release_valid = wb_release;
   assign o_wb_release       = wb_release_idx;
 
@@ -682,8 +684,8 @@ module th_mem
   logic pool_error;
   logic pool_corrected;
 
-  assign rsp_error  = rsp_hit && (i_rsp.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR});
-  assign dat_error  = dat_hit && (i_dat.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR});
+  assign rsp_error = rsp_hit && (i_rsp.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR});
+  assign dat_error = dat_hit && (i_dat.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR});
 
   // A subordinate reports a cancelled DWT write with Resp 1 in its Comp.
   assign dwt_cancel = rsp_hit && entry_r[rsp_idx].dwt && rsp_bits[B_COMP]
@@ -732,8 +734,7 @@ module th_mem
 
 `ifndef SYNTHESIS
   a_rsp_has_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rsp_valid |-> rsp_hit)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid |-> rsp_hit)
   else $error("downstream response with no entry: txn %0h opcode %0d", i_rsp.txn_id, i_rsp.opcode);
 
   a_rsp_expected :

@@ -516,13 +516,13 @@ package th_pkg;
   } mem_cmd_t;
 
   typedef enum logic [2:0] {
-    MEM_EVT_DATA     = 3'd0,
-    MEM_EVT_RECEIPT  = 3'd1,
-    MEM_EVT_ACCEPTED = 3'd2,
-    MEM_EVT_COMP     = 3'd3,
-    MEM_EVT_COMP_CMO = 3'd4,
-    MEM_EVT_PERSIST  = 3'd5,
-    MEM_EVT_COMP_ACK = 3'd6,
+    MEM_EVT_DATA         = 3'd0,
+    MEM_EVT_RECEIPT      = 3'd1,
+    MEM_EVT_ACCEPTED     = 3'd2,
+    MEM_EVT_COMP         = 3'd3,
+    MEM_EVT_COMP_CMO     = 3'd4,
+    MEM_EVT_PERSIST      = 3'd5,
+    MEM_EVT_COMP_ACK     = 3'd6,
     MEM_EVT_COMP_PERSIST = 3'd7
   } mem_evt_kind_e;
 

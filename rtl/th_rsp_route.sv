@@ -54,22 +54,22 @@ module th_rsp_route
 
   // Every sink is reserved before the message that causes the response is
   // sent, so the head drains every cycle.
-  assign from_cluster     = is_cluster(head.src_id);
+  assign from_cluster = is_cluster(head.src_id);
   assign from_subordinate = is_subordinate(head.src_id);
-  assign is_snoop_resp    = head.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED};
-  assign is_comp_ack      = head.opcode == RSP_COMP_ACK;
-  assign txn_in_range     = head.txn_id < TXN_W'(NUM_TRACKERS);
+  assign is_snoop_resp = head.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED};
+  assign is_comp_ack = head.opcode == RSP_COMP_ACK;
+  assign txn_in_range = head.txn_id < TXN_W'(NUM_TRACKERS);
   assign txn_is_mem       = (head.txn_id >= MEM_TXN_BASE)
                             && (head.txn_id < MEM_TXN_BASE + TXN_W'(MEM_OUTSTANDING));
 
-  assign o_snp_valid      = head_valid && from_cluster && is_snoop_resp && txn_in_range;
-  assign o_snp            = head;
+  assign o_snp_valid = head_valid && from_cluster && is_snoop_resp && txn_in_range;
+  assign o_snp = head;
   assign o_comp_ack_valid = head_valid && from_cluster && is_comp_ack && txn_in_range;
-  assign o_comp_ack_trk   = trk_idx_t'(head.txn_id);
+  assign o_comp_ack_trk = trk_idx_t'(head.txn_id);
   // A DMT CompAck carries the subordinate's DBID, which is the downstream TxnID.
   assign o_mem_valid      = head_valid && (from_subordinate
                                            || (from_cluster && is_comp_ack && txn_is_mem));
-  assign o_mem            = head;
+  assign o_mem = head;
 
   // Anything else is dropped and logged.
   always_comb begin

@@ -169,13 +169,13 @@ module th_tracker
     input  snp_done_t i_snp_done,
 
     // ---- th_mem
-    output logic             o_mem_cmd_valid,
-    output mem_cmd_t         o_mem_cmd,
-    input  logic             i_mem_cmd_ready,
-    input  logic             i_mem_wb_avail,
-    input  wb_idx_t          i_mem_wb_idx,
-    output logic             o_mem_wb_take,
-    output line_addr_t       o_mem_wb_addr,
+    output logic                           o_mem_cmd_valid,
+    output mem_cmd_t                       o_mem_cmd,
+    input  logic                           i_mem_cmd_ready,
+    input  logic                           i_mem_wb_avail,
+    input  wb_idx_t                        i_mem_wb_idx,
+    output logic                           o_mem_wb_take,
+    output line_addr_t                     o_mem_wb_addr,
     input  logic       [MEM_EVT_PORTS-1:0] i_mem_evt_valid,
     input  mem_evt_t   [MEM_EVT_PORTS-1:0] i_mem_evt,
 
@@ -252,6 +252,14 @@ module th_tracker
     return req.addr[PA_W-1:LINE_OFFSET_W];
   endfunction
 
+  // SLC set index zero-extended to the data command's set field
+  function automatic logic [10:0] slc_set_field(line_addr_t addr);
+    logic [10:0] field;
+    field                = '0;
+    field[SLC_SET_W-1:0] = addr[SLC_SET_W-1:0];
+    return field;
+  endfunction
+
   function automatic logic [SLC_SET_W-1:0] slc_set_of(line_addr_t addr);
     return addr[SLC_SET_W-1:0];
   endfunction
@@ -285,14 +293,14 @@ module th_tracker
   // P0: candidate choice and same-set interlock
   // ---------------------------------------------------------------------------
 
-  logic ing_blocked;
-  logic rpl_blocked;
-  logic last_ing_r;
+  logic      ing_blocked;
+  logic      rpl_blocked;
+  logic      last_ing_r;
 
   function automatic logic blocked(line_addr_t addr);
-    logic                  hit;
-    logic [SLC_SET_W-1:0]  set;
-    logic [1:0]            bank;
+    logic                 hit;
+    logic [SLC_SET_W-1:0] set;
+    logic [          1:0] bank;
     set  = slc_set_of(addr);
     bank = addr[1:0];
     hit  = i_slc_p0_data_block || i_sf_p0_bank_block[bank] || i_slc_p0_bank_block[bank];
@@ -303,7 +311,8 @@ module th_tracker
     if (p3_r.valid && slc_set_of(line_of(p3_r.req)) == set) hit = 1'b1;
     for (int bank_index = 0; bank_index < TAG_BANKS; bank_index++) begin
       if (i_sf_wbuf_valid[bank_index] && slc_set_of(i_sf_wbuf_addr[bank_index]) == set) hit = 1'b1;
-      if (i_slc_wbuf_valid[bank_index] && slc_set_of(i_slc_wbuf_addr[bank_index]) == set) hit = 1'b1;
+      if (i_slc_wbuf_valid[bank_index] && slc_set_of(i_slc_wbuf_addr[bank_index]) == set)
+        hit = 1'b1;
     end
     return hit;
   endfunction
@@ -383,13 +392,13 @@ module th_tracker
     p3_r.rsv_trk     <= p2_r.rsv_trk;
   end
 
-  assign o_hz_p1_valid   = p1_r.valid;
-  assign o_hz_p1_addr    = line_of(p1_r.req);
-  assign o_hz_p1_trk     = p1_r.trk;
-  assign o_excl_p1_valid = p1_r.valid;
-  assign o_excl_p1_addr  = line_of(p1_r.req);
-  assign o_excl_p1_src   = p1_r.req.src_id;
-  assign o_excl_p1_lpid  = p1_r.req.lpid;
+  assign o_hz_p1_valid         = p1_r.valid;
+  assign o_hz_p1_addr          = line_of(p1_r.req);
+  assign o_hz_p1_trk           = p1_r.trk;
+  assign o_excl_p1_valid       = p1_r.valid;
+  assign o_excl_p1_addr        = line_of(p1_r.req);
+  assign o_excl_p1_src         = p1_r.req.src_id;
+  assign o_excl_p1_lpid        = p1_r.req.lpid;
 
   // ---------------------------------------------------------------------------
   // P2: decision
@@ -404,46 +413,46 @@ module th_tracker
   logic int_take_dec;
 
   th_trk_decide #(
-    .SF_SETS  (SF_SETS),
-    .SLC_SETS (SLC_SETS)
+      .SF_SETS (SF_SETS),
+      .SLC_SETS(SLC_SETS)
   ) u_decide (
-    .i_trk                (p2_r.trk),
-    .i_req                (p2_r.req),
-    .i_replay_flag        (p2_r.replay_flag),
-    .i_rsv_valid          (p2_r.rsv_valid),
-    .i_rsv_trk            (p2_r.rsv_trk),
-    .i_cfg                (i_cfg),
-    .i_sf_hit             (i_sf_p2_hit),
-    .i_sf_hit_way         (i_sf_p2_hit_way),
-    .i_sf_presence        (i_sf_p2_presence),
-    .i_sf_owner_valid     (i_sf_p2_owner_valid),
-    .i_sf_owner           (i_sf_p2_owner),
-    .i_sf_err             (i_sf_p2_err_single || i_sf_p2_err_double),
-    .i_sf_alloc_avail     (i_sf_p2_alloc_avail),
-    .i_sf_alloc_way       (i_sf_p2_alloc_way),
-    .i_sf_victim_valid    (i_sf_p2_victim_valid),
-    .i_sf_victim_addr     (i_sf_p2_victim_addr),
-    .i_sf_victim_presence (i_sf_p2_victim_presence),
-    .i_slc_hit            (i_slc_p2_hit),
-    .i_slc_hit_way        (i_slc_p2_hit_way),
-    .i_slc_hit_dirty      (i_slc_p2_hit_dirty),
-    .i_slc_err            (i_slc_p2_err_single || i_slc_p2_err_double),
-    .i_slc_alloc_avail    (i_slc_p2_alloc_avail),
-    .i_slc_alloc_way      (i_slc_p2_alloc_way),
-    .i_slc_victim_valid   (i_slc_p2_victim_valid),
-    .i_slc_victim_dirty   (i_slc_p2_victim_dirty),
-    .i_slc_victim_addr    (i_slc_p2_victim_addr),
-    .i_hz_match           (i_hz_p2_match),
-    .i_hz_own             (i_hz_p2_own),
-    .i_excl_pass          (i_excl_p2_pass),
-    .i_int_avail          (i_int_avail),
-    .i_int_trk            (i_int_trk),
-    .i_tracker_list_busy  (park_tracker_busy),
-    .i_wb_avail           (i_mem_wb_avail),
-    .i_wb_list_busy       (park_wb_busy),
-    .o_dec                (dec_p2),
-    .o_int_take           (int_take_dec),
-    .o_victim_trk         (victim_trk_p2)
+      .i_trk               (p2_r.trk),
+      .i_req               (p2_r.req),
+      .i_replay_flag       (p2_r.replay_flag),
+      .i_rsv_valid         (p2_r.rsv_valid),
+      .i_rsv_trk           (p2_r.rsv_trk),
+      .i_cfg               (i_cfg),
+      .i_sf_hit            (i_sf_p2_hit),
+      .i_sf_hit_way        (i_sf_p2_hit_way),
+      .i_sf_presence       (i_sf_p2_presence),
+      .i_sf_owner_valid    (i_sf_p2_owner_valid),
+      .i_sf_owner          (i_sf_p2_owner),
+      .i_sf_err            (i_sf_p2_err_single || i_sf_p2_err_double),
+      .i_sf_alloc_avail    (i_sf_p2_alloc_avail),
+      .i_sf_alloc_way      (i_sf_p2_alloc_way),
+      .i_sf_victim_valid   (i_sf_p2_victim_valid),
+      .i_sf_victim_addr    (i_sf_p2_victim_addr),
+      .i_sf_victim_presence(i_sf_p2_victim_presence),
+      .i_slc_hit           (i_slc_p2_hit),
+      .i_slc_hit_way       (i_slc_p2_hit_way),
+      .i_slc_hit_dirty     (i_slc_p2_hit_dirty),
+      .i_slc_err           (i_slc_p2_err_single || i_slc_p2_err_double),
+      .i_slc_alloc_avail   (i_slc_p2_alloc_avail),
+      .i_slc_alloc_way     (i_slc_p2_alloc_way),
+      .i_slc_victim_valid  (i_slc_p2_victim_valid),
+      .i_slc_victim_dirty  (i_slc_p2_victim_dirty),
+      .i_slc_victim_addr   (i_slc_p2_victim_addr),
+      .i_hz_match          (i_hz_p2_match),
+      .i_hz_own            (i_hz_p2_own),
+      .i_excl_pass         (i_excl_p2_pass),
+      .i_int_avail         (i_int_avail),
+      .i_int_trk           (i_int_trk),
+      .i_tracker_list_busy (park_tracker_busy),
+      .i_wb_avail          (i_mem_wb_avail),
+      .i_wb_list_busy      (park_wb_busy),
+      .o_dec               (dec_p2),
+      .o_int_take          (int_take_dec),
+      .o_victim_trk        (victim_trk_p2)
   );
 
   assign int_take_p2          = p2_r.valid && (dec_p2.outcome == OUT_COMMIT) && int_take_dec;
@@ -469,21 +478,21 @@ module th_tracker
   logic p3_error;
   logic [10:0] p3_slc_set;
 
-  assign p3_commit  = p3_r.valid && (dec_p3_r.outcome == OUT_COMMIT);
-  assign p3_scrub   = p3_r.valid && (dec_p3_r.outcome == OUT_SCRUB);
-  assign p3_wait    = p3_r.valid && (dec_p3_r.outcome == OUT_WAIT);
-  assign p3_error   = p3_r.valid && (dec_p3_r.outcome == OUT_ERROR);
-  assign p3_slc_set = 11'(slc_set_of(line_of(p3_r.req)));
+  assign p3_commit              = p3_r.valid && (dec_p3_r.outcome == OUT_COMMIT);
+  assign p3_scrub               = p3_r.valid && (dec_p3_r.outcome == OUT_SCRUB);
+  assign p3_wait                = p3_r.valid && (dec_p3_r.outcome == OUT_WAIT);
+  assign p3_error               = p3_r.valid && (dec_p3_r.outcome == OUT_ERROR);
+  assign p3_slc_set             = slc_set_field(line_of(p3_r.req));
 
   // snoop filter
-  assign o_sf_p3_valid       = p3_commit || p3_scrub;
-  assign o_sf_p3_write       = p3_commit && dec_p3_r.sf_write;
-  assign o_sf_p3_scrub       = p3_scrub;
-  assign o_sf_p3_way         = dec_p3_r.sf_way;
-  assign o_sf_p3_entry_valid = dec_p3_r.sf_entry_valid;
-  assign o_sf_p3_presence    = dec_p3_r.sf_presence;
-  assign o_sf_p3_owner_valid = dec_p3_r.sf_owner_valid;
-  assign o_sf_p3_owner       = dec_p3_r.sf_owner;
+  assign o_sf_p3_valid          = p3_commit || p3_scrub;
+  assign o_sf_p3_write          = p3_commit && dec_p3_r.sf_write;
+  assign o_sf_p3_scrub          = p3_scrub;
+  assign o_sf_p3_way            = dec_p3_r.sf_way;
+  assign o_sf_p3_entry_valid    = dec_p3_r.sf_entry_valid;
+  assign o_sf_p3_presence       = dec_p3_r.sf_presence;
+  assign o_sf_p3_owner_valid    = dec_p3_r.sf_owner_valid;
+  assign o_sf_p3_owner          = dec_p3_r.sf_owner;
 
   // SLC tags
   assign o_slc_p3_valid         = p3_commit || p3_scrub;
@@ -529,37 +538,37 @@ module th_tracker
   assign o_hz_trk_release             = release_trk;
 
   // write-back pool
-  assign o_mem_wb_take = p3_commit && dec_p3_r.wb_take;
-  assign o_mem_wb_addr = dec_p3_r.wb_addr;
+  assign o_mem_wb_take                = p3_commit && dec_p3_r.wb_take;
+  assign o_mem_wb_addr                = dec_p3_r.wb_addr;
 
   // exclusives are not built: the monitor sees no update
-  assign o_excl_p3_valid     = 1'b0;
-  assign o_excl_p3_excl_load = 1'b0;
-  assign o_excl_p3_write     = 1'b0;
-  assign o_excl_p3_addr      = line_of(p3_r.req);
-  assign o_excl_p3_lpid      = p3_r.req.lpid;
+  assign o_excl_p3_valid              = 1'b0;
+  assign o_excl_p3_excl_load          = 1'b0;
+  assign o_excl_p3_write              = 1'b0;
+  assign o_excl_p3_addr               = line_of(p3_r.req);
+  assign o_excl_p3_lpid               = p3_r.req.lpid;
 
   // snoops: P3 first, deferred victim snoops when P3 sends none
-  assign p3_snoop        = p3_commit && dec_p3_r.snoop && !snoop_deferred;
-  assign table_snp_ready = !p3_snoop;
-  assign o_snp_cmd_valid = p3_snoop || table_snp_valid;
-  assign o_snp_cmd       = p3_snoop ? dec_p3_r.snp : table_snp;
+  assign p3_snoop                     = p3_commit && dec_p3_r.snoop && !snoop_deferred;
+  assign table_snp_ready              = !p3_snoop;
+  assign o_snp_cmd_valid              = p3_snoop || table_snp_valid;
+  assign o_snp_cmd                    = p3_snoop ? dec_p3_r.snp : table_snp;
 
   // atomics are not built
-  assign o_atomic_alloc_valid  = 1'b0;
-  assign o_atomic_alloc_trk    = p3_r.trk;
-  assign o_atomic_alloc_opcode = p3_r.req.opcode;
-  assign o_atomic_alloc_size   = p3_r.req.size;
-  assign o_atomic_alloc_offset = p3_r.req.addr[LINE_OFFSET_W-1:0];
-  assign o_atomic_exec_valid   = 1'b0;
-  assign o_atomic_exec_trk     = '0;
+  assign o_atomic_alloc_valid         = 1'b0;
+  assign o_atomic_alloc_trk           = p3_r.trk;
+  assign o_atomic_alloc_opcode        = p3_r.req.opcode;
+  assign o_atomic_alloc_size          = p3_r.req.size;
+  assign o_atomic_alloc_offset        = p3_r.req.addr[LINE_OFFSET_W-1:0];
+  assign o_atomic_exec_valid          = 1'b0;
+  assign o_atomic_exec_trk            = '0;
 
   // line buffers are cleared as their tracker frees, so every new owner
   // starts from an empty buffer
-  assign o_dbuf_clear_valid = release_valid;
-  assign o_dbuf_clear_trk   = release_trk;
-  assign o_dbuf_zero_valid  = 1'b0;
-  assign o_dbuf_zero_trk    = '0;
+  assign o_dbuf_clear_valid           = release_valid;
+  assign o_dbuf_clear_trk             = release_trk;
+  assign o_dbuf_zero_valid            = 1'b0;
+  assign o_dbuf_zero_trk              = '0;
 
   // ---------------------------------------------------------------------------
   // Table
@@ -569,72 +578,72 @@ module th_tracker
   trk_idx_t free_trk;
 
   th_trk_table #(
-    .NUM_TRACKERS (NUM_TRACKERS)
+      .NUM_TRACKERS(NUM_TRACKERS)
   ) u_table (
-    .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
-    .i_home_nid          (i_home_nid),
-    .i_alloc_valid       (launch_ing),
-    .i_alloc_trk         (i_req_trk),
-    .i_alloc_req         (i_req),
-    .o_rpl_valid         (rpl_valid),
-    .o_rpl_trk           (rpl_trk),
-    .o_rpl_req           (rpl_req),
-    .o_rpl_replay_flag   (rpl_replay_flag),
-    .o_rpl_rsv_valid     (rpl_rsv_valid),
-    .o_rpl_rsv_trk       (rpl_rsv_trk),
-    .i_rpl_launch        (launch_rpl),
-    .o_park_tracker_busy (park_tracker_busy),
-    .o_park_wb_busy      (park_wb_busy),
-    .i_p3_valid          (p3_r.valid),
-    .i_p3_trk            (p3_r.trk),
-    .i_p3_rsv_valid      (p3_r.rsv_valid),
-    .i_p3_rsv_trk        (p3_r.rsv_trk),
-    .i_p3_dec            (dec_p3_r),
-    .i_p3_victim_trk     (victim_trk_p3_r),
-    .i_p3_victim_addr    (victim_addr_p3_r),
-    .i_p3_victim_waits   (i_hz_p3_victim_waits),
-    .i_p3_sfv_hit        (i_slc_p3_sfv_hit),
-    .i_p3_sfv_way        (i_slc_p3_sfv_way),
-    .i_p3_slc_set        (p3_slc_set),
-    .o_p3_snoop_deferred (snoop_deferred),
-    .i_wake_valid        (i_hz_wake_valid),
-    .i_wake_trk          (i_hz_wake_trk),
-    .i_wb_release_valid  (i_hz_wb_release_valid),
-    .i_snp_done_valid    (i_snp_done_valid),
-    .i_snp_done          (i_snp_done),
-    .i_mem_evt_valid     (i_mem_evt_valid),
-    .i_mem_evt           (i_mem_evt),
-    .i_slc_rd_valid      (i_slc_rd_valid && !i_slc_rd_to_wb),
-    .i_slc_rd_trk        (i_slc_rd_trk),
-    .i_slc_rd_poisoned   (i_slc_rd_poison != '0),
-    .i_slc_wr_done_valid (i_slc_wr_done_valid),
-    .i_slc_wr_done_trk   (i_slc_wr_done_trk),
-    .i_wdat_valid        (i_wdat_valid),
-    .i_wdat              (i_wdat),
-    .i_comp_ack_valid    (i_comp_ack_valid),
-    .i_comp_ack_trk      (i_comp_ack_trk),
-    .i_dbuf_full         (i_dbuf_full),
-    .o_rsp_valid         (o_rsp_valid),
-    .o_rsp               (o_rsp),
-    .i_rsp_ready         (i_rsp_ready),
-    .o_dat_valid         (o_dat_valid),
-    .o_dat_hdr           (o_dat_hdr),
-    .i_dat_ready         (i_dat_ready),
-    .o_mem_cmd_valid     (o_mem_cmd_valid),
-    .o_mem_cmd           (o_mem_cmd),
-    .i_mem_cmd_ready     (i_mem_cmd_ready),
-    .o_slc_cmd_valid     (o_slc_sched_data_valid),
-    .o_slc_cmd           (o_slc_sched_data_cmd),
-    .i_slc_cmd_ready     (i_slc_sched_data_ready),
-    .o_snp_valid         (table_snp_valid),
-    .o_snp               (table_snp),
-    .i_snp_ready         (table_snp_ready),
-    .o_release_valid     (release_valid),
-    .o_release_trk       (release_trk),
-    .o_free_valid        (free_valid),
-    .o_free_trk          (free_trk),
-    .o_err               (table_err)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_home_nid         (i_home_nid),
+      .i_alloc_valid      (launch_ing),
+      .i_alloc_trk        (i_req_trk),
+      .i_alloc_req        (i_req),
+      .o_rpl_valid        (rpl_valid),
+      .o_rpl_trk          (rpl_trk),
+      .o_rpl_req          (rpl_req),
+      .o_rpl_replay_flag  (rpl_replay_flag),
+      .o_rpl_rsv_valid    (rpl_rsv_valid),
+      .o_rpl_rsv_trk      (rpl_rsv_trk),
+      .i_rpl_launch       (launch_rpl),
+      .o_park_tracker_busy(park_tracker_busy),
+      .o_park_wb_busy     (park_wb_busy),
+      .i_p3_valid         (p3_r.valid),
+      .i_p3_trk           (p3_r.trk),
+      .i_p3_rsv_valid     (p3_r.rsv_valid),
+      .i_p3_rsv_trk       (p3_r.rsv_trk),
+      .i_p3_dec           (dec_p3_r),
+      .i_p3_victim_trk    (victim_trk_p3_r),
+      .i_p3_victim_addr   (victim_addr_p3_r),
+      .i_p3_victim_waits  (i_hz_p3_victim_waits),
+      .i_p3_sfv_hit       (i_slc_p3_sfv_hit),
+      .i_p3_sfv_way       (i_slc_p3_sfv_way),
+      .i_p3_slc_set       (p3_slc_set),
+      .o_p3_snoop_deferred(snoop_deferred),
+      .i_wake_valid       (i_hz_wake_valid),
+      .i_wake_trk         (i_hz_wake_trk),
+      .i_wb_release_valid (i_hz_wb_release_valid),
+      .i_snp_done_valid   (i_snp_done_valid),
+      .i_snp_done         (i_snp_done),
+      .i_mem_evt_valid    (i_mem_evt_valid),
+      .i_mem_evt          (i_mem_evt),
+      .i_slc_rd_valid     (i_slc_rd_valid && !i_slc_rd_to_wb),
+      .i_slc_rd_trk       (i_slc_rd_trk),
+      .i_slc_rd_poisoned  (i_slc_rd_poison != '0),
+      .i_slc_wr_done_valid(i_slc_wr_done_valid),
+      .i_slc_wr_done_trk  (i_slc_wr_done_trk),
+      .i_wdat_valid       (i_wdat_valid),
+      .i_wdat             (i_wdat),
+      .i_comp_ack_valid   (i_comp_ack_valid),
+      .i_comp_ack_trk     (i_comp_ack_trk),
+      .i_dbuf_full        (i_dbuf_full),
+      .o_rsp_valid        (o_rsp_valid),
+      .o_rsp              (o_rsp),
+      .i_rsp_ready        (i_rsp_ready),
+      .o_dat_valid        (o_dat_valid),
+      .o_dat_hdr          (o_dat_hdr),
+      .i_dat_ready        (i_dat_ready),
+      .o_mem_cmd_valid    (o_mem_cmd_valid),
+      .o_mem_cmd          (o_mem_cmd),
+      .i_mem_cmd_ready    (i_mem_cmd_ready),
+      .o_slc_cmd_valid    (o_slc_sched_data_valid),
+      .o_slc_cmd          (o_slc_sched_data_cmd),
+      .i_slc_cmd_ready    (i_slc_sched_data_ready),
+      .o_snp_valid        (table_snp_valid),
+      .o_snp              (table_snp),
+      .i_snp_ready        (table_snp_ready),
+      .o_release_valid    (release_valid),
+      .o_release_trk      (release_trk),
+      .o_free_valid       (free_valid),
+      .o_free_trk         (free_trk),
+      .o_err              (table_err)
   );
 
   assign o_trk_free_valid = free_valid;
@@ -686,12 +695,14 @@ module th_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(launch_ing && launch_rpl));
 
   a_interlock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    p0.valid && p1_r.valid |-> slc_set_of(line_of(p0.req)) != slc_set_of(line_of(p1_r.req)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p0.valid && p1_r.valid |-> slc_set_of(
+      line_of(p0.req)
+  ) != slc_set_of(
+      line_of(p1_r.req)
+  ));
 
   a_victim_tracker :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_int_take |-> i_int_avail);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_int_take |-> i_int_avail);
 
   a_snoop_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

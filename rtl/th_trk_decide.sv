@@ -6,58 +6,58 @@ module th_trk_decide
   import th_pkg::*;
   import th_trk_pkg::*;
 #(
-  parameter int unsigned SF_SETS  = FULL_SF_SETS,
-  parameter int unsigned SLC_SETS = FULL_SLC_SETS
+    parameter int unsigned SF_SETS  = FULL_SF_SETS,
+    parameter int unsigned SLC_SETS = FULL_SLC_SETS
 ) (
-  // pass
-  input  trk_idx_t   i_trk,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  req_flit_t  i_req,
-  input  cfg_t       i_cfg,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic       i_replay_flag,
-  input  logic       i_rsv_valid,
-  input  trk_idx_t   i_rsv_trk,
+    // pass
+    input trk_idx_t  i_trk,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input req_flit_t i_req,
+    input cfg_t      i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      i_replay_flag,
+    input logic      i_rsv_valid,
+    input trk_idx_t  i_rsv_trk,
 
-  // snoop filter
-  input  logic       i_sf_hit,
-  input  way_t       i_sf_hit_way,
-  input  presence_t  i_sf_presence,
-  input  logic       i_sf_owner_valid,
-  input  cluster_t   i_sf_owner,
-  input  logic       i_sf_err,
-  input  logic       i_sf_alloc_avail,
-  input  way_t       i_sf_alloc_way,
-  input  logic       i_sf_victim_valid,
-  input  line_addr_t i_sf_victim_addr,
-  input  presence_t  i_sf_victim_presence,
+    // snoop filter
+    input logic       i_sf_hit,
+    input way_t       i_sf_hit_way,
+    input presence_t  i_sf_presence,
+    input logic       i_sf_owner_valid,
+    input cluster_t   i_sf_owner,
+    input logic       i_sf_err,
+    input logic       i_sf_alloc_avail,
+    input way_t       i_sf_alloc_way,
+    input logic       i_sf_victim_valid,
+    input line_addr_t i_sf_victim_addr,
+    input presence_t  i_sf_victim_presence,
 
-  // SLC
-  input  logic       i_slc_hit,
-  input  way_t       i_slc_hit_way,
-  input  logic       i_slc_hit_dirty,
-  input  logic       i_slc_err,
-  input  logic       i_slc_alloc_avail,
-  input  way_t       i_slc_alloc_way,
-  input  logic       i_slc_victim_valid,
-  input  logic       i_slc_victim_dirty,
-  input  line_addr_t i_slc_victim_addr,
+    // SLC
+    input logic       i_slc_hit,
+    input way_t       i_slc_hit_way,
+    input logic       i_slc_hit_dirty,
+    input logic       i_slc_err,
+    input logic       i_slc_alloc_avail,
+    input way_t       i_slc_alloc_way,
+    input logic       i_slc_victim_valid,
+    input logic       i_slc_victim_dirty,
+    input line_addr_t i_slc_victim_addr,
 
-  // hazard and exclusives
-  input  logic       i_hz_match,
-  input  logic       i_hz_own,
-  input  logic       i_excl_pass,
+    // hazard and exclusives
+    input logic i_hz_match,
+    input logic i_hz_own,
+    input logic i_excl_pass,
 
-  // resources
-  input  logic       i_int_avail,
-  input  trk_idx_t   i_int_trk,
-  input  logic       i_tracker_list_busy,
-  input  logic       i_wb_avail,
-  input  logic       i_wb_list_busy,
+    // resources
+    input logic     i_int_avail,
+    input trk_idx_t i_int_trk,
+    input logic     i_tracker_list_busy,
+    input logic     i_wb_avail,
+    input logic     i_wb_list_busy,
 
-  output decision_t  o_dec,
-  output logic       o_int_take,
-  output trk_idx_t   o_victim_trk
+    output decision_t o_dec,
+    output logic      o_int_take,
+    output trk_idx_t  o_victim_trk
 );
 
   // ---------------------------------------------------------------------------
@@ -73,52 +73,52 @@ module th_trk_decide
   logic        lost_copy;
   line_addr_t  line;
 
-  logic is_shared_read;
-  logic is_unique_read;
-  logic is_once_read;
-  logic is_no_snp_read;
-  logic any_read;
-  logic is_write;
-  logic is_write_full;
-  logic is_no_snp_write;
-  logic any_copy_back;
-  logic is_copy_back_full;
-  logic is_clean_unique;
-  logic is_make_unique;
-  logic is_evict;
-  logic is_stash_once;
-  logic is_cmo;
-  logic supported;
+  logic        is_shared_read;
+  logic        is_unique_read;
+  logic        is_once_read;
+  logic        is_no_snp_read;
+  logic        any_read;
+  logic        is_write;
+  logic        is_write_full;
+  logic        is_no_snp_write;
+  logic        any_copy_back;
+  logic        is_copy_back_full;
+  logic        is_clean_unique;
+  logic        is_make_unique;
+  logic        is_evict;
+  logic        is_stash_once;
+  logic        is_cmo;
+  logic        supported;
 
-  assign op      = i_req.opcode;
-  assign src     = i_req.src_id[CLUSTER_W-1:0];
+  assign op = i_req.opcode;
+  assign src = i_req.src_id[CLUSTER_W-1:0];
   assign src_bit = presence_t'(1) << src;
-  assign line    = i_req.addr[PA_W-1:LINE_OFFSET_W];
-  assign others  = i_sf_hit ? (i_sf_presence & ~src_bit) : '0;
+  assign line = i_req.addr[PA_W-1:LINE_OFFSET_W];
+  assign others = i_sf_hit ? (i_sf_presence & ~src_bit) : '0;
 
   assign owner_other = i_sf_hit && i_sf_owner_valid && (i_sf_owner != src)
                        && i_sf_presence[i_sf_owner];
-  assign only_owner  = owner_other && (others == (presence_t'(1) << i_sf_owner));
-  assign lost_copy   = !(i_sf_hit && i_sf_presence[src]);
+  assign only_owner = owner_other && (others == (presence_t'(1) << i_sf_owner));
+  assign lost_copy = !(i_sf_hit && i_sf_presence[src]);
 
-  assign is_shared_read  = op inside {REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY, REQ_READ_SHARED};
-  assign is_unique_read  = op inside {REQ_READ_UNIQUE, REQ_READ_PREFER_UNIQUE, REQ_MAKE_READ_UNIQUE};
+  assign is_shared_read = op inside {REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY, REQ_READ_SHARED};
+  assign is_unique_read = op inside {REQ_READ_UNIQUE, REQ_READ_PREFER_UNIQUE, REQ_MAKE_READ_UNIQUE};
   assign is_once_read    = op inside {REQ_READ_ONCE, REQ_READ_ONCE_CLEAN_INVALID,
                                       REQ_READ_ONCE_MAKE_INVALID};
-  assign is_no_snp_read  = op == REQ_READ_NO_SNP;
-  assign any_read         = is_shared_read || is_unique_read || is_once_read || is_no_snp_read;
+  assign is_no_snp_read = op == REQ_READ_NO_SNP;
+  assign any_read = is_shared_read || is_unique_read || is_once_read || is_no_snp_read;
   assign is_write        = op inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL,
                                       REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL};
-  assign is_write_full   = op inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_NO_SNP_FULL};
+  assign is_write_full = op inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_NO_SNP_FULL};
   assign is_no_snp_write = op inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL};
   assign any_copy_back    = op inside {REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL,
                                       REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL};
   assign is_copy_back_full = op != REQ_WRITE_BACK_PTL;
   assign is_clean_unique = op == REQ_CLEAN_UNIQUE;
-  assign is_make_unique  = op == REQ_MAKE_UNIQUE;
-  assign is_evict        = op inside {REQ_EVICT, REQ_WRITE_EVICT_OR_EVICT};
-  assign is_stash_once   = op inside {REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED};
-  assign is_cmo          = op inside {REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
+  assign is_make_unique = op == REQ_MAKE_UNIQUE;
+  assign is_evict = op inside {REQ_EVICT, REQ_WRITE_EVICT_OR_EVICT};
+  assign is_stash_once = op inside {REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED};
+  assign is_cmo = op inside {REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
 
   // Exclusive and non-snoopable monitor flows are not built, so exclusive
   // requests other than snoopable loads are answered NDERR.
@@ -153,12 +153,12 @@ module th_trk_decide
 
   always_comb begin
     alloc_class = 1'b0;
-    unique case (1'b1)
+    case (1'b1)
       is_shared_read || is_unique_read: alloc_class = i_cfg.alloc_en[ALLOC_READ];
       is_once_read || is_no_snp_read:   alloc_class = i_cfg.alloc_en[ALLOC_READ_ONCE];
       is_write:                         alloc_class = i_cfg.alloc_en[ALLOC_WRITE];
       op == REQ_WRITE_EVICT_FULL:       alloc_class = i_cfg.alloc_en[ALLOC_WRITE_EVICT];
-      any_copy_back:                     alloc_class = i_cfg.alloc_en[ALLOC_COPY_BACK];
+      any_copy_back:                    alloc_class = i_cfg.alloc_en[ALLOC_COPY_BACK];
       default:                          alloc_class = 1'b0;
     endcase
   end
@@ -167,11 +167,11 @@ module th_trk_decide
   assign slc_alloc = any_copy_back && !lost_copy && alloc_class && !i_slc_hit
                      && i_slc_alloc_avail && !sfv_same_as_slcv;
 
-  assign need_wb   = slc_alloc && i_slc_victim_valid && i_slc_victim_dirty;
+  assign need_wb = slc_alloc && i_slc_victim_valid && i_slc_victim_dirty;
   assign victim_ok = i_rsv_valid || (i_int_avail && !i_tracker_list_busy);
-  assign wb_ok     = i_wb_avail && !i_wb_list_busy;
+  assign wb_ok = i_wb_avail && !i_wb_list_busy;
 
-  assign o_int_take   = need_victim && !i_rsv_valid && victim_ok;
+  assign o_int_take = need_victim && !i_rsv_valid && victim_ok;
   assign o_victim_trk = i_rsv_valid ? i_rsv_trk : i_int_trk;
 
   // ---------------------------------------------------------------------------
@@ -199,10 +199,11 @@ module th_trk_decide
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    o_dec = '0;
+    o_dec              = '0;
     o_dec.plan.rsp_err = RESP_ERR_OK;
     o_dec.plan.cd_err  = RESP_ERR_OK;
-    o_dec.plan.slc_set = 11'(line);
+    o_dec.plan.slc_set = '0;
+    o_dec.plan.slc_set[$clog2(SLC_SETS)-1:0] = line[$clog2(SLC_SETS)-1:0];
     o_dec.snp.trk      = i_trk;
     o_dec.snp.addr     = line;
     o_dec.snp.qos      = i_req.qos;
@@ -221,8 +222,8 @@ module th_trk_decide
         o_dec.plan.rsp_early_op = RSP_COMP_DBID_RESP;
         o_dec.steps             = step_bit(STEP_RSP_EARLY) | step_bit(STEP_WDATA);
       end else begin
-        o_dec.plan.rsp_late_op  = RSP_COMP;
-        o_dec.steps             = step_bit(STEP_RSP_LATE);
+        o_dec.plan.rsp_late_op = RSP_COMP;
+        o_dec.steps            = step_bit(STEP_RSP_LATE);
       end
 
     end else if (sf_alloc && !i_sf_alloc_avail) begin
@@ -238,21 +239,21 @@ module th_trk_decide
       o_dec.park    = PARK_WB;
 
     end else begin
-      o_dec.outcome    = OUT_COMMIT;
-      o_dec.hard_error = (i_sf_err || i_slc_err) && i_replay_flag;
+      o_dec.outcome            = OUT_COMMIT;
+      o_dec.hard_error         = (i_sf_err || i_slc_err) && i_replay_flag;
 
       // way record of the line
-      o_dec.rec_sf_valid  = i_sf_hit || sf_alloc;
-      o_dec.rec_sf_way    = i_sf_hit ? i_sf_hit_way : i_sf_alloc_way;
-      o_dec.rec_slc_valid = i_slc_hit || slc_alloc;
-      o_dec.rec_slc_way   = i_slc_hit ? i_slc_hit_way : i_slc_alloc_way;
+      o_dec.rec_sf_valid       = i_sf_hit || sf_alloc;
+      o_dec.rec_sf_way         = i_sf_hit ? i_sf_hit_way : i_sf_alloc_way;
+      o_dec.rec_slc_valid      = i_slc_hit || slc_alloc;
+      o_dec.rec_slc_way        = i_slc_hit ? i_slc_hit_way : i_slc_alloc_way;
 
       // SF entry of the line, rewritten at its own way by default
-      o_dec.sf_way         = i_sf_hit ? i_sf_hit_way : i_sf_alloc_way;
-      o_dec.sf_entry_valid = 1'b1;
-      o_dec.sf_presence    = i_sf_presence;
-      o_dec.sf_owner_valid = i_sf_owner_valid;
-      o_dec.sf_owner       = i_sf_owner;
+      o_dec.sf_way             = i_sf_hit ? i_sf_hit_way : i_sf_alloc_way;
+      o_dec.sf_entry_valid     = 1'b1;
+      o_dec.sf_presence        = i_sf_presence;
+      o_dec.sf_owner_valid     = i_sf_owner_valid;
+      o_dec.sf_owner           = i_sf_owner;
 
       // SLC copy of the line
       o_dec.slc_way            = i_slc_hit ? i_slc_hit_way : i_slc_alloc_way;
@@ -261,14 +262,14 @@ module th_trk_decide
       o_dec.plan.slc_way       = i_slc_hit_way;
 
       // SF victim
-      o_dec.victim            = need_victim;
-      o_dec.victim_presence   = i_sf_victim_presence;
-      o_dec.slc_sfv_set_dirty = need_victim;
+      o_dec.victim             = need_victim;
+      o_dec.victim_presence    = i_sf_victim_presence;
+      o_dec.slc_sfv_set_dirty  = need_victim;
 
       // dirty SLC victim
-      o_dec.wb_take = need_wb;
-      o_dec.wb_addr = i_slc_victim_addr;
-      o_dec.wb_way  = i_slc_alloc_way;
+      o_dec.wb_take            = need_wb;
+      o_dec.wb_addr            = i_slc_victim_addr;
+      o_dec.wb_way             = i_slc_alloc_way;
 
       if (i_req.exp_comp_ack) o_dec.steps = step_bit(STEP_COMPACK);
 
@@ -287,18 +288,15 @@ module th_trk_decide
           o_dec.snp.fwd_nid        = i_req.src_id;
           o_dec.snp.fwd_txn_id     = i_req.txn_id;
           o_dec.snp.do_not_goto_sd = !i_cfg.dct_en;
-          o_dec.steps             |= step_bit(STEP_SNP_WAIT);
-          o_dec.plan.snp_mode      = SNP_MODE_FALLBACK;
-          o_dec.slc_set_dirty      = i_slc_hit;
-          unique case (op)
-            REQ_READ_CLEAN:
-              o_dec.snp.opcode = i_cfg.dct_en ? SNP_CLEAN_FWD : SNP_CLEAN;
+          o_dec.steps |= step_bit(STEP_SNP_WAIT);
+          o_dec.plan.snp_mode = SNP_MODE_FALLBACK;
+          o_dec.slc_set_dirty = i_slc_hit;
+          case (op)
+            REQ_READ_CLEAN: o_dec.snp.opcode = i_cfg.dct_en ? SNP_CLEAN_FWD : SNP_CLEAN;
             REQ_READ_NOT_SHARED_DIRTY:
-              o_dec.snp.opcode = i_cfg.dct_en ? SNP_NOT_SHARED_DIRTY_FWD : SNP_NOT_SHARED_DIRTY;
-            REQ_READ_SHARED:
-              o_dec.snp.opcode = i_cfg.dct_en ? SNP_SHARED_FWD : SNP_SHARED;
-            default:
-              o_dec.snp.opcode = i_cfg.dct_en ? SNP_ONCE_FWD : SNP_ONCE;
+            o_dec.snp.opcode = i_cfg.dct_en ? SNP_NOT_SHARED_DIRTY_FWD : SNP_NOT_SHARED_DIRTY;
+            REQ_READ_SHARED: o_dec.snp.opcode = i_cfg.dct_en ? SNP_SHARED_FWD : SNP_SHARED;
+            default: o_dec.snp.opcode = i_cfg.dct_en ? SNP_ONCE_FWD : SNP_ONCE;
           endcase
           if (is_shared_read) begin
             o_dec.sf_write       = 1'b1;
@@ -309,9 +307,9 @@ module th_trk_decide
         end else if (is_unique_read && others != '0) begin
           // Every other copy is invalidated. With DCT the lone owner forwards;
           // otherwise the data follows the snoops, UD if dirty data came back.
-          o_dec.snoop         = 1'b1;
-          o_dec.snp.targets   = others;
-          o_dec.steps        |= step_bit(STEP_SNP_WAIT);
+          o_dec.snoop       = 1'b1;
+          o_dec.snp.targets = others;
+          o_dec.steps |= step_bit(STEP_SNP_WAIT);
           o_dec.plan.snp_mode = SNP_MODE_UNIQUE;
           o_dec.plan.cd_resp  = RESP_UC;
           if (only_owner && i_cfg.dct_en) begin
@@ -320,7 +318,7 @@ module th_trk_decide
             o_dec.snp.fwd_nid    = i_req.src_id;
             o_dec.snp.fwd_txn_id = i_req.txn_id;
           end else begin
-            o_dec.snp.opcode     = SNP_UNIQUE;
+            o_dec.snp.opcode = SNP_UNIQUE;
           end
           o_dec.sf_write       = 1'b1;
           o_dec.sf_presence    = src_bit;
@@ -330,7 +328,7 @@ module th_trk_decide
         end else begin
           // No snoop: data from the SLC, by DMT or Sep, or through the slice.
           if (is_shared_read || is_unique_read) begin
-            o_dec.sf_write       = 1'b1;
+            o_dec.sf_write = 1'b1;
             if (is_unique_read || others == '0) begin
               o_dec.sf_presence    = src_bit;
               o_dec.sf_owner_valid = 1'b1;
@@ -343,7 +341,7 @@ module th_trk_decide
           end
           if (i_slc_hit) begin
             o_dec.slc_read = 1'b1;
-            o_dec.steps   |= step_bit(STEP_SLC_DATA) | step_bit(STEP_COMPDATA);
+            o_dec.steps |= step_bit(STEP_SLC_DATA) | step_bit(STEP_COMPDATA);
           end else if (o_dec.plan.cd_resp != RESP_SC && dmt_ok) begin
             o_dec.plan.mem_rd_dmt = 1'b1;
             o_dec.steps |= step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA);
@@ -354,11 +352,15 @@ module th_trk_decide
             o_dec.plan.rsp_late_op     = RSP_RESP_SEP_DATA;
             o_dec.plan.rsp_late_resp   = RESP_I;
             o_dec.plan.late_after_read = 1'b1;
-            o_dec.steps |= step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA)
-                           | step_bit(STEP_RSP_LATE);
+            o_dec.steps |= step_bit(
+                STEP_MEM_RD
+            ) | step_bit(
+                STEP_MEM_DATA
+            ) | step_bit(
+                STEP_RSP_LATE
+            );
           end else begin
-            o_dec.steps |= step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA)
-                           | step_bit(STEP_COMPDATA);
+            o_dec.steps |= step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA) | step_bit(STEP_COMPDATA);
           end
         end
       end
@@ -374,10 +376,10 @@ module th_trk_decide
         o_dec.plan.rsp_late_op   = RSP_COMP;
         o_dec.plan.mem_wr_opcode = is_write_full ? REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL;
         if (write_snoops) begin
-          o_dec.snoop         = 1'b1;
-          o_dec.snp.targets   = others;
-          o_dec.snp.opcode    = SNP_CLEAN_INVALID;
-          o_dec.steps        |= step_bit(STEP_SNP_WAIT);
+          o_dec.snoop       = 1'b1;
+          o_dec.snp.targets = others;
+          o_dec.snp.opcode  = SNP_CLEAN_INVALID;
+          o_dec.steps |= step_bit(STEP_SNP_WAIT);
           o_dec.plan.snp_mode = SNP_MODE_MERGE;
         end
         if (use_dwt) begin
@@ -391,10 +393,10 @@ module th_trk_decide
           o_dec.steps |= step_bit(STEP_RSP_EARLY) | step_bit(STEP_WDATA);
           if (i_req.order != 2'b00) begin
             o_dec.plan.rsp_early_op = RSP_DBID_RESP_ORD;
-            o_dec.steps            |= step_bit(STEP_RSP_LATE);
+            o_dec.steps |= step_bit(STEP_RSP_LATE);
           end else if (write_snoops) begin
             o_dec.plan.rsp_early_op = RSP_DBID_RESP;
-            o_dec.steps            |= step_bit(STEP_RSP_LATE);
+            o_dec.steps |= step_bit(STEP_RSP_LATE);
           end else begin
             o_dec.plan.rsp_early_op = RSP_COMP_DBID_RESP;
           end
@@ -404,8 +406,13 @@ module th_trk_decide
             o_dec.slc_touch          = 1'b1;
             o_dec.slc_read           = 1'b1;
             o_dec.plan.slc_way_valid = 1'b1;
-            o_dec.steps |= step_bit(STEP_SLC_DATA) | step_bit(STEP_SLC_WR)
-                           | step_bit(STEP_SLC_WR_DONE);
+            o_dec.steps |= step_bit(
+                STEP_SLC_DATA
+            ) | step_bit(
+                STEP_SLC_WR
+            ) | step_bit(
+                STEP_SLC_WR_DONE
+            );
           end else begin
             // a clean SLC copy is dropped at the pass so no stale copy outlives the write
             o_dec.slc_invalidate = i_slc_hit;
@@ -427,13 +434,13 @@ module th_trk_decide
             o_dec.sf_owner_valid = i_sf_owner_valid && (i_sf_owner != src);
           end
           if (i_slc_hit) begin
-            o_dec.slc_set_dirty      = op != REQ_WRITE_EVICT_FULL;
-            o_dec.slc_touch          = 1'b1;
-            o_dec.plan.cb_mode       = CB_MODE_SLC_OLD;
+            o_dec.slc_set_dirty = op != REQ_WRITE_EVICT_FULL;
+            o_dec.slc_touch     = 1'b1;
+            o_dec.plan.cb_mode  = CB_MODE_SLC_OLD;
             o_dec.steps |= step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE);
             if (!is_copy_back_full) begin
               o_dec.slc_read = 1'b1;
-              o_dec.steps   |= step_bit(STEP_SLC_DATA);
+              o_dec.steps |= step_bit(STEP_SLC_DATA);
             end
           end else if (slc_alloc) begin
             // A new way is always written whole: partial data is completed
@@ -458,19 +465,19 @@ module th_trk_decide
 
       // ---- CleanUnique and MakeUnique
       if (is_clean_unique || is_make_unique) begin
-        o_dec.sf_write            = 1'b1;
-        o_dec.sf_presence         = src_bit;
-        o_dec.sf_owner_valid      = 1'b1;
-        o_dec.sf_owner            = src;
-        o_dec.plan.rsp_late_op    = RSP_COMP;
-        o_dec.plan.rsp_late_resp  = RESP_UC;
+        o_dec.sf_write              = 1'b1;
+        o_dec.sf_presence           = src_bit;
+        o_dec.sf_owner_valid        = 1'b1;
+        o_dec.sf_owner              = src;
+        o_dec.plan.rsp_late_op      = RSP_COMP;
+        o_dec.plan.rsp_late_resp    = RESP_UC;
         o_dec.plan.late_after_write = 1'b1;
-        o_dec.steps              |= step_bit(STEP_RSP_LATE);
+        o_dec.steps |= step_bit(STEP_RSP_LATE);
         if (others != '0) begin
-          o_dec.snoop         = 1'b1;
-          o_dec.snp.targets   = others;
-          o_dec.snp.opcode    = is_make_unique ? SNP_MAKE_INVALID : SNP_CLEAN_INVALID;
-          o_dec.steps        |= step_bit(STEP_SNP_WAIT);
+          o_dec.snoop       = 1'b1;
+          o_dec.snp.targets = others;
+          o_dec.snp.opcode  = is_make_unique ? SNP_MAKE_INVALID : SNP_CLEAN_INVALID;
+          o_dec.steps |= step_bit(STEP_SNP_WAIT);
           o_dec.plan.snp_mode = is_make_unique ? SNP_MODE_NONE : SNP_MODE_WRITEBACK;
           o_dec.slc_set_dirty = i_slc_hit && is_clean_unique;
         end
@@ -478,14 +485,14 @@ module th_trk_decide
 
       // ---- Evict and WriteEvictOrEvict
       if (is_evict) begin
-        o_dec.sf_write          = !lost_copy;
-        o_dec.sf_presence       = i_sf_presence & ~src_bit;
-        o_dec.sf_entry_valid    = (i_sf_presence & ~src_bit) != '0;
-        o_dec.sf_owner_valid    = i_sf_owner_valid && (i_sf_owner != src);
-        o_dec.slc_touch         = 1'b0;
-        o_dec.plan.rsp_late_op  = RSP_COMP;
+        o_dec.sf_write           = !lost_copy;
+        o_dec.sf_presence        = i_sf_presence & ~src_bit;
+        o_dec.sf_entry_valid     = (i_sf_presence & ~src_bit) != '0;
+        o_dec.sf_owner_valid     = i_sf_owner_valid && (i_sf_owner != src);
+        o_dec.slc_touch          = 1'b0;
+        o_dec.plan.rsp_late_op   = RSP_COMP;
         o_dec.plan.rsp_late_resp = RESP_I;
-        o_dec.steps            |= step_bit(STEP_RSP_LATE);
+        o_dec.steps |= step_bit(STEP_RSP_LATE);
       end
 
       // ---- StashOnceUnique and StashOnceShared
@@ -493,13 +500,14 @@ module th_trk_decide
         o_dec.slc_touch          = 1'b0;
         o_dec.plan.rsp_late_op   = RSP_COMP;
         o_dec.plan.rsp_late_resp = RESP_I;
-        o_dec.steps             |= step_bit(STEP_RSP_LATE);
-        if (i_req.stash_nid_valid && is_cluster(i_req.stash_nid)
-            && (i_req.stash_nid != i_req.src_id)) begin
+        o_dec.steps |= step_bit(STEP_RSP_LATE);
+        if (i_req.stash_nid_valid && is_cluster(
+                i_req.stash_nid
+            ) && (i_req.stash_nid != i_req.src_id)) begin
           o_dec.snoop       = 1'b1;
           o_dec.snp.targets = presence_t'(1) << i_req.stash_nid[CLUSTER_W-1:0];
           o_dec.snp.opcode  = (op == REQ_STASH_ONCE_UNIQUE) ? SNP_STASH_UNIQUE : SNP_STASH_SHARED;
-          o_dec.steps      |= step_bit(STEP_SNP_WAIT);
+          o_dec.steps |= step_bit(STEP_SNP_WAIT);
         end
       end
 
@@ -508,8 +516,8 @@ module th_trk_decide
         o_dec.plan.rsp_late_op      = RSP_COMP;
         o_dec.plan.rsp_late_resp    = RESP_I;
         o_dec.plan.late_after_write = 1'b1;
-        o_dec.steps                |= step_bit(STEP_RSP_LATE);
-        o_dec.slc_touch             = 1'b0;
+        o_dec.steps |= step_bit(STEP_RSP_LATE);
+        o_dec.slc_touch = 1'b0;
         if (op != REQ_CLEAN_SHARED) begin
           o_dec.sf_write       = i_sf_hit;
           o_dec.sf_entry_valid = 1'b0;
@@ -517,10 +525,10 @@ module th_trk_decide
           o_dec.sf_owner_valid = 1'b0;
         end
         if (others != '0) begin
-          o_dec.snoop         = 1'b1;
-          o_dec.snp.targets   = others;
-          o_dec.steps        |= step_bit(STEP_SNP_WAIT);
-          unique case (op)
+          o_dec.snoop       = 1'b1;
+          o_dec.snp.targets = others;
+          o_dec.steps |= step_bit(STEP_SNP_WAIT);
+          case (op)
             REQ_CLEAN_SHARED:  o_dec.snp.opcode = SNP_CLEAN_SHARED;
             REQ_CLEAN_INVALID: o_dec.snp.opcode = SNP_CLEAN_INVALID;
             default:           o_dec.snp.opcode = SNP_MAKE_INVALID;
@@ -543,6 +551,6 @@ module th_trk_decide
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_excl_pass, SF_SETS, SLC_SETS};
+  assign unused_inputs = ^{i_excl_pass, SF_SETS};
 
 endmodule

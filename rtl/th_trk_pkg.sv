@@ -60,9 +60,9 @@ package th_trk_pkg;
   // What a copy-back's data state selects
   typedef enum logic [1:0] {
     CB_MODE_NONE    = 2'd0,
-    CB_MODE_SLC_OLD = 2'd1,     // the line was already in the SLC
-    CB_MODE_SLC_NEW = 2'd2,     // a way was allocated for it at P3
-    CB_MODE_MEM     = 2'd3      // no SLC way, written downstream
+    CB_MODE_SLC_OLD = 2'd1,  // the line was already in the SLC
+    CB_MODE_SLC_NEW = 2'd2,  // a way was allocated for it at P3
+    CB_MODE_MEM     = 2'd3   // no SLC way, written downstream
   } cb_mode_e;
 
   // ---------------------------------------------------------------------------
@@ -70,25 +70,25 @@ package th_trk_pkg;
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    rsp_opcode_e  rsp_early_op;
-    rsp_opcode_e  rsp_late_op;
-    resp_state_e  rsp_late_resp;
-    resp_err_e    rsp_err;
-    resp_state_e  cd_resp;
-    resp_err_e    cd_err;
-    snp_mode_e    snp_mode;
-    cb_mode_e     cb_mode;
-    logic         slc_way_valid;
-    logic [10:0]  slc_set;
-    way_t         slc_way;
-    logic         mem_rd_dmt;
-    logic         fallback_dmt;
-    req_opcode_e  mem_wr_opcode;
-    logic         mem_wr_dwt;
-    logic         late_after_write;
-    logic         late_after_read;
-    logic         mem_rd_sep;
-    logic         internal;
+    rsp_opcode_e rsp_early_op;
+    rsp_opcode_e rsp_late_op;
+    resp_state_e rsp_late_resp;
+    resp_err_e   rsp_err;
+    resp_state_e cd_resp;
+    resp_err_e   cd_err;
+    snp_mode_e   snp_mode;
+    cb_mode_e    cb_mode;
+    logic        slc_way_valid;
+    logic [10:0] slc_set;
+    way_t        slc_way;
+    logic        mem_rd_dmt;
+    logic        fallback_dmt;
+    req_opcode_e mem_wr_opcode;
+    logic        mem_wr_dwt;
+    logic        late_after_write;
+    logic        late_after_read;
+    logic        mem_rd_sep;
+    logic        internal;
   } plan_t;
 
   // ---------------------------------------------------------------------------
@@ -111,36 +111,36 @@ package th_trk_pkg;
   } park_e;
 
   typedef struct packed {
-    outcome_e   outcome;
-    park_e      park;
-    logic       hard_error;
+    outcome_e outcome;
+    park_e    park;
+    logic     hard_error;
 
     // snoop filter
-    logic       sf_write;
-    way_t       sf_way;
-    logic       sf_entry_valid;
-    presence_t  sf_presence;
-    logic       sf_owner_valid;
-    cluster_t   sf_owner;
+    logic      sf_write;
+    way_t      sf_way;
+    logic      sf_entry_valid;
+    presence_t sf_presence;
+    logic      sf_owner_valid;
+    cluster_t  sf_owner;
 
     // SLC tags
-    logic       slc_fill;
-    logic       slc_set_dirty;
-    logic       slc_invalidate;
-    logic       slc_touch;
-    way_t       slc_way;
-    logic       slc_dirty;
-    logic       slc_sfv_set_dirty;
+    logic slc_fill;
+    logic slc_set_dirty;
+    logic slc_invalidate;
+    logic slc_touch;
+    way_t slc_way;
+    logic slc_dirty;
+    logic slc_sfv_set_dirty;
 
     // hazard record of the line
-    logic       rec_sf_valid;
-    way_t       rec_sf_way;
-    logic       rec_slc_valid;
-    way_t       rec_slc_way;
+    logic rec_sf_valid;
+    way_t rec_sf_way;
+    logic rec_slc_valid;
+    way_t rec_slc_way;
 
     // SF victim flow
-    logic       victim;
-    presence_t  victim_presence;
+    logic      victim;
+    presence_t victim_presence;
 
     // dirty SLC victim to the write-back pool
     logic       wb_take;
@@ -148,15 +148,15 @@ package th_trk_pkg;
     way_t       wb_way;
 
     // SLC data read of a hit line at P3
-    logic       slc_read;
+    logic slc_read;
 
     // snoop at P3
-    logic       snoop;
-    snp_cmd_t   snp;
+    logic     snoop;
+    snp_cmd_t snp;
 
     // plan of the pass's tracker
-    steps_t     steps;
-    plan_t      plan;
+    steps_t steps;
+    plan_t  plan;
   } decision_t;
 
 endpackage

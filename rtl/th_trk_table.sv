@@ -6,90 +6,90 @@ module th_trk_table
   import th_pkg::*;
   import th_trk_pkg::*;
 #(
-  parameter int unsigned NUM_TRACKERS = FULL_NUM_TRACKERS
+    parameter int unsigned NUM_TRACKERS = FULL_NUM_TRACKERS
 ) (
-  input  logic                          i_clk,
-  input  logic                          i_rst_n,
-  input  node_id_t                      i_home_nid,
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input node_id_t i_home_nid,
 
-  // ---- P0: new request and replay candidate
-  input  logic                          i_alloc_valid,
-  input  trk_idx_t                      i_alloc_trk,
-  input  req_flit_t                     i_alloc_req,
-  output logic                          o_rpl_valid,
-  output trk_idx_t                      o_rpl_trk,
-  output req_flit_t                     o_rpl_req,
-  output logic                          o_rpl_replay_flag,
-  output logic                          o_rpl_rsv_valid,
-  output trk_idx_t                      o_rpl_rsv_trk,
-  input  logic                          i_rpl_launch,
+    // ---- P0: new request and replay candidate
+    input  logic      i_alloc_valid,
+    input  trk_idx_t  i_alloc_trk,
+    input  req_flit_t i_alloc_req,
+    output logic      o_rpl_valid,
+    output trk_idx_t  o_rpl_trk,
+    output req_flit_t o_rpl_req,
+    output logic      o_rpl_replay_flag,
+    output logic      o_rpl_rsv_valid,
+    output trk_idx_t  o_rpl_rsv_trk,
+    input  logic      i_rpl_launch,
 
-  // ---- P2: resource wait lists seen by the decision
-  output logic                          o_park_tracker_busy,
-  output logic                          o_park_wb_busy,
+    // ---- P2: resource wait lists seen by the decision
+    output logic o_park_tracker_busy,
+    output logic o_park_wb_busy,
 
-  // ---- P3 commit
-  input  logic                          i_p3_valid,
-  input  trk_idx_t                      i_p3_trk,
-  input  logic                          i_p3_rsv_valid,
-  input  trk_idx_t                      i_p3_rsv_trk,
-  // only the plan-related fields of the decision and event are read here
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  decision_t                     i_p3_dec,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  trk_idx_t                      i_p3_victim_trk,
-  input  line_addr_t                    i_p3_victim_addr,
-  input  logic                          i_p3_victim_waits,
-  input  logic                          i_p3_sfv_hit,
-  input  way_t                          i_p3_sfv_way,
-  input  logic [10:0]                   i_p3_slc_set,
-  output logic                          o_p3_snoop_deferred,
+    // ---- P3 commit
+    input  logic              i_p3_valid,
+    input  trk_idx_t          i_p3_trk,
+    input  logic              i_p3_rsv_valid,
+    input  trk_idx_t          i_p3_rsv_trk,
+    // only the plan-related fields of the decision and event are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  decision_t         i_p3_dec,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  trk_idx_t          i_p3_victim_trk,
+    input  line_addr_t        i_p3_victim_addr,
+    input  logic              i_p3_victim_waits,
+    input  logic              i_p3_sfv_hit,
+    input  way_t              i_p3_sfv_way,
+    input  logic       [10:0] i_p3_slc_set,
+    output logic              o_p3_snoop_deferred,
 
-  // ---- events
-  input  logic [1:0]                    i_wake_valid,
-  input  trk_idx_t [1:0]                i_wake_trk,
-  input  logic                          i_wb_release_valid,
-  input  logic                          i_snp_done_valid,
-  input  snp_done_t                     i_snp_done,
-  input  logic [MEM_EVT_PORTS-1:0]      i_mem_evt_valid,
-  input  mem_evt_t [MEM_EVT_PORTS-1:0]  i_mem_evt,
-  input  logic                          i_slc_rd_valid,
-  input  trk_idx_t                      i_slc_rd_trk,
-  input  logic                          i_slc_rd_poisoned,
-  input  logic                          i_slc_wr_done_valid,
-  input  trk_idx_t                      i_slc_wr_done_trk,
-  input  logic                          i_wdat_valid,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  dat_evt_t                      i_wdat,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                          i_comp_ack_valid,
-  input  trk_idx_t                      i_comp_ack_trk,
-  input  logic [NUM_TRACKERS-1:0]       i_dbuf_full,
+    // ---- events
+    input logic      [              1:0] i_wake_valid,
+    input trk_idx_t  [              1:0] i_wake_trk,
+    input logic                          i_wb_release_valid,
+    input logic                          i_snp_done_valid,
+    input snp_done_t                     i_snp_done,
+    input logic      [MEM_EVT_PORTS-1:0] i_mem_evt_valid,
+    input mem_evt_t  [MEM_EVT_PORTS-1:0] i_mem_evt,
+    input logic                          i_slc_rd_valid,
+    input trk_idx_t                      i_slc_rd_trk,
+    input logic                          i_slc_rd_poisoned,
+    input logic                          i_slc_wr_done_valid,
+    input trk_idx_t                      i_slc_wr_done_trk,
+    input logic                          i_wdat_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input dat_evt_t                      i_wdat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                          i_comp_ack_valid,
+    input trk_idx_t                      i_comp_ack_trk,
+    input logic      [ NUM_TRACKERS-1:0] i_dbuf_full,
 
-  // ---- schedulers
-  output logic                          o_rsp_valid,
-  output rsp_flit_t                     o_rsp,
-  input  logic                          i_rsp_ready,
-  output logic                          o_dat_valid,
-  output dat_hdr_t                      o_dat_hdr,
-  input  logic                          i_dat_ready,
-  output logic                          o_mem_cmd_valid,
-  output mem_cmd_t                      o_mem_cmd,
-  input  logic                          i_mem_cmd_ready,
-  output logic                          o_slc_cmd_valid,
-  output slc_data_cmd_t                 o_slc_cmd,
-  input  logic                          i_slc_cmd_ready,
-  output logic                          o_snp_valid,
-  output snp_cmd_t                      o_snp,
-  input  logic                          i_snp_ready,
+    // ---- schedulers
+    output logic          o_rsp_valid,
+    output rsp_flit_t     o_rsp,
+    input  logic          i_rsp_ready,
+    output logic          o_dat_valid,
+    output dat_hdr_t      o_dat_hdr,
+    input  logic          i_dat_ready,
+    output logic          o_mem_cmd_valid,
+    output mem_cmd_t      o_mem_cmd,
+    input  logic          i_mem_cmd_ready,
+    output logic          o_slc_cmd_valid,
+    output slc_data_cmd_t o_slc_cmd,
+    input  logic          i_slc_cmd_ready,
+    output logic          o_snp_valid,
+    output snp_cmd_t      o_snp,
+    input  logic          i_snp_ready,
 
-  // ---- tracker release
-  output logic                          o_release_valid,
-  output trk_idx_t                      o_release_trk,
-  output logic                          o_free_valid,
-  output trk_idx_t                      o_free_trk,
+    // ---- tracker release
+    output logic     o_release_valid,
+    output trk_idx_t o_release_trk,
+    output logic     o_free_valid,
+    output trk_idx_t o_free_trk,
 
-  output err_evt_t                      o_err
+    output err_evt_t o_err
 );
 
   localparam int unsigned N = NUM_TRACKERS;
@@ -109,24 +109,24 @@ module th_trk_table
   // Entry storage
   // ---------------------------------------------------------------------------
 
-  entry_state_e [N-1:0] state_r;
-  steps_t [N-1:0]       steps_r;
-  plan_t [N-1:0]        plan_r;
-  req_flit_t [N-1:0]    req_r;
-  logic [N-1:0]         replay_flag_r;
-  logic [N-1:0]         rsv_valid_r;
-  logic [N-1:0]         owns_r;
-  trk_idx_t [N-1:0]     rsv_trk_r;
-  park_e [N-1:0]        park_r;
-  snp_cmd_t [N-1:0]     snp_r;
+  entry_state_e [        N-1:0] state_r;
+  steps_t       [        N-1:0] steps_r;
+  plan_t        [        N-1:0] plan_r;
+  req_flit_t    [        N-1:0] req_r;
+  logic         [        N-1:0] replay_flag_r;
+  logic         [        N-1:0] rsv_valid_r;
+  logic         [        N-1:0] owns_r;
+  trk_idx_t     [        N-1:0] rsv_trk_r;
+  park_e        [        N-1:0] park_r;
+  snp_cmd_t     [        N-1:0] snp_r;
 
   // ---------------------------------------------------------------------------
   // Replay candidate
   // ---------------------------------------------------------------------------
 
-  logic [N-1:0]         replay_req;
-  logic [N-1:0]         replay_gnt;
-  logic [$clog2(N)-1:0] replay_idx;
+  logic         [        N-1:0] replay_req;
+  logic         [        N-1:0] replay_gnt;
+  logic         [$clog2(N)-1:0] replay_idx;
 
   always_comb begin
     for (int index = 0; index < N; index++) begin
@@ -135,15 +135,15 @@ module th_trk_table
   end
 
   th_rr_arb #(
-    .N (N)
+      .N(N)
   ) u_replay_arb (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_req     (replay_req),
-    .i_advance (i_rpl_launch),
-    .o_gnt     (replay_gnt),
-    .o_gnt_idx (replay_idx),
-    .o_valid   (o_rpl_valid)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (replay_req),
+      .i_advance(i_rpl_launch),
+      .o_gnt    (replay_gnt),
+      .o_gnt_idx(replay_idx),
+      .o_valid  (o_rpl_valid)
   );
 
   assign o_rpl_trk         = trk_idx_t'(replay_idx);
@@ -159,16 +159,16 @@ module th_trk_table
   // A freed tracker is held for the oldest pass parked on trackers, so the
   // tracker list is a FIFO. The other lists are woken whole when their
   // resource frees, and a woken pass that still finds nothing parks again.
-  logic                 tracker_list_push;
-  logic                 tracker_list_pop;
-  logic                 tracker_list_full;
-  logic                 tracker_list_empty;
-  trk_idx_t             tracker_list_head;
-  logic [$clog2(N+1)-1:0] tracker_list_count;
-  logic                 wb_wake;
-  logic                 sf_way_wake;
-  logic                 atomic_wake;
-  logic [N-1:0]         parked_on_wb;
+  logic                       tracker_list_push;
+  logic                       tracker_list_pop;
+  logic                       tracker_list_full;
+  logic                       tracker_list_empty;
+  trk_idx_t                   tracker_list_head;
+  logic     [$clog2(N+1)-1:0] tracker_list_count;
+  logic                       wb_wake;
+  logic                       sf_way_wake;
+  logic                       atomic_wake;
+  logic     [          N-1:0] parked_on_wb;
 
   always_comb begin
     for (int index = 0; index < N; index++) begin
@@ -180,18 +180,18 @@ module th_trk_table
   assign o_park_wb_busy      = |parked_on_wb;
 
   th_fifo #(
-    .WIDTH (TRK_W),
-    .DEPTH (N)
+      .WIDTH(TRK_W),
+      .DEPTH(N)
   ) u_tracker_list (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_push  (tracker_list_push),
-    .i_data  (i_p3_trk),
-    .o_full  (tracker_list_full),
-    .i_pop   (tracker_list_pop),
-    .o_data  (tracker_list_head),
-    .o_empty (tracker_list_empty),
-    .o_count (tracker_list_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (tracker_list_push),
+      .i_data (i_p3_trk),
+      .o_full (tracker_list_full),
+      .i_pop  (tracker_list_pop),
+      .o_data (tracker_list_head),
+      .o_empty(tracker_list_empty),
+      .o_count(tracker_list_count)
   );
 
   assign tracker_list_push = i_p3_valid && (i_p3_dec.outcome == OUT_PARK)
@@ -199,7 +199,7 @@ module th_trk_table
 
   // Write-back entries free inside th_mem, so every cycle with a parked pass
   // and no pass in flight for it retries the oldest ones.
-  assign wb_wake     = i_wb_release_valid;
+  assign wb_wake = i_wb_release_valid;
   assign sf_way_wake = i_wb_release_valid || o_release_valid;
   assign atomic_wake = 1'b0;
 
@@ -227,22 +227,21 @@ module th_trk_table
   always_comb begin
     for (int index = 0; index < N; index++) begin
       steps_t pending;
-      pending          = steps_r[index];
-      active[index]    = state_r[index] == ST_ACTIVE;
+      pending = steps_r[index];
+      active[index] = state_r[index] == ST_ACTIVE;
       rdy_rsp[index]   = active[index]
                          && (pending[STEP_RSP_EARLY]
                              || (pending[STEP_RSP_LATE] && !pending[STEP_RSP_EARLY]
                                  && ((pending & late_deps(plan_r[index])) == '0)));
-      rdy_dat[index]   = active[index] && pending[STEP_COMPDATA]
-                         && ((pending & DATA_IN_STEPS) == '0);
+      rdy_dat[index] = active[index] && pending[STEP_COMPDATA] && ((pending & DATA_IN_STEPS) == '0);
       rdy_mem[index]   = active[index]
                          && ((pending[STEP_MEM_RD] && ((pending & FETCH_AFTER) == '0))
                              || (pending[STEP_MEM_WR] && ((pending & DATA_IN_STEPS) == '0)));
       rdy_slc[index]   = active[index]
                          && ((pending[STEP_SLC_RD] && ((pending & FETCH_AFTER) == '0))
                              || (pending[STEP_SLC_WR] && ((pending & DATA_IN_STEPS) == '0)));
-      rdy_snp[index]   = active[index] && pending[STEP_SNP_SEND];
-      rdy_free[index]  = active[index] && (pending == '0);
+      rdy_snp[index] = active[index] && pending[STEP_SNP_SEND];
+      rdy_free[index] = active[index] && (pending == '0);
     end
   end
 
@@ -250,21 +249,21 @@ module th_trk_table
   // Response scheduler (tx_rsp)
   // ---------------------------------------------------------------------------
 
-  logic [N-1:0]         rsp_gnt;
+  logic [        N-1:0] rsp_gnt;
   logic [$clog2(N)-1:0] rsp_idx;
   logic                 rsp_fire;
   logic                 rsp_early;
 
   th_rr_arb #(
-    .N (N)
+      .N(N)
   ) u_rsp_arb (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_req     (rdy_rsp),
-    .i_advance (rsp_fire),
-    .o_gnt     (rsp_gnt),
-    .o_gnt_idx (rsp_idx),
-    .o_valid   (o_rsp_valid)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (rdy_rsp),
+      .i_advance(rsp_fire),
+      .o_gnt    (rsp_gnt),
+      .o_gnt_idx(rsp_idx),
+      .o_valid  (o_rsp_valid)
   );
 
   assign rsp_early = steps_r[rsp_idx][STEP_RSP_EARLY];
@@ -286,20 +285,20 @@ module th_trk_table
   // CompData scheduler (tx_dat)
   // ---------------------------------------------------------------------------
 
-  logic [N-1:0]         dat_gnt;
+  logic [        N-1:0] dat_gnt;
   logic [$clog2(N)-1:0] dat_idx;
   logic                 dat_fire;
 
   th_rr_arb #(
-    .N (N)
+      .N(N)
   ) u_dat_arb (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_req     (rdy_dat),
-    .i_advance (dat_fire),
-    .o_gnt     (dat_gnt),
-    .o_gnt_idx (dat_idx),
-    .o_valid   (o_dat_valid)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (rdy_dat),
+      .i_advance(dat_fire),
+      .o_gnt    (dat_gnt),
+      .o_gnt_idx(dat_idx),
+      .o_valid  (o_dat_valid)
   );
 
   assign dat_fire = o_dat_valid && i_dat_ready;
@@ -321,21 +320,21 @@ module th_trk_table
   // Downstream scheduler (th_mem)
   // ---------------------------------------------------------------------------
 
-  logic [N-1:0]         mem_gnt;
+  logic [        N-1:0] mem_gnt;
   logic [$clog2(N)-1:0] mem_idx;
   logic                 mem_fire;
   logic                 mem_is_read;
 
   th_rr_arb #(
-    .N (N)
+      .N(N)
   ) u_mem_arb (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_req     (rdy_mem),
-    .i_advance (mem_fire),
-    .o_gnt     (mem_gnt),
-    .o_gnt_idx (mem_idx),
-    .o_valid   (o_mem_cmd_valid)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (rdy_mem),
+      .i_advance(mem_fire),
+      .o_gnt    (mem_gnt),
+      .o_gnt_idx(mem_idx),
+      .o_valid  (o_mem_cmd_valid)
   );
 
   assign mem_is_read = steps_r[mem_idx][STEP_MEM_RD]
@@ -354,8 +353,8 @@ module th_trk_table
       o_mem_cmd.dmt          = plan_r[mem_idx].mem_rd_dmt;
       o_mem_cmd.exp_comp_ack = plan_r[mem_idx].mem_rd_dmt && req_r[mem_idx].exp_comp_ack;
     end else begin
-      o_mem_cmd.opcode       = plan_r[mem_idx].mem_wr_opcode;
-      o_mem_cmd.dwt          = plan_r[mem_idx].mem_wr_dwt;
+      o_mem_cmd.opcode = plan_r[mem_idx].mem_wr_opcode;
+      o_mem_cmd.dwt    = plan_r[mem_idx].mem_wr_dwt;
       // a slice-issued write is full or partial by what the line buffer holds
       if (!plan_r[mem_idx].mem_wr_dwt
           && plan_r[mem_idx].mem_wr_opcode inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL}) begin
@@ -368,21 +367,21 @@ module th_trk_table
   // SLC data scheduler
   // ---------------------------------------------------------------------------
 
-  logic [N-1:0]         slc_gnt;
+  logic [        N-1:0] slc_gnt;
   logic [$clog2(N)-1:0] slc_idx;
   logic                 slc_fire;
   logic                 slc_is_read;
 
   th_rr_arb #(
-    .N (N)
+      .N(N)
   ) u_slc_arb (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_req     (rdy_slc),
-    .i_advance (slc_fire),
-    .o_gnt     (slc_gnt),
-    .o_gnt_idx (slc_idx),
-    .o_valid   (o_slc_cmd_valid)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (rdy_slc),
+      .i_advance(slc_fire),
+      .o_gnt    (slc_gnt),
+      .o_gnt_idx(slc_idx),
+      .o_valid  (o_slc_cmd_valid)
   );
 
   assign slc_is_read = steps_r[slc_idx][STEP_SLC_RD]
@@ -401,20 +400,20 @@ module th_trk_table
   // Deferred snoops
   // ---------------------------------------------------------------------------
 
-  logic [N-1:0]         snp_gnt;
+  logic [        N-1:0] snp_gnt;
   logic [$clog2(N)-1:0] snp_idx;
   logic                 snp_fire;
 
   th_rr_arb #(
-    .N (N)
+      .N(N)
   ) u_snp_arb (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_req     (rdy_snp),
-    .i_advance (snp_fire),
-    .o_gnt     (snp_gnt),
-    .o_gnt_idx (snp_idx),
-    .o_valid   (o_snp_valid)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (rdy_snp),
+      .i_advance(snp_fire),
+      .o_gnt    (snp_gnt),
+      .o_gnt_idx(snp_idx),
+      .o_valid  (o_snp_valid)
   );
 
   assign snp_fire = o_snp_valid && i_snp_ready;
@@ -424,33 +423,33 @@ module th_trk_table
   // Release
   // ---------------------------------------------------------------------------
 
-  logic [N-1:0]         free_gnt;
+  logic [        N-1:0] free_gnt;
   logic [$clog2(N)-1:0] free_idx;
   logic                 free_fire;
   logic                 free_to_list;
   logic                 free_internal;
 
   th_rr_arb #(
-    .N (N)
+      .N(N)
   ) u_free_arb (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_req     (rdy_free),
-    .i_advance (free_fire),
-    .o_gnt     (free_gnt),
-    .o_gnt_idx (free_idx),
-    .o_valid   (free_fire)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (rdy_free),
+      .i_advance(free_fire),
+      .o_gnt    (free_gnt),
+      .o_gnt_idx(free_idx),
+      .o_valid  (free_fire)
   );
 
   // A finished tracker releases its line at once. It returns to th_ingress
   // unless a pass is parked waiting for a tracker, which then gets it.
-  assign free_internal   = plan_r[free_idx].internal;
-  assign free_to_list    = free_fire && !tracker_list_empty;
+  assign free_internal    = plan_r[free_idx].internal;
+  assign free_to_list     = free_fire && !tracker_list_empty;
   assign tracker_list_pop = free_to_list;
-  assign o_release_valid = free_fire && owns_r[free_idx];
-  assign o_release_trk   = trk_idx_t'(free_idx);
-  assign o_free_valid    = free_fire && !free_to_list;
-  assign o_free_trk      = trk_idx_t'(free_idx);
+  assign o_release_valid  = free_fire && owns_r[free_idx];
+  assign o_release_trk    = trk_idx_t'(free_idx);
+  assign o_free_valid     = free_fire && !free_to_list;
+  assign o_free_trk       = trk_idx_t'(free_idx);
 
   // ---------------------------------------------------------------------------
   // Snoop result
@@ -467,7 +466,7 @@ module th_trk_table
     end else begin
       fetch = step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA);
     end
-    unique case (plan.snp_mode)
+    case (plan.snp_mode)
       SNP_MODE_FALLBACK, SNP_MODE_UNIQUE: begin
         if (!done.forwarded) begin
           add |= step_bit(STEP_COMPDATA);
@@ -480,8 +479,8 @@ module th_trk_table
             add |= fetch;
           end
           if (done.dirty_received && plan.snp_mode == SNP_MODE_FALLBACK) begin
-            add |= plan.slc_way_valid ? (step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE))
-                                      : (step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC));
+            add |= plan.slc_way_valid ? (step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE)) :
+                (step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC));
           end
         end
       end
@@ -506,7 +505,7 @@ module th_trk_table
   // ---------------------------------------------------------------------------
 
   logic [N-1:0] wake_hit;
-  logic         mem_evt_hit [N][MEM_EVT_PORTS];
+  logic         mem_evt_hit[N][MEM_EVT_PORTS];
 
   always_comb begin
     for (int index = 0; index < N; index++) begin
@@ -539,7 +538,7 @@ module th_trk_table
 
         state_nxt = state_r[index];
         steps_nxt = steps_r[index];
-        is_p3     = i_p3_valid && (i_p3_trk == trk_idx_t'(index));
+        is_p3 = i_p3_valid && (i_p3_trk == trk_idx_t'(index));
         is_victim = i_p3_valid && (i_p3_dec.outcome == OUT_COMMIT) && i_p3_dec.victim
                     && (i_p3_victim_trk == trk_idx_t'(index));
         // a tracker held for a pass that no longer needs a victim goes back
@@ -557,7 +556,7 @@ module th_trk_table
 
         // pass outcome
         if (is_p3) begin
-          unique case (i_p3_dec.outcome)
+          case (i_p3_dec.outcome)
             OUT_COMMIT, OUT_ERROR: begin
               state_nxt = ST_ACTIVE;
               steps_nxt = i_p3_dec.steps;
@@ -573,7 +572,7 @@ module th_trk_table
               state_nxt = ST_REPLAY;
               replay_flag_r[index] <= 1'b1;
             end
-            default:   state_nxt = ST_PARKED;
+            default: state_nxt = ST_PARKED;
           endcase
         end
 
@@ -605,8 +604,8 @@ module th_trk_table
           end
           if (park_r[index] == PARK_TRACKER && free_to_list
               && (tracker_list_head == trk_idx_t'(index))) begin
-            state_nxt            = ST_REPLAY;
-            rsv_valid_r[index]   <= 1'b1;
+            state_nxt = ST_REPLAY;
+            rsv_valid_r[index] <= 1'b1;
           end
         end
 
@@ -618,7 +617,7 @@ module th_trk_table
         if (snp_fire && (snp_idx == $clog2(N)'(index))) steps_nxt[STEP_SNP_SEND] = 1'b0;
         for (int port = 0; port < MEM_EVT_PORTS; port++) begin
           if (mem_evt_hit[index][port]) begin
-            unique case (i_mem_evt[port].kind)
+            case (i_mem_evt[port].kind)
               MEM_EVT_DATA:     steps_nxt[STEP_MEM_DATA] = 1'b0;
               MEM_EVT_ACCEPTED: if (!plan_r[index].mem_wr_dwt) steps_nxt[STEP_MEM_ACC] = 1'b0;
               MEM_EVT_COMP:     if (plan_r[index].mem_wr_dwt) steps_nxt[STEP_MEM_ACC] = 1'b0;
@@ -649,13 +648,13 @@ module th_trk_table
               if (plan_r[index].cb_mode == CB_MODE_SLC_NEW) begin
                 steps_nxt |= step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA);
               end else begin
-                steps_nxt &= ~(step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE)
-                               | step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC));
+                steps_nxt &= ~(step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE) |
+                               step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC));
               end
             end else if (i_wdat.resp inside {RESP_SC, RESP_UC}
                          && plan_r[index].cb_mode != CB_MODE_SLC_NEW) begin
-              steps_nxt &= ~(step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE)
-                             | step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC));
+              steps_nxt &= ~(step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE) |
+                             step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC));
             end
           end
         end
@@ -687,8 +686,8 @@ module th_trk_table
 
       // the freed tracker is held for the parked pass
       if (free_to_list) begin
-        state_r[free_idx]               <= ST_RESERVED;
-        rsv_trk_r[tracker_list_head]    <= trk_idx_t'(free_idx);
+        state_r[free_idx]            <= ST_RESERVED;
+        rsv_trk_r[tracker_list_head] <= trk_idx_t'(free_idx);
       end
       // a reserved tracker becomes a victim tracker at P3 like any other
     end
@@ -711,17 +710,17 @@ module th_trk_table
       end
       if (i_p3_dec.outcome == OUT_PARK) park_r[i_p3_trk] <= i_p3_dec.park;
       if (i_p3_dec.outcome == OUT_COMMIT && i_p3_dec.victim) begin
-        req_r[i_p3_victim_trk]                       <= '0;
-        req_r[i_p3_victim_trk].src_id                <= i_home_nid;
-        req_r[i_p3_victim_trk].addr                  <= {i_p3_victim_addr, LINE_OFFSET_W'(0)};
-        plan_r[i_p3_victim_trk]                      <= '0;
-        plan_r[i_p3_victim_trk].snp_mode             <= SNP_MODE_WRITEBACK;
-        plan_r[i_p3_victim_trk].slc_way_valid        <= i_p3_sfv_hit;
-        plan_r[i_p3_victim_trk].slc_set              <= i_p3_slc_set;
-        plan_r[i_p3_victim_trk].slc_way              <= i_p3_sfv_way;
-        plan_r[i_p3_victim_trk].mem_wr_opcode        <= REQ_WRITE_NO_SNP_FULL;
-        plan_r[i_p3_victim_trk].internal             <= 1'b1;
-        snp_r[i_p3_victim_trk]                       <= i_p3_dec.snp;
+        req_r[i_p3_victim_trk]                <= '0;
+        req_r[i_p3_victim_trk].src_id         <= i_home_nid;
+        req_r[i_p3_victim_trk].addr           <= {i_p3_victim_addr, LINE_OFFSET_W'(0)};
+        plan_r[i_p3_victim_trk]               <= '0;
+        plan_r[i_p3_victim_trk].snp_mode      <= SNP_MODE_WRITEBACK;
+        plan_r[i_p3_victim_trk].slc_way_valid <= i_p3_sfv_hit;
+        plan_r[i_p3_victim_trk].slc_set       <= i_p3_slc_set;
+        plan_r[i_p3_victim_trk].slc_way       <= i_p3_sfv_way;
+        plan_r[i_p3_victim_trk].mem_wr_opcode <= REQ_WRITE_NO_SNP_FULL;
+        plan_r[i_p3_victim_trk].internal      <= 1'b1;
+        snp_r[i_p3_victim_trk]                <= i_p3_dec.snp;
       end
     end
   end
