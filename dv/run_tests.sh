@@ -68,14 +68,17 @@ mkdir -p "$build"
 runs=$build/run_list.txt
 : >"$runs"
 
-# unit_tests.txt: name folder top seed [xfail] [-Gparameter=value ...]
+# unit_tests.txt: name folder top seeds [xfail] [-Gparameter=value ...],
+# with several seeds separated by commas
 grep -v '^\s*\(#\|$\)' dv/tests/cases/unit_tests.txt |
-  while read -r name dir top seed rest; do
+  while read -r name dir top seeds rest; do
     [[ -n $filter && $name != *$filter* ]] && continue
     expect=pass
     if [[ $rest == xfail* ]]; then expect=xfail; rest=${rest#xfail}; fi
-    echo "$name $dir $top $rest" >>"$build/unit_builds.txt.new"
-    echo "unit $name $build/unit/$name/sim $seed $expect" >>"$runs"
+    echo "$name $dir $top $rest" | sed 's/ *$//' >>"$build/unit_builds.txt.new"
+    for seed in ${seeds//,/ }; do
+      echo "unit $name $build/unit/$name/sim $seed $expect" >>"$runs"
+    done
   done
 sort -u "$build/unit_builds.txt.new" >"$build/unit_builds.txt" 2>/dev/null
 rm -f "$build/unit_builds.txt.new"
@@ -85,7 +88,10 @@ if [[ -f dv/tests/cases/top_tests.txt && ( -z $filter || $filter == top* ) ]]; t
     while read -r name seed variant rest; do
       expect=pass
       if [[ $rest == xfail* ]]; then expect=xfail; rest=${rest#xfail}; fi
-      echo "top $name $build/top_$variant/sim $seed $expect +TEST=$name $rest" >>"$runs"
+      for one_seed in ${seed//,/ }; do
+        echo "top $name $build/top_$variant/sim $one_seed $expect +TEST=$name $rest" |
+          sed 's/ *$//' >>"$runs"
+      done
     done
 fi
 
