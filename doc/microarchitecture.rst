@@ -185,6 +185,36 @@ The PLRU bits carry no ECC, because a flipped bit only changes a victim
 choice. The data banks serve their commands in issue order, and at most one
 data read and one data write per cycle cross all four banks.
 
+4.1 Array layout for testbench access
+-------------------------------------
+
+Testbenches read and flip the arrays through the behavioural array ``mem``
+of each ``th_ram_sp`` instance. A set is held in bank ``set[1:0]`` at row
+``set >> 2``. Every packed structure below lists its fields from the most
+significant end, and way ``w`` of a row occupies bits
+``[w*W +: W]`` for an entry of ``W`` bits. The arrays are given in the
+following table.
+
+=====================  ===============================================  ===================================
+Array                  Instance path below ``th_home``                  Row contents
+=====================  ===============================================  ===================================
+SF tags                ``u_sf.u_array.g_bank[b].u_ram.mem[row]``        16 entries of {check, tag,
+                                                                        presence[31:0], owner valid,
+                                                                        owner[4:0]}
+SLC tags               ``u_slc.u_array.g_bank[b].u_ram.mem[row]``       {PLRU[14:0], 16 entries of
+                                                                        {check, tag, valid, dirty}}
+SLC data               ``u_slc.u_data.g_bank[b].u_ram.mem[{row,way}]``  8 words of {check[7:0], poison,
+                                                                        data[63:0]}, word 0 at the least
+                                                                        significant end
+=====================  ===============================================  ===================================
+
+An SF entry is valid when its presence vector is nonzero. The tag is the line
+address above the set index. A row written at P3 waits in the bank's
+one-entry write buffer (``u_array.wbuf_valid_r[b]``, ``wbuf_row_r[b]`` and
+``wbuf_data_r[b]``) until the bank is idle, so a check that reads a row must
+take the buffered copy when the buffer holds that row. Once the slice has
+been idle for a few cycles every buffer has drained.
+
 5. Ordering and Flow Control
 ============================
 

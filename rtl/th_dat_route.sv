@@ -86,7 +86,9 @@ module th_dat_route
   assign is_write_data    = head.opcode inside {DAT_COPY_BACK_WR_DATA, DAT_NON_COPY_BACK_WR_DATA,
                                                 DAT_NCB_WR_DATA_COMP_ACK, DAT_WRITE_DATA_CANCEL};
   assign is_cancel = head.opcode == DAT_WRITE_DATA_CANCEL;
-  assign to_error = from_cluster && is_write_data && (head.txn_id == ERR_DBID);
+  // The error responder takes data from clusters and from non-cluster
+  // sources alike, since either can be answered with ERR_DBID.
+  assign to_error = !from_subordinate && is_write_data && (head.txn_id == ERR_DBID);
   assign to_atomic = i_trk_atomic[trk[$clog2(NUM_TRACKERS)-1:0]] && !is_cancel;
 
   always_comb begin

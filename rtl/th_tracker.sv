@@ -503,7 +503,7 @@ module th_tracker
   assign o_slc_p3_scrub         = p3_scrub;
   assign o_slc_p3_way           = dec_p3_r.slc_way;
   assign o_slc_p3_dirty         = dec_p3_r.slc_dirty;
-  assign o_slc_p3_sfv_set_dirty = p3_commit && dec_p3_r.slc_sfv_set_dirty;
+  assign o_slc_p3_sfv_set_dirty = p3_commit && dec_p3_r.slc_sfv_set_dirty && i_slc_p3_sfv_hit;
 
   // SLC data read of a hit line, or of a dirty victim into the write-back pool
   always_comb begin

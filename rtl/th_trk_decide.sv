@@ -202,6 +202,9 @@ module th_trk_decide
     o_dec              = '0;
     o_dec.plan.rsp_err = RESP_ERR_OK;
     o_dec.plan.cd_err  = RESP_ERR_OK;
+    // a write-back chosen later by a snoop result goes down as a full or
+    // partial write, by what the line buffer holds
+    o_dec.plan.mem_wr_opcode = REQ_WRITE_NO_SNP_FULL;
     o_dec.plan.slc_set = '0;
     o_dec.plan.slc_set[$clog2(SLC_SETS)-1:0] = line[$clog2(SLC_SETS)-1:0];
     o_dec.snp.trk      = i_trk;
@@ -287,7 +290,6 @@ module th_trk_decide
           o_dec.snp.forward        = i_cfg.dct_en;
           o_dec.snp.fwd_nid        = i_req.src_id;
           o_dec.snp.fwd_txn_id     = i_req.txn_id;
-          o_dec.snp.do_not_goto_sd = !i_cfg.dct_en;
           o_dec.steps |= step_bit(STEP_SNP_WAIT);
           o_dec.plan.snp_mode = SNP_MODE_FALLBACK;
           o_dec.slc_set_dirty = i_slc_hit;
@@ -538,6 +540,10 @@ module th_trk_decide
         end
       end
 
+      // Every snoop that does not forward carries DoNotGoToSD, so an owner
+      // always hands its dirty data to the slice.
+      o_dec.snp.do_not_goto_sd = !o_dec.snp.forward;
+
       // victim snoop (a pass that allocates an SF entry never snoops itself)
       if (need_victim) begin
         o_dec.snoop       = 1'b1;
@@ -546,6 +552,7 @@ module th_trk_decide
         o_dec.snp.targets = i_sf_victim_presence;
         o_dec.snp.addr    = i_sf_victim_addr;
         o_dec.snp.forward = 1'b0;
+        o_dec.snp.do_not_goto_sd = 1'b1;
       end
     end
   end
