@@ -8,9 +8,9 @@ FULL_TOP    := th_home
 REDUCED_TOP := th_home_reduced
 export TMPDIR := /tmp
 
-.PHONY: ci lint lint-verilator lint-slang test elab model clean
+.PHONY: ci lint lint-verilator lint-slang test elab mutants mutants-all model synth clean
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the full and reduced builds
@@ -46,6 +46,24 @@ elab:
 	  -p 'read_slang -f rtl/th_home.f --top $(FULL_TOP); hierarchy -top $(FULL_TOP); $(ELAB_CHECKS)'
 	yosys -q -l $(BUILD)/elab/reduced.log \
 	  -p 'read_slang -f rtl/th_home_reduced.f --top $(REDUCED_TOP); hierarchy -top $(REDUCED_TOP); $(ELAB_CHECKS)'
+
+# -----------------------------------------------------------------------------
+# Mutants: deliberate one-line faults applied to a copy of the RTL
+# -----------------------------------------------------------------------------
+
+mutants:
+	BUILD_DIR=$(CURDIR)/$(BUILD)/mutants dv/mutants/run.sh --ci
+
+mutants-all:
+	BUILD_DIR=$(CURDIR)/$(BUILD)/mutants dv/mutants/run.sh
+
+# -----------------------------------------------------------------------------
+# Synthesis: both builds mapped to ASAP7 with a timing estimate (outside CI)
+# -----------------------------------------------------------------------------
+
+synth:
+	syn/synth.sh $(REDUCED_TOP) rtl/th_home_reduced.f $(BUILD)/syn/reduced
+	syn/synth.sh $(FULL_TOP) rtl/th_home.f $(BUILD)/syn/full
 
 # -----------------------------------------------------------------------------
 # Protocol models (outside CI)

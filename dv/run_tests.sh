@@ -65,6 +65,7 @@ esac
 # ---------------------------------------------------------------------------
 
 mkdir -p "$build"
+rm -f "$build/top_builds.txt.new"
 runs=$build/run_list.txt
 : >"$runs"
 
@@ -88,6 +89,7 @@ if [[ -f dv/tests/cases/top_tests.txt && ( -z $filter || $filter == top* ) ]]; t
     while read -r name seed variant rest; do
       expect=pass
       if [[ $rest == xfail* ]]; then expect=xfail; rest=${rest#xfail}; fi
+      echo "$variant" >>"$build/top_builds.txt.new"
       for one_seed in ${seed//,/ }; do
         echo "top $name $build/top_$variant/sim $one_seed $expect +TEST=$name $rest" |
           sed 's/ *$//' >>"$runs"
@@ -101,7 +103,7 @@ fi
 
 {
   [[ -s $build/unit_builds.txt ]] && sed 's/^/--build-unit /' "$build/unit_builds.txt"
-  grep -o '/top_[a-z]*/' "$runs" | sort -u | sed 's#/top_\(.*\)/#--build-top \1#'
+  [[ -s $build/top_builds.txt.new ]] && sort -u "$build/top_builds.txt.new" | sed 's/^/--build-top /'
 } | xargs -P "$jobs" -L 1 "$0" | tee "$build/build_results.txt"
 
 sed 's/^/--run /' "$runs" | xargs -P "$jobs" -L 1 "$0" | sort | tee "$build/results.txt"

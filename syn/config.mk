@@ -1,0 +1,73 @@
+# =============================================================================
+# config.mk : OpenROAD flow setup for one reduced-size unit
+# =============================================================================
+
+ifeq ($(UNIT),)
+  $(error UNIT must name one unit, for example UNIT=th_hazard)
+endif
+
+SYN_DIR  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+REPO_DIR := $(abspath $(SYN_DIR)/..)
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(UNIT)
+export DESIGN_NICKNAME = tenorite_reduced
+export FLOW_VARIANT    = $(UNIT)
+
+export VERILOG_FILES   = $(addprefix $(REPO_DIR)/,$(shell grep -v '^-f' $(REPO_DIR)/rtl/th_home.f)) \
+                         $(SYN_MACRO_STUBS)
+export VERILOG_DEFINES = -D TH_ASAP7_MACROS
+export SDC_FILE        = $(SYN_DIR)/constraints.sdc
+
+# Every unit takes the reduced-build values from the package, and slang skips
+# any name that a unit does not declare.
+export VERILOG_TOP_PARAMS = SLICE_ID          0 \
+                            NUM_TRACKERS      th_pkg::RED_NUM_TRACKERS \
+                            INTERNAL_TRACKERS th_pkg::RED_INTERNAL_TRACKERS \
+                            WB_ENTRIES        th_pkg::RED_WB_ENTRIES \
+                            SF_SETS           th_pkg::RED_SF_SETS \
+                            SLC_SETS          th_pkg::RED_SLC_SETS
+
+# -----------------------------------------------------------------------------
+# Macros
+# -----------------------------------------------------------------------------
+
+SYN_MACRO_STUBS := $(sort $(wildcard $(SYN_DIR)/fakeram*.v))
+SYN_MACROS      := $(basename $(notdir $(SYN_MACRO_STUBS)))
+
+export ADDITIONAL_LEFS = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+export MACRO_PLACE_HALO = 2 2
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# No adder map, so adders go through the generic techmap and abc
+export ADDER_MAP_FILE :=
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and run
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60
+export NUM_CORES        = $(shell nproc)

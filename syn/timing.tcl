@@ -1,0 +1,67 @@
+# =============================================================================
+# timing.tcl : pre-placement timing estimate with OpenSTA
+# =============================================================================
+
+set top      $::env(SYN_TOP)
+set out_dir  $::env(SYN_OUT_DIR)
+set syn_dir  [file dirname [file normalize [info script]]]
+set lib_dir  $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# The platform libraries carry timing groups on output pins, which OpenSTA
+# ignores with a warning per group.
+suppress_msg 1212
+
+# -----------------------------------------------------------------------------
+# Libraries (slow corner) and netlist
+# -----------------------------------------------------------------------------
+
+foreach lib {
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+} {
+  read_liberty $lib_dir/$lib
+}
+foreach stub [lsort [glob $syn_dir/fakeram*.v]] {
+  read_liberty $lib_dir/[file rootname [file tail $stub]].lib
+}
+
+read_verilog $out_dir/$top.v
+link_design $top
+read_sdc $syn_dir/constraints.sdc
+
+# The reset net has no buffer tree until placement, so its paths are left
+# out of this estimate and are timed after placement.
+set_false_path -from [get_ports i_rst_n]
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+
+puts "Pre-placement estimate: slow corner, no wire load, ideal clock, reset paths excluded"
+puts ""
+report_wns -digits 1
+report_tns -digits 1
+puts ""
+puts "Worst endpoints"
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+  -format end -digits 1
+puts ""
+puts "Worst path"
+report_checks -path_delay max -fields {fanout cap slew} -digits 1
+puts ""
+puts "Worst path per unit"
+set endpoints [dict create]
+foreach pin [get_pins -hierarchical */D] {
+  if {[regexp {^((u_home/)?u_[a-z_]+)/} [get_full_name $pin] -> unit]
+      && $unit ne "u_home"} {
+    dict lappend endpoints $unit $pin
+  }
+}
+foreach unit [lsort [dict keys $endpoints]] {
+  puts ""
+  puts "Unit $unit"
+  report_checks -path_delay max -to [dict get $endpoints $unit] -fields {fanout} -digits 1
+}
