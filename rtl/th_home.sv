@@ -67,6 +67,11 @@ module th_home
 
   localparam node_id_t HOME_NID = NODE_HOME_BASE + node_id_t'(SLICE_ID);
 
+  // Hardware floors of the QoS reservations: 8, 8, 8 and 16 trackers in the
+  // full build, scaled with the tracker count.
+  localparam int unsigned QOS_FLOOR_LOW  = NUM_TRACKERS / 16;
+  localparam int unsigned QOS_FLOOR_HIGH = NUM_TRACKERS / 8;
+
   // ---------------------------------------------------------------------------
   // Interconnect
   // ---------------------------------------------------------------------------
@@ -394,7 +399,11 @@ module th_home
 
   th_ingress #(
       .NUM_TRACKERS     (NUM_TRACKERS),
-      .INTERNAL_TRACKERS(INTERNAL_TRACKERS)
+      .INTERNAL_TRACKERS(INTERNAL_TRACKERS),
+      .QOS_FLOOR_0      (QOS_FLOOR_LOW),
+      .QOS_FLOOR_1      (QOS_FLOOR_LOW),
+      .QOS_FLOOR_2      (QOS_FLOOR_LOW),
+      .QOS_FLOOR_3      (QOS_FLOOR_HIGH)
   ) u_ingress (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),

@@ -212,7 +212,13 @@ module th_trk_decide
     o_dec.snp.qos      = i_req.qos;
 
     if (i_hz_match && !i_hz_own) begin
-      o_dec.outcome = OUT_WAIT;
+      // The record goes with a waiter, because the chain may empty before
+      // P3, and the waiter then becomes owner with the ways it read here.
+      o_dec.outcome       = OUT_WAIT;
+      o_dec.rec_sf_valid  = i_sf_hit;
+      o_dec.rec_sf_way    = i_sf_hit_way;
+      o_dec.rec_slc_valid = i_slc_hit;
+      o_dec.rec_slc_way   = i_slc_hit_way;
 
     end else if ((i_sf_err || i_slc_err) && !i_replay_flag) begin
       o_dec.outcome = OUT_SCRUB;

@@ -1,0 +1,1010 @@
+// =============================================================================
+// tb_th_ingress.sv : th_ingress against an allocation and retry model
+// =============================================================================
+
+module tb_th_ingress
+  import th_pkg::*;
+#(
+    parameter int unsigned NUM_TRACKERS      = RED_NUM_TRACKERS,
+    parameter int unsigned INTERNAL_TRACKERS = RED_INTERNAL_TRACKERS,
+    parameter int unsigned QOS_FLOOR_0       = 1,
+    parameter int unsigned QOS_FLOOR_1       = 1,
+    parameter int unsigned QOS_FLOOR_2       = 1,
+    parameter int unsigned QOS_FLOOR_3       = 2,
+    parameter int unsigned PHASE_CYCLES      = 20000
+);
+
+  localparam int EXTERNAL = int'(NUM_TRACKERS - INTERNAL_TRACKERS);
+  localparam int CLASSES = int'(NUM_QOS_CLASSES);
+  localparam int CLUSTERS = int'(NUM_CLUSTERS);
+  localparam int WATCHDOG_CYCLES = int'(PHASE_CYCLES) * 12 + 40000;
+  localparam int MAX_OUTSTANDING = 6;
+  localparam int HOLD_SCALE = int'(NUM_TRACKERS / RED_NUM_TRACKERS);
+  localparam node_id_t HOME = 7'd37;
+  localparam int FLOORS[CLASSES] = '{
+      int'(QOS_FLOOR_0),
+      int'(QOS_FLOOR_1),
+      int'(QOS_FLOOR_2),
+      int'(QOS_FLOOR_3)
+  };
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and watchdog
+  // ---------------------------------------------------------------------------
+
+  logic clk;
+  logic rst_n;
+  int   cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_th_ingress: watchdog expired");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+
+  logic      rx_flitv;
+  req_flit_t rx_flit;
+  logic      rx_lcrdv;
+  logic      link_en;
+  cfg_t      cfg;
+  logic      req_valid;
+  trk_idx_t  req_trk;
+  req_flit_t req;
+  logic      req_ready;
+  logic      trk_free_valid;
+  trk_idx_t  trk_free;
+  logic      int_avail;
+  trk_idx_t  int_trk;
+  logic      int_take;
+  logic      rsp_valid;
+  rsp_flit_t rsp;
+  logic      rsp_ready;
+  logic      err_dat_valid;
+  node_id_t  err_dat_src;
+  err_evt_t  err;
+  logic      cnt_accepted;
+  logic      cnt_retry;
+
+  th_ingress #(
+      .NUM_TRACKERS     (NUM_TRACKERS),
+      .INTERNAL_TRACKERS(INTERNAL_TRACKERS),
+      .QOS_FLOOR_0      (QOS_FLOOR_0),
+      .QOS_FLOOR_1      (QOS_FLOOR_1),
+      .QOS_FLOOR_2      (QOS_FLOOR_2),
+      .QOS_FLOOR_3      (QOS_FLOOR_3)
+  ) u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_rx_req_flitv  (rx_flitv),
+      .i_rx_req_flit   (rx_flit),
+      .o_rx_req_lcrdv  (rx_lcrdv),
+      .i_link_en       (link_en),
+      .i_cfg           (cfg),
+      .o_req_valid     (req_valid),
+      .o_req_trk       (req_trk),
+      .o_req           (req),
+      .i_req_ready     (req_ready),
+      .i_trk_free_valid(trk_free_valid),
+      .i_trk_free      (trk_free),
+      .o_int_avail     (int_avail),
+      .o_int_trk       (int_trk),
+      .i_int_take      (int_take),
+      .o_rsp_valid     (rsp_valid),
+      .o_rsp           (rsp),
+      .i_rsp_ready     (rsp_ready),
+      .i_err_dat_valid (err_dat_valid),
+      .i_err_dat_src   (err_dat_src),
+      .i_home_nid      (HOME),
+      .o_err           (err),
+      .o_cnt_accepted  (cnt_accepted),
+      .o_cnt_retry     (cnt_retry)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Request rules
+  // ---------------------------------------------------------------------------
+
+  req_opcode_e legal_ops[$];
+
+  initial begin
+    for (int op = 0; op < 128; op++) begin
+      req_opcode_e value;
+      value = req_opcode_e'(op);
+      if (value.name() != "" && value != REQ_READ_NO_SNP_SEP) legal_ops.push_back(value);
+    end
+  end
+
+  function automatic bit op_known(logic [6:0] op);
+    foreach (legal_ops[i]) if (legal_ops[i] == req_opcode_e'(op)) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit op_any_size(req_opcode_e op);
+    case (op)
+      REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_READ_ONCE_CLEAN_INVALID, REQ_READ_ONCE_MAKE_INVALID,
+      REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_PTL_CLEAN_SH,
+      REQ_WRITE_NO_SNP_PTL_CLEAN_INV, REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP,
+      REQ_WRITE_UNIQUE_PTL_CLEAN_SH, REQ_WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP:
+      return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit op_has_data(logic [6:0] op);
+    int value;
+    value = int'(op);
+    if (!op_known(op)) return 0;
+    if (value >= 'h40 && value <= 'h51) return 1;
+    if (value >= 'h28 && value <= 'h2C) return 1;
+    if (value >= 'h30 && value <= 'h3E) return 1;
+    if (value >= 'h20 && value <= 'h26) return value != 'h24 && value != 'h25;
+    return 0;
+  endfunction
+
+  // Size in bytes, alignment and opcode together
+  function automatic bit request_legal(req_flit_t flit);
+    int bytes;
+    int offset;
+    if (!op_known(flit.opcode)) return 0;
+    if (flit.size == 3'd7) return 0;
+    bytes  = 1 << int'(flit.size);
+    offset = int'(flit.addr[5:0]);
+    if (flit.opcode == REQ_ATOMIC_COMPARE) begin
+      return bytes >= 2 && bytes <= 32 && (offset % bytes) == 0;
+    end
+    if (int'(flit.opcode) >= 'h40 && int'(flit.opcode) <= 'h50) begin
+      return bytes <= 8 && (offset % bytes) == 0;
+    end
+    if (op_any_size(flit.opcode)) return bytes == 64 || (offset % bytes) == 0;
+    return bytes == 64;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model state
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    req_flit_t flit;
+    int        sent;
+  } sent_t;
+
+  sent_t sent_q[$];
+
+  int    reserve[CLASSES];
+  int    shared_cap;
+  int    used[CLASSES];
+  int    pending[CLASSES][CLUSTERS];
+  int    granted[CLASSES][CLUSTERS];
+  int    queue[CLASSES][$];
+  int    stamp[CLASSES][CLUSTERS];
+  int    age_limit;
+
+  // trackers: 0 free, 1 request of class trk_class, 2 internal
+  int    trk_use[NUM_TRACKERS];
+  int    trk_class[NUM_TRACKERS];
+  int    free_due[NUM_TRACKERS];
+
+  typedef enum int {
+    RESPONDER_IDLE,
+    RESPONDER_SEND,
+    RESPONDER_DATA
+  } responder_e;
+
+  responder_e responder;
+  node_id_t   responder_src;
+  rsp_flit_t  responder_rsp;
+
+  int         history_free      [      4];
+  int         history_used      [      4];
+
+  int         retries_sent      [CLASSES] [CLUSTERS];
+  int         grants_sent       [CLASSES] [CLUSTERS];
+  int         stat_accepted;
+  int         stat_retries;
+  int         stat_grants;
+  int         stat_errors;
+  int         stat_aged_grants;
+  int         stat_resends;
+  int         stat_reserve_hits;
+
+  function automatic int used_total();
+    int total;
+    total = 0;
+    for (int c = 0; c < CLASSES; c++) total += used[c];
+    return total;
+  endfunction
+
+  function automatic int shared_used();
+    int total;
+    total = 0;
+    for (int c = 0; c < CLASSES; c++) if (used[c] > reserve[c]) total += used[c] - reserve[c];
+    return total;
+  endfunction
+
+  function automatic bit may_take(int c);
+    if (used_total() >= EXTERNAL) return 0;
+    return used[c] < reserve[c] || shared_used() < shared_cap;
+  endfunction
+
+  function automatic int free_count();
+    int total;
+    total = 0;
+    for (int t = 0; t < int'(NUM_TRACKERS); t++) if (trk_use[t] == 0) total++;
+    for (int c = 0; c < CLASSES; c++) for (int k = 0; k < CLUSTERS; k++) total -= granted[c][k];
+    return total;
+  endfunction
+
+  // Enough trackers free for long enough that every candidate register is full
+  function automatic bit settled();
+    for (int i = 0; i < 4; i++) begin
+      if (history_free[i] < 4 || history_used[i] > EXTERNAL - 2) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit aged(int c, int k, int now);
+    int limit;
+    limit = (age_limit + 1 > 2) ? age_limit + 1 : 2;
+    return now - stamp[c][k] >= limit;
+  endfunction
+
+  function automatic void set_config(int reserve_0, int reserve_1, int reserve_2, int reserve_3,
+                                     int limit);
+    int programmed[CLASSES];
+    int total;
+    programmed[0] = reserve_0;
+    programmed[1] = reserve_1;
+    programmed[2] = reserve_2;
+    programmed[3] = reserve_3;
+    cfg = '0;
+    total = 0;
+    for (int c = 0; c < CLASSES; c++) begin
+      cfg.qos_reserve[c] = (TRK_W + 1)'(programmed[c]);
+      reserve[c] = programmed[c] > FLOORS[c] ? programmed[c] : FLOORS[c];
+      total += reserve[c];
+    end
+    shared_cap = total < EXTERNAL ? EXTERNAL - total : 0;
+    cfg.retry_age_limit = 12'(limit);
+    age_limit = limit;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cluster and link models
+  // ---------------------------------------------------------------------------
+
+  // Nodes 0..31 are clusters, the rest are sources that are not clusters
+  localparam int NODES = 36;
+  localparam int ROGUE_NODES[4] = '{40, 33, 50, 127};
+
+  req_flit_t send_q[NODES][$];
+  req_flit_t retried[CLUSTERS][CLASSES][$];
+  int outstanding[NODES];
+  logic [7:0] next_txn[NODES];
+  int credits;
+  int send_pointer;
+
+  int err_data_due;
+  node_id_t err_data_src;
+
+  int new_rate;  // percent per node per cycle
+  int malformed_rate;  // percent of new cluster requests
+  int hold_min;
+  int hold_max;
+  int int_rate;
+  bit traffic_on;
+  bit frees_on;
+  int class_bias;  // -1 any class, else the only class generated
+
+  function automatic node_id_t node_id(int node);
+    return node < CLUSTERS ? node_id_t'(node) : node_id_t'(ROGUE_NODES[node-CLUSTERS]);
+  endfunction
+
+  function automatic req_flit_t make_request(int node, bit malformed);
+    req_flit_t flit;
+    req_opcode_e op;
+    int bytes;
+    int class_pick;
+    flit = '0;
+    op = legal_ops[$urandom_range(legal_ops.size()-1)];
+    flit.opcode = op;
+    flit.size = SIZE_64;
+    if (op == REQ_ATOMIC_COMPARE) flit.size = req_size_e'($urandom_range(5, 1));
+    else if (int'(op) >= 'h40) flit.size = req_size_e'($urandom_range(3, 0));
+    else if (op_any_size(op)) flit.size = req_size_e'($urandom_range(6, 0));
+    bytes = 1 << int'(flit.size);
+    flit.addr = PA_W'({$urandom(), $urandom()});
+    flit.addr[5:0] = (bytes == 64) ? 6'($urandom()) : 6'(($urandom_range(63) / bytes) * bytes);
+    if (malformed) begin
+      case ($urandom_range(
+          3
+      ))
+        0: flit.opcode = ($urandom_range(1) == 1) ? REQ_READ_NO_SNP_SEP : req_opcode_e'(7'h7F);
+        1: begin
+          flit.opcode = REQ_READ_SHARED;
+          flit.size   = SIZE_32;
+        end
+        2: begin
+          flit.opcode  = REQ_ATOMIC_LOAD_ADD;
+          flit.size    = SIZE_8;
+          flit.addr[2] = 1'b1;
+        end
+        default: begin
+          flit.opcode = REQ_ATOMIC_COMPARE;
+          flit.size   = SIZE_1;
+        end
+      endcase
+    end
+    class_pick = class_bias >= 0 ? class_bias : $urandom_range(CLASSES - 1);
+    flit.qos = {2'(class_pick), 2'($urandom())};
+    flit.tgt_id = HOME;
+    flit.src_id = node_id(node);
+    flit.txn_id = next_txn[node];
+    next_txn[node] = next_txn[node] + 8'd1;
+    flit.allow_retry = 1'b1;
+    flit.lpid = lpid_t'($urandom());
+    return flit;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Response delivery to the nodes
+  // ---------------------------------------------------------------------------
+
+  task automatic deliver(rsp_flit_t flit);
+    int node;
+    int c;
+    node = -1;
+    if (flit.src_id != HOME) $fatal(1, "tb_th_ingress: response source %0d", flit.src_id);
+    for (int n = 0; n < NODES; n++) if (node_id(n) == flit.tgt_id) node = n;
+    if (node < 0) $fatal(1, "tb_th_ingress: response to unknown node %0d", flit.tgt_id);
+    case (flit.opcode)
+      RSP_RETRY_ACK: begin
+        if (node >= CLUSTERS) $fatal(1, "tb_th_ingress: RetryAck to node %0d", flit.tgt_id);
+      end
+      RSP_PCRD_GRANT: begin
+        req_flit_t again;
+        c = int'(flit.qos[3:2]);
+        if (node >= CLUSTERS || retried[node][c].size() == 0) begin
+          $fatal(1, "tb_th_ingress: PCrdGrant to node %0d class %0d with no retried request",
+                 flit.tgt_id, c);
+        end
+        again = retried[node][c].pop_front();
+        again.allow_retry = 1'b0;
+        // a re-send that arrives malformed still uses up its grant
+        if ($urandom_range(99) < malformed_rate) again.opcode = req_opcode_e'(7'h7F);
+        send_q[node].push_back(again);
+      end
+      RSP_COMP, RSP_COMP_DBID_RESP: begin
+        if (flit.resp_err != RESP_ERR_NDERR || flit.dbid != ERR_DBID) begin
+          $fatal(1, "tb_th_ingress: error response fields wrong");
+        end
+        outstanding[node]--;
+        if (flit.opcode == RSP_COMP_DBID_RESP) begin
+          err_data_due = cycle + int'($urandom_range(12, 1));
+          err_data_src = flit.tgt_id;
+        end
+      end
+      default: $fatal(1, "tb_th_ingress: unexpected response opcode %0d", flit.opcode);
+    endcase
+  endtask
+
+
+  // ---------------------------------------------------------------------------
+  // Model step for the previous cycle
+  // ---------------------------------------------------------------------------
+
+  // Inputs and outputs of the previous cycle
+  logic     prev_req_valid;
+  logic     prev_req_ready;
+  trk_idx_t prev_req_trk;
+  logic     prev_rsp_valid;
+  logic     prev_rsp_ready;
+  logic     prev_free_valid;
+  trk_idx_t prev_free;
+  logic     prev_int_take;
+  trk_idx_t prev_int_trk;
+  logic     prev_err_dat_valid;
+  node_id_t prev_err_dat_src;
+
+  function automatic int node_of(node_id_t id);
+    for (int n = 0; n < NODES; n++) if (node_id(n) == id) return n;
+    return -1;
+  endfunction
+
+  task automatic model_step();
+    int t;
+    bit staged;
+    bit rsp_loaded;
+    bit rsp_free;
+    bit stage_free;
+    bit is_grant;
+    bit is_retry;
+    bit is_error_rsp;
+    bit head_present;
+    sent_t head;
+    int c;
+    int k;
+    bit cluster_ok;
+    bit legal;
+    bit head_error;
+    bit new_ok;
+    bit eligible[CLASSES];
+    bit eligible_aged[CLASSES];
+    bit any_eligible;
+    bit any_aged;
+    int expect_class;
+    int expect_cluster;
+    int actions;
+    responder_e responder_before;
+
+    t = cycle - 1;
+    responder_before = responder;
+    staged = req_valid && (!prev_req_valid || prev_req_ready);
+    rsp_loaded = rsp_valid && (!prev_rsp_valid || prev_rsp_ready);
+    rsp_free = !prev_rsp_valid || prev_rsp_ready;
+    stage_free = !prev_req_valid || prev_req_ready;
+    is_grant = rsp_loaded && rsp.opcode == RSP_PCRD_GRANT;
+    is_retry = rsp_loaded && rsp.opcode == RSP_RETRY_ACK;
+    is_error_rsp = rsp_loaded && (rsp.opcode == RSP_COMP || rsp.opcode == RSP_COMP_DBID_RESP);
+
+    for (int i = 3; i > 0; i--) begin
+      history_free[i] = history_free[i-1];
+      history_used[i] = history_used[i-1];
+    end
+    history_free[0] = free_count();
+    history_used[0] = used_total();
+
+    if (cnt_accepted !== (prev_req_valid && prev_req_ready)) begin
+      $fatal(1, "tb_th_ingress: cycle %0d accepted counter wrong", t);
+    end
+    if (cnt_retry !== is_retry) $fatal(1, "tb_th_ingress: cycle %0d retry counter wrong", t);
+    if (rsp_loaded && !(is_grant || is_retry || is_error_rsp)) begin
+      $fatal(1, "tb_th_ingress: cycle %0d unknown response", t);
+    end
+
+    // Request at the head of the receive buffer during cycle t
+    head_present = sent_q.size() != 0 && sent_q[0].sent <= t - 1;
+    c = 0;
+    k = 0;
+    cluster_ok = 0;
+    legal = 0;
+    head_error = 0;
+    new_ok = 0;
+    if (head_present) begin
+      head = sent_q[0];
+      c = int'(head.flit.qos[3:2]);
+      cluster_ok = int'(head.flit.src_id) < CLUSTERS;
+      k = cluster_ok ? int'(head.flit.src_id) : 0;
+      legal = request_legal(head.flit);
+      head_error = !cluster_ok || !legal || (!head.flit.allow_retry && granted[c][k] == 0);
+      new_ok = may_take(c) && queue[c].size() == 0;
+    end
+
+    // Grant choice: aged heads first, then class order
+    any_eligible = 0;
+    any_aged = 0;
+    expect_class = -1;
+    for (int cc = 0; cc < CLASSES; cc++) begin
+      eligible[cc] = queue[cc].size() != 0 && may_take(cc);
+      eligible_aged[cc] = eligible[cc] && aged(cc, queue[cc][0], t);
+      any_eligible |= eligible[cc];
+      any_aged |= eligible_aged[cc];
+    end
+    for (int cc = 0; cc < CLASSES; cc++) begin
+      if (any_aged ? eligible_aged[cc] : eligible[cc]) expect_class = cc;
+    end
+    expect_cluster = expect_class >= 0 ? queue[expect_class][0] : -1;
+
+    if (is_grant) begin
+      if (!any_eligible) $fatal(1, "tb_th_ingress: cycle %0d PCrdGrant with no eligible retry", t);
+      if (int'(rsp.tgt_id) != expect_cluster || int'(rsp.qos[3:2]) != expect_class ||
+          rsp.pcrd_type != 1'b0) begin
+        $fatal(1, "tb_th_ingress: cycle %0d PCrdGrant to %0d class %0d, expected %0d class %0d", t,
+               rsp.tgt_id, rsp.qos[3:2], expect_cluster, expect_class);
+      end
+      if (any_aged) stat_aged_grants++;
+    end else if (any_eligible && rsp_free && settled()) begin
+      $fatal(1, "tb_th_ingress: cycle %0d PCrdGrant due to %0d class %0d not sent", t,
+             expect_cluster, expect_class);
+    end
+
+    // Error responder
+    if (is_error_rsp) begin
+      if (responder != RESPONDER_SEND || rsp !== responder_rsp) begin
+        $fatal(1, "tb_th_ingress: cycle %0d error response wrong", t);
+      end
+      responder = (rsp.opcode == RSP_COMP_DBID_RESP) ? RESPONDER_DATA : RESPONDER_IDLE;
+    end else if (responder == RESPONDER_SEND && rsp_free && !is_grant) begin
+      $fatal(1, "tb_th_ingress: cycle %0d error response held back", t);
+    end
+
+    // Head action
+    actions = int'(staged) + int'(is_retry) + int'(err.valid);
+    if (actions > 1) $fatal(1, "tb_th_ingress: cycle %0d head taken twice", t);
+    if (actions == 1 && !head_present)
+      $fatal(1, "tb_th_ingress: cycle %0d action on empty head", t);
+
+    if (err.valid) begin
+      err_code_e expected_code;
+      expected_code = cluster_ok ? ERR_MALFORMED : ERR_BAD_SOURCE;
+      if (!head_error) $fatal(1, "tb_th_ingress: cycle %0d good request sent to the responder", t);
+      if (responder_before != RESPONDER_IDLE) begin
+        $fatal(1, "tb_th_ingress: cycle %0d responder was busy", t);
+      end
+      if (err.code != expected_code || err.src_id != head.flit.src_id ||
+          err.addr != head.flit.addr[PA_W-1:LINE_OFFSET_W]) begin
+        $fatal(1, "tb_th_ingress: cycle %0d error log wrong", t);
+      end
+      responder = RESPONDER_SEND;
+      responder_src = head.flit.src_id;
+      responder_rsp = '0;
+      responder_rsp.tgt_id = head.flit.src_id;
+      responder_rsp.src_id = HOME;
+      responder_rsp.txn_id = head.flit.txn_id;
+      responder_rsp.opcode = op_has_data(head.flit.opcode) ? RSP_COMP_DBID_RESP : RSP_COMP;
+      responder_rsp.resp_err = RESP_ERR_NDERR;
+      responder_rsp.dbid = ERR_DBID;
+      responder_rsp.qos = head.flit.qos;
+      // a rejected re-send still uses up its grant
+      if (cluster_ok && !head.flit.allow_retry && granted[c][k] != 0) begin
+        granted[c][k]--;
+        used[c]--;
+      end
+      stat_errors++;
+      void'(sent_q.pop_front());
+    end else if (staged) begin
+      int trk;
+      trk = int'(req_trk);
+      if (head_error) $fatal(1, "tb_th_ingress: cycle %0d bad request accepted", t);
+      if (req !== head.flit) $fatal(1, "tb_th_ingress: cycle %0d request to P0 is not the head", t);
+      if (trk >= int'(NUM_TRACKERS) || trk_use[trk] != 0) begin
+        $fatal(1, "tb_th_ingress: cycle %0d tracker %0d given twice", t, trk);
+      end
+      if (!head.flit.allow_retry) begin
+        granted[c][k]--;
+        stat_resends++;
+      end else begin
+        if (!new_ok || is_grant) begin
+          $fatal(1, "tb_th_ingress: cycle %0d class %0d accepted without room", t, c);
+        end
+        if (used[c] < reserve[c] && shared_used() >= shared_cap) stat_reserve_hits++;
+        used[c]++;
+      end
+      trk_use[trk]   = 1;
+      trk_class[trk] = c;
+      free_due[trk]  = 1 << 30;
+      outstanding[node_of(head.flit.src_id)]--;
+      stat_accepted++;
+      void'(sent_q.pop_front());
+    end else if (is_retry) begin
+      if (head_error || !head.flit.allow_retry) begin
+        $fatal(1, "tb_th_ingress: cycle %0d RetryAck for a request that may not be retried", t);
+      end
+      if (new_ok && settled() && !is_grant) begin
+        $fatal(1, "tb_th_ingress: cycle %0d RetryAck although class %0d had room", t, c);
+      end
+      if (rsp.tgt_id != head.flit.src_id || rsp.txn_id != head.flit.txn_id ||
+          rsp.qos != head.flit.qos || rsp.pcrd_type != 1'b0) begin
+        $fatal(1, "tb_th_ingress: cycle %0d RetryAck fields wrong", t);
+      end
+      if (pending[c][k] == 0) begin
+        queue[c].push_back(k);
+        stamp[c][k] = t;
+      end
+      pending[c][k]++;
+      retries_sent[c][k]++;
+      retried[k][c].push_back(head.flit);
+      stat_retries++;
+      void'(sent_q.pop_front());
+    end else if (head_present) begin
+      if (head_error && responder_before == RESPONDER_IDLE) begin
+        $fatal(1, "tb_th_ingress: cycle %0d bad request left waiting", t);
+      end
+      if (!head_error && !head.flit.allow_retry && stage_free) begin
+        $fatal(1, "tb_th_ingress: cycle %0d granted re-send left waiting", t);
+      end
+      if (!head_error && head.flit.allow_retry) begin
+        if (!new_ok && rsp_free && !is_grant && !is_error_rsp) begin
+          $fatal(1, "tb_th_ingress: cycle %0d RetryAck due but not sent", t);
+        end
+        if (new_ok && settled() && stage_free && !is_grant) begin
+          $fatal(1, "tb_th_ingress: cycle %0d request with room not accepted", t);
+        end
+      end
+    end
+
+    // Grant bookkeeping after every check of this cycle
+    if (is_grant) begin
+      int gc;
+      int gk;
+      gc = expect_class;
+      gk = expect_cluster;
+      void'(queue[gc].pop_front());
+      if (used[gc] < reserve[gc] && shared_used() >= shared_cap) stat_reserve_hits++;
+      pending[gc][gk]--;
+      granted[gc][gk]++;
+      used[gc]++;
+      grants_sent[gc][gk]++;
+      if (pending[gc][gk] != 0) begin
+        queue[gc].push_back(gk);
+        stamp[gc][gk] = t;
+      end
+      stat_grants++;
+    end
+
+    // Handshake with P0, frees, internal takes, error data
+    if (prev_req_valid && prev_req_ready) begin
+      free_due[prev_req_trk] = cycle + int'($urandom_range(hold_max, hold_min));
+    end
+    if (prev_free_valid) begin
+      if (trk_use[prev_free] == 1) used[trk_class[prev_free]]--;
+      trk_use[prev_free] = 0;
+    end
+    if (prev_int_take) begin
+      if (trk_use[prev_int_trk] != 0) begin
+        $fatal(1, "tb_th_ingress: cycle %0d internal tracker %0d in use", t, prev_int_trk);
+      end
+      trk_use[prev_int_trk]  = 2;
+      free_due[prev_int_trk] = cycle + int'($urandom_range(hold_max, hold_min));
+    end
+    if (prev_err_dat_valid && responder == RESPONDER_DATA &&
+        prev_err_dat_src == responder_src) begin
+      responder = RESPONDER_IDLE;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus for the current cycle
+  // ---------------------------------------------------------------------------
+
+  int rogue_rate;  // per mille per cycle
+
+  task automatic drive();
+    // responses
+    rsp_ready = $urandom_range(99) < 75;
+    if (rsp_valid && rsp_ready) deliver(rsp);
+
+    req_ready = req_valid && ($urandom_range(99) < 80);
+
+    trk_free_valid = 0;
+    trk_free = '0;
+    if (frees_on) begin
+      int start;
+      start = $urandom_range(NUM_TRACKERS - 1);
+      for (int i = 0; i < int'(NUM_TRACKERS); i++) begin
+        int tr;
+        tr = (start + i) % int'(NUM_TRACKERS);
+        if (!trk_free_valid && trk_use[tr] != 0 && free_due[tr] <= cycle) begin
+          trk_free_valid = 1;
+          trk_free = trk_idx_t'(tr);
+        end
+      end
+    end
+
+    int_take = int_avail && ($urandom_range(99) < int_rate) && !(req_valid && req_trk == int_trk);
+
+    err_dat_valid = 0;
+    err_dat_src = '0;
+    if (err_data_due == cycle) begin
+      err_dat_valid = 1;
+      err_dat_src   = err_data_src;
+    end
+
+    // new requests
+    if (traffic_on) begin
+      for (int n = 0; n < CLUSTERS; n++) begin
+        if (outstanding[n] < MAX_OUTSTANDING && $urandom_range(999) < new_rate) begin
+          send_q[n].push_back(make_request(n, $urandom_range(99) < malformed_rate));
+          outstanding[n]++;
+        end
+      end
+      for (int n = CLUSTERS; n < NODES; n++) begin
+        if (outstanding[n] < 2 && $urandom_range(999) < rogue_rate) begin
+          send_q[n].push_back(make_request(n, 0));
+          outstanding[n]++;
+        end
+      end
+    end
+
+    // link, one flit per credit, credits usable from the next cycle
+    rx_flitv = 0;
+    rx_flit  = '0;
+    if (credits > 0) begin
+      for (int i = 0; i < NODES; i++) begin
+        int n;
+        n = (send_pointer + i) % NODES;
+        if (!rx_flitv && send_q[n].size() != 0) begin
+          sent_t entry;
+          rx_flitv = 1;
+          rx_flit = send_q[n].pop_front();
+          entry.flit = rx_flit;
+          entry.sent = cycle;
+          sent_q.push_back(entry);
+          credits--;
+          send_pointer = (n + 1) % NODES;
+        end
+      end
+    end
+    if (rx_lcrdv) credits++;
+    if (!link_en && rx_lcrdv) $fatal(1, "tb_th_ingress: credit before the link was enabled");
+
+    prev_req_valid = req_valid;
+    prev_req_ready = req_ready;
+    prev_req_trk = req_trk;
+    prev_rsp_valid = rsp_valid;
+    prev_rsp_ready = rsp_ready;
+    prev_free_valid = trk_free_valid;
+    prev_free = trk_free;
+    prev_int_take = int_take;
+    prev_int_trk = int_trk;
+    prev_err_dat_valid = err_dat_valid;
+    prev_err_dat_src = err_dat_src;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset of the model and the nodes
+  // ---------------------------------------------------------------------------
+
+  task automatic clear_all();
+    rx_flitv = 0;
+    rx_flit = '0;
+    req_ready = 0;
+    trk_free_valid = 0;
+    trk_free = '0;
+    int_take = 0;
+    rsp_ready = 0;
+    err_dat_valid = 0;
+    err_dat_src = '0;
+    sent_q.delete();
+    for (int c = 0; c < CLASSES; c++) begin
+      used[c] = 0;
+      queue[c].delete();
+      for (int k = 0; k < CLUSTERS; k++) begin
+        pending[c][k] = 0;
+        granted[c][k] = 0;
+        retries_sent[c][k] = 0;
+        grants_sent[c][k] = 0;
+        retried[k][c].delete();
+      end
+    end
+    for (int t = 0; t < int'(NUM_TRACKERS); t++) begin
+      trk_use[t]  = 0;
+      free_due[t] = 0;
+    end
+    for (int n = 0; n < NODES; n++) begin
+      send_q[n].delete();
+      outstanding[n] = 0;
+    end
+    for (int i = 0; i < 4; i++) begin
+      history_free[i] = 0;
+      history_used[i] = EXTERNAL;
+    end
+    credits = 0;
+    send_pointer = 0;
+    responder = RESPONDER_IDLE;
+    err_data_due = -1;
+    prev_req_valid = 0;
+    prev_req_ready = 0;
+    prev_rsp_valid = 0;
+    prev_rsp_ready = 0;
+    prev_free_valid = 0;
+    prev_int_take = 0;
+    prev_err_dat_valid = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cycle process
+  // ---------------------------------------------------------------------------
+
+  int reset_cycles;
+  bit first_after_reset;
+
+  initial begin
+    rst_n = 0;
+    link_en = 0;
+    reset_cycles = 4;
+    first_after_reset = 1;
+    clear_all();
+    forever begin
+      @(negedge clk);
+      if (reset_cycles > 0) begin
+        rst_n = 0;
+        reset_cycles--;
+        clear_all();
+        first_after_reset = 1;
+      end else begin
+        rst_n = 1;
+        if (!first_after_reset) model_step();
+        first_after_reset = 0;
+        drive();
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  function automatic bit drained();
+    if (sent_q.size() != 0 || responder != RESPONDER_IDLE) return 0;
+    for (int n = 0; n < NODES; n++) if (outstanding[n] != 0 || send_q[n].size() != 0) return 0;
+    for (int c = 0; c < CLASSES; c++) if (queue[c].size() != 0 || used[c] != 0) return 0;
+    for (int t = 0; t < int'(NUM_TRACKERS); t++) if (trk_use[t] != 0) return 0;
+    return !req_valid && !rsp_valid;
+  endfunction
+
+  task automatic drain(string phase);
+    int waited;
+    traffic_on = 0;
+    frees_on = 1;
+    hold_min = 1;
+    hold_max = 20;
+    waited = 0;
+    for (int t = 0; t < int'(NUM_TRACKERS); t++) begin
+      if (trk_use[t] != 0 && free_due[t] != (1 << 30) && free_due[t] > cycle + 50) begin
+        free_due[t] = cycle + int'($urandom_range(50, 1));
+      end
+    end
+    while (!drained() && waited < 20000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (!drained()) $fatal(1, "tb_th_ingress: %s did not drain", phase);
+    for (int c = 0; c < CLASSES; c++) begin
+      for (int k = 0; k < CLUSTERS; k++) begin
+        if (retries_sent[c][k] != grants_sent[c][k] || pending[c][k] != 0 ||
+            granted[c][k] != 0 || retried[k][c].size() != 0) begin
+          $fatal(1, "tb_th_ingress: %s cluster %0d class %0d retries %0d grants %0d", phase, k, c,
+                 retries_sent[c][k], grants_sent[c][k]);
+        end
+      end
+    end
+    $display("tb_th_ingress: %s drained, %0d accepted, %0d retries, %0d grants (%0d aged)", phase,
+             stat_accepted, stat_retries, stat_grants, stat_aged_grants);
+    $display("tb_th_ingress: %s %0d re-sent, %0d errors, %0d by reservation", phase, stat_resends,
+             stat_errors, stat_reserve_hits);
+  endtask
+
+  task automatic set_load(int rate, int bad_rate, int rogue, int min_hold, int max_hold,
+                          int internal);
+    new_rate = rate;
+    malformed_rate = bad_rate;
+    rogue_rate = rogue;
+    hold_min = min_hold * HOLD_SCALE;
+    hold_max = max_hold * HOLD_SCALE;
+    int_rate = internal;
+    traffic_on = 1;
+    frees_on = 1;
+  endtask
+
+  // Trackers full and cluster 8 waiting, then a request from node 40
+  task automatic full_with_bad_source();
+    int before_pending[CLASSES];
+    int before_retries;
+    int before_errors;
+    int before_grants;
+    req_flit_t flit;
+    set_load(40, 0, 0, 100000, 100000, 0);
+    class_bias = 1;
+    wait_cycles(600);
+    traffic_on = 0;
+    wait_cycles(100);
+    if (may_take(1)) $fatal(1, "tb_th_ingress: trackers did not fill");
+    // cluster 8 is retried in class 1
+    flit = make_request(8, 0);
+    send_q[8].push_back(flit);
+    outstanding[8]++;
+    wait_cycles(100);
+    if (pending[1][8] == 0) $fatal(1, "tb_th_ingress: cluster 8 not retried");
+    before_retries = stat_retries;
+    before_errors  = stat_errors;
+    before_grants  = grants_sent[1][8];
+    for (int c = 0; c < CLASSES; c++) before_pending[c] = pending[c][8];
+    // node 40 sends a write and a read, then a malformed request and a re-send with no grant
+    flit = make_request(CLUSTERS, 0);
+    flit.opcode = REQ_WRITE_UNIQUE_FULL;
+    flit.size = SIZE_64;
+    flit.qos = 4'h4;
+    send_q[CLUSTERS].push_back(flit);
+    flit = make_request(CLUSTERS, 0);
+    flit.opcode = REQ_READ_SHARED;
+    flit.size = SIZE_64;
+    flit.qos = 4'h5;
+    flit.allow_retry = 1'b0;
+    send_q[CLUSTERS].push_back(flit);
+    outstanding[CLUSTERS] += 2;
+    flit = make_request(3, 1);
+    send_q[3].push_back(flit);
+    outstanding[3]++;
+    flit = make_request(5, 0);
+    flit.allow_retry = 1'b0;
+    send_q[5].push_back(flit);
+    outstanding[5]++;
+    wait_cycles(300);
+    if (stat_errors != before_errors + 4 || stat_retries != before_retries) begin
+      $fatal(1, "tb_th_ingress: requests from bad sources were retried or lost");
+    end
+    for (int c = 0; c < CLASSES; c++) begin
+      if (pending[c][8] != before_pending[c])
+        $fatal(1, "tb_th_ingress: cluster 8 counts disturbed");
+    end
+    if (grants_sent[1][8] != before_grants) $fatal(1, "tb_th_ingress: cluster 8 granted early");
+    if (outstanding[CLUSTERS] != 0) $fatal(1, "tb_th_ingress: node 40 not answered");
+    class_bias = -1;
+  endtask
+
+  int accepted_before;
+
+  initial begin
+    class_bias = -1;
+    set_config(0, 0, 0, 0, 60);
+    set_load(0, 0, 0, 10, 40, 0);
+    traffic_on = 0;
+    frees_on   = 1;
+    wait_cycles(60);
+    link_en = 1;
+
+    // light load: no request is ever retried without cause
+    set_load(2, 0, 0, 5, 40, 5);
+    wait_cycles(PHASE_CYCLES);
+    drain("light load");
+    if (stat_retries != 0) $fatal(1, "tb_th_ingress: retries under light load");
+
+    // saturation in every class with errors mixed in
+    set_config(0, 0, 0, 0, 1500);
+    set_load(8, 3, 2, 150, 700, 3);
+    wait_cycles(PHASE_CYCLES * 3);
+    drain("saturation");
+
+    // short age limit so old retries overtake higher classes
+    set_config(0, 0, 0, 0, 20);
+    set_load(8, 0, 0, 100, 400, 2);
+    wait_cycles(PHASE_CYCLES * 2);
+    drain("age limit");
+
+    // programmed reservations above the floors
+    set_config(0, 3, 0, 8, 400);
+    set_load(10, 0, 0, 200, 900, 0);
+    wait_cycles(PHASE_CYCLES * 2);
+    drain("reservations");
+    if (stat_reserve_hits == 0) $fatal(1, "tb_th_ingress: no request used its reservation");
+
+    // R10: bad source while trackers are full
+    set_config(0, 0, 0, 0, 60);
+    full_with_bad_source();
+    drain("bad source while full");
+
+    // reset in mid-traffic, then the first credit is used at once
+    set_load(8, 2, 1, 100, 500, 3);
+    wait_cycles(3000);
+    traffic_on   = 0;
+    reset_cycles = 3;
+    wait_cycles(3);
+    accepted_before = stat_accepted;
+    send_q[9].push_back(make_request(9, 0));
+    outstanding[9]++;
+    wait_cycles(6);
+    if (stat_accepted != accepted_before + 1) begin
+      $fatal(1, "tb_th_ingress: request after reset not accepted within six cycles");
+    end
+    drain("after reset");
+    $display("PASS tb_th_ingress");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,453 @@
+// =============================================================================
+// th_ingress.sv : request intake, tracker allocation and retry
+// =============================================================================
+
+module th_ingress
+  import th_pkg::*;
+#(
+    parameter int unsigned NUM_TRACKERS      = FULL_NUM_TRACKERS,
+    parameter int unsigned INTERNAL_TRACKERS = FULL_INTERNAL_TRACKERS,
+    parameter int unsigned QOS_FLOOR_0       = 2,
+    parameter int unsigned QOS_FLOOR_1       = 2,
+    parameter int unsigned QOS_FLOOR_2       = 2,
+    parameter int unsigned QOS_FLOOR_3       = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // rx_req link (the 8-deep receive buffer is inside this unit)
+    input  logic      i_rx_req_flitv,
+    input  req_flit_t i_rx_req_flit,
+    output logic      o_rx_req_lcrdv,
+    input  logic      i_link_en,       // tag sweep done, credits may be issued
+
+    // only the reservations and the age limit are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // accepted request to P0 (ingress head candidate). o_req_valid never depends on i_req_ready.
+    // The tracker index is set aside when the request is offered and is the request's own
+    // from the cycle i_req_ready is high.
+    output logic      o_req_valid,
+    output trk_idx_t  o_req_trk,
+    output req_flit_t o_req,
+    input  logic      i_req_ready,
+
+    // trackers returned to the free pool, at most one per cycle
+    input logic     i_trk_free_valid,
+    input trk_idx_t i_trk_free,
+
+    // internal allocation at P2 (SF victim flows, maintenance). Internal flows may
+    // take any free tracker that is not held for a granted retry.
+    output logic     o_int_avail,
+    output trk_idx_t o_int_trk,
+    input  logic     i_int_take,
+
+    // RetryAck, PCrdGrant and the error responder's NDERR responses to tx_rsp
+    output logic      o_rsp_valid,
+    output rsp_flit_t o_rsp,
+    input  logic      i_rsp_ready,
+
+    // write data addressed to ERR_DBID, taken and dropped
+    input logic     i_err_dat_valid,
+    input node_id_t i_err_dat_src,
+
+    input  node_id_t i_home_nid,
+    output err_evt_t o_err,
+    output logic     o_cnt_accepted,
+    output logic     o_cnt_retry
+);
+
+  localparam int unsigned CLASS_W = $clog2(NUM_QOS_CLASSES);
+
+  typedef logic [CLASS_W-1:0] class_t;
+
+  typedef enum logic [1:0] {
+    RESPONDER_IDLE = 2'd0,
+    RESPONDER_SEND = 2'd1,
+    RESPONDER_DATA = 2'd2
+  } responder_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Receive buffer
+  // ---------------------------------------------------------------------------
+
+  logic      head_valid;
+  req_flit_t head;
+  logic      head_pop;
+
+  th_link_rx #(
+      .WIDTH(REQ_FLIT_W),
+      .DEPTH(LINK_RX_DEPTH)
+  ) u_rx (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_enable(i_link_en),
+      .i_flitv (i_rx_req_flitv),
+      .i_flit  (i_rx_req_flit),
+      .o_lcrdv (o_rx_req_lcrdv),
+      .o_valid (head_valid),
+      .o_flit  (head),
+      .i_pop   (head_pop)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Head checks
+  // ---------------------------------------------------------------------------
+
+  class_t   head_class;
+  cluster_t head_cluster;
+  logic     source_ok;
+  logic     opcode_ok;
+  logic     size_ok;
+  logic     aligned;
+  logic     resend;
+
+  assign head_class = head.qos[QOS_W-1-:CLASS_W];
+  assign head_cluster = head.src_id[CLUSTER_W-1:0];
+  assign source_ok = is_cluster(head.src_id);
+  assign resend = !head.allow_retry;
+
+  assign opcode_ok = head.opcode inside {
+      [REQ_READ_NO_SNP : REQ_MAKE_READ_UNIQUE],
+      [REQ_CLEAN_UNIQUE : REQ_STASH_ONCE_SHARED],
+      [REQ_CLEAN_SHARED : REQ_MAKE_INVALID],
+      [REQ_WRITE_NO_SNP_PTL : REQ_WRITE_UNIQUE_FULL_STASH],
+      [REQ_WRITE_BACK_PTL : REQ_WRITE_EVICT_OR_EVICT],
+      [REQ_WRITE_NO_SNP_FULL_CLEAN_SH : REQ_WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP],
+      [REQ_ATOMIC_STORE_ADD : REQ_ATOMIC_COMPARE]};
+
+  // Natural alignment for sub-line sizes. Line-sized requests ignore the
+  // offset, which only names the critical chunk.
+  always_comb begin
+    unique case (head.size)
+      SIZE_1:  aligned = 1'b1;
+      SIZE_2:  aligned = head.addr[0] == 1'b0;
+      SIZE_4:  aligned = head.addr[1:0] == '0;
+      SIZE_8:  aligned = head.addr[2:0] == '0;
+      SIZE_16: aligned = head.addr[3:0] == '0;
+      SIZE_32: aligned = head.addr[4:0] == '0;
+      default: aligned = 1'b1;
+    endcase
+  end
+
+  always_comb begin
+    if (head.opcode == REQ_ATOMIC_COMPARE) begin
+      size_ok = aligned && (head.size inside {SIZE_2, SIZE_4, SIZE_8, SIZE_16, SIZE_32});
+    end else if (is_atomic(head.opcode)) begin
+      size_ok = aligned && (head.size inside {SIZE_1, SIZE_2, SIZE_4, SIZE_8});
+    end else if (head.opcode inside {REQ_READ_NO_SNP, REQ_READ_ONCE,
+                                     REQ_READ_ONCE_CLEAN_INVALID, REQ_READ_ONCE_MAKE_INVALID,
+                                     REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_PTL,
+                                     REQ_WRITE_NO_SNP_PTL_CLEAN_SH,
+                                     REQ_WRITE_NO_SNP_PTL_CLEAN_INV,
+                                     REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP,
+                                     REQ_WRITE_UNIQUE_PTL_CLEAN_SH,
+                                     REQ_WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP}) begin
+      size_ok = aligned && (head.size inside {[SIZE_1 : SIZE_64]});
+    end else begin
+      size_ok = head.size == SIZE_64;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Head decision
+  // ---------------------------------------------------------------------------
+
+  logic                                   stage_valid_r;
+  logic                                   stage_free;
+  logic                                   rsp_valid_r;
+  logic                                   rsp_free;
+  responder_state_e                       responder_r;
+
+  logic                                   fresh_avail;
+  trk_idx_t                               fresh_trk;
+  logic             [NUM_QOS_CLASSES-1:0] may_take;
+  logic                                   held_avail;
+  trk_idx_t                               held_trk;
+  logic                                   grant_req;
+  cluster_t                               grant_cluster;
+  class_t                                 grant_class;
+  logic                                   grant_fire;
+  logic                                   query_granted;
+  logic             [NUM_QOS_CLASSES-1:0] class_waiting;
+
+  logic                                   granted;
+  logic                                   malformed;
+  logic                                   to_error;
+  logic                                   drop_grant;
+  logic                                   new_ok;
+  logic                                   error_fire;
+  logic                                   resend_fire;
+  logic                                   accept_fire;
+  logic                                   retry_fire;
+  logic                                   responder_send;
+
+  assign stage_free = !stage_valid_r || i_req_ready;
+  assign rsp_free = !rsp_valid_r || i_rsp_ready;
+
+  // The cluster index of a non-cluster source aliases a real cluster, so
+  // every path that touches the retry state below requires source_ok.
+  assign granted = query_granted;
+  assign malformed = !opcode_ok || !size_ok;
+  assign to_error = !source_ok || malformed || (resend && !granted);
+  assign drop_grant = source_ok && malformed && resend && granted;
+
+  // A new request is accepted only while no retry of its class waits, so a
+  // retried request is never overtaken by a later one.
+  assign new_ok = may_take[head_class] && !class_waiting[head_class] && fresh_avail && !grant_fire;
+
+  assign grant_fire = grant_req && fresh_avail && rsp_free;
+  assign responder_send = (responder_r == RESPONDER_SEND) && rsp_free && !grant_fire;
+
+  assign error_fire = head_valid && to_error && (responder_r == RESPONDER_IDLE);
+  assign resend_fire = head_valid && !to_error && resend && stage_free;
+  assign accept_fire = head_valid && !to_error && !resend && new_ok && stage_free;
+  assign retry_fire  = head_valid && !to_error && !resend && !new_ok && rsp_free &&
+      !grant_fire && !responder_send;
+
+  assign head_pop = error_fire || resend_fire || accept_fire || retry_fire;
+
+  // ---------------------------------------------------------------------------
+  // Tracker pool and retry queues
+  // ---------------------------------------------------------------------------
+
+  th_ingress_pool #(
+      .NUM_TRACKERS     (NUM_TRACKERS),
+      .INTERNAL_TRACKERS(INTERNAL_TRACKERS),
+      .QOS_FLOOR_0      (QOS_FLOOR_0),
+      .QOS_FLOOR_1      (QOS_FLOOR_1),
+      .QOS_FLOOR_2      (QOS_FLOOR_2),
+      .QOS_FLOOR_3      (QOS_FLOOR_3)
+  ) u_pool (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_reserve       (i_cfg.qos_reserve),
+      .o_fresh_avail   (fresh_avail),
+      .o_fresh_trk     (fresh_trk),
+      .i_fresh_take    (grant_fire || accept_fire),
+      .i_fresh_hold    (grant_fire),
+      .i_fresh_class   (grant_fire ? grant_class : head_class),
+      .o_may_take      (may_take),
+      .i_held_class    (head_class),
+      .o_held_avail    (held_avail),
+      .o_held_trk      (held_trk),
+      .i_held_take     (resend_fire),
+      .i_held_drop     (error_fire && drop_grant),
+      .o_int_avail     (o_int_avail),
+      .o_int_trk       (o_int_trk),
+      .i_int_take      (i_int_take),
+      .i_trk_free_valid(i_trk_free_valid),
+      .i_trk_free      (i_trk_free)
+  );
+
+  th_ingress_retry u_retry (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_age_limit    (i_cfg.retry_age_limit),
+      .i_retry_valid  (retry_fire),
+      .i_retry_cluster(head_cluster),
+      .i_retry_class  (head_class),
+      .i_may_take     (may_take),
+      .o_grant_req    (grant_req),
+      .o_grant_cluster(grant_cluster),
+      .o_grant_class  (grant_class),
+      .i_grant_fire   (grant_fire),
+      .i_query_cluster(head_cluster),
+      .i_query_class  (head_class),
+      .o_query_granted(query_granted),
+      .i_consume      (resend_fire || (error_fire && drop_grant)),
+      .o_class_waiting(class_waiting)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Request to P0
+  // ---------------------------------------------------------------------------
+
+  logic      stage_valid_nxt;
+  req_flit_t stage_flit_r;
+  trk_idx_t  stage_trk_r;
+
+  assign stage_valid_nxt = resend_fire || accept_fire || (stage_valid_r && !i_req_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) stage_valid_r <= 1'b0;
+    else stage_valid_r <= stage_valid_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (resend_fire || accept_fire) begin
+      stage_flit_r <= head;
+      stage_trk_r  <= resend_fire ? held_trk : fresh_trk;
+    end
+  end
+
+  assign o_req_valid = stage_valid_r;
+  assign o_req       = stage_flit_r;
+  assign o_req_trk   = stage_trk_r;
+
+  // ---------------------------------------------------------------------------
+  // Error responder
+  // ---------------------------------------------------------------------------
+
+  responder_state_e responder_nxt;
+  node_id_t         responder_src_r;
+  txn_id_t          responder_txn_r;
+  qos_t             responder_qos_r;
+  logic             responder_data_r;
+
+  always_comb begin
+    responder_nxt = responder_r;
+    unique case (responder_r)
+      RESPONDER_IDLE: if (error_fire) responder_nxt = RESPONDER_SEND;
+      RESPONDER_SEND: begin
+        if (responder_send) responder_nxt = responder_data_r ? RESPONDER_DATA : RESPONDER_IDLE;
+      end
+      RESPONDER_DATA: begin
+        if (i_err_dat_valid && (i_err_dat_src == responder_src_r)) begin
+          responder_nxt = RESPONDER_IDLE;
+        end
+      end
+      default: responder_nxt = RESPONDER_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) responder_r <= RESPONDER_IDLE;
+    else responder_r <= responder_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (error_fire) begin
+      responder_src_r  <= head.src_id;
+      responder_txn_r  <= head.txn_id;
+      responder_qos_r  <= head.qos;
+      responder_data_r <= has_write_data(head.opcode);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Responses
+  // ---------------------------------------------------------------------------
+
+  rsp_flit_t rsp_nxt;
+  rsp_flit_t rsp_r;
+  logic      rsp_load;
+
+  assign rsp_load = grant_fire || responder_send || retry_fire;
+
+  always_comb begin
+    rsp_nxt        = '0;
+    rsp_nxt.src_id = i_home_nid;
+    if (grant_fire) begin
+      rsp_nxt.tgt_id = node_id_t'(grant_cluster);
+      rsp_nxt.opcode = RSP_PCRD_GRANT;
+      rsp_nxt.qos    = {grant_class, {(QOS_W - CLASS_W) {1'b0}}};
+    end else if (responder_send) begin
+      rsp_nxt.tgt_id   = responder_src_r;
+      rsp_nxt.txn_id   = responder_txn_r;
+      rsp_nxt.opcode   = responder_data_r ? RSP_COMP_DBID_RESP : RSP_COMP;
+      rsp_nxt.resp_err = RESP_ERR_NDERR;
+      rsp_nxt.dbid     = ERR_DBID;
+      rsp_nxt.qos      = responder_qos_r;
+    end else begin
+      rsp_nxt.tgt_id = head.src_id;
+      rsp_nxt.txn_id = head.txn_id;
+      rsp_nxt.opcode = RSP_RETRY_ACK;
+      rsp_nxt.qos    = head.qos;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rsp_valid_r <= 1'b0;
+    else rsp_valid_r <= rsp_load || (rsp_valid_r && !i_rsp_ready);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rsp_load) rsp_r <= rsp_nxt;
+  end
+
+  assign o_rsp_valid = rsp_valid_r;
+  assign o_rsp       = rsp_r;
+
+  // ---------------------------------------------------------------------------
+  // Error log and counters
+  // ---------------------------------------------------------------------------
+
+  err_evt_t err_r;
+  logic     cnt_accepted_r;
+  logic     cnt_retry_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_r          <= '0;
+      cnt_accepted_r <= 1'b0;
+      cnt_retry_r    <= 1'b0;
+    end else begin
+      err_r.valid    <= error_fire;
+      err_r.code     <= source_ok ? ERR_MALFORMED : ERR_BAD_SOURCE;
+      err_r.addr     <= head.addr[PA_W-1:LINE_OFFSET_W];
+      err_r.src_id   <= head.src_id;
+      cnt_accepted_r <= stage_valid_r && i_req_ready;
+      cnt_retry_r    <= retry_fire;
+    end
+  end
+
+  assign o_err          = err_r;
+  assign o_cnt_accepted = cnt_accepted_r;
+  assign o_cnt_retry    = cnt_retry_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_req_valid && !i_req_ready) |=> (o_req_valid && $stable(
+      o_req_trk
+  ) && $stable(
+      o_req
+  )))
+  else $error("th_ingress: request to P0 changed while waiting");
+
+  a_rsp_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rsp_valid && !i_rsp_ready) |=> (o_rsp_valid && $stable(
+      o_rsp
+  )))
+  else $error("th_ingress: response changed while waiting");
+
+  a_ready_with_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_ready |-> o_req_valid)
+  else $error("th_ingress: P0 took a request that was not offered");
+
+  a_one_head_action :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {error_fire, resend_fire, accept_fire, retry_fire}
+  ))
+  else $error("th_ingress: head taken by two actions");
+
+  a_one_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {grant_fire, responder_send, retry_fire}
+  ))
+  else $error("th_ingress: two responses in one cycle");
+
+  a_resend_has_tracker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) resend_fire |-> held_avail)
+  else $error("th_ingress: granted retry has no held tracker");
+
+  a_staged_not_internal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_req_valid && o_int_avail) |-> (o_req_trk != o_int_trk))
+  else $error("th_ingress: tracker offered to P0 and to internal flows");
+
+  a_staged_not_freed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_req_valid && !i_req_ready && i_trk_free_valid) |-> (i_trk_free != o_req_trk))
+  else $error("th_ingress: offered tracker freed before P0 took it");
+`endif
+
+endmodule
