@@ -273,6 +273,7 @@ module tb_th_sf;
     int                 way;
     int                 lowest_free;
     logic               exp_victim;
+    err_evt_t           exp_err;
 
     set        = pass.addr[SET_W-1:0];
     tag        = pass.addr[LINE_ADDR_W-1:SET_W];
@@ -331,11 +332,25 @@ module tb_th_sf;
     end
 
     // Error log at P2
-    if (err.valid !== (exp_single || exp_double))
-      $fatal(1, "tb_th_sf: error event %b, model %b", err.valid, exp_single || exp_double);
+    // The SF does not know the requester, so its events carry source 0.
+    exp_err       = '0;
+    exp_err.valid = exp_single || exp_double;
+    exp_err.code  = exp_double ? ERR_SF_TAG_UE : ERR_SF_TAG_CE;
+    exp_err.addr  = pass.addr;
+    if (err.valid !== exp_err.valid)
+      $fatal(1, "tb_th_sf: error event %b, model %b", err.valid, exp_err.valid);
     if (err.valid) begin
-      if (err.code !== (exp_double ? ERR_SF_TAG_UE : ERR_SF_TAG_CE) || err.addr !== pass.addr)
-        $fatal(1, "tb_th_sf: error event code %0d addr %h", err.code, err.addr);
+      if (err !== exp_err)
+        $fatal(
+            1,
+            "tb_th_sf: error event code %0d addr %h source %0d, model %0d %h %0d",
+            err.code,
+            err.addr,
+            err.src_id,
+            exp_err.code,
+            exp_err.addr,
+            exp_err.src_id
+        );
       err_events++;
     end
 

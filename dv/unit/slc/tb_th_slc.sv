@@ -20,6 +20,9 @@ module tb_th_slc;
   localparam int unsigned SETS_PER_BANK = POOL_SETS / TAG_BANKS;
   localparam int unsigned POOL_TAGS = 40;
   localparam int unsigned DATA_SETS = 8;
+  localparam int unsigned ERR_QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_TAG_PASSES = 6;
+  localparam int unsigned QUEUE_READS = 8;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
 
   typedef logic [TAG_W-1:0] tag_t;
@@ -1182,6 +1185,152 @@ module tb_th_slc;
     if (read_queue.size() != 0) $fatal(1, "tb_th_slc: collision reads did not return");
   endtask
 
+  // A run of tag error passes holds the port while data errors return back to
+  // back, so the data error queue fills and then takes a new event in every
+  // cycle that it pops. The port is compared each cycle against a model of the
+  // queue, and a data event is never lost while the queue has room.
+  task automatic error_queue_fill();
+    slc_data_cmd_t cmd;
+    set_t          tag_set;
+    set_t          line_set;
+    int            tag_way;
+    int            line_way;
+    int            word;
+    err_evt_t      tag_event   [QUEUE_TAG_PASSES];
+    err_evt_t      tag_pipe    [2];
+    err_evt_t      launched;
+    err_evt_t      expected;
+    err_evt_t      arrival;
+    err_evt_t      queue_model [$];
+    logic          popped;
+    int            size_before;
+    int            full_pops;
+    int            read_start;
+
+    // Tag rows of the passes
+    for (int i = 0; i < QUEUE_TAG_PASSES; i++) begin
+      tag_set = data_set(i);
+      tag_way = -1;
+      for (int w = SLC_WAYS - 1; w >= 0; w--) if (flips[tag_set][w] == 0) tag_way = w;
+      if (tag_way < 0) $fatal(1, "tb_th_slc: error queue case needs a clean tag entry");
+      flip_tag_bit(tag_set, tag_way * ENTRY_W + 1 + i);
+      flips[tag_set][tag_way] = 1;
+      tag_single++;
+      tag_event[i]       = '0;
+      tag_event[i].valid = 1'b1;
+      tag_event[i].code  = ERR_SLC_TAG_CE;
+      tag_event[i].addr  = line_of(tag_t'(13), tag_set);
+      for (int w = 0; w < SLC_WAYS; w++)
+      if (flips[tag_set][w] >= 2) tag_event[i].code = ERR_SLC_TAG_UE;
+    end
+
+    // Data lines, one per bank in turn, two of them uncorrectable
+    line_way = 12;
+    for (int i = 0; i < QUEUE_READS; i++) begin
+      line_set = data_set(i);
+      word     = i % WORDS_PER_LINE;
+      if (!data_written[line_set][line_way])
+        $fatal(1, "tb_th_slc: error queue case needs a written line");
+      for (int w = 0; w < WORDS_PER_LINE; w++)
+      if (data_flips[line_set][line_way][w] != 0)
+        $fatal(1, "tb_th_slc: error queue line already has a flip");
+      flip_data_bit(line_set, line_way, word, 3 + i);
+      data_flips[line_set][line_way][word] = 1;
+      if (i == 3 || i == 6) begin
+        flip_data_bit(line_set, line_way, word, 30 + i);
+        data_flips[line_set][line_way][word] = 2;
+        data_ue++;
+      end else begin
+        data_ce++;
+      end
+    end
+
+    // Reads return two cycles after issue and a pass reaches P2 two cycles
+    // after launch, so the queue is full when the last tag pass leaves P2.
+    read_start       = QUEUE_TAG_PASSES - ERR_QUEUE_DEPTH;
+    tag_pipe[0]      = '0;
+    tag_pipe[1]      = '0;
+    full_pops        = 0;
+    p2_sfv_valid     = 1'b0;
+    p2_lock          = '0;
+    p3_valid         = 1'b0;
+    p3_data_valid    = 1'b0;
+    dbuf_pending     = 1'b0;
+    for (int c = 0; c < QUEUE_TAG_PASSES + QUEUE_READS + ERR_QUEUE_DEPTH + 6; c++) begin
+      @(negedge clk);
+
+      // Port: tag event first, else the queue head
+      expected = '0;
+      popped   = 1'b0;
+      if (tag_pipe[1].valid) begin
+        expected = tag_pipe[1];
+      end else if (queue_model.size() != 0) begin
+        expected = queue_model.pop_front();
+        popped   = 1'b1;
+      end
+      if (err.valid !== expected.valid || (expected.valid && err !== expected))
+        $fatal(
+            1,
+            "tb_th_slc: cycle %0d of the error queue case, event %b code %0d addr %h source %0d, model %b %0d %h",
+            c,
+            err.valid,
+            err.code,
+            err.addr,
+            err.src_id,
+            expected.valid,
+            expected.code,
+            expected.addr
+        );
+
+      // Data event returning with its read joins the queue at the edge
+      if (rd_valid && read_queue.size() != 0 && read_queue[0].err) begin
+        size_before = queue_model.size() + int'(popped);
+        if (queue_model.size() >= ERR_QUEUE_DEPTH)
+          $fatal(1, "tb_th_slc: error queue case would overflow the queue");
+        if (popped && size_before == ERR_QUEUE_DEPTH) full_pops++;
+        arrival       = '0;
+        arrival.valid = 1'b1;
+        arrival.code  = read_queue[0].err_double ? ERR_SLC_DATA_UE : ERR_SLC_DATA_CE;
+        arrival.addr  = line_addr_t'({read_queue[0].way, read_queue[0].set});
+        queue_model.push_back(arrival);
+      end
+      check_data_outputs();
+
+      // Tag passes, back to back with no commit
+      launched = '0;
+      p0_valid = 1'b0;
+      p0_addr  = line_addr_t'({$urandom(), $urandom()});
+      if (c < QUEUE_TAG_PASSES) begin
+        if (p0_bank_block != '0 || p0_data_block)
+          $fatal(1, "tb_th_slc: error queue case not idle");
+        p0_valid = 1'b1;
+        p0_addr  = tag_event[c].addr;
+        launched = tag_event[c];
+        err_expected[err_key(launched.code, launched.addr)]++;
+      end
+      tag_pipe[1] = tag_pipe[0];
+      tag_pipe[0] = launched;
+
+      // Reads of the flipped lines, back to back
+      sched_data_valid = 1'b0;
+      sched_data_cmd   = slc_data_cmd_t'({$urandom(), $urandom()});
+      if (c >= read_start && c < read_start + QUEUE_READS) begin
+        if (!sched_data_ready) $fatal(1, "tb_th_slc: error queue reads stalled");
+        if (!make_command(cmd, 1'b0, 1'b1, data_set(c - read_start), line_way))
+          $fatal(1, "tb_th_slc: no tracker for the error queue read");
+        sched_data_valid = 1'b1;
+        sched_data_cmd   = cmd;
+      end
+    end
+    p0_valid         = 1'b0;
+    sched_data_valid = 1'b0;
+
+    if (read_queue.size() != 0 || queue_model.size() != 0)
+      $fatal(1, "tb_th_slc: error queue case did not drain");
+    if (full_pops < QUEUE_READS - ERR_QUEUE_DEPTH)
+      $fatal(1, "tb_th_slc: error queue took %0d events while full and popping", full_pops);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
@@ -1259,6 +1408,9 @@ module tb_th_slc;
     error_collision();
     drain_all();
     compare_errors("collision");
+    error_queue_fill();
+    drain_all();
+    compare_errors("error queue");
 
     tag_traffic  = 1'b1;
     data_traffic = 1'b1;
