@@ -8,7 +8,7 @@ FULL_TOP    := th_home
 REDUCED_TOP := th_home_reduced
 export TMPDIR := /tmp
 
-.PHONY: ci lint lint-verilator lint-slang test elab mutants mutants-all model synth clean
+.PHONY: ci lint lint-verilator lint-slang test elab mutants mutants-all acceptance model synth clean
 
 ci: lint test elab mutants
 
@@ -23,8 +23,8 @@ lint-verilator:
 	verilator --lint-only -Wall -Irtl rtl/th_lint.vlt -f rtl/th_home_reduced.f --top-module $(REDUCED_TOP)
 
 lint-slang:
-	slang -q -Wextra -f rtl/th_home.f --top $(FULL_TOP)
-	slang -q -Wextra -f rtl/th_home_reduced.f --top $(REDUCED_TOP)
+	slang -q -Wextra -Werror -f rtl/th_home.f --top $(FULL_TOP)
+	slang -q -Wextra -Werror -f rtl/th_home_reduced.f --top $(REDUCED_TOP)
 
 # -----------------------------------------------------------------------------
 # Tests: unit and top-level lists on fixed seeds
@@ -32,6 +32,22 @@ lint-slang:
 
 test:
 	BUILD_DIR=$(CURDIR)/$(BUILD)/test dv/run_tests.sh
+
+# -----------------------------------------------------------------------------
+# Acceptance: 200,000 random requests over the hot and the wide set (outside CI)
+# -----------------------------------------------------------------------------
+
+ACCEPT_DIR  := $(CURDIR)/$(BUILD)/accept
+ACCEPT_ARGS := +verilator+rand+reset+2 +STALL_PCT=20 +REQUESTS=100000 +WATCHDOG=5000000 \
+               +SF_CHECK +IMAGE_CHECK
+
+acceptance:
+	BUILD_DIR=$(ACCEPT_DIR) dv/run_tests.sh --build-top full
+	BUILD_DIR=$(ACCEPT_DIR) dv/run_tests.sh --build-top reduced
+	$(ACCEPT_DIR)/top_full/sim $(ACCEPT_ARGS) +verilator+seed+16 +TEST=random_hot | tee $(ACCEPT_DIR)/hot.log
+	grep -q '^PASS' $(ACCEPT_DIR)/hot.log
+	$(ACCEPT_DIR)/top_reduced/sim $(ACCEPT_ARGS) +verilator+seed+17 +TEST=random_wide | tee $(ACCEPT_DIR)/wide.log
+	grep -q '^PASS' $(ACCEPT_DIR)/wide.log
 
 # -----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net

@@ -4,9 +4,9 @@ Tenorite-HN Design Review Findings
 
 The slice architecture was reviewed before design work by reviewers who had
 no part in it and who worked concrete cases through it. Each finding below
-was shown with a failing case and has been fixed in the architecture. None
-of the covering tests has been run yet, so every entry in the last column is
-a plan, not a result.
+was shown with a failing case and has been fixed in the architecture. The
+last column gives the planned coverage, and section 2 gives the tests and
+runs that exist and their results.
 
 1. Findings
 ===========
@@ -109,3 +109,35 @@ R20   Stored poison bits have no      medium    Each word's poison bit is       
       poisons or unpoisons a word               over 65 bits, so a data row is  SLC and write-back pool RAM
                                                 584 bits                        models
 ====  ==============================  ========  ==============================  ==============================
+
+2. Coverage Status
+==================
+
+The tests and runs that exist for each finding are given in the following
+table. Top-level tests are in ``dv/tests/cases/top_tests.txt`` and run by
+``make test``. A finding without a row has no test yet and is listed in the
+README's known issues.
+
+====  =====================================  ====================================
+ID    Test or run                            Result
+====  =====================================  ====================================
+R1    bi_conflict (reduced, SF superset      Passes
+      check on)
+R3    rs_owner_evicted, wb_race              Pass
+R4    wu_slc                                 Passes
+R6    reset_maint                            The request on the first credit and
+                                             the APB access pass. The
+                                             maintenance command fails because
+                                             maintenance is not built (listed)
+R10   nonclust                               Passes
+R12   dct_latency                            Passes, 7 cycles alone and during a
+                                             31-target invalidation
+R13   ``make synth``                         Reduced build 627,860 cells and
+                                             92,720 flops. ``make pnr`` not run
+R14   retry                                  Passes with every RetryAck matched
+                                             by one PCrdGrant. The per-class
+                                             workloads are not measured yet
+R20   err_single                             The flipped poison bit is
+                                             corrected. The test fails on the
+                                             logged address (listed)
+====  =====================================  ====================================

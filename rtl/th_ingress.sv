@@ -121,7 +121,7 @@ module th_ingress
   // Natural alignment for sub-line sizes. Line-sized requests ignore the
   // offset, which only names the critical chunk.
   always_comb begin
-    unique case (head.size)
+    case (head.size)
       SIZE_1:  aligned = 1'b1;
       SIZE_2:  aligned = head.addr[0] == 1'b0;
       SIZE_4:  aligned = head.addr[1:0] == '0;
@@ -299,7 +299,7 @@ module th_ingress
 
   always_comb begin
     responder_nxt = responder_r;
-    unique case (responder_r)
+    case (responder_r)
       RESPONDER_IDLE: if (error_fire) responder_nxt = RESPONDER_SEND;
       RESPONDER_SEND: begin
         if (responder_send) responder_nxt = responder_data_r ? RESPONDER_DATA : RESPONDER_IDLE;

@@ -533,7 +533,7 @@ module th_snoop
   a_send_stage_matches_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       mc_valid_r |-> (mc_targets_r != '0) && (mc_targets_r == pending_r[mc_line_r])
-                     && (mc_onehot_r == (NUM_TRACKERS'(1) << mc_line_r)))
+                     && (mc_onehot_r == ({{(NUM_TRACKERS-1){1'b0}}, 1'b1} << mc_line_r)))
   else $error("th_snoop: send stage disagrees with tracker %0d pending targets", mc_line_r);
 
   a_done_settled :

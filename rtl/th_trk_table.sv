@@ -701,6 +701,13 @@ module th_trk_table
         && i_snp_done.dirty_received) begin
       plan_r[i_snp_done.trk].cd_resp <= RESP_UC_PD;
     end
+    // A fallback that found no data anywhere reads memory by DMT when the
+    // plan allows it, so the read goes to the requester.
+    if (i_snp_done_valid && plan_r[i_snp_done.trk].fallback_dmt
+        && !plan_r[i_snp_done.trk].slc_way_valid && !i_snp_done.forwarded
+        && !i_snp_done.data_received) begin
+      plan_r[i_snp_done.trk].mem_rd_dmt <= 1'b1;
+    end
     if (i_p3_valid) begin
       if (i_p3_dec.outcome inside {OUT_COMMIT, OUT_ERROR}) begin
         plan_r[i_p3_trk] <= i_p3_dec.plan;

@@ -1,0 +1,315 @@
+// =============================================================================
+// th_ref_pkg.sv : transaction-level reference model of line images
+// =============================================================================
+
+package th_ref_pkg;
+  import th_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Types and node map
+  // ---------------------------------------------------------------------------
+
+  typedef logic [LINE_BITS-1:0] line_t;
+
+  typedef enum logic [2:0] {
+    CS_I  = 3'd0,
+    CS_UC = 3'd1,
+    CS_UD = 3'd2,
+    CS_SC = 3'd3,
+    CS_SD = 3'd4
+  } cstate_e;
+
+  localparam int unsigned NUM_NODES = 128;
+  localparam int unsigned NUM_SUBS = NUM_DDR + NUM_PMEM;
+  localparam int unsigned DEVICE_NODE = 40;
+
+  // Test commands given to a cluster model
+  typedef enum logic [3:0] {
+    CMD_READ_SHARED       = 4'd0,
+    CMD_READ_UNIQUE       = 4'd1,
+    CMD_WRITE_UNIQUE_FULL = 4'd2,
+    CMD_WRITE_BACK_FULL   = 4'd3,
+    CMD_STORE             = 4'd4,
+    CMD_EVICT             = 4'd5,
+    CMD_DELAY             = 4'd6,
+    CMD_WRITE_EVICT_FULL  = 4'd7
+  } cmd_kind_e;
+
+  typedef struct packed {
+    cmd_kind_e  kind;
+    line_addr_t addr;
+    qos_t       qos;
+    pgroup_t    pgroup;
+    logic       exp_comp_ack;
+    int         delay;
+  } cmd_t;
+
+  function automatic logic cs_valid(cstate_e s);
+    return s != CS_I;
+  endfunction
+
+  function automatic logic cs_dirty(cstate_e s);
+    return s inside {CS_UD, CS_SD};
+  endfunction
+
+  function automatic logic cs_unique(cstate_e s);
+    return s inside {CS_UC, CS_UD};
+  endfunction
+
+  function automatic string cs_name(cstate_e s);
+    /*verilator no_inline_task*/
+    case (s)
+      CS_UC:   return "UC";
+      CS_UD:   return "UD";
+      CS_SC:   return "SC";
+      CS_SD:   return "SD";
+      default: return "I";
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Initial memory image
+  // ---------------------------------------------------------------------------
+
+  // Every line that was never written holds a pattern derived from its
+  // address, so memory needs no preload and a stale line is easy to spot.
+  function automatic line_t initial_line(line_addr_t addr);
+    /*verilator no_inline_task*/
+    line_t        value;
+    logic  [63:0] state;
+    state = {22'h0, addr} ^ 64'h9E37_79B9_7F4A_7C15;
+    for (int w = 0; w < WORDS_PER_LINE; w++) begin
+      state = state * 64'h5851_F42D_4C95_7F2D + 64'h1405_7B7E_F767_814F;
+      value[w*WORD_BITS+:WORD_BITS] = state ^ (state >> 29);
+    end
+    return value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Line versions in serialization order
+  // ---------------------------------------------------------------------------
+
+  // A version is one whole-line image written by a store or a write. It may
+  // become visible from t_early (its data has left the writer) and is
+  // serialized no later than t_late (the slice sent its completion). A
+  // version whose t_late is still unknown is pending.
+  typedef struct {
+    line_addr_t addr;
+    line_t      data;
+    longint     t_early;
+    longint     t_late;
+    int         writer;
+  } version_t;
+
+  version_t versions[$];
+  int line_order[line_addr_t][$];
+  int line_pending[line_addr_t][$];
+
+  int reads_checked = 0;
+  int writes_ordered = 0;
+  int stores_applied = 0;
+  int model_errors = 0;
+  string last_error = "";
+
+  function automatic void model_fail(string msg);
+    model_errors++;
+    if (last_error == "") last_error = msg;
+    $display("ERROR model: %s", msg);
+  endfunction
+
+  function automatic int new_version(line_addr_t addr, line_t data, longint t_early, longint t_late,
+                                     int writer);
+    version_t v;
+    v.addr    = addr;
+    v.data    = data;
+    v.t_early = t_early;
+    v.t_late  = t_late;
+    v.writer  = writer;
+    versions.push_back(v);
+    return versions.size() - 1;
+  endfunction
+
+  function automatic void touch_line(line_addr_t addr);
+    if (!line_order.exists(addr))
+      line_order[addr].push_back(new_version(addr, initial_line(addr), 0, 0, -1));
+  endfunction
+
+  function automatic int current_version(line_addr_t addr);
+    touch_line(addr);
+    return line_order[addr][line_order[addr].size()-1];
+  endfunction
+
+  function automatic line_t current_data(line_addr_t addr);
+    return versions[current_version(addr)].data;
+  endfunction
+
+  function automatic logic line_touched(line_addr_t addr);
+    return line_order.exists(addr);
+  endfunction
+
+  // A store by a cluster that holds the line unique is serialized at once.
+  function automatic void apply_store(line_addr_t addr, int cluster, line_t data, longint now);
+    touch_line(addr);
+    line_order[addr].push_back(new_version(addr, data, now, now, cluster));
+    stores_applied++;
+  endfunction
+
+  // An immediate write becomes a pending version when its data is sent.
+  function automatic int begin_write(line_addr_t addr, int cluster, line_t data, longint now);
+    int id;
+    touch_line(addr);
+    id = new_version(addr, data, now, -1, cluster);
+    line_pending[addr].push_back(id);
+    return id;
+  endfunction
+
+  // The slice's completion of a write fixes its place in the order.
+  function automatic void order_write(int id, longint now);
+    line_addr_t addr;
+    int         last;
+    addr = versions[id].addr;
+    foreach (line_pending[addr][i])
+    if (line_pending[addr][i] == id) begin
+      line_pending[addr].delete(i);
+      break;
+    end
+    last = current_version(addr);
+    if (versions[last].t_late > now)
+      model_fail($sformatf(
+                 "write to %h ordered at %0d before a version ordered at %0d",
+                 addr,
+                 now,
+                 versions[last].t_late
+                 ));
+    versions[id].t_late = now;
+    line_order[addr].push_back(id);
+    writes_ordered++;
+  endfunction
+
+  // A cancelled write never becomes visible.
+  function automatic void drop_write(int id);
+    /*verilator no_inline_task*/
+    line_addr_t addr;
+    addr = versions[id].addr;
+    foreach (line_pending[addr][i])
+    if (line_pending[addr][i] == id) begin
+      line_pending[addr].delete(i);
+      break;
+    end
+  endfunction
+
+  // Read data must equal a version that was the latest at some cycle between
+  // the request leaving the cluster and the data arriving, or a pending write
+  // whose data had been sent by then. The matching version id is returned.
+  function automatic int check_read(line_addr_t addr, int cluster, line_t data, longint t_req,
+                                    longint t_data);
+    int order_count;
+    touch_line(addr);
+    reads_checked++;
+    order_count = line_order[addr].size();
+    for (int k = order_count - 1; k >= 0; k--) begin
+      int     id;
+      longint next_late;
+      id = line_order[addr][k];
+      next_late = (k == order_count - 1) ? t_data + 1 : versions[line_order[addr][k+1]].t_late;
+      if (next_late <= t_req) break;
+      if (versions[id].data == data && versions[id].t_early <= t_data) return id;
+    end
+    if (line_pending.exists(addr))
+      foreach (line_pending[addr][i]) begin
+        int id;
+        id = line_pending[addr][i];
+        if (versions[id].data == data && versions[id].t_early <= t_data) return id;
+      end
+    model_fail($sformatf(
+               "cluster %0d read %h (request %0d, data %0d): data matches no version in its window, latest %h",
+               cluster,
+               addr,
+               t_req,
+               t_data,
+               current_data(
+                   addr
+               )
+               ));
+    return -1;
+  endfunction
+
+  // A cached copy used for a local hit must hold the latest ordered version.
+  function automatic void check_local(line_addr_t addr, int cluster, line_t data);
+    if (data != current_data(addr))
+      model_fail($sformatf(
+                 "cluster %0d holds %h with data that is not the latest version", cluster, addr));
+  endfunction
+
+  // Rebase after a reset in mid-traffic: in-flight writes are lost, so the
+  // new base is what memory holds.
+  function automatic void rebase(line_addr_t addr, line_t data, longint now);
+    line_order[addr].delete();
+    line_pending.delete(addr);
+    line_order[addr].push_back(new_version(addr, data, now, now, -1));
+  endfunction
+
+  function automatic int pending_writes();
+    int count = 0;
+    foreach (line_pending[addr]) count += line_pending[addr].size();
+    return count;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cluster state mirror and single writer, multiple readers
+  // ---------------------------------------------------------------------------
+
+  cstate_e cluster_state[line_addr_t][NUM_CLUSTERS];
+
+  // Loops over clusters use a variable bound, so Verilator keeps them rolled
+  // at every inlined call.
+  int cluster_count = NUM_CLUSTERS;
+  int swmr_errors = 0;
+  string swmr_message = "";
+
+  function automatic cstate_e state_of(line_addr_t addr, int cluster);
+    if (!cluster_state.exists(addr)) return CS_I;
+    return cluster_state[addr][cluster];
+  endfunction
+
+  function automatic presence_t holders(line_addr_t addr);
+    presence_t mask = '0;
+    if (cluster_state.exists(addr))
+      for (int c = 0; c < cluster_count; c++) mask[c] = cs_valid(cluster_state[addr][c]);
+    return mask;
+  endfunction
+
+  function automatic void set_state(line_addr_t addr, int cluster, cstate_e state);
+    int valid_count = 0;
+    int unique_count = 0;
+    int dirty_count = 0;
+    if (!cluster_state.exists(addr))
+      for (int c = 0; c < cluster_count; c++) cluster_state[addr][c] = CS_I;
+    cluster_state[addr][cluster] = state;
+    for (int c = 0; c < cluster_count; c++) begin
+      valid_count += int'(cs_valid(cluster_state[addr][c]));
+      unique_count += int'(cs_unique(cluster_state[addr][c]));
+      dirty_count += int'(cs_dirty(cluster_state[addr][c]));
+    end
+    if (unique_count > 1 || (unique_count == 1 && valid_count > 1) || dirty_count > 1) begin
+      swmr_errors++;
+      if (swmr_message == "")
+        swmr_message = $sformatf(
+            "line %h: %0d copies, %0d unique, %0d dirty after cluster %0d went %s",
+            addr,
+            valid_count,
+            unique_count,
+            dirty_count,
+            cluster,
+            cs_name(
+                state
+            )
+        );
+    end
+  endfunction
+
+  function automatic void reset_states();
+    cluster_state.delete();
+  endfunction
+
+endpackage

@@ -1,0 +1,428 @@
+// =============================================================================
+// th_tb_checkers.sv : coherence, data and completion checkers
+// =============================================================================
+
+module th_tb_checkers
+  import th_pkg::*;
+  import th_ref_pkg::*;
+#(
+    parameter int unsigned SF_SETS  = FULL_SF_SETS,
+    parameter int unsigned SLC_SETS = FULL_SLC_SETS
+) (
+    input logic   i_clk,
+    input logic   i_rst_n,
+    input longint i_cycle
+);
+
+  // ---------------------------------------------------------------------------
+  // Single writer, multiple readers and model errors
+  // ---------------------------------------------------------------------------
+
+  // The mirror is updated on every cluster state change, so checking its error
+  // count each cycle covers every line on every cycle.
+  property p_swmr;
+    @(posedge i_clk) disable iff (!i_rst_n) swmr_errors == 0;
+  endproperty
+  a_swmr :
+  assert property (p_swmr)
+  else $fatal(1, "single writer, multiple readers broken: %s", swmr_message);
+
+  property p_model;
+    @(posedge i_clk) disable iff (!i_rst_n) model_errors == 0;
+  endproperty
+  a_model :
+  assert property (p_model)
+  else $fatal(1, "reference model: %s", last_error);
+
+  // ---------------------------------------------------------------------------
+  // Tag and data array layout
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned SF_SET_W    = $clog2(SF_SETS);
+  localparam int unsigned SF_TAG_W    = tag_width(SF_SETS);
+  localparam int unsigned SF_ENTRY_W  = 8 + SF_TAG_W + NUM_CLUSTERS + 1 + CLUSTER_W;
+  localparam int unsigned SF_ROW_W    = SF_WAYS * SF_ENTRY_W;
+  localparam int unsigned SLC_SET_W   = $clog2(SLC_SETS);
+  localparam int unsigned SLC_TAG_W   = tag_width(SLC_SETS);
+  localparam int unsigned SLC_ENTRY_W = 7 + SLC_TAG_W + 2;
+  localparam int unsigned SLC_ROW_W   = SLC_WAYS - 1 + SLC_WAYS * SLC_ENTRY_W;
+  localparam int unsigned DATA_WORD_W = 8 + 1 + WORD_BITS;
+  localparam int unsigned DATA_ROW_W  = WORDS_PER_LINE * DATA_WORD_W;
+
+  typedef logic [SF_ENTRY_W-1:0] sf_entry_t;
+  typedef logic [SLC_ENTRY_W-1:0] slc_entry_t;
+  typedef logic [DATA_WORD_W-1:0] data_word_t;
+
+  // Variable loop bounds and entry-sized accesses keep the generated code
+  // small, because Verilator unrolls constant loops and copies whole rows
+  // word by word at every inlined call.
+  int sf_ways = SF_WAYS;
+  int slc_ways = SLC_WAYS;
+  int words = WORDS_PER_LINE;
+  int clusters = NUM_CLUSTERS;
+
+  // Paths into the slice exist only when the real slice is built.
+`ifndef TB_HOME_STUB
+`define TB_SF_RAM(b) tb_th_home.u_dut.u_sf.u_array.g_bank[b].u_ram
+`define TB_SLC_RAM(b) tb_th_home.u_dut.u_slc.u_array.g_bank[b].u_ram
+`define TB_DATA_RAM(b) tb_th_home.u_dut.u_slc.u_data.g_bank[b].u_ram
+`define TB_SF_ARRAY tb_th_home.u_dut.u_sf.u_array
+`define TB_SLC_ARRAY tb_th_home.u_dut.u_slc.u_array
+  localparam bit ARRAYS_CONNECTED = 1'b1;
+
+  // A row still in the bank write buffer is newer than the RAM copy.
+  function automatic sf_entry_t sf_entry(int set, int way);
+    int bank;
+    int row;
+    int lsb;
+    bank = set % TAG_BANKS;
+    row  = set / TAG_BANKS;
+    lsb  = way * SF_ENTRY_W;
+    if (`TB_SF_ARRAY.wbuf_valid_r[bank] && int'(`TB_SF_ARRAY.wbuf_row_r[bank]) == row)
+      return `TB_SF_ARRAY.wbuf_data_r[bank][lsb+:SF_ENTRY_W];
+    case (bank)
+      0:       return `TB_SF_RAM(0).mem[row][lsb+:SF_ENTRY_W];
+      1:       return `TB_SF_RAM(1).mem[row][lsb+:SF_ENTRY_W];
+      2:       return `TB_SF_RAM(2).mem[row][lsb+:SF_ENTRY_W];
+      default: return `TB_SF_RAM(3).mem[row][lsb+:SF_ENTRY_W];
+    endcase
+  endfunction
+
+  // Writes go to the RAM copy, so callers wait for the write buffers to drain.
+  function automatic void sf_entry_write(int set, int way, sf_entry_t value);
+    int bank;
+    int row;
+    int lsb;
+    bank = set % TAG_BANKS;
+    row  = set / TAG_BANKS;
+    lsb  = way * SF_ENTRY_W;
+    case (bank)
+      0:       `TB_SF_RAM(0).mem[row][lsb+:SF_ENTRY_W] = value;
+      1:       `TB_SF_RAM(1).mem[row][lsb+:SF_ENTRY_W] = value;
+      2:       `TB_SF_RAM(2).mem[row][lsb+:SF_ENTRY_W] = value;
+      default: `TB_SF_RAM(3).mem[row][lsb+:SF_ENTRY_W] = value;
+    endcase
+  endfunction
+
+  function automatic slc_entry_t slc_entry(int set, int way);
+    int bank;
+    int row;
+    int lsb;
+    bank = set % TAG_BANKS;
+    row  = set / TAG_BANKS;
+    lsb  = way * SLC_ENTRY_W;
+    if (`TB_SLC_ARRAY.wbuf_valid_r[bank] && int'(`TB_SLC_ARRAY.wbuf_row_r[bank]) == row)
+      return `TB_SLC_ARRAY.wbuf_data_r[bank][lsb+:SLC_ENTRY_W];
+    case (bank)
+      0:       return `TB_SLC_RAM(0).mem[row][lsb+:SLC_ENTRY_W];
+      1:       return `TB_SLC_RAM(1).mem[row][lsb+:SLC_ENTRY_W];
+      2:       return `TB_SLC_RAM(2).mem[row][lsb+:SLC_ENTRY_W];
+      default: return `TB_SLC_RAM(3).mem[row][lsb+:SLC_ENTRY_W];
+    endcase
+  endfunction
+
+  function automatic void slc_entry_write(int set, int way, slc_entry_t value);
+    int bank;
+    int row;
+    int lsb;
+    bank = set % TAG_BANKS;
+    row  = set / TAG_BANKS;
+    lsb  = way * SLC_ENTRY_W;
+    case (bank)
+      0:       `TB_SLC_RAM(0).mem[row][lsb+:SLC_ENTRY_W] = value;
+      1:       `TB_SLC_RAM(1).mem[row][lsb+:SLC_ENTRY_W] = value;
+      2:       `TB_SLC_RAM(2).mem[row][lsb+:SLC_ENTRY_W] = value;
+      default: `TB_SLC_RAM(3).mem[row][lsb+:SLC_ENTRY_W] = value;
+    endcase
+  endfunction
+
+  function automatic data_word_t data_word(int set, int way, int word);
+    int bank;
+    int index;
+    int lsb;
+    bank  = set % DATA_BANKS;
+    index = (set / DATA_BANKS) * SLC_WAYS + way;
+    lsb   = word * DATA_WORD_W;
+    case (bank)
+      0:       return `TB_DATA_RAM(0).mem[index][lsb+:DATA_WORD_W];
+      1:       return `TB_DATA_RAM(1).mem[index][lsb+:DATA_WORD_W];
+      2:       return `TB_DATA_RAM(2).mem[index][lsb+:DATA_WORD_W];
+      default: return `TB_DATA_RAM(3).mem[index][lsb+:DATA_WORD_W];
+    endcase
+  endfunction
+
+  function automatic void data_word_write(int set, int way, int word, data_word_t value);
+    int bank;
+    int index;
+    int lsb;
+    bank  = set % DATA_BANKS;
+    index = (set / DATA_BANKS) * SLC_WAYS + way;
+    lsb   = word * DATA_WORD_W;
+    case (bank)
+      0:       `TB_DATA_RAM(0).mem[index][lsb+:DATA_WORD_W] = value;
+      1:       `TB_DATA_RAM(1).mem[index][lsb+:DATA_WORD_W] = value;
+      2:       `TB_DATA_RAM(2).mem[index][lsb+:DATA_WORD_W] = value;
+      default: `TB_DATA_RAM(3).mem[index][lsb+:DATA_WORD_W] = value;
+    endcase
+  endfunction
+`undef TB_SF_RAM
+`undef TB_SLC_RAM
+`undef TB_DATA_RAM
+`undef TB_SF_ARRAY
+`undef TB_SLC_ARRAY
+`else
+  localparam bit ARRAYS_CONNECTED = 1'b0;
+
+  function automatic sf_entry_t sf_entry(int set, int way);
+    return '0;
+  endfunction
+
+  function automatic void sf_entry_write(int set, int way, sf_entry_t value);
+  endfunction
+
+  function automatic slc_entry_t slc_entry(int set, int way);
+    return '0;
+  endfunction
+
+  function automatic void slc_entry_write(int set, int way, slc_entry_t value);
+  endfunction
+
+  function automatic data_word_t data_word(int set, int way, int word);
+    return '0;
+  endfunction
+
+  function automatic void data_word_write(int set, int way, int word, data_word_t value);
+  endfunction
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Line lookup
+  // ---------------------------------------------------------------------------
+
+  function automatic int sf_set_of(line_addr_t addr);
+    return int'(addr & line_addr_t'(SF_SETS - 1));
+  endfunction
+
+  function automatic int slc_set_of(line_addr_t addr);
+    return int'(addr & line_addr_t'(SLC_SETS - 1));
+  endfunction
+
+  // SF way holding a line, or -1, with its presence vector
+  function automatic int sf_way(line_addr_t addr, output presence_t presence);
+    sf_entry_t entry;
+    int        set;
+    set      = sf_set_of(addr);
+    presence = '0;
+    for (int w = 0; w < sf_ways; w++) begin
+      entry = sf_entry(set, w);
+      if (entry[CLUSTER_W+1+:NUM_CLUSTERS] != '0 &&
+          entry[CLUSTER_W+1+NUM_CLUSTERS+:SF_TAG_W] == SF_TAG_W'(addr >> SF_SET_W)) begin
+        presence = entry[CLUSTER_W+1+:NUM_CLUSTERS];
+        return w;
+      end
+    end
+    return -1;
+  endfunction
+
+  // SLC way holding a line, or -1
+  function automatic int slc_way(line_addr_t addr, output logic dirty);
+    slc_entry_t entry;
+    int         set;
+    set   = slc_set_of(addr);
+    dirty = 1'b0;
+    for (int w = 0; w < slc_ways; w++) begin
+      entry = slc_entry(set, w);
+      if (entry[1] && entry[2+:SLC_TAG_W] == SLC_TAG_W'(addr >> SLC_SET_W)) begin
+        dirty = entry[0];
+        return w;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Data and poison of an SLC way, check bits ignored
+  function automatic line_t slc_line(line_addr_t addr, int way, output line_poison_t poison);
+    data_word_t word;
+    line_t      value;
+    int         set;
+    set    = slc_set_of(addr);
+    value  = '0;
+    poison = '0;
+    for (int w = 0; w < words; w++) begin
+      word = data_word(set, way, w);
+      value[w*WORD_BITS+:WORD_BITS] = word[WORD_BITS-1:0];
+      poison[w] = word[WORD_BITS];
+    end
+    return value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Snoop-filter superset
+  // ---------------------------------------------------------------------------
+
+  // Under traffic a snoop decided at P3 reaches its cluster some cycles after
+  // the SF row dropped the cluster, so a missing bit is only reported once it
+  // has been seen at three checks in a row. Checks at quiet points are exact.
+  int     sf_checks = 0;
+  int     sf_lines_checked = 0;
+  int     sf_suspect[line_addr_t];
+
+  function automatic void check_sf_superset(bit quiet = 1'b1);
+    int suspects[line_addr_t];
+    if (!ARRAYS_CONNECTED) $fatal(1, "SF superset check: SF tag arrays not reachable in this build");
+    foreach (cluster_state[addr]) begin
+      presence_t held;
+      presence_t listed;
+      logic      hit;
+      held = holders(addr);
+      if (held == '0) continue;
+      hit = sf_way(addr, listed) >= 0;
+      sf_lines_checked++;
+      if (hit && (held & ~listed) == '0) continue;
+      if (!quiet) begin
+        suspects[addr] = sf_suspect.exists(addr) ? sf_suspect[addr] + 1 : 1;
+        if (suspects[addr] < 3) continue;
+      end
+      if (!hit) $fatal(1, "SF superset: line %h held by %h has no SF entry", addr, held);
+      $fatal(1, "SF superset: line %h held by %h, SF lists %h", addr, held, listed);
+    end
+    sf_suspect = suspects;
+    sf_checks++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Final image
+  // ---------------------------------------------------------------------------
+
+  // Every touched line must end with its latest version wherever it is held:
+  // each valid cluster copy, and the dirty owner copy if there is one.
+  function automatic int check_cluster_copies();
+    int lines = 0;
+    if (pending_writes() != 0)
+      $fatal(1, "final image: %0d writes never completed", pending_writes());
+    foreach (line_order[addr]) begin
+      line_t expected;
+      expected = current_data(addr);
+      for (int c = 0; c < clusters; c++) begin
+        if (cs_valid(
+                tb_th_home.u_cluster.peek_state(c, addr)
+            ) && tb_th_home.u_cluster.peek_image(
+                c, addr
+            ) != expected)
+          $fatal(1, "final image: cluster %0d holds line %h with stale data", c, addr);
+      end
+      lines++;
+    end
+    return lines;
+  endfunction
+
+  // With no dirty cluster copy, an SLC copy (clean or dirty) and, without a
+  // dirty SLC copy, the subordinate must hold the latest version.
+  int image_lines = 0;
+  int image_slc_lines = 0;
+
+  function automatic void check_memory_image();
+    if (!ARRAYS_CONNECTED)
+      $fatal(1, "final memory image: SLC arrays not reachable in this build");
+    foreach (line_order[addr]) begin
+      logic         dirty_copy;
+      logic         slc_dirty;
+      int           way;
+      line_t        held;
+      line_poison_t poison;
+      dirty_copy = 1'b0;
+      for (int c = 0; c < clusters; c++)
+      dirty_copy |= cs_dirty(tb_th_home.u_cluster.peek_state(c, addr));
+      if (dirty_copy) continue;
+      image_lines++;
+      way = slc_way(addr, slc_dirty);
+      if (way >= 0) begin
+        image_slc_lines++;
+        held = slc_line(addr, way, poison);
+        if (poison != '0) $fatal(1, "final memory image: SLC line %h poisoned (%b)", addr, poison);
+        if (held != current_data(addr))
+          $fatal(1, "final memory image: SLC %s line %h differs from the model",
+                 slc_dirty ? "dirty" : "clean", addr);
+      end
+      if ((way < 0 || !slc_dirty) && tb_th_home.u_sub.peek(addr) != current_data(addr))
+        $fatal(1, "final memory image: memory line %h differs from the model", addr);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checker self-test corruption
+  // ---------------------------------------------------------------------------
+
+  // Clear the presence of the first held line in its SF entry.
+  function automatic void corrupt_sf();
+    foreach (cluster_state[addr]) begin
+      presence_t listed;
+      sf_entry_t entry;
+      int        way;
+      way = sf_way(addr, listed);
+      if (holders(addr) == '0 || way < 0) continue;
+      entry = sf_entry(sf_set_of(addr), way);
+      entry[CLUSTER_W+1+:NUM_CLUSTERS] = '0;
+      sf_entry_write(sf_set_of(addr), way, entry);
+      $display("checker self-test: SF entry of line %h cleared", addr);
+      return;
+    end
+  endfunction
+
+  // Flip one data bit of the first touched line held in the SLC.
+  function automatic void corrupt_image();
+    foreach (line_order[addr]) begin
+      if (slc_way(addr, dirty_scratch) < 0) continue;
+      void'(flip_data_bit(addr, 0, 3));
+      $display("checker self-test: SLC data of line %h flipped", addr);
+      return;
+    end
+    $display("checker self-test: no SLC line to corrupt");
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Fault injection
+  // ---------------------------------------------------------------------------
+
+  // Bit positions count from the least significant end of one SF or SLC tag
+  // entry, or of one data word as {check, poison, data}.
+  localparam int unsigned SF_TAG_LSB  = CLUSTER_W + 1 + NUM_CLUSTERS;
+  localparam int unsigned SLC_TAG_LSB = 2;
+
+  logic dirty_scratch;
+
+  function automatic logic flip_sf_bit(line_addr_t addr, int position);
+    presence_t listed;
+    sf_entry_t entry;
+    int        way;
+    way = sf_way(addr, listed);
+    if (way < 0) return 1'b0;
+    entry = sf_entry(sf_set_of(addr), way);
+    entry[position] = !entry[position];
+    sf_entry_write(sf_set_of(addr), way, entry);
+    return 1'b1;
+  endfunction
+
+  function automatic logic flip_slc_tag_bit(line_addr_t addr, int position);
+    slc_entry_t entry;
+    int         way;
+    way = slc_way(addr, dirty_scratch);
+    if (way < 0) return 1'b0;
+    entry = slc_entry(slc_set_of(addr), way);
+    entry[position] = !entry[position];
+    slc_entry_write(slc_set_of(addr), way, entry);
+    return 1'b1;
+  endfunction
+
+  function automatic logic flip_data_bit(line_addr_t addr, int word, int position);
+    data_word_t value;
+    int         way;
+    way = slc_way(addr, dirty_scratch);
+    if (way < 0) return 1'b0;
+    value = data_word(slc_set_of(addr), way, word);
+    value[position] = !value[position];
+    data_word_write(slc_set_of(addr), way, word, value);
+    return 1'b1;
+  endfunction
+
+endmodule

@@ -1,0 +1,479 @@
+// =============================================================================
+// th_tb_subordinate.sv : DDR and persistent-memory subordinate models
+// =============================================================================
+
+module th_tb_subordinate
+  import th_pkg::*;
+  import th_ref_pkg::*;
+#(
+    parameter int unsigned HOME_NODE = 32
+) (
+    input logic   i_clk,
+    input logic   i_rst_n,
+    input longint i_cycle,
+
+    // from the mesh
+    input logic                  i_req_valid[NUM_SUBS],
+    input logic [REQ_FLIT_W-1:0] i_req_flit [NUM_SUBS],
+    input logic                  i_dat_valid[NUM_SUBS],
+    input logic [DAT_FLIT_W-1:0] i_dat_flit [NUM_SUBS],
+
+    // to the mesh
+    output logic                  o_rsp_valid[NUM_SUBS],
+    output logic [RSP_FLIT_W-1:0] o_rsp_flit [NUM_SUBS],
+    output logic                  o_dat_valid[NUM_SUBS],
+    output logic [DAT_FLIT_W-1:0] o_dat_flit [NUM_SUBS]
+);
+
+  // Loops over subordinates and bytes use a variable bound, so Verilator
+  // keeps them rolled.
+  int num_subs = NUM_SUBS;
+  int line_bytes = LINE_BYTES;
+
+  localparam node_id_t HOME = node_id_t'(HOME_NODE);
+  localparam int unsigned NUM_DBIDS = 256;
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+
+  int read_min;
+  int read_max;
+  int err_pct;
+
+  initial begin
+    if (!$value$plusargs("SUB_READ_MIN=%d", read_min)) read_min = 60;
+    if (!$value$plusargs("SUB_READ_MAX=%d", read_max)) read_max = 120;
+    if (!$value$plusargs("SUB_ERR_PCT=%d", err_pct)) err_pct = 0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Storage and operations
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    OP_READ,
+    OP_WRITE,
+    OP_PERSIST,
+    OP_OTHER
+  } op_kind_e;
+
+  typedef struct {
+    op_kind_e     kind;
+    int           sub;
+    req_flit_t    req;
+    longint       t_accept;
+    longint       t_ready;
+    txn_id_t      dbid;
+    bit           data_in;
+    bit           cancelled;
+    line_t        data;
+    line_be_t     be;
+    line_poison_t poison;
+    resp_err_e    err;
+  } op_t;
+
+  // Persistent-memory writes land in a volatile buffer first and reach the
+  // persistent array only on a persist CMO, so a dropped buffer loses them.
+  line_t        memory      [line_addr_t];
+  line_poison_t poison_mem  [line_addr_t];
+  line_t        volatile_buf[line_addr_t];
+  int           line_sub    [line_addr_t];
+
+  op_t          ops         [int];
+  int           next_op;
+  int           line_ops    [line_addr_t] [        $];
+  int           dbid_op     [   NUM_SUBS] [NUM_DBIDS];
+  int           next_dbid   [   NUM_SUBS];
+  rsp_flit_t    rsp_q       [   NUM_SUBS] [        $];
+  dat_flit_t    dat_q       [   NUM_SUBS] [        $];
+
+  typedef struct {
+    longint    due;
+    rsp_flit_t flit;
+  } timed_rsp_t;
+  timed_rsp_t later_q     [NUM_SUBS] [$];
+
+  // error injection: the next n responses of a node carry the given RespErr
+  int         inject_count[NUM_SUBS];
+  resp_err_e  inject_err  [NUM_SUBS];
+
+  // statistics
+  longint     reads_done;
+  longint     writes_done;
+  longint     dmt_reads;
+  longint     dwt_writes;
+  longint     sep_reads;
+  longint     cancels;
+
+  function automatic node_id_t node_of(int sub);
+    return node_id_t'(int'(NODE_DDR_BASE) + sub);
+  endfunction
+
+  // Memory targets under the reset values of the window and interleave
+  // registers
+  localparam line_addr_t PMEM0_BASE = 42'h3_C000_0000;
+  localparam line_addr_t PMEM0_LIMIT = 42'h3_E000_0000;
+  localparam line_addr_t PMEM1_BASE = 42'h3_E000_0000;
+  localparam line_addr_t PMEM1_LIMIT = 42'h3_FFFF_FFFF;
+
+  function automatic node_id_t expected_node(line_addr_t addr);
+    if (addr >= PMEM0_BASE && addr < PMEM0_LIMIT) return NODE_PMEM_BASE;
+    if (addr >= PMEM1_BASE && addr < PMEM1_LIMIT) return NODE_PMEM_BASE + 7'd1;
+    return NODE_DDR_BASE + node_id_t'(addr[2:0]);
+  endfunction
+
+  function automatic logic is_pmem(int sub);
+    return sub >= int'(NUM_DDR);
+  endfunction
+
+  function automatic void fail(int sub, string msg);
+    $fatal(1, "subordinate %0d at cycle %0d: %s", node_of(sub), i_cycle, msg);
+  endfunction
+
+  function automatic line_t read_image(line_addr_t addr);
+    if (volatile_buf.exists(addr)) return volatile_buf[addr];
+    if (memory.exists(addr)) return memory[addr];
+    return initial_line(addr);
+  endfunction
+
+  function automatic resp_err_e pick_err(int sub);
+    if (inject_count[sub] > 0) begin
+      inject_count[sub]--;
+      return inject_err[sub];
+    end
+    if (err_pct > 0 && $urandom_range(99, 0) < err_pct) return RESP_ERR_DERR;
+    return RESP_ERR_OK;
+  endfunction
+
+  function automatic rsp_flit_t make_rsp(int sub, node_id_t tgt, txn_id_t txn_id,
+                                         rsp_opcode_e opcode, txn_id_t dbid, resp_err_e err,
+                                         qos_t qos);
+    /*verilator no_inline_task*/
+    rsp_flit_t r;
+    r          = '0;
+    r.tgt_id   = tgt;
+    r.src_id   = node_of(sub);
+    r.txn_id   = txn_id;
+    r.opcode   = opcode;
+    r.resp_err = err;
+    r.dbid     = dbid;
+    r.qos      = qos;
+    return r;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Request intake
+  // ---------------------------------------------------------------------------
+
+  function automatic void accept(int sub, req_flit_t req);
+    op_t        op;
+    line_addr_t addr;
+    int         id;
+    addr = req.addr[PA_W-1:LINE_OFFSET_W];
+    if (req.src_id != HOME) fail(sub, $sformatf("request from node %0d", req.src_id));
+    if (req.tgt_id != node_of(sub)) fail(sub, "request for another node");
+    if (req.txn_id < MEM_TXN_BASE || req.txn_id > 8'hBF)
+      fail(sub, $sformatf("downstream TxnID %0h outside 0x80 to 0xBF", req.txn_id));
+    if (node_of(sub) != expected_node(addr))
+      fail(sub, $sformatf("line %h belongs to node %0d", addr, expected_node(addr)));
+    if (line_sub.exists(addr) && line_sub[addr] != sub)
+      fail(sub, $sformatf("line %h was sent to node %0d before", addr, node_of(line_sub[addr])));
+    line_sub[addr] = sub;
+
+    op.dbid        = '0;
+    op.data_in     = 1'b0;
+    op.cancelled   = 1'b0;
+    op.data        = '0;
+    op.be          = '0;
+    op.poison      = '0;
+    op.sub         = sub;
+    op.req         = req;
+    op.t_accept    = i_cycle;
+    op.t_ready     = i_cycle + $urandom_range(read_max, read_min);
+    op.err         = RESP_ERR_OK;
+    case (req.opcode)
+      REQ_READ_NO_SNP, REQ_READ_NO_SNP_SEP: op.kind = OP_READ;
+      REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL: op.kind = OP_WRITE;
+      REQ_CLEAN_SHARED_PERSIST_SEP: op.kind = OP_PERSIST;
+      default: fail(sub, $sformatf("request opcode %0h is never sent downstream", req.opcode));
+    endcase
+    if (op.kind == OP_WRITE && req.do_dwt && req.size != SIZE_64 &&
+        req.opcode == REQ_WRITE_NO_SNP_FULL)
+      fail(sub, "WriteNoSnpFull with a partial size");
+
+    id      = next_op++;
+    ops[id] = op;
+    line_ops[addr].push_back(id);
+
+    // DBIDResp soon after the request, which is also the acceptance point
+    if (op.kind == OP_WRITE) begin
+      int         dbid;
+      timed_rsp_t entry;
+      dbid = next_dbid[sub];
+      if (dbid_op[sub][dbid] >= 0) fail(sub, "write table full");
+      next_dbid[sub]     = (dbid + 1) % NUM_DBIDS;
+      dbid_op[sub][dbid] = id;
+      ops[id].dbid       = txn_id_t'(dbid);
+      entry.due          = i_cycle + $urandom_range(6, 2);
+      if (req.do_dwt) begin
+        if (!is_cluster(req.return_nid)) fail(sub, "DWT write with ReturnNID not a cluster");
+        entry.flit = make_rsp(
+            sub,
+            req.return_nid,
+            req.return_txn_id,
+            RSP_DBID_RESP,
+            txn_id_t'(dbid),
+            RESP_ERR_OK,
+            req.qos
+        );
+        dwt_writes++;
+      end else begin
+        entry.flit =
+            make_rsp(sub, HOME, req.txn_id, RSP_DBID_RESP, txn_id_t'(dbid), RESP_ERR_OK, req.qos);
+      end
+      later_q[sub].push_back(entry);
+    end
+  endfunction
+
+  function automatic void take_data(int sub, dat_flit_t f);
+    int id;
+    if (f.tgt_id != node_of(sub)) fail(sub, "data for another node");
+    id = dbid_op[sub][f.txn_id];
+    if (id < 0 || !ops.exists(id)) fail(sub, $sformatf("data for unknown DBID %0d", f.txn_id));
+    if (ops[id].data_in) fail(sub, "second data flit for one write");
+    if (ops[id].req.do_dwt) begin
+      if (f.src_id != ops[id].req.return_nid)
+        fail(sub, "DWT data from a node other than ReturnNID");
+    end else if (f.src_id != HOME) begin
+      fail(sub, "write data not from the slice");
+    end
+    case (f.opcode)
+      DAT_NON_COPY_BACK_WR_DATA, DAT_NCB_WR_DATA_COMP_ACK: begin
+        if (ops[id].req.opcode == REQ_WRITE_NO_SNP_FULL && f.be != '1)
+          fail(sub, "WriteNoSnpFull data without every byte enabled");
+      end
+      DAT_WRITE_DATA_CANCEL: begin
+        if (f.be != '0) fail(sub, "WriteDataCancel with bytes enabled");
+        ops[id].cancelled = 1'b1;
+        cancels++;
+      end
+      default: fail(sub, $sformatf("data opcode %0h on a write", f.opcode));
+    endcase
+    ops[id].data_in        = 1'b1;
+    ops[id].data           = f.data;
+    ops[id].be             = f.be;
+    ops[id].poison         = f.poison;
+    dbid_op[sub][f.txn_id] = -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Execution in per-line order
+  // ---------------------------------------------------------------------------
+
+  // Returns 1 when the operation at the head of its line has finished.
+  function automatic logic execute(int id);
+    op_t        op;
+    line_addr_t addr;
+    int         sub;
+    op   = ops[id];
+    sub  = op.sub;
+    addr = op.req.addr[PA_W-1:LINE_OFFSET_W];
+    case (op.kind)
+      OP_READ: begin
+        dat_flit_t  d;
+        timed_rsp_t entry;
+        resp_err_e  err;
+        if (i_cycle < op.t_ready) return 1'b0;
+        err        = pick_err(sub);
+        d          = '0;
+        d.src_id   = node_of(sub);
+        d.home_nid = HOME;
+        d.resp_err = err;
+        d.qos      = op.req.qos;
+        d.be       = '1;
+        d.data     = read_image(addr);
+        d.poison   = poison_mem.exists(addr) ? poison_mem[addr] : '0;
+        if (op.req.opcode == REQ_READ_NO_SNP_SEP) begin
+          d.tgt_id = op.req.return_nid;
+          d.txn_id = op.req.return_txn_id;
+          d.opcode = DAT_DATA_SEP_RESP;
+          d.dbid   = op.req.txn_id;
+          d.resp   = RESP_I;
+          sep_reads++;
+        end else if (op.req.return_nid != HOME) begin
+          d.tgt_id = op.req.return_nid;
+          d.txn_id = op.req.return_txn_id;
+          d.opcode = DAT_COMP_DATA;
+          d.dbid   = op.req.txn_id;
+          d.resp   = RESP_UC;
+          dmt_reads++;
+        end else begin
+          d.tgt_id = HOME;
+          d.txn_id = op.req.txn_id;
+          d.opcode = DAT_COMP_DATA;
+          d.resp   = RESP_UC;
+        end
+        if ((op.req.return_nid != HOME || op.req.opcode == REQ_READ_NO_SNP_SEP) && !is_cluster(
+                op.req.return_nid
+            ))
+          fail(sub, $sformatf("read returns data to node %0d", op.req.return_nid));
+        dat_q[sub].push_back(d);
+
+        // ReadReceipt follows the data by a few cycles
+        entry.due  = i_cycle + $urandom_range(4, 1);
+        entry.flit = make_rsp(sub, HOME, op.req.txn_id, RSP_READ_RECEIPT, '0, err, op.req.qos);
+        later_q[sub].push_back(entry);
+        reads_done++;
+        return 1'b1;
+      end
+      OP_WRITE: begin
+        timed_rsp_t entry;
+        line_t      image;
+        if (!op.data_in) return 1'b0;
+        if (!op.cancelled) begin
+          image = read_image(addr);
+          for (int b = 0; b < line_bytes; b++) if (op.be[b]) image[8*b+:8] = op.data[8*b+:8];
+          if (is_pmem(sub)) volatile_buf[addr] = image;
+          else memory[addr] = image;
+          poison_mem[addr] = op.poison;
+        end
+        entry.due = i_cycle + $urandom_range(8, 2);
+        entry.flit = make_rsp(sub, HOME, op.req.txn_id, RSP_COMP, '0, pick_err(sub), op.req.qos);
+        entry.flit.resp = (op.req.do_dwt && op.cancelled) ? resp_state_e'(3'd1) : RESP_I;
+        later_q[sub].push_back(entry);
+        writes_done++;
+        return 1'b1;
+      end
+      OP_PERSIST: begin
+        timed_rsp_t entry;
+        if (volatile_buf.exists(addr)) begin
+          memory[addr] = volatile_buf[addr];
+          volatile_buf.delete(addr);
+        end
+        entry.due = i_cycle + $urandom_range(8, 2);
+        if ($urandom_range(1, 0) == 1) begin
+          entry.flit =
+              make_rsp(sub, HOME, op.req.txn_id, RSP_COMP_PERSIST, '0, pick_err(sub), op.req.qos);
+          later_q[sub].push_back(entry);
+        end else begin
+          entry.flit =
+              make_rsp(sub, HOME, op.req.txn_id, RSP_COMP_CMO, '0, pick_err(sub), op.req.qos);
+          later_q[sub].push_back(entry);
+          entry.due = entry.due + $urandom_range(6, 0);
+          entry.flit = make_rsp(sub, HOME, op.req.txn_id, RSP_PERSIST, '0, RESP_ERR_OK, op.req.qos);
+          later_q[sub].push_back(entry);
+        end
+        return 1'b1;
+      end
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Per-cycle behaviour
+  // ---------------------------------------------------------------------------
+
+  function automatic void clear_transactions();
+    ops.delete();
+    line_ops.delete();
+    next_op = 0;
+    for (int s = 0; s < num_subs; s++) begin
+      for (int d = 0; d < int'(NUM_DBIDS); d++) dbid_op[s][d] = -1;
+      next_dbid[s]    = 0;
+      inject_count[s] = 0;
+      inject_err[s]   = RESP_ERR_OK;
+      rsp_q[s].delete();
+      dat_q[s].delete();
+      later_q[s].delete();
+    end
+  endfunction
+
+  initial begin
+    reads_done  = 0;
+    writes_done = 0;
+    dmt_reads   = 0;
+    dwt_writes  = 0;
+    sep_reads   = 0;
+    cancels     = 0;
+    clear_transactions();
+  end
+
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_transactions();
+      for (int s = 0; s < num_subs; s++) begin
+        o_rsp_valid[s] <= 1'b0;
+        o_dat_valid[s] <= 1'b0;
+        o_rsp_flit[s]  <= '0;
+        o_dat_flit[s]  <= '0;
+      end
+    end else begin
+      line_addr_t done_lines[$];
+      done_lines.delete();
+
+      for (int s = 0; s < num_subs; s++) begin
+        if (i_req_valid[s]) accept(s, req_flit_t'(i_req_flit[s]));
+        if (i_dat_valid[s]) take_data(s, dat_flit_t'(i_dat_flit[s]));
+      end
+
+      // the head of every line queue
+      foreach (line_ops[addr]) begin
+        while (line_ops[addr].size() > 0 && execute(
+            line_ops[addr][0]
+        )) begin
+          ops.delete(line_ops[addr][0]);
+          void'(line_ops[addr].pop_front());
+        end
+        if (line_ops[addr].size() == 0) done_lines.push_back(addr);
+      end
+      foreach (done_lines[i]) line_ops.delete(done_lines[i]);
+
+      for (int s = 0; s < num_subs; s++) begin
+        // timed responses leave in due order, one per cycle
+        for (int i = 0; i < later_q[s].size(); i++) begin
+          if (later_q[s][i].due <= i_cycle) begin
+            rsp_q[s].push_back(later_q[s][i].flit);
+            later_q[s].delete(i);
+            break;
+          end
+        end
+        o_rsp_valid[s] <= rsp_q[s].size() > 0;
+        if (rsp_q[s].size() > 0) o_rsp_flit[s] <= rsp_q[s].pop_front();
+        o_dat_valid[s] <= dat_q[s].size() > 0;
+        if (dat_q[s].size() > 0) o_dat_flit[s] <= dat_q[s].pop_front();
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test interface
+  // ---------------------------------------------------------------------------
+
+  // Unpersisted persistent-memory data is lost.
+  function automatic void drop_volatile();
+    volatile_buf.delete();
+  endfunction
+
+  function automatic void inject(int sub, int count, resp_err_e err);
+    inject_count[sub] = count;
+    inject_err[sub]   = err;
+  endfunction
+
+  function automatic line_t peek(line_addr_t addr);
+    return read_image(addr);
+  endfunction
+
+  function automatic logic was_written(line_addr_t addr);
+    return memory.exists(addr) || volatile_buf.exists(addr);
+  endfunction
+
+  function automatic int busy_ops();
+    int count = ops.num();
+    for (int s = 0; s < num_subs; s++)
+    count += rsp_q[s].size() + dat_q[s].size() + later_q[s].size();
+    return count;
+  endfunction
+
+endmodule
