@@ -90,14 +90,13 @@ Each line gives the issue and its reason.
 2. The READ, READ_ONCE, WRITE, STASH and CMO allocation classes are ignored, so only copy-backs allocate in the SLC, because allocating reads and writes are not built yet.
 3. Set/way maintenance is not built in the tracker, so a command never runs (test reset_maint fails and is listed).
 4. An SLC data error logs the SLC set and way instead of the line address, because the data banks hold no tag (test err_single fails and is listed).
-5. A ReadUnique whose fallback reads memory by DMT hung before the last RTL fix; test ru_sharers stays listed until it passes in CI.
-6. Timing misses 450 MHz by 665 ps (reduced) and 2,418 ps (full) in `make synth`, with the worst paths starting at the tracker's round-robin arbiters and crossing units in one cycle; the ingress grant choice is about 30 gate levels.
-7. The reduced build has 92,720 flops against the 56,000 the plan estimated, and th_dbuf alone (208,598 cells) is past what `make pnr` can route unit by unit on these machines, so `make pnr` has not been run.
-8. Two arrays over 4,096 bits stay in flops (th_dat_route's receive buffer in both builds, th_snoop's command table in the full build), which ORFS synthesis refuses.
-9. The class-3 retry bound of 200 cycles cannot be shown for a single-line convoy carrying class-3 requests while aged retries exist (interface specification section 7.3), and the per-class retry waits, the 0.85 lines-per-cycle mix and the memory-bound figure are not measured yet.
-10. The design-review cases R2, R5, R7, R8, R9, R11 and R15 to R19 have no directed test yet.
-11. The unit test of th_snoop at 128 trackers misses one coverage floor (a response and a data flit for one tracker in one cycle) and is listed as failing.
-12. The error responder has no time-out, so a node that never sends the write data it owes blocks rx_req.
-13. The limit of persistent-memory region 1 cannot be set to the top of the address space, so its last line is not persistent.
-14. Coverage and formal targets are not built yet.
-15. The mutants of th_tracker, th_mem, th_ingress and th_home are drawn but not yet run in CI.
+5. Timing misses 450 MHz by 665 ps (reduced) and 2,418 ps (full) in `make synth`, with the worst paths starting at the tracker's round-robin arbiters and crossing units in one cycle; the ingress grant choice is about 30 gate levels.
+6. The reduced build has 92,720 flops against the 56,000 the plan estimated, and th_dbuf alone (208,598 cells) is past what `make pnr` can route unit by unit on these machines, so `make pnr` has not been run.
+7. Two arrays over 4,096 bits stay in flops (th_dat_route's receive buffer in both builds, th_snoop's command table in the full build), which ORFS synthesis refuses.
+8. The class-3 retry bound of 200 cycles cannot be shown for a single-line convoy carrying class-3 requests while aged retries exist (interface specification section 7.3), and the per-class retry waits, the 0.85 lines-per-cycle mix and the memory-bound figure are not measured yet.
+9. The design-review cases R2, R5, R7, R8, R9, R11 and R15 to R19 have no directed test yet.
+10. The unit test of th_snoop at 128 trackers misses one coverage floor (a response and a data flit for one tracker in one cycle) and is listed as failing.
+11. The error responder has no time-out, so a node that never sends the write data it owes blocks rx_req.
+12. The limit of persistent-memory region 1 cannot be set to the top of the address space, so its last line is not persistent.
+13. Coverage and formal targets are not built yet.
+14. The mutants of th_tracker, th_mem, th_ingress and th_home are drawn but not yet run in CI.
