@@ -141,3 +141,27 @@ R20   err_single                             The flipped poison bit is
                                              corrected. The test fails on the
                                              logged address (listed)
 ====  =====================================  ====================================
+
+3. Protocol Model Findings
+==========================
+
+The Murphi models (``make model``, doc/protocol_model.rst) found the cases in
+the following table. Each was run with the fix removed to show the model
+fails, and with the fix in place to show it passes.
+
+=====================================  ========  =============================  ==============================
+Failing case                           Severity  Fix                            Coverage
+=====================================  ========  =============================  ==============================
+A waiter links at P3 behind a tail     high      The pass replays when the      th_pipeline model passes. The
+that completed after P1 and is never             tail it saw has completed      RTL does this in th_hazard
+woken                                            by P3
+A pass parks after its resource's      high      The pass re-checks at P3 and   th_pipeline model passes. The
+wake-up has already gone, and waits              replays if the resource was    RTL replays a pass whose
+forever                                          released since P1              resource freed in its window
+Waiters behind a write-back entry      high      The write-back entry records   th_pipeline model passes. Not
+hold no record, so the line's SF way             its line's SF way and passes   in the RTL yet (README known
+is chosen as a victim while in use               the record on                  issues)
+Ingress takes the last free tracker    medium    The victim tracker is taken    th_pipeline model passes. The
+between P2 and P3, leaving none for              at P2                          RTL takes it at P2
+the SF victim
+=====================================  ========  =============================  ==============================

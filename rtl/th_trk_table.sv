@@ -194,14 +194,44 @@ module th_trk_table
       .o_count(tracker_list_count)
   );
 
-  assign tracker_list_push = i_p3_valid && (i_p3_dec.outcome == OUT_PARK)
-                             && (i_p3_dec.park == PARK_TRACKER);
-
-  // Write-back entries free inside th_mem, so every cycle with a parked pass
-  // and no pass in flight for it retries the oldest ones.
   assign wb_wake = i_wb_release_valid;
   assign sf_way_wake = i_wb_release_valid || o_release_valid;
   assign atomic_wake = 1'b0;
+
+  // A resource freed while the pass was between its P1 read and its P3
+  // commit would never wake it, so such a pass replays instead of parking.
+  localparam int unsigned RECENT = 3;
+
+  logic [RECENT-1:0] tracker_free_hist_r;
+  logic [RECENT-1:0] wb_wake_hist_r;
+  logic [RECENT-1:0] sf_way_wake_hist_r;
+  logic              p3_park;
+  logic              p3_park_missed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tracker_free_hist_r <= '0;
+      wb_wake_hist_r      <= '0;
+      sf_way_wake_hist_r  <= '0;
+    end else begin
+      tracker_free_hist_r <= {tracker_free_hist_r[RECENT-2:0], o_free_valid};
+      wb_wake_hist_r      <= {wb_wake_hist_r[RECENT-2:0], wb_wake};
+      sf_way_wake_hist_r  <= {sf_way_wake_hist_r[RECENT-2:0], sf_way_wake};
+    end
+  end
+
+  assign p3_park = i_p3_valid && (i_p3_dec.outcome == OUT_PARK);
+
+  always_comb begin
+    case (i_p3_dec.park)
+      PARK_TRACKER: p3_park_missed = (|tracker_free_hist_r) || o_free_valid;
+      PARK_WB:      p3_park_missed = (|wb_wake_hist_r) || wb_wake;
+      PARK_SF_WAY:  p3_park_missed = (|sf_way_wake_hist_r) || sf_way_wake;
+      default:      p3_park_missed = 1'b0;
+    endcase
+  end
+
+  assign tracker_list_push = p3_park && !p3_park_missed && (i_p3_dec.park == PARK_TRACKER);
 
   // ---------------------------------------------------------------------------
   // Step readiness
@@ -572,7 +602,7 @@ module th_trk_table
               state_nxt = ST_REPLAY;
               replay_flag_r[index] <= 1'b1;
             end
-            default: state_nxt = ST_PARKED;
+            default: state_nxt = p3_park_missed ? ST_REPLAY : ST_PARKED;
           endcase
         end
 

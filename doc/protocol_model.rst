@@ -1,0 +1,460 @@
+==============
+Protocol Model
+==============
+
+1. Models
+=========
+
+The coherence protocol and the main pipeline are checked in Murphi with
+rumur before the tracker RTL is written. Two models are kept in
+``dv/murphi/``, and each is run in two configurations:
+
+* ``th_protocol.m`` is a message-level model of two clusters, the snoop
+  filter, the SLC, one write-back entry, the home's per-line chains, the
+  trackers and the retry credits. A pipeline pass is one atomic step.
+* ``th_pipeline.m`` is a cycle model of the P0 to P3 window with the tag
+  bank and its write buffer, the same-set interlock, the hazard table with
+  owner and waiter chains, the way records, locked-way masks, SF victim
+  choice, parking, wake-up with reservation and the replay FIFO. Tracker
+  plans are abstract and end at any time.
+
+``dv/murphi/run_models.sh`` writes the second configuration of each model by
+changing its configuration constants, generates C with rumur, compiles it
+with ``cc -O2 -mcx16 -pthread``, and runs each verifier under a time limit
+of 300 s. It exits non-zero if any model fails to build, reports an error or
+does not finish. ``make model`` calls it as
+``dv/murphi/run_models.sh build/model``.
+
+1.1 Message model
+-----------------
+
+Each cluster holds every line in UC, UD, SC, SD or I, evicts clean lines
+silently, and copies back dirty lines. It answers every snoop from its
+current state, whatever it has outstanding on that line, and a dirty owner
+may decline a forwarding snoop and return the line as SnpRespData instead.
+A copy-back from a cluster that has lost the line sends CopyBackWrData with
+state I and no data.
+
+The home runs one atomic pass per request. The pass reads the SF entry and
+the SLC way, decides the plan and writes the final SF and SLC state. A
+request to a line with a hazard entry links behind the chain. When the owner
+frees, the first waiter becomes owner and passes again. A pass that needs a
+resource that is not free (an unlocked SF way, a tracker for an SF victim,
+the write-back entry for a dirty SLC victim) waits without writing state.
+
+The snoop filter has a single entry and the SLC a single way, so a request to
+the second line always takes the first line's entry and way as victims. The
+SF entry holds presence and owner, where the owner is the cluster that may
+hold the line unique or dirty. The write-back entry holds its line in the
+hazard table until its memory write is done.
+
+Data is a value per line that every write advances (0 or 1). A third value
+marks bytes left in an SLC way by its previous occupant. Every read checks
+the value it returns against the last serialized write.
+
+The sizes of the message model are listed in the following table.
+
+===============================  =====  ===================
+Parameter                        Main   Retry configuration
+===============================  =====  ===================
+Clusters                         2      2
+Lines                            2      2
+SF entries, SLC ways             1, 1   1, 1
+Trackers (internal)              3 (1)  2 (1)
+Write-back entries               1      1
+Outstanding requests, at most    2      2
+Target line reads allocate       no     yes
+WriteCleanFull, WriteEvictFull   no     yes
+===============================  =====  ===================
+
+All request types go to line 0. Line 1 carries ReadShared only, and the
+requester drops its copy as it arrives. This is enough to take line 0's SF
+entry and SLC way as victims at any point, and it keeps the state count
+within the time limit. With one ingress tracker the retry configuration
+retries every second request, and the re-sent request uses the tracker that
+its PCrdGrant reserved.
+
+Messages to clusters travel in one slot per source, target and transaction
+on each channel and are delivered in any order. Messages to the home take
+effect when they are sent, because only their own tracker can observe them.
+
+1.2 Pipeline model
+------------------
+
+A cycle advances P3, P2, P1 and P0 together. Requests arrive, tracker plans
+end and the write-back entry drains between cycles, in any order, so every
+arrival and release can fall between the P1 lookup and the P3 commit of a
+pass in flight. P0 launches the ingress head or the replay FIFO head
+whenever the interlock allows, and the choice between them is free.
+
+The sizes of the pipeline model are listed in the following table.
+
+==============================  ===============  ===================
+Parameter                       Main             One-set
+==============================  ===============  ===================
+Lines                           4                3
+SF sets, ways per set           2, 2             1, 2
+SLC sets, ways per set          2, 1             1, 1
+Tag banks                       1                1
+Trackers (internal)             3 (1)            3 (1)
+Write-back entries               1      1
+Requests to set 0               ReadAlloc,       Read, ReadAlloc,
+                                WriteUnique,     WriteUnique,
+                                CopyBack         CopyBack
+Requests to set 1               Read             none
+==============================  ===============  ===================
+
+Lines 0 to 2 share set 0, so three lines compete for two SF ways. Line 3 is
+alone in set 1 on the same bank, so passes of both sets overlap and the write
+buffer fills while the bank is read.
+
+2. Results
+==========
+
+The results in the following table were measured with
+``dv/murphi/run_models.sh build/murphi/model``, which is the command that
+``make model`` runs with its own output folder. rumur is the Debian package
+``rumur`` (version 2025.02.02), and deadlock detection is set to ``stuck``.
+The machine has 8 cores and carried a load average of 12 to 17 from other
+builds during the run, so the times are upper figures. The whole run,
+generation and compilation included, took 14 minutes 48 seconds.
+
+=========================  ===========  ===========  ========  ======
+Model                      States       Rules fired  Time (s)  Result
+=========================  ===========  ===========  ========  ======
+th_protocol                10,908,084   47,297,400   268       pass
+th_protocol_retry          10,230,628   39,076,006   161       pass
+th_pipeline                12,004,268   45,901,219   216       pass
+th_pipeline_one_set         7,809,299   30,368,363   118       pass
+=========================  ===========  ===========  ========  ======
+
+A model that does not finish within the limit is reported as a failure.
+
+3. Checks
+=========
+
+The properties checked in every reachable state are listed in the following
+table. An error statement inside a rule (a message that the receiving state
+does not expect, a plan that writes a way that lost its line, a victim that
+is in use) counts as a failed check.
+
+==================================  ===========  =========================================
+Property                            Model        Form
+==================================  ===========  =========================================
+Single writer or multiple readers   protocol     at most one UC or UD copy, and then no other
+Every copy holds the latest value   protocol     every valid cluster copy
+Read returns the latest write       protocol     checked on each CompData
+SF superset of cached copies        protocol     every valid copy and every CompData in flight
+Memory image                        protocol     at quiescence, SLC or memory holds the latest
+                                                 value unless a cluster holds it dirty, and a
+                                                 clean SLC copy equals memory
+SF owner exact                      protocol     at quiescence, a UC, UD or SD copy is the owner
+Dirty data only from the owner      protocol     checked on each SnpRespData
+Tags at P1 include every decision   pipeline     tags read at P0 equal the committed state
+No way holds two lines              pipeline     committed SF rows
+No way recorded for two lines       pipeline     hazard records
+Way record names its line           both         records against the committed tags
+A line has at most one owner        pipeline     tracker owners and the write-back entry
+Every chain has an owner            pipeline     chains with any entry
+No victim in use                    both         checked when a victim is chosen
+Dirty data under a dirty tag        pipeline     victim writes to its SLC copy
+Deadlock                            both         see below
+==================================  ===========  =========================================
+
+Deadlock is checked by letting the clusters, or the request source, stop at
+any point. From then on they issue no requests, stores or evictions, and
+the slice must drain. A drained state has a rule of its own, so rumur's
+``stuck`` detection reports any state that still holds work and has no rule
+to fire. This finds every state from which no further progress is possible.
+It does not by itself exclude a cycle that never drains. The only cycles
+after the stop are replays, and each replay either commits or parks on a
+resource whose release wakes it, so no such cycle exists in these models.
+
+4. Not Covered
+==============
+
+The models do not cover the following:
+
+* More than two clusters, so a SnpUniqueFwd is never sent beside
+  invalidations of third-party sharers.
+* Line 1 as the line under DCT or copy-back, and ReadShared from a cluster
+  holding line 1 (the two lines are handled by identical logic).
+* ReadShared and ReadUnique of line 0 allocating in the SLC in the main
+  configuration (covered by the retry configuration).
+* Partial writes, byte enables, poison, atomics, exclusives, CMOs, persist,
+  DWT and DMT as distinct flows. DWT and DMT are modelled as the home
+  writing or reading memory.
+* QoS classes and the oldest-first order of PCrdGrant. Any cluster with a
+  pending retry may be granted.
+* The downstream request table and its TxnID (each memory access is one
+  atomic step).
+* Tag ECC, scrub replays and maintenance passes.
+* More than one tag bank, and SF sets whose SLC set is shared.
+* A victim tracker that must wait for a second SF victim of its own, which
+  cannot occur with three lines per set.
+
+5. Rules for the Specification
+==============================
+
+The models needed the following decisions. Each is a rule that the
+interface specification must state and the RTL must follow.
+
+1. The SF and SLC tags are written at P3 to their final state. A checker of
+   the superset property counts a cluster as recorded while a tracker owes
+   it a snoop response or awaits its copy-back data.
+2. A request gets its hazard entry at the P3 of its first pass. A line
+   whose only request has not passed P3 is not locked.
+3. A forwarding snoop goes to the SF owner only. An owner that forwards
+   keeps its dirty state (UD becomes SD, UC becomes SC). A dirty owner that
+   does not forward answers SnpRespData and goes to I.
+4. Snooped dirty data is written to the SLC way that the plan holds, or
+   else to memory, before the fallback CompData is sent from it.
+5. A copy-back is planned at its pass. If the SF lists the requester, the
+   plan takes the data, and the data's state decides the write (dirty state
+   writes the data, clean state fills only a newly allocated way, state I
+   keeps an SLC hit unchanged and fills a new way from memory). If the SF
+   does not list the requester, the plan expects state I with no data and
+   discards it. Data with any other state is a protocol error.
+6. A WriteUniqueFull that hits the SF invalidates the entry at P3, and its
+   hazard record keeps the way.
+7. A WriteUniqueFull is serialized when its data and every snoop response
+   have arrived, and its data is written then.
+8. A request with AllowRetry clear always finds the tracker that its
+   PCrdGrant reserved. New requests with AllowRetry set are retried while
+   any retry is pending, so a freed tracker goes to a pending retry first.
+9. A pass that found its line busy at P1 links at P3 behind the tail seen at
+   P1. If that tail has completed since, the pass goes to the replay FIFO
+   instead.
+10. A pass that decided at P2 to park re-checks its resource at P3. If the
+    resource was released after P1, the pass goes to the replay FIFO
+    instead of the wait list.
+11. The SF victim's tracker is taken from the free pool at P2, not at P3.
+12. A write-back entry records the SF way of its line when that line stays
+    in the SF. The way is locked for the life of the chain and the record
+    passes to the next waiter like any other.
+13. A victim tracker that becomes owner behind a write-back entry starts its
+    plan without a new pass.
+14. P0 does not launch a read of a bank whose write buffer is full while the
+    pass in P3 writes that bank. A write buffer drains on every cycle its
+    bank is not read.
+
+The design rulings in the following table are part of the architecture.
+The table names each ruling and gives how the models cover it.
+
+========================  ===========================================  ==========================================
+Ruling                    Content                                      Modelled as
+========================  ===========================================  ==========================================
+Write-back first          an SF victim whose line has a write-back     victim tracker linked behind the entry,
+                          entry waits behind that entry                started when it drains (both models)
+Copy-back in state I      the data's state decides the copy-back       rule 5 (message model)
+                          write, a new way is filled from memory
+Downstream TxnID          the th_mem table index, freed after the      not modelled
+                          last subordinate response
+Own records unlocked      the locked-way mask skips records of the     SfLocked and SlcLocked skip the pass's
+                          pass's own line                              own line, a miss with an inherited record
+                                                                       takes that way (both models)
+Dirty bit at P3           P3 sets the SLC dirty bit on any copy the    victim SLC copy and DCT fallback (both
+                          plan may update with snooped dirty data      models)
+========================  ===========================================  ==========================================
+
+6. Counterexamples
+==================
+
+Each counterexample below was found by the models with the named rule
+removed. The final models contain every rule and pass.
+
+6.1 Write-back entry overtaken by a victim
+------------------------------------------
+
+Without the write-back-first ruling, in the message model:
+
+1. Cluster A writes back line 0 (value 1), and the SLC holds it dirty.
+2. A reads line 0 (UC, value 1) and stores value 0 (UD).
+3. B's ReadShared of line 1 allocates the SLC way, so line 0 (value 1) goes
+   to the write-back entry, and takes the SF entry, so a victim tracker
+   snoops A.
+4. The victim tracker writes A's value 0 to memory, then the write-back
+   entry drains and writes value 1 over it.
+
+The memory image check fails at quiescence. Fix: the victim tracker links
+behind the write-back entry and starts when it drains.
+
+6.2 Copy-back with state I into a new SLC way
+---------------------------------------------
+
+Without the copy-back-in-state-I ruling, in the message model:
+
+1. A holds line 0 UD (value 1) and issues WriteBackFull.
+2. B's ReadShared sends SnpSharedFwd to A. A declines, returns SnpRespData
+   and goes to I. The home writes value 1 to memory and serves B. The SF
+   still lists A as owner.
+3. The WriteBackFull passes, finds A listed and allocates the SLC way.
+4. A's CopyBackWrData carries state I. Nothing is written, and the way holds
+   its previous occupant's bytes under line 0's tag.
+
+Fix: a newly allocated way that receives state I is filled from memory.
+
+6.3 Woken request blocked by its own record
+-------------------------------------------
+
+Without the own-records-unlocked ruling, in the message model:
+
+1. B's WriteUniqueFull of line 0 hits the SF and invalidates the entry. Its
+   record keeps the single SF way locked.
+2. A's ReadUnique of line 0 waits behind it and becomes owner when it
+   completes.
+3. The ReadUnique misses in the SF. The only way is locked by the record it
+   inherited, so it parks, and the record is released only when it
+   completes.
+
+rumur reports a deadlock. Fix: the locked-way mask excludes records of the
+pass's own line, and a miss with an inherited record allocates that way.
+
+6.4 Dirty data under a clean SLC tag
+------------------------------------
+
+Without the dirty-bit-at-P3 ruling, in the message model with reads
+allocating:
+
+1. A reads line 0. The SLC allocates it clean (value 0) and A gets UC.
+2. A stores value 1 (UD).
+3. B's ReadShared sends SnpSharedFwd to A, which declines and returns
+   SnpRespData. The home writes value 1 into the SLC way, whose tag stays
+   clean.
+
+Memory holds 0 under a clean SLC copy of 1, so the value is lost when the
+way is evicted. The pipeline model finds the same for a victim tracker that
+writes its line's SLC copy. Fix: P3 sets the dirty bit on every SLC copy
+that the plan may update with snooped dirty data.
+
+6.5 Waiter linked behind a completed tail
+-----------------------------------------
+
+Without rule 9, in the pipeline model:
+
+1. Tracker 2's CopyBack of line 2 commits as owner.
+2. Tracker 1's CopyBack of line 2 launches. At P1 the CAM finds tracker 2
+   as tail, and P2 decides to link.
+3. Tracker 2 completes before tracker 1 reaches P3.
+4. At P3 tracker 1 links behind the freed entry and is never woken.
+
+The check that every chain has an owner fails. Fix: rule 9.
+
+6.6 Parking after the wake-up
+-----------------------------
+
+Without rule 10, in the pipeline model:
+
+1. A write-back entry holds line 1, whose SF way it records, and tracker 1
+   owns line 2 in the other way.
+2. Tracker 0, owner of line 0, replays, misses in the SF and finds both ways
+   locked, so P2 decides to park.
+3. Tracker 1 completes and the write-back entry drains before tracker 0
+   reaches P3. Both wake-ups find no parked pass.
+4. Tracker 0 parks at P3, and a later request to line 0 waits behind it.
+
+rumur reports a deadlock. Fix: rule 10.
+
+6.7 SF victim with waiters behind a write-back entry
+----------------------------------------------------
+
+Without rule 12, in the pipeline model:
+
+1. A dirty SLC victim puts line 1 in the write-back entry while line 1 stays
+   in SF way 1.
+2. A read of line 1 links behind the write-back entry. It holds no record,
+   and the entry records only the SLC way, so way 1 is unlocked.
+3. A pass for another line misses and chooses way 1, whose line has a
+   waiter.
+
+The victim-in-use check fails. If the victim tracker were linked at the
+tail, the waiting read would be served before the back-invalidation
+collects the dirty copy. Fix: rule 12.
+
+6.8 Victim tracker taken by ingress
+-----------------------------------
+
+Found in the pipeline model without the own-records-unlocked ruling, where
+a woken pass takes an occupied way as victim instead of its recorded way:
+
+1. Two trackers are busy and one is free when the pass reaches P2, which
+   counts the free tracker for its SF victim.
+2. A request arrives and ingress takes the free tracker.
+3. At P3 no tracker is free for the victim.
+
+With every ruling in place the case is not reached at this size, but it
+depends only on timing. Fix: rule 11.
+
+6.9 Planted faults
+------------------
+
+Four faults were planted once each and then removed. The faults and the
+checks that caught them are listed in the following table.
+
+=====================================================  ====================================
+Fault                                                  Caught by
+=====================================================  ====================================
+ReadUnique skips the invalidation of other sharers     SF superset of cached copies
+An owner forwarding SnpSharedFwd stays UC              single writer or multiple readers
+The home reads memory when the SLC holds the line      memory image at quiescence
+The interlock ignores the bank write buffer            tags at P1 include every decision
+=====================================================  ====================================
+
+Together with sections 6.1 to 6.8 this shows that the following checks can
+fail: single writer or multiple readers, SF superset, memory image,
+deadlock, tags at P1, at most one owner, every chain has an owner, victim in
+use and dirty data under a dirty tag. The remaining checks (every copy holds
+the latest value, read returns the latest write, CompData in flight listed,
+SF owner exact, dirty data only from the owner, and the three way-record
+checks) were not shown to fail by a planted fault.
+
+7. Directed Tests
+=================
+
+Each counterexample becomes a top-level directed test. The stimulus and
+expected outcome of each are listed below, with lines X and Y in one SF set
+and one SLC set. Where a test needs a full set, the other ways are filled
+with lines that other clusters hold, and a way is kept locked by holding its
+transaction open (the testbench delays the CompAck or the subordinate
+response).
+
+1. Victim behind a write-back entry. Cluster A writes back line X, reads it
+   back UC and stores to it. A read of line Y in the same SF and SLC set
+   allocates in the SLC. Expected: the write-back of X's old SLC data
+   reaches the subordinate before the back-invalidation's data, and a final
+   read of X returns A's stored value.
+2. Copy-back losing its data to a declined forwarding snoop. A holds X UD
+   and issues WriteBackFull. B's ReadShared reaches A first, and A answers
+   SnpRespData. Expected: B receives A's data, A's CopyBackWrData carries
+   state I, and a later SLC hit on X returns A's data with no stale bytes.
+3. Woken request after a WriteUniqueFull. With every other way of the SF
+   set locked, B's WriteUniqueFull to X is followed at once by A's
+   ReadUnique to X. Expected: the ReadUnique completes, allocating the way
+   X held.
+4. DCT fallback into a clean SLC copy. With reads allocating, A reads X (SLC
+   clean), stores, and B reads X while A declines the forwarding snoop.
+   Expected: the SLC copy is dirty, and after the way is evicted memory
+   holds A's value.
+5. Back-invalidation of a line with a clean SLC copy. A holds X UD while the
+   SLC holds X clean, and a non-allocating read of Y takes X's SF way.
+   Expected: the victim flow writes A's data to the SLC copy, which is then
+   dirty, and memory holds it after eviction.
+6. Owner completing while a waiter is in the pipeline. A request to X is
+   issued so that it reaches P1 the cycle before X's owner completes (the
+   subordinate or CompAck timing is forced in the testbench). Expected: the
+   request completes, and the hazard table is empty at the end.
+7. Resource released while a pass parks. All ways of an SF set are locked
+   by two chains, a request to a third line of the set arrives, and both
+   chains end within two cycles of its P2. Expected: the request completes
+   without any further traffic.
+8. Waiter behind a write-back entry. A dirty SLC victim sends line X to the
+   write-back pool while X stays in the SF, a read of X waits behind it,
+   and a miss to another line of the set follows. Expected: X's SF way is
+   not chosen as victim while the write-back entry or its waiter holds X.
+9. Last free tracker. With all but one tracker busy, a pass that needs an
+   SF victim is at P2 when a new request arrives. Expected: the victim flow
+   gets a tracker, the new request is accepted or retried, and both
+   complete.
+10. Retry credit. With every ingress tracker busy, a cluster's request gets
+    RetryAck. Expected: PCrdGrant follows when a tracker frees, and the
+    re-sent request with AllowRetry clear is accepted.

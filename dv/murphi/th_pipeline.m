@@ -1,0 +1,928 @@
+-- =============================================================================
+-- th_pipeline.m : cycle model of the P0 to P3 tag window
+-- =============================================================================
+
+-- =============================================================================
+-- Sizes
+-- =============================================================================
+
+-- Lines 0 to 2 share set 0 and its two SF ways. Line 3 sits alone in set 1,
+-- which shares the tag bank, so passes of both sets overlap in the pipeline.
+-- Set 0 sees plain (non-allocating) reads only in the one-set configuration.
+const
+  NUM_LINES         : 4;
+  NUM_SETS          : 2;
+  NUM_TRACKERS      : 3;
+  INTERNAL_TRACKERS : 1;
+  SET0_PLAIN_READS  : false;
+
+-- =============================================================================
+-- Types
+-- =============================================================================
+
+type
+  Line    : 0..NUM_LINES - 1;
+  Set     : 0..NUM_SETS - 1;
+  Way     : scalarset(2);
+  Tracker : scalarset(NUM_TRACKERS);
+  Depth   : 0..NUM_TRACKERS;
+
+  Kind : enum { Read, ReadAlloc, WriteUnique, CopyBack, Victim };
+
+  TrackerState : enum { TFree, TReserved, TIngress, TPipe, TWaiting, TReplay,
+                        TParked, TActive };
+
+  Resource : enum { OnTracker, OnWriteBack, OnWay };
+
+  Action : enum { Link, Park, Commit };
+
+  SfWay : record
+    valid : boolean;
+    tag   : Line;
+  end;
+
+  Row : record
+    sf        : array [Way] of SfWay;
+    slc_valid : boolean;
+    slc_tag   : Line;
+    slc_dirty : boolean;
+  end;
+
+  -- one hazard entry per tracker, the record travels along the chain
+  HazardEntry : record
+    valid    : boolean;
+    line     : Line;
+    owner    : boolean;
+    has_next : boolean;
+    next     : Tracker;
+    sf_rec   : boolean;
+    sf_way   : Way;
+    slc_rec  : boolean;
+  end;
+
+  WbHazard : record
+    valid    : boolean;
+    line     : Line;
+    has_next : boolean;
+    next     : Tracker;
+    sf_rec   : boolean;
+    sf_way   : Way;
+  end;
+
+  TrackerEntry : record
+    state   : TrackerState;
+    kind    : Kind;
+    line    : Line;
+    has_trk : boolean;        -- tracker reserved for its SF victim
+    has_wb  : boolean;        -- write-back entry reserved for its SLC victim
+    waits   : Resource;
+  end;
+
+  Stage : record
+    valid  : boolean;
+    trk    : Tracker;
+    set    : Set;
+    row    : Row;             -- tag outputs, from P1
+    busy   : boolean;         -- hazard CAM hit, from P1
+    tail_wb  : boolean;
+    tail     : Tracker;
+    sf_lock  : array [Way] of boolean;
+    slc_lock : boolean;
+    action   : Action;        -- decision, from P2
+    waits    : Resource;
+    new_row  : Row;
+    sf_rec   : boolean;
+    sf_way   : Way;
+    slc_rec  : boolean;
+    sf_victim   : boolean;
+    sf_vline    : Line;
+    slc_victim  : boolean;    -- dirty SLC victim to the write-back entry
+    slc_vline   : Line;
+  end;
+
+  WriteBuffer : record
+    valid : boolean;
+    set   : Set;
+    row   : Row;
+  end;
+
+-- =============================================================================
+-- State
+-- =============================================================================
+
+var
+  bank    : array [Set] of Row;
+  wbuf    : WriteBuffer;
+  decided : array [Set] of Row;      -- every committed decision, for the P1 check
+  p1      : Stage;
+  p2      : Stage;
+  p3      : Stage;
+  haz     : array [Tracker] of HazardEntry;
+  wbe     : WbHazard;
+  wb_resv : boolean;
+  trk     : array [Tracker] of TrackerEntry;
+  replay  : array [Depth] of Tracker;
+  replays : Depth;
+  parked  : array [Depth] of Tracker;
+  parks   : Depth;
+  stopped : boolean;
+
+-- =============================================================================
+-- Helpers
+-- =============================================================================
+
+function SetOf(l : Line) : Set;
+begin
+  return l / 3;
+end;
+
+function IngressUsed() : Depth;
+var n : Depth;
+begin
+  n := 0;
+  for t : Tracker do
+    if trk[t].state != TFree & trk[t].state != TReserved & trk[t].kind != Victim then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function FreeTrackers() : Depth;
+var n : Depth;
+begin
+  n := 0;
+  for t : Tracker do
+    if trk[t].state = TFree then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function LineBusy(l : Line; t : Tracker) : boolean;
+begin
+  return (wbe.valid & wbe.line = l)
+         | exists x : Tracker do x != t & haz[x].valid & haz[x].line = l end;
+end;
+
+function Owners(l : Line) : Depth;
+var n : Depth;
+begin
+  n := 0;
+  if wbe.valid & wbe.line = l then n := n + 1; end;
+  for x : Tracker do
+    if haz[x].valid & haz[x].line = l & haz[x].owner then n := n + 1; end;
+  end;
+  return n;
+end;
+
+-- Ways recorded by the pass's own line are left out of its mask, so a woken
+-- waiter is never blocked by the record it inherited.
+function SfLocked(s : Set; w : Way; l : Line) : boolean;
+begin
+  return (wbe.valid & wbe.sf_rec & wbe.sf_way = w & SetOf(wbe.line) = s & wbe.line != l)
+         | exists x : Tracker do
+             haz[x].valid & haz[x].sf_rec & haz[x].sf_way = w
+             & SetOf(haz[x].line) = s & haz[x].line != l
+           end;
+end;
+
+function SlcLocked(s : Set; l : Line) : boolean;
+begin
+  return exists x : Tracker do
+           haz[x].valid & haz[x].slc_rec & SetOf(haz[x].line) = s & haz[x].line != l
+         end;
+end;
+
+function SameRow(x : Row; y : Row) : boolean;
+begin
+  if x.slc_valid != y.slc_valid then return false; end;
+  if x.slc_valid & (x.slc_tag != y.slc_tag | x.slc_dirty != y.slc_dirty) then return false; end;
+  return forall w : Way do
+           x.sf[w].valid = y.sf[w].valid & (x.sf[w].valid -> x.sf[w].tag = y.sf[w].tag)
+         end;
+end;
+
+function Quiet() : boolean;
+begin
+  return !p1.valid & !p2.valid & !p3.valid & !wbe.valid
+         & forall t : Tracker do trk[t].state = TFree end;
+end;
+
+-- =============================================================================
+-- Queues
+-- =============================================================================
+
+procedure PushReplay(t : Tracker);
+begin
+  if replays = NUM_TRACKERS then error "replay FIFO overflow"; end;
+  replay[replays] := t;
+  replays := replays + 1;
+  trk[t].state := TReplay;
+end;
+
+procedure PopReplay();
+begin
+  for i : Depth do
+    if i < replays - 1 then replay[i] := replay[i + 1]; end;
+  end;
+  replays := replays - 1;
+  undefine replay[replays];
+end;
+
+procedure RemoveParked(i : Depth);
+begin
+  for j : Depth do
+    if j >= i & j < parks - 1 then parked[j] := parked[j + 1]; end;
+  end;
+  parks := parks - 1;
+  undefine parked[parks];
+end;
+
+-- the oldest pass parked on a resource is woken
+procedure Wake(r : Resource; s : Set; reserve : boolean);
+var found : boolean; idx : Depth; t : Tracker;
+begin
+  found := false;
+  for i : Depth do
+    if !found & i < parks then
+      if trk[parked[i]].waits = r & (r != OnWay | SetOf(trk[parked[i]].line) = s) then
+        found := true;
+        idx := i;
+      end;
+    end;
+  end;
+  if found then
+    t := parked[idx];
+    RemoveParked(idx);
+    if r = OnTracker then trk[t].has_trk := reserve; end;
+    if r = OnWriteBack then trk[t].has_wb := reserve; end;
+    PushReplay(t);
+  end;
+end;
+
+function ParkedOn(r : Resource) : boolean;
+begin
+  return exists i : Depth do i < parks & trk[parked[i]].waits = r end;
+end;
+
+-- =============================================================================
+-- Hazard table
+-- =============================================================================
+
+procedure ClearHazard(t : Tracker);
+begin
+  undefine haz[t];
+  haz[t].valid := false;
+end;
+
+-- the next waiter becomes owner, a woken request replays, a victim starts
+procedure HandOver(n : Tracker);
+begin
+  haz[n].owner := true;
+  if trk[n].kind = Victim then
+    trk[n].state := TActive;
+  else
+    PushReplay(n);
+  end;
+end;
+
+procedure ReleaseTracker(t : Tracker);
+var s : Set; n : Tracker;
+begin
+  s := SetOf(haz[t].line);
+  if !haz[t].owner then error "waiter completes"; end;
+  if haz[t].has_next then
+    n := haz[t].next;
+    haz[n].sf_rec  := haz[t].sf_rec;
+    haz[n].slc_rec := haz[t].slc_rec;
+    if haz[t].sf_rec then haz[n].sf_way := haz[t].sf_way; end;
+    HandOver(n);
+    ClearHazard(t);
+  else
+    ClearHazard(t);
+    Wake(OnWay, s, false);
+  end;
+
+  undefine trk[t];
+  if ParkedOn(OnTracker) then
+    trk[t].state := TReserved;
+    Wake(OnTracker, s, true);
+  else
+    trk[t].state := TFree;
+  end;
+end;
+
+-- =============================================================================
+-- Tag bank
+-- =============================================================================
+
+-- A row write goes to the array unless the bank is read this cycle, when it
+-- waits in the write buffer. A full buffer drains first.
+procedure BankWrite(s : Set; r : Row; read : boolean);
+begin
+  if read then
+    if wbuf.valid then error "tag write buffer overflow"; end;
+    wbuf.valid := true;
+    wbuf.set   := s;
+    wbuf.row   := r;
+  elsif wbuf.valid then
+    bank[wbuf.set] := wbuf.row;
+    wbuf.set := s;
+    wbuf.row := r;
+  else
+    bank[s] := r;
+  end;
+end;
+
+procedure ClearStage(var p : Stage);
+begin
+  undefine p;
+  p.valid := false;
+end;
+
+-- =============================================================================
+-- P1: tag outputs, hazard CAM, locked-way masks
+-- =============================================================================
+
+procedure StageP1(var p : Stage);
+var l : Line; t : Tracker;
+begin
+  t := p.trk;
+  l := trk[t].line;
+  p.busy := !(haz[t].valid & haz[t].owner) & LineBusy(l, t);
+  p.tail_wb := false;
+  if p.busy then
+    if wbe.valid & wbe.line = l & !wbe.has_next then p.tail_wb := true; end;
+    for x : Tracker do
+      if haz[x].valid & haz[x].line = l & !haz[x].has_next then p.tail := x; end;
+    end;
+  end;
+  for w : Way do p.sf_lock[w] := SfLocked(p.set, w, l); end;
+  p.slc_lock := SlcLocked(p.set, l);
+end;
+
+-- =============================================================================
+-- P2: decision
+-- =============================================================================
+
+procedure StageP2(var p : Stage; pick : Way);
+var
+  t      : Tracker;
+  l      : Line;
+  hit    : boolean;
+  hw     : Way;
+  found  : boolean;
+  vw     : Way;
+  alloc  : boolean;
+  victim : boolean;
+begin
+  t := p.trk;
+  l := trk[t].line;
+  p.new_row    := p.row;
+  p.sf_victim  := false;
+  p.slc_victim := false;
+  p.sf_rec     := false;
+  p.slc_rec    := false;
+  p.action     := Commit;
+
+  if p.busy then
+    p.action := Link;
+    return;
+  end;
+
+  hit := false;
+  for w : Way do
+    if p.row.sf[w].valid & p.row.sf[w].tag = l then hit := true; hw := w; end;
+  end;
+
+  -- SF lookup and victim choice
+  if trk[t].kind = Read | trk[t].kind = ReadAlloc then
+    if hit then
+      p.sf_rec := true;
+      p.sf_way := hw;
+    else
+      found  := false;
+      victim := false;
+      if haz[t].valid & haz[t].sf_rec then
+        -- an inherited record names the way to allocate
+        found := true;
+        vw    := haz[t].sf_way;
+        if p.sf_lock[vw] then error "inherited way locked by another line"; end;
+        if p.row.sf[vw].valid then error "inherited way holds another line"; end;
+      else
+        for w : Way do
+          if !found & !p.row.sf[w].valid & !p.sf_lock[w] then found := true; vw := w; end;
+        end;
+        if !found & !p.sf_lock[pick] then found := true; vw := pick; victim := true; end;
+        for w : Way do
+          if !found & !p.sf_lock[w] then found := true; vw := w; victim := true; end;
+        end;
+      end;
+      if !found then
+        p.action := Park;
+        p.waits  := OnWay;
+        return;
+      end;
+      if victim & !trk[t].has_trk & FreeTrackers() = 0 then
+        p.action := Park;
+        p.waits  := OnTracker;
+        return;
+      end;
+
+      -- The victim tracker is taken here, because ingress could take the
+      -- last free tracker before P3.
+      if victim & !trk[t].has_trk then
+        found := false;
+        for x : Tracker do
+          if !found & trk[x].state = TFree then found := true; trk[x].state := TReserved; end;
+        end;
+        trk[t].has_trk := true;
+      end;
+      if victim then
+        p.sf_victim := true;
+        p.sf_vline  := p.row.sf[vw].tag;
+      end;
+      p.new_row.sf[vw].valid := true;
+      p.new_row.sf[vw].tag   := l;
+      p.sf_rec := true;
+      p.sf_way := vw;
+    end;
+  end;
+
+  if trk[t].kind = WriteUnique then
+    if hit then
+      p.new_row.sf[hw].valid := false;
+      undefine p.new_row.sf[hw].tag;
+      p.sf_rec := true;
+      p.sf_way := hw;
+    end;
+    if p.row.slc_valid & p.row.slc_tag = l then
+      p.slc_rec := true;
+      if !p.row.slc_dirty then
+        p.new_row.slc_valid := false;
+        undefine p.new_row.slc_tag;
+        undefine p.new_row.slc_dirty;
+      end;
+    end;
+  end;
+
+  if trk[t].kind = CopyBack & hit then
+    p.sf_rec := true;
+    p.sf_way := hw;
+  end;
+
+  -- SLC hit or allocation
+  alloc := trk[t].kind = ReadAlloc | (trk[t].kind = CopyBack & hit);
+  if trk[t].kind != WriteUnique then
+    if p.row.slc_valid & p.row.slc_tag = l then
+      p.slc_rec := true;
+      if trk[t].kind = CopyBack & hit then p.new_row.slc_dirty := true; end;
+    elsif alloc & !p.slc_lock then
+      if p.row.slc_valid & p.row.slc_dirty then
+        if !trk[t].has_wb & (wbe.valid | wb_resv) then
+          p.action := Park;
+          p.waits  := OnWriteBack;
+          return;
+        end;
+        p.slc_victim := true;
+        p.slc_vline  := p.row.slc_tag;
+      end;
+      p.new_row.slc_valid := true;
+      p.new_row.slc_tag   := l;
+      p.new_row.slc_dirty := trk[t].kind = CopyBack;
+      p.slc_rec := true;
+    end;
+  end;
+end;
+
+-- =============================================================================
+-- P3: commit
+-- =============================================================================
+
+-- reservations a pass did not use go back to the pool
+procedure ReturnReservations(t : Tracker; s : Set);
+var found : boolean;
+begin
+  if trk[t].has_trk then
+    trk[t].has_trk := false;
+    found := false;
+    for x : Tracker do
+      if !found & trk[x].state = TReserved then
+        found := true;
+        if ParkedOn(OnTracker) then
+          Wake(OnTracker, s, true);
+        else
+          trk[x].state := TFree;
+        end;
+      end;
+    end;
+  end;
+  if trk[t].has_wb then
+    trk[t].has_wb := false;
+    wb_resv := false;
+    if ParkedOn(OnWriteBack) then
+      wb_resv := true;
+      Wake(OnWriteBack, s, true);
+    end;
+  end;
+end;
+
+function Available(r : Resource; s : Set; l : Line) : boolean;
+begin
+  switch r
+  case OnTracker:   return FreeTrackers() > 0;
+  case OnWriteBack: return !wbe.valid & !wb_resv;
+  case OnWay:       return exists w : Way do !SfLocked(s, w, l) end;
+  endswitch;
+  return false;
+end;
+
+procedure StageP3(var p : Stage; read : boolean);
+var t : Tracker; l : Line; v : Tracker; found : boolean; b : Line; dropped : boolean;
+begin
+  t := p.trk;
+  l := trk[t].line;
+
+  switch p.action
+  case Link:
+    -- The tail seen at P1 may have completed since, and then nothing would
+    -- wake this pass. It replays instead.
+    if p.tail_wb then
+      if wbe.valid & wbe.line = l & !wbe.has_next then
+        wbe.has_next := true;
+        wbe.next     := t;
+        found := true;
+      else
+        found := false;
+      end;
+    else
+      found := haz[p.tail].valid & haz[p.tail].line = l & !haz[p.tail].has_next;
+      if found then
+        haz[p.tail].has_next := true;
+        haz[p.tail].next     := t;
+      end;
+    end;
+    if found then
+      undefine haz[t];
+      haz[t].valid    := true;
+      haz[t].line     := l;
+      haz[t].owner    := false;
+      haz[t].has_next := false;
+      haz[t].sf_rec   := false;
+      haz[t].slc_rec  := false;
+      trk[t].state := TWaiting;
+    else
+      PushReplay(t);
+    end;
+
+  case Park:
+    -- A resource released after P1 has already sent its wake-up, so the
+    -- pass replays rather than park behind it.
+    if Available(p.waits, p.set, l) then
+      PushReplay(t);
+    else
+      trk[t].waits := p.waits;
+      trk[t].state := TParked;
+      parked[parks] := t;
+      parks := parks + 1;
+    end;
+
+  case Commit:
+    -- dirty SLC victim to the write-back entry
+    if p.slc_victim then
+      if LineBusy(p.slc_vline, t) then error "SLC victim is a line in use"; end;
+      if wbe.valid then error "write-back entry taken twice"; end;
+      wbe.valid    := true;
+      wbe.line     := p.slc_vline;
+      wbe.has_next := false;
+
+      -- The entry locks the SF way of its line while that line stays in the
+      -- SF, since requests waiting behind it hold no record of their own.
+      wbe.sf_rec := false;
+      for w : Way do
+        if p.new_row.sf[w].valid & p.new_row.sf[w].tag = p.slc_vline then
+          wbe.sf_rec := true;
+          wbe.sf_way := w;
+        end;
+      end;
+      trk[t].has_wb := false;
+      wb_resv := false;
+    end;
+
+    -- SF victim to an internal tracker
+    if p.sf_victim then
+      b := p.sf_vline;
+      if exists x : Tracker do haz[x].valid & haz[x].line = b end then
+        error "SF victim is a line in use";
+      end;
+      found := false;
+      if trk[t].has_trk then
+        for x : Tracker do
+          if !found & trk[x].state = TReserved then found := true; v := x; end;
+        end;
+        trk[t].has_trk := false;
+      end;
+      if !found then error "no tracker for the SF victim"; end;
+      undefine trk[v];
+      trk[v].kind    := Victim;
+      trk[v].line    := b;
+      trk[v].has_trk := false;
+      trk[v].has_wb  := false;
+      undefine haz[v];
+      haz[v].valid    := true;
+      haz[v].line     := b;
+      haz[v].has_next := false;
+      haz[v].sf_rec   := false;
+
+      -- The victim may write snooped dirty data into its SLC copy later, so
+      -- the dirty bit is set now.
+      haz[v].slc_rec := p.new_row.slc_valid & p.new_row.slc_tag = b;
+      if haz[v].slc_rec then p.new_row.slc_dirty := true; end;
+
+      -- a write-back entry still holding the line goes first
+      if wbe.valid & wbe.line = b then
+        if wbe.has_next then error "write-back entry already has a waiter"; end;
+        wbe.has_next := true;
+        wbe.next     := v;
+        haz[v].owner := false;
+        trk[v].state := TWaiting;
+      else
+        haz[v].owner := true;
+        trk[v].state := TActive;
+      end;
+    end;
+
+    BankWrite(p.set, p.new_row, read);
+    decided[p.set] := p.new_row;
+
+    dropped := false;
+    if !haz[t].valid then
+      undefine haz[t];
+      haz[t].valid    := true;
+      haz[t].line     := l;
+      haz[t].owner    := true;
+      haz[t].has_next := false;
+    else
+      dropped := (haz[t].sf_rec & !p.sf_rec) | (haz[t].slc_rec & !p.slc_rec);
+    end;
+    haz[t].sf_rec  := p.sf_rec;
+    haz[t].slc_rec := p.slc_rec;
+    if p.sf_rec then haz[t].sf_way := p.sf_way; else undefine haz[t].sf_way; end;
+    trk[t].state := TActive;
+    if dropped then Wake(OnWay, p.set, false); end;
+  endswitch;
+
+  ReturnReservations(t, p.set);
+end;
+
+-- =============================================================================
+-- Clock
+-- =============================================================================
+
+function Interlock(s : Set) : boolean;
+begin
+  return (p1.valid & p1.set = s) | (p2.valid & p2.set = s) | (p3.valid & p3.set = s)
+         | (wbuf.valid & wbuf.set = s);
+end;
+
+function Candidate(t : Tracker) : boolean;
+begin
+  return trk[t].state = TIngress | (replays > 0 & replay[0] = t);
+end;
+
+-- P0 holds off when the bank's write buffer is full and P3 writes this cycle
+function CanLaunch(t : Tracker) : boolean;
+begin
+  return Candidate(t) & !Interlock(SetOf(trk[t].line))
+         & !(wbuf.valid & p3.valid & p3.action = Commit);
+end;
+
+procedure Clock(launch : boolean; pick : Way);
+var n2 : Stage; n3 : Stage;
+begin
+  ClearStage(n2);
+  ClearStage(n3);
+
+  -- P3
+  if p3.valid then StageP3(p3, launch); end;
+  if !launch & wbuf.valid & !(p3.valid & p3.action = Commit) then
+    bank[wbuf.set] := wbuf.row;
+    undefine wbuf;
+    wbuf.valid := false;
+  end;
+
+  -- P2
+  if p2.valid then
+    n3 := p2;
+    StageP2(n3, pick);
+  end;
+
+  -- P1
+  if p1.valid then
+    n2 := p1;
+    StageP1(n2);
+  end;
+
+  ClearStage(p1);
+  p2 := n2;
+  p3 := n3;
+end;
+
+procedure Launch(t : Tracker);
+var s : Set;
+begin
+  s := SetOf(trk[t].line);
+  if !SameRow(bank[s], decided[s]) then
+    error "tags read at P1 miss an earlier decision";
+  end;
+  if trk[t].state = TReplay then PopReplay(); end;
+  trk[t].state := TPipe;
+  p1.valid := true;
+  p1.trk   := t;
+  p1.set   := s;
+  p1.row   := bank[s];
+end;
+
+-- =============================================================================
+-- Start state
+-- =============================================================================
+
+startstate
+begin
+  for s : Set do
+    undefine bank[s];
+    for w : Way do bank[s].sf[w].valid := false; end;
+    bank[s].slc_valid := false;
+    decided[s] := bank[s];
+  end;
+  undefine wbuf;
+  wbuf.valid := false;
+  ClearStage(p1);
+  ClearStage(p2);
+  ClearStage(p3);
+  for t : Tracker do
+    ClearHazard(t);
+    undefine trk[t];
+    trk[t].state := TFree;
+  end;
+  undefine wbe;
+  wbe.valid := false;
+  wb_resv   := false;
+  undefine replay;
+  replays := 0;
+  undefine parked;
+  parks := 0;
+  stopped := false;
+end;
+
+-- =============================================================================
+-- Rules
+-- =============================================================================
+
+ruleset t : Tracker; pick : Way do
+
+  rule "cycle with a launch at P0"
+    CanLaunch(t)
+  ==>
+  begin
+    Clock(true, pick);
+    Launch(t);
+  end;
+
+end;
+
+ruleset pick : Way do
+
+  -- P0 launches whenever a candidate may go
+  rule "cycle without a launch"
+    (p1.valid | p2.valid | p3.valid | wbuf.valid)
+    & !exists t : Tracker do CanLaunch(t) end
+  ==>
+  begin
+    Clock(false, pick);
+  end;
+
+end;
+
+ruleset t : Tracker; l : Line; k : Kind do
+
+  rule "request arrives"
+    !stopped & k != Victim & trk[t].state = TFree
+    & IngressUsed() < NUM_TRACKERS - INTERNAL_TRACKERS
+    & (SetOf(l) = 1 -> k = Read)
+    & ((SetOf(l) = 0 & k = Read) -> SET0_PLAIN_READS)
+  ==>
+  begin
+    undefine trk[t];
+    trk[t].state   := TIngress;
+    trk[t].kind    := k;
+    trk[t].line    := l;
+    trk[t].has_trk := false;
+    trk[t].has_wb  := false;
+  end;
+
+end;
+
+ruleset t : Tracker; dirty : boolean do
+
+  rule "tracker completes its plan"
+    trk[t].state = TActive & (dirty -> (trk[t].kind = Victim & haz[t].slc_rec))
+  ==>
+  var s : Set;
+  begin
+    s := SetOf(haz[t].line);
+
+    -- a victim that collected dirty data writes its SLC copy
+    if dirty & haz[t].slc_rec then
+      if !(decided[s].slc_valid & decided[s].slc_tag = haz[t].line) then
+        error "victim writes an SLC way that lost its line";
+      end;
+      if !decided[s].slc_dirty then error "dirty data written under a clean SLC tag"; end;
+    end;
+    ReleaseTracker(t);
+  end;
+
+end;
+
+rule "write-back entry completes"
+  wbe.valid
+==>
+var s : Set;
+begin
+  s := SetOf(wbe.line);
+  if wbe.has_next then
+    if wbe.sf_rec then
+      haz[wbe.next].sf_rec := true;
+      haz[wbe.next].sf_way := wbe.sf_way;
+    end;
+    HandOver(wbe.next);
+  elsif wbe.sf_rec then
+    Wake(OnWay, s, false);
+  end;
+  undefine wbe;
+  wbe.valid := false;
+  if ParkedOn(OnWriteBack) then
+    wb_resv := true;
+    Wake(OnWriteBack, s, true);
+  end;
+end;
+
+-- =============================================================================
+-- Invariants
+-- =============================================================================
+
+invariant "no SF way holds two lines"
+  forall s : Set do
+    forall w : Way do
+      forall x : Way do
+        (w != x & decided[s].sf[w].valid & decided[s].sf[x].valid)
+          -> decided[s].sf[w].tag != decided[s].sf[x].tag
+      end
+    end
+  end;
+
+invariant "no way is recorded for two lines"
+  forall x : Tracker do
+    forall y : Tracker do
+      (haz[x].valid & haz[y].valid & haz[x].line != haz[y].line
+       & SetOf(haz[x].line) = SetOf(haz[y].line))
+        -> (!(haz[x].sf_rec & haz[y].sf_rec & haz[x].sf_way = haz[y].sf_way)
+            & !(haz[x].slc_rec & haz[y].slc_rec))
+    end
+  end;
+
+invariant "a write-back record names the line in that way"
+  (wbe.valid & wbe.sf_rec)
+    -> (!decided[SetOf(wbe.line)].sf[wbe.sf_way].valid
+        | decided[SetOf(wbe.line)].sf[wbe.sf_way].tag = wbe.line);
+
+invariant "a way record names the line in that way"
+  forall x : Tracker do
+    (haz[x].valid & haz[x].sf_rec)
+      -> (!decided[SetOf(haz[x].line)].sf[haz[x].sf_way].valid
+          | decided[SetOf(haz[x].line)].sf[haz[x].sf_way].tag = haz[x].line)
+  end;
+
+invariant "a line never has two owners"
+  forall l : Line do Owners(l) <= 1 end;
+
+invariant "every chain has an owner"
+  forall l : Line do
+    (exists x : Tracker do haz[x].valid & haz[x].line = l end) -> Owners(l) = 1
+  end;
+
+-- Once requests stop, the slice must drain. A state that has work left and
+-- no rule to fire is reported by the deadlock check.
+rule "requests stop"
+  !stopped
+==>
+begin
+  stopped := true;
+end;
+
+rule "drained"
+  stopped & Quiet()
+==>
+begin
+  stopped := true;
+end;

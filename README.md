@@ -81,6 +81,7 @@ Each figure names the target that produced it. Timing and size come from
 | Worst slack at 2.22 ns, full build | 0 ps | -2,418 ps | `make synth` |
 | Reduced build size | | 627,860 cells, 92,720 flops, 83 macros | `make synth` |
 | Full build size | | 1,595,333 cells, 224,429 flops, 347 macros | `make synth` |
+| Murphi message and pipeline models, four configurations | no error, each under 300 s | no error, 7.8 to 12.0 million states, 118 to 268 s | `make model` |
 
 ## Known issues
 
@@ -99,4 +100,6 @@ Each line gives the issue and its reason.
 11. The error responder has no time-out, so a node that never sends the write data it owes blocks rx_req.
 12. The limit of persistent-memory region 1 cannot be set to the top of the address space, so its last line is not persistent.
 13. Coverage and formal targets are not built yet.
-14. The mutants of th_tracker, th_mem, th_ingress and th_home are drawn but not yet run in CI.
+14. The pipeline model's rule that a write-back entry records its line's SF way (doc/protocol_model.rst, rule 12) is not in the RTL: th_hazard compares an SF victim with every entry instead, which does not lock the SF way of a line whose chain is a write-back entry followed by waiters, so a victim choice can fall on that line before the first waiter replays. This can break single-writer/multiple-reader for that line and needs the record in th_hazard.
+15. The directed tests that doc/protocol_model.rst section 7 derives from the model's counterexamples are not written yet.
+16. The mutants of th_tracker, th_mem, th_ingress and th_home are drawn but not yet run in CI.
