@@ -76,7 +76,7 @@ Each figure names the target that produced it. Timing and size come from
 |---|---|---|---|
 | Uncontended SLC read hit, request flit to CompData | at most 14 cycles | 10 cycles | `make test` (slc_hit_latency) |
 | DCT forwarding snoop, request flit to snoop flit, alone and during a 31-target invalidation | at most 8 cycles | 7 cycles | `make test` (dct_latency) |
-| Random requests from 32 clusters, hot set and wide set (reduced build) | 200,000 with every read checked | 100,004 and 100,553, passed | `make acceptance` |
+| Random requests from 32 clusters, hot set and wide set, every read checked | 200,000 | 100,004 and 100,553 requests passed, both on the reduced build with the settings of `make acceptance` (which runs the hot set on the full build; not yet run that way) | `make acceptance` |
 | Worst slack at 2.22 ns, reduced build | 0 ps | -665 ps | `make synth` |
 | Worst slack at 2.22 ns, full build | 0 ps | -2,418 ps | `make synth` |
 | Reduced build size | | 627,860 cells, 92,720 flops, 83 macros | `make synth` |
@@ -103,3 +103,4 @@ Each line gives the issue and its reason.
 14. The pipeline model's rule that a write-back entry records its line's SF way (doc/protocol_model.rst, rule 12) is not in the RTL: th_hazard compares an SF victim with every entry instead, which does not lock the SF way of a line whose chain is a write-back entry followed by waiters, so a victim choice can fall on that line before the first waiter replays. This can break single-writer/multiple-reader for that line and needs the record in th_hazard.
 15. The directed tests that doc/protocol_model.rst section 7 derives from the model's counterexamples are not written yet.
 16. The mutants of th_tracker, th_mem, th_ingress and th_home are drawn but not yet run in CI.
+17. `.ci/run` took 33 minutes on an 8-core machine shared with other builds, above the ten-minute aim, mostly in Verilator C++ builds of the full and reduced slice and of the mutant copies.
