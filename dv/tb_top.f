@@ -1,3 +1,4 @@
++incdir+dv/top/tests
 dv/model/th_ref_pkg.sv
 dv/top/th_tb_link_mesh.sv
 dv/top/th_tb_cluster.sv

@@ -1472,6 +1472,22 @@ module tb_th_home
   endtask
 
   // ---------------------------------------------------------------------------
+  // Test groups in their own files
+  // ---------------------------------------------------------------------------
+
+`include "th_tests_flow.svh"
+`include "th_tests_model.svh"
+`include "th_tests_feature.svh"
+
+  task automatic run_group_test(string name);
+    bit found;
+    run_flow_test(name, found);
+    if (!found) run_model_test(name, found);
+    if (!found) run_feature_test(name, found);
+    if (!found) $fatal(1, "unknown test %s", name);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
 
@@ -1514,7 +1530,7 @@ module tb_th_home
       "err_single":           test_err_single();
       "dct_latency":          test_dct_latency();
       "ru_sharers":           test_ru_sharers();
-      default:                $fatal(1, "unknown test %s", test_name);
+      default:                run_group_test(test_name);
     endcase
   end
 
