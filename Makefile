@@ -8,9 +8,13 @@ FULL_TOP    := th_home
 REDUCED_TOP := th_home_reduced
 export TMPDIR := /tmp
 
-.PHONY: ci lint lint-verilator lint-slang test elab mutants mutants-all acceptance model synth clean
+.PHONY: ci lint lint-verilator lint-slang test elab elab-full elab-reduced mutants mutants-all acceptance model synth clean
 
-ci: lint test elab mutants
+# Lint, elaboration and the test lists share the machine; mutants follow so
+# that their builds do not compete with the test builds.
+ci:
+	$(MAKE) --no-print-directory -j5 lint-verilator lint-slang elab-full elab-reduced test
+	$(MAKE) --no-print-directory mutants
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the full and reduced builds
@@ -56,10 +60,15 @@ acceptance:
 ELAB_CHECKS := proc; check -assert; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
 
-elab:
+elab: elab-full elab-reduced
+
+elab-full:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/full.log \
 	  -p 'read_slang -f rtl/th_home.f --top $(FULL_TOP); hierarchy -top $(FULL_TOP); $(ELAB_CHECKS)'
+
+elab-reduced:
+	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/reduced.log \
 	  -p 'read_slang -f rtl/th_home_reduced.f --top $(REDUCED_TOP); hierarchy -top $(REDUCED_TOP); $(ELAB_CHECKS)'
 
