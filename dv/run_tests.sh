@@ -12,6 +12,14 @@ cd "$root"
 
 vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
         --x-assign unique --x-initial unique -Irtl -j 2)
+# Compiler cache where installed. Mutant copies differ by one line, so most
+# of their generated C++ is found in the cache.
+if command -v ccache >/dev/null && [[ -z ${OBJCACHE:-} ]]; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-${TMPDIR:-/tmp}/th_ccache}
+  export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-8G}
+fi
+
 reduced=(-GNUM_TRACKERS=32 -GINTERNAL_TRACKERS=4 -GWB_ENTRIES=16
          -GSF_SETS=512 -GSLC_SETS=256)
 
