@@ -485,7 +485,8 @@ Value           Meaning
                 every downstream request, and therefore as the DBID in a
                 subordinate's DMT CompData, so that the requester's CompAck
                 reaches the downstream table
-0xFF            DBID of the error responder (section 3)
+0xFF            DBID of the error responder (section 3), in its Comp and
+                CompDBIDResp alike
 ==============  ==============================================================
 
 The field rules of every message are given in the following table. R is the
@@ -661,11 +662,16 @@ owner (DCT), dirty or clean snoop data returned to the slice, the SLC, then
 memory. A memory read uses DMT when all of the following hold, and otherwise
 goes through the slice: DMT is enabled, the read does not allocate in the SLC,
 R set ExpCompAck, the request is not a ReadNoSnp with Excl, the grant is UC
-or I, and every snoop of the flow has been answered. A once read or ReadNoSnp without ExpCompAck that would
+or I, the read is not the fallback of a shared or once read, and every snoop
+of the flow has been answered. A once read or ReadNoSnp without ExpCompAck that would
 use DMT uses Sep instead. Dirty data returned to a shared or once read is
 written to the SLC copy if the line is an SLC hit, otherwise written down.
 Dirty data returned to a unique read is handed to R with grant UD and not
-written. A read allocates in the SLC only on a miss and only when its class
+written. A once read or ReadNoSnp served by DMT receives the subordinate's
+CompData with Resp UC and keeps no copy, because its grant is I. A requester
+whose MakeReadUnique completes while it still holds its copy keeps its own
+bytes and ignores the CompData bytes. It ends in UD if its copy was SD or UD,
+otherwise in UC. A read allocates in the SLC only on a miss and only when its class
 is enabled (section 8). An allocated way is filled with the line the
 requester receives.
 
@@ -786,7 +792,10 @@ written (SLC written, or the downstream write accepted and its data sent). A
 stash snoop is sent only when StashNIDValid is 1, StashNID is a cluster and
 StashNID is not R. The stash target answers SnpResp and keeps its state. The
 response flit has no data-pull field, so a target that wants the line sends
-its own read. The SLC copy is unchanged by every dataless request.
+its own read. The SLC copy is unchanged by every dataless request. A
+requester whose copy was invalidated while its CleanUnique was in flight ends
+in I when the Comp arrives. The SF may still list it as owner, which keeps the
+SF a superset.
 
 4.4 Cache maintenance
 ---------------------
@@ -812,7 +821,9 @@ MakeInvalid              SnpMakeInvalid       Dropped                      SF en
 =======================  ===================  ===========================  =================
 
 CleanShared, CleanInvalid and MakeInvalid complete with one Comp when every
-snoop is answered and any write is accepted. The persistent CMOs send
+snoop is answered and any write is accepted. Every Comp, CompPersist and
+Persist that ends a CMO carries Resp I, and RespErr OK unless the flow passes
+on a subordinate error. The persistent CMOs send
 CleanSharedPersistSep to S after the write of dirty data has been accepted
 (or at once when there is none). CleanSharedPersist then completes with one
 Comp after both CompCMO and Persist from S. CleanSharedPersistSep completes
@@ -1049,10 +1060,11 @@ AtomicStore, AtomicLoad and AtomicSwap the operand occupies bytes Addr[5:0]
 to Addr[5:0]+Size-1. For AtomicCompare of outbound size N (2 to 32 bytes),
 the window is the N bytes starting at Addr[5:0] rounded down to a multiple of
 N. The compare value occupies the N/2 bytes at Addr[5:0], and the swap value
-occupies the other half of the window. The memory is replaced by the swap
-value when the N/2 bytes at Addr equal the compare value. In CompData the old
-value occupies the inbound window (Size bytes at Addr, or N/2 bytes at Addr
-for AtomicCompare) with its byte enables set. Bytes and byte enables outside
+occupies the other half of the window. When the N/2 bytes at Addr equal the
+compare value, the swap value is written into those N/2 bytes, and the other
+half of the window is never written. In CompData the old value occupies
+the inbound window (Size bytes at Addr, or N/2 bytes at Addr for
+AtomicCompare) with its byte enables set. Bytes and byte enables outside
 the inbound window carry no meaning. For example, a 16-byte AtomicCompare at
 offset 0x28 has its window at 0x20 to 0x2F, compare data at 0x28 to 0x2F and
 swap data at 0x20 to 0x27.
@@ -1064,17 +1076,22 @@ Snoopable exclusive loads (ReadClean, ReadNotSharedDirty, ReadShared,
 ReadPreferUnique with Excl) run as ordinary reads and answer RespErr OK. A
 snoopable exclusive store (CleanUnique or MakeReadUnique with Excl) passes
 when the SF lists R at the pass. A passing store runs its normal flow and
-answers EXOK. A failing CleanUnique answers Comp with OK, sends no snoops and
-changes nothing. A failing MakeReadUnique runs as a ReadShared and answers
+answers EXOK. A failing CleanUnique answers Comp with Resp I and RespErr OK, sends
+no snoops and changes nothing. A passing MakeReadUnique or CleanUnique uses
+neither DCT nor DMT: its snoops do not forward, dirty data returns to the
+slice, and every response to R comes from the slice and carries EXOK. A failing MakeReadUnique runs as a ReadShared and answers
 OK.
 
 The non-snoopable monitor has one entry per LPID. ReadNoSnp with Excl sets
 its LPID's entry to the line and answers EXOK. It never uses DMT or Sep.
 WriteNoSnpFull or WriteNoSnpPtl with Excl passes when its LPID's entry holds
 the line. It answers EXOK and runs as a non-DWT write. A failing store
-answers OK, takes its data and drops it. Every write that changes a line
-(any write, copy-back data, atomic or passing exclusive store) clears the
-entries of all other LPIDs that hold that line.
+answers OK, takes its data and drops it. A passing store clears every entry
+that holds the line, its own included, so a second store needs a new
+exclusive ReadNoSnp. Every write that can change a line clears the entries
+of all other LPIDs that hold that line: requester write data and zero writes,
+copy-back data passed dirty (UD_PD or SD_PD), atomics and passing exclusive
+stores. Copy-back data in a clean state or I does not clear them.
 
 4.12 Back-invalidation
 ----------------------
@@ -1151,9 +1168,10 @@ waiting for its own outstanding requests,    otherwise wait on each other
 including a copy-back of the same line
 A cluster with a copy-back in flight         The slice never updates tags
 answers every snoop of that line with        from responses, and the SF
-SnpResp I, or SnpRespData I_PD (or           must stay a superset
-SnpRespDataPtl I_PD) from its copy-back
-data, and goes to I
+SnpResp I, or SnpRespData I_PD (or           must stay a superset.
+SnpRespDataPtl I_PD) from its copy-back      SnpMakeInvalid needs no data,
+data, and goes to I. SnpMakeInvalid is       because the requester writes
+always answered with SnpResp I               the whole line
 A copy-back sent after the line was          The slice drops it
 invalidated carries CopyBackWrData with
 Resp I and no byte enabled
@@ -1443,6 +1461,8 @@ SF hit with no hazard, from the request flit     At most 8 cycles
 valid on rx_req to the forwarding snoop valid
 on tx_snp, alone and during a 32-target
 broadcast
+SLC read hit that is not retried, under any     At most 160 cycles (H of
+load, from request flit to CompData             section 7.3)
 50/50 read/write mix on the SLC-resident         At least 0.85 lines per cycle
 workload
 Longest wait from the first RetryAck of a        At most 1,500 cycles
