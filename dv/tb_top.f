@@ -1,5 +1,6 @@
 +incdir+dv/top/tests
 dv/model/th_ref_pkg.sv
+dv/model/th_ref_feature_pkg.sv
 dv/top/th_tb_link_mesh.sv
 dv/top/th_tb_cluster.sv
 dv/top/th_tb_subordinate.sv
