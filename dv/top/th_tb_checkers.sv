@@ -291,6 +291,143 @@ module th_tb_checkers
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Snoop-filter superset at random cycles
+  // ---------------------------------------------------------------------------
+
+  // The SF row is written at P3 to its final state, so a cluster that holds
+  // a line must be listed at every cycle except in two windows. While its
+  // own copy-back or eviction is open, the pass has already removed it. After
+  // a P3 that decided an invalidating snoop to it, the snoop may still be
+  // queued or on the link. A missing bit is excused at once in the first
+  // window or while such a snoop is in flight, and otherwise only if such a
+  // snoop leaves the slice within sf_snoop_window cycles of the check.
+  typedef struct {
+    line_addr_t addr;
+    int         cluster;
+    longint     at;
+  } sf_pending_t;
+
+  bit          sf_random_enabled;
+  int          sf_snoop_window;
+  int          sf_random_checks = 0;
+  int          sf_random_lines = 0;
+  int          sf_random_excused = 0;
+  longint      sf_next_check;
+  int          sf_inval_flight [line_addr_t] [NUM_CLUSTERS];
+  longint      sf_inval_sent   [line_addr_t] [NUM_CLUSTERS];
+  sf_pending_t sf_pending      [$];
+
+  initial begin
+    sf_random_enabled = $test$plusargs("SF_RANDOM_CHECK");
+    if (!$value$plusargs("SF_SNOOP_WINDOW=%d", sf_snoop_window)) sf_snoop_window = 5000;
+    sf_next_check = 0;
+  end
+
+  function automatic logic sf_invalidating(snp_opcode_e opcode);
+    return opcode inside {SNP_UNIQUE, SNP_UNIQUE_FWD, SNP_CLEAN_INVALID, SNP_MAKE_INVALID,
+                          SNP_UNIQUE_STASH, SNP_MAKE_INVALID_STASH};
+  endfunction
+
+  function automatic logic sf_copy_back_open(int c, line_addr_t addr);
+    req_opcode_e opcode;
+    if (!tb_th_home.u_cluster.line_busy(c, addr)) return 1'b0;
+    opcode = tb_th_home.u_cluster.txn[c][tb_th_home.u_cluster.busy[c][addr]].req.opcode;
+    return is_copy_back(opcode) || opcode == REQ_EVICT;
+  endfunction
+
+  function automatic logic sf_snoop_flying(int c, line_addr_t addr);
+    if (!sf_inval_flight.exists(addr)) return 1'b0;
+    return sf_inval_flight[addr][c] > 0;
+  endfunction
+
+  function automatic void check_sf_now();
+    if (!ARRAYS_CONNECTED) $fatal(1, "SF random-cycle check: SF tag arrays not reachable");
+    foreach (cluster_state[addr]) begin
+      presence_t held;
+      presence_t listed;
+      held = holders(addr);
+      if (held == '0) continue;
+      if (sf_way(addr, listed) < 0) listed = '0;
+      sf_random_lines++;
+      for (int c = 0; c < clusters; c++) begin
+        if (!held[c] || listed[c]) continue;
+        if (sf_copy_back_open(c, addr) || sf_snoop_flying(c, addr)) begin
+          sf_random_excused++;
+          continue;
+        end
+        sf_pending.push_back('{addr: addr, cluster: c, at: i_cycle});
+      end
+    end
+    sf_random_checks++;
+  endfunction
+
+  // Pending misses are settled by an invalidating snoop sent at or after the
+  // check, or fail once the window has passed.
+  function automatic void settle_sf_pending();
+    sf_pending_t still[$];
+    foreach (sf_pending[i]) begin
+      sf_pending_t p;
+      p = sf_pending[i];
+      if (sf_inval_sent.exists(p.addr) && sf_inval_sent[p.addr][p.cluster] >= p.at) begin
+        sf_random_excused++;
+        continue;
+      end
+      if (i_cycle - p.at > longint'(sf_snoop_window))
+        $fatal(1, "SF superset at cycle %0d: cluster %0d holds line %h, the SF does not list it, and no invalidating snoop followed within %0d cycles",
+               p.at, p.cluster, p.addr, sf_snoop_window);
+      still.push_back(p);
+    end
+    sf_pending = still;
+  endfunction
+
+  function automatic void sf_track_snoops();
+    snp_flit_t sent;
+    sent = snp_flit_t'(tb_th_home.tx_snp_flit);
+    if (tb_th_home.tx_snp_flitv && is_cluster(sent.tgt_id) && sf_invalidating(sent.opcode)) begin
+      if (!sf_inval_flight.exists(sent.addr))
+        for (int c = 0; c < clusters; c++) begin
+          sf_inval_flight[sent.addr][c] = 0;
+          sf_inval_sent[sent.addr][c]   = -1;
+        end
+      sf_inval_flight[sent.addr][sent.tgt_id]++;
+      sf_inval_sent[sent.addr][sent.tgt_id] = i_cycle;
+    end
+    for (int c = 0; c < clusters; c++) begin
+      snp_flit_t got;
+      if (!tb_th_home.cl_snp_valid_in[c]) continue;
+      got = snp_flit_t'(tb_th_home.cl_snp_flit_in[c]);
+      if (sf_invalidating(got.opcode) && sf_inval_flight.exists(got.addr) &&
+          sf_inval_flight[got.addr][c] > 0)
+        sf_inval_flight[got.addr][c]--;
+    end
+  endfunction
+
+  function automatic void start_sf_random_check();
+    sf_random_enabled = 1'b1;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sf_pending.delete();
+      sf_inval_flight.delete();
+      sf_inval_sent.delete();
+    end else if (sf_random_enabled) begin
+      if (i_cycle >= sf_next_check) begin
+        check_sf_now();
+        sf_next_check = i_cycle + longint'($urandom_range(400, 40));
+      end
+      sf_track_snoops();
+      if (sf_pending.size() > 0) settle_sf_pending();
+    end
+  end
+
+  final begin
+    if (sf_random_enabled)
+      $display("SF random-cycle check: %0d checks over %0d lines, %0d misses excused, %0d open",
+               sf_random_checks, sf_random_lines, sf_random_excused, sf_pending.size());
+  end
+
+  // ---------------------------------------------------------------------------
   // Final image
   // ---------------------------------------------------------------------------
 

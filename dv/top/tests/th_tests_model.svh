@@ -2,9 +2,768 @@
 // th_tests_model.svh : model counterexample and review-case tests
 // =============================================================================
 
+  // ---------------------------------------------------------------------------
+  // Port records of watched lines
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    longint at;
+    int     target;
+    int     opcode;
+  } model_snoop_t;
+
+  typedef struct {
+    longint at;
+    line_t  data;
+  } model_write_t;
+
+  bit           model_watch      [line_addr_t];
+  model_snoop_t model_snoops     [line_addr_t] [$];
+  model_write_t model_mem_writes [line_addr_t] [$];
+  line_t        model_mem_last   [line_addr_t];
+  longint       model_req_at     [line_addr_t] [NUM_CLUSTERS];
+  resp_state_e  model_cb_resp    [NUM_CLUSTERS];
+  line_be_t     model_cb_be      [NUM_CLUSTERS];
+  int           model_cb_count   [NUM_CLUSTERS];
+
+  logic         dirty_scratch;
+
+  initial begin
+    for (int c = 0; c < num_clusters; c++) model_cb_count[c] = 0;
+  end
+
+  task automatic model_watch_line(line_addr_t addr);
+    model_watch[addr] = 1'b1;
+    model_snoops[addr].delete();
+    model_mem_writes[addr].delete();
+    model_mem_last[addr] = u_sub.peek(addr);
+    for (int c = 0; c < num_clusters; c++) model_req_at[addr][c] = -1;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      snp_flit_t s;
+      req_flit_t r;
+      dat_flit_t d;
+      s = snp_flit_t'(tx_snp_flit);
+      r = req_flit_t'(rx_req_flit);
+      d = dat_flit_t'(rx_dat_flit);
+      if (tx_snp_flitv && model_watch.exists(s.addr))
+        model_snoops[s.addr].push_back('{at: cycle, target: int'(s.tgt_id), opcode: int'(s.opcode)});
+      if (rx_req_flitv && is_cluster(r.src_id) && model_watch.exists(r.addr[PA_W-1:LINE_OFFSET_W]))
+        model_req_at[r.addr[PA_W-1:LINE_OFFSET_W]][r.src_id] = cycle;
+      if (rx_dat_flitv && d.opcode == DAT_COPY_BACK_WR_DATA && is_cluster(d.src_id)) begin
+        model_cb_resp[d.src_id] = d.resp;
+        model_cb_be[d.src_id]   = d.be;
+        model_cb_count[d.src_id]++;
+      end
+      foreach (model_watch[addr]) begin
+        line_t now;
+        now = u_sub.peek(addr);
+        if (now != model_mem_last[addr]) begin
+          model_mem_writes[addr].push_back('{at: cycle, data: now});
+          model_mem_last[addr] = now;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+
+  // A line in the given SLC set whose SF set differs from the SLC set index,
+  // so it fills SLC ways without taking SF ways of that set.
+  function automatic line_addr_t slc_only_line(int set, int tag);
+    return sf_line(set + int'(SLC_SETS), tag);
+  endfunction
+
+  task automatic model_delay(int c, int cycles);
+    cmd_t value;
+    value       = cmd(CMD_DELAY, '0);
+    value.delay = cycles;
+    u_cluster.push_cmd(c, value);
+  endtask
+
+  task automatic case_fail(string what);
+    $fatal(1, "%s: %s", test_name, what);
+  endtask
+
+  function automatic int model_first_snoop(line_addr_t addr, int target, longint after);
+    foreach (model_snoops[addr][i])
+    if (model_snoops[addr][i].at > after && model_snoops[addr][i].opcode == int'(SNP_CLEAN_INVALID) &&
+        (target < 0 || model_snoops[addr][i].target == target))
+      return i;
+    return -1;
+  endfunction
+
+  // Fill the other ways of an SLC set with clean lines. The reads run
+  // together and the write-evicts one at a time, so the SLC line placed
+  // before them is the least recently used.
+  task automatic model_fill_slc(int set, int count, int first_tag);
+    for (int t = 0; t < count; t++) run(1 + (t % 8), CMD_READ_SHARED, slc_only_line(set, first_tag + t));
+    wait_quiet(20000);
+    for (int t = 0; t < count; t++) begin
+      run(1 + (t % 8), CMD_WRITE_EVICT_FULL, slc_only_line(set, first_tag + t));
+      wait_quiet(5000);
+    end
+  endtask
+
+  // Fill the other ways of an SF set with lines that clusters keep
+  task automatic model_fill_sf(int set, int count, int first_tag, int first_cluster);
+    for (int t = 0; t < count; t++)
+    run((first_cluster + t) % num_clusters, CMD_READ_SHARED, sf_line(set, first_tag + t));
+    wait_quiet(20000);
+  endtask
+
+  // Take the other ways of an SF set with reads that a slow subordinate (a
+  // long +SUB_READ_MIN) holds open, so the one line left is the only victim
+  task automatic model_lock_sf(int set, int count, int first_tag, int first_cluster);
+    for (int t = 0; t < count; t++)
+    run((first_cluster + t) % num_clusters, CMD_READ_SHARED, sf_line(set, first_tag + t));
+    repeat (100) @(posedge clk);
+    if (model_open_from(first_cluster, count) != count)
+      case_fail($sformatf("%0d of %0d locking reads open; the test needs a long +SUB_READ_MIN",
+                          model_open_from(first_cluster, count), count));
+  endtask
+
+  function automatic int model_open_from(int first_cluster, int count);
+    int busy_count = 0;
+    for (int t = 0; t < count; t++)
+    if (!u_cluster.idle((first_cluster + t) % num_clusters)) busy_count++;
+    return busy_count;
+  endfunction
+
+  task automatic model_expect_slc(line_addr_t addr, logic dirty, line_t data, string what);
+    logic         held_dirty;
+    line_poison_t poison;
+    int           way;
+    way = u_check.slc_way(addr, held_dirty);
+    if (way < 0) case_fail($sformatf("%s: line %h not in the SLC", what, addr));
+    if (held_dirty != dirty)
+      case_fail($sformatf("%s: SLC copy of %h is %s", what, addr, held_dirty ? "dirty" : "clean"));
+    if (u_check.slc_line(addr, way, poison) != data)
+      case_fail($sformatf("%s: SLC copy of %h differs from the model", what, addr));
+  endtask
+
+  // Push a line out of the SLC with dirty copy-backs to its SLC set from
+  // other SF sets.
+  task automatic model_evict_slc(line_addr_t addr, int first_tag);
+    logic dirty;
+    for (int t = 0; t < conflicts && u_check.slc_way(addr, dirty) >= 0; t++)
+      make_slc_dirty(24 + (t % 6), slc_only_line(u_check.slc_set_of(addr), first_tag + t));
+    if (u_check.slc_way(addr, dirty) >= 0)
+      case_fail($sformatf("line %h still in the SLC after %0d conflicts", addr, conflicts));
+  endtask
+
+  task automatic model_expect_memory(line_addr_t addr, string what);
+    if (u_sub.peek(addr) != current_data(addr))
+      case_fail($sformatf("%s: memory line %h differs from the model", what, addr));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Write-back entry and back-invalidation of one line
+  // ---------------------------------------------------------------------------
+
+  // Line X is dirty in the SLC with an old value while cluster 0 holds it UD
+  // with a newer one. Both arrays of its set are full with X least recently
+  // used. A copy-back into the SLC set pushes X to the write-back pool, and a
+  // read miss in the SF set, delay cycles later, takes X's SF way. The old
+  // value must reach memory before the back-invalidation's data. Returns 1
+  // when the miss arrived before the old value was written.
+  task automatic model_wb_then_bi(int set, int delay, output bit reached);
+    line_addr_t x;
+    line_addr_t y;
+    line_addr_t z;
+    line_t      old_value;
+    line_t      new_value;
+    int         snoop;
+    int         old_at;
+    int         new_at;
+    x = sf_line(set, 1);
+    y = sf_line(set, 60);
+    z = slc_only_line(set, 50);
+
+    make_slc_dirty(0, x);
+    old_value = current_data(x);
+    run(0, CMD_READ_SHARED, x);
+    run(0, CMD_STORE, x);
+    wait_quiet(5000);
+    expect_state(0, x, CS_UD);
+    new_value = current_data(x);
+    model_fill_slc(set, slc_ways_of() - 1, 10);
+    run(30, CMD_READ_SHARED, z);
+    run(30, CMD_STORE, z);
+    wait_quiet(5000);
+    model_lock_sf(set, sf_ways - 1, 10, 9);
+
+    model_watch_line(x);
+    model_watch_line(y);
+    run(30, CMD_WRITE_BACK_FULL, z);
+    model_delay(31, delay);
+    run(31, CMD_READ_SHARED, y);
+    wait_quiet(20000);
+
+    snoop  = model_first_snoop(x, 0, 0);
+    old_at = -1;
+    new_at = -1;
+    foreach (model_mem_writes[x][i]) begin
+      if (model_mem_writes[x][i].data == old_value && old_at < 0) old_at = i;
+      if (model_mem_writes[x][i].data == new_value) new_at = i;
+    end
+    $display("%s: set %0d delay %0d: snoop of X %s, memory writes of X %0d (old at %0d, new at %0d)",
+             test_name, set, delay, snoop >= 0 ? "seen" : "not seen", model_mem_writes[x].size(),
+             old_at, new_at);
+    if (new_at >= 0 && old_at > new_at)
+      case_fail($sformatf("set %0d: the old SLC value of %h reached memory after the newer one",
+                           set, x));
+    reached = snoop >= 0 && old_at >= 0 && new_at >= 0 &&
+        model_req_at[y][31] < model_mem_writes[x][old_at].at;
+
+    if (reached && u_check.slc_way(x, dirty_scratch) < 0 && u_cluster.peek_state(0, x) == CS_I)
+      model_expect_memory(x, "after the write-back and the back-invalidation");
+    run_wait(2, CMD_READ_SHARED, x);
+    wait_quiet(20000);
+  endtask
+
+  function automatic int slc_ways_of();
+    return u_check.slc_ways;
+  endfunction
+
+  // protocol_model.rst 7.1
+  task automatic test_model_wb_victim();
+    bit reached;
+    wait_first_credit();
+    model_wb_then_bi(41, 3, reached);
+    if (!reached) case_fail("the miss did not arrive while the write-back of X was in flight");
+    finish();
+  endtask
+
+  // R15: the same race over several sets and miss delays
+  task automatic test_r15_bi_wb_inflight();
+    bit reached;
+    int count;
+    wait_first_credit();
+    count = 0;
+    for (int round = 0; round < 6; round++) begin
+      model_wb_then_bi(70 + 2 * round, round, reached);
+      if (reached) count++;
+    end
+    $display("%s: %0d of 6 rounds had the miss arrive during the write-back", test_name, count);
+    if (count == 0) case_fail("no round reached the race");
+    finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Copy-back losing its data to a snoop
+  // ---------------------------------------------------------------------------
+
+  // Cluster 1 holds X UD and writes it back while cluster 2's ReadShared,
+  // sent a few cycles earlier, snoops it. Cluster 1 answers from its
+  // copy-back (SnpRespData I_PD), and its CopyBackWrData must then carry
+  // state I with no bytes. slc_kind: 0 no SLC copy, 1 clean copy, 2 dirty.
+  task automatic model_declined_copy_back(line_addr_t x, int slc_kind, int first_tag);
+    line_t value;
+    int    cb_flits;
+    if (slc_kind == 1) make_slc_clean(5, x);
+    if (slc_kind == 2) make_slc_dirty(5, x);
+    run(1, CMD_READ_SHARED, x);
+    run(1, CMD_STORE, x);
+    wait_quiet(5000);
+    expect_state(1, x, CS_UD);
+    value  = current_data(x);
+    cb_flits = model_cb_count[1];
+
+    run(2, CMD_READ_SHARED, x);
+    model_delay(1, 4);
+    run(1, CMD_WRITE_BACK_FULL, x);
+    wait_quiet(20000);
+
+    if (model_cb_count[1] != cb_flits + 1)
+      case_fail($sformatf("%0d copy-back data flits from cluster 1", model_cb_count[1] - cb_flits));
+    if (model_cb_resp[1] != RESP_I || model_cb_be[1] != '0)
+      case_fail($sformatf("copy-back data Resp %0d, expected I with no bytes (snoop not first)",
+                           model_cb_resp[1]));
+    expect_state(1, x, CS_I);
+    if (current_data(x) != value) case_fail("the model lost the owner's store");
+
+    // the owner's value is now in the SLC (allocated or updated) or memory
+    if (slc_kind == 0) begin
+      run_wait(3, CMD_READ_SHARED, x);
+      expect_source(3, HOME, "SLC copy filled from memory after a copy-back in state I");
+    end else begin
+      model_expect_slc(x, 1'b1, value, "dirty snoop data into the SLC copy");
+      run_wait(3, CMD_READ_SHARED, x);
+      expect_source(3, HOME, "SLC hit after the declined forward");
+    end
+    run_wait(3, CMD_EVICT, x);
+    run_wait(2, CMD_EVICT, x);
+    model_evict_slc(x, first_tag);
+    model_expect_memory(x, "after the SLC copy was evicted");
+    run_wait(4, CMD_READ_SHARED, x);
+  endtask
+
+  // protocol_model.rst 7.2
+  task automatic test_model_cb_state_i();
+    wait_first_credit();
+    model_declined_copy_back(BASE + 42'h6100, 0, 100);
+    finish();
+  endtask
+
+  // protocol_model.rst 7.4: dirty snoop data into a clean SLC copy
+  task automatic test_model_dct_clean_slc();
+    wait_first_credit();
+    model_declined_copy_back(BASE + 42'h6200, 1, 100);
+    finish();
+  endtask
+
+  // R16: copy-back after a snoop took the line, with no, a clean and a
+  // dirty SLC copy
+  task automatic test_r16_copy_back_state_i();
+    wait_first_credit();
+    model_declined_copy_back(BASE + 42'h6300, 0, 100);
+    model_declined_copy_back(BASE + 42'h6301, 1, 200);
+    model_declined_copy_back(BASE + 42'h6302, 2, 300);
+    finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Back-invalidation of a dirty line with a clean SLC copy
+  // ---------------------------------------------------------------------------
+
+  // Cluster 1 holds X UD over a clean SLC copy. New lines of X's SF set are
+  // read until X is chosen as victim. The victim flow must write cluster 1's
+  // data into the SLC copy and mark it dirty.
+  task automatic model_bi_into_clean(int set);
+    line_addr_t x;
+    line_t      value;
+    int         tag;
+    x = sf_line(set, 1);
+    make_slc_clean(5, x);
+    run(1, CMD_READ_SHARED, x);
+    run(1, CMD_STORE, x);
+    wait_quiet(5000);
+    value = current_data(x);
+    model_fill_sf(set, sf_ways - 1, 10, 8);
+    tag = 100;
+    while (u_cluster.peek_state(1, x) != CS_I && tag < 100 + 2 * sf_ways) begin
+      run(8 + (tag % 16), CMD_READ_SHARED, sf_line(set, tag));
+      wait_quiet(5000);
+      tag++;
+    end
+    if (u_cluster.peek_state(1, x) != CS_I)
+      case_fail($sformatf("line %h never chosen as SF victim", x));
+    model_expect_slc(x, 1'b1, value, "back-invalidation data into the clean SLC copy");
+    model_evict_slc(x, 200);
+    model_expect_memory(x, "after the SLC copy was evicted");
+    run_wait(2, CMD_READ_SHARED, x);
+  endtask
+
+  // protocol_model.rst 7.5
+  task automatic test_model_bi_clean_slc();
+    wait_first_credit();
+    model_bi_into_clean(45);
+    finish();
+  endtask
+
+  // R19: DCT fallback and back-invalidation returning dirty data into a
+  // clean SLC copy, then eviction
+  task automatic test_r19_dirty_into_clean();
+    wait_first_credit();
+    model_declined_copy_back(BASE + 42'h6400, 1, 300);
+    model_bi_into_clean(47);
+    finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Woken requests in a full SF set
+  // ---------------------------------------------------------------------------
+
+  // X is dirty in the SLC and held by cluster 1. The other ways of X's SF set
+  // are taken by reads held open by a slow subordinate (the test runs with a
+  // long +SUB_READ_MIN). A WriteUniqueFull to X is followed at once by the
+  // given requests to X. Every one must complete while the other ways are
+  // still locked, because a woken pass allocates the way its chain records.
+  task automatic model_woken_chain(int set, cmd_kind_e kinds[$]);
+    line_addr_t x;
+    longint     start;
+    int         done;
+    x = sf_line(set, 1);
+    make_slc_dirty(0, x);
+    run_wait(1, CMD_READ_SHARED, x);
+    for (int t = 0; t < sf_ways - 1; t++) run(8 + t, CMD_READ_SHARED, sf_line(set, 10 + t));
+    repeat (200) @(posedge clk);
+    if (model_fillers_open(sf_ways - 1) != sf_ways - 1)
+      case_fail($sformatf("%0d filler reads open, expected %0d", model_fillers_open(sf_ways - 1),
+                           sf_ways - 1));
+
+    run(2, CMD_WRITE_UNIQUE_FULL, x);
+    foreach (kinds[i]) run(3 + i, kinds[i], x);
+    start = cycle;
+    done  = 0;
+    while (done < kinds.size() + 1) begin
+      @(posedge clk);
+      done = u_cluster.idle(2) ? 1 : 0;
+      foreach (kinds[i]) if (u_cluster.idle(3 + i)) done++;
+      if (model_fillers_open(sf_ways - 1) < sf_ways - 1)
+        case_fail($sformatf("the chain on %h waited for the filler reads (%0d of %0d done)", x,
+                             done, kinds.size() + 1));
+      if (cycle - start > 20000) case_fail("the chain did not complete");
+    end
+    $display("%s: chain of %0d on %h done in %0d cycles with %0d filler reads open", test_name,
+             kinds.size() + 1, x, cycle - start, model_fillers_open(sf_ways - 1));
+    wait_quiet(20000);
+    if (kinds[kinds.size()-1] == CMD_READ_UNIQUE &&
+        !cs_unique(u_cluster.peek_state(3 + kinds.size() - 1, x)))
+      case_fail("ReadUnique ended without a unique copy");
+  endtask
+
+  function automatic int model_fillers_open(int count);
+    int busy_count = 0;
+    for (int t = 0; t < count; t++) if (!u_cluster.idle(8 + t)) busy_count++;
+    return busy_count;
+  endfunction
+
+  // protocol_model.rst 7.3
+  task automatic test_model_woken_ru();
+    cmd_kind_e kinds[$];
+    wait_first_credit();
+    kinds.push_back(CMD_READ_UNIQUE);
+    model_woken_chain(43, kinds);
+    finish();
+  endtask
+
+  // R18: three requests on one line in a full SF set
+  task automatic test_r18_chain_full_set();
+    cmd_kind_e kinds[$];
+    wait_first_credit();
+    kinds.push_back(CMD_READ_UNIQUE);
+    kinds.push_back(CMD_READ_SHARED);
+    model_woken_chain(44, kinds);
+    finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Owner completing while a waiter is in the pipeline
+  // ---------------------------------------------------------------------------
+
+  // The owner is a DMT read with a fixed subordinate latency (the test sets
+  // +SUB_READ_MIN and +SUB_READ_MAX equal). A second request to the line is
+  // sent at every offset across the owner's release, so one of them reaches
+  // P1 the cycle before the owner frees.
+  task automatic test_model_owner_release();
+    line_addr_t lines[$];
+    int         latency;
+    if (!$value$plusargs("SUB_READ_MIN=%d", latency)) latency = 60;
+    wait_first_credit();
+    for (int offset = 0; offset < 48; offset++) begin
+      line_addr_t x;
+      x = BASE + 42'h6500 + line_addr_t'(offset);
+      lines.push_back(x);
+      run(0, CMD_READ_SHARED, x);
+      model_delay(1 + (offset % 4), latency - 16 + offset);
+      run(1 + (offset % 4), (offset % 2) ? CMD_READ_UNIQUE : CMD_WRITE_UNIQUE_FULL, x);
+      wait_quiet(5000);
+    end
+    foreach (lines[i]) run(8 + (i % 8), CMD_READ_SHARED, lines[i]);
+    wait_quiet(20000);
+    foreach (lines[i]) run(16 + (i % 8), CMD_READ_UNIQUE, lines[i]);
+    wait_quiet(20000);
+    finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Resource released while a pass parks
+  // ---------------------------------------------------------------------------
+
+  // Every way of an SF set is locked by a DMT read with a fixed latency, and
+  // a read of one more line of the set arrives at every offset across their
+  // release. It must complete with no further traffic.
+  task automatic test_model_park_release();
+    int latency;
+    if (!$value$plusargs("SUB_READ_MIN=%d", latency)) latency = 60;
+    wait_first_credit();
+    for (int offset = 0; offset < 24; offset++) begin
+      int set;
+      set = 48 + offset;
+      for (int t = 0; t < sf_ways; t++) run(t, CMD_READ_SHARED, sf_line(set, 10 + t));
+      model_delay(16 + (offset % 8), latency - 12 + offset);
+      run(16 + (offset % 8), CMD_READ_SHARED, sf_line(set, 40));
+      wait_quiet(5000);
+      if (u_cluster.peek_state(16 + (offset % 8), sf_line(set, 40)) == CS_I)
+        case_fail($sformatf("offset %0d: the read of the extra line left no copy", offset));
+    end
+    finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Waiters behind a write-back entry
+  // ---------------------------------------------------------------------------
+
+  // Line X is dirty in the SLC and held clean by cluster 1, and both arrays
+  // of its set are full with X least recently used. A copy-back into the SLC
+  // set sends X to the write-back pool while X stays in the SF, reads of X
+  // wait behind the entry, and a miss to a new line of the SF set follows.
+  // No snoop of X may be sent after the miss arrived and before the reads of
+  // X complete. Returns 1 when the miss arrived while X's write-back was
+  // still open (before the old value reached memory).
+  task automatic model_wb_waiters(int set, int waiters, int delay, output bit reached);
+    line_addr_t x;
+    line_addr_t w;
+    line_addr_t z;
+    longint     miss_at;
+    longint     reads_done_at;
+    int         written;
+    x = sf_line(set, 1);
+    w = sf_line(set, 60);
+    z = slc_only_line(set, 50);
+
+    make_slc_dirty(0, x);
+    run_wait(1, CMD_READ_SHARED, x);
+    model_fill_slc(set, slc_ways_of() - 1, 10);
+    run(30, CMD_READ_SHARED, z);
+    run(30, CMD_STORE, z);
+    wait_quiet(5000);
+    model_lock_sf(set, sf_ways - 1, 10, 9);
+
+    model_watch_line(x);
+    model_watch_line(w);
+    run(30, CMD_WRITE_BACK_FULL, z);
+    for (int i = 0; i < waiters; i++) begin
+      model_delay(2 + i, 1 + i);
+      run(2 + i, CMD_READ_SHARED, x);
+    end
+    model_delay(31, delay);
+    run(31, CMD_READ_SHARED, w);
+
+    reads_done_at = -1;
+    while (reads_done_at < 0) begin
+      bit all;
+      @(posedge clk);
+      all = 1'b1;
+      for (int i = 0; i < waiters; i++) all &= u_cluster.peek_state(2 + i, x) != CS_I;
+      if (all) reads_done_at = cycle;
+      if (cycle > watchdog_limit - 10) case_fail("reads of X never completed");
+    end
+    wait_quiet(20000);
+
+    miss_at = model_req_at[w][31];
+    written = model_mem_writes[x].size();
+    reached = miss_at >= 0 && written > 0 && miss_at < model_mem_writes[x][0].at;
+    $display("%s: set %0d delay %0d: miss at %0d, X written at %0d, reads of X done at %0d", test_name,
+             set, delay, miss_at, written > 0 ? model_mem_writes[x][0].at : -1, reads_done_at);
+    foreach (model_snoops[x][i])
+    if (model_snoops[x][i].opcode == int'(SNP_CLEAN_INVALID) && model_snoops[x][i].at > miss_at &&
+        model_snoops[x][i].at < reads_done_at)
+      case_fail($sformatf(
+                 "set %0d: snoop %0h of X to cluster %0d at cycle %0d while reads of X waited",
+                 set,
+                 model_snoops[x][i].opcode,
+                 model_snoops[x][i].target,
+                 model_snoops[x][i].at
+                 ));
+  endtask
+
+  // protocol_model.rst 7.8
+  task automatic test_model_wb_waiter();
+    bit reached;
+    wait_first_credit();
+    model_wb_waiters(46, 1, 4, reached);
+    if (!reached) case_fail("the miss did not arrive while X was in the write-back pool");
+    finish();
+  endtask
+
+  // The write-back entry's SF way record: several waiters and miss delays
+  task automatic test_wb_way_record();
+    bit reached;
+    int count;
+    wait_first_credit();
+    count = 0;
+    for (int round = 0; round < 6; round++) begin
+      model_wb_waiters(90 + 2 * round, 1 + (round % 3), 2 + round, reached);
+      if (reached) count++;
+    end
+    $display("%s: %0d of 6 rounds had the miss arrive during the write-back", test_name, count);
+    if (count == 0) case_fail("no round reached the write-back window");
+    finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Last free tracker and retry credits
+  // ---------------------------------------------------------------------------
+
+  // Per-request retry record at the ports: first RetryAck, and the re-sent
+  // request with AllowRetry clear.
+  longint model_retry_at    [NUM_CLUSTERS] [256];
+  int     model_resent      [NUM_CLUSTERS] [256];
+  longint model_retry_count;
+  longint model_resend_count;
+  longint model_retry_worst [NUM_QOS_CLASSES];
+
+  initial begin
+    for (int c = 0; c < num_clusters; c++)
+    for (int t = 0; t < txn_ids; t++) model_retry_at[c][t] = -1;
+    for (int k = 0; k < NUM_QOS_CLASSES; k++) model_retry_worst[k] = 0;
+    model_retry_count  = 0;
+    model_resend_count = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      rsp_flit_t a;
+      req_flit_t r;
+      a = rsp_flit_t'(tx_rsp_flit);
+      r = req_flit_t'(rx_req_flit);
+      if (tx_rsp_flitv && a.opcode == RSP_RETRY_ACK && is_cluster(a.tgt_id)) begin
+        model_retry_count++;
+        if (model_retry_at[a.tgt_id][a.txn_id] < 0) model_retry_at[a.tgt_id][a.txn_id] = cycle;
+      end
+      if (rx_req_flitv && is_cluster(r.src_id) && !r.allow_retry) begin
+        longint waited;
+        if (model_retry_at[r.src_id][r.txn_id] < 0)
+          $fatal(1, "%s: cluster %0d re-sent TxnID %0h without a RetryAck", test_name, r.src_id,
+                 r.txn_id);
+        waited = cycle - model_retry_at[r.src_id][r.txn_id];
+        if (waited > model_retry_worst[r.qos[3:2]]) model_retry_worst[r.qos[3:2]] = waited;
+        model_retry_at[r.src_id][r.txn_id] = -1;
+        model_resend_count++;
+      end
+    end
+  end
+
+  function automatic int model_retries_open();
+    int count = 0;
+    for (int c = 0; c < num_clusters; c++)
+    for (int t = 0; t < txn_ids; t++) if (model_retry_at[c][t] >= 0) count++;
+    return count;
+  endfunction
+
+  // SF sets full of dirty lines, then every cluster misses in them with a
+  // slow subordinate, so victim flows need trackers while the ingress pool
+  // is exhausted.
+  task automatic test_model_last_tracker();
+    wait_first_credit();
+    for (int set = 0; set < 2; set++)
+    for (int t = 0; t < sf_ways; t++) begin
+      run(t + 16 * set, CMD_READ_SHARED, sf_line(52 + set, 10 + t));
+      run(t + 16 * set, CMD_STORE, sf_line(52 + set, 10 + t));
+    end
+    wait_quiet(20000);
+    for (int round = 0; round < 3; round++)
+    for (int c = 0; c < num_clusters; c++)
+    run(c, (c % 3 == 0) ? CMD_WRITE_UNIQUE_FULL : CMD_READ_SHARED,
+        sf_line(52 + (c % 2), 100 + round * 32 + c));
+    wait_quiet(60000);
+    if (model_retry_count == 0) case_fail("no RetryAck, so the tracker pool never ran out");
+    if (model_retries_open() != 0) case_fail("a retried request was never re-sent");
+    $display("%s: %0d RetryAcks, %0d re-sent requests", test_name, model_retry_count,
+             model_resend_count);
+    finish();
+  endtask
+
+  // Every ingress tracker busy: RetryAck, then PCrdGrant and an accepted
+  // re-send with AllowRetry clear for every retried request.
+  task automatic test_model_retry_credit();
+    wait_first_credit();
+    saturate(8, 8192);
+    wait_quiet(60000);
+    if (model_retry_count == 0) case_fail("no RetryAck under saturation");
+    if (model_retries_open() != 0)
+      case_fail($sformatf("%0d retried requests never re-sent", model_retries_open()));
+    if (model_resend_count != u_cluster.grants_seen)
+      case_fail($sformatf("%0d re-sent requests for %0d PCrdGrants", model_resend_count,
+                           u_cluster.grants_seen));
+    $display("%s: %0d RetryAcks, %0d re-sent, longest wait per class %0d %0d %0d %0d cycles",
+             test_name, model_retry_count, model_resend_count, model_retry_worst[0],
+             model_retry_worst[1], model_retry_worst[2], model_retry_worst[3]);
+    finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Downstream TxnID reuse
+  // ---------------------------------------------------------------------------
+
+  // A downstream TxnID is in use from the request until the subordinate's
+  // last response, and for DMT until the requester's CompAck to the slice.
+  // Reads owe CompData (unless DMT or Sep) and ReadReceipt, writes owe Comp.
+  int model_down_owed [256];
+
+  initial begin
+    for (int t = 0; t < txn_ids; t++) model_down_owed[t] = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < txn_ids; t++) model_down_owed[t] = 0;
+    end else begin
+      req_flit_t q;
+      rsp_flit_t r;
+      dat_flit_t d;
+      q = req_flit_t'(tx_req_flit);
+      r = rsp_flit_t'(rx_rsp_flit);
+      d = dat_flit_t'(rx_dat_flit);
+      if (rx_rsp_flitv && r.txn_id >= MEM_TXN_BASE && model_down_owed[r.txn_id] > 0 &&
+          (r.opcode inside {RSP_READ_RECEIPT, RSP_COMP, RSP_COMP_ACK}))
+        model_down_owed[r.txn_id]--;
+      if (rx_dat_flitv && d.opcode == DAT_COMP_DATA && is_subordinate(d.src_id) &&
+          d.txn_id >= MEM_TXN_BASE && model_down_owed[d.txn_id] > 0)
+        model_down_owed[d.txn_id]--;
+      if (tx_req_flitv && q.txn_id >= MEM_TXN_BASE) begin
+        if (model_down_owed[q.txn_id] > 0)
+          $fatal(1, "%s: downstream TxnID %0h reused with %0d responses still owed", test_name,
+                 q.txn_id, model_down_owed[q.txn_id]);
+        case (q.opcode)
+          REQ_READ_NO_SNP:
+          model_down_owed[q.txn_id] = (q.return_nid == HOME) ? 2 : (q.exp_comp_ack ? 2 : 1);
+          REQ_READ_NO_SNP_SEP: model_down_owed[q.txn_id] = 1;
+          REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL: model_down_owed[q.txn_id] = 1;
+          default: model_down_owed[q.txn_id] = 0;
+        endcase
+      end
+    end
+  end
+
+  // R17: trackers and downstream entries reused back to back while
+  // subordinates still owe ReadReceipt and Comp
+  task automatic test_r17_txn_reuse();
+    wait_first_credit();
+    for (int round = 0; round < 6; round++) begin
+      for (int c = 0; c < num_clusters; c++)
+      for (int i = 0; i < 4; i++)
+      run(c, (i == 3) ? CMD_WRITE_UNIQUE_FULL : CMD_READ_SHARED,
+          BASE + 42'h20000 + line_addr_t'(round * 256 + c * 8 + i));
+      wait_quiet(40000);
+    end
+    for (int t = 0; t < txn_ids; t++)
+    if (model_down_owed[t] != 0)
+      case_fail($sformatf("downstream TxnID %0h ends with %0d responses owed", t,
+                           model_down_owed[t]));
+    finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Dispatcher
+  // ---------------------------------------------------------------------------
+
   task automatic run_model_test(string name, output bit found);
     found = 1'b1;
     case (name)
-      default: found = 1'b0;
+      "model_wb_victim":       test_model_wb_victim();
+      "model_cb_state_i":      test_model_cb_state_i();
+      "model_woken_ru":        test_model_woken_ru();
+      "model_dct_clean_slc":   test_model_dct_clean_slc();
+      "model_bi_clean_slc":    test_model_bi_clean_slc();
+      "model_owner_release":   test_model_owner_release();
+      "model_park_release":    test_model_park_release();
+      "model_wb_waiter":       test_model_wb_waiter();
+      "model_last_tracker":    test_model_last_tracker();
+      "model_retry_credit":    test_model_retry_credit();
+      "r15_bi_wb_inflight":    test_r15_bi_wb_inflight();
+      "r16_copy_back_state_i": test_r16_copy_back_state_i();
+      "r17_txn_reuse":         test_r17_txn_reuse();
+      "r18_chain_full_set":    test_r18_chain_full_set();
+      "r19_dirty_into_clean":  test_r19_dirty_into_clean();
+      "wb_way_record":         test_wb_way_record();
+      default:                 found = 1'b0;
     endcase
   endtask
