@@ -32,17 +32,100 @@ package th_ref_pkg;
     CMD_STORE             = 4'd4,
     CMD_EVICT             = 4'd5,
     CMD_DELAY             = 4'd6,
-    CMD_WRITE_EVICT_FULL  = 4'd7
+    CMD_WRITE_EVICT_FULL  = 4'd7,
+    CMD_REQUEST           = 4'd8
   } cmd_kind_e;
 
+  localparam int unsigned ATOMIC_OPERAND_BYTES = 32;
+
+  // The fields after delay are read only by CMD_REQUEST. The line address is
+  // addr, and the byte address of the request is {addr, offset}.
   typedef struct packed {
-    cmd_kind_e  kind;
-    line_addr_t addr;
-    qos_t       qos;
-    pgroup_t    pgroup;
-    logic       exp_comp_ack;
-    int         delay;
+    cmd_kind_e                           kind;
+    line_addr_t                          addr;
+    qos_t                                qos;
+    pgroup_t                             pgroup;
+    logic                                exp_comp_ack;
+    int                                  delay;
+    req_opcode_e                         opcode;
+    logic [LINE_OFFSET_W-1:0]            offset;
+    req_size_e                           size;
+    line_be_t                            byte_enable;
+    logic                                data_given;
+    line_t                               data;
+    logic                                cancel_data;
+    logic [1:0]                          order;
+    logic                                excl;
+    lpid_t                               lpid;
+    logic                                stash_nid_valid;
+    node_id_t                            stash_nid;
+    atomic_op_e                          atomic_op;
+    logic [8*ATOMIC_OPERAND_BYTES-1:0]   atomic_operand;
   } cmd_t;
+
+  // Field use of cmd_t for CMD_REQUEST:
+  //   opcode           any request opcode of req_opcode_e
+  //   offset, size     byte offset in the line and log2 byte count, for the
+  //                    opcodes that allow less than a line
+  //   byte_enable      write bytes of a partial write inside the window; zero
+  //                    draws a random nonempty set
+  //   data_given, data write data placed at its line offset; random when
+  //                    data_given is 0
+  //   cancel_data      send WriteDataCancel in place of the write data
+  //   order            Order field; nonzero waits for DBIDRespOrd
+  //   lpid             LPID; zero gives {cluster, 0}
+  //   atomic_op        operation of AtomicStore and AtomicLoad, placed in
+  //                    opcode bits [2:0]
+  //   atomic_operand   operand bytes, little-endian, compare value in the
+  //                    low half for AtomicCompare
+
+  function automatic logic opcode_line_only(req_opcode_e op);
+    return !(op inside {REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_READ_ONCE_CLEAN_INVALID,
+                        REQ_READ_ONCE_MAKE_INVALID, REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_PTL,
+                        REQ_WRITE_NO_SNP_PTL_CLEAN_SH, REQ_WRITE_NO_SNP_PTL_CLEAN_INV,
+                        REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP, REQ_WRITE_UNIQUE_PTL_CLEAN_SH,
+                        REQ_WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP}) && !is_atomic(op);
+  endfunction
+
+  // Requests that the specification requires to set ExpCompAck
+  function automatic logic opcode_needs_comp_ack(req_opcode_e op);
+    return op inside {REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY, REQ_READ_SHARED, REQ_READ_UNIQUE,
+                      REQ_READ_PREFER_UNIQUE, REQ_MAKE_READ_UNIQUE, REQ_CLEAN_UNIQUE,
+                      REQ_MAKE_UNIQUE, REQ_WRITE_EVICT_OR_EVICT};
+  endfunction
+
+  // A generic request command with the usual field values: a whole line,
+  // ExpCompAck where it is required, random byte enables and data.
+  function automatic cmd_t request_command(req_opcode_e opcode, line_addr_t addr);
+    /*verilator no_inline_task*/
+    cmd_t cmd;
+    cmd              = '0;
+    cmd.kind         = CMD_REQUEST;
+    cmd.addr         = addr;
+    cmd.opcode       = opcode;
+    cmd.size         = SIZE_64;
+    cmd.exp_comp_ack = opcode_needs_comp_ack(opcode);
+    return cmd;
+  endfunction
+
+  // Byte enables of the window set by offset and size
+  function automatic line_be_t request_window_be(logic [LINE_OFFSET_W-1:0] offset, req_size_e size);
+    line_be_t be;
+    int       bytes;
+    int       base;
+    bytes = 1 << int'(size);
+    base  = int'(offset) & ~(bytes - 1);
+    be    = '0;
+    for (int b = 0; b < bytes; b++) be[base+b] = 1'b1;
+    return be;
+  endfunction
+
+  function automatic line_t merge_bytes(line_t old_data, line_t new_data, line_be_t be);
+    line_t value;
+    value = old_data;
+    for (int b = 0; b < int'(LINE_BYTES); b++) if (be[b]) value[8*b+:8] = new_data[8*b+:8];
+    return value;
+  endfunction
 
   function automatic logic cs_valid(cstate_e s);
     return s != CS_I;
@@ -99,11 +182,19 @@ package th_ref_pkg;
     longint     t_early;
     longint     t_late;
     int         writer;
+    line_be_t   be;
   } version_t;
 
   version_t versions[$];
   int line_order[line_addr_t][$];
   int line_pending[line_addr_t][$];
+
+  // The version held by the slice and memory, which differs from the latest
+  // one while a cluster holds the line dirty. Dirty snoop data whose fate is
+  // not yet known waits in home_candidate until the requester completes.
+  int home_version[line_addr_t];
+  int home_candidate[line_addr_t];
+  bit dirty_dropped[line_addr_t];
 
   int reads_checked = 0;
   int writes_ordered = 0;
@@ -125,13 +216,16 @@ package th_ref_pkg;
     v.t_early = t_early;
     v.t_late  = t_late;
     v.writer  = writer;
+    v.be      = '1;
     versions.push_back(v);
     return versions.size() - 1;
   endfunction
 
   function automatic void touch_line(line_addr_t addr);
-    if (!line_order.exists(addr))
+    if (!line_order.exists(addr)) begin
       line_order[addr].push_back(new_version(addr, initial_line(addr), 0, 0, -1));
+      home_version[addr] = line_order[addr][0];
+    end
   endfunction
 
   function automatic int current_version(line_addr_t addr);
@@ -163,6 +257,21 @@ package th_ref_pkg;
     return id;
   endfunction
 
+  // A partial write keeps only its enabled bytes. Its line image is formed
+  // when it is ordered, over the version before it.
+  function automatic int begin_partial_write(line_addr_t addr, int cluster, line_t data,
+                                             line_be_t be, longint now);
+    int id;
+    id = begin_write(addr, cluster, data, now);
+    versions[id].be = be;
+    return id;
+  endfunction
+
+  function automatic line_t pending_image(int id);
+    if (versions[id].be == '1) return versions[id].data;
+    return merge_bytes(current_data(versions[id].addr), versions[id].data, versions[id].be);
+  endfunction
+
   // The slice's completion of a write fixes its place in the order.
   function automatic void order_write(int id, longint now);
     line_addr_t addr;
@@ -181,8 +290,13 @@ package th_ref_pkg;
                  now,
                  versions[last].t_late
                  ));
+    if (versions[id].be != '1) begin
+      versions[id].data = merge_bytes(versions[last].data, versions[id].data, versions[id].be);
+      versions[id].be   = '1;
+    end
     versions[id].t_late = now;
     line_order[addr].push_back(id);
+    home_version[addr] = id;
     writes_ordered++;
   endfunction
 
@@ -219,7 +333,7 @@ package th_ref_pkg;
       foreach (line_pending[addr][i]) begin
         int id;
         id = line_pending[addr][i];
-        if (versions[id].data == data && versions[id].t_early <= t_data) return id;
+        if (pending_image(id) == data && versions[id].t_early <= t_data) return id;
       end
     model_fail($sformatf(
                "cluster %0d read %h (request %0d, data %0d): data matches no version in its window, latest %h",
@@ -247,6 +361,54 @@ package th_ref_pkg;
     line_order[addr].delete();
     line_pending.delete(addr);
     line_order[addr].push_back(new_version(addr, data, now, now, -1));
+    home_version[addr] = line_order[addr][0];
+    home_candidate.delete(addr);
+    dirty_dropped.delete(addr);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Home copy and discarded dirty data
+  // ---------------------------------------------------------------------------
+
+  // Dirty data that reached the slice to be written (copy-back data, or a
+  // snoop answer that keeps a clean copy)
+  function automatic void home_takes_latest(line_addr_t addr);
+    home_version[addr] = current_version(addr);
+  endfunction
+
+  // Dirty data passed with the snoopee going to I. It is written by the slice
+  // unless the requester receives it with a UD grant.
+  function automatic void home_may_take_latest(line_addr_t addr);
+    home_candidate[addr] = current_version(addr);
+  endfunction
+
+  // A requester completed on the line. dirty_grant is set when it received
+  // the line as UD from the slice, which keeps the dirty data in a cluster.
+  function automatic void requester_done(line_addr_t addr, logic dirty_grant);
+    if (!home_candidate.exists(addr)) return;
+    if (!dirty_grant) home_version[addr] = home_candidate[addr];
+    home_candidate.delete(addr);
+  endfunction
+
+  function automatic void note_dirty_dropped(line_addr_t addr);
+    dirty_dropped[addr] = 1'b1;
+  endfunction
+
+  // MakeUnique writes the whole line, so what its snoops dropped is moot.
+  function automatic void clear_dirty_dropped(line_addr_t addr);
+    dirty_dropped.delete(addr);
+  endfunction
+
+  // MakeInvalid completed: dirty data dropped by the snoops is gone, and the
+  // line again holds what the slice and memory hold.
+  function automatic void apply_make_invalid(line_addr_t addr, longint now);
+    int id;
+    touch_line(addr);
+    requester_done(addr, 1'b0);
+    if (!dirty_dropped.exists(addr)) return;
+    dirty_dropped.delete(addr);
+    id = new_version(addr, versions[home_version[addr]].data, now, now, -1);
+    line_order[addr].push_back(id);
   endfunction
 
   function automatic int pending_writes();

@@ -34,6 +34,7 @@ module th_tb_cluster
 
   localparam int unsigned MAX_TXN = 64;
   localparam node_id_t HOME = node_id_t'(HOME_NODE);
+  localparam int unsigned NUM_OPCODES = 128;
 
   // ---------------------------------------------------------------------------
   // Settings
@@ -48,6 +49,8 @@ module th_tb_cluster
   bit     write_comp_ack;
   longint completion_bound;
   bit     check_do_not_goto_sd;
+  bit     old_mix;
+  int     non_snoop_pct;
 
   initial begin
     if (!$value$plusargs("CACHE_LINES=%d", cache_lines)) cache_lines = 16;
@@ -55,73 +58,206 @@ module th_tb_cluster
     if (!$value$plusargs("SILENT_EVICT=%d", silent_evict)) silent_evict = 1'b1;
     if (!$value$plusargs("WU_COMP_ACK=%d", write_comp_ack)) write_comp_ack = 1'b0;
     if (!$value$plusargs("COMPLETION_BOUND=%d", completion_bound)) completion_bound = 20000;
+    if (!$value$plusargs("NON_SNOOP_PCT=%d", non_snoop_pct)) non_snoop_pct = 12;
     if (max_outstanding > int'(MAX_TXN)) max_outstanding = MAX_TXN;
     check_do_not_goto_sd = !$test$plusargs("NO_DNGSD_CHECK");
+    old_mix              = !$test$plusargs("FULL_MIX") || $test$plusargs("OLD_MIX");
   end
+
+  // ---------------------------------------------------------------------------
+  // Flows
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [3:0] {
+    FLOW_NONE,
+    FLOW_READ_SHARED,
+    FLOW_READ_UNIQUE,
+    FLOW_READ_ONCE,
+    FLOW_CLEAN_UNIQUE,
+    FLOW_MAKE_UNIQUE,
+    FLOW_EVICT,
+    FLOW_STASH,
+    FLOW_CMO,
+    FLOW_WRITE,
+    FLOW_COPY_BACK,
+    FLOW_WRITE_EVICT_OR_EVICT,
+    FLOW_ATOMIC,
+    FLOW_RAW
+  } flow_e;
+
+  typedef enum logic [1:0] {
+    PHASE_NONE,
+    PHASE_WRITE_DATA,
+    PHASE_COPY_BACK_DATA,
+    PHASE_OPERAND
+  } data_phase_e;
+
+  // Opcode to flow. New opcodes get their arm here and in the three
+  // functions below it.
+  function automatic flow_e flow_of(req_opcode_e op);
+    /*verilator no_inline_task*/
+    case (op)
+      REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY, REQ_READ_SHARED: return FLOW_READ_SHARED;
+      REQ_READ_UNIQUE, REQ_READ_PREFER_UNIQUE, REQ_MAKE_READ_UNIQUE: return FLOW_READ_UNIQUE;
+      REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_READ_ONCE_CLEAN_INVALID, REQ_READ_ONCE_MAKE_INVALID:
+      return FLOW_READ_ONCE;
+      REQ_CLEAN_UNIQUE: return FLOW_CLEAN_UNIQUE;
+      REQ_MAKE_UNIQUE: return FLOW_MAKE_UNIQUE;
+      REQ_EVICT: return FLOW_EVICT;
+      REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED: return FLOW_STASH;
+      REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID: return FLOW_CMO;
+      REQ_WRITE_NO_SNP_PTL, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_UNIQUE_FULL:
+      return FLOW_WRITE;
+      REQ_WRITE_BACK_PTL, REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL:
+      return FLOW_COPY_BACK;
+      REQ_WRITE_EVICT_OR_EVICT: return FLOW_WRITE_EVICT_OR_EVICT;
+      default: return FLOW_NONE;
+    endcase
+  endfunction
+
+  function automatic data_phase_e data_phase(flow_e flow);
+    case (flow)
+      FLOW_WRITE:     return PHASE_WRITE_DATA;
+      FLOW_COPY_BACK: return PHASE_COPY_BACK_DATA;
+      FLOW_ATOMIC:    return PHASE_OPERAND;
+      default:        return PHASE_NONE;
+    endcase
+  endfunction
+
+  // Resp values allowed on the Comp that ends a dataless flow (section 4.3,
+  // 4.4 and 4.8). The CMO table gives no Resp, so any value is taken.
+  function automatic logic comp_resp_allowed(flow_e flow, resp_state_e resp);
+    case (flow)
+      FLOW_CLEAN_UNIQUE, FLOW_MAKE_UNIQUE:          return resp == RESP_UC;
+      FLOW_EVICT, FLOW_STASH, FLOW_WRITE_EVICT_OR_EVICT: return resp == RESP_I;
+      FLOW_CMO:                                     return 1'b1;
+      default:                                      return 1'b0;
+    endcase
+  endfunction
+
+  // Cluster state after a grant on CompData (section 4.2). Once reads and
+  // ReadNoSnp keep no copy, so the state held before is kept.
+  function automatic logic grant_allowed(flow_e flow, resp_state_e resp, node_id_t source);
+    case (flow)
+      FLOW_READ_SHARED: return is_cluster(source) ? resp == RESP_SC : resp inside {RESP_UC, RESP_SC};
+      FLOW_READ_UNIQUE: return resp inside {RESP_UC, RESP_UC_PD};
+      FLOW_READ_ONCE:   return is_subordinate(source) ? resp == RESP_UC : resp == RESP_I;
+      default:          return 1'b0;
+    endcase
+  endfunction
+
+  // RespErr accepted on every response and data flit of a transaction
+  function automatic logic resp_err_allowed(flow_e flow, resp_err_e err);
+    return flow == FLOW_RAW || err == RESP_ERR_OK;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Cache, transactions and queues
   // ---------------------------------------------------------------------------
 
   typedef struct {
-    bit         active;
-    cmd_kind_e  kind;
-    req_flit_t  req;
-    line_addr_t addr;
-    bit         retried;
-    bit         got_data;
-    bit         got_comp;
-    bit         got_dbid;
-    bit         data_sent;
-    bit         fill;
-    longint     t_first;
-    longint     t_comp;
-    line_t      wdata;
-    int         version;
+    bit          active;
+    cmd_kind_e   kind;
+    cmd_t        cmd;
+    flow_e       flow;
+    req_flit_t   req;
+    line_addr_t  addr;
+    cstate_e     start_state;
+    bit          retried;
+    bit          got_data;
+    bit          got_comp;
+    bit          got_dbid;
+    bit          got_sep;
+    bit          data_sent;
+    bit          ack_sent;
+    bit          fill;
+    bit          dwt;
+    bit          error_answer;
+    txn_id_t     comp_dbid;
+    longint      t_first;
+    longint      t_comp;
+    line_t       wdata;
+    line_be_t    wbe;
+    int          version;
   } txn_t;
 
-  cstate_e    state                [NUM_CLUSTERS] [    line_addr_t];
-  line_t      image                [NUM_CLUSTERS] [    line_addr_t];
-  longint     last_use             [NUM_CLUSTERS] [    line_addr_t];
-  int         busy                 [NUM_CLUSTERS] [    line_addr_t];
-  txn_t       txn                  [NUM_CLUSTERS] [        MAX_TXN];
-  int         active_txns          [NUM_CLUSTERS];
-  int         fills                [NUM_CLUSTERS];
-  int         grants               [NUM_CLUSTERS] [NUM_QOS_CLASSES];
-  int         retry_q              [NUM_CLUSTERS] [NUM_QOS_CLASSES] [$];
-  cmd_t       cmd_q                [NUM_CLUSTERS] [              $];
-  longint     delay_until          [NUM_CLUSTERS];
-  req_flit_t  req_q                [NUM_CLUSTERS] [              $];
-  rsp_flit_t  rsp_q                [NUM_CLUSTERS] [              $];
-  dat_flit_t  dat_q                [NUM_CLUSTERS] [              $];
+  typedef struct {
+    longint    due;
+    rsp_flit_t flit;
+  } timed_rsp_t;
+
+  // answers to raw requests, for tests that expect errors
+  typedef struct {
+    int          cluster;
+    txn_id_t     txn_id;
+    logic        is_data;
+    logic [4:0]  opcode;
+    resp_err_e   resp_err;
+    resp_state_e resp;
+    txn_id_t     dbid;
+    node_id_t    src_id;
+  } raw_answer_t;
+
+  cstate_e     state                [NUM_CLUSTERS] [    line_addr_t];
+  line_t       image                [NUM_CLUSTERS] [    line_addr_t];
+  line_be_t    dirty_bytes          [NUM_CLUSTERS] [    line_addr_t];
+  longint      last_use             [NUM_CLUSTERS] [    line_addr_t];
+  int          busy                 [NUM_CLUSTERS] [    line_addr_t];
+  txn_t        txn                  [NUM_CLUSTERS] [        MAX_TXN];
+  int          active_txns          [NUM_CLUSTERS];
+  int          fills                [NUM_CLUSTERS];
+  int          grants               [NUM_CLUSTERS] [NUM_QOS_CLASSES];
+  int          retry_q              [NUM_CLUSTERS] [NUM_QOS_CLASSES] [$];
+  cmd_t        cmd_q                [NUM_CLUSTERS] [              $];
+  longint      delay_until          [NUM_CLUSTERS];
+  int          ordered_open         [NUM_CLUSTERS];
+  req_flit_t   req_q                [NUM_CLUSTERS] [              $];
+  rsp_flit_t   rsp_q                [NUM_CLUSTERS] [              $];
+  dat_flit_t   dat_q                [NUM_CLUSTERS] [              $];
+  timed_rsp_t  ack_q                [NUM_CLUSTERS] [              $];
+
+  // hooks
+  int          comp_ack_delay       [NUM_CLUSTERS];
+  int          comp_ack_hold        [NUM_CLUSTERS] [    line_addr_t];
+  int          cancel_next          [NUM_CLUSTERS];
+  raw_answer_t raw_answers          [              $];
 
   // statistics
-  longint     requests_sent;
-  longint     requests_done;
-  longint     requests_dropped = 0;
-  longint     retries_dropped = 0;
-  longint     retries_seen;
-  longint     grants_seen;
-  longint     snoops_seen;
-  longint     forwards_sent;
-  longint     local_hits;
-  longint     worst_latency;
-  int         worst_latency_op;
-  longint     op_done              [  cmd_kind_e];
+  longint      requests_sent;
+  longint      requests_done;
+  longint      requests_dropped = 0;
+  longint      retries_dropped = 0;
+  longint      retries_seen;
+  longint      grants_seen;
+  longint      snoops_seen;
+  longint      forwards_sent;
+  longint      local_hits;
+  longint      commands_skipped;
+  longint      partial_snoop_data;
+  longint      worst_latency;
+  int          worst_latency_op;
+  longint      op_done              [   cmd_kind_e];
+  longint      opcode_sent          [  NUM_OPCODES];
 
   // random stream
-  longint     random_left;
-  line_addr_t random_pool          [           $];
-  int         pct_write_unique;
-  int         pct_read_unique;
-  int         pct_store;
-  int         pct_write_back;
-  int         pct_evict;
-  qos_t       random_qos;
+  longint      random_left;
+  line_addr_t  random_pool          [           $];
+  int          pct_write_unique;
+  int          pct_read_unique;
+  int          pct_store;
+  int          pct_write_back;
+  int          pct_evict;
+  qos_t        random_qos;
+  int          opcode_weight        [  NUM_OPCODES];
+  int          store_weight;
+  req_opcode_e mix_opcode           [          2] [$];
+  int          mix_weight           [          2] [$];
+  int          mix_total            [          2];
 
   // source and grant of the last CompData, for directed path checks
-  node_id_t   last_data_src        [NUM_CLUSTERS];
-  cstate_e    last_grant           [NUM_CLUSTERS];
+  node_id_t    last_data_src        [NUM_CLUSTERS];
+  cstate_e     last_grant           [NUM_CLUSTERS];
+  logic        last_skipped         [NUM_CLUSTERS];
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -140,23 +276,41 @@ module th_tb_cluster
     return busy[c].exists(addr);
   endfunction
 
+  // Dirty bytes are those a clean copy would not hold. They are what
+  // WriteBackPtl and SnpRespDataPtl carry.
   function automatic void set_line(int c, line_addr_t addr, cstate_e new_state, line_t data);
     if (new_state == CS_I) begin
       state[c].delete(addr);
       image[c].delete(addr);
       last_use[c].delete(addr);
+      dirty_bytes[c].delete(addr);
     end else begin
       state[c][addr]    = new_state;
       image[c][addr]    = data;
       last_use[c][addr] = i_cycle;
+      if (!cs_dirty(new_state)) dirty_bytes[c][addr] = '0;
+      else if (!dirty_bytes[c].exists(addr)) dirty_bytes[c][addr] = '1;
     end
     set_state(addr, c, new_state);
+  endfunction
+
+  function automatic line_be_t line_dirty_bytes(int c, line_addr_t addr);
+    if (!dirty_bytes[c].exists(addr)) return '0;
+    return dirty_bytes[c][addr];
   endfunction
 
   function automatic line_t random_line();
     line_t value;
     for (int w = 0; w < LINE_BITS / 32; w++) value[w*32+:32] = $urandom();
     return value;
+  endfunction
+
+  function automatic line_be_t random_be(line_be_t window);
+    line_be_t be;
+    for (int w = 0; w < LINE_BYTES / 32; w++) be[w*32+:32] = $urandom();
+    be = be & window;
+    if (be == '0) be = window;
+    return be;
   endfunction
 
   function automatic logic [1:0] qos_class(qos_t qos);
@@ -245,6 +399,33 @@ module th_tb_cluster
     endcase
   endfunction
 
+  // CompAck leaves after the delay set for the cluster or held for the line.
+  function automatic void send_comp_ack(int c, line_addr_t addr, txn_id_t dbid, qos_t qos);
+    timed_rsp_t entry;
+    int         wait_cycles;
+    wait_cycles = comp_ack_delay[c];
+    if (comp_ack_hold[c].exists(addr)) begin
+      wait_cycles += comp_ack_hold[c][addr];
+      comp_ack_hold[c].delete(addr);
+    end
+    entry.flit = make_rsp(c, HOME, dbid, RSP_COMP_ACK, RESP_I, qos);
+    if (wait_cycles == 0) begin
+      rsp_q[c].push_back(entry.flit);
+    end else begin
+      entry.due = i_cycle + longint'(wait_cycles);
+      ack_q[c].push_back(entry);
+    end
+  endfunction
+
+  // Lines used only by ReadNoSnp and WriteNoSnp in the random stream, so
+  // that no cluster ever caches them
+  function automatic logic non_snoop_line(line_addr_t addr);
+    logic [41:0] mixed;
+    if (old_mix || non_snoop_pct == 0) return 1'b0;
+    mixed = addr ^ (addr >> 5) ^ (addr >> 11) ^ (addr >> 17);
+    return int'(mixed[9:0]) * 100 < non_snoop_pct * 1024;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Transaction completion
   // ---------------------------------------------------------------------------
@@ -259,34 +440,78 @@ module th_tb_cluster
     if (!op_done.exists(txn[c][idx].kind)) op_done[txn[c][idx].kind] = 0;
     op_done[txn[c][idx].kind]++;
     if (txn[c][idx].fill) fills[c]--;
-    busy[c].delete(txn[c][idx].addr);
+    if (ordered_open[c] == idx) ordered_open[c] = -1;
+    if (busy[c].exists(txn[c][idx].addr) && busy[c][txn[c][idx].addr] == idx)
+      busy[c].delete(txn[c][idx].addr);
     txn[c][idx].active = 1'b0;
     active_txns[c]--;
     requests_done++;
   endfunction
 
+  function automatic void open_txn(int c, int idx, cmd_kind_e kind, cmd_t cmd, flow_e flow,
+                                   req_flit_t req);
+    txn[c][idx].retried     = 1'b0;
+    txn[c][idx].got_data    = 1'b0;
+    txn[c][idx].got_comp    = 1'b0;
+    txn[c][idx].got_dbid    = 1'b0;
+    txn[c][idx].got_sep     = 1'b0;
+    txn[c][idx].data_sent   = 1'b0;
+    txn[c][idx].ack_sent    = 1'b0;
+    txn[c][idx].fill        = 1'b0;
+    txn[c][idx].dwt         = 1'b0;
+    txn[c][idx].error_answer = 1'b0;
+    txn[c][idx].comp_dbid   = '0;
+    txn[c][idx].wdata       = '0;
+    txn[c][idx].wbe         = '1;
+    txn[c][idx].active      = 1'b1;
+    txn[c][idx].kind        = kind;
+    txn[c][idx].cmd         = cmd;
+    txn[c][idx].flow        = flow;
+    txn[c][idx].addr        = req.addr[PA_W-1:LINE_OFFSET_W];
+    txn[c][idx].start_state = line_state(c, txn[c][idx].addr);
+    txn[c][idx].req         = req;
+    txn[c][idx].t_first     = i_cycle;
+    txn[c][idx].version     = -1;
+    txn[c][idx].t_comp      = -1;
+    busy[c][txn[c][idx].addr] = idx;
+    active_txns[c]++;
+    requests_sent++;
+    opcode_sent[int'(req.opcode)]++;
+    if (random_left > 0) random_left--;
+    req_q[c].push_back(req);
+  endfunction
+
   function automatic void send_request(int c, int idx, cmd_kind_e kind, req_opcode_e opcode,
                                        line_addr_t addr, qos_t qos, pgroup_t pgroup,
                                        logic exp_comp_ack);
-    txn[c][idx].retried   = 1'b0;
-    txn[c][idx].got_data  = 1'b0;
-    txn[c][idx].got_comp  = 1'b0;
-    txn[c][idx].got_dbid  = 1'b0;
-    txn[c][idx].data_sent = 1'b0;
-    txn[c][idx].fill      = 1'b0;
-    txn[c][idx].wdata     = '0;
-    txn[c][idx].active    = 1'b1;
-    txn[c][idx].kind      = kind;
-    txn[c][idx].addr      = addr;
-    txn[c][idx].req       = make_req(c, idx, opcode, addr, qos, pgroup, exp_comp_ack);
-    txn[c][idx].t_first   = i_cycle;
-    txn[c][idx].version   = -1;
-    txn[c][idx].t_comp    = -1;
-    busy[c][addr]         = idx;
-    active_txns[c]++;
-    requests_sent++;
-    if (random_left > 0) random_left--;
-    req_q[c].push_back(txn[c][idx].req);
+    cmd_t cmd;
+    cmd              = request_command(opcode, addr);
+    cmd.qos          = qos;
+    cmd.pgroup       = pgroup;
+    cmd.exp_comp_ack = exp_comp_ack;
+    open_txn(c, idx, kind, cmd, flow_of(opcode),
+             make_req(c, idx, opcode, addr, qos, pgroup, exp_comp_ack));
+  endfunction
+
+  // Request flit of a generic command, with the fields of cmd_t
+  function automatic req_flit_t command_req(int c, int idx, cmd_t cmd);
+    /*verilator no_inline_task*/
+    req_flit_t   r;
+    req_opcode_e opcode;
+    opcode = cmd.opcode;
+    if (opcode inside {[REQ_ATOMIC_STORE_ADD : REQ_ATOMIC_LOAD_UMIN]})
+      opcode = req_opcode_e'({opcode[6:3], cmd.atomic_op});
+    r = make_req(c, idx, opcode, cmd.addr, cmd.qos, cmd.pgroup, cmd.exp_comp_ack);
+    if (!opcode_line_only(opcode)) begin
+      r.size = cmd.size;
+      r.addr = {cmd.addr, cmd.offset & ~6'((1 << int'(cmd.size)) - 1)};
+    end
+    r.order           = cmd.order;
+    r.excl            = cmd.excl;
+    r.stash_nid       = cmd.stash_nid;
+    r.stash_nid_valid = cmd.stash_nid_valid;
+    if (cmd.lpid != '0) r.lpid = cmd.lpid;
+    return r;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -298,12 +523,15 @@ module th_tb_cluster
     cstate_e     s;
     cstate_e     next;
     line_t       data;
+    line_be_t    data_be;
     logic        copy_back;
+    logic        partial;
     logic        forward;
     resp_state_e resp;
     resp_state_e fwd_resp;
     logic        with_data;
     rsp_opcode_e rsp_opcode;
+    dat_opcode_e dat_opcode;
 
     addr = f.addr;
     s    = line_state(c, addr);
@@ -314,8 +542,7 @@ module th_tb_cluster
       fail(c, $sformatf("snoop with source %0d target %0d", f.src_id, f.tgt_id));
     if (f.ret_to_src) fail(c, "snoop with RetToSrc set");
 
-    copy_back = line_busy(c, addr) &&
-        txn[c][busy[c][addr]].kind inside {CMD_WRITE_BACK_FULL, CMD_WRITE_EVICT_FULL};
+    copy_back = line_busy(c, addr) && txn[c][busy[c][addr]].flow == FLOW_COPY_BACK;
     forward   = f.opcode inside {SNP_SHARED_FWD, SNP_CLEAN_FWD, SNP_ONCE_FWD,
                                  SNP_NOT_SHARED_DIRTY_FWD, SNP_UNIQUE_FWD};
     if (!forward && !f.do_not_goto_sd && check_do_not_goto_sd)
@@ -325,15 +552,27 @@ module th_tb_cluster
 
     next       = s;
     with_data  = 1'b0;
+    data_be    = '1;
+    partial    = 1'b0;
     resp       = RESP_I;
     fwd_resp   = RESP_I;
     rsp_opcode = RSP_SNP_RESP;
 
     if (copy_back) begin
-      // a copy-back in flight answers as if the line were already gone
-      with_data = cs_dirty(s);
+      // A copy-back in flight answers as if the line were already gone. A
+      // WriteBackPtl with only some bytes dirty passes just those bytes
+      // where SnpRespDataPtl is allowed.
+      with_data = cs_dirty(s) && f.opcode != SNP_MAKE_INVALID;
       resp      = with_data ? RESP_I_PD : RESP_I;
       next      = CS_I;
+      if (with_data && txn[c][busy[c][addr]].req.opcode == REQ_WRITE_BACK_PTL &&
+          f.opcode inside {SNP_UNIQUE, SNP_CLEAN_INVALID, SNP_CLEAN_SHARED} &&
+          line_dirty_bytes(c, addr) != '1) begin
+        partial = 1'b1;
+        data_be = line_dirty_bytes(c, addr);
+        data    = merge_bytes('0, data, data_be);
+      end
+      if (f.opcode == SNP_MAKE_INVALID && cs_dirty(s)) note_dirty_dropped(addr);
     end else begin
       case (f.opcode)
         SNP_SHARED, SNP_CLEAN, SNP_NOT_SHARED_DIRTY: begin
@@ -352,7 +591,10 @@ module th_tb_cluster
           resp      = with_data ? RESP_I_PD : RESP_I;
           next      = CS_I;
         end
-        SNP_MAKE_INVALID: next = CS_I;
+        SNP_MAKE_INVALID: begin
+          if (cs_dirty(s)) note_dirty_dropped(addr);
+          next = CS_I;
+        end
         SNP_CLEAN_SHARED: begin
           with_data = cs_dirty(s);
           case (s)
@@ -407,9 +649,15 @@ module th_tb_cluster
       endcase
     end
 
+    // dirty data handed to the slice
+    if (with_data && resp == RESP_I_PD) home_may_take_latest(addr);
+    else if (with_data && resp inside {RESP_SC_PD, RESP_UC_PD}) home_takes_latest(addr);
+
     if (rsp_opcode == RSP_SNP_RESP_FWDED) forwards_sent++;
     if (with_data) begin
-      dat_q[c].push_back(make_dat(c, f.src_id, f.txn_id, DAT_SNP_RESP_DATA, resp, data, '1, f.qos));
+      dat_opcode = partial ? DAT_SNP_RESP_DATA_PTL : DAT_SNP_RESP_DATA;
+      if (partial) partial_snoop_data++;
+      dat_q[c].push_back(make_dat(c, f.src_id, f.txn_id, dat_opcode, resp, data, data_be, f.qos));
     end else begin
       rsp_q[c].push_back(make_rsp(c, f.src_id, f.txn_id, rsp_opcode, resp, f.qos));
       rsp_q[c][$].fwd_state = fwd_resp;
@@ -418,58 +666,156 @@ module th_tb_cluster
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Responses
+  // Write data
   // ---------------------------------------------------------------------------
 
   function automatic void send_write_data(int c, int idx, node_id_t tgt, txn_id_t dbid);
     line_addr_t addr;
     addr = txn[c][idx].addr;
     if (txn[c][idx].data_sent) fail(c, "second DBID for one write");
-    if (txn[c][idx].kind inside {CMD_WRITE_BACK_FULL, CMD_WRITE_EVICT_FULL}) begin
-      cstate_e s;
-      s = line_state(c, addr);
-      dat_q[c].push_back(make_dat(
-                         c,
-                         tgt,
-                         dbid,
-                         DAT_COPY_BACK_WR_DATA,
-                         copy_back_resp(
-                             s
-                         ),
-                         (s == CS_I) ? '0 : image[c][addr],
-                         (s == CS_I) ? '0 : '1,
-                         txn[c][idx].req.qos
-                         ));
-      if (s != CS_I) set_line(c, addr, CS_I, '0);
-    end else begin
-      dat_q[c].push_back(make_dat(
-                         c,
-                         tgt,
-                         dbid,
-                         DAT_NON_COPY_BACK_WR_DATA,
-                         RESP_I,
-                         txn[c][idx].wdata,
-                         '1,
-                         txn[c][idx].req.qos
-                         ));
-      txn[c][idx].version = begin_write(addr, c, txn[c][idx].wdata, i_cycle);
-      if (txn[c][idx].t_comp >= 0) order_write(txn[c][idx].version, txn[c][idx].t_comp);
-    end
+    case (data_phase(txn[c][idx].flow))
+      PHASE_COPY_BACK_DATA: begin
+        cstate_e  s;
+        line_be_t be;
+        s  = line_state(c, addr);
+        be = (s == CS_I) ? '0 : '1;
+        if (s != CS_I && txn[c][idx].req.opcode == REQ_WRITE_BACK_PTL && cs_dirty(s))
+          be = line_dirty_bytes(c, addr);
+        dat_q[c].push_back(make_dat(
+                           c,
+                           tgt,
+                           dbid,
+                           DAT_COPY_BACK_WR_DATA,
+                           copy_back_resp(
+                               s
+                           ),
+                           (s == CS_I) ? '0 : merge_bytes('0, image[c][addr], be),
+                           be,
+                           txn[c][idx].req.qos
+                           ));
+        if (cs_dirty(s)) home_takes_latest(addr);
+        if (txn[c][idx].req.opcode == REQ_WRITE_CLEAN_FULL && s != CS_I)
+          set_line(c, addr, cs_unique(s) ? CS_UC : CS_SC, image[c][addr]);
+        else if (s != CS_I) set_line(c, addr, CS_I, '0);
+      end
+      PHASE_WRITE_DATA: begin
+        dat_opcode_e opcode;
+        logic        cancel;
+        cancel = txn[c][idx].cmd.cancel_data;
+        if (cancel_next[c] > 0) begin
+          cancel = 1'b1;
+          cancel_next[c]--;
+        end
+        opcode = DAT_NON_COPY_BACK_WR_DATA;
+        // NCBWrDataCompAck carries the CompAck when Comp is already here
+        if (txn[c][idx].got_comp && txn[c][idx].req.exp_comp_ack && !cancel && tgt == HOME &&
+            $urandom_range(1, 0) == 1) begin
+          opcode                = DAT_NCB_WR_DATA_COMP_ACK;
+          txn[c][idx].ack_sent  = 1'b1;
+        end
+        if (cancel) begin
+          dat_q[c].push_back(make_dat(c, tgt, dbid, DAT_WRITE_DATA_CANCEL, RESP_I, '0, '0,
+                                      txn[c][idx].req.qos));
+        end else begin
+          dat_q[c].push_back(make_dat(c, tgt, dbid, opcode, RESP_I,
+                                      merge_bytes('0, txn[c][idx].wdata, txn[c][idx].wbe),
+                                      txn[c][idx].wbe, txn[c][idx].req.qos));
+          if (txn[c][idx].wbe == '1)
+            txn[c][idx].version = begin_write(addr, c, txn[c][idx].wdata, i_cycle);
+          else
+            txn[c][idx].version =
+                begin_partial_write(addr, c, txn[c][idx].wdata, txn[c][idx].wbe, i_cycle);
+          if (txn[c][idx].t_comp >= 0) order_write(txn[c][idx].version, txn[c][idx].t_comp);
+        end
+      end
+      PHASE_NONE:
+      if (txn[c][idx].flow == FLOW_RAW && has_write_data(txn[c][idx].req.opcode))
+        dat_q[c].push_back(make_dat(
+                           c,
+                           tgt,
+                           dbid,
+                           is_copy_back(
+                               txn[c][idx].req.opcode
+                           ) ? DAT_COPY_BACK_WR_DATA : DAT_NON_COPY_BACK_WR_DATA,
+                           RESP_I,
+                           txn[c][idx].wdata,
+                           txn[c][idx].wbe,
+                           txn[c][idx].req.qos
+                           ));
+      default: fail(c, "operand phase not modelled");
+    endcase
     txn[c][idx].data_sent = 1'b1;
   endfunction
 
   function automatic void try_finish_write(int c, int idx);
     if (txn[c][idx].got_comp && txn[c][idx].data_sent) begin
-      if (txn[c][idx].req.exp_comp_ack)
-        rsp_q[c].push_back(
-            make_rsp(c, HOME, txn[c][idx].req.txn_id, RSP_COMP_ACK, RESP_I, txn[c][idx].req.qos));
+      // no CompAck follows an error responder answer
+      if (txn[c][idx].req.exp_comp_ack && !txn[c][idx].ack_sent && !txn[c][idx].error_answer)
+        send_comp_ack(c, txn[c][idx].addr, txn[c][idx].comp_dbid, txn[c][idx].req.qos);
+      if (txn[c][idx].flow != FLOW_RAW) requester_done(txn[c][idx].addr, 1'b0);
       finish_txn(c, idx);
     end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Dataless completion
+  // ---------------------------------------------------------------------------
+
+  // Final state of a dataless flow at its Comp (sections 4.3 and 4.4)
+  function automatic void finish_dataless(int c, int idx, resp_state_e resp, longint sent);
+    line_addr_t addr;
+    cstate_e    s;
+    addr = txn[c][idx].addr;
+    s    = line_state(c, addr);
+    if (!comp_resp_allowed(txn[c][idx].flow, resp))
+      fail(c, $sformatf("%s answered with Comp Resp %0d", txn[c][idx].req.opcode.name(), resp));
+    case (txn[c][idx].flow)
+      FLOW_CLEAN_UNIQUE: begin
+        // A copy lost to a snoop in flight leaves nothing to upgrade.
+        if (s == CS_SC) set_line(c, addr, CS_UC, image[c][addr]);
+        else if (s == CS_SD) set_line(c, addr, CS_UD, image[c][addr]);
+        else if (s != CS_I) fail(c, "CleanUnique completed on a unique line");
+      end
+      FLOW_MAKE_UNIQUE: begin
+        // MakeUnique carries no data, so every byte is written at once.
+        line_t data;
+        data = random_line();
+        set_line(c, addr, CS_UD, data);
+        dirty_bytes[c][addr] = '1;
+        apply_store(addr, c, data, i_cycle);
+        clear_dirty_dropped(addr);
+      end
+      FLOW_CMO: if (txn[c][idx].req.opcode == REQ_MAKE_INVALID) apply_make_invalid(addr, sent);
+      default: ;
+    endcase
+    requester_done(addr, 1'b0);
+    if (txn[c][idx].req.exp_comp_ack) send_comp_ack(c, addr, txn[c][idx].comp_dbid, txn[c][idx].req.qos);
+    finish_txn(c, idx);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Responses
+  // ---------------------------------------------------------------------------
+
+  function automatic void record_raw(int c, int idx, logic is_data, logic [4:0] opcode,
+                                     resp_err_e err, resp_state_e resp, txn_id_t dbid,
+                                     node_id_t src);
+    raw_answer_t a;
+    a.cluster  = c;
+    a.txn_id   = txn_id_t'(idx);
+    a.is_data  = is_data;
+    a.opcode   = opcode;
+    a.resp_err = err;
+    a.resp     = resp;
+    a.dbid     = dbid;
+    a.src_id   = src;
+    raw_answers.push_back(a);
   endfunction
 
   function automatic void handle_rsp(int c, rsp_flit_t f, longint sent);
     int         idx;
     logic [1:0] cls;
+    flow_e      flow;
     if (f.tgt_id != node_id_t'(c)) fail(c, $sformatf("response for node %0d", f.tgt_id));
 
     if (f.opcode == RSP_PCRD_GRANT) begin
@@ -486,14 +832,19 @@ module th_tb_cluster
     idx = int'(f.txn_id);
     if (idx >= int'(MAX_TXN) || !txn[c][idx].active)
       fail(c, $sformatf("unexpected response %0h for TxnID %0d", f.opcode, f.txn_id));
-    if (f.resp_err != RESP_ERR_OK)
+    flow = txn[c][idx].flow;
+    if (!resp_err_allowed(flow, f.resp_err))
       fail(c, $sformatf("response %0h with RespErr %0d", f.opcode, f.resp_err));
+    if (flow == FLOW_RAW) begin
+      record_raw(c, idx, 1'b0, f.opcode, f.resp_err, f.resp, f.dbid, f.src_id);
+      if (f.resp_err == RESP_ERR_NDERR) txn[c][idx].error_answer = 1'b1;
+    end
 
     case (f.opcode)
       RSP_RETRY_ACK: begin
         if (f.src_id != HOME) fail(c, "RetryAck not from the slice");
         if (!txn[c][idx].req.allow_retry || txn[c][idx].got_comp || txn[c][idx].got_dbid ||
-            txn[c][idx].got_data)
+            txn[c][idx].got_data || txn[c][idx].got_sep)
           fail(c, "RetryAck for a request that cannot be retried");
         if (f.qos != txn[c][idx].req.qos) fail(c, "RetryAck QoS differs from the request");
         txn[c][idx].retried = 1'b1;
@@ -503,21 +854,35 @@ module th_tb_cluster
       RSP_COMP_DBID_RESP: begin
         if (f.src_id != HOME) fail(c, "CompDBIDResp not from the slice");
         if (txn[c][idx].got_comp || txn[c][idx].got_dbid) fail(c, "second CompDBIDResp");
-        if (!(txn[c][idx].kind inside {CMD_WRITE_BACK_FULL, CMD_WRITE_EVICT_FULL,
-                                       CMD_WRITE_UNIQUE_FULL}))
-          fail(c, "CompDBIDResp for a read");
-        txn[c][idx].got_comp = 1'b1;
-        txn[c][idx].got_dbid = 1'b1;
-        txn[c][idx].t_comp   = sent;
+        if (flow != FLOW_RAW && data_phase(flow) == PHASE_NONE)
+          fail(c, $sformatf("CompDBIDResp for %s", txn[c][idx].req.opcode.name()));
+        if (txn[c][idx].req.order != 2'b00) fail(c, "CompDBIDResp for an ordered write");
+        txn[c][idx].got_comp  = 1'b1;
+        txn[c][idx].got_dbid  = 1'b1;
+        txn[c][idx].t_comp    = sent;
+        txn[c][idx].comp_dbid = f.dbid;
         send_write_data(c, idx, f.src_id, f.dbid);
         try_finish_write(c, idx);
       end
-      RSP_DBID_RESP: begin
-        if (txn[c][idx].kind != CMD_WRITE_UNIQUE_FULL)
-          fail(c, "DBIDResp for a non-immediate write");
+      RSP_DBID_RESP, RSP_DBID_RESP_ORD: begin
+        if (flow != FLOW_RAW && !(data_phase(flow) inside {PHASE_WRITE_DATA, PHASE_OPERAND}))
+          fail(c, $sformatf("DBIDResp for %s", txn[c][idx].req.opcode.name()));
         if (txn[c][idx].got_dbid) fail(c, "second DBIDResp");
-        if (f.src_id != HOME && !is_subordinate(f.src_id))
+        if (f.opcode == RSP_DBID_RESP_ORD) begin
+          if (f.src_id != HOME) fail(c, "DBIDRespOrd not from the slice");
+          if (txn[c][idx].req.order == 2'b00) fail(c, "DBIDRespOrd for an unordered write");
+          if (ordered_open[c] == idx) ordered_open[c] = -1;
+        end else if (txn[c][idx].req.order != 2'b00 && flow != FLOW_RAW) begin
+          fail(c, "ordered write answered with DBIDResp, not DBIDRespOrd");
+        end
+        if (is_subordinate(f.src_id)) begin
+          // DWT is never chosen for ordered or exclusive writes (section 4.5)
+          if (txn[c][idx].req.order != 2'b00 || txn[c][idx].req.excl)
+            fail(c, "DWT for an ordered or exclusive write");
+          txn[c][idx].dwt = 1'b1;
+        end else if (f.src_id != HOME) begin
           fail(c, $sformatf("DBIDResp from node %0d", f.src_id));
+        end
         txn[c][idx].got_dbid = 1'b1;
         send_write_data(c, idx, f.src_id, f.dbid);
         try_finish_write(c, idx);
@@ -525,19 +890,32 @@ module th_tb_cluster
       RSP_COMP: begin
         if (f.src_id != HOME) fail(c, "Comp not from the slice");
         if (txn[c][idx].got_comp) fail(c, "second Comp");
-        case (txn[c][idx].kind)
-          CMD_WRITE_UNIQUE_FULL: begin
+        txn[c][idx].comp_dbid = f.dbid;
+        case (flow)
+          FLOW_WRITE, FLOW_RAW: begin
             txn[c][idx].got_comp = 1'b1;
             txn[c][idx].t_comp   = sent;
+            if (flow == FLOW_WRITE && !txn[c][idx].got_dbid)
+              fail(c, "Comp before DBIDResp on a write");
             if (txn[c][idx].version >= 0) order_write(txn[c][idx].version, sent);
+            if (flow == FLOW_RAW && !has_write_data(txn[c][idx].req.opcode))
+              txn[c][idx].data_sent = 1'b1;
             try_finish_write(c, idx);
           end
-          CMD_EVICT: begin
-            if (f.resp != RESP_I) fail(c, "Evict answered with a state other than I");
-            finish_txn(c, idx);
-          end
-          default: fail(c, "Comp for a read or copy-back");
+          FLOW_CLEAN_UNIQUE, FLOW_MAKE_UNIQUE, FLOW_EVICT, FLOW_STASH, FLOW_CMO,
+          FLOW_WRITE_EVICT_OR_EVICT:
+          finish_dataless(c, idx, f.resp, sent);
+          default: fail(c, $sformatf("Comp for %s", txn[c][idx].req.opcode.name()));
         endcase
+      end
+      RSP_RESP_SEP_DATA: begin
+        if (f.src_id != HOME) fail(c, "RespSepData not from the slice");
+        if (flow != FLOW_RAW && (flow != FLOW_READ_ONCE || txn[c][idx].req.exp_comp_ack))
+          fail(c, "RespSepData for a read other than a once read or ReadNoSnp without CompAck");
+        if (f.resp != RESP_I) fail(c, $sformatf("RespSepData Resp %0d", f.resp));
+        if (txn[c][idx].got_sep || txn[c][idx].got_comp) fail(c, "second RespSepData");
+        txn[c][idx].got_sep = 1'b1;
+        if (txn[c][idx].got_data) finish_txn(c, idx);
       end
       default: fail(c, $sformatf("response opcode %0h is not part of this flow", f.opcode));
     endcase
@@ -548,35 +926,59 @@ module th_tb_cluster
   // ---------------------------------------------------------------------------
 
   function automatic void handle_dat(int c, dat_flit_t f);
-    int      idx;
-    cstate_e next;
-    int      version;
+    int         idx;
+    cstate_e    next;
+    cstate_e    s;
+    int         version;
+    flow_e      flow;
+    line_addr_t addr;
+    logic       keep_own;
     if (f.tgt_id != node_id_t'(c)) fail(c, $sformatf("data for node %0d", f.tgt_id));
     idx = int'(f.txn_id);
     if (idx >= int'(MAX_TXN) || !txn[c][idx].active)
       fail(c, $sformatf("unexpected data %0h for TxnID %0d", f.opcode, f.txn_id));
-    if (f.opcode != DAT_COMP_DATA)
-      fail(c, $sformatf("data opcode %0h is not part of this flow", f.opcode));
-    if (!(txn[c][idx].kind inside {CMD_READ_SHARED, CMD_READ_UNIQUE}))
-      fail(c, "CompData for a write");
-    if (txn[c][idx].got_data) fail(c, "second CompData");
-    if (f.home_nid != HOME) fail(c, $sformatf("CompData HomeNID %0d", f.home_nid));
-    if (f.resp_err != RESP_ERR_OK) fail(c, $sformatf("CompData RespErr %0d", f.resp_err));
-    if (f.poison != '0) fail(c, "CompData poisoned");
-    if (f.be != '1) fail(c, "CompData without every byte enabled");
+    flow = txn[c][idx].flow;
+    addr = txn[c][idx].addr;
+    if (flow == FLOW_RAW) begin
+      record_raw(c, idx, 1'b1, 5'(f.opcode), f.resp_err, f.resp, f.dbid, f.src_id);
+      if (f.opcode == DAT_COMP_DATA && txn[c][idx].req.exp_comp_ack &&
+          f.resp_err != RESP_ERR_NDERR)
+        send_comp_ack(c, addr, f.dbid, txn[c][idx].req.qos);
+      finish_txn(c, idx);
+      return;
+    end
 
-    // source rules: slice, DMT subordinate or DCT owner
-    if (f.src_id == HOME) begin
+    if (!(f.opcode inside {DAT_COMP_DATA, DAT_DATA_SEP_RESP}))
+      fail(c, $sformatf("data opcode %0h is not part of this flow", f.opcode));
+    if (!(flow inside {FLOW_READ_SHARED, FLOW_READ_UNIQUE, FLOW_READ_ONCE}))
+      fail(c, $sformatf("read data for %s", txn[c][idx].req.opcode.name()));
+    if (txn[c][idx].got_data) fail(c, "second read data");
+    if (f.home_nid != HOME) fail(c, $sformatf("read data HomeNID %0d", f.home_nid));
+    if (!resp_err_allowed(flow, f.resp_err)) fail(c, $sformatf("read data RespErr %0d", f.resp_err));
+    if (f.poison != '0) fail(c, "read data poisoned");
+    if (f.be != '1) fail(c, "read data without every byte enabled");
+
+    // source rules: slice, DMT or Sep subordinate, or DCT owner
+    if (f.opcode == DAT_DATA_SEP_RESP) begin
+      if (!is_subordinate(f.src_id)) fail(c, $sformatf("DataSepResp from node %0d", f.src_id));
+      if (flow != FLOW_READ_ONCE || txn[c][idx].req.exp_comp_ack)
+        fail(c, "DataSepResp for a read other than a once read or ReadNoSnp without CompAck");
+      if (f.resp != RESP_I) fail(c, $sformatf("DataSepResp Resp %0d", f.resp));
+    end else if (f.src_id == HOME) begin
       if (f.dbid >= MEM_TXN_BASE) fail(c, "CompData from the slice with a downstream DBID");
     end else if (is_subordinate(f.src_id)) begin
       if (f.dbid < MEM_TXN_BASE || f.dbid > 8'hBF) fail(c, "DMT CompData DBID out of range");
       if (f.resp != RESP_UC) fail(c, "DMT CompData with a grant other than UC");
+      if (!txn[c][idx].req.exp_comp_ack) fail(c, "DMT CompData for a read without CompAck");
     end else if (is_cluster(f.src_id)) begin
       if (f.src_id == node_id_t'(c)) fail(c, "CompData from itself");
       if (f.dbid >= MEM_TXN_BASE) fail(c, "DCT CompData DBID out of range");
     end else begin
       fail(c, $sformatf("CompData from node %0d", f.src_id));
     end
+    if (f.opcode == DAT_COMP_DATA && !grant_allowed(flow, f.resp, f.src_id))
+      fail(c, $sformatf("%s granted Resp %0d by node %0d", txn[c][idx].req.opcode.name(), f.resp,
+                        f.src_id));
 
     case (f.resp)
       RESP_UC:    next = CS_UC;
@@ -584,21 +986,34 @@ module th_tb_cluster
       RESP_SC:    next = CS_SC;
       default:    next = CS_I;
     endcase
-    if (txn[c][idx].kind == CMD_READ_SHARED && !(next inside {CS_UC, CS_SC}))
-      fail(c, $sformatf("ReadShared granted Resp %0d", f.resp));
-    if (txn[c][idx].kind == CMD_READ_UNIQUE && !(next inside {CS_UC, CS_UD}))
-      fail(c, $sformatf("ReadUnique granted Resp %0d", f.resp));
+    s = line_state(c, addr);
 
-    version = check_read(txn[c][idx].addr, c, f.data, txn[c][idx].t_first, i_cycle);
-    if (version < 0)
-      fail(c, $sformatf("read data mismatch on line %h: %s", txn[c][idx].addr, last_error));
+    // MakeReadUnique from SD keeps its own dirty copy, because the slice
+    // data does not hold it.
+    keep_own = txn[c][idx].req.opcode == REQ_MAKE_READ_UNIQUE && s == CS_SD;
+    if (!keep_own) begin
+      version = check_read(addr, c, f.data, txn[c][idx].t_first, i_cycle);
+      if (version < 0) fail(c, $sformatf("read data mismatch on line %h: %s", addr, last_error));
+    end
 
     txn[c][idx].got_data = 1'b1;
     last_data_src[c]     = f.src_id;
     last_grant[c]        = next;
-    set_line(c, txn[c][idx].addr, next, f.data);
-    rsp_q[c].push_back(make_rsp(c, HOME, f.dbid, RSP_COMP_ACK, RESP_I, txn[c][idx].req.qos));
-    finish_txn(c, idx);
+    case (flow)
+      FLOW_READ_ONCE: ;
+      default: begin
+        if (keep_own) begin
+          set_line(c, addr, CS_UD, image[c][addr]);
+        end else begin
+          set_line(c, addr, next, f.data);
+          if (next == CS_UD) dirty_bytes[c][addr] = '1;
+        end
+      end
+    endcase
+    requester_done(addr, f.src_id == HOME && f.resp == RESP_UC_PD);
+    if (f.opcode == DAT_COMP_DATA && txn[c][idx].req.exp_comp_ack)
+      send_comp_ack(c, addr, f.dbid, txn[c][idx].req.qos);
+    if (f.opcode == DAT_COMP_DATA || txn[c][idx].got_sep) finish_txn(c, idx);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -638,14 +1053,134 @@ module th_tb_cluster
   endfunction
 
   function automatic void local_store(int c, line_addr_t addr);
-    line_t data;
-    int    count;
-    data  = image[c][addr];
-    count = $urandom_range(8, 1);
-    for (int i = 0; i < count; i++) data[8*$urandom_range(63, 0)+:8] = 8'($urandom());
-    if (data == image[c][addr]) data[7:0] = ~data[7:0];
+    line_t    data;
+    line_be_t changed;
+    int       count;
+    int       b;
+    data    = image[c][addr];
+    changed = '0;
+    count   = $urandom_range(8, 1);
+    for (int i = 0; i < count; i++) begin
+      b              = $urandom_range(63, 0);
+      data[8*b+:8]   = 8'($urandom());
+      changed[b]     = 1'b1;
+    end
+    if (data == image[c][addr]) begin
+      data[7:0]  = ~data[7:0];
+      changed[0] = 1'b1;
+    end
+    changed = changed | line_dirty_bytes(c, addr);
     set_line(c, addr, CS_UD, data);
+    dirty_bytes[c][addr] = changed;
     apply_store(addr, c, data, i_cycle);
+  endfunction
+
+  function automatic void skip_command(int c);
+    commands_skipped++;
+    last_skipped[c] = 1'b1;
+  endfunction
+
+  // Whether a generic request may be sent from the state held. Reads and
+  // writes that would replace or bypass dirty data are not sent, and
+  // requests of a line held unique that need no message are served here.
+  typedef enum logic [1:0] {
+    ISSUE_SEND,
+    ISSUE_LOCAL,
+    ISSUE_SKIP
+  } issue_e;
+
+  function automatic issue_e issue_rule(req_opcode_e op, cstate_e s);
+    /*verilator no_inline_task*/
+    case (flow_of(op))
+      FLOW_READ_SHARED: return (s == CS_I) ? ISSUE_SEND : ISSUE_LOCAL;
+      FLOW_READ_UNIQUE: begin
+        if (cs_unique(s)) return ISSUE_LOCAL;
+        if (s == CS_SD && op != REQ_MAKE_READ_UNIQUE) return ISSUE_SKIP;
+        return ISSUE_SEND;
+      end
+      FLOW_READ_ONCE:    return cs_dirty(s) ? ISSUE_SKIP : ISSUE_SEND;
+      FLOW_CLEAN_UNIQUE: return cs_unique(s) ? ISSUE_LOCAL : ISSUE_SEND;
+      FLOW_MAKE_UNIQUE:  return cs_unique(s) ? ISSUE_LOCAL : ISSUE_SEND;
+      FLOW_EVICT:        return cs_dirty(s) ? ISSUE_SKIP : ISSUE_SEND;
+      FLOW_STASH:        return ISSUE_SEND;
+      FLOW_CMO:          return cs_dirty(s) ? ISSUE_SKIP : ISSUE_SEND;
+      FLOW_WRITE:        return cs_dirty(s) ? ISSUE_SKIP : ISSUE_SEND;
+      FLOW_COPY_BACK: begin
+        if (s == CS_I) return ISSUE_SKIP;
+        if (op == REQ_WRITE_EVICT_FULL && cs_dirty(s)) return ISSUE_SKIP;
+        if (op inside {REQ_WRITE_BACK_PTL, REQ_WRITE_CLEAN_FULL} && !cs_dirty(s))
+          return ISSUE_SKIP;
+        return ISSUE_SEND;
+      end
+      FLOW_WRITE_EVICT_OR_EVICT: return (s == CS_I || cs_dirty(s)) ? ISSUE_SKIP : ISSUE_SEND;
+      default:           return ISSUE_SKIP;
+    endcase
+  endfunction
+
+  // Returns 1 when the generic command has been consumed.
+  function automatic logic issue_request(int c, cmd_t cmd);
+    cstate_e   s;
+    int        idx;
+    flow_e     flow;
+    issue_e    rule;
+    req_flit_t req;
+    logic      fill;
+    s    = line_state(c, cmd.addr);
+    flow = flow_of(cmd.opcode);
+    if (flow == FLOW_NONE) fail(c, $sformatf("opcode %s is not modelled", cmd.opcode.name()));
+    rule = issue_rule(cmd.opcode, s);
+    last_skipped[c] = 1'b0;
+    if (rule == ISSUE_SKIP) begin
+      skip_command(c);
+      return 1'b1;
+    end
+    if (rule == ISSUE_LOCAL) begin
+      if (flow inside {FLOW_CLEAN_UNIQUE, FLOW_MAKE_UNIQUE}) begin
+        local_store(c, cmd.addr);
+      end else begin
+        check_local(cmd.addr, c, image[c][cmd.addr]);
+        if (model_errors > 0) fail(c, last_error);
+        last_use[c][cmd.addr] = i_cycle;
+      end
+      local_hits++;
+      return 1'b1;
+    end
+
+    // an ordered write waits for DBIDRespOrd of the one before
+    if (cmd.order != 2'b00) begin
+      if (ordered_open[c] >= 0) return 1'b0;
+      cmd.exp_comp_ack = 1'b1;
+    end
+    if (opcode_needs_comp_ack(cmd.opcode)) cmd.exp_comp_ack = 1'b1;
+    idx = free_txn(c);
+    if (idx < 0) return 1'b0;
+    fill = s == CS_I && flow inside {FLOW_READ_SHARED, FLOW_READ_UNIQUE, FLOW_MAKE_UNIQUE};
+    if (fill) begin
+      if (!make_room(c, cmd.qos)) return 1'b0;
+      idx = free_txn(c);
+      if (idx < 0) return 1'b0;
+    end
+
+    // a requester of these holds no copy, so a clean one is dropped first
+    if (s != CS_I && (flow inside {FLOW_WRITE, FLOW_EVICT, FLOW_WRITE_EVICT_OR_EVICT} ||
+                      cmd.opcode inside {REQ_CLEAN_INVALID, REQ_MAKE_INVALID}))
+      set_line(c, cmd.addr, CS_I, '0);
+
+    req = command_req(c, idx, cmd);
+    open_txn(c, idx, CMD_REQUEST, cmd, flow, req);
+    if (fill) begin
+      txn[c][idx].fill = 1'b1;
+      fills[c]++;
+    end
+    if (cmd.order != 2'b00) ordered_open[c] = idx;
+    if (flow == FLOW_WRITE) begin
+      txn[c][idx].wdata = cmd.data_given ? cmd.data : random_line();
+      if (opcode_line_only(req.opcode)) txn[c][idx].wbe = '1;
+      else if (cmd.byte_enable != '0)
+        txn[c][idx].wbe = cmd.byte_enable & request_window_be(req.addr[5:0], req.size);
+      else txn[c][idx].wbe = random_be(request_window_be(req.addr[5:0], req.size));
+    end
+    return 1'b1;
   endfunction
 
   // Returns 1 when the command has been consumed.
@@ -660,6 +1195,7 @@ module th_tb_cluster
       return 1'b1;
     end
     if (line_busy(c, cmd.addr)) return 1'b0;
+    if (cmd.kind == CMD_REQUEST) return issue_request(c, cmd);
     idx = free_txn(c);
     case (cmd.kind)
       CMD_READ_SHARED, CMD_READ_UNIQUE: begin
@@ -727,7 +1263,12 @@ module th_tb_cluster
     endcase
   endfunction
 
-  function automatic cmd_t random_cmd(int c);
+  // ---------------------------------------------------------------------------
+  // Random stream
+  // ---------------------------------------------------------------------------
+
+  // The earlier mix of six commands, kept for tests that ask for it
+  function automatic cmd_t random_cmd_old(int c);
     cmd_t    cmd;
     cstate_e s;
     int      roll;
@@ -759,6 +1300,140 @@ module th_tb_cluster
     return cmd;
   endfunction
 
+  // Opcodes of the full mix. Each weight can be set by a plusarg named W_
+  // and the opcode name without REQ_ (for example +W_MAKE_INVALID=0).
+  function automatic void default_weights();
+    foreach (opcode_weight[i]) opcode_weight[i] = 0;
+    opcode_weight[REQ_READ_NO_SNP]            = 6;
+    opcode_weight[REQ_READ_ONCE]              = 4;
+    opcode_weight[REQ_READ_ONCE_CLEAN_INVALID] = 2;
+    opcode_weight[REQ_READ_ONCE_MAKE_INVALID] = 2;
+    opcode_weight[REQ_READ_CLEAN]             = 4;
+    opcode_weight[REQ_READ_NOT_SHARED_DIRTY]  = 4;
+    opcode_weight[REQ_READ_SHARED]            = 8;
+    opcode_weight[REQ_READ_UNIQUE]            = 6;
+    opcode_weight[REQ_READ_PREFER_UNIQUE]     = 3;
+    opcode_weight[REQ_MAKE_READ_UNIQUE]       = 4;
+    opcode_weight[REQ_CLEAN_UNIQUE]           = 3;
+    opcode_weight[REQ_MAKE_UNIQUE]            = 2;
+    opcode_weight[REQ_EVICT]                  = 3;
+    opcode_weight[REQ_STASH_ONCE_UNIQUE]      = 1;
+    opcode_weight[REQ_STASH_ONCE_SHARED]      = 1;
+    opcode_weight[REQ_CLEAN_SHARED]           = 2;
+    opcode_weight[REQ_CLEAN_INVALID]          = 2;
+    opcode_weight[REQ_MAKE_INVALID]           = 1;
+    opcode_weight[REQ_WRITE_NO_SNP_PTL]       = 4;
+    opcode_weight[REQ_WRITE_NO_SNP_FULL]      = 4;
+    opcode_weight[REQ_WRITE_UNIQUE_PTL]       = 5;
+    opcode_weight[REQ_WRITE_UNIQUE_FULL]      = 5;
+    opcode_weight[REQ_WRITE_BACK_PTL]         = 3;
+    opcode_weight[REQ_WRITE_BACK_FULL]        = 5;
+    opcode_weight[REQ_WRITE_CLEAN_FULL]       = 3;
+    opcode_weight[REQ_WRITE_EVICT_FULL]       = 3;
+    opcode_weight[REQ_WRITE_EVICT_OR_EVICT]   = 3;
+    store_weight                              = 20;
+    for (int i = 0; i < int'(NUM_OPCODES); i++) begin
+      req_opcode_e op;
+      string       name;
+      int          value;
+      op = req_opcode_e'(i);
+      if (flow_of(op) == FLOW_NONE) continue;
+      name = op.name();
+      if ($value$plusargs($sformatf("W_%s=%%d", name.substr(4, name.len() - 1)), value))
+        opcode_weight[i] = value;
+    end
+    void'($value$plusargs("W_STORE=%d", store_weight));
+    build_mix();
+  endfunction
+
+  // Draw lists for coherent lines (0) and non-snoopable lines (1)
+  function automatic void build_mix();
+    for (int k = 0; k < 2; k++) begin
+      mix_opcode[k].delete();
+      mix_weight[k].delete();
+      mix_total[k] = 0;
+    end
+    for (int i = 0; i < int'(NUM_OPCODES); i++) begin
+      int k;
+      if (opcode_weight[i] <= 0) continue;
+      k = int'(non_snoop_opcode(req_opcode_e'(i)));
+      mix_opcode[k].push_back(req_opcode_e'(i));
+      mix_weight[k].push_back(opcode_weight[i]);
+      mix_total[k] += opcode_weight[i];
+    end
+  endfunction
+
+  function automatic logic non_snoop_opcode(req_opcode_e op);
+    return op inside {REQ_READ_NO_SNP, REQ_WRITE_NO_SNP_PTL, REQ_WRITE_NO_SNP_FULL};
+  endfunction
+
+  // Size and offset of a request that allows less than a line
+  function automatic void random_window(ref cmd_t cmd);
+    cmd.size   = req_size_e'($urandom_range(6, 0));
+    cmd.offset = 6'($urandom()) & ~6'((1 << int'(cmd.size)) - 1);
+  endfunction
+
+  // One draw of the full mix. A draw that cannot be sent from the state held
+  // is drawn again, so every weight reaches its flow.
+  function automatic cmd_t random_request(int c);
+    cmd_t        cmd;
+    cstate_e     s;
+    line_addr_t  addr;
+    logic        non_snoop;
+    int          total;
+    int          roll;
+    req_opcode_e op;
+    addr      = random_pool[$urandom_range(random_pool.size()-1, 0)];
+    s         = line_state(c, addr);
+    non_snoop = non_snoop_line(addr);
+    op        = REQ_READ_SHARED;
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      total = mix_total[int'(non_snoop)];
+      if (!non_snoop) total += store_weight;
+      if (total == 0) break;
+      roll = $urandom_range(total - 1, 0);
+      if (!non_snoop && roll < store_weight) begin
+        if (cs_unique(s)) begin
+          cmd      = '0;
+          cmd.kind = CMD_STORE;
+          cmd.addr = addr;
+          return cmd;
+        end
+        continue;
+      end
+      if (!non_snoop) roll -= store_weight;
+      foreach (mix_opcode[int'(non_snoop)][i]) begin
+        if (roll < mix_weight[int'(non_snoop)][i]) begin
+          op = mix_opcode[int'(non_snoop)][i];
+          break;
+        end
+        roll -= mix_weight[int'(non_snoop)][i];
+      end
+      if (issue_rule(op, s) == ISSUE_SEND) break;
+    end
+    cmd        = request_command(op, addr);
+    cmd.qos    = (random_qos == 4'hF) ? qos_t'($urandom()) : random_qos;
+    cmd.pgroup = pgroup_t'($urandom());
+    case (flow_of(op))
+      FLOW_READ_ONCE: begin
+        random_window(cmd);
+        cmd.exp_comp_ack = 1'($urandom());
+      end
+      FLOW_WRITE: begin
+        if (!opcode_line_only(op)) random_window(cmd);
+        cmd.exp_comp_ack = 1'($urandom());
+        if (op inside {REQ_WRITE_UNIQUE_PTL, REQ_WRITE_UNIQUE_FULL} && $urandom_range(3, 0) == 0)
+          cmd.order = 2'b10;
+      end
+      FLOW_STASH: begin
+        cmd.stash_nid_valid = $urandom_range(7, 0) != 0;
+        cmd.stash_nid       = node_id_t'($urandom_range(num_clusters - 1, 0));
+      end
+      default: ;
+    endcase
+    return cmd;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Per-cycle behaviour
   // ---------------------------------------------------------------------------
@@ -770,6 +1445,7 @@ module th_tb_cluster
     for (int c = 0; c < num_clusters; c++) begin
       state[c].delete();
       image[c].delete();
+      dirty_bytes[c].delete();
       last_use[c].delete();
       busy[c].delete();
       for (int i = 0; i < max_txn; i++) txn[c][i].active = 1'b0;
@@ -783,30 +1459,42 @@ module th_tb_cluster
       req_q[c].delete();
       rsp_q[c].delete();
       dat_q[c].delete();
+      ack_q[c].delete();
+      comp_ack_hold[c].delete();
       delay_until[c]   = -1;
+      ordered_open[c]  = -1;
       last_data_src[c] = '0;
       last_grant[c]    = CS_I;
+      last_skipped[c]  = 1'b0;
     end
     reset_states();
     random_left = 0;
   endfunction
 
   initial begin
-    requests_sent    = 0;
-    requests_done    = 0;
-    retries_seen     = 0;
-    grants_seen      = 0;
-    snoops_seen      = 0;
-    forwards_sent    = 0;
-    local_hits       = 0;
-    worst_latency    = 0;
-    worst_latency_op = 0;
-    pct_write_unique = 20;
-    pct_read_unique  = 0;
-    pct_store        = 40;
-    pct_write_back   = 20;
-    pct_evict        = 10;
-    random_qos       = 4'hF;
+    requests_sent      = 0;
+    requests_done      = 0;
+    retries_seen       = 0;
+    grants_seen        = 0;
+    snoops_seen        = 0;
+    forwards_sent      = 0;
+    local_hits         = 0;
+    commands_skipped   = 0;
+    partial_snoop_data = 0;
+    worst_latency      = 0;
+    worst_latency_op   = 0;
+    pct_write_unique   = 20;
+    pct_read_unique    = 0;
+    pct_store          = 40;
+    pct_write_back     = 20;
+    pct_evict          = 10;
+    random_qos         = 4'hF;
+    foreach (opcode_sent[i]) opcode_sent[i] = 0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      comp_ack_delay[c] = 0;
+      cancel_next[c]    = 0;
+    end
+    default_weights();
     clear_all();
   end
 
@@ -828,6 +1516,15 @@ module th_tb_cluster
         if (i_rsp_valid[c]) handle_rsp(c, rsp_flit_t'(i_rsp_flit[c]), i_rsp_time[c]);
         if (i_dat_valid[c]) handle_dat(c, dat_flit_t'(i_dat_flit[c]));
 
+        // held CompAcks that are due
+        for (int i = 0; i < ack_q[c].size(); i++) begin
+          if (ack_q[c][i].due <= i_cycle) begin
+            rsp_q[c].push_back(ack_q[c][i].flit);
+            ack_q[c].delete(i);
+            break;
+          end
+        end
+
         // re-send retried requests that hold a grant
         for (int k = 0; k < NUM_QOS_CLASSES; k++) begin
           while (grants[c][k] > 0 && retry_q[c][k].size() > 0) begin
@@ -847,7 +1544,7 @@ module th_tb_cluster
         end else if (random_left > 0 && random_pool.size() > 0 &&
                      active_txns[c] < max_outstanding) begin
           cmd_t cmd;
-          cmd = random_cmd(c);
+          cmd = old_mix ? random_cmd_old(c) : random_request(c);
           if (!line_busy(c, cmd.addr)) void'(issue(c, cmd));
         end
 
@@ -876,11 +1573,32 @@ module th_tb_cluster
     end
   end
 
+  final begin
+    string line;
+    line = "";
+    for (int i = 0; i < int'(NUM_OPCODES); i++) begin
+      req_opcode_e op;
+      op = req_opcode_e'(i);
+      if (opcode_sent[i] > 0) line = {line, $sformatf(" %s=%0d", op.name(), opcode_sent[i])};
+    end
+    if (requests_sent > 0)
+      $display("cluster requests by opcode:%s (skipped %0d, partial snoop data %0d)", line,
+               commands_skipped, partial_snoop_data);
+  end
+
   // ---------------------------------------------------------------------------
   // Test interface
   // ---------------------------------------------------------------------------
 
   function automatic void push_cmd(int c, cmd_t cmd);
+    cmd_q[c].push_back(cmd);
+  endfunction
+
+  // Queue any command, including a generic request built with
+  // request_command() and then given its fields
+  function automatic void run_cmd(int c, cmd_t cmd);
+    if (cmd.kind == CMD_REQUEST && flow_of(cmd.opcode) == FLOW_NONE)
+      fail(c, $sformatf("opcode %s is not modelled", cmd.opcode.name()));
     cmd_q[c].push_back(cmd);
   endfunction
 
@@ -893,9 +1611,52 @@ module th_tb_cluster
     return cmd;
   endfunction
 
+  // Send one request flit as given, with no state change and no check of
+  // its answers, which are kept in raw_answers. Write data owed after a DBID
+  // is sent with the bytes given. Returns the TxnID, or -1 when none is free.
+  function automatic int send_raw(int c, req_flit_t r, line_t data, line_be_t be);
+    int   idx;
+    cmd_t cmd;
+    idx = free_txn(c);
+    if (idx < 0) return -1;
+    r.tgt_id    = HOME;
+    r.src_id    = node_id_t'(c);
+    r.txn_id    = txn_id_t'(idx);
+    cmd         = request_command(r.opcode, r.addr[PA_W-1:LINE_OFFSET_W]);
+    open_txn(c, idx, CMD_REQUEST, cmd, FLOW_RAW, r);
+    busy[c].delete(txn[c][idx].addr);
+    txn[c][idx].wdata = data;
+    txn[c][idx].wbe   = be;
+    return idx;
+  endfunction
+
+  // Delay every CompAck of a cluster
+  function automatic void set_comp_ack_delay(int c, int cycles);
+    comp_ack_delay[c] = cycles;
+  endfunction
+
+  // Delay the next CompAck a cluster sends for one line
+  function automatic void hold_comp_ack(int c, line_addr_t addr, int cycles);
+    comp_ack_hold[c][addr] = cycles;
+  endfunction
+
+  // Send WriteDataCancel in place of the next count write data flits
+  function automatic void cancel_writes(int c, int count);
+    cancel_next[c] = count;
+  endfunction
+
+  function automatic void set_weight(req_opcode_e op, int weight);
+    opcode_weight[int'(op)] = weight;
+    build_mix();
+  endfunction
+
+  function automatic void set_store_weight(int weight);
+    store_weight = weight;
+  endfunction
+
   function automatic logic idle(int c);
     return cmd_q[c].size() == 0 && active_txns[c] == 0 && req_q[c].size() == 0 &&
-        rsp_q[c].size() == 0 && dat_q[c].size() == 0;
+        rsp_q[c].size() == 0 && dat_q[c].size() == 0 && ack_q[c].size() == 0;
   endfunction
 
   function automatic logic all_idle();

@@ -98,6 +98,10 @@ module th_tb_subordinate
   int         inject_count[NUM_SUBS];
   resp_err_e  inject_err  [NUM_SUBS];
 
+  // extra latency: every response of a node, or the next operation of a line
+  int         extra_delay [NUM_SUBS];
+  int         line_hold   [line_addr_t];
+
   // statistics
   longint     reads_done;
   longint     writes_done;
@@ -170,6 +174,7 @@ module th_tb_subordinate
     op_t        op;
     line_addr_t addr;
     int         id;
+    int         extra;
     addr = req.addr[PA_W-1:LINE_OFFSET_W];
     if (req.src_id != HOME) fail(sub, $sformatf("request from node %0d", req.src_id));
     if (req.tgt_id != node_of(sub)) fail(sub, "request for another node");
@@ -190,7 +195,12 @@ module th_tb_subordinate
     op.sub         = sub;
     op.req         = req;
     op.t_accept    = i_cycle;
-    op.t_ready     = i_cycle + $urandom_range(read_max, read_min);
+    extra          = extra_delay[sub];
+    if (line_hold.exists(addr)) begin
+      extra += line_hold[addr];
+      line_hold.delete(addr);
+    end
+    op.t_ready     = i_cycle + $urandom_range(read_max, read_min) + extra;
     op.err         = RESP_ERR_OK;
     case (req.opcode)
       REQ_READ_NO_SNP, REQ_READ_NO_SNP_SEP: op.kind = OP_READ;
@@ -215,7 +225,7 @@ module th_tb_subordinate
       next_dbid[sub]     = (dbid + 1) % NUM_DBIDS;
       dbid_op[sub][dbid] = id;
       ops[id].dbid       = txn_id_t'(dbid);
-      entry.due          = i_cycle + $urandom_range(6, 2);
+      entry.due          = i_cycle + $urandom_range(6, 2) + extra;
       if (req.do_dwt) begin
         if (!is_cluster(req.return_nid)) fail(sub, "DWT write with ReturnNID not a cluster");
         entry.flit = make_rsp(
@@ -338,7 +348,7 @@ module th_tb_subordinate
           else memory[addr] = image;
           poison_mem[addr] = op.poison;
         end
-        entry.due = i_cycle + $urandom_range(8, 2);
+        entry.due = i_cycle + $urandom_range(8, 2) + extra_delay[sub];
         entry.flit = make_rsp(sub, HOME, op.req.txn_id, RSP_COMP, '0, pick_err(sub), op.req.qos);
         entry.flit.resp = (op.req.do_dwt && op.cancelled) ? resp_state_e'(3'd1) : RESP_I;
         later_q[sub].push_back(entry);
@@ -377,12 +387,14 @@ module th_tb_subordinate
   function automatic void clear_transactions();
     ops.delete();
     line_ops.delete();
+    line_hold.delete();
     next_op = 0;
     for (int s = 0; s < num_subs; s++) begin
       for (int d = 0; d < int'(NUM_DBIDS); d++) dbid_op[s][d] = -1;
       next_dbid[s]    = 0;
       inject_count[s] = 0;
       inject_err[s]   = RESP_ERR_OK;
+      extra_delay[s]  = 0;
       rsp_q[s].delete();
       dat_q[s].delete();
       later_q[s].delete();
@@ -459,6 +471,22 @@ module th_tb_subordinate
   function automatic void inject(int sub, int count, resp_err_e err);
     inject_count[sub] = count;
     inject_err[sub]   = err;
+  endfunction
+
+  // Add cycles to every response of one subordinate (index 0 to NUM_SUBS-1)
+  function automatic void set_delay(int sub, int cycles);
+    extra_delay[sub] = cycles;
+  endfunction
+
+  // Add cycles to the next read or write of one line; 0 clears it
+  function automatic void hold_line(line_addr_t addr, int cycles);
+    if (cycles == 0) line_hold.delete(addr);
+    else line_hold[addr] = cycles;
+  endfunction
+
+  // Subordinate index of a line under the reset register values
+  function automatic int sub_of(line_addr_t addr);
+    return int'(expected_node(addr)) - int'(NODE_DDR_BASE);
   endfunction
 
   function automatic line_t peek(line_addr_t addr);
