@@ -111,6 +111,13 @@ module th_tb_cluster
       REQ_WRITE_BACK_PTL, REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL:
       return FLOW_COPY_BACK;
       REQ_WRITE_EVICT_OR_EVICT: return FLOW_WRITE_EVICT_OR_EVICT;
+      REQ_WRITE_NO_SNP_ZERO, REQ_WRITE_UNIQUE_ZERO, REQ_WRITE_UNIQUE_FULL_STASH: return FLOW_WRITE;
+      REQ_ATOMIC_STORE_ADD, REQ_ATOMIC_STORE_CLR, REQ_ATOMIC_STORE_EOR, REQ_ATOMIC_STORE_SET,
+      REQ_ATOMIC_STORE_SMAX, REQ_ATOMIC_STORE_SMIN, REQ_ATOMIC_STORE_UMAX, REQ_ATOMIC_STORE_UMIN,
+      REQ_ATOMIC_LOAD_ADD, REQ_ATOMIC_LOAD_CLR, REQ_ATOMIC_LOAD_EOR, REQ_ATOMIC_LOAD_SET,
+      REQ_ATOMIC_LOAD_SMAX, REQ_ATOMIC_LOAD_SMIN, REQ_ATOMIC_LOAD_UMAX, REQ_ATOMIC_LOAD_UMIN,
+      REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE:
+      return FLOW_ATOMIC;
       default: return FLOW_NONE;
     endcase
   endfunction
@@ -832,6 +839,9 @@ module th_tb_cluster
     idx = int'(f.txn_id);
     if (idx >= int'(MAX_TXN) || !txn[c][idx].active)
       fail(c, $sformatf("unexpected response %0h for TxnID %0d", f.opcode, f.txn_id));
+    if (f.opcode != RSP_RETRY_ACK && txn[c][idx].flow != FLOW_RAW &&
+        feature_flit(txn[c][idx].req) && feature_rsp(c, idx, f, sent))
+      return;
     flow = txn[c][idx].flow;
     if (!resp_err_allowed(flow, f.resp_err))
       fail(c, $sformatf("response %0h with RespErr %0d", f.opcode, f.resp_err));
@@ -937,6 +947,8 @@ module th_tb_cluster
     idx = int'(f.txn_id);
     if (idx >= int'(MAX_TXN) || !txn[c][idx].active)
       fail(c, $sformatf("unexpected data %0h for TxnID %0d", f.opcode, f.txn_id));
+    if (txn[c][idx].flow != FLOW_RAW && feature_flit(txn[c][idx].req) && feature_dat(c, idx, f))
+      return;
     flow = txn[c][idx].flow;
     addr = txn[c][idx].addr;
     if (flow == FLOW_RAW) begin
@@ -1113,6 +1125,7 @@ module th_tb_cluster
         return ISSUE_SEND;
       end
       FLOW_WRITE_EVICT_OR_EVICT: return (s == CS_I || cs_dirty(s)) ? ISSUE_SKIP : ISSUE_SEND;
+      FLOW_ATOMIC:       return cs_dirty(s) ? ISSUE_SKIP : ISSUE_SEND;
       default:           return ISSUE_SKIP;
     endcase
   endfunction
@@ -1195,6 +1208,7 @@ module th_tb_cluster
       return 1'b1;
     end
     if (line_busy(c, cmd.addr)) return 1'b0;
+    if (cmd.kind == CMD_REQUEST && feature_request(cmd)) return feature_issue(c, cmd);
     if (cmd.kind == CMD_REQUEST) return issue_request(c, cmd);
     idx = free_txn(c);
     case (cmd.kind)
@@ -1425,6 +1439,7 @@ module th_tb_cluster
         if (op inside {REQ_WRITE_UNIQUE_PTL, REQ_WRITE_UNIQUE_FULL} && $urandom_range(3, 0) == 0)
           cmd.order = 2'b10;
       end
+      FLOW_ATOMIC: random_atomic(cmd);
       FLOW_STASH: begin
         cmd.stash_nid_valid = $urandom_range(7, 0) != 0;
         cmd.stash_nid       = node_id_t'($urandom_range(num_clusters - 1, 0));
@@ -1697,6 +1712,450 @@ module th_tb_cluster
 
   function automatic void set_pool(line_addr_t pool[$]);
     random_pool = pool;
+  endfunction
+
+  // ===========================================================================
+  // Atomics, exclusive stores, zero writes and stash writes
+  // ===========================================================================
+
+  import th_ref_feature_pkg::*;
+
+  // These requests are issued and completed here. Their responses and data
+  // reach this block from handle_rsp and handle_dat before any flow rule,
+  // except RetryAck, which takes the common path.
+  line_t     feature_operand      [NUM_CLUSTERS] [MAX_TXN];
+  resp_err_e feature_err          [NUM_CLUSTERS] [MAX_TXN];
+  longint    feature_data_sent_at [NUM_CLUSTERS] [MAX_TXN];
+  bit        excl_store_due       [NUM_CLUSTERS] [line_addr_t];
+
+  // statistics
+  longint    atomics_done = 0;
+  longint    zero_writes_done = 0;
+  longint    excl_passed = 0;
+  longint    excl_failed = 0;
+  int        feature_weight;
+
+  function automatic logic feature_request(cmd_t cmd);
+    return is_atomic(cmd.opcode) || is_zero_write(cmd.opcode) ||
+        (cmd.excl && cmd.opcode inside {REQ_CLEAN_UNIQUE, REQ_MAKE_READ_UNIQUE, REQ_READ_NO_SNP,
+                                        REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL});
+  endfunction
+
+  function automatic logic feature_flit(req_flit_t req);
+    return is_atomic(req.opcode) || is_zero_write(req.opcode) ||
+        (req.excl && req.opcode inside {REQ_CLEAN_UNIQUE, REQ_MAKE_READ_UNIQUE, REQ_READ_NO_SNP,
+                                        REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL});
+  endfunction
+
+  function automatic logic excl_write(req_flit_t req);
+    return req.excl && req.opcode inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Issue
+  // ---------------------------------------------------------------------------
+
+  // Returns 1 when the command has been consumed.
+  function automatic logic feature_issue(int c, cmd_t cmd);
+    cstate_e   s;
+    int        idx;
+    req_flit_t req;
+    logic      store;
+    s = line_state(c, cmd.addr);
+    last_skipped[c] = 1'b0;
+
+    // exclusive stores need a shared copy; on a unique line they are local
+    if (cmd.opcode inside {REQ_CLEAN_UNIQUE, REQ_MAKE_READ_UNIQUE}) begin
+      if (cs_unique(s)) begin
+        local_store(c, cmd.addr);
+        local_hits++;
+        return 1'b1;
+      end
+      if (s == CS_I) begin
+        skip_command(c);
+        return 1'b1;
+      end
+    end
+
+    // the requester of an atomic or a write holds no copy, so a clean one
+    // is dropped first and a dirty one stops the command
+    store = is_atomic(cmd.opcode) || is_zero_write(cmd.opcode) ||
+        cmd.opcode inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL, REQ_READ_NO_SNP};
+    if (store && cs_dirty(s)) begin
+      skip_command(c);
+      return 1'b1;
+    end
+
+    idx = free_txn(c);
+    if (idx < 0) return 1'b0;
+    if (store && s != CS_I && cmd.opcode != REQ_READ_NO_SNP) set_line(c, cmd.addr, CS_I, '0);
+
+    cmd.order = 2'b00;
+    if (is_atomic(cmd.opcode)) cmd.exp_comp_ack = 1'b0;
+    if (opcode_needs_comp_ack(cmd.opcode)) cmd.exp_comp_ack = 1'b1;
+    req = command_req(c, idx, cmd);
+    // AtomicCompare is aligned to half its size, not to its size
+    if (req.opcode == REQ_ATOMIC_COMPARE)
+      req.addr[5:0] = cmd.offset & ~6'(size_bytes(cmd.size) / 2 - 1);
+    if (is_atomic(req.opcode) && !atomic_legal(req.opcode, req.size, req.addr[5:0]))
+      fail(c, $sformatf("atomic %0h with size %0d at offset %h is malformed", req.opcode, req.size,
+                        req.addr[5:0]));
+    open_txn(c, idx, CMD_REQUEST, cmd, flow_of(req.opcode), req);
+    feature_err[c][idx]          = RESP_ERR_OK;
+    feature_data_sent_at[c][idx] = -1;
+    if (is_atomic(req.opcode))
+      feature_operand[c][idx] = operand_line(req.opcode, req.size, req.addr[5:0],
+                                             cmd.atomic_operand);
+    if (is_zero_write(req.opcode))
+      txn[c][idx].version = begin_write(txn[c][idx].addr, c, zero_line(), i_cycle);
+    if (excl_write(req)) begin
+      txn[c][idx].wdata = cmd.data_given ? cmd.data : random_line();
+      if (opcode_line_only(req.opcode)) txn[c][idx].wbe = '1;
+      else if (cmd.byte_enable != '0)
+        txn[c][idx].wbe = cmd.byte_enable & request_window_be(req.addr[5:0], req.size);
+      else txn[c][idx].wbe = random_be(request_window_be(req.addr[5:0], req.size));
+    end
+    return 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Completion
+  // ---------------------------------------------------------------------------
+
+  // An atomic is serialized when the slice sends its last response: the old
+  // value is the latest version then, and the result becomes the next one.
+  function automatic void atomic_done(int c, int idx, longint sent, logic has_data, line_t data,
+                                      line_be_t be);
+    line_addr_t addr;
+    req_flit_t  req;
+    line_t      old_line;
+    line_t      result;
+    string      error;
+    int         id;
+    addr     = txn[c][idx].addr;
+    req      = txn[c][idx].req;
+    old_line = current_data(addr);
+    if (has_data) begin
+      error = check_old_value(req.opcode, req.size, req.addr[5:0], old_line, data, be);
+      if (error != "") fail(c, $sformatf("atomic %0h to %h old value: %s", req.opcode, addr, error));
+    end
+    result = atomic_result(req.opcode, req.size, req.addr[5:0], old_line, feature_operand[c][idx]);
+    requester_done(addr, 1'b0);
+    id = begin_write(addr, c, result, feature_data_sent_at[c][idx]);
+    order_write(id, sent);
+    monitor_write(addr, 1'b1, req.lpid);
+    atomics_done++;
+    finish_txn(c, idx);
+  endfunction
+
+  function automatic void zero_done(int c, int idx, longint sent);
+    requester_done(txn[c][idx].addr, 1'b0);
+    order_write(txn[c][idx].version, sent);
+    monitor_write(txn[c][idx].addr, 1'b1, txn[c][idx].req.lpid);
+    zero_writes_done++;
+    if (txn[c][idx].req.exp_comp_ack)
+      send_comp_ack(c, txn[c][idx].addr, txn[c][idx].comp_dbid, txn[c][idx].req.qos);
+    finish_txn(c, idx);
+  endfunction
+
+  // A non-snoopable exclusive store passes when its LPID's monitor entry
+  // holds the line, and only a passing store writes.
+  function automatic void excl_write_done(int c, int idx);
+    line_addr_t addr;
+    req_flit_t  req;
+    logic       passes;
+    int         id;
+    addr   = txn[c][idx].addr;
+    req    = txn[c][idx].req;
+    passes = monitor_store_passes(req.lpid, addr);
+    if (feature_err[c][idx] != exclusive_resp(passes))
+      fail(c, $sformatf("exclusive %0h of LPID %0d to %h answered RespErr %0d, model %0s", req.opcode,
+                        req.lpid, addr, feature_err[c][idx], passes ? "passes" : "fails"));
+    if (passes) begin
+      if (txn[c][idx].wbe == '1)
+        id = begin_write(addr, c, txn[c][idx].wdata, feature_data_sent_at[c][idx]);
+      else
+        id = begin_partial_write(addr, c, txn[c][idx].wdata, txn[c][idx].wbe,
+                                 feature_data_sent_at[c][idx]);
+      requester_done(addr, 1'b0);
+      order_write(id, txn[c][idx].t_comp);
+      monitor_write(addr, 1'b1, req.lpid);
+      excl_passed++;
+    end else begin
+      excl_failed++;
+    end
+    if (req.exp_comp_ack) send_comp_ack(c, addr, txn[c][idx].comp_dbid, req.qos);
+    finish_txn(c, idx);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Responses
+  // ---------------------------------------------------------------------------
+
+  function automatic void send_feature_data(int c, int idx, txn_id_t dbid);
+    req_flit_t req;
+    line_be_t  be;
+    req = txn[c][idx].req;
+    if (txn[c][idx].data_sent) fail(c, "second DBID for one write");
+    if (is_atomic(req.opcode)) begin
+      be = window_be(outbound_window(req.opcode, req.size, req.addr[5:0]));
+      dat_q[c].push_back(make_dat(c, HOME, dbid, DAT_NON_COPY_BACK_WR_DATA, RESP_I,
+                                  merge_bytes('0, feature_operand[c][idx], be), be, req.qos));
+    end else begin
+      dat_q[c].push_back(make_dat(c, HOME, dbid, DAT_NON_COPY_BACK_WR_DATA, RESP_I,
+                                  merge_bytes('0, txn[c][idx].wdata, txn[c][idx].wbe),
+                                  txn[c][idx].wbe, req.qos));
+    end
+    txn[c][idx].data_sent          = 1'b1;
+    feature_data_sent_at[c][idx]   = i_cycle;
+  endfunction
+
+  // Returns 1 when the response was handled here. A response to an
+  // exclusive request that takes the common path is passed on with RespErr
+  // OK once its own value has been checked.
+  function automatic logic feature_rsp(int c, int idx, inout rsp_flit_t f, input longint sent);
+    req_flit_t req;
+    cstate_e   s;
+    logic      passes;
+    req = txn[c][idx].req;
+    if (f.src_id != HOME)
+      fail(c, $sformatf("response %0h for %0h from node %0d", f.opcode, req.opcode, f.src_id));
+
+    // atomics: DBIDResp, then Comp for AtomicStore
+    if (is_atomic(req.opcode)) begin
+      if (f.resp_err != RESP_ERR_OK) fail(c, $sformatf("atomic answered RespErr %0d", f.resp_err));
+      case (f.opcode)
+        RSP_DBID_RESP: begin
+          if (txn[c][idx].got_dbid) fail(c, "second DBIDResp for an atomic");
+          txn[c][idx].got_dbid  = 1'b1;
+          txn[c][idx].comp_dbid = f.dbid;
+          send_feature_data(c, idx, f.dbid);
+        end
+        RSP_COMP: begin
+          if (atomic_returns_data(req.opcode)) fail(c, "Comp for an atomic that returns data");
+          if (!txn[c][idx].data_sent) fail(c, "AtomicStore Comp before its operand was sent");
+          if (f.resp != RESP_I) fail(c, $sformatf("AtomicStore Comp Resp %0d", f.resp));
+          atomic_done(c, idx, sent, 1'b0, '0, '0);
+        end
+        default: fail(c, $sformatf("response %0h for an atomic", f.opcode));
+      endcase
+      return 1'b1;
+    end
+
+    // zero writes: no data flit, never DWT
+    if (is_zero_write(req.opcode)) begin
+      if (f.resp_err != RESP_ERR_OK) fail(c, $sformatf("zero write answered RespErr %0d", f.resp_err));
+      case (f.opcode)
+        RSP_COMP_DBID_RESP: begin
+          if (txn[c][idx].got_dbid || txn[c][idx].got_comp) fail(c, "second CompDBIDResp");
+          txn[c][idx].got_dbid  = 1'b1;
+          txn[c][idx].got_comp  = 1'b1;
+          txn[c][idx].comp_dbid = f.dbid;
+          zero_done(c, idx, sent);
+        end
+        RSP_DBID_RESP, RSP_DBID_RESP_ORD: begin
+          if (txn[c][idx].got_dbid) fail(c, "second DBIDResp for a zero write");
+          if (f.opcode == RSP_DBID_RESP_ORD) fail(c, "DBIDRespOrd for an unordered zero write");
+          txn[c][idx].got_dbid = 1'b1;
+          if (txn[c][idx].got_comp) zero_done(c, idx, txn[c][idx].t_comp);
+        end
+        RSP_COMP: begin
+          if (txn[c][idx].got_comp) fail(c, "second Comp for a zero write");
+          txn[c][idx].got_comp  = 1'b1;
+          txn[c][idx].t_comp    = sent;
+          txn[c][idx].comp_dbid = f.dbid;
+          if (txn[c][idx].got_dbid) zero_done(c, idx, sent);
+        end
+        default: fail(c, $sformatf("response %0h for a zero write", f.opcode));
+      endcase
+      return 1'b1;
+    end
+
+    // non-snoopable exclusive stores, never DWT
+    if (excl_write(req)) begin
+      if (!(f.resp_err inside {RESP_ERR_OK, RESP_ERR_EXOK}))
+        fail(c, $sformatf("exclusive store answered RespErr %0d", f.resp_err));
+      case (f.opcode)
+        RSP_COMP_DBID_RESP, RSP_DBID_RESP: begin
+          if (txn[c][idx].got_dbid) fail(c, "second DBIDResp for an exclusive store");
+          txn[c][idx].got_dbid = 1'b1;
+          if (f.opcode == RSP_COMP_DBID_RESP) begin
+            txn[c][idx].got_comp  = 1'b1;
+            txn[c][idx].t_comp    = sent;
+            txn[c][idx].comp_dbid = f.dbid;
+            feature_err[c][idx]   = f.resp_err;
+          end
+          send_feature_data(c, idx, f.dbid);
+        end
+        RSP_COMP: begin
+          if (txn[c][idx].got_comp) fail(c, "second Comp for an exclusive store");
+          txn[c][idx].got_comp  = 1'b1;
+          txn[c][idx].t_comp    = sent;
+          txn[c][idx].comp_dbid = f.dbid;
+          feature_err[c][idx]   = f.resp_err;
+        end
+        default: fail(c, $sformatf("response %0h for an exclusive store", f.opcode));
+      endcase
+      if (txn[c][idx].got_comp && txn[c][idx].data_sent) excl_write_done(c, idx);
+      return 1'b1;
+    end
+
+    // snoopable exclusive CleanUnique: it passes exactly when the requester
+    // still holds its copy, because a snoop that took it came from a
+    // request that passed first and removed it from the SF
+    if (req.opcode == REQ_CLEAN_UNIQUE) begin
+      if (f.opcode != RSP_COMP) fail(c, $sformatf("response %0h for CleanUnique", f.opcode));
+      s      = line_state(c, txn[c][idx].addr);
+      passes = s != CS_I;
+      if (f.resp_err != exclusive_resp(passes))
+        fail(c, $sformatf("exclusive CleanUnique holding %s answered RespErr %0d", cs_name(s),
+                          f.resp_err));
+      txn[c][idx].comp_dbid = f.dbid;
+      if (passes) begin
+        if (f.resp != RESP_UC) fail(c, $sformatf("passing CleanUnique Comp Resp %0d", f.resp));
+        set_line(c, txn[c][idx].addr, cs_dirty(s) ? CS_UD : CS_UC, image[c][txn[c][idx].addr]);
+        local_store(c, txn[c][idx].addr);
+        excl_passed++;
+      end else begin
+        excl_failed++;
+      end
+      requester_done(txn[c][idx].addr, 1'b0);
+      send_comp_ack(c, txn[c][idx].addr, f.dbid, req.qos);
+      finish_txn(c, idx);
+      return 1'b1;
+    end
+
+    // MakeReadUnique and ReadNoSnp with Excl take no response but RetryAck
+    fail(c, $sformatf("response %0h for exclusive %0h", f.opcode, req.opcode));
+    return 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Data
+  // ---------------------------------------------------------------------------
+
+  function automatic logic feature_dat(int c, int idx, inout dat_flit_t f);
+    req_flit_t req;
+    cstate_e   s;
+    logic      passes;
+    req = txn[c][idx].req;
+
+    if (is_atomic(req.opcode)) begin
+      if (f.opcode != DAT_COMP_DATA || !atomic_returns_data(req.opcode))
+        fail(c, $sformatf("data %0h for atomic %0h", f.opcode, req.opcode));
+      if (f.src_id != HOME || f.home_nid != HOME)
+        fail(c, $sformatf("atomic CompData from node %0d", f.src_id));
+      if (f.resp != RESP_I || f.resp_err != RESP_ERR_OK)
+        fail(c, $sformatf("atomic CompData Resp %0d RespErr %0d", f.resp, f.resp_err));
+      if (!txn[c][idx].data_sent) fail(c, "atomic CompData before its operand was sent");
+      if (f.dbid != txn[c][idx].comp_dbid)
+        fail(c, $sformatf("atomic CompData DBID %h, DBIDResp gave %h", f.dbid,
+                          txn[c][idx].comp_dbid));
+      if (f.poison != '0) fail(c, "atomic CompData poisoned");
+      atomic_done(c, idx, i_dat_time[c], 1'b1, f.data, f.be);
+      return 1'b1;
+    end
+
+    // ReadNoSnp with Excl is monitored and answered EXOK by the slice itself
+    if (req.opcode == REQ_READ_NO_SNP) begin
+      if (f.opcode != DAT_COMP_DATA || f.src_id != HOME)
+        fail(c, $sformatf("exclusive ReadNoSnp answered with %0h from node %0d", f.opcode,
+                          f.src_id));
+      if (f.resp_err != RESP_ERR_EXOK)
+        fail(c, $sformatf("exclusive ReadNoSnp answered RespErr %0d", f.resp_err));
+      monitor_load(req.lpid, txn[c][idx].addr);
+      f.resp_err = RESP_ERR_OK;
+      return 1'b0;
+    end
+
+    // MakeReadUnique with Excl: a pass runs the unique read and a fail runs
+    // as ReadShared. Data forwarded by a cluster or sent by a subordinate
+    // carries no EXOK, so its grant decides.
+    if (req.opcode == REQ_MAKE_READ_UNIQUE) begin
+      s      = line_state(c, txn[c][idx].addr);
+      passes = s != CS_I;
+      if (f.src_id == HOME) begin
+        if (f.resp_err != exclusive_resp(passes))
+          fail(c, $sformatf("exclusive MakeReadUnique holding %s answered RespErr %0d",
+                            cs_name(s), f.resp_err));
+      end else if (f.resp_err != RESP_ERR_OK) begin
+        fail(c, $sformatf("MakeReadUnique data from node %0d with RespErr %0d", f.src_id,
+                          f.resp_err));
+      end
+      if (passes) begin
+        excl_passed++;
+        excl_store_due[c][txn[c][idx].addr] = 1'b1;
+      end else begin
+        excl_failed++;
+        txn[c][idx].flow = FLOW_READ_SHARED;
+      end
+      f.resp_err = RESP_ERR_OK;
+      return 1'b0;
+    end
+
+    fail(c, $sformatf("data %0h for %0h", f.opcode, req.opcode));
+    return 1'b1;
+  endfunction
+
+  // The store of a passing MakeReadUnique follows its grant.
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < num_clusters; c++) excl_store_due[c].delete();
+      monitor_reset();
+    end else begin
+      for (int c = 0; c < num_clusters; c++) begin
+        line_addr_t addr;
+        if (excl_store_due[c].first(addr) && !line_busy(c, addr)) begin
+          if (cs_unique(line_state(c, addr))) local_store(c, addr);
+          excl_store_due[c].delete(addr);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Random stream
+  // ---------------------------------------------------------------------------
+
+  // +FEATURE_WEIGHT=n gives every atomic, zero write and WriteUniqueFullStash
+  // the weight n in the full mix. It is off unless given.
+  function automatic void feature_weights(int weight);
+    for (int i = int'(REQ_ATOMIC_STORE_ADD); i <= int'(REQ_ATOMIC_COMPARE); i++)
+      opcode_weight[i] = weight;
+    opcode_weight[REQ_WRITE_NO_SNP_ZERO]       = weight;
+    opcode_weight[REQ_WRITE_UNIQUE_ZERO]       = weight;
+    opcode_weight[REQ_WRITE_UNIQUE_FULL_STASH] = weight;
+    build_mix();
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("FEATURE_WEIGHT=%d", feature_weight)) feature_weight = 0;
+    @(posedge i_clk);
+    if (feature_weight > 0) feature_weights(feature_weight);
+  end
+
+  // Size, offset and operand of a random atomic
+  function automatic void random_atomic(ref cmd_t cmd);
+    int bytes;
+    if (cmd.opcode == REQ_ATOMIC_COMPARE) begin
+      cmd.size   = req_size_e'($urandom_range(5, 1));
+      bytes      = size_bytes(cmd.size);
+      cmd.offset = 6'($urandom()) & ~6'(bytes / 2 - 1);
+    end else begin
+      cmd.size   = req_size_e'($urandom_range(3, 0));
+      bytes      = size_bytes(cmd.size);
+      cmd.offset = 6'($urandom()) & ~6'(bytes - 1);
+    end
+    cmd.atomic_op      = atomic_op(cmd.opcode);
+    cmd.exp_comp_ack   = 1'b0;
+    cmd.atomic_operand = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                          $urandom(), $urandom()};
+  endfunction
+
+  // Test interface
+  function automatic void feature_stats();
+    $display("cluster feature requests: atomics %0d, zero writes %0d, exclusive passes %0d fails %0d",
+             atomics_done, zero_writes_done, excl_passed, excl_failed);
   endfunction
 
 endmodule

@@ -1,10 +1,1200 @@
 // =============================================================================
-// th_tests_feature.svh : atomic, exclusive, persist and error feature tests
+// th_tests_feature.svh : atomic, exclusive, zero-write and stash tests
 // =============================================================================
+
+  import th_ref_feature_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Port log
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    longint    cycle;
+    req_flit_t flit;
+  } feature_req_rec_t;
+
+  typedef struct {
+    longint    cycle;
+    rsp_flit_t flit;
+  } feature_rsp_rec_t;
+
+  typedef struct {
+    longint    cycle;
+    snp_flit_t flit;
+  } feature_snp_rec_t;
+
+  typedef struct {
+    longint    cycle;
+    dat_flit_t flit;
+  } feature_dat_rec_t;
+
+  // Requests and responses of clusters, snoops, data both ways and downstream
+  // requests, kept while a feature test runs.
+  bit               feature_log_on = 1'b0;
+  feature_req_rec_t log_rx_req      [$];
+  feature_rsp_rec_t log_tx_rsp      [$];
+  feature_rsp_rec_t log_rx_rsp      [$];
+  feature_snp_rec_t log_tx_snp      [$];
+  feature_dat_rec_t log_tx_dat      [$];
+  feature_dat_rec_t log_rx_dat      [$];
+  feature_req_rec_t log_tx_req      [$];
+
+  always @(posedge clk) begin
+    if (rst_n && feature_log_on) begin
+      req_flit_t rq;
+      req_flit_t tq;
+      rsp_flit_t tr;
+      rsp_flit_t rr;
+      snp_flit_t sn;
+      dat_flit_t td;
+      dat_flit_t rd;
+      rq = req_flit_t'(rx_req_flit);
+      tq = req_flit_t'(tx_req_flit);
+      tr = rsp_flit_t'(tx_rsp_flit);
+      rr = rsp_flit_t'(rx_rsp_flit);
+      sn = snp_flit_t'(tx_snp_flit);
+      td = dat_flit_t'(tx_dat_flit);
+      rd = dat_flit_t'(rx_dat_flit);
+      if (rx_req_flitv && is_cluster(rq.src_id)) log_rx_req.push_back('{cycle, rq});
+      if (tx_req_flitv) log_tx_req.push_back('{cycle, tq});
+      if (tx_rsp_flitv && is_cluster(tr.tgt_id)) log_tx_rsp.push_back('{cycle, tr});
+      if (rx_rsp_flitv && is_cluster(rr.src_id)) log_rx_rsp.push_back('{cycle, rr});
+      if (tx_snp_flitv) log_tx_snp.push_back('{cycle, sn});
+      if (tx_dat_flitv && is_cluster(td.tgt_id)) log_tx_dat.push_back('{cycle, td});
+      if (rx_dat_flitv && is_cluster(rd.src_id)) log_rx_dat.push_back('{cycle, rd});
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  // Every failed check is printed, and the test fails at its end.
+  int feature_errors = 0;
+
+  function automatic void feature_check(logic ok, string msg);
+    if (!ok) begin
+      feature_errors++;
+      $display("ERROR %s at cycle %0d: %s", test_name, cycle, msg);
+    end
+  endfunction
+
+  task automatic feature_start();
+    feature_log_on = 1'b1;
+    monitor_reset();
+    wait_first_credit();
+  endtask
+
+  task automatic feature_finish();
+    if (feature_errors != 0) $fatal(1, "%s: %0d feature check(s) failed", test_name, feature_errors);
+    finish();
+  endtask
+
+  // Latest request of cluster c with this opcode and line since a cycle
+  function automatic int find_request(int c, req_opcode_e opcode, line_addr_t x, longint since);
+    int found;
+    found = -1;
+    foreach (log_rx_req[i])
+    if (log_rx_req[i].cycle >= since && log_rx_req[i].flit.src_id == node_id_t'(c) &&
+        log_rx_req[i].flit.opcode == opcode &&
+        log_rx_req[i].flit.addr[PA_W-1:LINE_OFFSET_W] == x)
+      found = i;
+    return found;
+  endfunction
+
+  // Responses from the slice to cluster c for TxnID t since a cycle, without
+  // RetryAck, which is followed by a re-send with the same TxnID.
+  function automatic void responses_for(int c, txn_id_t t, longint since,
+                                        ref feature_rsp_rec_t found[$]);
+    found.delete();
+    foreach (log_tx_rsp[i])
+    if (log_tx_rsp[i].cycle >= since && log_tx_rsp[i].flit.tgt_id == node_id_t'(c) &&
+        log_tx_rsp[i].flit.txn_id == t && log_tx_rsp[i].flit.opcode != RSP_RETRY_ACK &&
+        log_tx_rsp[i].flit.opcode != RSP_PCRD_GRANT)
+      found.push_back(log_tx_rsp[i]);
+  endfunction
+
+  function automatic void data_for(int c, txn_id_t t, longint since, ref feature_dat_rec_t found[$]);
+    found.delete();
+    foreach (log_tx_dat[i])
+    if (log_tx_dat[i].cycle >= since && log_tx_dat[i].flit.tgt_id == node_id_t'(c) &&
+        log_tx_dat[i].flit.txn_id == t)
+      found.push_back(log_tx_dat[i]);
+  endfunction
+
+  function automatic void write_data_from(int c, txn_id_t dbid, longint since,
+                                          ref feature_dat_rec_t found[$]);
+    found.delete();
+    foreach (log_rx_dat[i])
+    if (log_rx_dat[i].cycle >= since && log_rx_dat[i].flit.src_id == node_id_t'(c) &&
+        log_rx_dat[i].flit.txn_id == dbid &&
+        log_rx_dat[i].flit.opcode inside {DAT_NON_COPY_BACK_WR_DATA, DAT_NCB_WR_DATA_COMP_ACK,
+                                          DAT_WRITE_DATA_CANCEL})
+      found.push_back(log_rx_dat[i]);
+  endfunction
+
+  // Clusters that got a snoop with this opcode to line x since a cycle
+  function automatic presence_t snooped(snp_opcode_e opcode, line_addr_t x, longint since);
+    presence_t targets;
+    targets = '0;
+    foreach (log_tx_snp[i])
+    if (log_tx_snp[i].cycle >= since && log_tx_snp[i].flit.opcode == opcode &&
+        log_tx_snp[i].flit.addr == x && is_cluster(log_tx_snp[i].flit.tgt_id))
+      targets[log_tx_snp[i].flit.tgt_id] = 1'b1;
+    return targets;
+  endfunction
+
+  function automatic int snoop_count(line_addr_t x, longint since);
+    int count;
+    count = 0;
+    foreach (log_tx_snp[i]) if (log_tx_snp[i].cycle >= since && log_tx_snp[i].flit.addr == x) count++;
+    return count;
+  endfunction
+
+  function automatic int comp_acks_from(int c, txn_id_t dbid, longint since);
+    int count;
+    count = 0;
+    foreach (log_rx_rsp[i])
+    if (log_rx_rsp[i].cycle >= since && log_rx_rsp[i].flit.src_id == node_id_t'(c) &&
+        log_rx_rsp[i].flit.opcode == RSP_COMP_ACK && log_rx_rsp[i].flit.txn_id == dbid)
+      count++;
+    return count;
+  endfunction
+
+  // Downstream requests to line x since a cycle
+  function automatic int downstream_count(line_addr_t x, req_opcode_e opcode, longint since,
+                                          output int dwt);
+    int count;
+    count = 0;
+    dwt   = 0;
+    foreach (log_tx_req[i])
+    if (log_tx_req[i].cycle >= since && log_tx_req[i].flit.opcode == opcode &&
+        log_tx_req[i].flit.addr[PA_W-1:LINE_OFFSET_W] == x) begin
+      count++;
+      if (log_tx_req[i].flit.do_dwt) dwt++;
+    end
+    return count;
+  endfunction
+
+  // Data flits from cluster c with this opcode to the slice since a cycle
+  function automatic longint first_data_from(int c, dat_opcode_e opcode, longint since);
+    foreach (log_rx_dat[i])
+    if (log_rx_dat[i].cycle >= since && log_rx_dat[i].flit.src_id == node_id_t'(c) &&
+        log_rx_dat[i].flit.opcode == opcode)
+      return log_rx_dat[i].cycle;
+    return -1;
+  endfunction
+
+  // SF presence of a line, zero when it has no entry
+  function automatic presence_t sf_presence(line_addr_t x);
+    presence_t presence;
+    if (u_check.sf_way(x, presence) < 0) return '0;
+    return presence;
+  endfunction
+
+  function automatic string mask_text(presence_t mask);
+    string text;
+    text = "";
+    for (int c = 0; c < num_clusters; c++) if (mask[c]) text = {text, $sformatf(" %0d", c)};
+    return (text == "") ? " none" : text;
+  endfunction
+
+  // Reads x into cluster r through the slice and compares with the expected
+  // line.
+  task automatic read_back(int r, line_addr_t x, line_t expected, string what);
+    if (u_cluster.peek_state(r, x) != CS_I) run_wait(r, CMD_EVICT, x);
+    run_wait(r, CMD_READ_SHARED, x);
+    feature_check(u_cluster.peek_state(r, x) != CS_I,
+                  $sformatf("%s: read-back of %h by cluster %0d got no data", what, x, r));
+    feature_check(u_cluster.peek_image(r, x) == expected,
+                  $sformatf("%s: line %h reads %h, expected %h", what, x, u_cluster.peek_image(r, x),
+                            expected));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Commands
+  // ---------------------------------------------------------------------------
+
+  function automatic cmd_t atomic_cmd(req_opcode_e opcode, line_addr_t x, req_size_e size,
+                                      logic [5:0] offset,
+                                      logic [8*MAX_COMPARE_BYTES-1:0] operand);
+    cmd_t k;
+    k                = request_command(opcode, x);
+    k.size           = size;
+    k.offset         = offset;
+    k.atomic_op      = atomic_op(opcode);
+    k.atomic_operand = operand;
+    k.exp_comp_ack   = 1'b0;
+    return k;
+  endfunction
+
+  function automatic cmd_t write_full_cmd(req_opcode_e opcode, line_addr_t x, line_t data);
+    cmd_t k;
+    k            = request_command(opcode, x);
+    k.data_given = 1'b1;
+    k.data       = data;
+    k.byte_enable = '1;
+    return k;
+  endfunction
+
+  function automatic cmd_t delay_cmd(int cycles);
+    cmd_t k;
+    k       = '0;
+    k.kind  = CMD_DELAY;
+    k.delay = cycles;
+    return k;
+  endfunction
+
+  function automatic line_t random_line_value();
+    line_t value;
+    for (int w = 0; w < LINE_BITS / 32; w++) value[w*32+:32] = $urandom();
+    return value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Atomic sequence check
+  // ---------------------------------------------------------------------------
+
+  // Checks one atomic at the ports against section 4.10: DBIDResp, write data
+  // on the outbound window only, SnpCleanInvalid to exactly the clusters
+  // listed, CompData with the old value or Comp, Resp I, no CompAck.
+  function automatic void check_atomic(int c, cmd_t k, line_t old_line, presence_t listed,
+                                       longint since, string what);
+    int               index;
+    req_flit_t        request;
+    feature_rsp_rec_t responses [$];
+    feature_dat_rec_t data      [$];
+    feature_dat_rec_t wdata     [$];
+    txn_id_t          dbid;
+    line_t            operand;
+    window_t          outbound;
+    string            old_error;
+    presence_t        targets;
+    index = find_request(c, k.opcode, k.addr, since);
+    if (index < 0) begin
+      feature_check(1'b0, $sformatf("%s: request %0h from cluster %0d not seen", what, k.opcode, c));
+      return;
+    end
+    request = log_rx_req[index].flit;
+    feature_check(request.size == k.size && request.addr[5:0] == k.offset,
+                  $sformatf("%s: request size %0d offset %h", what, request.size, request.addr[5:0]));
+    feature_check(!request.exp_comp_ack, $sformatf("%s: atomic with ExpCompAck", what));
+
+    responses_for(c, request.txn_id, since, responses);
+    data_for(c, request.txn_id, since, data);
+    if (responses.size() == 0) begin
+      feature_check(1'b0, $sformatf("%s: no response", what));
+      return;
+    end
+    feature_check(responses[0].flit.opcode == RSP_DBID_RESP,
+                  $sformatf("%s: first response %0h, expected DBIDResp", what,
+                            responses[0].flit.opcode));
+    foreach (responses[i])
+      feature_check(responses[i].flit.resp_err == RESP_ERR_OK,
+                    $sformatf("%s: response %0h with RespErr %0d", what, responses[i].flit.opcode,
+                              responses[i].flit.resp_err));
+    dbid = responses[0].flit.dbid;
+
+    if (atomic_returns_data(k.opcode)) begin
+      feature_check(responses.size() == 1,
+                    $sformatf("%s: %0d responses, expected DBIDResp only", what, responses.size()));
+      feature_check(data.size() == 1, $sformatf("%s: %0d CompData, expected 1", what, data.size()));
+      if (data.size() == 1) begin
+        feature_check(data[0].flit.opcode == DAT_COMP_DATA && data[0].flit.src_id == HOME &&
+                      data[0].flit.home_nid == HOME && data[0].flit.resp == RESP_I &&
+                      data[0].flit.resp_err == RESP_ERR_OK && data[0].flit.dbid == dbid,
+                      $sformatf("%s: CompData opcode %0h resp %0d err %0d dbid %h (DBIDResp %h)",
+                                what, data[0].flit.opcode, data[0].flit.resp,
+                                data[0].flit.resp_err, data[0].flit.dbid, dbid));
+        feature_check(data[0].flit.poison == '0, $sformatf("%s: CompData poisoned", what));
+        old_error = check_old_value(k.opcode, k.size, k.offset, old_line, data[0].flit.data,
+                                    data[0].flit.be);
+        feature_check(old_error == "", $sformatf("%s: old value: %s", what, old_error));
+        feature_check(data[0].cycle > responses[0].cycle,
+                      $sformatf("%s: CompData before DBIDResp", what));
+      end
+    end else begin
+      feature_check(data.size() == 0, $sformatf("%s: CompData for an AtomicStore", what));
+      feature_check(responses.size() == 2 && responses[1].flit.opcode == RSP_COMP &&
+                    responses[1].flit.resp == RESP_I,
+                    $sformatf("%s: AtomicStore completion missing or not Comp I", what));
+    end
+
+    write_data_from(c, dbid, since, wdata);
+    outbound = outbound_window(k.opcode, k.size, k.offset);
+    operand  = operand_line(k.opcode, k.size, k.offset, k.atomic_operand);
+    feature_check(wdata.size() == 1 && wdata[0].flit.opcode == DAT_NON_COPY_BACK_WR_DATA,
+                  $sformatf("%s: %0d write data flits to DBID %h", what, wdata.size(), dbid));
+    if (wdata.size() == 1) begin
+      feature_check(wdata[0].flit.be == window_be(outbound),
+                    $sformatf("%s: operand BE %h, window %h", what, wdata[0].flit.be,
+                              window_be(outbound)));
+      feature_check((wdata[0].flit.data & be_mask(window_be(outbound))) == operand,
+                    $sformatf("%s: operand %h, expected %h", what, wdata[0].flit.data, operand));
+    end
+
+    targets = snooped(SNP_CLEAN_INVALID, k.addr, since);
+    feature_check(targets == listed,
+                  $sformatf("%s: SnpCleanInvalid to%s, SF listed%s", what, mask_text(targets),
+                            mask_text(listed)));
+    feature_check(snoop_count(k.addr, since) == $countones(listed),
+                  $sformatf("%s: %0d snoops for %0d listed clusters", what,
+                            snoop_count(k.addr, since), $countones(listed)));
+    feature_check(comp_acks_from(c, dbid, since) == 0, $sformatf("%s: CompAck sent", what));
+  endfunction
+
+  function automatic line_t be_mask(line_be_t be);
+    line_t mask;
+    for (int b = 0; b < LINE_BYTES; b++) mask[8*b+:8] = {8{be[b]}};
+    return mask;
+  endfunction
+
+  // After an atomic no cluster holds the line and the SF has no entry.
+  function automatic void check_line_gone(line_addr_t x, string what);
+    for (int c = 0; c < num_clusters; c++)
+      feature_check(u_cluster.peek_state(c, x) == CS_I,
+                    $sformatf("%s: cluster %0d still holds %h", what, c, x));
+    feature_check(sf_presence(x) == '0,
+                  $sformatf("%s: SF still lists%s for %h", what, mask_text(sf_presence(x)), x));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Atomics
+  // ---------------------------------------------------------------------------
+
+  localparam line_addr_t FEATURE_BASE = 42'h0050_0000;
+
+  typedef struct {
+    cmd_t  command;
+    int    cluster;
+    line_t old_line;
+  } atomic_case_t;
+
+  // Writes every case's old line, runs the atomics together, then checks the
+  // messages, the SF and a read-back of each line.
+  task automatic run_atomic_batch(atomic_case_t cases[$], string what);
+    longint since;
+    foreach (cases[i]) begin
+      u_cluster.push_cmd((cases[i].cluster + 1) % num_clusters,
+                         write_full_cmd(REQ_WRITE_UNIQUE_FULL, cases[i].command.addr,
+                                        cases[i].old_line));
+    end
+    wait_quiet(20000);
+    since = cycle;
+    foreach (cases[i]) u_cluster.push_cmd(cases[i].cluster, cases[i].command);
+    wait_quiet(40000);
+    foreach (cases[i]) begin
+      cmd_t  k;
+      line_t operand;
+      line_t expected;
+      string name;
+      k        = cases[i].command;
+      operand  = operand_line(k.opcode, k.size, k.offset, k.atomic_operand);
+      expected = atomic_result(k.opcode, k.size, k.offset, cases[i].old_line, operand);
+      name     = $sformatf("%s op %0h size %0d offset %h", what, k.opcode, 1 << k.size, k.offset);
+      check_atomic(cases[i].cluster, k, cases[i].old_line, '0, since, name);
+      check_line_gone(k.addr, name);
+      read_back((cases[i].cluster + 2) % num_clusters, k.addr, expected, name);
+    end
+  endtask
+
+  // Value pairs: signed minimum against signed maximum, all ones against
+  // one, and random values.
+  function automatic void extreme_pair(int pair, int bytes, output value_t old, output value_t operand);
+    value_t mask;
+    mask = value_mask(bytes);
+    case (pair)
+      0: begin
+        old     = value_t'(1) << (8 * bytes - 1);
+        operand = mask >> 1;
+      end
+      1: begin
+        old     = mask;
+        operand = value_t'(1);
+      end
+      default: begin
+        old     = {$urandom(), $urandom()} & mask;
+        operand = {$urandom(), $urandom()} & mask;
+      end
+    endcase
+  endfunction
+
+  // Every operation of AtomicStore and AtomicLoad at 1, 2, 4 and 8 bytes on
+  // three value pairs, AtomicSwap at every size and AtomicCompare at every
+  // size passing and failing, eight lines at a time
+  task automatic test_at_ops();
+    atomic_case_t batch[$];
+    int           count;
+    int           batch_size;
+    feature_start();
+    count      = 0;
+    batch_size = 8;
+    for (int kind = 0; kind < 4; kind++)
+    for (int op = 0; op < 8; op++)
+    for (int size = 0; size < 6; size++)
+    for (int pair = 0; pair < 3; pair++) begin
+      atomic_case_t one;
+      req_opcode_e  opcode;
+      req_size_e    size_code;
+      int           bytes;
+      int           offset;
+      value_t       old;
+      value_t       operand;
+      logic [255:0] operand_bytes;
+      window_t      inbound;
+      opcode    = atomic_opcode(atomic_kind_e'(kind), atomic_op_e'(op));
+      size_code = req_size_e'(size);
+      bytes     = size_bytes(size_code);
+      if (kind >= int'(ATOMIC_KIND_SWAP) && op != 0) continue;
+      if (kind == int'(ATOMIC_KIND_COMPARE) && (size == 0 || pair == 2)) continue;
+      if (kind != int'(ATOMIC_KIND_COMPARE) && size > 3) continue;
+      offset = kind == int'(ATOMIC_KIND_COMPARE) ? (count * bytes / 2) % 64 : (count * bytes) % 64;
+      one.cluster  = count % num_clusters;
+      one.old_line = random_line_value();
+      inbound      = inbound_window(opcode, size_code, 6'(offset));
+      if (kind == int'(ATOMIC_KIND_COMPARE)) begin
+        // compare value equal to memory on pair 0, one byte off on pair 1
+        operand_bytes = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                         $urandom(), $urandom()};
+        for (int b = 0; b < int'(inbound.count); b++)
+          operand_bytes[8*b+:8] = one.old_line[8*(int'(inbound.first)+b)+:8];
+        if (pair == 1) operand_bytes[8*(int'(inbound.count)-1)+:8] ^= 8'h01;
+      end else begin
+        extreme_pair(pair, bytes, old, operand);
+        one.old_line  = put_value(one.old_line, int'(inbound.first), bytes, old);
+        operand_bytes = 256'(operand);
+      end
+      one.command = atomic_cmd(opcode, FEATURE_BASE + 42'h100 + line_addr_t'(count), size_code,
+                               6'(offset), operand_bytes);
+      batch.push_back(one);
+      count++;
+      if (batch.size() == batch_size) begin
+        run_atomic_batch(batch, "at_ops");
+        batch.delete();
+      end
+    end
+    if (batch.size() > 0) run_atomic_batch(batch, "at_ops");
+    $display("%s: %0d atomics checked", test_name, count);
+    feature_finish();
+  endtask
+
+  // AtomicCompare at 32 bytes, passing and failing, at both halves of the
+  // line, and the 16-byte example of the specification at offset 0x28
+  task automatic test_at_compare32();
+    atomic_case_t batch[$];
+    feature_start();
+    for (int i = 0; i < 5; i++) begin
+      atomic_case_t one;
+      logic [255:0] operand_bytes;
+      window_t      inbound;
+      req_size_e    size_code;
+      logic [5:0]   offset;
+      size_code    = (i == 4) ? SIZE_16 : SIZE_32;
+      offset       = (i == 4) ? 6'h28 : ((i % 2 == 0) ? 6'h00 : 6'h20);
+      one.cluster  = 4 + i;
+      one.old_line = random_line_value();
+      inbound      = inbound_window(REQ_ATOMIC_COMPARE, size_code, offset);
+      operand_bytes = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                       $urandom(), $urandom()};
+      for (int b = 0; b < int'(inbound.count); b++)
+        operand_bytes[8*b+:8] = one.old_line[8*(int'(inbound.first)+b)+:8];
+      // cases 2 and 3 differ from memory in the last compared byte only
+      if (i == 2 || i == 3) operand_bytes[8*(int'(inbound.count)-1)+:8] ^= 8'h80;
+      one.command = atomic_cmd(REQ_ATOMIC_COMPARE, FEATURE_BASE + 42'h20 + line_addr_t'(i),
+                               size_code, offset, operand_bytes);
+      feature_check(compare_matches(size_code, offset, one.old_line,
+                                    operand_line(REQ_ATOMIC_COMPARE, size_code, offset,
+                                                 operand_bytes)) == !(i == 2 || i == 3),
+                    $sformatf("case %0d does not aim at the intended outcome", i));
+      batch.push_back(one);
+    end
+    run_atomic_batch(batch, "at_compare32");
+    feature_finish();
+  endtask
+
+  // Atomics to lines held SD by one cluster and SC by two others: every copy
+  // is snooped out and the owner's dirty data is the old value.
+  task automatic at_shared_dirty_case(line_addr_t x, int owner, int requester, cmd_t k,
+                                      string what);
+    line_t     old_line;
+    line_t     operand;
+    presence_t listed;
+    longint    since;
+    run(owner, CMD_READ_UNIQUE, x);
+    run(owner, CMD_STORE, x);
+    wait_quiet(5000);
+    run_wait(owner + 1, CMD_READ_SHARED, x);
+    run_wait(owner + 2, CMD_READ_SHARED, x);
+    feature_check(u_cluster.peek_state(owner, x) == CS_SD,
+                  $sformatf("%s: owner holds %s, not SD", what,
+                            cs_name(u_cluster.peek_state(owner, x))));
+    old_line = u_cluster.peek_image(owner, x);
+    listed   = sf_presence(x);
+    if (k.opcode == REQ_ATOMIC_COMPARE) begin
+      window_t inbound;
+      inbound = inbound_window(k.opcode, k.size, k.offset);
+      for (int b = 0; b < int'(inbound.count); b++)
+        k.atomic_operand[8*b+:8] = old_line[8*(int'(inbound.first)+b)+:8];
+    end
+    feature_check(listed[owner] && listed[owner+1] && listed[owner+2],
+                  $sformatf("%s: SF lists%s before the atomic", what, mask_text(listed)));
+    since = cycle;
+    u_cluster.push_cmd(requester, k);
+    wait_quiet(20000);
+    check_atomic(requester, k, old_line, listed, since, what);
+    check_line_gone(x, what);
+    operand = operand_line(k.opcode, k.size, k.offset, k.atomic_operand);
+    read_back(requester, x, atomic_result(k.opcode, k.size, k.offset, old_line, operand), what);
+  endtask
+
+  task automatic test_at_sd_sharers();
+    line_addr_t   x;
+    line_addr_t   y;
+    line_addr_t   z;
+    logic [255:0] operand_bytes;
+    feature_start();
+    x = FEATURE_BASE + 42'h1000;
+    y = FEATURE_BASE + 42'h1001;
+    z = FEATURE_BASE + 42'h1002;
+    at_shared_dirty_case(x, 1, 4, atomic_cmd(REQ_ATOMIC_LOAD_ADD, x, SIZE_8, 6'h10, 256'h1),
+                         "AtomicLoad ADD over SD and SC");
+    at_shared_dirty_case(y, 5, 8, atomic_cmd(REQ_ATOMIC_STORE_SMAX, y, SIZE_4, 6'h3C,
+                                             256'h7FFF_FFFF), "AtomicStore SMAX over SD and SC");
+    // the case sets the compare value to the owner's data, so the swap must
+    // take place
+    operand_bytes = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                     $urandom(), $urandom()};
+    at_shared_dirty_case(z, 9, 12, atomic_cmd(REQ_ATOMIC_COMPARE, z, SIZE_32, 6'h20, operand_bytes),
+                         "AtomicCompare 32 over SD and SC");
+    feature_finish();
+  endtask
+
+  // Review finding R2: the owner's dirty data must be the old value whether
+  // it arrives before or after the operand. The order at rx_dat is left to
+  // the mesh delays, which the test list widens, and each trial reports the
+  // order it reached.
+  task automatic at_r2_case(line_addr_t x, int owner, int requester, output logic snoop_first);
+    cmd_t   k;
+    line_t  old_line;
+    line_t  operand;
+    longint since;
+    longint operand_at;
+    longint snoop_at;
+    string  what;
+    run(owner, CMD_READ_UNIQUE, x);
+    run(owner, CMD_STORE, x);
+    wait_quiet(5000);
+    old_line = u_cluster.peek_image(owner, x);
+    k        = atomic_cmd(REQ_ATOMIC_LOAD_ADD, x, SIZE_8, 6'h08, {$urandom(), $urandom()});
+    since    = cycle;
+    u_cluster.push_cmd(requester, k);
+    wait_quiet(20000);
+    operand_at  = first_data_from(requester, DAT_NON_COPY_BACK_WR_DATA, since);
+    snoop_at    = first_data_from(owner, DAT_SNP_RESP_DATA, since);
+    snoop_first = snoop_at >= 0 && operand_at >= 0 && snoop_at < operand_at;
+    what        = $sformatf("R2 line %h, snoop data at %0d, operand at %0d", x, snoop_at,
+                            operand_at);
+    $display("%s: %s", test_name, what);
+    feature_check(operand_at >= 0 && snoop_at >= 0, $sformatf("%s: data flit missing", what));
+    check_atomic(requester, k, old_line, presence_t'(1) << owner, since, what);
+    check_line_gone(x, what);
+    operand = operand_line(k.opcode, k.size, k.offset, k.atomic_operand);
+    read_back(requester, x, atomic_result(k.opcode, k.size, k.offset, old_line, operand), what);
+  endtask
+
+  task automatic test_at_r2_order();
+    int   snoop_first_count;
+    int   operand_first_count;
+    int   trials;
+    logic snoop_first;
+    trials = 16;
+    feature_start();
+    snoop_first_count   = 0;
+    operand_first_count = 0;
+    for (int i = 0; i < trials; i++) begin
+      at_r2_case(FEATURE_BASE + 42'h1100 + line_addr_t'(i), (2 * i) % num_clusters,
+                 (2 * i + 1) % num_clusters, snoop_first);
+      if (snoop_first) snoop_first_count++;
+      else operand_first_count++;
+    end
+    $display("%s: %0d trials with snoop data first, %0d with the operand first", test_name,
+             snoop_first_count, operand_first_count);
+    feature_check(snoop_first_count > 0 && operand_first_count > 0,
+                  "the mesh delays did not reach both arrival orders");
+    feature_finish();
+  endtask
+
+  // More atomics in flight than the slice has atomic slots: passes that find
+  // no slot park and wake, and every result is still right.
+  task automatic test_at_slots();
+    atomic_case_t batch[$];
+    int           peak;
+    int           total;
+    total = 48;
+    feature_start();
+    for (int i = 0; i < total; i++) begin
+      atomic_case_t one;
+      one.cluster  = i % num_clusters;
+      one.old_line = random_line_value();
+      one.command  = atomic_cmd(i % 2 ? REQ_ATOMIC_LOAD_EOR : REQ_ATOMIC_SWAP,
+                                FEATURE_BASE + 42'h2000 + line_addr_t'(i * 3), SIZE_8,
+                                6'((i * 8) % 64), {$urandom(), $urandom()});
+      batch.push_back(one);
+    end
+    run_atomic_batch(batch, "at_slots");
+    peak = atomic_peak();
+    $display("%s: %0d atomics, at most %0d accepted and open at once (%0d slots)", test_name,
+             total, peak, ATOMIC_SLOTS);
+    feature_check(peak > int'(ATOMIC_SLOTS),
+                  $sformatf("only %0d atomics open at once, slots never exhausted", peak));
+    feature_finish();
+  endtask
+
+  // Largest number of atomics accepted (not answered RetryAck) and not yet
+  // given their last response, at any cycle of the log
+  function automatic int atomic_peak();
+    longint starts[$];
+    longint ends  [$];
+    int     peak;
+    foreach (log_rx_req[i])
+    if (is_atomic(log_rx_req[i].flit.opcode)) begin
+      node_id_t source;
+      txn_id_t  txn;
+      longint   opened;
+      longint   done;
+      bit       first;
+      bit       retried;
+      source  = log_rx_req[i].flit.src_id;
+      txn     = log_rx_req[i].flit.txn_id;
+      opened  = log_rx_req[i].cycle;
+      done    = -1;
+      first   = 1'b1;
+      retried = 1'b0;
+      foreach (log_tx_rsp[j])
+      if (done < 0 && !retried && log_tx_rsp[j].cycle > opened &&
+          log_tx_rsp[j].flit.tgt_id == source && log_tx_rsp[j].flit.txn_id == txn) begin
+        if (first && log_tx_rsp[j].flit.opcode == RSP_RETRY_ACK) retried = 1'b1;
+        if (log_tx_rsp[j].flit.opcode == RSP_COMP) done = log_tx_rsp[j].cycle;
+        first = 1'b0;
+      end
+      foreach (log_tx_dat[j])
+      if (log_tx_dat[j].cycle > opened && log_tx_dat[j].flit.tgt_id == source &&
+          log_tx_dat[j].flit.txn_id == txn && log_tx_dat[j].flit.src_id == HOME &&
+          (done < 0 || log_tx_dat[j].cycle < done))
+        done = log_tx_dat[j].cycle;
+      if (!retried && done >= 0) begin
+        starts.push_back(opened);
+        ends.push_back(done);
+      end
+    end
+    peak = 0;
+    foreach (starts[i]) begin
+      int open;
+      open = 0;
+      foreach (starts[j]) if (starts[j] <= starts[i] && ends[j] > starts[i]) open++;
+      if (open > peak) peak = open;
+    end
+    return peak;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Exclusives
+  // ---------------------------------------------------------------------------
+
+  function automatic cmd_t excl_cmd(req_opcode_e opcode, line_addr_t x, int lpid);
+    cmd_t k;
+    k      = request_command(opcode, x);
+    k.excl = 1'b1;
+    k.lpid = lpid_t'(lpid);
+    return k;
+  endfunction
+
+  // RespErr of the last response or CompData from the slice for a request,
+  // -1 when none was seen
+  function automatic int last_resp_err(int c, req_opcode_e opcode, line_addr_t x, longint since,
+                                       output rsp_opcode_e last_opcode);
+    int               index;
+    feature_rsp_rec_t responses [$];
+    feature_dat_rec_t data      [$];
+    index       = find_request(c, opcode, x, since);
+    last_opcode = RSP_SNP_RESP;
+    if (index < 0) return -1;
+    responses_for(c, log_rx_req[index].flit.txn_id, since, responses);
+    data_for(c, log_rx_req[index].flit.txn_id, since, data);
+    if (data.size() > 0 && data[0].flit.src_id == HOME) return int'(data[$].flit.resp_err);
+    if (responses.size() == 0) return -1;
+    last_opcode = responses[$].flit.opcode;
+    return int'(responses[$].flit.resp_err);
+  endfunction
+
+  // Grant of the CompData the slice sent for a request, I when none
+  function automatic resp_state_e slice_grant(int c, req_opcode_e opcode, line_addr_t x,
+                                              longint since);
+    int               index;
+    feature_dat_rec_t data [$];
+    index = find_request(c, opcode, x, since);
+    if (index < 0) return RESP_I;
+    data_for(c, log_rx_req[index].flit.txn_id, since, data);
+    if (data.size() == 0 || data[0].flit.src_id != HOME) return RESP_I;
+    return data[0].flit.resp;
+  endfunction
+
+  // Two clusters holding a line SC race exclusive stores: the first to pass
+  // removes the other from the SF, so exactly one answers EXOK. The
+  // MakeReadUnique race runs with DCT and DMT off, so that every CompData
+  // comes from the slice and carries its RespErr.
+  task automatic ex_race_case(line_addr_t x, int first, int second, req_opcode_e opcode);
+    longint      since;
+    int          err_first;
+    int          err_second;
+    int          winner;
+    int          loser;
+    rsp_opcode_e last;
+    string       what;
+    logic        read_unique;
+    read_unique = opcode == REQ_MAKE_READ_UNIQUE;
+    what        = read_unique ? "MakeReadUnique race" : "CleanUnique race";
+    if (read_unique) u_apb.write(CTRL_REG_ADDR, 32'h4);
+    since = cycle;
+    u_cluster.push_cmd(first, excl_cmd(REQ_READ_SHARED, x, first * 2));
+    wait_quiet(5000);
+    u_cluster.push_cmd(second, excl_cmd(REQ_READ_SHARED, x, second * 2 + 1));
+    wait_quiet(5000);
+    feature_check(last_resp_err(first, REQ_READ_SHARED, x, since, last) <= int'(RESP_ERR_OK),
+                  $sformatf("%s: exclusive ReadShared not answered OK", what));
+    feature_check(last_resp_err(second, REQ_READ_SHARED, x, since, last) <= int'(RESP_ERR_OK),
+                  $sformatf("%s: exclusive ReadShared not answered OK", what));
+    feature_check(u_cluster.peek_state(first, x) == CS_SC && u_cluster.peek_state(second, x) == CS_SC,
+                  $sformatf("%s: loads left %s and %s, not SC", what,
+                            cs_name(u_cluster.peek_state(first, x)),
+                            cs_name(u_cluster.peek_state(second, x))));
+
+    since = cycle;
+    u_cluster.push_cmd(first, excl_cmd(opcode, x, first * 2));
+    u_cluster.push_cmd(second, excl_cmd(opcode, x, second * 2 + 1));
+    wait_quiet(10000);
+    err_first  = last_resp_err(first, opcode, x, since, last);
+    err_second = last_resp_err(second, opcode, x, since, last);
+    $display("%s: %s RespErr %0d and %0d", test_name, what, err_first, err_second);
+    feature_check((err_first == int'(RESP_ERR_EXOK)) != (err_second == int'(RESP_ERR_EXOK)),
+                  $sformatf("%s: EXOK count is not one (RespErr %0d and %0d)", what, err_first,
+                            err_second));
+    feature_check(err_first inside {RESP_ERR_OK, RESP_ERR_EXOK} &&
+                  err_second inside {RESP_ERR_OK, RESP_ERR_EXOK},
+                  $sformatf("%s: RespErr %0d and %0d", what, err_first, err_second));
+    winner = (err_first == int'(RESP_ERR_EXOK)) ? first : second;
+    loser  = (winner == first) ? second : first;
+    if (read_unique) begin
+      // the loser runs as a ReadShared behind the winner's unique read
+      feature_check(slice_grant(winner, opcode, x, since) inside {RESP_UC, RESP_UC_PD},
+                    $sformatf("%s: winner granted %0d", what, slice_grant(winner, opcode, x, since)));
+      feature_check(slice_grant(loser, opcode, x, since) == RESP_SC,
+                    $sformatf("%s: loser granted %0d, expected SC", what,
+                              slice_grant(loser, opcode, x, since)));
+      feature_check(snooped(SNP_UNIQUE, x, since) == presence_t'(1) << loser,
+                    $sformatf("%s: SnpUnique to%s", what, mask_text(snooped(SNP_UNIQUE, x, since))));
+      u_apb.write(CTRL_REG_ADDR, 32'h7);
+    end else begin
+      feature_check(cs_unique(u_cluster.peek_state(winner, x)),
+                    $sformatf("%s: winner holds %s", what,
+                              cs_name(u_cluster.peek_state(winner, x))));
+      feature_check(u_cluster.peek_state(loser, x) == CS_I,
+                    $sformatf("%s: loser holds %s", what, cs_name(u_cluster.peek_state(loser, x))));
+      feature_check(snooped(SNP_CLEAN_INVALID, x, since) == presence_t'(1) << loser,
+                    $sformatf("%s: SnpCleanInvalid to%s", what,
+                              mask_text(snooped(SNP_CLEAN_INVALID, x, since))));
+    end
+    read_back(first + 20, x, current_data(x), what);
+  endtask
+
+  task automatic test_ex_race();
+    feature_start();
+    ex_race_case(FEATURE_BASE + 42'h3000, 1, 2, REQ_CLEAN_UNIQUE);
+    ex_race_case(FEATURE_BASE + 42'h3001, 3, 4, REQ_MAKE_READ_UNIQUE);
+    feature_finish();
+  endtask
+
+  // Two LPIDs monitor one line and race non-snoopable exclusive stores: the
+  // first store clears the other entry, so exactly one passes, and the line
+  // holds the winner's data.
+  task automatic test_ex_ns_race();
+    line_addr_t   x;
+    longint       since;
+    int           err_first;
+    int           err_second;
+    rsp_opcode_e  last;
+    cmd_t         store_first;
+    cmd_t         store_second;
+    x = FEATURE_BASE + 42'h3100;
+    feature_start();
+    since = cycle;
+    u_cluster.push_cmd(6, excl_cmd(REQ_READ_NO_SNP, x, 12));
+    u_cluster.push_cmd(7, excl_cmd(REQ_READ_NO_SNP, x, 15));
+    wait_quiet(5000);
+    feature_check(last_resp_err(6, REQ_READ_NO_SNP, x, since, last) == int'(RESP_ERR_EXOK),
+                  "exclusive ReadNoSnp of LPID 12 not answered EXOK by the slice");
+    feature_check(last_resp_err(7, REQ_READ_NO_SNP, x, since, last) == int'(RESP_ERR_EXOK),
+                  "exclusive ReadNoSnp of LPID 15 not answered EXOK by the slice");
+    monitor_load(lpid_t'(12), x);
+    monitor_load(lpid_t'(15), x);
+
+    store_first               = excl_cmd(REQ_WRITE_NO_SNP_FULL, x, 12);
+    store_first.data_given    = 1'b1;
+    store_first.data          = random_line_value();
+    store_first.byte_enable   = '1;
+    store_second              = excl_cmd(REQ_WRITE_NO_SNP_FULL, x, 15);
+    store_second.data_given   = 1'b1;
+    store_second.data         = random_line_value();
+    store_second.byte_enable  = '1;
+    since = cycle;
+    u_cluster.push_cmd(6, store_first);
+    u_cluster.push_cmd(7, store_second);
+    wait_quiet(10000);
+    err_first  = last_resp_err(6, REQ_WRITE_NO_SNP_FULL, x, since, last);
+    err_second = last_resp_err(7, REQ_WRITE_NO_SNP_FULL, x, since, last);
+    $display("%s: stores answered RespErr %0d and %0d", test_name, err_first, err_second);
+    feature_check((err_first == int'(RESP_ERR_EXOK)) != (err_second == int'(RESP_ERR_EXOK)) &&
+                  err_first inside {RESP_ERR_OK, RESP_ERR_EXOK} &&
+                  err_second inside {RESP_ERR_OK, RESP_ERR_EXOK},
+                  $sformatf("exclusive stores answered %0d and %0d, expected one EXOK and one OK",
+                            err_first, err_second));
+    read_back(10, x, (err_first == int'(RESP_ERR_EXOK)) ? store_first.data : store_second.data,
+              "winner's data");
+    feature_finish();
+  endtask
+
+  // An exclusive store whose copy is invalidated in flight fails: a
+  // ReadUnique from another cluster passes first and removes the requester
+  // from the SF.
+  task automatic test_ex_inval();
+    line_addr_t  x;
+    longint      since;
+    int          err;
+    int          unique_at;
+    int          store_at;
+    rsp_opcode_e last;
+    x = FEATURE_BASE + 42'h3200;
+    feature_start();
+    run(1, CMD_READ_SHARED, x);
+    run(2, CMD_READ_SHARED, x);
+    wait_quiet(5000);
+    since = cycle;
+    run(3, CMD_READ_UNIQUE, x);
+    u_cluster.push_cmd(1, delay_cmd(4));
+    u_cluster.push_cmd(1, excl_cmd(REQ_CLEAN_UNIQUE, x, 2));
+    wait_quiet(10000);
+    unique_at = find_request(3, REQ_READ_UNIQUE, x, since);
+    store_at  = find_request(1, REQ_CLEAN_UNIQUE, x, since);
+    feature_check(unique_at >= 0 && store_at >= 0 && unique_at < store_at,
+                  "stimulus order not reached: the CleanUnique arrived before the ReadUnique");
+    err = last_resp_err(1, REQ_CLEAN_UNIQUE, x, since, last);
+    feature_check(err == int'(RESP_ERR_OK) && last == RSP_COMP,
+                  $sformatf("CleanUnique with its copy invalidated answered %0h RespErr %0d, expected Comp OK",
+                            last, err));
+    feature_check(snooped(SNP_CLEAN_INVALID, x, since) == '0,
+                  $sformatf("failing CleanUnique sent SnpCleanInvalid to%s",
+                            mask_text(snooped(SNP_CLEAN_INVALID, x, since))));
+    feature_check(cs_unique(u_cluster.peek_state(3, x)),
+                  $sformatf("ReadUnique winner holds %s", cs_name(u_cluster.peek_state(3, x))));
+    feature_check(u_cluster.peek_state(1, x) == CS_I, "failed exclusive store left a copy");
+    read_back(4, x, current_data(x), "after the failed exclusive store");
+    feature_finish();
+  endtask
+
+  // A non-snoopable exclusive pair broken by another cluster's write fails
+  // and its data is dropped. An unbroken pair passes and writes.
+  task automatic test_ex_ns_broken();
+    line_addr_t  x;
+    line_addr_t  y;
+    longint      since;
+    int          err;
+    int          dwt;
+    rsp_opcode_e last;
+    cmd_t        store;
+    cmd_t        other;
+    x = FEATURE_BASE + 42'h3300;
+    y = FEATURE_BASE + 42'h3301;
+    feature_start();
+
+    // broken pair
+    since = cycle;
+    u_cluster.push_cmd(8, excl_cmd(REQ_READ_NO_SNP, x, 16));
+    wait_quiet(5000);
+    feature_check(last_resp_err(8, REQ_READ_NO_SNP, x, since, last) == int'(RESP_ERR_EXOK),
+                  "exclusive ReadNoSnp not answered EXOK by the slice");
+    other = write_full_cmd(REQ_WRITE_UNIQUE_FULL, x, random_line_value());
+    u_cluster.push_cmd(9, other);
+    wait_quiet(5000);
+    store             = excl_cmd(REQ_WRITE_NO_SNP_FULL, x, 16);
+    store.data_given  = 1'b1;
+    store.data        = random_line_value();
+    store.byte_enable = '1;
+    since             = cycle;
+    u_cluster.push_cmd(8, store);
+    wait_quiet(5000);
+    err = last_resp_err(8, REQ_WRITE_NO_SNP_FULL, x, since, last);
+    feature_check(err == int'(RESP_ERR_OK),
+                  $sformatf("broken exclusive pair answered RespErr %0d, expected OK", err));
+    read_back(10, x, other.data, "broken pair leaves the other write");
+
+    // unbroken pair, written through the slice
+    since = cycle;
+    u_cluster.push_cmd(8, excl_cmd(REQ_READ_NO_SNP, y, 16));
+    wait_quiet(5000);
+    store.addr = y;
+    store.data = random_line_value();
+    u_cluster.push_cmd(8, store);
+    wait_quiet(5000);
+    err = last_resp_err(8, REQ_WRITE_NO_SNP_FULL, y, since, last);
+    feature_check(err == int'(RESP_ERR_EXOK),
+                  $sformatf("unbroken exclusive pair answered RespErr %0d, expected EXOK", err));
+    void'(downstream_count(y, REQ_WRITE_NO_SNP_FULL, since, dwt));
+    feature_check(dwt == 0, "passing exclusive store used DWT");
+    feature_check(downstream_count(y, REQ_READ_NO_SNP_SEP, since, dwt) == 0,
+                  "exclusive ReadNoSnp used ReadNoSnpSep");
+    read_back(11, y, store.data, "unbroken pair writes");
+    feature_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Write Zero
+  // ---------------------------------------------------------------------------
+
+  // Checks the responses of a zero write: CompDBIDResp without snoops,
+  // DBIDResp then Comp with snoops, and no data flit from the requester.
+  function automatic void check_zero(int c, req_opcode_e opcode, line_addr_t x, logic snoops,
+                                     longint since, string what);
+    int               index;
+    feature_rsp_rec_t responses [$];
+    feature_dat_rec_t wdata     [$];
+    int               dwt;
+    index = find_request(c, opcode, x, since);
+    if (index < 0) begin
+      feature_check(1'b0, $sformatf("%s: request not seen", what));
+      return;
+    end
+    responses_for(c, log_rx_req[index].flit.txn_id, since, responses);
+    foreach (responses[i])
+      feature_check(responses[i].flit.resp_err == RESP_ERR_OK,
+                    $sformatf("%s: response %0h RespErr %0d", what, responses[i].flit.opcode,
+                              responses[i].flit.resp_err));
+    if (snoops)
+      feature_check(responses.size() == 2 && responses[0].flit.opcode == RSP_DBID_RESP &&
+                    responses[1].flit.opcode == RSP_COMP,
+                    $sformatf("%s: expected DBIDResp then Comp", what));
+    else
+      feature_check(responses.size() == 1 && responses[0].flit.opcode == RSP_COMP_DBID_RESP,
+                    $sformatf("%s: expected one CompDBIDResp", what));
+    if (responses.size() > 0) begin
+      write_data_from(c, responses[0].flit.dbid, since, wdata);
+      feature_check(wdata.size() == 0, $sformatf("%s: requester sent a data flit", what));
+    end
+    void'(downstream_count(x, REQ_WRITE_NO_SNP_FULL, since, dwt));
+    feature_check(dwt == 0, $sformatf("%s: DWT used for a zero write", what));
+  endfunction
+
+  // Zero write over a dirty owner and a sharer: zeros win over the snooped
+  // dirty data
+  task automatic test_wz_owner();
+    line_addr_t x;
+    longint     since;
+    presence_t  listed;
+    int         dwt;
+    x = FEATURE_BASE + 42'h4000;
+    feature_start();
+    run(1, CMD_READ_UNIQUE, x);
+    run(1, CMD_STORE, x);
+    wait_quiet(5000);
+    run_wait(2, CMD_READ_SHARED, x);
+    listed = sf_presence(x);
+    since  = cycle;
+    u_cluster.push_cmd(3, request_command(REQ_WRITE_UNIQUE_ZERO, x));
+    wait_quiet(10000);
+    check_zero(3, REQ_WRITE_UNIQUE_ZERO, x, 1'b1, since, "WriteUniqueZero over SD owner");
+    feature_check(snooped(SNP_CLEAN_INVALID, x, since) == listed,
+                  $sformatf("SnpCleanInvalid to%s, SF listed%s",
+                            mask_text(snooped(SNP_CLEAN_INVALID, x, since)), mask_text(listed)));
+    feature_check(u_cluster.peek_state(1, x) == CS_I && u_cluster.peek_state(2, x) == CS_I,
+                  "copies left after WriteUniqueZero");
+    feature_check(downstream_count(x, REQ_WRITE_NO_SNP_FULL, since, dwt) == 1,
+                  "zero line not written down as one WriteNoSnpFull");
+    feature_check(u_sub.peek(x) == '0, $sformatf("memory holds %h, expected zeros", u_sub.peek(x)));
+    read_back(4, x, zero_line(), "WriteUniqueZero over a dirty owner");
+    feature_finish();
+  endtask
+
+  // Zero write to a line dirty in the SLC: the copy is updated in place
+  task automatic test_wz_slc();
+    line_addr_t   x;
+    longint       since;
+    int           way;
+    logic         dirty;
+    line_poison_t poison;
+    int           dwt;
+    x = FEATURE_BASE + 42'h4100;
+    feature_start();
+    make_slc_dirty(5, x);
+    since = cycle;
+    u_cluster.push_cmd(6, request_command(REQ_WRITE_UNIQUE_ZERO, x));
+    wait_quiet(10000);
+    check_zero(6, REQ_WRITE_UNIQUE_ZERO, x, 1'b0, since, "WriteUniqueZero over a dirty SLC copy");
+    way = u_check.slc_way(x, dirty);
+    feature_check(way >= 0 && dirty, "dirty SLC copy lost");
+    if (way >= 0)
+      feature_check(u_check.slc_line(x, way, poison) == '0, "SLC copy does not hold zeros");
+    feature_check(downstream_count(x, REQ_WRITE_NO_SNP_FULL, since, dwt) == 0,
+                  "zero write over a dirty SLC copy went down");
+    read_back(7, x, zero_line(), "WriteUniqueZero over a dirty SLC copy");
+    feature_finish();
+  endtask
+
+  // Zero writes to lines with no copies: the zero line goes down
+  task automatic test_wz_none();
+    line_addr_t x;
+    line_addr_t y;
+    longint     since;
+    int         dwt;
+    x = FEATURE_BASE + 42'h4200;
+    y = FEATURE_BASE + 42'h4201;
+    feature_start();
+    since = cycle;
+    u_cluster.push_cmd(8, request_command(REQ_WRITE_UNIQUE_ZERO, x));
+    u_cluster.push_cmd(9, request_command(REQ_WRITE_NO_SNP_ZERO, y));
+    wait_quiet(10000);
+    check_zero(8, REQ_WRITE_UNIQUE_ZERO, x, 1'b0, since, "WriteUniqueZero, no copies");
+    check_zero(9, REQ_WRITE_NO_SNP_ZERO, y, 1'b0, since, "WriteNoSnpZero, no copies");
+    feature_check(downstream_count(x, REQ_WRITE_NO_SNP_FULL, since, dwt) == 1,
+                  "WriteUniqueZero not written down as one WriteNoSnpFull");
+    feature_check(downstream_count(y, REQ_WRITE_NO_SNP_FULL, since, dwt) == 1,
+                  "WriteNoSnpZero not written down as one WriteNoSnpFull");
+    feature_check(snoop_count(x, since) == 0 && snoop_count(y, since) == 0,
+                  "snoop sent for a line with no copies");
+    feature_check(u_sub.peek(x) == '0 && u_sub.peek(y) == '0, "memory does not hold zeros");
+    read_back(10, x, zero_line(), "WriteUniqueZero, no copies");
+    read_back(11, y, zero_line(), "WriteNoSnpZero, no copies");
+    feature_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stash
+  // ---------------------------------------------------------------------------
+
+  function automatic cmd_t stash_cmd(req_opcode_e opcode, line_addr_t x, logic valid,
+                                     node_id_t target);
+    cmd_t k;
+    k                 = request_command(opcode, x);
+    k.stash_nid_valid = valid;
+    k.stash_nid       = target;
+    if (opcode == REQ_WRITE_UNIQUE_FULL_STASH) begin
+      k.data_given  = 1'b1;
+      k.data        = random_line_value();
+      k.byte_enable = '1;
+    end
+    return k;
+  endfunction
+
+  // One stash request: the stash snoop goes only to a valid cluster other
+  // than the requester, after Comp for WriteUniqueFullStash, and the target
+  // keeps its state.
+  task automatic stash_case(int c, cmd_t k, string what);
+    longint           since;
+    int               index;
+    presence_t        targets;
+    presence_t        expected;
+    presence_t        prior;
+    cstate_e          target_state;
+    feature_rsp_rec_t responses [$];
+    snp_opcode_e      opcode;
+    opcode   = stash_snoop_opcode(k.opcode);
+    expected = '0;
+    if (stash_snoop_expected(k.opcode, k.stash_nid_valid, k.stash_nid, node_id_t'(c)))
+      expected[k.stash_nid] = 1'b1;
+    target_state = is_cluster(k.stash_nid) ? u_cluster.peek_state(int'(k.stash_nid), k.addr) : CS_I;
+    prior = sf_presence(k.addr);
+    since  = cycle;
+    u_cluster.push_cmd(c, k);
+    wait_quiet(10000);
+    targets = snooped(opcode, k.addr, since);
+    feature_check(targets == expected,
+                  $sformatf("%s: %0h to%s, expected%s", what, opcode, mask_text(targets),
+                            mask_text(expected)));
+    index = find_request(c, k.opcode, k.addr, since);
+    if (index < 0) begin
+      feature_check(1'b0, $sformatf("%s: request not seen", what));
+      return;
+    end
+    responses_for(c, log_rx_req[index].flit.txn_id, since, responses);
+    feature_check(responses.size() > 0 && responses[$].flit.resp_err == RESP_ERR_OK,
+                  $sformatf("%s: no response or an error", what));
+    if (k.opcode == REQ_WRITE_UNIQUE_FULL_STASH) begin
+      longint comp_at;
+      comp_at = -1;
+      foreach (responses[i])
+      if (responses[i].flit.opcode inside {RSP_COMP, RSP_COMP_DBID_RESP}) comp_at = responses[i].cycle;
+      foreach (log_tx_snp[i])
+      if (log_tx_snp[i].cycle >= since && log_tx_snp[i].flit.opcode == opcode &&
+          log_tx_snp[i].flit.addr == k.addr)
+        feature_check(comp_at >= 0 && log_tx_snp[i].cycle > comp_at,
+                      $sformatf("%s: stash snoop at %0d before Comp at %0d", what,
+                                log_tx_snp[i].cycle, comp_at));
+      read_back((c + 5) % num_clusters, k.addr, k.data, what);
+    end else begin
+      feature_check(responses.size() == 1 && responses[0].flit.opcode == RSP_COMP &&
+                    responses[0].flit.resp == RESP_I,
+                    $sformatf("%s: expected one Comp I", what));
+      feature_check(sf_presence(k.addr) == prior,
+                    $sformatf("%s: SF changed from%s to%s", what, mask_text(prior),
+                              mask_text(sf_presence(k.addr))));
+    end
+    if (is_cluster(k.stash_nid) && k.opcode != REQ_WRITE_UNIQUE_FULL_STASH)
+      feature_check(u_cluster.peek_state(int'(k.stash_nid), k.addr) == target_state,
+                    $sformatf("%s: stash target changed state", what));
+  endtask
+
+  task automatic stash_cases(req_opcode_e opcode, line_addr_t x);
+    run_wait(14, CMD_READ_SHARED, x);
+    stash_case(12, stash_cmd(opcode, x, 1'b1, node_id_t'(14)), "stash to a valid cluster");
+    stash_case(12, stash_cmd(opcode, x, 1'b1, node_id_t'(13)), "stash to a cluster without a copy");
+    stash_case(12, stash_cmd(opcode, x, 1'b1, node_id_t'(12)), "stash to the requester");
+    stash_case(12, stash_cmd(opcode, x, 1'b1, node_id_t'(DEVICE_NODE)), "stash to a non-cluster");
+    stash_case(12, stash_cmd(opcode, x, 1'b1, NODE_DDR_BASE), "stash to a subordinate");
+    stash_case(12, stash_cmd(opcode, x, 1'b0, node_id_t'(14)), "StashNIDValid clear");
+  endtask
+
+  task automatic test_stash_once();
+    feature_start();
+    stash_cases(REQ_STASH_ONCE_UNIQUE, FEATURE_BASE + 42'h5000);
+    stash_cases(REQ_STASH_ONCE_SHARED, FEATURE_BASE + 42'h5001);
+    feature_finish();
+  endtask
+
+  task automatic test_wu_stash();
+    feature_start();
+    stash_cases(REQ_WRITE_UNIQUE_FULL_STASH, FEATURE_BASE + 42'h5100);
+    feature_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Dispatcher
+  // ---------------------------------------------------------------------------
 
   task automatic run_feature_test(string name, output bit found);
     found = 1'b1;
     case (name)
-      default: found = 1'b0;
+      "at_ops":       test_at_ops();
+      "at_compare32": test_at_compare32();
+      "at_sd_sharers": test_at_sd_sharers();
+      "at_r2_order":  test_at_r2_order();
+      "at_slots":     test_at_slots();
+      "ex_race":      test_ex_race();
+      "ex_ns_race":   test_ex_ns_race();
+      "ex_inval":     test_ex_inval();
+      "ex_ns_broken": test_ex_ns_broken();
+      "wz_owner":     test_wz_owner();
+      "wz_slc":       test_wz_slc();
+      "wz_none":      test_wz_none();
+      "stash_once":   test_stash_once();
+      "wu_stash":     test_wu_stash();
+      default:        found = 1'b0;
     endcase
   endtask
