@@ -288,9 +288,13 @@ package th_ref_feature_pkg;
     return listed[requester];
   endfunction
 
+  // Each entry also marks how many versions its line had when it was set,
+  // so that a write seen only as a new version (an immediate write or
+  // copy-back data of another agent) clears it as well.
   typedef struct {
     bit         valid;
     line_addr_t addr;
+    int         mark;
   } monitor_entry_t;
 
   monitor_entry_t monitor[EXCL_LPIDS];
@@ -302,13 +306,21 @@ package th_ref_feature_pkg;
 
   // ReadNoSnp with Excl
   function automatic void monitor_load(lpid_t lpid, line_addr_t addr);
+    touch_line(addr);
     monitor[lpid].valid = 1'b1;
     monitor[lpid].addr  = addr;
+    monitor[lpid].mark  = line_order[addr].size();
   endfunction
 
-  // WriteNoSnpFull or WriteNoSnpPtl with Excl
-  function automatic logic monitor_store_passes(lpid_t lpid, line_addr_t addr);
-    return monitor[lpid].valid && monitor[lpid].addr == addr;
+  // WriteNoSnpFull or WriteNoSnpPtl with Excl from a cluster. Versions
+  // written by the same cluster do not clear the entry, because the model
+  // keeps no LPID with a version.
+  function automatic logic monitor_store_passes(lpid_t lpid, line_addr_t addr, int writer);
+    if (!monitor[lpid].valid || monitor[lpid].addr != addr) return 1'b0;
+    touch_line(addr);
+    for (int k = monitor[lpid].mark; k < line_order[addr].size(); k++)
+    if (versions[line_order[addr][k]].writer != writer) return 1'b0;
+    return 1'b1;
   endfunction
 
   // Every write that changes the line clears the entries of all other LPIDs.

@@ -1867,7 +1867,7 @@ module th_tb_cluster
     int         id;
     addr   = txn[c][idx].addr;
     req    = txn[c][idx].req;
-    passes = monitor_store_passes(req.lpid, addr);
+    passes = monitor_store_passes(req.lpid, addr, c);
     if (feature_err[c][idx] != exclusive_resp(passes))
       fail(c, $sformatf("exclusive %0h of LPID %0d to %h answered RespErr %0d, model %0s", req.opcode,
                         req.lpid, addr, feature_err[c][idx], passes ? "passes" : "fails"));
