@@ -90,8 +90,7 @@ module th_mem
   localparam int unsigned FILL_DEPTH = 4;
   localparam int unsigned FILL_W = WB_IDX_W + LINE_BITS + WORDS_PER_LINE;
 
-  // Responses an entry waits for
-  localparam int unsigned RSP_BITS = 7;
+  // Responses and steps an entry waits for
   localparam int unsigned B_DBID = 0;
   localparam int unsigned B_SENT = 1;
   localparam int unsigned B_COMP = 2;
@@ -99,8 +98,10 @@ module th_mem
   localparam int unsigned B_PERSIST = 4;
   localparam int unsigned B_DATA = 5;
   localparam int unsigned B_RECEIPT = 6;
-  localparam int unsigned B_COMP_ACK = RSP_BITS;
-  typedef logic [RSP_BITS:0] rsp_mask_t;
+  localparam int unsigned B_COMP_ACK = 7;
+  localparam int unsigned B_CMO_SENT = 8;
+  localparam int unsigned WAIT_BITS = 9;
+  typedef logic [WAIT_BITS-1:0] rsp_mask_t;
 
   typedef struct packed {
     logic       is_wb;
@@ -108,6 +109,7 @@ module th_mem
     wb_idx_t    wb;
     line_addr_t addr;
     node_id_t   tgt;
+    qos_t       qos;
     txn_id_t    sub_dbid;
     logic       partial;
     logic       dwt;
@@ -144,65 +146,71 @@ module th_mem
     shifted = addr >> (2 * i_cfg.ddr_interleave);
     target  = NODE_DDR_BASE + node_id_t'(shifted[2:0]);
     for (int region = NUM_PMEM - 1; region >= 0; region--) begin
-      if (addr >= i_cfg.pmem_base[region] && addr < i_cfg.pmem_limit[region]) begin
+      if (addr >= i_cfg.pmem_base[region] && addr <= i_cfg.pmem_limit[region]) begin
         target = NODE_PMEM_BASE + node_id_t'(region);
       end
     end
     return target;
   endfunction
 
-  // Responses each downstream opcode waits for before its entry frees
+  // Command opcodes map onto the five downstream opcodes. A combined write
+  // goes down as a plain WriteNoSnp, and a persist form is followed by its own
+  // CleanSharedPersistSep once the write has been accepted.
+  function automatic req_opcode_e down_opcode(req_opcode_e opcode);
+    case (opcode)
+      REQ_READ_NO_SNP:     return REQ_READ_NO_SNP;
+      REQ_READ_NO_SNP_SEP: return REQ_READ_NO_SNP_SEP;
+      REQ_CLEAN_SHARED_PERSIST, REQ_CLEAN_SHARED_PERSIST_SEP: return REQ_CLEAN_SHARED_PERSIST_SEP;
+      REQ_WRITE_NO_SNP_PTL, REQ_WRITE_NO_SNP_PTL_CLEAN_SH, REQ_WRITE_NO_SNP_PTL_CLEAN_INV,
+      REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP:
+      return REQ_WRITE_NO_SNP_PTL;
+      default:             return REQ_WRITE_NO_SNP_FULL;
+    endcase
+  endfunction
+
+  function automatic logic persist_after(req_opcode_e opcode);
+    return opcode inside {REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP,
+                          REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP};
+  endfunction
+
+  function automatic logic known_command(req_opcode_e opcode);
+    return opcode inside {REQ_READ_NO_SNP, REQ_READ_NO_SNP_SEP, REQ_CLEAN_SHARED_PERSIST,
+                          REQ_CLEAN_SHARED_PERSIST_SEP, REQ_WRITE_NO_SNP_FULL,
+                          REQ_WRITE_NO_SNP_PTL, REQ_WRITE_NO_SNP_FULL_CLEAN_SH,
+                          REQ_WRITE_NO_SNP_FULL_CLEAN_INV, REQ_WRITE_NO_SNP_PTL_CLEAN_SH,
+                          REQ_WRITE_NO_SNP_PTL_CLEAN_INV, REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP,
+                          REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP};
+  endfunction
+
+  // What an entry waits for before it frees
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic rsp_mask_t wanted_of(mem_cmd_t cmd);
     rsp_mask_t mask;
     mask = '0;
-    case (cmd.opcode)
+    case (down_opcode(cmd.opcode))
       REQ_READ_NO_SNP: begin
         mask[B_RECEIPT] = 1'b1;
         if (cmd.dmt) mask[B_COMP_ACK] = cmd.exp_comp_ack;
         else mask[B_DATA] = 1'b1;
       end
       REQ_READ_NO_SNP_SEP: mask[B_RECEIPT] = 1'b1;
-      REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL: begin
-        mask[B_COMP] = 1'b1;
-        if (!cmd.dwt) mask[B_DBID] = 1'b1;
-        if (!cmd.dwt) mask[B_SENT] = 1'b1;
-      end
-      REQ_WRITE_NO_SNP_FULL_CLEAN_SH, REQ_WRITE_NO_SNP_FULL_CLEAN_INV,
-      REQ_WRITE_NO_SNP_PTL_CLEAN_SH, REQ_WRITE_NO_SNP_PTL_CLEAN_INV: begin
-        mask[B_COMP]     = 1'b1;
-        mask[B_COMP_CMO] = 1'b1;
-        if (!cmd.dwt) mask[B_DBID] = 1'b1;
-        if (!cmd.dwt) mask[B_SENT] = 1'b1;
-      end
-      REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP, REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP: begin
-        mask[B_COMP]     = 1'b1;
+      REQ_CLEAN_SHARED_PERSIST_SEP: begin
         mask[B_COMP_CMO] = 1'b1;
         mask[B_PERSIST]  = 1'b1;
-        if (!cmd.dwt) mask[B_DBID] = 1'b1;
-        if (!cmd.dwt) mask[B_SENT] = 1'b1;
       end
-      REQ_CLEAN_SHARED_PERSIST_SEP: begin
-        mask[B_COMP]    = 1'b1;
-        mask[B_PERSIST] = 1'b1;
+      default: begin
+        mask[B_COMP]     = 1'b1;
+        mask[B_DBID]     = !cmd.dwt;
+        mask[B_SENT]     = !cmd.dwt;
+        mask[B_CMO_SENT] = persist_after(cmd.opcode);
       end
-      default:             mask[B_COMP] = 1'b1;
     endcase
     return mask;
   endfunction
-
-  function automatic logic has_slice_data(mem_cmd_t cmd);
-    return !cmd.dwt && (cmd.opcode inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL,
-        REQ_WRITE_NO_SNP_FULL_CLEAN_SH, REQ_WRITE_NO_SNP_FULL_CLEAN_INV,
-        REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP, REQ_WRITE_NO_SNP_PTL_CLEAN_SH,
-        REQ_WRITE_NO_SNP_PTL_CLEAN_INV, REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP});
-  endfunction
-
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic is_partial(req_opcode_e opcode);
-    return opcode inside {REQ_WRITE_NO_SNP_PTL, REQ_WRITE_NO_SNP_PTL_CLEAN_SH,
-                          REQ_WRITE_NO_SNP_PTL_CLEAN_INV, REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP};
+  function automatic logic is_write(req_opcode_e opcode);
+    return opcode inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -240,25 +248,42 @@ module th_mem
   assign o_wb_idx   = wb_free_idx;
 
   // ---------------------------------------------------------------------------
-  // Request issue: tracker commands and write-back writes share tx_req
+  // Request issue: tracker commands, write-back writes and persist follow-ups
   // ---------------------------------------------------------------------------
 
+  localparam int unsigned SRC_CMD = 0;
+  localparam int unsigned SRC_WB = 1;
+  localparam int unsigned SRC_CMO = 2;
+  localparam int unsigned SOURCES = 3;
+
   logic      [               WB_ENTRIES-1:0] wb_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the one-hot grants duplicate the indices
   logic      [               WB_ENTRIES-1:0] wb_pick_gnt;
+  logic      [                  ENTRIES-1:0] cmo_pick_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
   wb_idx_t                                   wb_pick_idx;
   logic      [$clog2(WB_ENTRIES)-1:0]        wb_pick_local;
   logic                                      wb_pick_valid;
-  logic      [                          1:0] issue_req;
-  logic      [                          1:0] issue_gnt;
-  logic                                      issue_gnt_idx;
+  logic      [                  ENTRIES-1:0] cmo_due;
+  logic      [                MEM_IDX_W-1:0] cmo_pick_idx;
+  logic                                      cmo_pick_valid;
+  logic      [                  SOURCES-1:0] issue_req;
+  logic      [                  SOURCES-1:0] issue_gnt;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [        $clog2(SOURCES)-1:0] issue_gnt_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                      issue_valid;
   logic                                      link_ready;
   logic                                      issue_fire;
   logic                                      issue_cmd;
   logic                                      issue_wb;
+  logic                                      issue_cmo;
   req_flit_t                                 issue_flit;
   mem_cmd_t                                  wb_cmd;
+  mem_cmd_t                                  cmo_cmd;
   mem_cmd_t                                  new_cmd;
+  req_opcode_e                               new_opcode;
   logic      [$clog2(LINK_TX_CREDITS+1)-1:0] link_credits;
 
   always_comb begin
@@ -280,10 +305,36 @@ module th_mem
   );
 
   assign wb_pick_idx = wb_idx_t'(wb_pick_local);
-  assign issue_req = {wb_pick_valid, i_cmd_valid} & {2{entry_free_avail && link_ready}};
+
+  // A write followed by a persist CMO is accepted at DBIDResp with its data
+  // sent, or at the subordinate's Comp for DWT.
+  always_comb begin
+    for (int index = 0; index < ENTRIES; index++) begin
+      cmo_due[index] = valid_r[index] && entry_r[index].wanted[B_CMO_SENT]
+                       && !entry_r[index].got[B_CMO_SENT]
+                       && (entry_r[index].dwt ? entry_r[index].got[B_COMP]
+                                              : (entry_r[index].got[B_DBID]
+                                                 && entry_r[index].got[B_SENT]));
+    end
+  end
 
   th_rr_arb #(
-      .N(2)
+      .N(ENTRIES)
+  ) u_cmo_pick (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (cmo_due),
+      .i_advance(issue_cmo),
+      .o_gnt    (cmo_pick_gnt),
+      .o_gnt_idx(cmo_pick_idx),
+      .o_valid  (cmo_pick_valid)
+  );
+
+  assign issue_req = {cmo_pick_valid, wb_pick_valid, i_cmd_valid}
+                     & {SOURCES{entry_free_avail && link_ready}};
+
+  th_rr_arb #(
+      .N(SOURCES)
   ) u_issue_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -295,26 +346,43 @@ module th_mem
   );
 
   assign issue_fire  = issue_valid;
-  assign issue_cmd   = issue_valid && issue_gnt[0];
-  assign issue_wb    = issue_valid && issue_gnt[1];
+  assign issue_cmd   = issue_valid && issue_gnt[SRC_CMD];
+  assign issue_wb    = issue_valid && issue_gnt[SRC_WB];
+  assign issue_cmo   = issue_valid && issue_gnt[SRC_CMO];
   assign o_cmd_ready = issue_cmd;
 
   always_comb begin
-    wb_cmd        = '0;
-    wb_cmd.opcode = REQ_WRITE_NO_SNP_FULL;
-    wb_cmd.addr   = wb_addr_r[wb_pick_idx];
-    new_cmd       = issue_gnt_idx ? wb_cmd : i_cmd;
+    wb_cmd         = '0;
+    wb_cmd.opcode  = REQ_WRITE_NO_SNP_FULL;
+    wb_cmd.addr    = wb_addr_r[wb_pick_idx];
+    wb_cmd.qos     = '1;
+
+    cmo_cmd        = '0;
+    cmo_cmd.opcode = REQ_CLEAN_SHARED_PERSIST_SEP;
+    cmo_cmd.trk    = entry_r[cmo_pick_idx].trk;
+    cmo_cmd.addr   = entry_r[cmo_pick_idx].addr;
+    cmo_cmd.qos    = entry_r[cmo_pick_idx].qos;
+
+    new_cmd        = i_cmd;
+    if (issue_gnt[SRC_WB]) new_cmd = wb_cmd;
+    if (issue_gnt[SRC_CMO]) new_cmd = cmo_cmd;
+    new_opcode = down_opcode(new_cmd.opcode);
   end
+
+  // DMT, DWT and ReadNoSnpSep answer the requester directly
+  logic to_requester;
+
+  assign to_requester = new_cmd.dmt || new_cmd.dwt || (new_opcode == REQ_READ_NO_SNP_SEP);
 
   always_comb begin
     issue_flit = '0;
     issue_flit.tgt_id = target_of(new_cmd.addr);
     issue_flit.src_id = i_home_nid;
     issue_flit.txn_id = MEM_TXN_BASE | TXN_W'(entry_free_idx);
-    issue_flit.return_nid = (new_cmd.dmt || new_cmd.dwt) ? new_cmd.return_nid : i_home_nid;
-    issue_flit.return_txn_id = (new_cmd.dmt || new_cmd.dwt) ? new_cmd.return_txn_id
-                                                            : MEM_TXN_BASE | TXN_W'(entry_free_idx);
-    issue_flit.opcode = new_cmd.opcode;
+    issue_flit.return_nid = to_requester ? new_cmd.return_nid : i_home_nid;
+    issue_flit.return_txn_id = to_requester ? new_cmd.return_txn_id
+                                            : MEM_TXN_BASE | TXN_W'(entry_free_idx);
+    issue_flit.opcode = new_opcode;
     issue_flit.size = SIZE_64;
     issue_flit.addr = {new_cmd.addr, LINE_OFFSET_W'(0)};
     issue_flit.do_dwt = new_cmd.dwt;
@@ -339,8 +407,8 @@ module th_mem
       .o_credits(link_credits)
   );
 
-  assign o_cnt_read  = issue_fire && (new_cmd.opcode inside {REQ_READ_NO_SNP, REQ_READ_NO_SNP_SEP});
-  assign o_cnt_write = issue_fire && has_slice_data(new_cmd);
+  assign o_cnt_read  = issue_fire && (new_opcode inside {REQ_READ_NO_SNP, REQ_READ_NO_SNP_SEP});
+  assign o_cnt_write = issue_fire && is_write(new_opcode) && !new_cmd.dwt;
 
   // ---------------------------------------------------------------------------
   // Inbound response and data decode
@@ -372,9 +440,8 @@ module th_mem
       RSP_COMP_CMO:     rsp_bits[B_COMP_CMO] = 1'b1;
       RSP_PERSIST:      rsp_bits[B_PERSIST] = 1'b1;
       RSP_COMP_PERSIST: begin
-        rsp_bits[B_PERSIST] = 1'b1;
-        if (entry_r[rsp_idx].wanted[B_COMP_CMO]) rsp_bits[B_COMP_CMO] = 1'b1;
-        else rsp_bits[B_COMP] = 1'b1;
+        rsp_bits[B_COMP_CMO] = 1'b1;
+        rsp_bits[B_PERSIST]  = 1'b1;
       end
       RSP_READ_RECEIPT: rsp_bits[B_RECEIPT] = 1'b1;
       RSP_COMP_ACK:     rsp_bits[B_COMP_ACK] = 1'b1;
@@ -436,6 +503,7 @@ module th_mem
     o_dat_hdr.resp          = RESP_I;
     o_dat_hdr.dbid          = '0;
     o_dat_hdr.home_nid      = i_home_nid;
+    o_dat_hdr.qos           = entry_r[offer_idx].qos;
     o_dat_hdr.from_wb       = entry_r[offer_idx].is_wb;
     o_dat_hdr.trk           = entry_r[offer_idx].trk;
     o_dat_hdr.wb            = entry_r[offer_idx].wb;
@@ -454,6 +522,7 @@ module th_mem
   logic [ENTRIES-1:0] got_rsp;
   logic [ENTRIES-1:0] got_dat;
   logic [ENTRIES-1:0] got_sent;
+  logic [ENTRIES-1:0] got_cmo_sent;
   logic [ENTRIES-1:0] done;
   rsp_mask_t [ENTRIES-1:0] got_nxt;
 
@@ -462,10 +531,12 @@ module th_mem
       got_rsp[index] = rsp_hit && (rsp_idx == MEM_IDX_W'(index));
       got_dat[index] = dat_hit && (dat_idx == MEM_IDX_W'(index));
       got_sent[index] = offer_fire && (offer_idx == MEM_IDX_W'(index));
+      got_cmo_sent[index] = issue_cmo && (cmo_pick_idx == MEM_IDX_W'(index));
       got_nxt[index]  = entry_r[index].got
                         | (got_rsp[index] ? rsp_bits : '0)
                         | (got_dat[index] ? rsp_mask_t'(1 << B_DATA) : '0)
-                        | (got_sent[index] ? rsp_mask_t'(1 << B_SENT) : '0);
+                        | (got_sent[index] ? rsp_mask_t'(1 << B_SENT) : '0)
+                        | (got_cmo_sent[index] ? rsp_mask_t'(1 << B_CMO_SENT) : '0);
       done[index]     = valid_r[index] && ((got_nxt[index] & entry_r[index].wanted)
                                            == entry_r[index].wanted);
     end
@@ -494,7 +565,8 @@ module th_mem
       entry_r[entry_free_idx].wb      <= wb_pick_idx;
       entry_r[entry_free_idx].addr    <= new_cmd.addr;
       entry_r[entry_free_idx].tgt     <= issue_flit.tgt_id;
-      entry_r[entry_free_idx].partial <= is_partial(new_cmd.opcode);
+      entry_r[entry_free_idx].qos     <= new_cmd.qos;
+      entry_r[entry_free_idx].partial <= new_opcode == REQ_WRITE_NO_SNP_PTL;
       entry_r[entry_free_idx].dwt     <= new_cmd.dwt;
       entry_r[entry_free_idx].offered <= 1'b0;
       entry_r[entry_free_idx].wanted  <= wanted_of(new_cmd);
@@ -643,7 +715,6 @@ module th_mem
   logic    wb_release;
   wb_idx_t wb_release_idx;
   logic    pool_read_r;
-  wb_idx_t pool_read_wb_r;
 
   assign wb_release         = offer_fire && entry_r[offer_idx].is_wb;
   assign wb_release_idx     = entry_r[offer_idx].wb;
@@ -671,18 +742,37 @@ module th_mem
     end else begin
       pool_read_r <= i_wb_rd_valid;
     end
-    pool_read_wb_r <= i_wb_rd;
   end
 
   // ---------------------------------------------------------------------------
   // Error log
   // ---------------------------------------------------------------------------
 
-  logic rsp_error;
-  logic dwt_cancel;
-  logic dat_error;
-  logic pool_error;
-  logic pool_corrected;
+  // Pool, response and data errors can fall in one cycle, so each kind waits
+  // in its own short queue and one leaves per cycle, pool first. An event
+  // that finds its queue full is dropped, which takes errors on every
+  // response for several cycles in a row.
+  localparam int unsigned ERR_KINDS = 3;
+  localparam int unsigned ERR_POOL = 0;
+  localparam int unsigned ERR_RSP = 1;
+  localparam int unsigned ERR_DAT = 2;
+  localparam int unsigned ERR_DEPTH = 2;
+
+  logic                          rsp_error;
+  logic                          dwt_cancel;
+  logic                          dat_error;
+  logic                          pool_error;
+  logic                          pool_corrected;
+  line_addr_t                    pool_read_addr_r;
+  err_evt_t   [ERR_KINDS-1:0]    err_in;
+  err_evt_t   [ERR_KINDS-1:0]    err_head;
+  logic       [ERR_KINDS-1:0]    err_push;
+  logic       [ERR_KINDS-1:0]    err_pop;
+  logic       [ERR_KINDS-1:0]    err_full;
+  logic       [ERR_KINDS-1:0]    err_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ERR_KINDS-1:0][$clog2(ERR_DEPTH+1)-1:0] err_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign rsp_error = rsp_hit && (i_rsp.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR});
   assign dat_error = dat_hit && (i_dat.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR});
@@ -693,40 +783,66 @@ module th_mem
   assign pool_error = pool_read_r && (pool_double != '0);
   assign pool_corrected = pool_read_r && (pool_single != '0);
 
+  // The entry may be taken again in the cycle after its read, so the address
+  // is captured with the read.
+  always_ff @(posedge i_clk) begin
+    if (i_wb_rd_valid) pool_read_addr_r <= wb_addr_r[i_wb_rd];
+  end
+
   always_comb begin
-    o_err = '0;
-    if (pool_error) begin
-      o_err.valid  = 1'b1;
-      o_err.code   = ERR_WB_DATA_UE;
-      o_err.addr   = wb_addr_r[pool_read_wb_r];
-      o_err.src_id = i_home_nid;
-    end else if (pool_corrected) begin
-      o_err.valid  = 1'b1;
-      o_err.code   = ERR_SLC_DATA_CE;
-      o_err.addr   = wb_addr_r[pool_read_wb_r];
-      o_err.src_id = i_home_nid;
-    end else if (rsp_error) begin
-      o_err.valid  = 1'b1;
-      o_err.code   = ERR_SUB_RESP;
-      o_err.addr   = entry_r[rsp_idx].addr;
-      o_err.src_id = i_rsp.src_id;
-    end else if (dwt_cancel) begin
-      o_err.valid  = 1'b1;
-      o_err.code   = ERR_DWT_CANCEL;
-      o_err.addr   = entry_r[rsp_idx].addr;
-      o_err.src_id = i_rsp.src_id;
-    end else if (dat_error) begin
-      o_err.valid  = 1'b1;
-      o_err.code   = ERR_SUB_RESP;
-      o_err.addr   = entry_r[dat_idx].addr;
-      o_err.src_id = i_dat.src_id;
+    err_in = '0;
+
+    err_in[ERR_POOL].valid  = pool_error || pool_corrected;
+    err_in[ERR_POOL].code   = pool_error ? ERR_WB_DATA_UE : ERR_SLC_DATA_CE;
+    err_in[ERR_POOL].addr   = pool_read_addr_r;
+    err_in[ERR_POOL].src_id = i_home_nid;
+
+    err_in[ERR_RSP].valid   = rsp_error || dwt_cancel;
+    err_in[ERR_RSP].code    = rsp_error ? ERR_SUB_RESP : ERR_DWT_CANCEL;
+    err_in[ERR_RSP].addr    = entry_r[rsp_idx].addr;
+    err_in[ERR_RSP].src_id  = i_rsp.src_id;
+
+    err_in[ERR_DAT].valid   = dat_error;
+    err_in[ERR_DAT].code    = ERR_SUB_RESP;
+    err_in[ERR_DAT].addr    = entry_r[dat_idx].addr;
+    err_in[ERR_DAT].src_id  = i_dat.src_id;
+  end
+
+  for (genvar kind = 0; kind < ERR_KINDS; kind++) begin : g_err
+    assign err_push[kind] = err_in[kind].valid && (!err_full[kind] || err_pop[kind]);
+
+    th_fifo #(
+        .WIDTH($bits(err_evt_t)),
+        .DEPTH(ERR_DEPTH)
+    ) u_queue (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (err_push[kind]),
+        .i_data (err_in[kind]),
+        .o_full (err_full[kind]),
+        .i_pop  (err_pop[kind]),
+        .o_data (err_head[kind]),
+        .o_empty(err_empty[kind]),
+        .o_count(err_count[kind])
+    );
+  end
+
+  always_comb begin
+    err_pop = '0;
+    o_err   = '0;
+    for (int kind = ERR_KINDS - 1; kind >= 0; kind--) begin
+      if (!err_empty[kind]) begin
+        err_pop = '0;
+        err_pop[kind] = 1'b1;
+        o_err = err_head[kind];
+      end
     end
   end
 
   // Sent reports are covered by the grant, and the credit count by th_dat_tx.
   logic unused_inputs;
-  assign unused_inputs = ^{i_dat_sent_valid, i_dat_sent_hdr, link_credits, fill_count,
-                           wb_pick_gnt, offer_gnt, NUM_TRACKERS};
+  assign unused_inputs = ^{i_dat_sent_valid, i_dat_sent_hdr, link_credits, fill_count, offer_gnt,
+                           NUM_TRACKERS};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -757,6 +873,25 @@ module th_mem
 
   a_wb_take_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_take |-> wb_free_avail);
+
+  a_cmd_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cmd_valid |-> known_command(i_cmd.opcode) && !(i_cmd.dmt && i_cmd.dwt))
+  else $error("th_mem: command opcode %0h is not a downstream command", i_cmd.opcode);
+
+  a_dmt_read_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cmd_valid && i_cmd.dmt |-> i_cmd.opcode == REQ_READ_NO_SNP)
+  else $error("th_mem: DMT on a command that is not ReadNoSnp");
+
+  a_dwt_write_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cmd_valid && i_cmd.dwt |-> is_write(down_opcode(i_cmd.opcode)))
+  else $error("th_mem: DWT on a command that is not a write");
+
+  a_issue_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(issue_gnt))
+  else $error("th_mem: two request sources granted in one cycle");
 
   a_pool_read_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

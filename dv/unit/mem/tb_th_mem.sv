@@ -1,0 +1,1032 @@
+// =============================================================================
+// tb_th_mem.sv : th_mem against the subordinate sequences
+// =============================================================================
+
+module tb_th_mem #(
+    parameter int unsigned NUM_TRACKERS = 32,
+    parameter int unsigned WB_ENTRIES   = 16
+);
+
+  import th_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned ENTRIES = MEM_OUTSTANDING;
+  localparam node_id_t HOME = NODE_HOME_BASE + 7'd3;
+  localparam int unsigned WORD_CODE_W = 73;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and watchdog
+  // ---------------------------------------------------------------------------
+
+  logic        clk;
+  logic        rst_n = 1'b0;
+  int unsigned cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_th_mem: watchdog expired");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+
+  cfg_t                               cfg;
+  logic                               cmd_valid = 1'b0;
+  mem_cmd_t                           cmd = '0;
+  logic                               cmd_ready;
+  logic                               wb_avail;
+  wb_idx_t                            wb_idx;
+  logic                               wb_take = 1'b0;
+  line_addr_t                         wb_addr = '0;
+  logic                               wb_fill_valid = 1'b0;
+  wb_idx_t                            wb_fill = '0;
+  line_data_t                         wb_fill_data = '0;
+  line_poison_t                       wb_fill_poison = '0;
+  logic                               wb_release_valid;
+  wb_idx_t                            wb_release;
+  logic                               tx_req_flitv;
+  req_flit_t                          tx_req_flit;
+  logic                               tx_req_lcrdv = 1'b0;
+  logic                               rsp_valid = 1'b0;
+  rsp_flit_t                          rsp = '0;
+  logic                               dat_valid = 1'b0;
+  dat_flit_t                          dat = '0;
+  logic                               dbuf_wr_valid;
+  dbuf_wr_t                           dbuf_wr;
+  logic                               dat_req_valid;
+  dat_hdr_t                           dat_hdr;
+  logic                               dat_ready = 1'b0;
+  logic                               wb_rd_valid = 1'b0;
+  wb_idx_t                            wb_rd = '0;
+  line_data_t                         wb_rd_data;
+  line_poison_t                       wb_rd_poison;
+  logic         [MEM_EVT_PORTS-1:0]   evt_valid;
+  mem_evt_t     [MEM_EVT_PORTS-1:0]   evt;
+  err_evt_t                           err;
+  logic                               cnt_read;
+  logic                               cnt_write;
+
+  th_mem #(
+      .NUM_TRACKERS(NUM_TRACKERS),
+      .WB_ENTRIES  (WB_ENTRIES)
+  ) u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_home_nid        (HOME),
+      .i_cfg             (cfg),
+      .i_cmd_valid       (cmd_valid),
+      .i_cmd             (cmd),
+      .o_cmd_ready       (cmd_ready),
+      .o_wb_avail        (wb_avail),
+      .o_wb_idx          (wb_idx),
+      .i_wb_take         (wb_take),
+      .i_wb_addr         (wb_addr),
+      .i_wb_fill_valid   (wb_fill_valid),
+      .i_wb_fill         (wb_fill),
+      .i_wb_fill_data    (wb_fill_data),
+      .i_wb_fill_poison  (wb_fill_poison),
+      .o_wb_release_valid(wb_release_valid),
+      .o_wb_release      (wb_release),
+      .o_tx_req_flitv    (tx_req_flitv),
+      .o_tx_req_flit     (tx_req_flit),
+      .i_tx_req_lcrdv    (tx_req_lcrdv),
+      .i_rsp_valid       (rsp_valid),
+      .i_rsp             (rsp),
+      .i_dat_valid       (dat_valid),
+      .i_dat             (dat),
+      .o_dbuf_wr_valid   (dbuf_wr_valid),
+      .o_dbuf_wr         (dbuf_wr),
+      .o_dat_valid       (dat_req_valid),
+      .o_dat_hdr         (dat_hdr),
+      .i_dat_ready       (dat_ready),
+      .i_dat_sent_valid  (1'b0),
+      .i_dat_sent_hdr    ('0),
+      .i_wb_rd_valid     (wb_rd_valid),
+      .i_wb_rd           (wb_rd),
+      .o_wb_rd_data      (wb_rd_data),
+      .o_wb_rd_poison    (wb_rd_poison),
+      .o_evt_valid       (evt_valid),
+      .o_evt             (evt),
+      .o_err             (err),
+      .o_cnt_read        (cnt_read),
+      .o_cnt_write       (cnt_write)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard state
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    SRC_CMD,
+    SRC_WB,
+    SRC_CMO
+  } source_e;
+
+  // One downstream transaction, named by its TxnID
+  typedef struct {
+    source_e     source;
+    mem_cmd_t    cmd;
+    req_opcode_e opcode;
+    int          wb;
+    line_addr_t  addr;
+    node_id_t    tgt;
+    txn_id_t     sub_dbid;
+    logic        need_dbid;
+    logic        got_dbid;
+    logic        data_sent;
+    logic        need_follow;
+    logic        follow_seen;
+    logic        comp_sent;
+    int          rsp_left;
+    logic        ack_left;
+    longint      issued_at;
+  } txn_t;
+
+  // A timed flit from the subordinate (or the requester's CompAck)
+  typedef struct {
+    longint    due;
+    logic      is_dat;
+    rsp_flit_t rsp;
+    dat_flit_t dat;
+  } timed_t;
+
+  typedef struct {
+    line_addr_t   addr;
+    logic         filled;
+    logic         issued;
+    line_data_t   data;
+    line_poison_t poison;
+  } wb_model_t;
+
+  txn_t       txns       [int];
+  int         dbid_owner [int];
+  timed_t     timed      [$];
+  mem_cmd_t   cmd_queue  [$];
+  err_evt_t   err_expect [$];
+  wb_model_t  wb_model   [int];
+  int         fill_queue [$];
+
+  logic       hold_rsp = 1'b0;
+  int         err_pct = 0;
+  int         cancel_pct = 0;
+  int         credit_stall_pct = 0;
+  int         ready_pct = 100;
+  int         flits_seen = 0;
+  int         checks = 0;
+  int         errors_seen = 0;
+  int         follow_ups = 0;
+  int         persist_split = 0;
+  int         persist_joined = 0;
+  int         wb_drains = 0;
+  int         pool_checks = 0;
+  int         cmds_taken = 0;
+  int         cnt_reads = 0;
+  int         cnt_writes = 0;
+  int         exp_reads = 0;
+  int         exp_writes = 0;
+  int         credits_out = 0;
+  int         next_dbid = 0;
+  logic       cmd_taken_prev = 1'b0;
+  mem_cmd_t   cmd_taken_value;
+  logic       rd_pending = 1'b0;
+  int         rd_pending_wb;
+  longint     credit_due [$];
+
+  function automatic void fail(string msg);
+    $fatal(1, "tb_th_mem: cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Expected values from the specification
+  // ---------------------------------------------------------------------------
+
+  // Register map, memory targets: inclusive persistent windows, region 0 first
+  function automatic node_id_t expected_target(line_addr_t addr);
+    line_addr_t shifted;
+    shifted = addr >> (2 * cfg.ddr_interleave);
+    if (addr >= cfg.pmem_base[0] && addr <= cfg.pmem_limit[0]) return NODE_PMEM_BASE;
+    if (addr >= cfg.pmem_base[1] && addr <= cfg.pmem_limit[1]) return NODE_PMEM_BASE + 7'd1;
+    return NODE_DDR_BASE + node_id_t'(shifted[2:0]);
+  endfunction
+
+  // Only ReadNoSnp, ReadNoSnpSep, WriteNoSnpFull, WriteNoSnpPtl and
+  // CleanSharedPersistSep go downstream, and a combined write goes as a plain
+  // WriteNoSnp.
+  function automatic req_opcode_e expected_opcode(req_opcode_e opcode);
+    case (opcode)
+      REQ_READ_NO_SNP, REQ_READ_NO_SNP_SEP, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL:
+      return opcode;
+      REQ_CLEAN_SHARED_PERSIST, REQ_CLEAN_SHARED_PERSIST_SEP: return REQ_CLEAN_SHARED_PERSIST_SEP;
+      REQ_WRITE_NO_SNP_PTL_CLEAN_SH, REQ_WRITE_NO_SNP_PTL_CLEAN_INV,
+      REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP:
+      return REQ_WRITE_NO_SNP_PTL;
+      default: return REQ_WRITE_NO_SNP_FULL;
+    endcase
+  endfunction
+
+  function automatic logic is_persist_form(req_opcode_e opcode);
+    return opcode inside {REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP,
+                          REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP};
+  endfunction
+
+  function automatic logic is_write_op(req_opcode_e opcode);
+    return opcode inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL};
+  endfunction
+
+  function automatic mem_evt_kind_e expected_kind(rsp_opcode_e opcode);
+    case (opcode)
+      RSP_READ_RECEIPT: return MEM_EVT_RECEIPT;
+      RSP_COMP_CMO:     return MEM_EVT_COMP_CMO;
+      RSP_PERSIST:      return MEM_EVT_PERSIST;
+      RSP_COMP_PERSIST: return MEM_EVT_COMP_PERSIST;
+      RSP_COMP_ACK:     return MEM_EVT_COMP_ACK;
+      default:          return MEM_EVT_COMP;
+    endcase
+  endfunction
+
+  function automatic line_data_t pattern(line_addr_t addr, int salt);
+    line_data_t value;
+    for (int w = 0; w < WORDS_PER_LINE; w++) begin
+      value[w*WORD_BITS+:WORD_BITS] = {addr[31:0] ^ 32'(salt), 32'(w) ^ 32'hA5A5_0000};
+    end
+    return value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Subordinate and requester models
+  // ---------------------------------------------------------------------------
+
+  function automatic resp_err_e pick_err();
+    if ($urandom_range(99) < err_pct) return ($urandom_range(1) == 1) ? RESP_ERR_DERR
+                                                                      : RESP_ERR_NDERR;
+    return RESP_ERR_OK;
+  endfunction
+
+  function automatic void push_rsp(longint due, node_id_t src, txn_id_t txn, rsp_opcode_e opcode,
+                                   txn_id_t dbid, resp_err_e resp_err, resp_state_e resp);
+    timed_t item;
+    item            = '{default: '0};
+    item.due        = due;
+    item.is_dat     = 1'b0;
+    item.rsp        = '0;
+    item.rsp.tgt_id = HOME;
+    item.rsp.src_id = src;
+    item.rsp.txn_id = txn;
+    item.rsp.opcode = opcode;
+    item.rsp.dbid   = dbid;
+    item.rsp.resp_err = resp_err;
+    item.rsp.resp   = resp;
+    timed.push_back(item);
+  endfunction
+
+  function automatic txn_id_t take_dbid(int txn);
+    for (int tries = 0; tries < 256; tries++) begin
+      next_dbid = (next_dbid + 1) % 256;
+      if (!dbid_owner.exists(next_dbid)) begin
+        dbid_owner[next_dbid] = txn;
+        return txn_id_t'(next_dbid);
+      end
+    end
+    fail("no free subordinate DBID");
+    return '0;
+  endfunction
+
+  // The subordinate's side of each downstream request, from the table of
+  // subordinate sequences.
+  function automatic void answer(int txn);
+    txn_t   t;
+    longint at;
+    t  = txns[txn];
+    at = cycle + longint'($urandom_range(20, 2));
+    case (t.opcode)
+      REQ_READ_NO_SNP: begin
+        if (t.cmd.dmt) begin
+          // CompData goes to R, which acknowledges to the downstream TxnID
+          if (t.cmd.exp_comp_ack)
+            push_rsp(at + longint'($urandom_range(6, 0)), t.cmd.return_nid, txn_id_t'(txn),
+                     RSP_COMP_ACK, '0, RESP_ERR_OK, RESP_I);
+        end else begin
+          timed_t item;
+          item = '{default: '0};
+          item.due = at;
+          item.is_dat = 1'b1;
+          item.dat = '0;
+          item.dat.tgt_id = HOME;
+          item.dat.src_id = t.tgt;
+          item.dat.txn_id = txn_id_t'(txn);
+          item.dat.home_nid = HOME;
+          item.dat.opcode = DAT_COMP_DATA;
+          item.dat.resp_err = pick_err();
+          item.dat.resp = RESP_UC;
+          item.dat.be = '1;
+          item.dat.poison = ($urandom_range(9) == 0) ? 8'h10 : 8'h00;
+          item.dat.data = pattern(t.addr, txn);
+          timed.push_back(item);
+        end
+        push_rsp(at + longint'($urandom_range(4, 1)), t.tgt, txn_id_t'(txn), RSP_READ_RECEIPT, '0,
+                 pick_err(), RESP_I);
+      end
+      REQ_READ_NO_SNP_SEP: begin
+        push_rsp(at + longint'($urandom_range(4, 1)), t.tgt, txn_id_t'(txn), RSP_READ_RECEIPT, '0,
+                 pick_err(), RESP_I);
+      end
+      REQ_CLEAN_SHARED_PERSIST_SEP: begin
+        if ($urandom_range(2) == 0) begin
+          persist_joined++;
+          push_rsp(at, t.tgt, txn_id_t'(txn), RSP_COMP_PERSIST, '0, pick_err(), RESP_I);
+        end else begin
+          longint other;
+          persist_split++;
+          other = at + longint'($urandom_range(6, 0)) - 3;
+          push_rsp(at, t.tgt, txn_id_t'(txn), RSP_COMP_CMO, '0, pick_err(), RESP_I);
+          push_rsp(other, t.tgt, txn_id_t'(txn), RSP_PERSIST, '0, pick_err(), RESP_I);
+        end
+      end
+      default: begin
+        if (t.cmd.dwt) begin
+          // DBIDResp and data pass between S and R, then S reports to H
+          logic cancel;
+          cancel = $urandom_range(99) < cancel_pct;
+          push_rsp(at + 10, t.tgt, txn_id_t'(txn), RSP_COMP, '0, cancel ? RESP_ERR_OK : pick_err(),
+                   cancel ? RESP_SC : RESP_I);
+        end else begin
+          txn_id_t dbid;
+          int      order;
+          dbid  = take_dbid(txn);
+          order = $urandom_range(2);
+          txns[txn].sub_dbid = dbid;
+          if (order == 0) begin
+            push_rsp(at, t.tgt, txn_id_t'(txn), RSP_COMP_DBID_RESP, dbid, pick_err(), RESP_I);
+          end else if (order == 1) begin
+            push_rsp(at, t.tgt, txn_id_t'(txn), RSP_DBID_RESP, dbid, pick_err(), RESP_I);
+            push_rsp(at + longint'($urandom_range(8, 1)), t.tgt, txn_id_t'(txn), RSP_COMP, '0,
+                     pick_err(), RESP_I);
+          end else begin
+            push_rsp(at, t.tgt, txn_id_t'(txn), RSP_COMP, '0, pick_err(), RESP_I);
+            push_rsp(at + longint'($urandom_range(8, 1)), t.tgt, txn_id_t'(txn), RSP_DBID_RESP,
+                     dbid, pick_err(), RESP_I);
+          end
+        end
+      end
+    endcase
+  endfunction
+
+  function automatic int count_rsp(int txn);
+    int n;
+    n = 0;
+    foreach (timed[i]) begin
+      if (timed[i].is_dat ? (timed[i].dat.txn_id == txn_id_t'(txn))
+                          : (timed[i].rsp.txn_id == txn_id_t'(txn)))
+        n++;
+    end
+    return n;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Downstream request check
+  // ---------------------------------------------------------------------------
+
+  function automatic logic finished(txn_t t);
+    return (t.rsp_left == 0) && !(t.need_dbid && !t.data_sent) && !(t.need_follow && !t.follow_seen)
+        && !t.ack_left;
+  endfunction
+
+  function automatic void retire(int txn);
+    if (txns.exists(txn) && finished(txns[txn]) && count_rsp(txn) == 0) begin
+      if (txns[txn].need_dbid) dbid_owner.delete(int'(txns[txn].sub_dbid));
+      txns.delete(txn);
+    end
+  endfunction
+
+  function automatic void take_flit(req_flit_t f);
+    txn_t t;
+    int   txn;
+    flits_seen++;
+    t = '{source: SRC_CMD, opcode: REQ_READ_NO_SNP, default: '0};
+    txn = int'(f.txn_id);
+    if (f.txn_id < MEM_TXN_BASE || f.txn_id >= MEM_TXN_BASE + TXN_W'(ENTRIES))
+      fail($sformatf("TxnID %0h outside the downstream space", f.txn_id));
+    if (txns.exists(txn)) fail($sformatf("TxnID %0h reused before its last response", f.txn_id));
+    if (f.src_id != HOME) fail("request SrcID is not the slice");
+    if (f.size != SIZE_64 || f.addr[LINE_OFFSET_W-1:0] != '0) fail("request is not a whole line");
+    if (f.exp_comp_ack) fail("downstream request with ExpCompAck");
+    t.addr = f.addr[PA_W-1:LINE_OFFSET_W];
+    t.tgt  = expected_target(t.addr);
+    t.wb   = -1;
+    t.issued_at = cycle;
+    if (f.tgt_id != t.tgt) fail($sformatf("line %h sent to node %0d, expected %0d", t.addr,
+                                          f.tgt_id, t.tgt));
+
+    if (cmd_taken_prev) begin
+      t.source = SRC_CMD;
+      t.cmd    = cmd_taken_value;
+      t.opcode = expected_opcode(t.cmd.opcode);
+      if (t.cmd.addr != t.addr) fail("command sent with another address");
+      t.need_follow = is_persist_form(t.cmd.opcode);
+    end else if (f.opcode == REQ_CLEAN_SHARED_PERSIST_SEP) begin
+      // persist CMO after a combined write, which must have been accepted
+      int parent;
+      parent = -1;
+      foreach (txns[i]) begin
+        if (parent < 0 && txns[i].need_follow && !txns[i].follow_seen && txns[i].addr == t.addr
+            && (txns[i].cmd.dwt ? txns[i].comp_sent : (txns[i].got_dbid && txns[i].data_sent)))
+          parent = i;
+      end
+      if (parent < 0) fail($sformatf("CleanSharedPersistSep for %h before its write was accepted",
+                                     t.addr));
+      txns[parent].follow_seen = 1'b1;
+      t.source   = SRC_CMO;
+      t.cmd      = txns[parent].cmd;
+      t.cmd.dmt  = 1'b0;
+      t.cmd.dwt  = 1'b0;
+      t.opcode   = REQ_CLEAN_SHARED_PERSIST_SEP;
+      follow_ups++;
+      retire(parent);
+    end else begin
+      int found;
+      found = -1;
+      foreach (wb_model[i]) begin
+        if (found < 0 && wb_model[i].filled && !wb_model[i].issued && wb_model[i].addr == t.addr)
+          found = i;
+      end
+      if (found < 0) fail($sformatf("request for %h from no command or write-back entry", t.addr));
+      wb_model[found].issued = 1'b1;
+      t.source     = SRC_WB;
+      t.wb         = found;
+      t.cmd        = '0;
+      t.cmd.qos    = 4'hF;
+      t.opcode     = REQ_WRITE_NO_SNP_FULL;
+    end
+
+    if (f.opcode != t.opcode) fail($sformatf("opcode %0h, expected %0h", f.opcode, t.opcode));
+    if (f.qos != t.cmd.qos) fail("QoS not copied to the downstream request");
+    if (f.do_dwt != t.cmd.dwt) fail("DoDWT differs from the command");
+    if (t.cmd.dmt || t.cmd.dwt || t.opcode == REQ_READ_NO_SNP_SEP) begin
+      if (f.return_nid != t.cmd.return_nid || f.return_txn_id != t.cmd.return_txn_id)
+        fail("ReturnNID and ReturnTxnID do not name the requester");
+    end else begin
+      if (f.return_nid != HOME || f.return_txn_id != f.txn_id)
+        fail("ReturnNID and ReturnTxnID do not name the slice");
+    end
+    if (t.opcode == REQ_READ_NO_SNP || t.opcode == REQ_READ_NO_SNP_SEP) exp_reads++;
+    if (is_write_op(t.opcode) && !t.cmd.dwt) exp_writes++;
+
+    t.need_dbid = is_write_op(t.opcode) && !t.cmd.dwt;
+    t.ack_left  = t.opcode == REQ_READ_NO_SNP && t.cmd.dmt && t.cmd.exp_comp_ack;
+    txns[txn]   = t;
+    answer(txn);
+    txns[txn].rsp_left = count_rsp(txn);
+    if (txns[txn].ack_left) txns[txn].rsp_left--;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cycle loop: observe registered outputs, drive inputs, check responses
+  // ---------------------------------------------------------------------------
+
+  logic   rsp_is_ack;
+  int     rsp_txn;
+  int     dat_txn;
+  logic   offer_fire;
+  int     offer_txn;
+  logic   fill_now;
+
+  task automatic drive_cycle();
+    // registered outputs of the last edge
+    if (rst_n && tx_req_flitv) begin
+      take_flit(tx_req_flit);
+      credit_due.push_back(cycle + longint'($urandom_range(6, 1)));
+      credits_out--;
+    end
+    cmd_taken_prev = 1'b0;
+
+    // a poisoned word's data is not defined
+    if (rd_pending) begin
+      if (wb_rd_poison !== wb_model[rd_pending_wb].poison)
+        fail($sformatf("write-back entry %0d returned other poison", rd_pending_wb));
+      for (int w = 0; w < WORDS_PER_LINE; w++) begin
+        if (!wb_rd_poison[w] && wb_rd_data[w*WORD_BITS+:WORD_BITS]
+            !== wb_model[rd_pending_wb].data[w*WORD_BITS+:WORD_BITS])
+          fail($sformatf("write-back entry %0d returned other data", rd_pending_wb));
+      end
+      pool_checks++;
+      wb_model.delete(rd_pending_wb);
+      rd_pending = 1'b0;
+    end
+
+    if (err.valid) begin
+      int hit;
+      hit = -1;
+      foreach (err_expect[i]) begin
+        if (hit < 0 && err_expect[i].code == err.code && err_expect[i].addr == err.addr
+            && err_expect[i].src_id == err.src_id)
+          hit = i;
+      end
+      if (hit < 0) fail($sformatf("unexpected error code %0h addr %h node %0d", err.code, err.addr,
+                                  err.src_id));
+      err_expect.delete(hit);
+      errors_seen++;
+    end
+
+    // link credits
+    tx_req_lcrdv = 1'b0;
+    if (credit_due.size() > 0 && credit_due[0] <= cycle
+        && $urandom_range(99) >= credit_stall_pct) begin
+      void'(credit_due.pop_front());
+      tx_req_lcrdv = 1'b1;
+      credits_out++;
+    end
+
+    // one response and one data flit per cycle
+    rsp_valid = 1'b0;
+    dat_valid = 1'b0;
+    rsp = '0;
+    dat = '0;
+    if (!hold_rsp) begin
+      int pick_rsp;
+      int pick_dat;
+      pick_rsp = -1;
+      pick_dat = -1;
+      foreach (timed[i]) begin
+        if (timed[i].due <= cycle) begin
+          if (!timed[i].is_dat && pick_rsp < 0) pick_rsp = i;
+          if (timed[i].is_dat && pick_dat < 0) pick_dat = i;
+        end
+      end
+      // a subordinate never answers a write's DBID before it has one
+      if (pick_rsp >= 0) begin
+        rsp_valid = 1'b1;
+        rsp = timed[pick_rsp].rsp;
+      end
+      if (pick_dat >= 0) begin
+        dat_valid = 1'b1;
+        dat = timed[pick_dat].dat;
+      end
+      if (pick_rsp >= 0 && pick_dat >= 0) begin
+        if (pick_rsp > pick_dat) begin
+          timed.delete(pick_rsp);
+          timed.delete(pick_dat);
+        end else begin
+          timed.delete(pick_dat);
+          timed.delete(pick_rsp);
+        end
+      end else if (pick_rsp >= 0) begin
+        timed.delete(pick_rsp);
+      end else if (pick_dat >= 0) begin
+        timed.delete(pick_dat);
+      end
+    end
+
+    // tx_dat side: take the offer, reading a write-back entry at once
+    dat_ready   = rst_n && ($urandom_range(99) < ready_pct);
+    wb_rd_valid = dat_ready && dat_req_valid && dat_hdr.from_wb;
+    wb_rd       = dat_hdr.wb;
+
+    // write-back fills, one at a time and never with a pool read
+    wb_fill_valid = 1'b0;
+    fill_now = fill_queue.size() > 0 && $urandom_range(3) == 0;
+    if (fill_now) begin
+      int e;
+      e = fill_queue.pop_front();
+      wb_fill_valid  = 1'b1;
+      wb_fill        = wb_idx_t'(e);
+      wb_fill_data   = wb_model[e].data;
+      wb_fill_poison = wb_model[e].poison;
+      wb_model[e].filled = 1'b1;
+    end
+
+    // commands
+    cmd_valid = cmd_queue.size() > 0;
+    if (cmd_valid) cmd = cmd_queue[0];
+  endtask
+
+  task automatic check_cycle();
+    mem_evt_t         exp_evt;
+    logic             exp_valid;
+    txn_t             t;
+
+    // response event
+    exp_valid = 1'b0;
+    exp_evt   = '0;
+    if (rsp_valid) begin
+      rsp_txn = int'(rsp.txn_id);
+      if (!txns.exists(rsp_txn)) fail($sformatf("response for finished TxnID %0h", rsp.txn_id));
+      t = txns[rsp_txn];
+      exp_valid = t.source != SRC_WB && rsp.opcode != RSP_DBID_RESP;
+      exp_evt.trk = t.cmd.trk;
+      exp_evt.kind = expected_kind(rsp.opcode);
+      exp_evt.resp_err = rsp.resp_err;
+      if (rsp.opcode == RSP_COMP_ACK) begin
+        txns[rsp_txn].ack_left = 1'b0;
+      end else begin
+        txns[rsp_txn].rsp_left--;
+      end
+      if (rsp.opcode inside {RSP_DBID_RESP, RSP_COMP_DBID_RESP}) txns[rsp_txn].got_dbid = 1'b1;
+      if (rsp.opcode inside {RSP_COMP, RSP_COMP_DBID_RESP}) txns[rsp_txn].comp_sent = 1'b1;
+      if (rsp.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR}) begin
+        err_expect.push_back('{valid: 1'b1, code: ERR_SUB_RESP, addr: t.addr, src_id: rsp.src_id});
+      end else if (t.cmd.dwt && rsp.opcode == RSP_COMP && rsp.resp == RESP_SC) begin
+        err_expect.push_back('{valid: 1'b1, code: ERR_DWT_CANCEL, addr: t.addr,
+                               src_id: rsp.src_id});
+      end
+    end
+    if (evt_valid[0] !== exp_valid || (exp_valid && evt[0] !== exp_evt))
+      fail($sformatf("response event %b kind %0d trk %0d, expected %b kind %0d trk %0d",
+                     evt_valid[0], evt[0].kind, evt[0].trk, exp_valid, exp_evt.kind,
+                     exp_evt.trk));
+    checks++;
+
+    // read data to the line buffer
+    exp_valid = 1'b0;
+    if (dat_valid) begin
+      dat_txn = int'(dat.txn_id);
+      if (!txns.exists(dat_txn)) fail("data for a finished TxnID");
+      t = txns[dat_txn];
+      exp_valid = 1'b1;
+      exp_evt.trk = t.cmd.trk;
+      exp_evt.kind = MEM_EVT_DATA;
+      exp_evt.resp_err = dat.resp_err;
+      txns[dat_txn].rsp_left--;
+      if (dat.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR})
+        err_expect.push_back('{valid: 1'b1, code: ERR_SUB_RESP, addr: t.addr, src_id: dat.src_id});
+      if (!dbuf_wr_valid || dbuf_wr.trk != t.cmd.trk || dbuf_wr.rank != RANK_MEM
+          || dbuf_wr.be != dat.be || dbuf_wr.data != dat.data
+          || dbuf_wr.poison != ((dat.resp_err == RESP_ERR_OK) ? dat.poison : '1))
+        fail("read data not written to the line buffer as received");
+    end else if (dbuf_wr_valid) begin
+      fail("line buffer write with no read data");
+    end
+    if (evt_valid[1] !== exp_valid || (exp_valid && evt[1] !== exp_evt))
+      fail("data event differs");
+
+    // write data offer
+    offer_fire = dat_ready && dat_req_valid;
+    exp_valid  = 1'b0;
+    if (offer_fire) begin
+      if (!dbid_owner.exists(int'(dat_hdr.txn_id))) fail("write data for no subordinate DBID");
+      offer_txn = dbid_owner[int'(dat_hdr.txn_id)];
+      t = txns[offer_txn];
+      if (!t.got_dbid) fail("write data before DBIDResp");
+      if (t.data_sent) fail("write data sent twice");
+      if (dat_hdr.tgt_id != t.tgt || dat_hdr.opcode != DAT_NON_COPY_BACK_WR_DATA
+          || dat_hdr.home_nid != HOME || dat_hdr.qos != t.cmd.qos)
+        fail("write data header differs");
+      if (dat_hdr.from_wb != (t.source == SRC_WB)) fail("write data from the wrong store");
+      if (dat_hdr.use_buffer_be != (t.opcode == REQ_WRITE_NO_SNP_PTL))
+        fail("byte enables of a full write taken from the buffer");
+      if (t.source == SRC_WB) begin
+        if (int'(dat_hdr.wb) != t.wb) fail("write-back data from another entry");
+        if (!wb_release_valid || int'(wb_release) != t.wb) fail("write-back entry not released");
+        rd_pending    = 1'b1;
+        rd_pending_wb = t.wb;
+        wb_drains++;
+      end else begin
+        if (dat_hdr.trk != t.cmd.trk) fail("write data names another tracker");
+        exp_valid = 1'b1;
+        exp_evt.trk = t.cmd.trk;
+        exp_evt.kind = MEM_EVT_ACCEPTED;
+        exp_evt.resp_err = RESP_ERR_OK;
+      end
+      txns[offer_txn].data_sent = 1'b1;
+    end else if (wb_release_valid) begin
+      fail("write-back entry released with no data sent");
+    end
+    if (evt_valid[2] !== exp_valid || (exp_valid && evt[2] !== exp_evt))
+      fail("accepted event differs");
+
+    // commands taken
+    if (cmd_valid && cmd_ready) begin
+      cmd_taken_prev  = 1'b1;
+      cmd_taken_value = cmd_queue.pop_front();
+      cmds_taken++;
+    end else if (cmd_ready) begin
+      fail("command ready with no command");
+    end
+
+    if (cnt_read) cnt_reads++;
+    if (cnt_write) cnt_writes++;
+
+    if (rsp_valid) retire(rsp_txn);
+    if (dat_valid) retire(dat_txn);
+    if (offer_fire) retire(offer_txn);
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      #1;
+      drive_cycle();
+      #2;
+      check_cycle();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus helpers
+  // ---------------------------------------------------------------------------
+
+  int next_trk = 0;
+
+  function automatic mem_cmd_t make_cmd(req_opcode_e opcode, line_addr_t addr, logic dmt,
+                                        logic dwt, logic ack);
+    mem_cmd_t c;
+    c               = '0;
+    c.trk           = trk_idx_t'(next_trk);
+    next_trk        = (next_trk + 1) % NUM_TRACKERS;
+    c.opcode        = opcode;
+    c.addr          = addr;
+    c.dmt           = dmt;
+    c.dwt           = dwt;
+    c.return_nid    = node_id_t'($urandom_range(31));
+    c.return_txn_id = txn_id_t'($urandom_range(255));
+    c.exp_comp_ack  = ack;
+    c.qos           = qos_t'($urandom_range(15));
+    return c;
+  endfunction
+
+  task automatic send(mem_cmd_t c);
+    cmd_queue.push_back(c);
+  endtask
+
+  task automatic settle(int limit);
+    int waited;
+    waited = 0;
+    while (cmd_queue.size() > 0 || txns.size() > 0 || timed.size() > 0 || fill_queue.size() > 0
+           || err_expect.size() > 0 || rd_pending) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        foreach (txns[i])
+        $display("open %0h: opcode %0h rsp_left %0d ack %b dbid %b sent %b follow %b/%b", i,
+                 txns[i].opcode, txns[i].rsp_left, txns[i].ack_left, txns[i].got_dbid,
+                 txns[i].data_sent, txns[i].need_follow, txns[i].follow_seen);
+        fail($sformatf("not settled: %0d commands, %0d transactions, %0d flits, %0d errors due",
+                       cmd_queue.size(), txns.size(), timed.size(), err_expect.size()));
+      end
+    end
+    repeat (5) @(posedge clk);
+    if (txns.size() != 0) fail("transaction left open");
+  endtask
+
+  // A victim line taken into the write-back pool at P3 and filled later
+  task automatic victim(line_addr_t addr, line_poison_t poison);
+    wb_model_t m;
+    @(posedge clk);
+    #2;
+    while (!wb_avail) begin
+      @(posedge clk);
+      #2;
+    end
+    m.addr   = addr;
+    m.filled = 1'b0;
+    m.issued = 1'b0;
+    m.data   = pattern(addr, 77);
+    m.poison = poison;
+    if (wb_model.exists(int'(wb_idx))) fail("write-back index handed out twice");
+    wb_model[int'(wb_idx)] = m;
+    fill_queue.push_back(int'(wb_idx));
+    wb_take = 1'b1;
+    wb_addr = addr;
+    @(posedge clk);
+    #2;
+    wb_take = 1'b0;
+  endtask
+
+  function automatic line_addr_t ddr_line(int n);
+    return line_addr_t'(42'h100_0000 + n);
+  endfunction
+
+  function automatic line_addr_t pmem_line(int region, int n);
+    return cfg.pmem_base[region] + line_addr_t'(n);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  task automatic test_reads();
+    // memory read, DMT with and without CompAck, ReadNoSnpSep
+    send(make_cmd(REQ_READ_NO_SNP, ddr_line(1), 1'b0, 1'b0, 1'b0));
+    send(make_cmd(REQ_READ_NO_SNP, ddr_line(2), 1'b1, 1'b0, 1'b1));
+    send(make_cmd(REQ_READ_NO_SNP, ddr_line(3), 1'b1, 1'b0, 1'b0));
+    send(make_cmd(REQ_READ_NO_SNP_SEP, ddr_line(4), 1'b0, 1'b0, 1'b0));
+    send(make_cmd(REQ_READ_NO_SNP, pmem_line(0, 5), 1'b0, 1'b0, 1'b0));
+    send(make_cmd(REQ_READ_NO_SNP, pmem_line(1, 6), 1'b1, 1'b0, 1'b1));
+    settle(2000);
+  endtask
+
+  task automatic test_writes();
+    // slice writes in each response order, and DWT writes
+    for (int i = 0; i < 12; i++) begin
+      send(make_cmd((i % 2 == 0) ? REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL, ddr_line(16 + i),
+                    1'b0, 1'b0, 1'b0));
+    end
+    for (int i = 0; i < 6; i++) begin
+      send(make_cmd((i % 2 == 0) ? REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL, ddr_line(40 + i),
+                    1'b0, 1'b1, 1'b0));
+    end
+    settle(4000);
+  endtask
+
+  task automatic test_dwt_cancel();
+    cancel_pct = 100;
+    for (int i = 0; i < 3; i++)
+    send(make_cmd(REQ_WRITE_NO_SNP_FULL, ddr_line(60 + i), 1'b0, 1'b1, 1'b0));
+    settle(2000);
+    cancel_pct = 0;
+  endtask
+
+  task automatic test_persist();
+    int split_before;
+    int joined_before;
+    // persist CMO alone, then combined writes with and without DWT
+    split_before  = persist_split;
+    joined_before = persist_joined;
+    for (int i = 0; i < 8; i++) begin
+      send(make_cmd(REQ_CLEAN_SHARED_PERSIST_SEP, pmem_line(i % 2, 100 + i), 1'b0, 1'b0, 1'b0));
+      send(make_cmd(REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP, pmem_line(0, 120 + i), 1'b0, 1'b0,
+                    1'b0));
+      send(make_cmd(REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP, pmem_line(1, 140 + i), 1'b0, 1'b0, 1'b0));
+      send(make_cmd(REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP, pmem_line(1, 160 + i), 1'b0, 1'b1,
+                    1'b0));
+    end
+    // combined forms without persist go down as plain writes
+    send(make_cmd(REQ_WRITE_NO_SNP_FULL_CLEAN_SH, ddr_line(200), 1'b0, 1'b0, 1'b0));
+    send(make_cmd(REQ_WRITE_NO_SNP_PTL_CLEAN_INV, ddr_line(201), 1'b0, 1'b1, 1'b0));
+    send(make_cmd(REQ_CLEAN_SHARED_PERSIST, pmem_line(0, 202), 1'b0, 1'b0, 1'b0));
+    settle(6000);
+    if (follow_ups < 24) fail($sformatf("only %0d persist CMOs followed their writes", follow_ups));
+    if (persist_split == split_before || persist_joined == joined_before)
+      fail("persist responses were not seen both separate and combined");
+  endtask
+
+  task automatic test_write_backs();
+    line_poison_t poison;
+    for (int i = 0; i < int'(WB_ENTRIES) + 4; i++) begin
+      poison = (i == 3) ? 8'h04 : 8'h00;
+      victim(ddr_line(300 + i), poison);
+    end
+    settle(6000);
+  endtask
+
+  task automatic test_errors();
+    err_pct = 40;
+    for (int i = 0; i < 6; i++) begin
+      send(make_cmd(REQ_READ_NO_SNP, ddr_line(400 + i), 1'b0, 1'b0, 1'b0));
+      send(make_cmd(REQ_WRITE_NO_SNP_FULL, ddr_line(420 + i), 1'b0, 1'b0, 1'b0));
+      send(make_cmd(REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP, pmem_line(0, 440 + i), 1'b0, 1'b0,
+                    1'b0));
+    end
+    settle(4000);
+    err_pct = 0;
+  endtask
+
+  // Pool words are SECDED coded with their poison bit: a single flip is
+  // corrected and logged, a double flip returns poison and is logged.
+  task automatic test_pool_flips();
+    int e;
+    e = -1;
+    victim(ddr_line(500), '0);
+    victim(ddr_line(501), '0);
+    hold_rsp = 1'b1;
+    // wait for both fills to land, then flip bits before the reads
+    while (fill_queue.size() > 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    foreach (wb_model[i]) begin
+      if (wb_model[i].addr == ddr_line(500)) begin
+        u_dut.u_pool.mem[i][WORD_CODE_W*2+7] = ~u_dut.u_pool.mem[i][WORD_CODE_W*2+7];
+        err_expect.push_back('{valid: 1'b1, code: ERR_SLC_DATA_CE, addr: ddr_line(500),
+                               src_id: HOME});
+      end
+      if (wb_model[i].addr == ddr_line(501)) begin
+        e = i;
+        u_dut.u_pool.mem[i][WORD_CODE_W*5+1] = ~u_dut.u_pool.mem[i][WORD_CODE_W*5+1];
+        u_dut.u_pool.mem[i][WORD_CODE_W*5+9] = ~u_dut.u_pool.mem[i][WORD_CODE_W*5+9];
+        wb_model[i].poison[5] = 1'b1;
+        err_expect.push_back('{valid: 1'b1, code: ERR_WB_DATA_UE, addr: ddr_line(501),
+                               src_id: HOME});
+      end
+    end
+    hold_rsp = 1'b0;
+    settle(3000);
+    if (e < 0) fail("pool entry not found");
+  endtask
+
+  // Every downstream entry in use: the 65th command waits for a free entry,
+  // and freed entries are reused only after their last response.
+  task automatic test_full_table();
+    int first_flits;
+    int waiting;
+    hold_rsp = 1'b1;
+    first_flits = flits_seen;
+    victim(ddr_line(700), '0);
+    for (int i = 0; i < int'(ENTRIES) + 8; i++) begin
+      send(make_cmd((i % 3 == 0) ? REQ_CLEAN_SHARED_PERSIST_SEP : REQ_READ_NO_SNP,
+                    (i % 3 == 0) ? pmem_line(1, 600 + i) : ddr_line(600 + i), 1'b0, 1'b0, 1'b0));
+    end
+    repeat (300) @(posedge clk);
+    if (flits_seen - first_flits != int'(ENTRIES))
+      fail($sformatf("%0d requests with the table full, expected %0d", flits_seen - first_flits,
+                     ENTRIES));
+    waiting = cmd_queue.size();
+    foreach (wb_model[i]) if (!wb_model[i].issued) waiting++;
+    if (waiting != 9) fail($sformatf("%0d requests waiting with the table full, expected 9", waiting));
+    hold_rsp = 1'b0;
+    settle(6000);
+  endtask
+
+  // Random mix of every command with stalls on every side
+  task automatic test_random(int count);
+    line_addr_t addr;
+    int         kind;
+    credit_stall_pct = 30;
+    ready_pct        = 60;
+    err_pct          = 5;
+    cancel_pct       = 10;
+    for (int i = 0; i < count; i++) begin
+      addr = ($urandom_range(3) == 0) ? pmem_line($urandom_range(1), 800 + i) : ddr_line(800 + i);
+      kind = $urandom_range(9);
+      case (kind)
+        0: send(make_cmd(REQ_READ_NO_SNP, addr, 1'b0, 1'b0, 1'b0));
+        1: send(make_cmd(REQ_READ_NO_SNP, addr, 1'b1, 1'b0, $urandom_range(1)));
+        2: send(make_cmd(REQ_READ_NO_SNP_SEP, addr, 1'b0, 1'b0, 1'b0));
+        3: send(make_cmd(REQ_WRITE_NO_SNP_FULL, addr, 1'b0, $urandom_range(1), 1'b0));
+        4: send(make_cmd(REQ_WRITE_NO_SNP_PTL, addr, 1'b0, $urandom_range(1), 1'b0));
+        5: send(make_cmd(REQ_CLEAN_SHARED_PERSIST_SEP, addr, 1'b0, 1'b0, 1'b0));
+        6: send(make_cmd(REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP, addr, 1'b0, $urandom_range(1),
+                         1'b0));
+        7: send(make_cmd(REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP, addr, 1'b0, $urandom_range(1),
+                         1'b0));
+        8: victim(addr, '0);
+        default: repeat ($urandom_range(3)) @(posedge clk);
+      endcase
+      if (cmd_queue.size() > 16) @(posedge clk);
+    end
+    settle(40000);
+    credit_stall_pct = 0;
+    ready_pct        = 100;
+    err_pct          = 0;
+    cancel_pct       = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    cfg = '0;
+    cfg.pmem_base[0]   = 42'h003_C000_0000;
+    cfg.pmem_limit[0]  = 42'h003_DFFF_FFFF;
+    cfg.pmem_base[1]   = 42'h003_E000_0000;
+    cfg.pmem_limit[1]  = 42'h3FF_FFFF_FFFF;
+    cfg.ddr_interleave = 2'd1;
+
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    // the link partner hands over its credits after reset
+    repeat (2) @(posedge clk);
+    for (int i = 0; i < int'(LINK_TX_CREDITS); i++) credit_due.push_back(cycle + i);
+
+    test_reads();
+    test_writes();
+    test_dwt_cancel();
+    test_persist();
+    test_write_backs();
+    test_errors();
+    test_pool_flips();
+    test_full_table();
+
+    // the last line of the address space is in region 1
+    send(make_cmd(REQ_CLEAN_SHARED_PERSIST_SEP, 42'h3FF_FFFF_FFFF, 1'b0, 1'b0, 1'b0));
+    send(make_cmd(REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP, 42'h3FF_FFFF_FFFE, 1'b0, 1'b1, 1'b0));
+    send(make_cmd(REQ_READ_NO_SNP, 42'h003_DFFF_FFFF, 1'b0, 1'b0, 1'b0));
+    settle(2000);
+
+    test_random(3000);
+
+    if (cnt_reads != exp_reads || cnt_writes != exp_writes)
+      fail($sformatf("counted %0d reads and %0d writes, expected %0d and %0d", cnt_reads,
+                     cnt_writes, exp_reads, exp_writes));
+    if (pool_checks == 0 || wb_drains == 0) fail("no write-back drained");
+    $display("tb_th_mem: %0d requests, %0d commands, %0d persist follow-ups (%0d split, %0d joined)",
+             flits_seen, cmds_taken, follow_ups, persist_split, persist_joined);
+    $display("tb_th_mem: %0d write-backs drained, %0d errors logged, %0d cycles checked", wb_drains,
+             errors_seen, checks);
+    $display("PASS tb_th_mem");
+    $finish;
+  end
+
+endmodule
