@@ -77,12 +77,12 @@ The registers are listed in the following table.
      - Persistent region 0 base, line address bits [41:32]
    * - 0x048
      - PMEM0_LIMIT_LO
-     - 0xE0000000
-     - Persistent region 0 limit, line address bits [31:0]
+     - 0xDFFFFFFF
+     - Persistent region 0 last line, line address bits [31:0]
    * - 0x04C
      - PMEM0_LIMIT_HI
      - 0x00000003
-     - Persistent region 0 limit, line address bits [41:32]
+     - Persistent region 0 last line, line address bits [41:32]
    * - 0x050
      - PMEM1_BASE_LO
      - 0xE0000000
@@ -94,11 +94,11 @@ The registers are listed in the following table.
    * - 0x058
      - PMEM1_LIMIT_LO
      - 0xFFFFFFFF
-     - Persistent region 1 limit, line address bits [31:0]
+     - Persistent region 1 last line, line address bits [31:0]
    * - 0x05C
      - PMEM1_LIMIT_HI
      - 0x000003FF
-     - Persistent region 1 limit, line address bits [41:32]
+     - Persistent region 1 last line, line address bits [41:32]
    * - 0x060
      - MAINT
      - 0x00000000
@@ -405,14 +405,14 @@ only, reads as zero).
 A line that is not in a persistent region goes to DDR subordinate node
 48 + channel, where the channel is bits [2:0] of the line address shifted
 right by twice DDR_INTERLEAVE.SHIFT. Region ``r`` covers the line addresses
-``a`` with base <= ``a`` < limit, and a line in region ``r`` goes to node
-56 + ``r``. Region 0 is checked before region 1, and a region whose limit is
-not above its base is empty.
+``a`` with base <= ``a`` <= limit, so the limit names the last line of the
+region and any region can end at the last line of the address space. A line
+in region ``r`` goes to node 56 + ``r``. Region 0 is checked before region 1,
+and a region whose limit is below its base is empty.
 
-The reset values place region 0 at PA 0xF0_0000_0000 up to 0xF8_0000_0000 and
-region 1 from PA 0xF8_0000_0000 to the end of the address space. Because the
-limit is exclusive and 42 bits wide, region 1 stops at the last line, so the
-line at PA 0xFFFF_FFFF_FFC0 is not persistent after reset.
+The reset values place region 0 at PA 0xF0_0000_0000 up to and including the
+line at PA 0xF7_FFFF_FFC0, and region 1 from PA 0xF8_0000_0000 up to and
+including the last line, at PA 0xFFFF_FFFF_FFC0.
 
 5. Set/Way Maintenance
 ======================

@@ -91,10 +91,8 @@ module th_regs
   localparam logic [31:0] QOS_RESERVE_RESET = 32'h0402_0202;
   localparam logic [11:0] RETRY_AGE_RESET = 12'd600;
   localparam line_addr_t PMEM0_BASE_RESET = 42'h003_C000_0000;
-  localparam line_addr_t PMEM0_LIMIT_RESET = 42'h003_E000_0000;
+  localparam line_addr_t PMEM0_LIMIT_RESET = 42'h003_DFFF_FFFF;
   localparam line_addr_t PMEM1_BASE_RESET = 42'h003_E000_0000;
-  // The top of the address space is one past the largest line address, so
-  // region 1 resets to end at the last line instead.
   localparam line_addr_t PMEM1_LIMIT_RESET = 42'h3FF_FFFF_FFFF;
 
   // MAINT fields

@@ -84,7 +84,8 @@
 #define TH_HOME_DDR_INTERLEAVE_SHIFT_SHIFT 0u
 #define TH_HOME_DDR_INTERLEAVE_SHIFT_MASK  0x00000003u
 
-// PMEMr_BASE_HI, PMEMr_LIMIT_HI (line address bits [41:32])
+// PMEMr_BASE_HI, PMEMr_LIMIT_HI (line address bits [41:32]). A limit names
+// the last line of its region, so a region can end at the top line.
 #define TH_HOME_PMEM_HI_SHIFT        0u
 #define TH_HOME_PMEM_HI_MASK         0x000003FFu
 

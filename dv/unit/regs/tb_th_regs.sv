@@ -146,10 +146,11 @@ module tb_th_regs #(
     add("QOS_RESERVE", QOS_RESERVE, 32'h0402_0202, 32'hFFFF_FFFF, ACC_RW);
     add("RETRY_AGE", RETRY_AGE, 32'd600, 32'hFFF, ACC_RW);
     add("DDR_INTERLEAVE", DDR_INTERLEAVE, 32'h0, 32'h3, ACC_RW);
-    // Line addresses of PA 0xF0_0000_0000, 0xF8_0000_0000 and the last line
+    // Region 0 from PA 0xF0_0000_0000 to the line below PA 0xF8_0000_0000,
+    // region 1 from there to the last line
     add("PMEM0_BASE_LO", 12'h040, 32'hC000_0000, 32'hFFFF_FFFF, ACC_RW);
     add("PMEM0_BASE_HI", 12'h044, 32'h3, 32'h3FF, ACC_RW);
-    add("PMEM0_LIMIT_LO", 12'h048, 32'hE000_0000, 32'hFFFF_FFFF, ACC_RW);
+    add("PMEM0_LIMIT_LO", 12'h048, 32'hDFFF_FFFF, 32'hFFFF_FFFF, ACC_RW);
     add("PMEM0_LIMIT_HI", 12'h04C, 32'h3, 32'h3FF, ACC_RW);
     add("PMEM1_BASE_LO", 12'h050, 32'hE000_0000, 32'hFFFF_FFFF, ACC_RW);
     add("PMEM1_BASE_HI", 12'h054, 32'h3, 32'h3FF, ACC_RW);
@@ -489,6 +490,60 @@ module tb_th_regs #(
     expect_reg(IRQ_STATUS, 32'h0, "reset");
     check_cfg();
     if (irq !== 1'b0 || maint_valid !== 1'b0) $fatal(1, "tb_th_regs: outputs active after reset");
+  endtask
+
+  // Region of a line by the memory target rule: base <= line <= limit,
+  // region 0 first, -1 for DDR
+  function automatic int region_of(logic [41:0] line);
+    for (int r = 0; r < 2; r++) if (line >= cfg.pmem_base[r] && line <= cfg.pmem_limit[r]) return r;
+    return -1;
+  endfunction
+
+  task automatic expect_region(logic [41:0] line, int region, string what);
+    if (region_of(line) != region)
+      $fatal(1, "tb_th_regs: %s: line %h in region %0d, expected %0d", what, line,
+             region_of(line), region);
+  endtask
+
+  task automatic write_model(logic [11:0] addr, logic [31:0] data);
+    write_reg(addr, data);
+    model[addr] = data;
+  endtask
+
+  // Both reset regions end on their last line, and a region can be set to
+  // end on the last line of the address space or to hold only that line.
+  task automatic test_pmem_windows();
+    expect_region(42'h003_BFFF_FFFF, -1, "reset");
+    expect_region(42'h003_C000_0000, 0, "reset");
+    expect_region(42'h003_DFFF_FFFF, 0, "reset");
+    expect_region(42'h003_E000_0000, 1, "reset");
+    expect_region(42'h3FF_FFFF_FFFF, 1, "reset");
+
+    write_model(12'h040, 32'hFFFF_FFFF);
+    write_model(12'h044, 32'h3FF);
+    write_model(12'h048, 32'hFFFF_FFFF);
+    write_model(12'h04C, 32'h3FF);
+    check_cfg();
+    expect_region(42'h3FF_FFFF_FFFF, 0, "one-line region 0");
+    expect_region(42'h3FF_FFFF_FFFE, 1, "one-line region 0");
+
+    write_model(12'h050, 32'h0000_0010);
+    write_model(12'h054, 32'h0);
+    write_model(12'h058, 32'h0000_000F);
+    write_model(12'h05C, 32'h0);
+    write_model(12'h044, 32'h0);
+    write_model(12'h040, 32'h0000_0000);
+    write_model(12'h04C, 32'h3FF);
+    check_cfg();
+    expect_region(42'h000_0000_0010, 0, "empty region 1");
+    expect_region(42'h3FF_FFFF_FFFF, 0, "region 0 to the top");
+
+    write_model(12'h048, 32'h0000_0000);
+    write_model(12'h04C, 32'h0);
+    write_model(12'h040, 32'h0000_0001);
+    check_cfg();
+    expect_region(42'h000_0000_0000, -1, "empty region 0");
+    expect_region(42'h000_0000_0001, -1, "empty region 0");
   endtask
 
   task automatic test_read_write();
@@ -894,6 +949,7 @@ module tb_th_regs #(
     rst_n = 1'b1;
     test_reset_values();
     init_done = 1'b1;
+    test_pmem_windows();
     test_read_write();
     test_errors_on_access();
     test_counters();
