@@ -752,6 +752,8 @@ module th_home
       .i_p3_data_cmd     (slc_p3_data_cmd),
       .i_sched_data_valid(slc_sched_data_valid),
       .i_sched_data_cmd  (slc_sched_data_cmd),
+      // Scheduler reads carry no line address, so their data errors log line 0.
+      .i_sched_data_addr ('0),
       .o_sched_data_ready(slc_sched_data_ready),
       .o_dbuf_rd_valid   (slc_dbuf_rd_valid),
       .o_dbuf_rd_trk     (slc_dbuf_rd_trk),

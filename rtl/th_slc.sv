@@ -61,10 +61,12 @@ module th_slc
     input logic i_p3_sfv_set_dirty, // mark the SF victim's SLC copy dirty
 
     // data commands, served in issue order. Port 0 (P3) is always accepted; port 1 has ready.
+    // A scheduler command names the line it reads, which only the error log uses.
     input  logic          i_p3_data_valid,
     input  slc_data_cmd_t i_p3_data_cmd,
     input  logic          i_sched_data_valid,
     input  slc_data_cmd_t i_sched_data_cmd,
+    input  line_addr_t    i_sched_data_addr,
     output logic          o_sched_data_ready,
 
     // write data from line buffer read port B, one cycle after the request
@@ -423,7 +425,12 @@ module th_slc
   // Data banks
   // ---------------------------------------------------------------------------
 
-  err_evt_t data_err;
+  // A P3 read names the line held in its way when the row was read, the hit
+  // line or the victim, because the data banks hold no tag.
+  err_evt_t   data_err;
+  line_addr_t p3_data_addr;
+
+  assign p3_data_addr = {p3_row_r.ways[i_p3_data_cmd.way].data.tag, p3_addr_r[SET_W-1:0]};
 
   th_slc_data #(
       .SLC_SETS    (SLC_SETS),
@@ -436,8 +443,10 @@ module th_slc
       .o_p0_data_block   (o_p0_data_block),
       .i_p3_data_valid   (i_p3_data_valid),
       .i_p3_data_cmd     (i_p3_data_cmd),
+      .i_p3_data_addr    (p3_data_addr),
       .i_sched_data_valid(i_sched_data_valid),
       .i_sched_data_cmd  (i_sched_data_cmd),
+      .i_sched_data_addr (i_sched_data_addr),
       .o_sched_data_ready(o_sched_data_ready),
       .o_dbuf_rd_valid   (o_dbuf_rd_valid),
       .o_dbuf_rd_trk     (o_dbuf_rd_trk),
@@ -536,6 +545,11 @@ module th_slc
       (i_p3_valid && i_p3_sfv_set_dirty) |-> (p3_sfv_hit_r &&
       !((i_p3_fill || i_p3_invalidate) && (i_p3_way == p3_sfv_way_r))))
   else $error("th_slc: SF victim dirty bit without its copy, or on the way being replaced");
+
+  a_p3_data_own_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_p3_data_valid |-> (i_p3_data_cmd.set[SET_W-1:0] == p3_addr_r[SET_W-1:0]))
+  else $error("th_slc: P3 data command outside the pass's set");
 
   a_sfv_same_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -19,8 +19,10 @@ module th_slc_data
 
     input  logic          i_p3_data_valid,
     input  slc_data_cmd_t i_p3_data_cmd,
+    input  line_addr_t    i_p3_data_addr,
     input  logic          i_sched_data_valid,
     input  slc_data_cmd_t i_sched_data_cmd,
+    input  line_addr_t    i_sched_data_addr,
     output logic          o_sched_data_ready,
 
     output logic         o_dbuf_rd_valid,
@@ -73,6 +75,7 @@ module th_slc_data
   // ---------------------------------------------------------------------------
 
   slc_data_cmd_t               queue_r           [QUEUE_DEPTH];
+  line_addr_t                  queue_addr_r      [QUEUE_DEPTH];
   logic          [  PTR_W-1:0] head_r;
   logic          [  PTR_W-1:0] head_nxt;
   logic          [COUNT_W-1:0] count_r;
@@ -82,8 +85,10 @@ module th_slc_data
   logic                        sched_take;
   logic          [        1:0] in_count;
   slc_data_cmd_t [        1:0] in_cmd;
+  line_addr_t    [        1:0] in_addr;
   logic          [        1:0] window_valid;
   slc_data_cmd_t [        1:0] window_cmd;
+  line_addr_t    [        1:0] window_addr;
   logic          [        1:0] window_issue;
   logic          [        1:0] issued;
   logic          [        1:0] issued_from_queue;
@@ -109,6 +114,8 @@ module th_slc_data
   assign in_count           = 2'(i_p3_data_valid) + 2'(sched_take);
   assign in_cmd[0]          = i_p3_data_valid ? i_p3_data_cmd : i_sched_data_cmd;
   assign in_cmd[1]          = i_sched_data_cmd;
+  assign in_addr[0]         = i_p3_data_valid ? i_p3_data_addr : i_sched_data_addr;
+  assign in_addr[1]         = i_sched_data_addr;
   assign tail               = head_r + PTR_W'(count_r);
 
   // The first two commands in issue order: queued ones, then P3, then the
@@ -116,18 +123,25 @@ module th_slc_data
   always_comb begin
     window_valid = '0;
     window_cmd   = '0;
+    window_addr  = '0;
     if (count_r >= COUNT_W'(2)) begin
-      window_valid  = 2'b11;
-      window_cmd[0] = queue_r[head_r];
-      window_cmd[1] = queue_r[head_r+PTR_W'(1)];
+      window_valid   = 2'b11;
+      window_cmd[0]  = queue_r[head_r];
+      window_cmd[1]  = queue_r[head_r+PTR_W'(1)];
+      window_addr[0] = queue_addr_r[head_r];
+      window_addr[1] = queue_addr_r[head_r+PTR_W'(1)];
     end else if (count_r == COUNT_W'(1)) begin
-      window_valid  = {in_count != '0, 1'b1};
-      window_cmd[0] = queue_r[head_r];
-      window_cmd[1] = in_cmd[0];
+      window_valid   = {in_count != '0, 1'b1};
+      window_cmd[0]  = queue_r[head_r];
+      window_cmd[1]  = in_cmd[0];
+      window_addr[0] = queue_addr_r[head_r];
+      window_addr[1] = in_addr[0];
     end else begin
-      window_valid  = {in_count == 2'd2, in_count != '0};
-      window_cmd[0] = in_cmd[0];
-      window_cmd[1] = in_cmd[1];
+      window_valid   = {in_count == 2'd2, in_count != '0};
+      window_cmd[0]  = in_cmd[0];
+      window_cmd[1]  = in_cmd[1];
+      window_addr[0] = in_addr[0];
+      window_addr[1] = in_addr[1];
     end
   end
 
@@ -168,6 +182,8 @@ module th_slc_data
   always_ff @(posedge i_clk) begin
     if (pushes >= 2'd1) queue_r[tail] <= in_cmd[issued_from_input[0]];
     if (pushes == 2'd2) queue_r[tail+PTR_W'(1)] <= in_cmd[1];
+    if (pushes >= 2'd1) queue_addr_r[tail] <= in_addr[issued_from_input[0]];
+    if (pushes == 2'd2) queue_addr_r[tail+PTR_W'(1)] <= in_addr[1];
   end
 
   // ---------------------------------------------------------------------------
@@ -178,6 +194,7 @@ module th_slc_data
   // each side keeps only the fields its pipeline needs
   logic          read_issue;
   slc_data_cmd_t read_cmd;
+  line_addr_t    read_addr;
   logic          write_issue;
   slc_data_cmd_t write_cmd;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -186,6 +203,7 @@ module th_slc_data
     read_issue  = 1'b0;
     write_issue = 1'b0;
     read_cmd    = window_cmd[0];
+    read_addr   = window_addr[0];
     write_cmd   = window_cmd[0];
     for (int i = 0; i < 2; i++) begin
       if (window_issue[i] && window_cmd[i].write) begin
@@ -195,6 +213,7 @@ module th_slc_data
       if (window_issue[i] && !window_cmd[i].write) begin
         read_issue = 1'b1;
         read_cmd   = window_cmd[i];
+        read_addr  = window_addr[i];
       end
     end
   end
@@ -291,8 +310,7 @@ module th_slc_data
   logic                              rd1_to_wb_r;
   trk_idx_t                          rd1_trk_r;
   wb_idx_t                           rd1_wb_r;
-  logic         [         SET_W-1:0] rd1_set_r;
-  way_t                              rd1_way_r;
+  line_addr_t                        rd1_addr_r;
   row_t                              rd1_row;
   line_data_t                        rd1_data;
   line_poison_t                      rd1_poison;
@@ -310,8 +328,7 @@ module th_slc_data
       rd1_to_wb_r <= read_cmd.to_wb;
       rd1_trk_r   <= read_cmd.trk;
       rd1_wb_r    <= read_cmd.wb;
-      rd1_set_r   <= read_cmd.set[SET_W-1:0];
-      rd1_way_r   <= read_cmd.way;
+      rd1_addr_r  <= read_addr;
     end
   end
 
@@ -362,7 +379,6 @@ module th_slc_data
     end
   end
 
-  // The data array holds no tag, so the logged address is the way and set
   always_ff @(posedge i_clk) begin
     rd_to_wb_r  <= rd1_to_wb_r;
     rd_trk_r    <= rd1_trk_r;
@@ -370,7 +386,7 @@ module th_slc_data
     rd_data_r   <= rd1_data;
     rd_poison_r <= rd1_poison;
     err_code_r  <= (|rd1_double) ? ERR_SLC_DATA_UE : ERR_SLC_DATA_CE;
-    err_addr_r  <= line_addr_t'({rd1_way_r, rd1_set_r});
+    err_addr_r  <= rd1_addr_r;
   end
 
   assign o_rd_valid  = rd_valid_r;

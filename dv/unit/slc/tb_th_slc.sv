@@ -94,6 +94,7 @@ module tb_th_slc;
   slc_data_cmd_t                 p3_data_cmd;
   logic                          sched_data_valid;
   slc_data_cmd_t                 sched_data_cmd;
+  line_addr_t                    sched_data_addr;
   logic                          sched_data_ready;
   logic                          dbuf_rd_valid;
   trk_idx_t                      dbuf_rd_trk;
@@ -154,6 +155,7 @@ module tb_th_slc;
       .i_p3_data_cmd     (p3_data_cmd),
       .i_sched_data_valid(sched_data_valid),
       .i_sched_data_cmd  (sched_data_cmd),
+      .i_sched_data_addr (sched_data_addr),
       .o_sched_data_ready(sched_data_ready),
       .o_dbuf_rd_valid   (dbuf_rd_valid),
       .o_dbuf_rd_trk     (dbuf_rd_trk),
@@ -267,11 +269,13 @@ module tb_th_slc;
     line_poison_t data_unknown;
     set_t         set;
     way_t         way;
+    line_addr_t   line;
     logic         err;
     logic         err_double;
   } read_exp_t;
 
   read_exp_t   read_queue  [$];
+  int unsigned p3_read_errors = 0;
   trk_idx_t    done_queue  [$];
 
   // Error events, expected and seen, as code and address keys
@@ -600,8 +604,17 @@ module tb_th_slc;
   endfunction
 
   // Builds a command and applies it to the model in issue order
+  // A scheduler command names an arbitrary line made from its fields. A P3
+  // command names the line its way held when the pass read the row.
+  function automatic line_addr_t sched_line(slc_data_cmd_t c);
+    return {tag_t'({c.trk, c.wb, c.way} * 32'h9E37), c.set[SET_W-1:0]};
+  endfunction
+
+  assign sched_data_addr = sched_line(sched_data_cmd);
+
   function automatic logic make_command(output slc_data_cmd_t cmd, input logic force_write,
-                                        input logic force_read, input set_t set, input int way);
+                                        input logic force_read, input set_t set, input int way,
+                                        input logic at_p3 = 1'b0, input line_addr_t p3_line = '0);
     int        trk;
     int        wb;
     read_exp_t expected;
@@ -649,6 +662,7 @@ module tb_th_slc;
       expected.data_unknown = '0;
       expected.set          = set;
       expected.way          = way_t'(way);
+      expected.line         = at_p3 ? p3_line : sched_line(cmd);
       expected.err          = 1'b0;
       expected.err_double   = 1'b0;
       for (int w = 0; w < WORDS_PER_LINE; w++) begin
@@ -660,9 +674,11 @@ module tb_th_slc;
           expected.data_unknown[w] = 1'b1;
         end
       end
+      if (expected.err && at_p3) p3_read_errors++;
       if (expected.err)
         err_expected[err_key(
-            expected.err_double?ERR_SLC_DATA_UE : ERR_SLC_DATA_CE, line_addr_t'({cmd.way, set})
+            expected.err_double?ERR_SLC_DATA_UE : ERR_SLC_DATA_CE,
+            expected.line
         )]++;
       read_queue.push_back(expected);
       data_reads++;
@@ -731,6 +747,8 @@ module tb_th_slc;
     line_addr_t                    addr;
     slc_data_cmd_t                 cmd;
     set_t                          set;
+    tag_t                          p3_tags       [SLC_WAYS];
+    int                            p3_data_way;
 
     @(negedge clk);
     stage3 = stage2;
@@ -790,6 +808,8 @@ module tb_th_slc;
     p3_way           = stage3.way;
     p3_dirty         = stage3.dirty;
     p3_sfv_set_dirty = stage3.sfv_set_dirty;
+    set              = stage3.addr[SET_W-1:0];
+    for (int w = 0; w < SLC_WAYS; w++) p3_tags[w] = (flips[set][w] >= 2) ? '0 : model[set][w].tag;
     if (stage3.valid) apply_p3(stage3);
 
     // Data commands: P3 first, then the scheduler
@@ -798,8 +818,9 @@ module tb_th_slc;
     sched_data_valid = 1'b0;
     sched_data_cmd   = slc_data_cmd_t'({$urandom(), $urandom()});
     if (data_traffic && stage3.valid && $urandom_range(1) == 0) begin
-      set = data_set($urandom_range(DATA_SETS - 1));
-      if (make_command(cmd, 1'b0, 1'b0, set, $urandom_range(SLC_WAYS - 1))) begin
+      p3_data_way = $urandom_range(SLC_WAYS - 1);
+      if (make_command(cmd, 1'b0, 1'b0, set, p3_data_way, 1'b1,
+                       line_of(p3_tags[p3_data_way], set))) begin
         p3_data_valid = 1'b1;
         p3_data_cmd   = cmd;
       end
@@ -1070,7 +1091,8 @@ module tb_th_slc;
     p0_valid = 1'b0;
     @(negedge clk);
     @(negedge clk);
-    if (!make_command(cmd, 1'b0, 1'b1, set, way)) $fatal(1, "tb_th_slc: no tracker for the read");
+    if (!make_command(cmd, 1'b0, 1'b1, set, way, 1'b1, line_of(model[set][way].tag, set)))
+      $fatal(1, "tb_th_slc: no tracker for the read");
     p3_valid      = 1'b0;
     p3_data_valid = 1'b1;
     p3_data_cmd   = cmd;
@@ -1291,7 +1313,7 @@ module tb_th_slc;
         arrival       = '0;
         arrival.valid = 1'b1;
         arrival.code  = read_queue[0].err_double ? ERR_SLC_DATA_UE : ERR_SLC_DATA_CE;
-        arrival.addr  = line_addr_t'({read_queue[0].way, read_queue[0].set});
+        arrival.addr  = read_queue[0].line;
         queue_model.push_back(arrival);
       end
       check_data_outputs();
@@ -1487,7 +1509,9 @@ module tb_th_slc;
         "tb_th_slc: data %0d reads, %0d writes, %0d read-write pairs, %0d flips (%0d double, %0d poison bit), %0d poisoned writes",
         data_reads, data_writes, pair_issues, data_ce + data_ue, data_ue, poison_flips,
         stored_poison);
-    $display("tb_th_slc: 400 stream reads in %0d cycles", stream_cycles);
+    if (p3_read_errors == 0) $fatal(1, "tb_th_slc: no data error on a P3 read");
+    $display("tb_th_slc: 400 stream reads in %0d cycles, %0d P3 read errors", stream_cycles,
+             p3_read_errors);
     $display("PASS tb_th_slc");
     $finish;
   end
