@@ -660,7 +660,8 @@ Data comes from the first source in this list that applies: the forwarding
 owner (DCT), dirty or clean snoop data returned to the slice, the SLC, then
 memory. A memory read uses DMT when all of the following hold, and otherwise
 goes through the slice: DMT is enabled, the read does not allocate in the SLC,
-R set ExpCompAck, the request is not a ReadNoSnp with Excl, the grant is UC
+R set ExpCompAck, the request is not a ReadNoSnp or MakeReadUnique with Excl,
+the grant is UC
 or I, and every snoop of the flow has been answered. A once read or ReadNoSnp without ExpCompAck that would
 use DMT uses Sep instead. Dirty data returned to a shared or once read is
 written to the SLC copy if the line is an SLC hit, otherwise written down.
@@ -1041,16 +1042,26 @@ Step  From    To        Message             Key fields
 ====  ======  ========  ==================  ==================================
 
 AtomicStore ends with Comp (Resp I) in place of CompData. Step 4 is free
-against steps 2 and 3. Atomics carry ExpCompAck 0 and are released when the
+against steps 2 and 3. CompData is sent once the operand has arrived, every
+snoop is answered and the old line is complete, and it always carries the
+value from before the atomic. Comp for AtomicStore is sent once the result is
+committed (SLC written, or S's DBIDResp received and the data sent). Atomics
+carry ExpCompAck 0, never send WriteDataCancel, and are released when the
 result is committed and the last response is sent.
+
+An AtomicCompare whose compare value differs writes nothing. An operation
+whose old bytes in the window are poisoned writes nothing either, and its
+CompData carries the poison. In both cases the old line is still committed
+where a result would have gone.
 
 Operands are little-endian and placed at their byte offset in the line. For
 AtomicStore, AtomicLoad and AtomicSwap the operand occupies bytes Addr[5:0]
 to Addr[5:0]+Size-1. For AtomicCompare of outbound size N (2 to 32 bytes),
 the window is the N bytes starting at Addr[5:0] rounded down to a multiple of
 N. The compare value occupies the N/2 bytes at Addr[5:0], and the swap value
-occupies the other half of the window. The memory is replaced by the swap
-value when the N/2 bytes at Addr equal the compare value. In CompData the old
+occupies the other half of the window. When the N/2 bytes at Addr equal the
+compare value, the swap value is written into those N/2 bytes, and the other
+half of the window is never written. In CompData the old
 value occupies the inbound window (Size bytes at Addr, or N/2 bytes at Addr
 for AtomicCompare) with its byte enables set. Bytes and byte enables outside
 the inbound window carry no meaning. For example, a 16-byte AtomicCompare at
@@ -1064,17 +1075,23 @@ Snoopable exclusive loads (ReadClean, ReadNotSharedDirty, ReadShared,
 ReadPreferUnique with Excl) run as ordinary reads and answer RespErr OK. A
 snoopable exclusive store (CleanUnique or MakeReadUnique with Excl) passes
 when the SF lists R at the pass. A passing store runs its normal flow and
-answers EXOK. A failing CleanUnique answers Comp with OK, sends no snoops and
-changes nothing. A failing MakeReadUnique runs as a ReadShared and answers
-OK.
+answers EXOK. A passing MakeReadUnique takes its data through the slice
+(never DCT or DMT), so that the CompData carrying EXOK comes from the slice.
+A failing CleanUnique answers Comp with Resp I and OK, sends no snoops and
+changes nothing, and still waits for CompAck. A failing MakeReadUnique runs
+as a ReadShared and answers OK. Excl on any other request except ReadNoSnp,
+WriteNoSnpFull and WriteNoSnpPtl is ignored.
 
 The non-snoopable monitor has one entry per LPID. ReadNoSnp with Excl sets
 its LPID's entry to the line and answers EXOK. It never uses DMT or Sep.
 WriteNoSnpFull or WriteNoSnpPtl with Excl passes when its LPID's entry holds
 the line. It answers EXOK and runs as a non-DWT write. A failing store
-answers OK, takes its data and drops it. Every write that changes a line
-(any write, copy-back data, atomic or passing exclusive store) clears the
-entries of all other LPIDs that hold that line.
+answers OK, takes its data and drops it. Every write that can change a line
+clears the entries of all other LPIDs that hold that line: requester write
+data and zero writes, copy-back data passed dirty (UC_PD or SD_PD), atomics
+and passing exclusive stores. A passing exclusive store also clears its own
+entry, so a second store needs a new ReadNoSnp with Excl. Copy-back data in a
+clean state or I and a failing exclusive store clear nothing.
 
 4.12 Back-invalidation
 ----------------------
@@ -1449,6 +1466,11 @@ Longest wait from the first RetryAck of a        At most 1,500 cycles
 request to its acceptance, any class
 The same for class 3                             At most 200 cycles
 ===============================================  =============================
+
+The 14-cycle hit target applies to an uncontended slice. Under any load, an
+SLC read hit that was not retried completes within H = 160 cycles of its
+request flit (section 7.3). A retried hit is measured against the retry
+bounds of section 7.3 instead.
 
 9.2 Measurement conditions
 --------------------------

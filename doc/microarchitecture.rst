@@ -127,10 +127,13 @@ error, so a stuck bit cannot livelock a set.
 The P3 decision writes a plan into the tracker: the steps still to run and
 what each waits for. The steps are snoop, downstream read, downstream write
 (with or without DWT), persist CMO, SLC data read, SLC data write, atomic
-compute, each response to the requester, wait for write data and wait for
-CompAck. Each step has a scheduler that picks ready entries round-robin, one
-per resource per cycle. A tracker frees itself and releases its hazard entry
-when its plan is empty.
+compute, each response to the requester, wait for write data, wait for
+CompAck and the stash snoop of WriteUniqueFullStash. Each step has a
+scheduler that picks ready entries round-robin, one per resource per cycle.
+A tracker frees itself, releases its hazard entry and clears its line buffer
+when its plan is empty. The buffer is cleared on every free, not only when
+the tracker owned its line, because a flow answered with an error may still
+have taken write data.
 
 Two plan rules carry correctness. At P3 the SLC dirty bit is set on every
 SLC copy that the plan may update with snooped dirty data (the SF victim's
@@ -146,8 +149,30 @@ its rank is at least the stored one. The ranks, highest first, are requester
 data (zero fill and atomic results included), snooped dirty data, SLC data
 and memory data. The buffer has two write ports (rx_dat, and SLC read data or
 the atomic result) and two read ports (tx_dat, and SLC write data or the
-atomic operand). Atomic write data goes to the operand store in th_atomic,
-and InitialData is taken from the old line before the result is written.
+old line for the atomic ALU). Atomic write data goes to the operand store in
+th_atomic, and InitialData is taken from the old line before the result is
+written. Zero writes fill the buffer with zeros at requester rank at P3.
+
+An atomic takes one of the 16 operand slots of th_atomic at P3, and a pass
+that finds none parks on the atomic list, which is woken whenever a result
+leaves th_atomic. The plan orders the atomic steps as follows:
+
+* The old line is assembled from snoop data, the SLC read issued at P3 or,
+  on a miss, a memory read. The memory read is added by the snoop result only
+  when the snoops did not return the whole line.
+* CompData is sent once the old line and the operand are in. The line
+  buffer is read as the flit is granted, so the old value is captured before
+  any result can be written.
+* The execute is picked only after CompData has left. The pick is
+  registered before it reaches th_atomic, so the 128-way choice and the
+  execute queue sit in separate cycles.
+* The SLC or downstream write of the result follows the atomic's done event.
+
+A snoopable exclusive store passes or fails at P2 from the SF presence of the
+requester, and a failing MakeReadUnique is decided as a ReadShared. The LPID
+monitor is read at P1 and updated at P3: a committed ReadNoSnp with Excl sets
+its entry, and every committed pass that writes the line clears the entries
+of the other LPIDs.
 
 The downstream table entry, not the tracker, names every downstream
 transaction (TxnID 0x80 plus its index). It points to its tracker or

@@ -116,15 +116,18 @@ module th_atomic_alu
 
   assign s2_equal = &(s2_byte_equal | ~s2_lanes);
 
-  // The swap value follows the compare value, so it moves down by the
-  // compared width. A 32-byte compare keeps it in the upper quarter.
+  // The swap value is the other half of the window. It sits above the
+  // compare value when the address is the window's lower half and below it
+  // otherwise, so it moves by the compared width into the compare lanes.
   always_comb begin
     case (s2_size_r)
-      SIZE_2:  s2_swap_value = s2_value >> 8;
-      SIZE_4:  s2_swap_value = s2_value >> 16;
-      SIZE_8:  s2_swap_value = s2_value >> 32;
-      SIZE_16: s2_swap_value = s2_value >> 64;
-      default: s2_swap_value = s2_operand_r[HALF_W-1:QUARTER_W];
+      SIZE_2:  s2_swap_value = s2_offset_r[0] ? (s2_value << 8) : (s2_value >> 8);
+      SIZE_4:  s2_swap_value = s2_offset_r[1] ? (s2_value << 16) : (s2_value >> 16);
+      SIZE_8:  s2_swap_value = s2_offset_r[2] ? (s2_value << 32) : (s2_value >> 32);
+      SIZE_16: s2_swap_value = s2_offset_r[3] ? (s2_value << 64) : (s2_value >> 64);
+      default:
+      s2_swap_value = s2_offset_r[4] ? s2_operand_r[QUARTER_W-1:0] :
+          s2_operand_r[HALF_W-1:QUARTER_W];
     endcase
   end
 
@@ -222,9 +225,11 @@ module th_atomic_alu
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> is_atomic(i_opcode))
   else $error("th_atomic_alu: opcode %0h is not an atomic", i_opcode);
 
+  // AtomicCompare is aligned to half its size, the compare value's size
   a_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid |-> ((i_offset & ((6'd1 << i_size) - 6'd1)) == '0))
+      i_valid |-> ((i_offset & (((6'd1 << i_size) >> (i_opcode == REQ_ATOMIC_COMPARE)) - 6'd1))
+                   == '0))
   else $error("th_atomic_alu: offset %0d not aligned to size %0d", i_offset, i_size);
 
   a_lanes_in_quarter :

@@ -408,7 +408,9 @@ module th_tracker
   assign o_sf_p2_own_way       = i_hz_p2_own_sf_way;
   assign o_slc_p2_pgroup       = p2_r.req.pgroup;
   assign o_excl_p2_excl        = p2_r.valid && p2_r.req.excl;
-  assign o_excl_p2_snoopable   = p2_r.req.snp_attr;
+  // SnpAttr is not used: the opcode says which monitor decides.
+  assign o_excl_p2_snoopable   = !(p2_r.req.opcode inside {REQ_READ_NO_SNP, REQ_WRITE_NO_SNP_FULL,
+                                                           REQ_WRITE_NO_SNP_PTL});
 
   logic int_take_dec;
 
@@ -445,6 +447,7 @@ module th_tracker
       .i_hz_match          (i_hz_p2_match),
       .i_hz_own            (i_hz_p2_own),
       .i_excl_pass         (i_excl_p2_pass),
+      .i_atomic_slot_avail (i_atomic_slot_avail),
       .i_int_avail         (i_int_avail),
       .i_int_trk           (i_int_trk),
       .i_tracker_list_busy (park_tracker_busy),
@@ -541,10 +544,10 @@ module th_tracker
   assign o_mem_wb_take                = p3_commit && dec_p3_r.wb_take;
   assign o_mem_wb_addr                = dec_p3_r.wb_addr;
 
-  // exclusives are not built: the monitor sees no update
-  assign o_excl_p3_valid              = 1'b0;
-  assign o_excl_p3_excl_load          = 1'b0;
-  assign o_excl_p3_write              = 1'b0;
+  // exclusive monitor
+  assign o_excl_p3_valid              = p3_commit;
+  assign o_excl_p3_excl_load          = p3_commit && dec_p3_r.excl_load;
+  assign o_excl_p3_write              = p3_commit && dec_p3_r.excl_write;
   assign o_excl_p3_addr               = line_of(p3_r.req);
   assign o_excl_p3_lpid               = p3_r.req.lpid;
 
@@ -554,21 +557,16 @@ module th_tracker
   assign o_snp_cmd_valid              = p3_snoop || table_snp_valid;
   assign o_snp_cmd                    = p3_snoop ? dec_p3_r.snp : table_snp;
 
-  // atomics are not built
-  assign o_atomic_alloc_valid         = 1'b0;
+  // atomic slot
+  assign o_atomic_alloc_valid         = p3_commit && dec_p3_r.atomic_alloc;
   assign o_atomic_alloc_trk           = p3_r.trk;
   assign o_atomic_alloc_opcode        = p3_r.req.opcode;
   assign o_atomic_alloc_size          = p3_r.req.size;
   assign o_atomic_alloc_offset        = p3_r.req.addr[LINE_OFFSET_W-1:0];
-  assign o_atomic_exec_valid          = 1'b0;
-  assign o_atomic_exec_trk            = '0;
 
-  // line buffers are cleared as their tracker frees, so every new owner
-  // starts from an empty buffer
-  assign o_dbuf_clear_valid           = release_valid;
-  assign o_dbuf_clear_trk             = release_trk;
-  assign o_dbuf_zero_valid            = 1'b0;
-  assign o_dbuf_zero_trk              = '0;
+  // line buffers
+  assign o_dbuf_zero_valid            = p3_commit && dec_p3_r.zero_fill;
+  assign o_dbuf_zero_trk              = p3_r.trk;
 
   // ---------------------------------------------------------------------------
   // Table
@@ -597,6 +595,7 @@ module th_tracker
       .o_park_wb_busy     (park_wb_busy),
       .i_p3_valid         (p3_r.valid),
       .i_p3_trk           (p3_r.trk),
+      .i_p3_req           (p3_r.req),
       .i_p3_rsv_valid     (p3_r.rsv_valid),
       .i_p3_rsv_trk       (p3_r.rsv_trk),
       .i_p3_dec           (dec_p3_r),
@@ -624,6 +623,8 @@ module th_tracker
       .i_comp_ack_valid   (i_comp_ack_valid),
       .i_comp_ack_trk     (i_comp_ack_trk),
       .i_dbuf_full        (i_dbuf_full),
+      .i_atomic_done_valid(i_atomic_done_valid),
+      .i_atomic_done_trk  (i_atomic_done_trk),
       .o_rsp_valid        (o_rsp_valid),
       .o_rsp              (o_rsp),
       .i_rsp_ready        (i_rsp_ready),
@@ -639,10 +640,15 @@ module th_tracker
       .o_snp_valid        (table_snp_valid),
       .o_snp              (table_snp),
       .i_snp_ready        (table_snp_ready),
+      .o_atomic_exec_valid(o_atomic_exec_valid),
+      .o_atomic_exec_trk  (o_atomic_exec_trk),
+      .i_atomic_exec_ready(i_atomic_exec_ready),
       .o_release_valid    (release_valid),
       .o_release_trk      (release_trk),
       .o_free_valid       (free_valid),
       .o_free_trk         (free_trk),
+      .o_clear_valid      (o_dbuf_clear_valid),
+      .o_clear_trk        (o_dbuf_clear_trk),
       .o_err              (table_err)
   );
 
@@ -675,8 +681,7 @@ module th_tracker
   assign o_cnt_sf_victim = p3_commit && dec_p3_r.victim;
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_atomic_slot_avail, i_atomic_exec_ready,
-                           i_atomic_done_valid, i_atomic_done_trk, i_dat_sent_valid,
+  assign unused_inputs = ^{i_dat_sent_valid,
                            i_dat_sent_hdr, i_maint_valid, i_maint_op, i_maint_set,
                            i_maint_way, i_slc_p3_sfv_dirty, i_hz_p2_tail,
                            i_hz_p2_own_slc_way_valid, i_hz_p2_own_slc_way, i_home_nid,

@@ -47,6 +47,7 @@ module th_trk_decide
     input logic i_hz_match,
     input logic i_hz_own,
     input logic i_excl_pass,
+    input logic i_atomic_slot_avail,
 
     // resources
     input logic     i_int_avail,
@@ -65,6 +66,7 @@ module th_trk_decide
   // ---------------------------------------------------------------------------
 
   req_opcode_e op;
+  logic        excl_fail_read;
   cluster_t    src;
   presence_t   src_bit;
   presence_t   others;
@@ -80,7 +82,13 @@ module th_trk_decide
   logic        any_read;
   logic        is_write;
   logic        is_write_full;
+  logic        is_zero;
+  logic        is_stash_write;
   logic        is_no_snp_write;
+  logic        is_atomic_op;
+  logic        is_excl_store;
+  logic        excl_fail;
+  logic        no_direct;
   logic        any_copy_back;
   logic        is_copy_back_full;
   logic        is_clean_unique;
@@ -90,7 +98,9 @@ module th_trk_decide
   logic        is_cmo;
   logic        supported;
 
-  assign op = i_req.opcode;
+  // A failing exclusive MakeReadUnique runs as a ReadShared.
+  assign excl_fail_read = (i_req.opcode == REQ_MAKE_READ_UNIQUE) && i_req.excl && !i_excl_pass;
+  assign op = excl_fail_read ? REQ_READ_SHARED : i_req.opcode;
   assign src = i_req.src_id[CLUSTER_W-1:0];
   assign src_bit = presence_t'(1) << src;
   assign line = i_req.addr[PA_W-1:LINE_OFFSET_W];
@@ -108,9 +118,26 @@ module th_trk_decide
   assign is_no_snp_read = op == REQ_READ_NO_SNP;
   assign any_read = is_shared_read || is_unique_read || is_once_read || is_no_snp_read;
   assign is_write        = op inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL,
-                                      REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL};
-  assign is_write_full = op inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_NO_SNP_FULL};
-  assign is_no_snp_write = op inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL};
+                                      REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL,
+                                      REQ_WRITE_NO_SNP_ZERO, REQ_WRITE_UNIQUE_ZERO,
+                                      REQ_WRITE_UNIQUE_FULL_STASH};
+  assign is_write_full   = op inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_NO_SNP_FULL,
+                                      REQ_WRITE_NO_SNP_ZERO, REQ_WRITE_UNIQUE_ZERO,
+                                      REQ_WRITE_UNIQUE_FULL_STASH};
+  assign is_zero = op inside {REQ_WRITE_NO_SNP_ZERO, REQ_WRITE_UNIQUE_ZERO};
+  assign is_stash_write = op == REQ_WRITE_UNIQUE_FULL_STASH;
+  assign is_no_snp_write = op inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL,
+                                      REQ_WRITE_NO_SNP_ZERO};
+  assign is_atomic_op = is_atomic(op);
+
+  // Exclusive stores: CleanUnique and MakeReadUnique decide on the SF,
+  // WriteNoSnp on the LPID monitor. th_excl gives the result for both.
+  assign is_excl_store = i_req.excl && (op inside {REQ_CLEAN_UNIQUE, REQ_MAKE_READ_UNIQUE,
+                                                   REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL});
+  assign excl_fail = is_excl_store && !i_excl_pass;
+
+  // The slice itself answers EXOK, so these never use DMT, Sep or DCT.
+  assign no_direct = i_req.excl && (is_no_snp_read || (op == REQ_MAKE_READ_UNIQUE));
   assign any_copy_back    = op inside {REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL,
                                       REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL};
   assign is_copy_back_full = op != REQ_WRITE_BACK_PTL;
@@ -120,12 +147,10 @@ module th_trk_decide
   assign is_stash_once = op inside {REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED};
   assign is_cmo = op inside {REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
 
-  // Exclusive and non-snoopable monitor flows are not built, so exclusive
-  // requests other than snoopable loads are answered NDERR.
-  assign supported = (any_read && !(is_no_snp_read && i_req.excl))
-                     || (is_write && !i_req.excl) || any_copy_back
-                     || (is_clean_unique && !i_req.excl) || is_make_unique || is_evict
-                     || is_stash_once || is_cmo;
+  // Combined write-plus-CMO and persistent CMO flows are not built.
+  assign supported = any_read || is_write || any_copy_back
+                     || is_clean_unique || is_make_unique || is_evict || is_stash_once || is_cmo
+                     || is_atomic_op;
 
   // ---------------------------------------------------------------------------
   // Allocation needs
@@ -142,8 +167,8 @@ module th_trk_decide
 
   // Reads, CleanUnique and MakeUnique that miss in the SF take an entry for
   // the requester. Once reads and ReadNoSnp leave the SF unchanged.
-  assign sf_alloc    = !i_sf_hit && (is_shared_read || is_unique_read || is_clean_unique
-                                     || is_make_unique);
+  assign sf_alloc    = !i_sf_hit && (is_shared_read || is_unique_read || is_make_unique
+                                     || (is_clean_unique && !excl_fail));
   assign need_victim = sf_alloc && i_sf_victim_valid;
 
   // A line that is both the SF victim and the SLC victim keeps its SLC way,
@@ -159,12 +184,13 @@ module th_trk_decide
       is_write:                         alloc_class = i_cfg.alloc_en[ALLOC_WRITE];
       op == REQ_WRITE_EVICT_FULL:       alloc_class = i_cfg.alloc_en[ALLOC_WRITE_EVICT];
       any_copy_back:                    alloc_class = i_cfg.alloc_en[ALLOC_COPY_BACK];
+      is_atomic_op:                     alloc_class = i_cfg.alloc_en[ALLOC_ATOMIC];
       default:                          alloc_class = 1'b0;
     endcase
   end
 
   // Allocating reads and writes are not built: they run without allocation.
-  assign slc_alloc = any_copy_back && !lost_copy && alloc_class && !i_slc_hit
+  assign slc_alloc = ((any_copy_back && !lost_copy) || is_atomic_op) && alloc_class && !i_slc_hit
                      && i_slc_alloc_avail && !sfv_same_as_slcv;
 
   assign need_wb = slc_alloc && i_slc_victim_valid && i_slc_victim_dirty;
@@ -187,12 +213,12 @@ module th_trk_decide
 
   // DWT needs proof that no dirty cluster data can come back: no owner other
   // than the requester and no dirty SLC copy.
-  assign use_dwt = i_cfg.dwt_en && is_write && (i_req.order == 2'b00) && !i_req.excl
+  assign use_dwt = i_cfg.dwt_en && is_write && !is_zero && (i_req.order == 2'b00) && !i_req.excl
                    && !owner_other && !(i_slc_hit && i_slc_hit_dirty);
 
   // DMT returns UC from the subordinate, so only reads granted UC or I use it.
-  assign dmt_ok = i_cfg.dmt_en && i_req.exp_comp_ack && !i_req.excl;
-  assign sep_ok = i_cfg.dmt_en && !i_req.exp_comp_ack && !i_req.excl;
+  assign dmt_ok = i_cfg.dmt_en && i_req.exp_comp_ack && !no_direct;
+  assign sep_ok = i_cfg.dmt_en && !i_req.exp_comp_ack && !no_direct;
 
   // ---------------------------------------------------------------------------
   // Decision
@@ -247,6 +273,10 @@ module th_trk_decide
       o_dec.outcome = OUT_PARK;
       o_dec.park    = PARK_WB;
 
+    end else if (is_atomic_op && !i_atomic_slot_avail) begin
+      o_dec.outcome = OUT_PARK;
+      o_dec.park    = PARK_ATOMIC;
+
     end else begin
       o_dec.outcome            = OUT_COMMIT;
       o_dec.hard_error         = (i_sf_err || i_slc_err) && i_replay_flag;
@@ -287,6 +317,11 @@ module th_trk_decide
         o_dec.plan.fallback_dmt = dmt_ok && is_unique_read;
         o_dec.plan.cd_resp      = (is_once_read || is_no_snp_read) ? RESP_I : RESP_SC;
 
+        // ReadNoSnp with Excl arms its LPID's monitor entry, and a passing
+        // MakeReadUnique with Excl is an exclusive store.
+        if (no_direct) o_dec.plan.cd_err = RESP_ERR_EXOK;
+        o_dec.excl_load = is_no_snp_read && i_req.excl;
+
         if ((is_shared_read || is_once_read) && owner_other) begin
           // One snoop to the owner. A forwarding owner keeps its dirty state, so
           // the SF owner stays. Without DCT the owner hands dirty data to the
@@ -320,7 +355,7 @@ module th_trk_decide
           o_dec.steps |= step_bit(STEP_SNP_WAIT);
           o_dec.plan.snp_mode = SNP_MODE_UNIQUE;
           o_dec.plan.cd_resp  = RESP_UC;
-          if (only_owner && i_cfg.dct_en) begin
+          if (only_owner && i_cfg.dct_en && !no_direct) begin
             o_dec.snp.opcode     = SNP_UNIQUE_FWD;
             o_dec.snp.forward    = 1'b1;
             o_dec.snp.fwd_nid    = i_req.src_id;
@@ -373,8 +408,13 @@ module th_trk_decide
         end
       end
 
-      // ---- WriteUnique and WriteNoSnp, full and partial
-      if (is_write) begin
+      // ---- WriteUnique and WriteNoSnp, full, partial and zero
+      if (is_write && excl_fail) begin
+        // A failing exclusive store takes its data and drops it.
+        o_dec.plan.rsp_early_op = RSP_COMP_DBID_RESP;
+        o_dec.steps |= step_bit(STEP_RSP_EARLY) | step_bit(STEP_WDATA);
+
+      end else if (is_write) begin
         o_dec.sf_write           = i_sf_hit && !is_no_snp_write;
         o_dec.sf_entry_valid     = 1'b0;
         o_dec.sf_presence        = '0;
@@ -383,6 +423,8 @@ module th_trk_decide
         o_dec.plan.slc_way_valid = 1'b0;
         o_dec.plan.rsp_late_op   = RSP_COMP;
         o_dec.plan.mem_wr_opcode = is_write_full ? REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL;
+        o_dec.excl_write         = 1'b1;
+        if (is_excl_store) o_dec.plan.rsp_err = RESP_ERR_EXOK;
         if (write_snoops) begin
           o_dec.snoop       = 1'b1;
           o_dec.snp.targets = others;
@@ -398,7 +440,11 @@ module th_trk_decide
           o_dec.plan.late_after_write = 1'b1;
           o_dec.steps |= step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC) | step_bit(STEP_RSP_LATE);
         end else begin
-          o_dec.steps |= step_bit(STEP_RSP_EARLY) | step_bit(STEP_WDATA);
+          // Zero writes have no data phase: the line buffer is zero filled
+          // at requester rank at P3.
+          o_dec.zero_fill = is_zero;
+          o_dec.steps |= step_bit(STEP_RSP_EARLY);
+          if (!is_zero) o_dec.steps |= step_bit(STEP_WDATA);
           if (i_req.order != 2'b00) begin
             o_dec.plan.rsp_early_op = RSP_DBID_RESP_ORD;
             o_dec.steps |= step_bit(STEP_RSP_LATE);
@@ -412,18 +458,74 @@ module th_trk_decide
             // A dirty SLC copy is updated in place. It is read first so the
             // line stays whole whatever the requester sends.
             o_dec.slc_touch          = 1'b1;
-            o_dec.slc_read           = 1'b1;
+            o_dec.slc_read           = !is_zero;
             o_dec.plan.slc_way_valid = 1'b1;
-            o_dec.steps |= step_bit(
-                STEP_SLC_DATA
-            ) | step_bit(
-                STEP_SLC_WR
-            ) | step_bit(
-                STEP_SLC_WR_DONE
-            );
+            o_dec.steps |= step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE);
+            if (!is_zero) o_dec.steps |= step_bit(STEP_SLC_DATA);
           end else begin
             // a clean SLC copy is dropped at the pass so no stale copy outlives the write
             o_dec.slc_invalidate = i_slc_hit;
+            o_dec.steps |= step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC);
+          end
+        end
+        // The stash snoop leaves after the last response and the line is
+        // held until it is answered.
+        if (is_stash_write && i_req.stash_nid_valid && is_cluster(i_req.stash_nid)
+            && (i_req.stash_nid != i_req.src_id)) begin
+          o_dec.steps |= step_bit(STEP_STASH_SEND) | step_bit(STEP_STASH_WAIT);
+        end
+      end
+
+      // ---- atomics
+      if (is_atomic_op) begin
+        // Every cached copy is invalidated, the requester's included, and the
+        // old line is built from snoop data, the SLC copy or memory. The
+        // operand goes to th_atomic, never to the line buffer.
+        o_dec.atomic_alloc       = 1'b1;
+        o_dec.excl_write         = 1'b1;
+        o_dec.sf_write           = i_sf_hit;
+        o_dec.sf_entry_valid     = 1'b0;
+        o_dec.sf_presence        = '0;
+        o_dec.sf_owner_valid     = 1'b0;
+        o_dec.plan.rsp_early_op  = RSP_DBID_RESP;
+        o_dec.plan.cd_resp       = RESP_I;
+        o_dec.steps = step_bit(STEP_RSP_EARLY) | step_bit(STEP_WDATA) | step_bit(STEP_ATOMIC)
+                      | step_bit(STEP_ATOMIC_DONE);
+        if (op inside {[REQ_ATOMIC_STORE_ADD : REQ_ATOMIC_STORE_UMIN]}) begin
+          o_dec.plan.rsp_late_op      = RSP_COMP;
+          o_dec.plan.rsp_late_resp    = RESP_I;
+          o_dec.plan.late_after_write = 1'b1;
+          o_dec.steps |= step_bit(STEP_RSP_LATE);
+        end else begin
+          o_dec.steps |= step_bit(STEP_COMPDATA);
+        end
+        if (i_sf_hit && (i_sf_presence != '0)) begin
+          o_dec.snoop       = 1'b1;
+          o_dec.snp.targets = i_sf_presence;
+          o_dec.snp.opcode  = SNP_CLEAN_INVALID;
+          o_dec.steps |= step_bit(STEP_SNP_WAIT);
+        end
+        if (i_slc_hit) begin
+          o_dec.slc_touch          = 1'b1;
+          o_dec.slc_set_dirty      = 1'b1;
+          o_dec.slc_read           = 1'b1;
+          o_dec.plan.slc_way_valid = 1'b1;
+          o_dec.steps |= step_bit(STEP_SLC_DATA) | step_bit(STEP_SLC_WR)
+                         | step_bit(STEP_SLC_WR_DONE);
+        end else begin
+          // On a miss memory is read after the snoops, and only when they
+          // did not return the whole line.
+          if (i_sf_hit) o_dec.plan.snp_mode = SNP_MODE_FILL;
+          else o_dec.steps |= step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA);
+          if (slc_alloc) begin
+            o_dec.slc_fill           = 1'b1;
+            o_dec.slc_dirty          = 1'b1;
+            o_dec.slc_touch          = 1'b1;
+            o_dec.plan.slc_way_valid = 1'b1;
+            o_dec.plan.slc_way       = i_slc_alloc_way;
+            o_dec.steps |= step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE);
+          end else begin
+            o_dec.plan.mem_wr_opcode = REQ_WRITE_NO_SNP_FULL;
             o_dec.steps |= step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC);
           end
         end
@@ -431,6 +533,10 @@ module th_trk_decide
 
       // ---- copy-backs
       if (any_copy_back) begin
+        // Only an owner can pass dirty data, and only dirty data clears the
+        // monitor. The clear is made here, at the pass.
+        o_dec.excl_write        = !lost_copy && i_sf_owner_valid && (i_sf_owner == src)
+                                  && (op != REQ_WRITE_EVICT_FULL);
         o_dec.plan.rsp_early_op = RSP_COMP_DBID_RESP;
         o_dec.steps             = step_bit(STEP_RSP_EARLY) | step_bit(STEP_WDATA);
         o_dec.slc_touch         = 1'b0;
@@ -472,7 +578,14 @@ module th_trk_decide
       end
 
       // ---- CleanUnique and MakeUnique
-      if (is_clean_unique || is_make_unique) begin
+      if (is_clean_unique && excl_fail) begin
+        // A failing exclusive CleanUnique changes nothing.
+        o_dec.plan.rsp_late_op   = RSP_COMP;
+        o_dec.plan.rsp_late_resp = RESP_I;
+        o_dec.steps |= step_bit(STEP_RSP_LATE);
+
+      end else if (is_clean_unique || is_make_unique) begin
+        if (is_excl_store) o_dec.plan.rsp_err = RESP_ERR_EXOK;
         o_dec.sf_write              = 1'b1;
         o_dec.sf_presence           = src_bit;
         o_dec.sf_owner_valid        = 1'b1;
@@ -564,6 +677,6 @@ module th_trk_decide
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_excl_pass, SF_SETS};
+  assign unused_inputs = ^{SF_SETS};
 
 endmodule

@@ -27,10 +27,12 @@ package th_trk_pkg;
     STEP_RSP_LATE    = 13,  // last response, after every other step
     STEP_COMPACK     = 14,  // requester CompAck
     STEP_ATOMIC      = 15,  // atomic execute to issue
-    STEP_ATOMIC_DONE = 16   // atomic result in the line buffer
+    STEP_ATOMIC_DONE = 16,  // atomic result in the line buffer
+    STEP_STASH_SEND  = 17,  // stash snoop, after the last response
+    STEP_STASH_WAIT  = 18   // stash snoop answered
   } step_e;
 
-  localparam int unsigned NUM_STEPS = 17;
+  localparam int unsigned NUM_STEPS = 19;
   typedef logic [NUM_STEPS-1:0] steps_t;
 
   function automatic steps_t step_bit(step_e step);
@@ -43,6 +45,10 @@ package th_trk_pkg;
       | (steps_t'(1) << STEP_SLC_RD) | (steps_t'(1) << STEP_SLC_DATA)
       | (steps_t'(1) << STEP_WDATA) | (steps_t'(1) << STEP_ATOMIC)
       | (steps_t'(1) << STEP_ATOMIC_DONE);
+  // The old line of an atomic: everything but the atomic itself
+  localparam steps_t OLD_LINE_STEPS = DATA_IN_STEPS
+      & ~((steps_t'(1) << STEP_ATOMIC) | (steps_t'(1) << STEP_ATOMIC_DONE));
+  localparam steps_t RSP_STEPS = (steps_t'(1) << STEP_RSP_EARLY) | (steps_t'(1) << STEP_RSP_LATE);
   localparam steps_t FETCH_AFTER = (steps_t'(1) << STEP_SNP_SEND) | (steps_t'(1) << STEP_SNP_WAIT);
   localparam steps_t WRITE_STEPS = (steps_t'(1) << STEP_MEM_WR) | (steps_t'(1) << STEP_MEM_ACC)
       | (steps_t'(1) << STEP_SLC_WR) | (steps_t'(1) << STEP_SLC_WR_DONE);
@@ -54,7 +60,8 @@ package th_trk_pkg;
     SNP_MODE_FALLBACK  = 3'd1,  // shared or once read: CompData from snoop data or a fetch
     SNP_MODE_UNIQUE    = 3'd2,  // unique read: dirty data goes to the requester as UD
     SNP_MODE_WRITEBACK = 3'd3,  // dirty data is written to the SLC copy or down
-    SNP_MODE_MERGE     = 3'd4   // write: snooped dirty bytes merge under requester data
+    SNP_MODE_MERGE     = 3'd4,  // write: snooped dirty bytes merge under requester data
+    SNP_MODE_FILL      = 3'd5   // atomic miss: memory completes what the snoops left
   } snp_mode_e;
 
   // What a copy-back's data state selects
@@ -153,6 +160,12 @@ package th_trk_pkg;
     // snoop at P3
     logic     snoop;
     snp_cmd_t snp;
+
+    // atomic slot, zero fill and exclusive monitor update at P3
+    logic atomic_alloc;
+    logic zero_fill;
+    logic excl_load;
+    logic excl_write;
 
     // plan of the pass's tracker
     steps_t steps;

@@ -31,6 +31,9 @@ module th_trk_table
     // ---- P3 commit
     input  logic              i_p3_valid,
     input  trk_idx_t          i_p3_trk,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  req_flit_t         i_p3_req,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic              i_p3_rsv_valid,
     input  trk_idx_t          i_p3_rsv_trk,
     // only the plan-related fields of the decision and event are read here
@@ -65,6 +68,8 @@ module th_trk_table
     input logic                          i_comp_ack_valid,
     input trk_idx_t                      i_comp_ack_trk,
     input logic      [ NUM_TRACKERS-1:0] i_dbuf_full,
+    input logic                          i_atomic_done_valid,
+    input trk_idx_t                      i_atomic_done_trk,
 
     // ---- schedulers
     output logic          o_rsp_valid,
@@ -82,12 +87,17 @@ module th_trk_table
     output logic          o_snp_valid,
     output snp_cmd_t      o_snp,
     input  logic          i_snp_ready,
+    output logic          o_atomic_exec_valid,
+    output trk_idx_t      o_atomic_exec_trk,
+    input  logic          i_atomic_exec_ready,
 
     // ---- tracker release
     output logic     o_release_valid,
     output trk_idx_t o_release_trk,
     output logic     o_free_valid,
     output trk_idx_t o_free_trk,
+    output logic     o_clear_valid,
+    output trk_idx_t o_clear_trk,
 
     output err_evt_t o_err
 );
@@ -196,7 +206,7 @@ module th_trk_table
 
   assign wb_wake = i_wb_release_valid;
   assign sf_way_wake = i_wb_release_valid || o_release_valid;
-  assign atomic_wake = 1'b0;
+  assign atomic_wake = i_atomic_done_valid;
 
   // A resource freed while the pass was between its P1 read and its P3
   // commit would never wake it, so such a pass replays instead of parking.
@@ -205,6 +215,7 @@ module th_trk_table
   logic [RECENT-1:0] tracker_free_hist_r;
   logic [RECENT-1:0] wb_wake_hist_r;
   logic [RECENT-1:0] sf_way_wake_hist_r;
+  logic [RECENT-1:0] atomic_wake_hist_r;
   logic              p3_park;
   logic              p3_park_missed;
 
@@ -213,10 +224,12 @@ module th_trk_table
       tracker_free_hist_r <= '0;
       wb_wake_hist_r      <= '0;
       sf_way_wake_hist_r  <= '0;
+      atomic_wake_hist_r  <= '0;
     end else begin
       tracker_free_hist_r <= {tracker_free_hist_r[RECENT-2:0], o_free_valid};
       wb_wake_hist_r      <= {wb_wake_hist_r[RECENT-2:0], wb_wake};
       sf_way_wake_hist_r  <= {sf_way_wake_hist_r[RECENT-2:0], sf_way_wake};
+      atomic_wake_hist_r  <= {atomic_wake_hist_r[RECENT-2:0], atomic_wake};
     end
   end
 
@@ -227,7 +240,7 @@ module th_trk_table
       PARK_TRACKER: p3_park_missed = (|tracker_free_hist_r) || o_free_valid;
       PARK_WB:      p3_park_missed = (|wb_wake_hist_r) || wb_wake;
       PARK_SF_WAY:  p3_park_missed = (|sf_way_wake_hist_r) || sf_way_wake;
-      default:      p3_park_missed = 1'b0;
+      default:      p3_park_missed = (|atomic_wake_hist_r) || atomic_wake;
     endcase
   end
 
@@ -252,6 +265,7 @@ module th_trk_table
   logic [N-1:0] rdy_mem;
   logic [N-1:0] rdy_slc;
   logic [N-1:0] rdy_snp;
+  logic [N-1:0] rdy_atomic;
   logic [N-1:0] rdy_free;
 
   always_comb begin
@@ -263,14 +277,20 @@ module th_trk_table
                          && (pending[STEP_RSP_EARLY]
                              || (pending[STEP_RSP_LATE] && !pending[STEP_RSP_EARLY]
                                  && ((pending & late_deps(plan_r[index])) == '0)));
-      rdy_dat[index] = active[index] && pending[STEP_COMPDATA] && ((pending & DATA_IN_STEPS) == '0);
+      // An atomic's CompData carries the old line, so it leaves before the
+      // result is written, and the execute waits until it has left.
+      rdy_dat[index] = active[index] && pending[STEP_COMPDATA] && ((pending & OLD_LINE_STEPS) == '0);
+      rdy_atomic[index] = active[index] && pending[STEP_ATOMIC] && !pending[STEP_COMPDATA]
+                          && ((pending & OLD_LINE_STEPS) == '0);
       rdy_mem[index]   = active[index]
                          && ((pending[STEP_MEM_RD] && ((pending & FETCH_AFTER) == '0))
                              || (pending[STEP_MEM_WR] && ((pending & DATA_IN_STEPS) == '0)));
       rdy_slc[index]   = active[index]
                          && ((pending[STEP_SLC_RD] && ((pending & FETCH_AFTER) == '0))
                              || (pending[STEP_SLC_WR] && ((pending & DATA_IN_STEPS) == '0)));
-      rdy_snp[index] = active[index] && pending[STEP_SNP_SEND];
+      rdy_snp[index]   = active[index]
+                         && (pending[STEP_SNP_SEND]
+                             || (pending[STEP_STASH_SEND] && ((pending & RSP_STEPS) == '0)));
       rdy_free[index] = active[index] && (pending == '0);
     end
   end
@@ -450,6 +470,46 @@ module th_trk_table
   assign o_snp    = snp_r[snp_idx];
 
   // ---------------------------------------------------------------------------
+  // Atomic execute scheduler
+  // ---------------------------------------------------------------------------
+
+  // The pick is registered before it reaches th_atomic, so the 128-way
+  // choice and the execute queue are in separate cycles.
+  logic [        N-1:0] atomic_gnt;
+  logic [$clog2(N)-1:0] atomic_idx;
+  logic                 atomic_pick_valid;
+  logic                 atomic_fire;
+  logic                 atomic_exec_valid_r;
+  trk_idx_t             atomic_exec_trk_r;
+
+  th_rr_arb #(
+      .N(N)
+  ) u_atomic_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (rdy_atomic),
+      .i_advance(atomic_fire),
+      .o_gnt    (atomic_gnt),
+      .o_gnt_idx(atomic_idx),
+      .o_valid  (atomic_pick_valid)
+  );
+
+  assign atomic_fire = atomic_pick_valid && (!atomic_exec_valid_r || i_atomic_exec_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) atomic_exec_valid_r <= 1'b0;
+    else if (atomic_fire) atomic_exec_valid_r <= 1'b1;
+    else if (i_atomic_exec_ready) atomic_exec_valid_r <= 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (atomic_fire) atomic_exec_trk_r <= trk_idx_t'(atomic_idx);
+  end
+
+  assign o_atomic_exec_valid = atomic_exec_valid_r;
+  assign o_atomic_exec_trk   = atomic_exec_trk_r;
+
+  // ---------------------------------------------------------------------------
   // Release
   // ---------------------------------------------------------------------------
 
@@ -480,6 +540,11 @@ module th_trk_table
   assign o_release_trk    = trk_idx_t'(free_idx);
   assign o_free_valid     = free_fire && !free_to_list;
   assign o_free_trk       = trk_idx_t'(free_idx);
+
+  // Every finished tracker clears its line buffer, owner of its line or not,
+  // because a flow that ended in error may still have taken write data.
+  assign o_clear_valid    = free_fire;
+  assign o_clear_trk      = trk_idx_t'(free_idx);
 
   // ---------------------------------------------------------------------------
   // Snoop result
@@ -524,6 +589,9 @@ module th_trk_table
           end
         end
       end
+      SNP_MODE_FILL: begin
+        if (!full) add = step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA);
+      end
       default: add = '0;
     endcase
     return add;
@@ -550,6 +618,28 @@ module th_trk_table
 
   assign o_p3_snoop_deferred = i_p3_valid && (i_p3_dec.outcome == OUT_COMMIT)
                                && i_p3_dec.victim && i_p3_victim_waits;
+
+  // Deferred snoop of an SF victim, or the stash snoop of a write. A write
+  // never takes an SF victim, so the two share one write port.
+  logic     snp_wr_valid;
+  trk_idx_t snp_wr_trk;
+  snp_cmd_t snp_wr;
+
+  always_comb begin
+    snp_wr_valid = i_p3_valid && (i_p3_dec.outcome == OUT_COMMIT)
+                   && (i_p3_dec.victim || i_p3_dec.steps[STEP_STASH_SEND]);
+    snp_wr_trk   = i_p3_dec.victim ? i_p3_victim_trk : i_p3_trk;
+    snp_wr       = i_p3_dec.snp;
+    if (!i_p3_dec.victim) begin
+      snp_wr                = '0;
+      snp_wr.trk            = i_p3_trk;
+      snp_wr.opcode         = SNP_STASH_UNIQUE;
+      snp_wr.targets        = presence_t'(1) << i_p3_req.stash_nid[CLUSTER_W-1:0];
+      snp_wr.do_not_goto_sd = 1'b1;
+      snp_wr.addr           = i_p3_req.addr[PA_W-1:LINE_OFFSET_W];
+      snp_wr.qos            = i_p3_req.qos;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -640,11 +730,23 @@ module th_trk_table
         end
 
         // step events
+        // A stash snoop is sent only after every other snoop is answered.
         if (i_snp_done_valid && (i_snp_done.trk == trk_idx_t'(index))) begin
-          steps_nxt[STEP_SNP_WAIT] = 1'b0;
-          steps_nxt |= snoop_fallback(plan_r[index], i_snp_done, i_dbuf_full[index]);
+          if (steps_r[index][STEP_SNP_WAIT]) begin
+            steps_nxt[STEP_SNP_WAIT] = 1'b0;
+            steps_nxt |= snoop_fallback(plan_r[index], i_snp_done, i_dbuf_full[index]);
+          end else begin
+            steps_nxt[STEP_STASH_WAIT] = 1'b0;
+          end
         end
-        if (snp_fire && (snp_idx == $clog2(N)'(index))) steps_nxt[STEP_SNP_SEND] = 1'b0;
+        if (snp_fire && (snp_idx == $clog2(N)'(index))) begin
+          if (steps_r[index][STEP_SNP_SEND]) steps_nxt[STEP_SNP_SEND] = 1'b0;
+          else steps_nxt[STEP_STASH_SEND] = 1'b0;
+        end
+        if (atomic_fire && (atomic_idx == $clog2(N)'(index))) steps_nxt[STEP_ATOMIC] = 1'b0;
+        if (i_atomic_done_valid && (i_atomic_done_trk == trk_idx_t'(index))) begin
+          steps_nxt[STEP_ATOMIC_DONE] = 1'b0;
+        end
         for (int port = 0; port < MEM_EVT_PORTS; port++) begin
           if (mem_evt_hit[index][port]) begin
             case (i_mem_evt[port].kind)
@@ -746,6 +848,7 @@ module th_trk_table
         plan_r[i_p3_rsv_trk] <= '0;
       end
       if (i_p3_dec.outcome == OUT_PARK) park_r[i_p3_trk] <= i_p3_dec.park;
+      if (snp_wr_valid) snp_r[snp_wr_trk] <= snp_wr;
       if (i_p3_dec.outcome == OUT_COMMIT && i_p3_dec.victim) begin
         req_r[i_p3_victim_trk]                <= '0;
         req_r[i_p3_victim_trk].src_id         <= i_home_nid;
@@ -757,7 +860,6 @@ module th_trk_table
         plan_r[i_p3_victim_trk].slc_way       <= i_p3_sfv_way;
         plan_r[i_p3_victim_trk].mem_wr_opcode <= REQ_WRITE_NO_SNP_FULL;
         plan_r[i_p3_victim_trk].internal      <= 1'b1;
-        snp_r[i_p3_victim_trk]                <= i_p3_dec.snp;
       end
     end
   end
@@ -776,6 +878,7 @@ module th_trk_table
 
   logic unused_signals;
   assign unused_signals = ^{replay_gnt, rsp_gnt, dat_gnt, mem_gnt, slc_gnt, snp_gnt, free_gnt,
+                            atomic_gnt,
                             tracker_list_full, tracker_list_count, free_internal,
                             i_slc_rd_poisoned};
 
@@ -792,7 +895,9 @@ module th_trk_table
   a_event_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_snp_done_valid |-> state_r[i_snp_done.trk] == ST_ACTIVE
-                         && steps_r[i_snp_done.trk][STEP_SNP_WAIT])
+                         && (steps_r[i_snp_done.trk][STEP_SNP_WAIT]
+                             || (steps_r[i_snp_done.trk][STEP_STASH_WAIT]
+                                 && !steps_r[i_snp_done.trk][STEP_STASH_SEND])))
   else $error("snoop result for tracker %0d that waits for none", i_snp_done.trk);
 
   a_slc_data_expected :
@@ -804,6 +909,21 @@ module th_trk_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wdat_valid |-> steps_r[i_wdat.trk][STEP_WDATA])
   else $error("write data for tracker %0d that waits for none", i_wdat.trk);
+
+  a_atomic_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_atomic_done_valid |-> steps_r[i_atomic_done_trk][STEP_ATOMIC_DONE]
+                            && !steps_r[i_atomic_done_trk][STEP_ATOMIC])
+  else $error("atomic result for tracker %0d that waits for none", i_atomic_done_trk);
+
+  a_atomic_exec_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_atomic_exec_valid && !i_atomic_exec_ready |=> o_atomic_exec_valid
+                                                    && $stable(o_atomic_exec_trk));
+
+  a_snoop_write_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    snp_wr_valid |-> !(i_p3_dec.victim && i_p3_dec.steps[STEP_STASH_SEND]));
 
   a_tracker_list_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

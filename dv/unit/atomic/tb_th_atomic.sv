@@ -126,6 +126,7 @@ module tb_th_atomic #(
                                       input int unsigned offset, input line_bytes_t flit,
                                       output line_bytes_t new_line);
     int unsigned written;
+    int unsigned swap;
     longint unsigned old_value;
     longint unsigned operand;
     longint unsigned result;
@@ -136,9 +137,11 @@ module tb_th_atomic #(
     written  = (opcode == REQ_ATOMIC_COMPARE) ? bytes / 2 : bytes;
     for (int i = 0; i < written; i++) if (poison[(offset+i)/8]) return 1'b0;
 
+    // The swap value is the other half of the window, above or below Addr
     if (opcode == REQ_ATOMIC_COMPARE) begin
       for (int i = 0; i < written; i++) if (old_line[offset+i] != flit[offset+i]) return 1'b0;
-      for (int i = 0; i < written; i++) new_line[offset+i] = flit[offset+written+i];
+      swap = ((offset % bytes) == 0) ? offset + written : offset - written;
+      for (int i = 0; i < written; i++) new_line[offset+i] = flit[swap+i];
       return 1'b1;
     end
 
@@ -280,7 +283,7 @@ module tb_th_atomic #(
 
     // Byte enables cover the operand, plus noise elsewhere
     req.be = line_be_t'({$urandom(), $urandom()});
-    for (int i = 0; i < bytes; i++) req.be[offset+i] = 1'b1;
+    for (int i = 0; i < bytes; i++) req.be[offset-(offset%bytes)+i] = 1'b1;
 
     if (opcode != REQ_ATOMIC_COMPARE && $urandom_range(1) == 1) begin
       value = special_value(bytes);
@@ -296,8 +299,11 @@ module tb_th_atomic #(
     req_opcode_e opcode;
     int unsigned bytes;
     opcode = req_opcode_e'(7'h40 + 7'($urandom_range(17)));
-    if (opcode == REQ_ATOMIC_COMPARE) bytes = 2 << $urandom_range(4);
-    else bytes = 1 << $urandom_range(3);
+    if (opcode == REQ_ATOMIC_COMPARE) begin
+      bytes = 2 << $urandom_range(4);
+      return make_request(opcode, bytes, (bytes / 2) * $urandom_range(128 / bytes - 1), 50);
+    end
+    bytes = 1 << $urandom_range(3);
     return make_request(opcode, bytes, bytes * $urandom_range(64 / bytes - 1), 50);
   endfunction
 
@@ -551,7 +557,7 @@ module tb_th_atomic #(
       opcode = req_opcode_e'(code);
       if (opcode == REQ_ATOMIC_COMPARE) begin
         for (int bytes = 2; bytes <= 32; bytes *= 2) begin
-          for (int offset = 0; offset < 64; offset += bytes) begin
+          for (int offset = 0; offset < 64; offset += bytes / 2) begin
             queued.push_back(make_request(opcode, bytes, offset, 100));
             queued.push_back(make_request(opcode, bytes, offset, 0));
           end
