@@ -31,8 +31,8 @@ th_slc          SLC tag banks with PLRU, partition masks, allocation, data
                 banks with SECDED and poison, in-order data command queue
 th_snoop        Snoop fan-out at one flit per cycle, forwarding snoops ahead
                 of multicast with one reserved credit, response gathering
-th_dbuf         One line buffer per tracker, eight 64-bit word lanes with a
-                rank per byte, zero fill, cancel and poison
+th_dbuf         One line buffer per tracker in masked register-file macros,
+                a rank per byte in flip-flops, zero fill, cancel and poison
 th_atomic       Operand store of 16 slots and a three-stage ALU
 th_excl         SF-based pass or fail, 64-entry non-snoopable monitor
 th_mem          64-entry downstream table, write-back pool, DMT, DWT,
@@ -140,20 +140,370 @@ the state in its data: with state I an existing SLC copy is kept unchanged
 and a newly allocated way is filled by a downstream read before it is
 written, so an allocated way never receives leftover bytes.
 
-th_dbuf holds one line per tracker in flip-flops, because the macros have no
-write mask. Every byte carries a rank, and a source writes a byte only if
-its rank is at least the stored one. The ranks, highest first, are requester
-data (zero fill and atomic results included), snooped dirty data, SLC data
-and memory data. The buffer has two write ports (rx_dat, and SLC read data or
-the atomic result) and two read ports (tx_dat, and SLC write data or the
-atomic operand). Atomic write data goes to the operand store in th_atomic,
-and InitialData is taken from the old line before the result is written.
-
 The downstream table entry, not the tracker, names every downstream
 transaction (TxnID 0x80 plus its index). It points to its tracker or
 write-back entry and is freed only after the last subordinate response
 (Comp, ReadReceipt, CompCMO, Persist) and, for DMT, the requester's CompAck,
 so a late response can never reach a reused tracker.
+
+3.1 Line buffer storage
+-----------------------
+
+th_dbuf holds one 64-byte line per tracker, 128 lines in the full build and
+32 in the reduced build. The line data sits in 1R1W register-file macros
+behind the two-port RAM wrapper ``th_ram_1r1w``, and only the merge state of
+each byte is kept in flip-flops. The ASAP7 register files (fakeregfile_128x64,
+64x64 and 32x46) have a write mask of one bit per data bit (``wmask_in`` in
+the platform LEF and liberty views), so every write is a masked write of
+exactly the bytes it wins and no word is ever read back to be merged. The
+single-port fakeram macros have no mask and are not used by th_dbuf.
+
+A macro has one write port and one read port, and the buffer has two of
+each. The data is therefore split by writer into two planes, and each plane
+is kept twice, once per read port:
+
+* The receive plane holds what write port 1 brings from rx_dat (requester
+  write data, snooped data and memory data).
+* The SLC plane holds what write port 2 brings (SLC read data and atomic
+  results).
+
+A write goes to both copies of its plane with the same mask, in the same
+cycle. Every port therefore owns its macros, and there is no bank conflict
+inside th_dbuf. The instances below ``th_dbuf`` are indexed by plane (0 for
+receive, 1 for SLC) and copy (0 for read A, 1 for read B). A row is 576 bits: the 512 data bits in lanes 0 to 7 (lane
+``w`` holds word ``w``) and, in lane 8, one poison bit per byte, which repeats
+the poison bit of the word the byte arrived in. The arrays are given in the
+following table.
+
+==============================  ======  ======  ====================  =========================
+Instance                        Writer  Reader  Full build            Reduced build
+==============================  ======  ======  ====================  =========================
+``g_plane[0].g_copy[0].u_ram``  Port 1  Read A  128 x 576, 9 of       32 x 576, 9 of
+                                                fakeregfile_128x64    fakeregfile_64x64
+``g_plane[0].g_copy[1].u_ram``  Port 1  Read B  Same                  Same
+``g_plane[1].g_copy[0].u_ram``  Port 2  Read A  Same                  Same
+``g_plane[1].g_copy[1].u_ram``  Port 2  Read B  Same                  Same
+Total                                           36 macros, 294,912    36 macros, 73,728 bits
+                                                bits, about 9,900     (32 of 64 rows used),
+                                                um2                   about 8,250 um2
+==============================  ======  ======  ====================  =========================
+
+``th_ram_1r1w`` is a new wrapper beside ``th_ram_sp``. Its ports are given in
+the following table. A read returns the row one cycle after ``i_rd_en``, and
+``o_rd_data`` holds until the next read. A read of a row that is written in
+the same cycle returns the row as it was before the write. Writes change only
+the bits whose mask bit is set.
+
+=============  ==========  ==========================================
+Port           Width       Meaning
+=============  ==========  ==========================================
+i_clk          1           Drives both the read and the write clock
+i_wr_en        1           Write the masked bits of i_wr_addr
+i_wr_addr      log2 DEPTH  Write row
+i_wr_mask      WIDTH       Bit write enables, active high
+i_wr_data      WIDTH       Write data
+i_rd_en        1           Read i_rd_addr
+i_rd_addr      log2 DEPTH  Read row
+o_rd_data      WIDTH       Row read, valid the cycle after i_rd_en
+=============  ==========  ==========================================
+
+Without ``TH_ASAP7_MACROS`` the wrapper is a behavioural array, which
+Verilator and Icarus simulate. With it, an array over 4,096 bits is tiled
+from the register file that needs the fewest macros, then the least area
+(128x64 for 128 rows, 64x64 for 32 rows, where 32x46 would need 13), as
+``th_ram_sp`` does for the fakeram macros. The pins map as rclk and wclk to
+``i_clk``, ren_in, raddr_in and rdata_out to the read side and wen_in,
+waddr_in, wdata_in and wmask_in to the write side, all active high. Black-box
+stubs ``syn/fakeregfile_128x64.v`` and ``syn/fakeregfile_64x64.v`` carry the
+LEF pin names, and ``syn/config.mk`` adds their LEF and liberty files to
+ADDITIONAL_LEFS and ADDITIONAL_LIBS. Note that the platform's own Verilog for
+these macros declares a one-port pin list that does not match the LEF, so it
+is not used.
+
+3.2 Merge state
+---------------
+
+Every byte holds a two-bit rank code in flip-flops, and every line holds three
+flags: a memory flag, a requester source and a full flag. The rank codes are
+given in the following table. A higher code wins.
+
+====  ======================================  ===============================
+Code  Byte holds                              Plane read
+====  ======================================  ===============================
+3     Requester data: write data, zero fill   Given by the requester source
+      or atomic result
+2     Snooped data                            Receive plane
+1     SLC data                                SLC plane
+0     Memory data if the memory flag is set,  Receive plane, or none
+      otherwise nothing
+====  ======================================  ===============================
+
+A byte is valid when its code is nonzero or the line's memory flag is set.
+Code 0 stands for both memory data and an empty byte, which is exact because
+memory data always arrives as a whole line, so once the flag is set no byte
+is empty. th_dbuf asserts that a memory write has every byte enable set.
+
+The requester source is one of none, receive plane (write data on port 1),
+SLC plane (an atomic result on port 2) or zero. A line takes requester bytes
+from one source only, because atomic write data goes to the operand store in
+th_atomic and a zero write carries no data flit. This is asserted. The full
+flag is set when every byte is valid and drives ``o_full``.
+
+3.3 Writes and the byte merge
+-----------------------------
+
+A source takes a byte when the byte's enable is set and the byte is either
+not valid or holds a rank no higher than the source's. A later write of equal
+rank therefore replaces an earlier one. When both write ports name the same
+line in one cycle, a byte that both would take goes to the higher rank, and
+port 1 wins a tie. Ranks are compared on arrival, so the stored line is the
+same in any arrival order.
+
+A write runs in two stages:
+
+* W0, the cycle the write is presented. The line's codes and flags are
+  selected by the line index, the take mask is formed and the new codes and
+  flags are written to the flip-flops at the end of the cycle. Data, poison
+  (spread to one bit per byte), take mask, line index and the codes and flags
+  as they stood before the write are registered.
+* W1. Both copies of the writer's plane are written at the line's row with
+  the take mask spread to bit enables. A write that takes no byte writes no
+  macro.
+
+The sources are given in the following table.
+
+=====================  ====  =========  =========================================
+Source                 Port  Rank       Action
+=====================  ====  =========  =========================================
+Requester write data   1     Requester  Takes its enabled bytes. Sets the
+                                        requester source to receive plane
+WriteDataCancel        None  None       th_dat_route presents nothing, so
+                                        snooped bytes already taken stay
+Snooped data           1     Snoop      Takes its enabled bytes
+Memory read data       1     Memory     Takes every empty or memory byte. Sets
+                                        the memory flag
+SLC read data          2     SLC        Takes every byte not held at requester
+                                        or snoop rank
+Atomic result          2     Requester  Takes the bytes of the result window.
+                                        Sets the requester source to SLC plane
+Zero fill              None  Requester  Flip-flops only: every code becomes 3
+                                        and the requester source becomes zero.
+                                        No macro is written
+=====================  ====  =========  =========================================
+
+A partial write never needs the bytes it does not write, because the mask
+leaves them untouched in the macro, and the bytes it does not win stay under
+a higher rank in the flip-flops. Poison follows its bytes in lane 8 under
+the same mask, so a byte that is later overwritten by a clean source loses
+its poison.
+
+Atomic write data never enters the buffer. It goes to the operand store in
+th_atomic, which reads the old line on read B once every lower source has
+arrived, takes InitialData from it and writes the result on port 2.
+
+3.4 Reads
+---------
+
+A read runs in three stages:
+
+* R0, the cycle the read is presented. The line index is registered.
+* R1. Both planes' copies for the port are read at the line's row. The
+  line's codes and flags are selected by the line index and turned into three
+  bits per byte (valid, SLC plane, zero), which are registered.
+* R2. Each byte is taken from the receive plane or the SLC plane, and is
+  driven as zero when it is not valid or is a zero-fill byte. A word is
+  poisoned when any valid byte of it, other than a zero-fill byte, carries
+  poison from its plane. Data, byte
+  enables and poison are valid in this cycle only.
+
+A read presented in cycle N returns every write, zero fill and clear
+presented up to cycle N-1 and none presented in cycle N, as before. In R1 the
+flip-flops already hold a write presented in cycle N, while its data lands in
+the macro only at the end of that cycle. When R1 meets a W1 of the same line,
+the read therefore uses the codes and flags that the W1 stage carries from
+before the write, and the macro returns the row from before the write. A read
+of a line that is cleared or zero-filled in the same cycle is not allowed.
+
+3.5 Ports
+---------
+
+th_dbuf takes every port in every cycle and has no back-pressure signal. The
+ports are given in the following table, where cycle N is the cycle the port
+is valid.
+
+==================================  =========  =================================================
+Port                                Direction  Timing
+==================================  =========  =================================================
+i_clear_valid, i_clear_trk          In         Empties the line. o_full and reads presented
+                                               from N+1 see it. Never meets a write or zero
+                                               fill of the same line
+i_zero_valid, i_zero_trk            In         Zero fill. o_full is high and reads presented
+                                               from N+1 see it. Never meets a write to the
+                                               same line
+i_wr1_valid, i_wr1                  In         Port 1 write (``dbuf_wr_t``). Reads presented
+                                               from N+1 and o_full from N+1 see it
+i_wr2_valid, i_wr2                  In         Port 2 write, same timing
+i_rda_valid, i_rda_trk              In         Read A (tx_dat)
+o_rda_data, o_rda_be, o_rda_poison  Out        Line, bytes valid since the clear (zero where
+                                               not valid) and word poison, valid in cycle N+2
+                                               of the read and not held
+i_rdb_valid, i_rdb_trk              In         Read B (SLC write data, atomic old line)
+o_rdb_data, o_rdb_be, o_rdb_poison  Out        As read A
+o_full                              Out        Per line, every byte valid. Registered
+i_alloc                             In         Per line, the line is allocated in this
+                                               cycle. Used by assertions only
+==================================  =========  =================================================
+
+The read latency rises from one cycle to two, and every other port keeps its
+timing. The units that read the buffer, and th_home, change as given in the
+following table. th_tracker, th_trk_table, th_dat_route and th_mem do not
+change.
+
+============  ====================================================================
+Unit          Change
+============  ====================================================================
+th_dat_tx     A granted flit passes a header stage before the payload stage, so
+              the payload stage meets the read data two cycles after the grant.
+              A grant needs a credit beyond the flits in both stages. The
+              write-back pool read is issued from the header stage, so its data
+              arrives with the line buffer data. o_sent moves one cycle later
+th_slc_data   A stage is added between the write issue and the encode stage. A
+              read now waits for every earlier write to its bank in the three
+              stages that lead to the RAM, and o_wr_done moves one cycle later
+th_atomic     The old line arrives two cycles after the read is granted. The
+              execute head and slot travel through one more register to meet it,
+              and the outstanding count covers the extra stage
+th_home       Builds i_alloc from the request and internal allocations of
+              th_ingress. Adds the atomic wait guard of section 3.6
+============  ====================================================================
+
+3.6 Port sharing
+----------------
+
+Inside th_dbuf no port waits. th_home shares the ports as follows:
+
+* Port 1 carries the rx_dat head flit, from a cluster through th_dat_route
+  or from a subordinate through th_mem. One flit is presented per cycle, so
+  the two never meet.
+* Port 2 carries SLC read data, which cannot be stalled, ahead of the atomic
+  result, which waits in th_atomic's result FIFO.
+* Read B serves the SLC write ahead of the atomic old-line read, which holds
+  its request.
+
+An atomic request that has waited 4 cycles for port 2 or read B sets the
+guard in th_home. While it is set, th_home drives the P0 data block to the
+tracker and the scheduler's data command ready low, so no new SLC data
+command enters th_slc_data. The queue then holds at most 8 commands, each
+issues within 3 cycles of reaching its head, and the last read reaches port
+2 two cycles later, so an atomic waits at most 4 + 24 + 2 = 30 cycles.
+th_home asserts that no atomic request waits more than 32 cycles.
+
+3.7 Clear and allocation
+------------------------
+
+The tracker clears a line when it releases the tracker, by the clear port.
+A clear resets the line's codes and flags in the flip-flops and writes no
+macro, because bytes left in the macros are never selected while their codes
+are 0 and the memory flag is clear. A W1 write still in flight for the line
+lands harmlessly. A line is therefore empty before its tracker is allocated
+again. th_dbuf asserts that a line named by ``i_alloc`` has every code 0, no
+memory flag and no requester source, or is cleared in the same cycle. An assertion-only allocated bit per line also checks that every
+write and zero fill names an allocated line.
+
+3.8 Cost
+--------
+
+The estimate for the reduced build is given in the following table. The
+per-unit limit for th_dbuf in make synth is 50,000 cells.
+
+=================================  ======  ======
+Part                               Flops   Cells
+=================================  ======  ======
+Rank codes, 32 x 64 x 2, update    4,096   16,400
+Line flags                         128     500
+Write-side state select, 2 ports           8,200
+Take masks and new codes                   1,200
+W1 registers and macro drive       1,444   2,050
+Read-side state select, 2 ports            8,200
+R0 to R2 registers and bypass      412     950
+Byte select and poison, 2 ports            2,300
+Total                              6,080   39,800
+=================================  ======  ======
+
+The 36 macros are counted apart. The full build holds 16,384 rank flops and
+selects among 128 lines, and it is timed in make synth but has no cell limit.
+
+3.9 Worked examples
+-------------------
+
+The SLC read hit is given in the following table, where cycle 0 is the cycle
+the request flit is valid on rx_req. The same flow with one line per cycle
+behind it keeps every stage busy, because each stage holds one line and every
+port owns its macros.
+
+=======  ================================================================
+Cycle    Step
+=======  ================================================================
+0 to 6   Receive buffer, decode and allocation, P0 to P3, data bank read
+         and SECDED, as in section 6
+7        SLC data on port 2, W0. Codes become 1, the line is full
+8        W1, both SLC plane copies written. th_dat_tx grants CompData and
+         presents read A (R0)
+9        R1, macro read of row k in both planes' A copies
+10       R2, bytes selected, flit formed in the payload stage
+11       CompData valid on tx_dat (target 14)
+=======  ================================================================
+
+A WriteUniquePtl on tracker k with SnpRespDataPtl from the owner is given in
+the following table. R writes bytes 16 to 47 and the owner returns dirty
+bytes 0 to 31. The line is written down as WriteNoSnpPtl because o_full
+stays low. Cycle a is the cycle R's data is on port 1, and cycle d is the
+cycle th_dat_tx grants the write data flit to S.
+
+=====  ================================================================
+Cycle  Step
+=====  ================================================================
+a      NonCopyBackWrData on port 1, W0. Bytes 16 to 47 are empty and
+       taken at code 3. Requester source becomes receive plane
+a+1    W1 writes the receive plane at row k with mask bytes 16 to 47.
+       SnpRespDataPtl on port 1, W0. Bytes 0 to 15 are taken at code 2.
+       Bytes 16 to 31 hold code 3 and are not taken
+a+2    W1 writes the receive plane at row k with mask bytes 0 to 15.
+       A flit for another tracker can be on port 1 in W0
+d      th_dat_tx grants the flit and presents read A (R0)
+d+1    R1. Bytes 0 to 47 select the receive plane, bytes 48 to 63 are
+       not valid. Another line can be in R0
+d+2    R2. Data holds snooped bytes 0 to 15 and R's bytes 16 to 47,
+       byte enables 0 to 47
+d+3    Data flit valid on tx_dat
+=====  ================================================================
+
+In the other order the snoop takes bytes 0 to 31 at code 2, and R's flit
+then takes bytes 16 to 47 because code 3 beats code 2, so the mask writes
+R's bytes over the snooped ones and the line is the same. If R sends
+WriteDataCancel, nothing is written and the line holds the snooped bytes 0
+to 31. An SLC copy on port 2 in any of these cycles takes only the bytes
+still at code 0, in its own plane.
+
+3.10 Assertions
+---------------
+
+The assertions of th_dbuf and its wrapper are given in the following table.
+
+=========================  =====================================================
+Assertion                  Checks
+=========================  =====================================================
+a_clear_alone              A clear never meets a write or zero fill of its line
+a_zero_alone               A zero fill never meets a write to its line
+a_memory_whole_line        A memory write has every byte enable set
+a_one_requester_source     Requester bytes come from one source per line
+a_read_not_cleared         No read meets a clear or zero fill of its line
+a_alloc_empty              An allocated line holds no valid byte
+a_write_allocated          Writes and zero fills name allocated lines
+a_index_range              Line indices stay below NUM_TRACKERS
+a_addr_range               ``th_ram_1r1w`` addresses stay below DEPTH
+c_read_meets_write         Cover: R1 meets W1 of the same line
+=========================  =====================================================
 
 4. Storage
 ==========
@@ -252,10 +602,12 @@ Cycle    SLC read hit                        DCT forwarding snoop
 2 to 5   P0 to P3                            P0 to P3, snoop handed to
                                              th_snoop's priority slot
 6        Data bank read, SECDED correction   Snoop flit formed and registered
-7        Line buffer write                   Snoop flit valid (target 8)
-8 to 10  Line buffer read, tx_dat
-         arbitration, flit valid (target
-         14)
+7        Line buffer rank merge (W0)         Snoop flit valid (target 8)
+8        Line buffer macro write (W1),
+         tx_dat grant, read presented
+9        Line buffer macro read
+10       Byte select, tx_dat payload stage
+11       Flit valid (target 14)
 =======  ==================================  =================================
 
 Throughput is one pass per cycle. Each pass needs at most one tag read and
@@ -269,8 +621,9 @@ write-back entry lives about 20 cycles, so 32 entries carry more than one
 dirty victim per cycle.
 
 The widest logic per stage is a 128-entry 42-bit CAM compare, a 76-bit SECDED
-syndrome beside a 30-bit tag compare, a 128-way round-robin pick or a 64-bit
-add. The atomic ALU takes three stages, and AtomicCompare at 32 bytes
+syndrome beside a 30-bit tag compare, a 128-way round-robin pick, a 64-bit
+add, or the line buffer's select of 132 bits of merge state from 128 lines
+followed by a two-bit rank compare. The atomic ALU takes three stages, and AtomicCompare at 32 bytes
 compares 16 bytes.
 
 7. Configuration
@@ -327,7 +680,8 @@ th_snoop        Snoop command from P3, tx_snp link, gathered result per
                 tracker
 th_mem          Downstream commands, write-back pool, tx_req link,
                 subordinate responses and data, events per tracker
-th_dbuf         Clear, zero fill, two write ports and two read ports
+th_dbuf         Clear, zero fill, two write ports, two read ports, full flags
+                and the allocation notice for assertions
 th_atomic       Slot allocation, operand data, execute, line buffer access
 th_excl         P1 lookup, P2 pass or fail, P3 monitor update
 th_regs         APB4, configuration, maintenance command, errors, counters
