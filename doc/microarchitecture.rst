@@ -401,14 +401,15 @@ th_home asserts that no atomic request waits more than 32 cycles.
 3.7 Clear and allocation
 ------------------------
 
-The tracker clears a line when it releases the tracker, by the clear port.
-A clear resets the line's codes and flags in the flip-flops and writes no
-macro, because bytes left in the macros are never selected while their codes
-are 0 and the memory flag is clear. A W1 write still in flight for the line
-lands harmlessly. A line is therefore empty before its tracker is allocated
-again. th_dbuf asserts that a line named by ``i_alloc`` has every code 0, no
-memory flag and no requester source, or is cleared in the same cycle. An assertion-only allocated bit per line also checks that every
-write and zero fill names an allocated line.
+The tracker clears a line when it releases the tracker, by the clear port. A
+clear resets the line's codes and flags in the flip-flops and writes no macro,
+because bytes left in the macros are never selected while their codes are 0
+and the memory flag is clear. A W1 write still in flight for the line lands
+harmlessly. A line is therefore empty before its tracker is allocated again.
+th_dbuf asserts that a line named by ``i_alloc`` has every code 0, no memory
+flag and no requester source, or is cleared in the same cycle. An
+assertion-only allocated bit per line also checks that every write and zero
+fill names an allocated line.
 
 3.8 Cost
 --------
