@@ -170,10 +170,10 @@ is kept twice, once per read port:
 A write goes to both copies of its plane with the same mask, in the same
 cycle. Every port therefore owns its macros, and there is no bank conflict
 inside th_dbuf. The instances below ``th_dbuf`` are indexed by plane (0 for
-receive, 1 for SLC) and copy (0 for read A, 1 for read B). A row is 576 bits: the 512 data bits in lanes 0 to 7 (lane
-``w`` holds word ``w``) and, in lane 8, one poison bit per byte, which repeats
-the poison bit of the word the byte arrived in. The arrays are given in the
-following table.
+receive, 1 for SLC) and copy (0 for read A, 1 for read B). A row is 576 bits:
+the 512 data bits in lanes 0 to 7 (lane ``w`` holds word ``w``) and, in lane
+8, one poison bit per byte, which repeats the poison bit of the word the byte
+arrived in. The arrays are given in the following table.
 
 ==============================  ======  ======  ====================  =========================
 Instance                        Writer  Reader  Full build            Reduced build
@@ -313,8 +313,8 @@ A read runs in three stages:
 * R2. Each byte is taken from the receive plane or the SLC plane, and is
   driven as zero when it is not valid or is a zero-fill byte. A word is
   poisoned when any valid byte of it, other than a zero-fill byte, carries
-  poison from its plane. Data, byte
-  enables and poison are valid in this cycle only.
+  poison from its plane. Data, byte enables and poison are valid in this
+  cycle only.
 
 A read presented in cycle N returns every write, zero fill and clear
 presented up to cycle N-1 and none presented in cycle N, as before. In R1 the
