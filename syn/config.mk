@@ -36,7 +36,7 @@ export VERILOG_TOP_PARAMS = SLICE_ID          0 \
 # Macros
 # -----------------------------------------------------------------------------
 
-SYN_MACRO_STUBS := $(sort $(wildcard $(SYN_DIR)/fakeram*.v))
+SYN_MACRO_STUBS := $(sort $(wildcard $(SYN_DIR)/fake*.v))
 SYN_MACROS      := $(basename $(notdir $(SYN_MACRO_STUBS)))
 
 export ADDITIONAL_LEFS = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)

@@ -23,7 +23,7 @@ set cell_libs [list \
   $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
 set flop_lib $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
-set stubs      [lsort [glob $syn_dir/fakeram*.v]]
+set stubs      [lsort [glob $syn_dir/fake*.v]]
 set macros     {}
 set macro_libs {}
 foreach stub $stubs {
