@@ -8,7 +8,7 @@ FULL_TOP    := th_home
 REDUCED_TOP := th_home_reduced
 export TMPDIR := /tmp
 
-.PHONY: ci lint lint-verilator lint-slang test elab mutants mutants-all acceptance model synth clean
+.PHONY: ci lint lint-verilator lint-slang test elab mutants mutants-all acceptance perf model synth clean
 
 ci: lint test elab mutants
 
@@ -48,6 +48,23 @@ acceptance:
 	grep -q '^PASS' $(ACCEPT_DIR)/hot.log
 	$(ACCEPT_DIR)/top_reduced/sim $(ACCEPT_ARGS) +verilator+seed+17 +TEST=random_wide | tee $(ACCEPT_DIR)/wide.log
 	grep -q '^PASS' $(ACCEPT_DIR)/wide.log
+
+# -----------------------------------------------------------------------------
+# Performance report: the specification's workloads on the full build (outside CI)
+# -----------------------------------------------------------------------------
+
+PERF_DIR := $(CURDIR)/$(BUILD)/perf
+
+perf:
+	BUILD_DIR=$(PERF_DIR) dv/run_tests.sh --build-top full
+	test -x $(PERF_DIR)/top_full/sim
+	grep -v '^\s*\(#\|$$\)' dv/tests/cases/perf_tests.txt | while read -r name seed args; do \
+	  $(PERF_DIR)/top_full/sim +verilator+rand+reset+2 +verilator+seed+$$seed +TEST=$$name $$args \
+	    >$(PERF_DIR)/$$name.log 2>&1; \
+	  grep -q '^PASS' $(PERF_DIR)/$$name.log || echo "FAIL $$name (see $(PERF_DIR)/$$name.log)"; \
+	done
+	@printf '%-44s | %-22s | %-24s | %s\n' Figure Target Measured Result
+	@grep -h '^PERF' $(PERF_DIR)/*.log | sed 's/^PERF //'
 
 # -----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net

@@ -568,6 +568,7 @@
   task automatic test_model_wb_waiter();
     bit reached;
     wait_first_credit();
+    u_check.start_sf_random_check();
     model_wb_waiters(46, 1, 4, reached);
     if (!reached) case_fail("the miss did not arrive while X was in the write-back pool");
     finish();
@@ -578,6 +579,7 @@
     bit reached;
     int count;
     wait_first_credit();
+    u_check.start_sf_random_check();
     count = 0;
     for (int round = 0; round < 6; round++) begin
       model_wb_waiters(90 + 2 * round, 1 + (round % 3), 2 + round, reached);
@@ -742,6 +744,146 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Copy-backs of every kind under set conflicts
+  // ---------------------------------------------------------------------------
+
+  // Clusters write back, write clean, write evict and evict lines of a few
+  // SF sets with more lines than ways, and of one SLC set from other SF sets,
+  // while the SF superset is checked at random cycles.
+  longint     copy_back_left;
+  line_addr_t copy_back_pool[$];
+
+  function automatic void copy_back_issue(int c);
+    line_addr_t addr;
+    cstate_e    s;
+    int         roll;
+    if (u_cluster.cmd_q[c].size() != 0 || u_cluster.active_txns[c] >= 4) return;
+    addr = copy_back_pool[$urandom_range(copy_back_pool.size() - 1, 0)];
+    if (u_cluster.line_busy(c, addr)) return;
+    s    = u_cluster.peek_state(c, addr);
+    roll = $urandom_range(99, 0);
+    case (s)
+      CS_I: begin
+        if (roll < 60) u_cluster.push_cmd(c, cmd(CMD_READ_SHARED, addr));
+        else if (roll < 90) u_cluster.push_cmd(c, cmd(CMD_READ_UNIQUE, addr));
+        else u_cluster.push_cmd(c, cmd(CMD_WRITE_UNIQUE_FULL, addr));
+      end
+      CS_UC: begin
+        if (roll < 35) u_cluster.push_cmd(c, cmd(CMD_STORE, addr));
+        else if (roll < 60) u_cluster.push_cmd(c, cmd(CMD_WRITE_EVICT_FULL, addr));
+        else if (roll < 85) u_cluster.run_cmd(c, request_command(REQ_WRITE_EVICT_OR_EVICT, addr));
+        else u_cluster.push_cmd(c, cmd(CMD_EVICT, addr));
+      end
+      CS_SC: begin
+        if (roll < 40) u_cluster.push_cmd(c, cmd(CMD_WRITE_EVICT_FULL, addr));
+        else if (roll < 70) u_cluster.run_cmd(c, request_command(REQ_WRITE_EVICT_OR_EVICT, addr));
+        else u_cluster.push_cmd(c, cmd(CMD_READ_UNIQUE, addr));
+      end
+      default: begin
+        if (roll < 40) u_cluster.push_cmd(c, cmd(CMD_WRITE_BACK_FULL, addr));
+        else if (roll < 75) u_cluster.run_cmd(c, request_command(REQ_WRITE_CLEAN_FULL, addr));
+        else if (s == CS_UD) u_cluster.push_cmd(c, cmd(CMD_STORE, addr));
+        else u_cluster.push_cmd(c, cmd(CMD_WRITE_BACK_FULL, addr));
+      end
+    endcase
+    if (copy_back_left > 0) copy_back_left--;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && copy_back_left > 0) for (int c = 0; c < num_clusters; c++) copy_back_issue(c);
+  end
+
+  task automatic test_copy_back_conflicts();
+    longint requests;
+    if (!$value$plusargs("REQUESTS=%d", requests)) requests = 3000;
+    for (int set = 0; set < 3; set++)
+    for (int t = 0; t < sf_ways + 8; t++) copy_back_pool.push_back(sf_line(60 + set, 1 + t));
+    for (int t = 0; t < slc_ways_of() + 8; t++) copy_back_pool.push_back(slc_only_line(60, 1 + t));
+    wait_first_credit();
+    u_check.start_sf_random_check();
+    copy_back_left = requests;
+    while (copy_back_left > 0) @(posedge clk);
+    wait_quiet(100000);
+    u_check.check_sf_superset();
+    u_check.check_memory_image();
+    $display("%s: %0d random-cycle SF checks, %0d excused, WriteCleanFull %0d WriteEvictOrEvict %0d",
+             test_name, u_check.sf_random_checks, u_check.sf_random_excused,
+             u_cluster.opcode_sent[int'(REQ_WRITE_CLEAN_FULL)],
+             u_cluster.opcode_sent[int'(REQ_WRITE_EVICT_OR_EVICT)]);
+    if (u_check.sf_random_checks == 0) case_fail("no random-cycle SF check ran");
+    if (u_cluster.opcode_sent[int'(REQ_WRITE_CLEAN_FULL)] == 0 ||
+        u_cluster.opcode_sent[int'(REQ_WRITE_EVICT_OR_EVICT)] == 0 ||
+        u_cluster.opcode_sent[int'(REQ_WRITE_EVICT_FULL)] == 0 ||
+        u_cluster.opcode_sent[int'(REQ_WRITE_BACK_FULL)] == 0)
+      case_fail("a copy-back kind was never sent");
+    read_back_all();
+    finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Write answered with an error, then tracker reuse
+  // ---------------------------------------------------------------------------
+
+  // Each round sends writes whose bytes must never land: a WriteUniqueFull
+  // with Size 32 (malformed, so the error responder takes and drops its data)
+  // and write-data requests that the slice answers with an error or performs
+  // on a line that is never read. Then more flows than there are trackers
+  // run on other lines, every read checked by the model.
+  task automatic test_err_write_reuse();
+    line_t     poison_bytes;
+    int        answers;
+    req_flit_t r;
+    wait_first_credit();
+    for (int w = 0; w < int'(LINE_BITS) / 32; w++) poison_bytes[w*32+:32] = 32'hEEEE_EEEE;
+    for (int round = 0; round < 3; round++) begin
+      line_addr_t dump;
+      dump    = BASE + 42'h7F00 + line_addr_t'(round);
+      answers = u_cluster.raw_answers.size();
+
+      r              = '0;
+      r.opcode       = REQ_WRITE_UNIQUE_FULL;
+      r.size         = SIZE_32;
+      r.addr         = {dump, 6'b0};
+      r.allow_retry  = 1'b1;
+      r.snp_attr     = 1'b1;
+      if (u_cluster.send_raw(round, r, poison_bytes, '1) < 0) case_fail("no free TxnID");
+      r.opcode = REQ_WRITE_UNIQUE_FULL_STASH;
+      r.size   = SIZE_64;
+      if (u_cluster.send_raw(round + 4, r, poison_bytes, '1) < 0) case_fail("no free TxnID");
+      r.opcode = REQ_ATOMIC_STORE_ADD;
+      r.size   = SIZE_8;
+      if (u_cluster.send_raw(round + 8, r, poison_bytes, '1) < 0) case_fail("no free TxnID");
+      wait_quiet(20000);
+
+      for (int i = answers; i < u_cluster.raw_answers.size(); i++)
+      $display("%s: round %0d cluster %0d answer opcode %0h RespErr %0d DBID %0h", test_name, round,
+               u_cluster.raw_answers[i].cluster, u_cluster.raw_answers[i].opcode,
+               u_cluster.raw_answers[i].resp_err, u_cluster.raw_answers[i].dbid);
+      for (int i = answers; i < u_cluster.raw_answers.size(); i++)
+      if (u_cluster.raw_answers[i].cluster == round && !u_cluster.raw_answers[i].is_data &&
+          !(u_cluster.raw_answers[i].opcode == 5'(RSP_COMP_DBID_RESP) &&
+            u_cluster.raw_answers[i].resp_err == RESP_ERR_NDERR &&
+            u_cluster.raw_answers[i].dbid == ERR_DBID))
+        case_fail("malformed write not answered with CompDBIDResp NDERR DBID 0xFF");
+
+      // more flows than trackers, reads and partial writes, all checked
+      for (int i = 0; i < 2 * int'(NUM_TRACKERS); i++) begin
+        line_addr_t x;
+        x = BASE + 42'h7000 + line_addr_t'(round * 256 + (i % 48));
+        if (i % 5 == 4) u_cluster.run_cmd(12 + (i % 16), request_command(REQ_WRITE_UNIQUE_PTL, x));
+        else run(12 + (i % 16), CMD_READ_SHARED, x);
+        if (i % 16 == 15) wait_quiet(20000);
+      end
+      wait_quiet(20000);
+      for (int i = 0; i < 48; i++)
+      run(28 + (i % 4), CMD_READ_SHARED, BASE + 42'h7000 + line_addr_t'(round * 256 + i));
+      wait_quiet(20000);
+    end
+    if (reads_checked < 3 * int'(NUM_TRACKERS)) case_fail($sformatf("%0d reads checked", reads_checked));
+    finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatcher
   // ---------------------------------------------------------------------------
 
@@ -764,6 +906,10 @@
       "r18_chain_full_set":    test_r18_chain_full_set();
       "r19_dirty_into_clean":  test_r19_dirty_into_clean();
       "wb_way_record":         test_wb_way_record();
-      default:                 found = 1'b0;
+      "copy_back_conflicts":   test_copy_back_conflicts();
+      "err_write_reuse":       test_err_write_reuse();
+      default:                 run_perf_test(name, found);
     endcase
   endtask
+
+`include "th_tests_perf.svh"
