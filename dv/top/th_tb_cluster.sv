@@ -1879,7 +1879,7 @@ module th_tb_cluster
                                  feature_data_sent_at[c][idx]);
       requester_done(addr, 1'b0);
       order_write(id, txn[c][idx].t_comp);
-      monitor_write(addr, 1'b1, req.lpid);
+      monitor_write(addr, 1'b0, req.lpid);
       excl_passed++;
     end else begin
       excl_failed++;
@@ -2017,6 +2017,7 @@ module th_tb_cluster
         local_store(c, txn[c][idx].addr);
         excl_passed++;
       end else begin
+        if (f.resp != RESP_I) fail(c, $sformatf("failing CleanUnique Comp Resp %0d", f.resp));
         excl_failed++;
       end
       requester_done(txn[c][idx].addr, 1'b0);
@@ -2068,20 +2069,20 @@ module th_tb_cluster
       return 1'b0;
     end
 
-    // MakeReadUnique with Excl: a pass runs the unique read and a fail runs
-    // as ReadShared. Data forwarded by a cluster or sent by a subordinate
-    // carries no EXOK, so its grant decides.
+    // MakeReadUnique with Excl: a pass runs the unique read without DCT or
+    // DMT and answers EXOK from the slice, and a fail runs as ReadShared.
     if (req.opcode == REQ_MAKE_READ_UNIQUE) begin
       s      = line_state(c, txn[c][idx].addr);
       passes = s != CS_I;
-      if (f.src_id == HOME) begin
-        if (f.resp_err != exclusive_resp(passes))
-          fail(c, $sformatf("exclusive MakeReadUnique holding %s answered RespErr %0d",
-                            cs_name(s), f.resp_err));
-      end else if (f.resp_err != RESP_ERR_OK) begin
+      if (passes && f.src_id != HOME)
+        fail(c, $sformatf("passing exclusive MakeReadUnique got its data from node %0d",
+                          f.src_id));
+      if (f.src_id == HOME && f.resp_err != exclusive_resp(passes))
+        fail(c, $sformatf("exclusive MakeReadUnique holding %s answered RespErr %0d", cs_name(s),
+                          f.resp_err));
+      if (f.src_id != HOME && f.resp_err != RESP_ERR_OK)
         fail(c, $sformatf("MakeReadUnique data from node %0d with RespErr %0d", f.src_id,
                           f.resp_err));
-      end
       if (passes) begin
         excl_passed++;
         excl_store_due[c][txn[c][idx].addr] = 1'b1;
