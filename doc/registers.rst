@@ -21,6 +21,11 @@ read as zero and ignore writes.
 
 All registers are reset by ``i_rst_n``. The configuration fields drive the
 slice directly, so a new value takes effect on the cycle after the write.
+Every signal that the register block takes from the rest of the slice (error
+reports, counted events, the maintenance handshake and the end of tag
+initialization) is registered on entry, so each acts one cycle after its unit
+reports it. The cycle counts in sections 5 to 8 start from that registered
+report.
 
 2. Register Map
 ===============
@@ -61,7 +66,7 @@ The registers are listed in the following table.
      - Trackers reserved per QoS class
    * - 0x034
      - RETRY_AGE
-     - 0x00000200
+     - 0x00000258
      - Retry age limit in cycles
    * - 0x038
      - DDR_INTERLEAVE
@@ -533,18 +538,20 @@ replaces its value, and events in the cycle of that write are not counted.
 7. Interrupt
 ============
 
-An IRQ_STATUS bit is set in the cycle after an event of its kind, from any
-source, and stays set until software clears it. A W1C and a new event in the
-same cycle leave the bit set. ``o_irq`` is a register that holds the OR of
-IRQ_STATUS AND IRQ_ENABLE from the previous cycle, so it rises two cycles
-after the event, or one cycle after the enable is written.
+An IRQ_STATUS bit is set in the cycle after the registered report of an event
+of its kind, from any source, and stays set until software clears it. A W1C
+and a new event in the same cycle leave the bit set. ``o_irq`` is a register
+that holds the OR of IRQ_STATUS AND IRQ_ENABLE from the previous cycle, so it
+rises three cycles after the unit reports the event, or one cycle after the
+enable is written.
 
 8. Event Counters
 =================
 
-PERFn adds one in every cycle in which event ``n`` is reported and wraps at
-2\ :sup:`32`. A write replaces the count, and an event in the cycle of the
-write is not counted. The events are given in the following table.
+PERFn adds one in every cycle in which the registered report of event ``n``
+is present and wraps at 2\ :sup:`32`. A write replaces the count, and an
+event whose registered report falls in the cycle of the write is not
+counted. The events are given in the following table.
 
 .. list-table::
    :header-rows: 1

@@ -135,6 +135,34 @@ module th_regs
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Inputs from the core
+  // ---------------------------------------------------------------------------
+
+  // Every input from the core is registered here, so no path from another
+  // unit goes on into the log, counter or maintenance logic in its own cycle.
+  err_evt_t [NUM_ERR_SRC-1:0] err_r;
+  logic     [    NUM_CNT-1:0] cnt_r;
+  logic                       init_done_r;
+  logic                       maint_taken_r;
+  logic                       maint_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_r         <= '0;
+      cnt_r         <= '0;
+      init_done_r   <= 1'b0;
+      maint_taken_r <= 1'b0;
+      maint_done_r  <= 1'b0;
+    end else begin
+      err_r         <= i_err;
+      cnt_r         <= i_cnt;
+      init_done_r   <= i_init_done;
+      maint_taken_r <= i_maint_ready;
+      maint_done_r  <= i_maint_done;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // APB decode
   // ---------------------------------------------------------------------------
 
@@ -302,8 +330,8 @@ module th_regs
     bad_command       = (merged[MAINT_OP_LSB+:2] == 2'd3) ||
         (32'(merged[MAINT_SET_LSB+:SET_W]) >= SLC_SETS);
 
-    if (o_maint_valid && i_maint_ready) maint_pending_nxt = 1'b0;
-    if (i_maint_done) maint_busy_nxt = 1'b0;
+    if (maint_taken_r) maint_pending_nxt = 1'b0;
+    if (maint_done_r) maint_busy_nxt = 1'b0;
 
     if (write_to(ADDR_MAINT)) begin
       if (i_pstrb[0] && i_pwdata[MAINT_ERR_BIT]) maint_err_nxt = 1'b0;
@@ -343,8 +371,9 @@ module th_regs
     end
   end
 
-  // A command written during the tag sweep is held until the sweep ends.
-  assign o_maint_valid = maint_pending_r && i_init_done;
+  // A command written during the tag sweep is held until the sweep ends. The
+  // command drops in the cycle after P0 takes it, while pending clears.
+  assign o_maint_valid = maint_pending_r && init_done_r && !maint_taken_r;
   assign o_maint_op    = maint_op_r;
   assign o_maint_set   = maint_set_r;
   assign o_maint_way   = maint_way_r;
@@ -383,10 +412,10 @@ module th_regs
     err_events   = '0;
     first_source = '0;
     for (int s = NUM_ERR_SRC - 1; s >= 0; s--) begin
-      err_event[s]   = i_err[s].valid;
-      ce_event[s]    = i_err[s].valid && is_ce(i_err[s].code);
-      ue_event[s]    = i_err[s].valid && is_ue(i_err[s].code);
-      other_event[s] = i_err[s].valid && !ce_event[s] && !ue_event[s];
+      err_event[s]   = err_r[s].valid;
+      ce_event[s]    = err_r[s].valid && is_ce(err_r[s].code);
+      ue_event[s]    = err_r[s].valid && is_ue(err_r[s].code);
+      other_event[s] = err_r[s].valid && !ce_event[s] && !ue_event[s];
       ce_events      = ce_events + EVT_COUNT_W'(ce_event[s]);
       ue_events      = ue_events + EVT_COUNT_W'(ue_event[s]);
       err_events     = err_events + EVT_COUNT_W'(err_event[s]);
@@ -434,10 +463,10 @@ module th_regs
       ce_count_r     <= ce_count_nxt;
       ue_count_r     <= ue_count_nxt;
       if (err_capture) begin
-        err_code_r   <= i_err[first_source].code;
+        err_code_r   <= err_r[first_source].code;
         err_source_r <= first_source;
-        err_addr_r   <= i_err[first_source].addr;
-        err_node_r   <= i_err[first_source].src_id;
+        err_addr_r   <= err_r[first_source].addr;
+        err_node_r   <= err_r[first_source].src_id;
       end
     end
   end
@@ -458,7 +487,7 @@ module th_regs
     irq_set[IRQ_CE]    = |ce_event;
     irq_set[IRQ_UE]    = |ue_event;
     irq_set[IRQ_OTHER] = |other_event;
-    irq_set[IRQ_MAINT] = i_maint_done;
+    irq_set[IRQ_MAINT] = maint_done_r;
 
     irq_enable_nxt     = irq_enable_r;
     irq_status_nxt     = irq_status_r;
@@ -491,7 +520,7 @@ module th_regs
 
   always_comb begin
     for (int c = 0; c < NUM_CNT; c++) begin
-      perf_nxt[c] = perf_r[c] + 32'(i_cnt[c]);
+      perf_nxt[c] = perf_r[c] + 32'(cnt_r[c]);
       if (write_to(ADDR_PERF0 + 12'(4 * c))) perf_nxt[c] = merged;
     end
   end
@@ -592,13 +621,17 @@ module th_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_pending_r |-> maint_busy_r)
   else $error("th_regs: maintenance pending without busy");
 
+  a_maint_ready_when_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_maint_ready |-> o_maint_valid)
+  else $error("th_regs: maintenance taken while not presented");
+
   a_maint_done_after_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_maint_done |-> (maint_busy_r && !maint_pending_r))
+      maint_done_r |-> (maint_busy_r && !maint_pending_r))
   else $error("th_regs: maintenance done without a command taken");
 
   a_maint_waits_for_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_valid |-> i_init_done)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_valid |-> init_done_r)
   else $error("th_regs: maintenance presented during initialization");
 
   a_err_code_known :

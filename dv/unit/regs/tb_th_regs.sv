@@ -405,10 +405,15 @@ module tb_th_regs #(
     end
   end
 
+  // Events are registered on the way in, so a counter adds what was
+  // reported in the cycle before.
+  logic [NUM_CNT-1:0] cnt_held = '0;
+
   initial begin
     forever begin
       @(posedge clk);
-      if (rst_n) for (int c = 0; c < NUM_CNT; c++) perf_model[c] += 32'(cnt[c]);
+      if (rst_n) for (int c = 0; c < NUM_CNT; c++) perf_model[c] += 32'(cnt_held[c]);
+      cnt_held = rst_n ? cnt : '0;
     end
   end
 
@@ -597,7 +602,7 @@ module tb_th_regs #(
     cnt_enable = 1'b1;
     repeat (500) @(negedge clk);
     cnt_enable = 1'b0;
-    @(negedge clk);
+    repeat (2) @(negedge clk);
     check_perf("counting");
 
     // Wrap, then write zero to clear
@@ -606,7 +611,7 @@ module tb_th_regs #(
     cnt_enable = 1'b1;
     repeat (20) @(negedge clk);
     cnt_enable = 1'b0;
-    @(negedge clk);
+    repeat (2) @(negedge clk);
     check_perf("wrap");
     for (int c = 0; c < NUM_CNT; c++) begin
       write_reg(PERF0 + 12'(4 * c), 32'h0);
@@ -763,7 +768,7 @@ module tb_th_regs #(
     @(negedge clk);
     if (irq !== 1'b0) $fatal(1, "tb_th_regs: interrupt stuck after W1C");
 
-    // Each class sets its own bit; the line follows two edges after the event
+    // Each class sets its own bit; the line follows three edges after the event
     write_reg(IRQ_ENABLE, 32'hF);
     model[IRQ_ENABLE] = 32'hF;
     for (int kind = 0; kind < 3; kind++) begin
@@ -776,7 +781,9 @@ module tb_th_regs #(
       err = '0;
       if (irq !== 1'b0) $fatal(1, "tb_th_regs: interrupt one edge after the event");
       @(negedge clk);
-      if (irq !== 1'b1) $fatal(1, "tb_th_regs: interrupt missing two edges after the event");
+      if (irq !== 1'b0) $fatal(1, "tb_th_regs: interrupt two edges after the event");
+      @(negedge clk);
+      if (irq !== 1'b1) $fatal(1, "tb_th_regs: interrupt missing three edges after the event");
       expect_reg(IRQ_STATUS, 32'(1 << kind), "class bit");
       write_reg(IRQ_STATUS, 32'hF);
       irq_status_model = '0;
