@@ -524,7 +524,7 @@ receive buffer.
 1. Source. A request whose SrcID is not a cluster (0 to 31) is refused.
 2. Form. A request whose opcode is not in table 2.2, or whose Size or Addr
    breaks its row, is malformed.
-3. Tracker. A good request gets a tracker, or RetryAck (section 4.17).
+3. Tracker. A good request gets a tracker, or RetryAck (section 4.13).
 
 Refused and malformed requests never take a tracker, are never retried and
 never change any cache, SF or SLC state. They are answered by the error
@@ -830,7 +830,7 @@ Step  From    To        Message                 Key fields
                         SnpRespData
 4     H       S         WriteNoSnpFull or Ptl   If dirty data exists, with
                                                 DBIDResp, data and Comp as in
-                                                section 4.16
+                                                section 4.14
 5     H       S         CleanSharedPersistSep   TxnID m, after step 4 is
                                                 accepted
 6     S       H         CompCMO                 TxnID m
@@ -900,7 +900,7 @@ Step  From    To        Message             Key fields
                         SnpRespData(Ptl)
 6     H       R         Comp                TxnID t, DBID k
 7     R       H         CompAck             TxnID k
-8     H       S         WriteNoSnpFull or   Merged line, section 4.16
+8     H       S         WriteNoSnpFull or   Merged line, section 4.14
                         WriteNoSnpPtl
 ====  ======  ========  ==================  ==================================
 

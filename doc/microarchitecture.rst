@@ -155,6 +155,42 @@ write-back entry and is freed only after the last subordinate response
 (Comp, ReadReceipt, CompCMO, Persist) and, for DMT, the requester's CompAck,
 so a late response can never reach a reused tracker.
 
+A tracker hands th_mem one command per downstream step. The command opcode
+sets what goes down, as given in the following table. The DMT and DWT flags
+select the requester as ReturnNID, and ReadNoSnpSep always names the
+requester.
+
+=======================================  ======================================
+Command opcode                           Downstream requests
+=======================================  ======================================
+ReadNoSnp, ReadNoSnpSep                  The same read
+WriteNoSnpFull, WriteNoSnpPtl            The same write
+WriteNoSnp{Full,Ptl}CleanSh or CleanInv  The plain write
+WriteNoSnp{Full,Ptl}CleanShPerSep        The plain write, then
+                                         CleanSharedPersistSep on its own entry
+CleanSharedPersist,                      CleanSharedPersistSep
+CleanSharedPersistSep
+=======================================  ======================================
+
+The follow-up CleanSharedPersistSep is sent once the write is accepted: the
+subordinate's DBIDResp has arrived and the data has been sent, or for DWT the
+subordinate's Comp has arrived. The write's entry stays until the follow-up
+has left. Both entries report to the same tracker.
+
+th_mem reports progress to the owning tracker on three event ports: one for
+subordinate responses and CompAck, one for read data written to the line
+buffer and one for write data sent (accepted). The response kinds are Comp
+(also for CompDBIDResp), CompCMO, Persist, CompPersist, ReadReceipt and
+CompAck, each with its RespErr. DBIDResp and every event of a write-back
+entry stay inside th_mem. A tracker running a persist flow therefore sees
+CompCMO and Persist as separate events, or one CompPersist, and chooses among
+Comp, CompCMO, Persist and CompPersist to the requester from them.
+
+Errors from the write-back pool, from subordinate responses and from
+subordinate data each wait in a two-entry queue and leave one per cycle, pool
+first, so errors that fall in one cycle are all logged unless a queue is
+full.
+
 4. Storage
 ==========
 
