@@ -180,9 +180,12 @@ has left. Both entries report to the same tracker.
 th_mem reports progress to the owning tracker on three event ports: one for
 subordinate responses and CompAck, one for read data written to the line
 buffer and one for write data sent (accepted). The response kinds are Comp
-(also for CompDBIDResp), CompCMO, Persist, CompPersist, ReadReceipt and
-CompAck, each with its RespErr. DBIDResp and every event of a write-back
-entry stay inside th_mem. A tracker running a persist flow therefore sees
+(for DWT writes), CompCMO, Persist, CompPersist, ReadReceipt (for DMT and
+ReadNoSnpSep) and CompAck, each with its RespErr. DBIDResp, every event of a
+write-back entry, the Comp of a write that the slice sends and the
+ReadReceipt of a read whose data comes to the slice stay inside th_mem. A
+tracker frees before those two can arrive, and a reused tracker would take
+them as its own. A tracker running a persist flow therefore sees
 CompCMO and Persist as separate events, or one CompPersist, and chooses among
 Comp, CompCMO, Persist and CompPersist to the requester from them.
 

@@ -209,6 +209,22 @@ module th_mem
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Responses reported to the tracker. A slice write's Comp and the receipt
+  // of a read whose data came to the slice can arrive after the tracker has
+  // freed, so they are never reported: a reused tracker would take them as
+  // its own.
+  function automatic rsp_mask_t notify_of(rsp_mask_t wanted);
+    rsp_mask_t mask;
+    mask = wanted;
+    mask[B_DBID] = 1'b0;
+    mask[B_SENT] = 1'b0;
+    mask[B_DATA] = 1'b0;
+    mask[B_CMO_SENT] = 1'b0;
+    if (wanted[B_DBID]) mask[B_COMP] = 1'b0;
+    if (wanted[B_DATA]) mask[B_RECEIPT] = 1'b0;
+    return mask;
+  endfunction
+
   function automatic logic is_write(req_opcode_e opcode);
     return opcode inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL};
   endfunction
@@ -582,8 +598,8 @@ module th_mem
     o_evt_valid = '0;
     o_evt = '0;
 
-    o_evt_valid[0]    = rsp_hit && !entry_r[rsp_idx].is_wb && (rsp_bits != '0)
-                        && (i_rsp.opcode != RSP_DBID_RESP);
+    o_evt_valid[0]    = rsp_hit && !entry_r[rsp_idx].is_wb
+                        && ((rsp_bits & notify_of(entry_r[rsp_idx].wanted)) != '0);
     o_evt[0].trk = entry_r[rsp_idx].trk;
     o_evt[0].resp_err = i_rsp.resp_err;
     case (i_rsp.opcode)

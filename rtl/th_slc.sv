@@ -328,7 +328,15 @@ module th_slc
     end
   end
 
-  assign alloc_way         = |allowed_free ? first_way(allowed_free) : first_way(plru_pick);
+  assign alloc_way = |allowed_free ? first_way(allowed_free) : first_way(plru_pick);
+
+`ifndef SYNTHESIS
+  way_mask_t p3_allowed_r;
+
+  always_ff @(posedge i_clk) begin
+    p3_allowed_r <= allowed;
+  end
+`endif
 
   assign o_p2_alloc_avail  = |allowed;
   assign o_p2_alloc_way    = alloc_way;
@@ -566,6 +574,11 @@ module th_slc
       plru_pick
   )))
   else $error("th_slc: restricted PLRU pick not one-hot");
+
+  a_fill_in_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_p3_valid && i_p3_fill) |-> p3_allowed_r[i_p3_way])
+  else $error("th_slc: fill outside the partition mask of the pass's group");
 
   a_alloc_allowed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -621,7 +621,11 @@ module tb_th_mem #(
       rsp_txn = int'(rsp.txn_id);
       if (!txns.exists(rsp_txn)) fail($sformatf("response for finished TxnID %0h", rsp.txn_id));
       t = txns[rsp_txn];
-      exp_valid = t.source != SRC_WB && rsp.opcode != RSP_DBID_RESP;
+      // the tracker hears only what it waits for: never DBIDResp, nor a slice
+      // write's Comp, nor the receipt of a read whose data came to the slice
+      exp_valid = t.source != SRC_WB && rsp.opcode != RSP_DBID_RESP
+                  && !(t.need_dbid && rsp.opcode inside {RSP_COMP, RSP_COMP_DBID_RESP})
+                  && !(t.opcode == REQ_READ_NO_SNP && !t.cmd.dmt && rsp.opcode == RSP_READ_RECEIPT);
       exp_evt.trk = t.cmd.trk;
       exp_evt.kind = expected_kind(rsp.opcode);
       exp_evt.resp_err = rsp.resp_err;

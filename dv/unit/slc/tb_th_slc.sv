@@ -371,6 +371,8 @@ module tb_th_slc;
   int unsigned dirty_victims = 0;
   int unsigned plru_picks = 0;
   int unsigned masked_out = 0;
+  int unsigned empty_group_passes = 0;
+  int unsigned hits_outside_mask = 0;
   int unsigned sfv_hits = 0;
   int unsigned sfv_dirty_sets = 0;
   int unsigned scrubs = 0;
@@ -470,6 +472,8 @@ module tb_th_slc;
     for (int w = 0; w < SLC_WAYS; w++) free_ways[w] = allowed[w] && !way_valid(set, w);
     if (p2_alloc_avail !== (allowed != '0))
       $fatal(1, "tb_th_slc: alloc avail %b with allowed %h", p2_alloc_avail, allowed);
+    if (cfg.part_mask[p2_pgroup] == '0) empty_group_passes++;
+    if (exp_hit && !cfg.part_mask[p2_pgroup][hit_way]) hits_outside_mask++;
     exp_way = 0;
     if (allowed == '0) begin
       masked_out++;
@@ -1353,6 +1357,42 @@ module tb_th_slc;
       $fatal(1, "tb_th_slc: error queue took %0d events while full and popping", full_pops);
   endtask
 
+  // Masks change under traffic, between passes: group 1 empties, the others
+  // move to new ways. Allocation must follow the mask of the pass's group at
+  // P2, a group with an empty mask never allocates, and lines cached under
+  // the old masks keep hitting from every group.
+  task automatic partition_change();
+    int unsigned empty_before;
+    int unsigned outside_before;
+    empty_before   = empty_group_passes;
+    outside_before = hits_outside_mask;
+    for (int i = 0; i < 8000; i++) begin
+      // masks change at a clock edge, as th_regs drives them
+      if (i == 0 || i == 4000) begin
+        @(posedge clk);
+        #1;
+      end
+      if (i == 0) begin
+        cfg.part_mask[1] = '0;
+        cfg.part_mask[2] = 16'h00F0;
+        cfg.part_mask[3] = 16'hF000;
+      end
+      if (i == 4000) begin
+        cfg.part_mask[1] = 16'h0003;
+        cfg.part_mask[2] = '0;
+        cfg.part_mask[3] = 16'h0F00;
+      end
+      step($urandom_range(7) != 0);
+    end
+    drain_all();
+    compare_errors("partition change");
+    if (empty_group_passes - empty_before < 1000 || hits_outside_mask - outside_before < 100)
+      $fatal(1, "tb_th_slc: partition change saw %0d empty-group passes and %0d hits outside the mask",
+             empty_group_passes - empty_before, hits_outside_mask - outside_before);
+    cfg.part_mask[0] = '1;
+    for (int g = 1; g < NUM_PGROUPS; g++) cfg.part_mask[g] = way_mask_t'($urandom()) | (1 << g);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
@@ -1417,6 +1457,7 @@ module tb_th_slc;
     end
     drain_all();
     compare_errors("tag phase");
+    partition_change();
     $display("tb_th_slc: tags: %0d hits, %0d misses, %0d fills, %0d victims (%0d dirty)", hits,
              misses, fills, victims, dirty_victims);
 
@@ -1505,6 +1546,8 @@ module tb_th_slc;
         plru_picks, masked_out, sfv_hits, sfv_dirty_sets);
     $display("tb_th_slc: tag flips %0d single %0d double, %0d scrubs", tag_single, tag_double,
              scrubs);
+    $display("tb_th_slc: %0d passes with an empty group mask, %0d hits outside the group mask",
+             empty_group_passes, hits_outside_mask);
     $display(
         "tb_th_slc: data %0d reads, %0d writes, %0d read-write pairs, %0d flips (%0d double, %0d poison bit), %0d poisoned writes",
         data_reads, data_writes, pair_issues, data_ce + data_ue, data_ue, poison_flips,
