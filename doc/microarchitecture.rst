@@ -172,36 +172,6 @@ write-back entry and is freed only after the last subordinate response
 (Comp, ReadReceipt, CompCMO, Persist) and, for DMT, the requester's CompAck,
 so a late response can never reach a reused tracker.
 
-3.1 Line buffer storage
------------------------
-
-th_dbuf holds one 64-byte line per tracker, 128 lines in the full build and
-32 in the reduced build. The line data sits in 1R1W register-file macros
-behind the two-port RAM wrapper ``th_ram_1r1w``, and only the merge state of
-each byte is kept in flip-flops. The ASAP7 register files (fakeregfile_128x64,
-64x64 and 32x46) have a write mask of one bit per data bit (``wmask_in`` in
-the platform LEF and liberty views), so every write is a masked write of
-exactly the bytes it wins and no word is ever read back to be merged. The
-single-port fakeram macros have no mask and are not used by th_dbuf.
-
-A macro has one write port and one read port, and the buffer has two of
-each. The data is therefore split by writer into two planes, and each plane
-is kept twice, once per read port:
-
-* The receive plane holds what write port 1 brings from rx_dat (requester
-  write data, snooped data and memory data).
-* The SLC plane holds what write port 2 brings (SLC read data and atomic
-  results).
-
-A write goes to both copies of its plane with the same mask, in the same
-cycle. Every port therefore owns its macros, and there is no bank conflict
-inside th_dbuf. The instances below ``th_dbuf`` are indexed by plane (0 for
-receive, 1 for SLC) and copy (0 for read A, 1 for read B). A row is 576 bits:
-the 512 data bits in lanes 0 to 7 (lane ``w`` holds word ``w``) and, in lane
-8, one poison bit per byte, which repeats the poison bit of the word the byte
-arrived in. The arrays are given in the following table.
-
-==============================  ======  ======  ====================  =========================
 Instance                        Writer  Reader  Full build            Reduced build
 ==============================  ======  ======  ====================  =========================
 ``g_plane[0].g_copy[0].u_ram``  Port 1  Read A  128 x 576, 9 of       32 x 576, 9 of
@@ -531,7 +501,76 @@ a_index_range              Line indices stay below NUM_TRACKERS
 a_addr_range               ``th_ram_1r1w`` addresses stay below DEPTH
 c_read_meets_write         Cover: R1 meets W1 of the same line
 =========================  =====================================================
+=======
+A tracker hands th_mem one command per downstream step. The command opcode
+sets what goes down, as given in the following table. The DMT and DWT flags
+select the requester as ReturnNID, and ReadNoSnpSep always names the
+requester.
 
+=======================================  ======================================
+Command opcode                           Downstream requests
+=======================================  ======================================
+ReadNoSnp, ReadNoSnpSep                  The same read
+WriteNoSnpFull, WriteNoSnpPtl            The same write
+WriteNoSnp{Full,Ptl}CleanSh or CleanInv  The plain write
+WriteNoSnp{Full,Ptl}CleanShPerSep        The plain write, then
+                                         CleanSharedPersistSep on its own entry
+CleanSharedPersist,                      CleanSharedPersistSep
+CleanSharedPersistSep
+=======================================  ======================================
+
+The follow-up CleanSharedPersistSep is sent once the write is accepted: the
+subordinate's DBIDResp has arrived and the data has been sent, or for DWT the
+subordinate's Comp has arrived. The write's entry stays until the follow-up
+has left. Both entries report to the same tracker.
+
+th_mem reports progress to the owning tracker on three event ports: one for
+subordinate responses and CompAck, one for read data written to the line
+buffer and one for write data sent (accepted). The response kinds are Comp
+(for DWT writes), CompCMO, Persist, CompPersist, ReadReceipt (for DMT and
+ReadNoSnpSep) and CompAck, each with its RespErr. DBIDResp, every event of a
+write-back entry, the Comp of a write that the slice sends and the
+ReadReceipt of a read whose data comes to the slice stay inside th_mem. A
+tracker frees before those two can arrive, and a reused tracker would take
+them as its own. A tracker running a persist flow therefore sees
+CompCMO and Persist as separate events, or one CompPersist, and chooses among
+Comp, CompCMO, Persist and CompPersist to the requester from them.
+
+Errors from the write-back pool, from subordinate responses and from
+subordinate data each wait in a two-entry queue and leave one per cycle, pool
+first, so errors that fall in one cycle are all logged unless a queue is
+full.
+
+3.1 Line buffer storage
+-----------------------
+
+th_dbuf holds one 64-byte line per tracker, 128 lines in the full build and
+32 in the reduced build. The line data sits in 1R1W register-file macros
+behind the two-port RAM wrapper ``th_ram_1r1w``, and only the merge state of
+each byte is kept in flip-flops. The ASAP7 register files (fakeregfile_128x64,
+64x64 and 32x46) have a write mask of one bit per data bit (``wmask_in`` in
+the platform LEF and liberty views), so every write is a masked write of
+exactly the bytes it wins and no word is ever read back to be merged. The
+single-port fakeram macros have no mask and are not used by th_dbuf.
+
+A macro has one write port and one read port, and the buffer has two of
+each. The data is therefore split by writer into two planes, and each plane
+is kept twice, once per read port:
+
+* The receive plane holds what write port 1 brings from rx_dat (requester
+  write data, snooped data and memory data).
+* The SLC plane holds what write port 2 brings (SLC read data and atomic
+  results).
+
+A write goes to both copies of its plane with the same mask, in the same
+cycle. Every port therefore owns its macros, and there is no bank conflict
+inside th_dbuf. The instances below ``th_dbuf`` are indexed by plane (0 for
+receive, 1 for SLC) and copy (0 for read A, 1 for read B). A row is 576 bits:
+the 512 data bits in lanes 0 to 7 (lane ``w`` holds word ``w``) and, in lane
+8, one poison bit per byte, which repeats the poison bit of the word the byte
+arrived in. The arrays are given in the following table.
+
+==============================  ======  ======  ====================  ==================
 4. Storage
 ==========
 
