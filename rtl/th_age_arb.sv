@@ -23,6 +23,9 @@ module th_age_arb #(
 
   localparam int unsigned IDX_W = $clog2(N);
 
+  // Past GROUP entries the pick runs in two levels
+  localparam int unsigned GROUP = 16;
+
   // Constant mask of the indices above one entry
   function automatic logic [N-1:0] above_mask(int unsigned index);
     logic [N-1:0] result;
@@ -60,7 +63,7 @@ module th_age_arb #(
   logic [N-1:0] older_nxt [N];
   logic [N-1:0] set_onehot;
 
-  assign set_onehot = i_set_valid ? ({{(N-1){1'b0}}, 1'b1} << i_set_idx) : '0;
+  assign set_onehot = i_set_valid ? ({{(N - 1) {1'b0}}, 1'b1} << i_set_idx) : '0;
 
   // A set entry becomes younger than every other
   for (genvar a = 0; a < N; a++) begin : g_older
@@ -78,21 +81,119 @@ module th_age_arb #(
   // Grant
   // ---------------------------------------------------------------------------
 
-  // An entry loses to a lower-index requester that is older, found by column,
-  // or to a higher-index requester that is older, found along its own row.
-  logic [N-1:0] lower_terms      [N];
-  logic [N-1:0] older_lower_req;
-  logic [N-1:0] older_higher_req;
+  if (N <= GROUP) begin : g_flat
 
-  for (genvar a = 0; a < N; a++) begin : g_blocked
-    localparam logic [N-1:0] ABOVE = above_mask(a);
+    // An entry loses to a lower-index requester that is older, found by
+    // column, or to a higher-index requester that is older, found along its
+    // own row.
+    logic [N-1:0] lower_terms      [N];
+    logic [N-1:0] older_lower_req;
+    logic [N-1:0] older_higher_req;
 
-    assign lower_terms[a]      = i_req[a] ? older_r[a] : '0;
-    assign older_higher_req[a] = |(i_req & ~older_r[a] & ABOVE);
+    for (genvar a = 0; a < N; a++) begin : g_blocked
+      localparam logic [N-1:0] ABOVE = above_mask(a);
+
+      assign lower_terms[a]      = i_req[a] ? older_r[a] : '0;
+      assign older_higher_req[a] = |(i_req & ~older_r[a] & ABOVE);
+    end
+
+    assign older_lower_req = or_tree(lower_terms);
+    assign o_gnt = i_req & ~older_lower_req & ~older_higher_req;
+
+  end else begin : g_two_level
+
+    // Each group of GROUP entries finds its oldest requester on its own block
+    // of the matrix. The group winners are then compared in pairs, one matrix
+    // bit per pair, and the winner older than every other wins.
+    localparam int unsigned GROUPS = (N + GROUP - 1) / GROUP;
+
+    typedef logic [GROUP-1:0] slot_vec_t;
+
+    logic      [GROUPS*GROUP-1:0] request;
+    slot_vec_t                    winner    [GROUPS];
+    logic      [      GROUPS-1:0] group_any;
+
+    assign request = (GROUPS * GROUP)'(i_req);
+
+    // The matrix widened to whole groups, with no age beyond N
+    localparam int unsigned PADDED = GROUPS * GROUP;
+
+    logic [PADDED-1:0] older_pad[PADDED];
+
+    for (genvar a = 0; a < PADDED; a++) begin : g_pad
+      if (a < N) begin : g_row
+        assign older_pad[a] = PADDED'(older_r[a]);
+      end else begin : g_none
+        assign older_pad[a] = '0;
+      end
+    end
+
+    // Oldest requester of each group: an entry loses to an older requester
+    // below it, read down its column, or above it, read along its row
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      for (genvar i = 0; i < GROUP; i++) begin : g_slot
+        slot_vec_t older_than_me;
+
+        for (genvar j = 0; j < GROUP; j++) begin : g_other
+          if (j < i) begin : g_below
+            assign older_than_me[j] = older_pad[g*GROUP+j][g*GROUP+i];
+          end else if (j > i) begin : g_above
+            assign older_than_me[j] = !older_pad[g*GROUP+i][g*GROUP+j];
+          end else begin : g_self
+            assign older_than_me[j] = 1'b0;
+          end
+        end
+
+        assign winner[g][i] = request[g*GROUP+i] && !(|(request[g*GROUP+:GROUP] & older_than_me));
+      end
+
+      assign group_any[g] = |request[g*GROUP+:GROUP];
+    end
+
+    // beats[g][h] for g < h: the winner of group g is older than that of h
+    logic beats[GROUPS][GROUPS];
+
+    for (genvar g = 0; g < GROUPS; g++) begin : g_row_group
+      for (genvar h = 0; h < GROUPS; h++) begin : g_column_group
+        if (h > g) begin : g_pair
+          slot_vec_t column;
+
+          for (genvar j = 0; j < GROUP; j++) begin : g_column
+            slot_vec_t block_column;
+
+            for (genvar i = 0; i < GROUP; i++) begin : g_bit
+              assign block_column[i] = older_pad[g*GROUP+i][h*GROUP+j];
+            end
+
+            assign column[j] = |(winner[g] & block_column);
+          end
+
+          assign beats[g][h] = |(column & winner[h]);
+        end else begin : g_none
+          assign beats[g][h] = 1'b0;
+        end
+      end
+    end
+
+    logic [GROUPS-1:0] group_pick;
+
+    always_comb begin
+      for (int unsigned g = 0; g < GROUPS; g++) begin
+        logic lost;
+        lost = 1'b0;
+        for (int unsigned h = 0; h < GROUPS; h++) begin
+          if (h < g) lost = lost | (group_any[h] && beats[h][g]);
+          if (h > g) lost = lost | (group_any[h] && !beats[g][h]);
+        end
+        group_pick[g] = group_any[g] && !lost;
+      end
+    end
+
+    for (genvar i = 0; i < N; i++) begin : g_grant
+      assign o_gnt[i] = group_pick[i/GROUP] && winner[i/GROUP][i%GROUP];
+    end
+
   end
-
-  assign older_lower_req = or_tree(lower_terms);
-  assign o_gnt = i_req & ~older_lower_req & ~older_higher_req;
 
   assign o_valid = |o_gnt;
 
@@ -110,7 +211,7 @@ module th_age_arb #(
   logic [N-1:0] live_r;
   logic [N-1:0] clr_onehot;
 
-  assign clr_onehot = i_clr_valid ? ({{(N-1){1'b0}}, 1'b1} << i_clr_idx) : '0;
+  assign clr_onehot = i_clr_valid ? ({{(N - 1) {1'b0}}, 1'b1} << i_clr_idx) : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) live_r <= '0;
