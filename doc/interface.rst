@@ -545,6 +545,15 @@ The requester sends no CompAck after an error responder answer. Each event
 is logged (bad source or malformed, with address and SrcID) and can raise
 ``o_irq``.
 
+The error responder waits for the write data it is owed for at most 1,024
+cycles, counted from the cycle after it issues the CompDBIDResp. If the data
+(or WriteDataCancel) has not arrived by then, the responder logs the request
+as ERR_DATA_TIMEOUT and takes the next request, so a node that never sends
+its data holds rx_req for at most that long. Write data to DBID 0xFF that
+arrives later is dropped like any other. If that node has another errored
+write waiting for data by then, the late flit is taken as that write's data,
+which has no effect because the data is dropped in both cases.
+
 3.2 Error actions
 -----------------
 
@@ -576,6 +585,9 @@ DWT cancel reported in the   The flow completes normally, logged
 subordinate's Comp
 Malformed request or bad     Section 3.1
 source
+Write data owed to the       The responder stops waiting after 1,024 cycles
+error responder not sent     and serves the next request. Logged with the
+                             request's address and SrcID (section 3.1)
 ===========================  =================================================
 
 4. Transaction Flows

@@ -529,6 +529,10 @@ replaces its value, and events in the cycle of that write are not counted.
      - ERR_UNEXPECTED
      - other
      - none
+   * - 0xF
+     - ERR_DATA_TIMEOUT
+     - other
+     - none
 
 7. Interrupt
 ============

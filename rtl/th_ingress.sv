@@ -60,6 +60,7 @@ module th_ingress
 );
 
   localparam int unsigned CLASS_W = $clog2(NUM_QOS_CLASSES);
+  localparam int unsigned WAIT_W = $clog2(ERR_DATA_TIMEOUT_CYCLES);
 
   typedef logic [CLASS_W-1:0] class_t;
 
@@ -291,11 +292,27 @@ module th_ingress
   // Error responder
   // ---------------------------------------------------------------------------
 
-  responder_state_e responder_nxt;
-  node_id_t         responder_src_r;
-  txn_id_t          responder_txn_r;
-  qos_t             responder_qos_r;
-  logic             responder_data_r;
+  responder_state_e              responder_nxt;
+  node_id_t                      responder_src_r;
+  txn_id_t                       responder_txn_r;
+  qos_t                          responder_qos_r;
+  logic                          responder_data_r;
+  line_addr_t                    responder_addr_r;
+  logic                          responder_data_in;
+  logic             [WAIT_W-1:0] responder_wait_r;
+  logic                          responder_timeout;
+
+  // A node that never sends the write data it owes would hold rx_req, so the
+  // responder gives up after ERR_DATA_TIMEOUT_CYCLES and logs the node.
+  assign responder_data_in = i_err_dat_valid && (i_err_dat_src == responder_src_r);
+  assign responder_timeout = (responder_r == RESPONDER_DATA) && !responder_data_in &&
+      (responder_wait_r == WAIT_W'(ERR_DATA_TIMEOUT_CYCLES - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) responder_wait_r <= '0;
+    else if (responder_r != RESPONDER_DATA) responder_wait_r <= '0;
+    else responder_wait_r <= responder_wait_r + WAIT_W'(1);
+  end
 
   always_comb begin
     responder_nxt = responder_r;
@@ -304,11 +321,7 @@ module th_ingress
       RESPONDER_SEND: begin
         if (responder_send) responder_nxt = responder_data_r ? RESPONDER_DATA : RESPONDER_IDLE;
       end
-      RESPONDER_DATA: begin
-        if (i_err_dat_valid && (i_err_dat_src == responder_src_r)) begin
-          responder_nxt = RESPONDER_IDLE;
-        end
-      end
+      RESPONDER_DATA: if (responder_data_in || responder_timeout) responder_nxt = RESPONDER_IDLE;
       default: responder_nxt = RESPONDER_IDLE;
     endcase
   end
@@ -324,6 +337,7 @@ module th_ingress
       responder_txn_r  <= head.txn_id;
       responder_qos_r  <= head.qos;
       responder_data_r <= has_write_data(head.opcode);
+      responder_addr_r <= head.addr[PA_W-1:LINE_OFFSET_W];
     end
   end
 
@@ -385,10 +399,16 @@ module th_ingress
       cnt_accepted_r <= 1'b0;
       cnt_retry_r    <= 1'b0;
     end else begin
-      err_r.valid    <= error_fire;
-      err_r.code     <= source_ok ? ERR_MALFORMED : ERR_BAD_SOURCE;
-      err_r.addr     <= head.addr[PA_W-1:LINE_OFFSET_W];
-      err_r.src_id   <= head.src_id;
+      err_r.valid <= error_fire || responder_timeout;
+      if (responder_timeout) begin
+        err_r.code   <= ERR_DATA_TIMEOUT;
+        err_r.addr   <= responder_addr_r;
+        err_r.src_id <= responder_src_r;
+      end else begin
+        err_r.code   <= source_ok ? ERR_MALFORMED : ERR_BAD_SOURCE;
+        err_r.addr   <= head.addr[PA_W-1:LINE_OFFSET_W];
+        err_r.src_id <= head.src_id;
+      end
       cnt_accepted_r <= stage_valid_r && i_req_ready;
       cnt_retry_r    <= retry_fire;
     end
@@ -443,6 +463,12 @@ module th_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_req_valid && o_int_avail) |-> (o_req_trk != o_int_trk))
   else $error("th_ingress: tracker offered to P0 and to internal flows");
+
+  a_responder_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((responder_r == RESPONDER_DATA) &&
+      (responder_wait_r == WAIT_W'(ERR_DATA_TIMEOUT_CYCLES - 1))) |=> (responder_r == RESPONDER_IDLE))
+  else $error("th_ingress: error responder waited past its time-out");
 
   a_staged_not_freed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

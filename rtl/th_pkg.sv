@@ -93,6 +93,9 @@ package th_pkg;
   localparam logic [TXN_W-1:0] MEM_TXN_BASE = 8'h80;
   localparam logic [TXN_W-1:0] ERR_DBID = 8'hFF;
 
+  // Cycles the error responder waits for write data it is owed
+  localparam int unsigned ERR_DATA_TIMEOUT_CYCLES = 1024;
+
   typedef logic [NODE_W-1:0] node_id_t;
   typedef logic [TXN_W-1:0] txn_id_t;
   typedef logic [QOS_W-1:0] qos_t;
@@ -463,7 +466,8 @@ package th_pkg;
     ERR_DWT_CANCEL   = 4'hB,
     ERR_MALFORMED    = 4'hC,
     ERR_BAD_SOURCE   = 4'hD,
-    ERR_UNEXPECTED   = 4'hE
+    ERR_UNEXPECTED   = 4'hE,
+    ERR_DATA_TIMEOUT = 4'hF
   } err_code_e;
 
   typedef struct packed {

@@ -143,6 +143,7 @@
 #define TH_HOME_ERR_MALFORMED        0xCu
 #define TH_HOME_ERR_BAD_SOURCE       0xDu
 #define TH_HOME_ERR_UNEXPECTED       0xEu
+#define TH_HOME_ERR_DATA_TIMEOUT     0xFu
 
 // ERR_STATUS.SOURCE
 #define TH_HOME_ERR_SRC_INGRESS      0u

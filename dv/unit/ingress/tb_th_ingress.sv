@@ -21,6 +21,7 @@ module tb_th_ingress
   localparam int MAX_OUTSTANDING = 6;
   localparam int HOLD_SCALE = int'(NUM_TRACKERS / RED_NUM_TRACKERS);
   localparam node_id_t HOME = 7'd37;
+  localparam int DATA_TIMEOUT = 1024;
   localparam int FLOORS[CLASSES] = '{
       int'(QOS_FLOOR_0),
       int'(QOS_FLOOR_1),
@@ -205,6 +206,8 @@ module tb_th_ingress
   responder_e responder;
   node_id_t   responder_src;
   rsp_flit_t  responder_rsp;
+  line_addr_t responder_addr;
+  int         responder_data_start;
 
   int         history_free      [      4];
   int         history_used      [      4];
@@ -218,6 +221,7 @@ module tb_th_ingress
   int         stat_aged_grants;
   int         stat_resends;
   int         stat_reserve_hits;
+  int         stat_timeouts;
 
   function automatic int used_total();
     int total;
@@ -297,6 +301,7 @@ module tb_th_ingress
 
   int err_data_due;
   node_id_t err_data_src;
+  int withhold_rate;  // percent of error-responder writes whose data never comes
 
   int new_rate;  // percent per node per cycle
   int malformed_rate;  // percent of new cluster requests
@@ -390,7 +395,7 @@ module tb_th_ingress
           $fatal(1, "tb_th_ingress: error response fields wrong");
         end
         outstanding[node]--;
-        if (flit.opcode == RSP_COMP_DBID_RESP) begin
+        if (flit.opcode == RSP_COMP_DBID_RESP && $urandom_range(99) >= withhold_rate) begin
           err_data_due = cycle + int'($urandom_range(12, 1));
           err_data_src = flit.tgt_id;
         end
@@ -447,6 +452,8 @@ module tb_th_ingress
     int expect_cluster;
     int actions;
     responder_e responder_before;
+    bit timeout_due;
+    bit err_head;
 
     t = cycle - 1;
     responder_before = responder;
@@ -525,17 +532,31 @@ module tb_th_ingress
         $fatal(1, "tb_th_ingress: cycle %0d error response wrong", t);
       end
       responder = (rsp.opcode == RSP_COMP_DBID_RESP) ? RESPONDER_DATA : RESPONDER_IDLE;
+      responder_data_start = t + 1;
     end else if (responder == RESPONDER_SEND && rsp_free && !is_grant) begin
       $fatal(1, "tb_th_ingress: cycle %0d error response held back", t);
     end
 
+    // Write data owed to the responder that has not come in time
+    timeout_due = responder_before == RESPONDER_DATA &&
+        !(prev_err_dat_valid && prev_err_dat_src == responder_src) &&
+        t - responder_data_start == DATA_TIMEOUT - 1;
+    if (timeout_due) begin
+      if (!err.valid || err.code != ERR_DATA_TIMEOUT || err.src_id != responder_src ||
+          err.addr != responder_addr) begin
+        $fatal(1, "tb_th_ingress: cycle %0d responder time-out not logged", t);
+      end
+      stat_timeouts++;
+    end
+    err_head = err.valid && !timeout_due;
+
     // Head action
-    actions = int'(staged) + int'(is_retry) + int'(err.valid);
+    actions = int'(staged) + int'(is_retry) + int'(err_head);
     if (actions > 1) $fatal(1, "tb_th_ingress: cycle %0d head taken twice", t);
     if (actions == 1 && !head_present)
       $fatal(1, "tb_th_ingress: cycle %0d action on empty head", t);
 
-    if (err.valid) begin
+    if (err_head) begin
       err_code_e expected_code;
       expected_code = cluster_ok ? ERR_MALFORMED : ERR_BAD_SOURCE;
       if (!head_error) $fatal(1, "tb_th_ingress: cycle %0d good request sent to the responder", t);
@@ -548,6 +569,7 @@ module tb_th_ingress
       end
       responder = RESPONDER_SEND;
       responder_src = head.flit.src_id;
+      responder_addr = head.flit.addr[PA_W-1:LINE_OFFSET_W];
       responder_rsp = '0;
       responder_rsp.tgt_id = head.flit.src_id;
       responder_rsp.src_id = HOME;
@@ -658,8 +680,10 @@ module tb_th_ingress
       trk_use[prev_int_trk]  = 2;
       free_due[prev_int_trk] = cycle + int'($urandom_range(hold_max, hold_min));
     end
-    if (prev_err_dat_valid && responder == RESPONDER_DATA &&
-        prev_err_dat_src == responder_src) begin
+    if (timeout_due) begin
+      responder = RESPONDER_IDLE;
+    end else if (prev_err_dat_valid && responder == RESPONDER_DATA &&
+                 prev_err_dat_src == responder_src) begin
       responder = RESPONDER_IDLE;
     end
   endtask
@@ -876,8 +900,8 @@ module tb_th_ingress
     end
     $display("tb_th_ingress: %s drained, %0d accepted, %0d retries, %0d grants (%0d aged)", phase,
              stat_accepted, stat_retries, stat_grants, stat_aged_grants);
-    $display("tb_th_ingress: %s %0d re-sent, %0d errors, %0d by reservation", phase, stat_resends,
-             stat_errors, stat_reserve_hits);
+    $display("tb_th_ingress: %s %0d re-sent, %0d errors, %0d by reservation, %0d time-outs",
+             phase, stat_resends, stat_errors, stat_reserve_hits, stat_timeouts);
   endtask
 
   task automatic set_load(int rate, int bad_rate, int rogue, int min_hold, int max_hold,
@@ -952,6 +976,7 @@ module tb_th_ingress
 
   initial begin
     class_bias = -1;
+    withhold_rate = 0;
     set_config(0, 0, 0, 0, 60);
     set_load(0, 0, 0, 10, 40, 0);
     traffic_on = 0;
@@ -988,6 +1013,15 @@ module tb_th_ingress
     set_config(0, 0, 0, 0, 60);
     full_with_bad_source();
     drain("bad source while full");
+
+    // nodes that never send the write data the error responder asked for
+    set_config(0, 0, 0, 0, 600);
+    set_load(2, 3, 2, 5, 40, 5);
+    withhold_rate = 15;
+    wait_cycles(PHASE_CYCLES);
+    withhold_rate = 0;
+    drain("withheld error data");
+    if (stat_timeouts < 3) $fatal(1, "tb_th_ingress: only %0d responder time-outs", stat_timeouts);
 
     // reset in mid-traffic, then the first credit is used at once
     set_load(8, 2, 1, 100, 500, 3);
