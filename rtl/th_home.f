@@ -21,7 +21,7 @@ rtl/th_sf.sv
 rtl/th_slc_data.sv
 rtl/th_slc.sv
 rtl/th_snoop.sv
-rtl/th_dbuf_lane.sv
+rtl/th_ram_1r1w.sv
 rtl/th_dbuf.sv
 rtl/th_dat_tx.sv
 rtl/th_atomic_alu.sv

@@ -2,6 +2,7 @@ rtl/th_secded_pkg.sv
 rtl/th_secded_enc.sv
 rtl/th_secded_dec.sv
 rtl/th_ram_sp.sv
+rtl/th_ram_1r1w.sv
 rtl/th_fifo.sv
 rtl/th_rr_arb.sv
 rtl/th_age_arb.sv

@@ -76,9 +76,11 @@ module th_ram_1r1w #(
     best_area = tile_count(MACRO_DEPTH[0], MACRO_WIDTH[0]) * MACRO_AREA[0];
     for (int unsigned kind = 1; kind < MACRO_KINDS; kind++) begin
       area = tile_count(MACRO_DEPTH[kind], MACRO_WIDTH[kind]) * MACRO_AREA[kind];
-      if ((area < best_area) || ((area == best_area) &&
-          (tile_count(MACRO_DEPTH[kind], MACRO_WIDTH[kind]) <
-           tile_count(MACRO_DEPTH[best], MACRO_WIDTH[best])))) begin
+      if ((area < best_area) || ((area == best_area) && (tile_count(
+              MACRO_DEPTH[kind], MACRO_WIDTH[kind]
+          ) < tile_count(
+              MACRO_DEPTH[best], MACRO_WIDTH[best]
+          )))) begin
         best = kind;
         best_area = area;
       end
@@ -102,16 +104,16 @@ module th_ram_1r1w #(
     // Tiles
     // -------------------------------------------------------------------------
 
-    logic [WIDE_ADDR_W-1:0]                   wr_wide;
-    logic [WIDE_ADDR_W-1:0]                   rd_wide;
-    logic [TILE_ADDR_W-1:0]                   wr_tile_addr;
-    logic [TILE_ADDR_W-1:0]                   rd_tile_addr;
-    logic [      ROW_W-1:0]                   wr_row;
-    logic [      ROW_W-1:0]                   rd_row;
-    logic [      ROW_W-1:0]                   rd_row_r;
-    logic [   PADDED_W-1:0]                   tile_wdata;
-    logic [   PADDED_W-1:0]                   tile_wmask;
-    logic [       ROWS-1:0][PADDED_W-1:0]     tile_rdata;
+    logic [WIDE_ADDR_W-1:0]               wr_wide;
+    logic [WIDE_ADDR_W-1:0]               rd_wide;
+    logic [TILE_ADDR_W-1:0]               wr_tile_addr;
+    logic [TILE_ADDR_W-1:0]               rd_tile_addr;
+    logic [      ROW_W-1:0]               wr_row;
+    logic [      ROW_W-1:0]               rd_row;
+    logic [      ROW_W-1:0]               rd_row_r;
+    logic [   PADDED_W-1:0]               tile_wdata;
+    logic [   PADDED_W-1:0]               tile_wmask;
+    logic [       ROWS-1:0][PADDED_W-1:0] tile_rdata;
 
     // Depths below one macro leave the upper address bits at zero, and the
     // padding columns are never written.
@@ -159,7 +161,8 @@ module th_ram_1r1w #(
                 .wmask_in (tile_wmask[c*TILE_WIDTH+:TILE_WIDTH])
             );
           end
-          default: begin : g_32x46
+          default:
+          begin : g_32x46
             fakeregfile_32x46 u_macro (
                 .rclk     (i_clk),
                 .ren_in   (tile_ren),
@@ -213,9 +216,11 @@ module th_ram_1r1w #(
 `ifndef SYNTHESIS
   if ((2 ** $clog2(DEPTH)) != DEPTH) begin : g_addr_check
     a_addr_range :
-    assert property (@(posedge i_clk)
-        (!i_wr_en || (i_wr_addr < ($clog2(DEPTH))'(DEPTH)))
-        && (!i_rd_en || (i_rd_addr < ($clog2(DEPTH))'(DEPTH))))
+    assert property (@(posedge i_clk) (!i_wr_en || (i_wr_addr < ($clog2(
+        DEPTH
+    ))'(DEPTH))) && (!i_rd_en || (i_rd_addr < ($clog2(
+        DEPTH
+    ))'(DEPTH))))
     else $error("th_ram_1r1w: address out of range");
   end
 `endif

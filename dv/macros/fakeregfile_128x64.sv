@@ -44,6 +44,10 @@ module fakeregfile_128x64 (
     end else rdata_out <= mem[raddr_in];
   end
 
+  always @(posedge rclk) begin
+    if (ren_in && wen_in && (waddr_in == raddr_in)) collisions++;
+  end
+
   always_ff @(posedge wclk) begin
     if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
   end

@@ -62,8 +62,8 @@ module tb_th_ram_1r1w #(
   // Model and checks
   // ---------------------------------------------------------------------------
 
-  logic        [WIDTH-1:0] model         [DEPTH];
-  bit          [WIDTH-1:0] known         [DEPTH];
+  logic        [WIDTH-1:0] model            [DEPTH];
+  bit          [WIDTH-1:0] known            [DEPTH];
   logic        [WIDTH-1:0] expected_read;
   logic        [WIDTH-1:0] expected_care;
   bit                      read_done;
@@ -81,7 +81,9 @@ module tb_th_ram_1r1w #(
   endfunction
 
   function automatic logic [WIDTH-1:0] random_mask();
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: return '1;
       1: return random_word();
       2: return random_word() & random_word();
@@ -107,16 +109,17 @@ module tb_th_ram_1r1w #(
           if (expected_care[b]) begin
             checked_bits++;
             if (rd_data[b] !== expected_read[b])
-              $fatal(1, "tb_th_ram_1r1w: bit %0d read %b, model %b", b, rd_data[b],
-                     expected_read[b]);
+              $fatal(
+                  1, "tb_th_ram_1r1w: bit %0d read %b, model %b", b, rd_data[b], expected_read[b]
+              );
           end
         end
       end
-      wr_en   = ($urandom_range(9) < 6);
+      wr_en = ($urandom_range(9) < 6);
       wr_addr = ADDR_W'($urandom_range(DEPTH - 1));
       wr_mask = random_mask();
       wr_data = random_word();
-      rd_en   = ($urandom_range(9) < 6);
+      rd_en = ($urandom_range(9) < 6);
       rd_addr = ($urandom_range(3) == 0) ? wr_addr : ADDR_W'($urandom_range(DEPTH - 1));
 
       read_done = rd_en;
@@ -138,8 +141,14 @@ module tb_th_ram_1r1w #(
 
     if (reads < CYCLES / 3 || writes < CYCLES / 3 || collisions < CYCLES / 20 ||
         checked_bits < CYCLES * WIDTH / 8)
-      $fatal(1, "tb_th_ram_1r1w: too few events (reads %0d, writes %0d, collisions %0d, bits %0d)",
-             reads, writes, collisions, checked_bits);
+      $fatal(
+          1,
+          "tb_th_ram_1r1w: too few events (reads %0d, writes %0d, collisions %0d, bits %0d)",
+          reads,
+          writes,
+          collisions,
+          checked_bits
+      );
     $display("tb_th_ram_1r1w: %0d x %0d, %0d reads, %0d writes, %0d collisions", DEPTH, WIDTH,
              reads, writes, collisions);
     $display("PASS tb_th_ram_1r1w");
