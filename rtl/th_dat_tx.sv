@@ -19,7 +19,8 @@ module th_dat_tx
     input  dat_hdr_t i_mem_hdr,
     output logic     o_mem_ready,
 
-    // payload sources, data one cycle after the request
+    // payload sources: line buffer data two cycles after the request, pool
+    // data one cycle after
     output logic         o_dbuf_rd_valid,
     output trk_idx_t     o_dbuf_rd_trk,
     input  line_data_t   i_dbuf_rd_data,
@@ -60,6 +61,9 @@ module th_dat_tx
   logic     [CREDIT_W-1:0] credits;
   logic                    link_ready;
 
+  logic                    header_r;
+  logic                    header_mem_r;
+  dat_hdr_t                header_hdr_r;
   logic                    send_r;
   logic                    send_mem_r;
   dat_hdr_t                send_hdr_r;
@@ -79,18 +83,37 @@ module th_dat_tx
       .o_valid  (grant_any)
   );
 
-  // A grant needs a credit beyond the one the flit in the payload stage is
-  // about to spend, so a granted flit never waits. Nothing is taken in reset.
-  assign credit_free     = i_rst_n && (credits > CREDIT_W'(send_r));
-  assign launch          = grant_any && credit_free;
-  assign o_trk_ready     = credit_free && grant[SOURCE_TRK];
-  assign o_mem_ready     = credit_free && grant[SOURCE_MEM];
-  assign launch_hdr      = grant_idx ? i_mem_hdr : i_trk_hdr;
+  // A grant needs a credit beyond the flits in the header and payload
+  // stages, so a granted flit never waits. Nothing is taken in reset.
+  assign credit_free = i_rst_n && (credits > (CREDIT_W'(header_r) + CREDIT_W'(send_r)));
+  assign launch = grant_any && credit_free;
+  assign o_trk_ready = credit_free && grant[SOURCE_TRK];
+  assign o_mem_ready = credit_free && grant[SOURCE_MEM];
+  assign launch_hdr = grant_idx ? i_mem_hdr : i_trk_hdr;
 
   assign o_dbuf_rd_valid = launch && !launch_hdr.from_wb;
-  assign o_dbuf_rd_trk   = launch_hdr.trk;
-  assign o_wb_rd_valid   = launch && launch_hdr.from_wb;
-  assign o_wb_rd         = launch_hdr.wb;
+  assign o_dbuf_rd_trk = launch_hdr.trk;
+
+  // ---------------------------------------------------------------------------
+  // Header stage
+  // ---------------------------------------------------------------------------
+
+  // The pool read waits one cycle here so that its data meets the line
+  // buffer data in the payload stage.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) header_r <= 1'b0;
+    else header_r <= launch;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (launch) begin
+      header_mem_r <= grant_idx;
+      header_hdr_r <= launch_hdr;
+    end
+  end
+
+  assign o_wb_rd_valid = header_r && header_hdr_r.from_wb;
+  assign o_wb_rd       = header_hdr_r.wb;
 
   // ---------------------------------------------------------------------------
   // Payload stage
@@ -98,13 +121,13 @@ module th_dat_tx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) send_r <= 1'b0;
-    else send_r <= launch;
+    else send_r <= header_r;
   end
 
   always_ff @(posedge i_clk) begin
-    if (launch) begin
-      send_mem_r <= grant_idx;
-      send_hdr_r <= launch_hdr;
+    if (header_r) begin
+      send_mem_r <= header_mem_r;
+      send_hdr_r <= header_hdr_r;
     end
   end
 

@@ -126,16 +126,27 @@ module tb_th_dat_tx #(
     pool_poison[entry] = random_poison();
   endtask
 
-  // read ports, one cycle from request to data
+  // Line buffer data two cycles after the request, pool data one cycle after
+  line_data_t   buffer_stage_data;
+  line_be_t     buffer_stage_be;
+  line_poison_t buffer_stage_poison;
+  bit           buffer_stage_valid;
+
   always @(posedge clk) begin
-    if (dbuf_rd_valid) begin
-      dbuf_rd_data   <= buffer_data[dbuf_rd_trk];
-      dbuf_rd_be     <= buffer_be[dbuf_rd_trk];
-      dbuf_rd_poison <= buffer_poison[dbuf_rd_trk];
+    if (buffer_stage_valid) begin
+      dbuf_rd_data   <= buffer_stage_data;
+      dbuf_rd_be     <= buffer_stage_be;
+      dbuf_rd_poison <= buffer_stage_poison;
     end else begin
       dbuf_rd_data   <= random_line();
       dbuf_rd_be     <= {$urandom(), $urandom()};
       dbuf_rd_poison <= random_poison();
+    end
+    buffer_stage_valid <= dbuf_rd_valid;
+    if (dbuf_rd_valid) begin
+      buffer_stage_data   <= buffer_data[dbuf_rd_trk];
+      buffer_stage_be     <= buffer_be[dbuf_rd_trk];
+      buffer_stage_poison <= buffer_poison[dbuf_rd_trk];
     end
     if (wb_rd_valid) begin
       wb_rd_data   <= pool_data[wb_rd];
@@ -211,6 +222,7 @@ module tb_th_dat_tx #(
     dat_flit_t   flit;
   } expect_t;
 
+  expect_t     header_expect             [$];
   expect_t     sent_expect               [$];
   expect_t     flit_expect               [$];
   int unsigned rate_flits;
@@ -249,6 +261,7 @@ module tb_th_dat_tx #(
     forever begin
       @(posedge clk);
       if (!rst_n) begin
+        header_expect.delete();
         sent_expect.delete();
         flit_expect.delete();
         continue;
@@ -259,6 +272,20 @@ module tb_th_dat_tx #(
       if (trk_valid && mem_valid && (trk_ready || mem_ready)) handshakes_both_ready++;
       if ((trk_valid || mem_valid) && !trk_ready && !mem_ready) credit_stalls++;
 
+      // A flit granted in the last cycle is in the header stage, which
+      // reads the pool entry named by its header.
+      while (header_expect.size() > 0) begin
+        expect_t entry;
+        entry = header_expect.pop_front();
+        if (entry.hdr.from_wb) begin
+          if (!wb_rd_valid || wb_rd != entry.hdr.wb)
+            $fatal(1, "tb_th_dat_tx: pool entry %0d not read in the header stage", entry.hdr.wb);
+          entry.flit.poison = pool_poison[entry.hdr.wb];
+          entry.flit.data   = pool_data[entry.hdr.wb];
+        end
+        sent_expect.push_back(entry);
+      end
+
       for (int unsigned s = 0; s < SOURCES; s++) begin
         bit taken;
         expect_t entry;
@@ -267,7 +294,7 @@ module tb_th_dat_tx #(
         entry.source = s;
         entry.hdr    = presented[s];
         entry.flit   = expected_flit(presented[s]);
-        sent_expect.push_back(entry);
+        header_expect.push_back(entry);
         presenting[s] = 0;
       end
 
