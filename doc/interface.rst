@@ -599,6 +599,11 @@ The line is held from the pass until the flow releases it (the "release"
 column). A later request to the same line, from any source, waits until
 then and sees every effect of the earlier one.
 
+A message that a table places after another may leave in the same cycle as
+that message, unless the table says otherwise. For example, Comp to R may
+leave in the cycle the write data leaves for S, because S accepted the write
+at its earlier DBIDResp.
+
 The following terms are used in the flow tables.
 
 =================  ===========================================================
