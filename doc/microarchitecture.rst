@@ -103,12 +103,24 @@ unlocked way in the mask, and otherwise does not allocate.
 
 A valid SF victim gets an internal tracker at P3, which becomes owner of the
 victim line. At P2 the victim's line address is also compared with every
-write-back entry on a second, write-back-only port of th_hazard. On a match
-the victim tracker starts as a waiter behind that entry, which completes
-without needing any other transaction. A dirty SLC victim gets a write-back
-entry at P3. Its data is read from the data bank ahead of any write to the
-way, and the entry holds the address in the hazard table until the
-subordinate has accepted the write and the data has been sent.
+hazard entry on a second port of th_hazard. On a match, which can only be a
+write-back entry with no waiter, the victim tracker starts as a waiter
+behind that entry, which completes without needing any other transaction.
+A dirty SLC victim gets a write-back entry at P3. Its data is read from the
+data bank ahead of any write to the way, and the entry holds the address in
+the hazard table until the subordinate has accepted the write and the data
+has been sent.
+
+A write-back entry starts without a way record, because the pass that
+creates it has read only its own SF set, and an SF set holds half the lines
+of an SLC set. The first pass that links behind the entry has read the
+line's own SF set under the same-set interlock, so at its P3 it writes the
+SF and SLC ways it found into the entry's record. From then on the line's SF
+way is locked, and the record passes down the chain like any other. An SF
+victim therefore never falls on a line that has a waiter, and one that falls
+on a line held only by a write-back entry waits behind it. The SLC part of
+such a record is always empty, because the line left the SLC when the entry
+was made.
 
 2.4 Parking, scrub and replay
 -----------------------------

@@ -124,9 +124,28 @@ Model                      States       Rules fired  Time (s)  Result
 =========================  ===========  ===========  ========  ======
 th_protocol                10,908,084   47,297,400   268       pass
 th_protocol_retry          10,230,628   39,076,006   161       pass
-th_pipeline                12,004,268   45,901,219   216       pass
-th_pipeline_one_set         7,809,299   30,368,363   118       pass
 =========================  ===========  ===========  ========  ======
+
+The pipeline model was run again after rule 12 took its present form
+(section 5.1). ``make model`` (``dv/murphi/run_models.sh build/model``) built
+all four verifiers, and under a load average of 25 to 33 on the same 8 cores
+none of them finished within the 300 s limit, so that run failed and took 27
+minutes. The two pipeline verifiers it had built were then run to completion
+without a limit under the same load, with the results in the following
+table. The message model was not changed, so its figures above stand.
+
+=========================  ===========  ===========  ========  ======
+Model                      States       Rules fired  Time (s)  Result
+=========================  ===========  ===========  ========  ======
+th_pipeline                 9,739,840   37,603,897   1,396     pass
+th_pipeline_one_set         5,585,711   21,971,669   584       pass
+=========================  ===========  ===========  ========  ======
+
+Both pipeline configurations are smaller than with the record taken at the
+entry's creation (12,004,268 and 7,809,299 states), because the entry's way
+stays undefined until a waiter links. The main configuration
+took longer than the five-minute aim in this run, which shared the machine
+with other builds, and neither has been timed on an idle machine.
 
 A model that does not finish within the limit is reported as a failure.
 
@@ -229,9 +248,11 @@ interface specification must state and the RTL must follow.
     resource was released after P1, the pass goes to the replay FIFO
     instead of the wait list.
 11. The SF victim's tracker is taken from the free pool at P2, not at P3.
-12. A write-back entry records the SF way of its line when that line stays
-    in the SF. The way is locked for the life of the chain and the record
-    passes to the next waiter like any other.
+12. A write-back entry records the SF way of its line, taken from the first
+    pass that waits behind it, since that pass has read the line's own SF
+    set. The way is locked for the life of the chain and the record passes
+    to the next waiter like any other. An SF victim that falls on a line held
+    only by a write-back entry waits behind it.
 13. A victim tracker that becomes owner behind a write-back entry starts its
     plan without a new pass.
 14. P0 does not launch a read of a bank whose write buffer is full while the
@@ -256,6 +277,32 @@ Own records unlocked      the locked-way mask skips records of the     SfLocked 
 Dirty bit at P3           P3 sets the SLC dirty bit on any copy the    victim SLC copy and DCT fallback (both
                           plan may update with snooped dirty data      models)
 ========================  ===========================================  ==========================================
+
+5.1 Rule 12 in the RTL
+----------------------
+
+The pass that creates a write-back entry has read the SF set of its own
+line, which holds only half the lines of the SLC set that the victim came
+from, so it cannot always name the victim line's SF way. The entry is
+therefore made without a record. A pass of the same line that finds the
+entry as the tail of the chain at P1 links behind it, and at its P3
+``th_hazard`` copies the SF and SLC ways that this pass read (``i_p3_sf_way``
+and ``i_p3_slc_way``, which the decision sets to the line's hit ways for a
+waiting pass) into the entry's record. The same-set interlock keeps every
+other pass of that SF set out of the pipeline meanwhile, so the copied way is
+current and no victim choice can overtake it. When the entry frees, its first
+waiter inherits the record together with ownership. Until a pass waits
+behind it, the entry holds no lock, and an SF victim on its line links the
+victim tracker behind the entry (the write-back-first ruling), which is what
+the interface specification requires in section 4.12.
+
+``th_pipeline.m`` models exactly this form: the entry starts without a record
+and takes it in the Link step of its first waiter. The SLC part of the copied
+record is always empty, because the line left the SLC when the entry was
+made. ``th_hazard`` checks in simulation that no two lines record one SF or
+SLC way, that every owner insert finds no live entry of its line, that an SF
+victim line holds no record and has no waiter, and that the first waiter
+behind a write-back entry finds no SLC copy.
 
 6. Counterexamples
 ==================

@@ -54,7 +54,8 @@ module th_hazard
     input  way_t     i_p3_victim_slc_way,
     output logic     o_p3_victim_waits,
 
-    // P3: write-back entry for a dirty SLC victim, always a new owner with no record
+    // P3: write-back entry for a dirty SLC victim, a new owner that takes its
+    // record from its first waiter
     input logic       i_p3_wb_valid,
     input wb_idx_t    i_p3_wb,
     input line_addr_t i_p3_wb_addr,
@@ -171,6 +172,10 @@ module th_hazard
   way_t trk_rel_slc_way;
   logic wb_rel_tail;
   hz_idx_t wb_rel_next;
+  logic wb_rel_sf_valid;
+  way_t wb_rel_sf_way;
+  logic wb_rel_slc_valid;
+  way_t wb_rel_slc_way;
 
   always_comb begin
     trk_rel_tail      = 1'b0;
@@ -189,17 +194,24 @@ module th_hazard
         trk_rel_slc_way   = trk_rel_slc_way | entry_slc_way_r[e];
       end
     end
-    wb_rel_tail = 1'b0;
-    wb_rel_next = '0;
+    wb_rel_tail      = 1'b0;
+    wb_rel_next      = '0;
+    wb_rel_sf_valid  = 1'b0;
+    wb_rel_sf_way    = '0;
+    wb_rel_slc_valid = 1'b0;
+    wb_rel_slc_way   = '0;
     for (int unsigned e = NUM_TRACKERS; e < ENTRIES; e++) begin
       if (wb_release_idx == hz_idx_t'(e)) begin
-        wb_rel_tail = wb_rel_tail | entry_tail_r[e];
-        wb_rel_next = wb_rel_next | entry_next_r[e];
+        wb_rel_tail      = wb_rel_tail | entry_tail_r[e];
+        wb_rel_next      = wb_rel_next | entry_next_r[e];
+        wb_rel_sf_valid  = wb_rel_sf_valid | entry_sf_valid_r[e];
+        wb_rel_sf_way    = wb_rel_sf_way | entry_sf_way_r[e];
+        wb_rel_slc_valid = wb_rel_slc_valid | entry_slc_valid_r[e];
+        wb_rel_slc_way   = wb_rel_slc_way | entry_slc_way_r[e];
       end
     end
   end
 
-  // A write-back entry carries no record, so its first waiter inherits none
   logic trk_handover;
   logic wb_handover;
 
@@ -319,10 +331,9 @@ module th_hazard
   // P2 victim compare
   // ---------------------------------------------------------------------------
 
-  // A write-back entry holds no SF record, so its line can be chosen as an SF
-  // victim while the entry or a waiter behind it still holds the line. Every
-  // entry is compared, which also covers a woken owner that has not yet
-  // replayed and recorded its ways.
+  // A write-back entry has no record until its first waiter links, so an SF
+  // victim can still fall on its line. The victim tracker then waits behind
+  // the entry. Every entry is compared, although only that case can match.
   entry_vec_t victim_hit;
   logic p2_victim_match;
   hz_idx_t p2_victim_tail;
@@ -393,6 +404,7 @@ module th_hazard
   logic victim_owner_insert;
   logic victim_wake;
   hz_idx_t victim_link;
+  logic wb_first_waiter;
 
   assign pass_idx = hz_idx_t'(i_p3_trk);
   assign victim_idx = hz_idx_t'(i_p3_victim_trk);
@@ -421,6 +433,12 @@ module th_hazard
 
   assign o_p3_victim_waits = (p3_victim_valid_r && p3_victim_match_r) || victim_behind_wb;
 
+  // The creating pass read the SF set of its own line, which can differ from
+  // the victim line's SF set, so a write-back entry takes its record from its
+  // first waiter. That pass read the line's own rows under the same-set
+  // interlock, and from then on the SF way is locked for the whole chain.
+  assign wb_first_waiter = pass_waiter_insert && (int'(p3_tail_r) >= int'(NUM_TRACKERS));
+
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       logic at_pass;
@@ -433,6 +451,7 @@ module th_hazard
       logic wb_heir;
       logic link_pass;
       logic link_victim;
+      logic wb_record;
 
       at_pass = pass_idx == hz_idx_t'(e);
       at_victim = victim_idx == hz_idx_t'(e);
@@ -444,6 +463,7 @@ module th_hazard
       wb_heir = wb_handover && (wb_rel_next == hz_idx_t'(e));
       link_pass = pass_waiter_insert && (p3_tail_r == hz_idx_t'(e));
       link_victim = victim_waiter_insert && (victim_link == hz_idx_t'(e));
+      wb_record = wb_first_waiter && (p3_tail_r == hz_idx_t'(e));
 
       entry_valid_nxt[e] = (entry_valid_r[e] && !release_here) || owner_insert || waiter_insert;
       entry_owner_nxt[e] = owner_insert ||
@@ -475,7 +495,17 @@ module th_hazard
         entry_sf_way_nxt[e]    = trk_rel_sf_way;
         entry_slc_valid_nxt[e] = trk_rel_slc_valid;
         entry_slc_way_nxt[e]   = trk_rel_slc_way;
-      end else if (wb_heir || owner_insert || waiter_insert) begin
+      end else if (wb_heir) begin
+        entry_sf_valid_nxt[e]  = wb_rel_sf_valid;
+        entry_sf_way_nxt[e]    = wb_rel_sf_way;
+        entry_slc_valid_nxt[e] = wb_rel_slc_valid;
+        entry_slc_way_nxt[e]   = wb_rel_slc_way;
+      end else if (wb_record) begin
+        entry_sf_valid_nxt[e]  = i_p3_sf_way_valid;
+        entry_sf_way_nxt[e]    = i_p3_sf_way;
+        entry_slc_valid_nxt[e] = i_p3_slc_way_valid;
+        entry_slc_way_nxt[e]   = i_p3_slc_way;
+      end else if (owner_insert || waiter_insert) begin
         entry_sf_valid_nxt[e]  = 1'b0;
         entry_slc_valid_nxt[e] = 1'b0;
       end
@@ -615,6 +645,77 @@ module th_hazard
   a_record_on_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) table_record_owner)
   else $error("th_hazard: waiter holds a way record");
+
+  // The line of a write-back entry left the SLC when the entry was made
+  a_wb_record_no_slc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_first_waiter |-> !i_p3_slc_way_valid)
+  else $error("th_hazard: waiter behind a write-back entry found its line in the SLC");
+
+  // A record written at P3 names a way that no other line had locked at P1.
+  // Otherwise the SF or SLC handed out a locked way as victim or hit.
+  logic [SF_WAYS-1:0] p3_sf_lock_r;
+  logic [SLC_WAYS-1:0] p3_slc_lock_r;
+  logic p3_records;
+
+  always_ff @(posedge i_clk) begin
+    p3_sf_lock_r  <= p2_sf_lock_r;
+    p3_slc_lock_r <= p2_slc_lock_r;
+  end
+
+  assign p3_records = pass_owner_insert || pass_update || wb_first_waiter;
+
+  a_record_unlocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p3_records |-> (!(i_p3_sf_way_valid && p3_sf_lock_r[i_p3_sf_way]) &&
+      !(i_p3_slc_way_valid && p3_slc_lock_r[i_p3_slc_way])))
+  else
+    $error(
+        "th_hazard: P3 records a way that another line holds locked (tracker %0d, SF %0b/%0d lock %h, SLC %0b/%0d lock %h)",
+        i_p3_trk,
+        i_p3_sf_way_valid,
+        i_p3_sf_way,
+        p3_sf_lock_r,
+        i_p3_slc_way_valid,
+        i_p3_slc_way,
+        p3_slc_lock_r
+    );
+
+  // Owner inserts at P3 find no live entry of their line
+  function automatic logic line_live(line_addr_t addr);
+    logic found;
+    found = 1'b0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (entry_valid_r[e] && (entry_addr_r[e] == addr) && !released(hz_idx_t'(e))) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  a_pass_sole_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_owner_insert |-> !line_live(
+      i_p3_addr
+  ))
+  else $error("th_hazard: pass becomes owner of a line that already has one");
+
+  a_victim_sole_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) victim_owner_insert |-> !line_live(
+      p3_victim_addr_r
+  ))
+  else $error("th_hazard: victim tracker becomes owner of a line that already has one");
+
+  a_wb_sole_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p3_wb_valid |-> !line_live(
+      i_p3_wb_addr
+  ))
+  else $error("th_hazard: write-back entry becomes owner of a line that already has one");
+
+  // The victim's SF way was unlocked at P1, so its line holds no record and
+  // has no waiter
+  a_victim_unlocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_p2_victim_valid |-> ((victim_hit & (entry_sf_valid_r | ~entry_owner_r)) == '0))
+  else $error("th_hazard: SF victim is a line with a way record or a waiter");
 
   logic trk_release_ok;
   logic wb_release_ok;

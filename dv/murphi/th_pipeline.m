@@ -552,6 +552,15 @@ begin
         wbe.has_next := true;
         wbe.next     := t;
         found := true;
+
+        -- The first waiter read its line's SF row, so it gives the entry the
+        -- way to lock. The creating pass may not have read that row.
+        for w : Way do
+          if p.row.sf[w].valid & p.row.sf[w].tag = l then
+            wbe.sf_rec := true;
+            wbe.sf_way := w;
+          end;
+        end;
       else
         found := false;
       end;
@@ -595,16 +604,8 @@ begin
       wbe.valid    := true;
       wbe.line     := p.slc_vline;
       wbe.has_next := false;
-
-      -- The entry locks the SF way of its line while that line stays in the
-      -- SF, since requests waiting behind it hold no record of their own.
-      wbe.sf_rec := false;
-      for w : Way do
-        if p.new_row.sf[w].valid & p.new_row.sf[w].tag = p.slc_vline then
-          wbe.sf_rec := true;
-          wbe.sf_way := w;
-        end;
-      end;
+      wbe.sf_rec   := false;
+      undefine wbe.sf_way;
       trk[t].has_wb := false;
       wb_resv := false;
     end;
@@ -856,8 +857,6 @@ begin
       haz[wbe.next].sf_way := wbe.sf_way;
     end;
     HandOver(wbe.next);
-  elsif wbe.sf_rec then
-    Wake(OnWay, s, false);
   end;
   undefine wbe;
   wbe.valid := false;

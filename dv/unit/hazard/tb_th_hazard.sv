@@ -138,6 +138,11 @@ module tb_th_hazard
 
   line_addr_t line_addr[NUM_LINES];
 
+  // Random traffic records one SF way and one SLC way per line, distinct
+  // within each set, because the design never records one way for two lines
+  int sf_home[NUM_LINES];
+  int slc_home[NUM_LINES];
+
   function automatic int sf_set_of(int line);
     return int'(line_addr[line][SF_SET_W-1:0]);
   endfunction
@@ -157,6 +162,17 @@ module tb_th_hazard
         line_addr[s*3+t] = (line_addr_t'(unsigned'(t + 1)) << SF_SET_W) |
             line_addr_t'(unsigned'(sf_sets[s]));
       end
+    end
+
+    // SF sets 0 and 1 share one SLC set, as do SF sets 2 and 3
+    for (int pair = 0; pair < 2; pair++) begin
+      int ways[$];
+      ways.delete();
+      for (int w = 0; w < int'(SLC_WAYS); w++) ways.push_back(w);
+      ways.shuffle();
+      for (int i = 0; i < 6; i++) slc_home[pair*6+i] = ways[i];
+      ways.shuffle();
+      for (int i = 0; i < 6; i++) sf_home[pair*6+i] = ways[i];
     end
   end
 
@@ -225,6 +241,22 @@ module tb_th_hazard
     entry_line[e] = line;
     rec_sf_valid[e] = 0;
     rec_slc_valid[e] = 0;
+  endfunction
+
+  // The first pass to wait behind a write-back entry gives it the ways it read
+  int wb_records = 0;
+
+  function automatic void link_pass(int e, int line, bit sf_v, int sf_w, bit slc_v, int slc_w);
+    int owner;
+    if (chain[line].size() == 1 && chain[line][0] >= int'(NUM_TRACKERS)) begin
+      owner = chain[line][0];
+      rec_sf_valid[owner] = sf_v;
+      rec_sf_way[owner] = sf_w;
+      rec_slc_valid[owner] = slc_v;
+      rec_slc_way[owner] = slc_w;
+      if (sf_v) wb_records++;
+    end
+    make_waiter(e, line);
   endfunction
 
   function automatic void model_release(int e);
@@ -482,15 +514,14 @@ module tb_th_hazard
     end
     p.valid = 1;
     p.sf_v = $urandom_range(3) != 0;
-    p.sf_way = $urandom_range(SF_WAYS - 1);
+    p.sf_way = sf_home[p.line];
     p.slc_v = $urandom_range(2) != 0;
-    p.slc_way = $urandom_range(SLC_WAYS - 1);
+    p.slc_way = slc_home[p.line];
     p.victim = (p.insert || p.replay) && ($urandom_range(3) == 0);
     p.wb = (p.insert || p.replay) && ($urandom_range(3) == 0);
     p.victim_trk = -1;
     p.wb_idx = -1;
     p.victim_slc_v = 1'($urandom_range(1));
-    p.victim_slc_way = $urandom_range(SLC_WAYS - 1);
     return p;
   endfunction
 
@@ -534,9 +565,24 @@ module tb_th_hazard
     return 1;
   endfunction
 
+  // One process runs every cycle, so the cycle body is built once. Sequences
+  // wait on cycle_done.
+  bit   driving = 0;
+  event cycle_done;
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      #1;
+      if (driving) begin
+        cycle_body();
+        ->cycle_done;
+      end
+    end
+  end
+
   task automatic run_cycle();
-    @(negedge clk);
-    cycle_body();
+    @(cycle_done);
   endtask
 
   task automatic cycle_body();
@@ -576,16 +622,22 @@ module tb_th_hazard
       p1_trk   = trk_idx_t'(stage1.trk);
     end
 
-    // P2: victim choice and its compare
+    // P2: victim choice and its compare. A victim line is unlocked: it holds
+    // no SF record and has no waiter.
     if (stage2.valid && stage2.victim) begin
       if (stage2.victim_line < 0) begin
         int options[$];
         for (int l = 0; l < NUM_LINES; l++) begin
-          if (l != stage2.line && sf_set_of(l) == sf_set_of(stage2.line)) options.push_back(l);
+          if (l != stage2.line && sf_set_of(l) == sf_set_of(stage2.line) &&
+              (chain[l].size() == 0 || (chain[l].size() == 1 && !rec_sf_valid[chain[l][0]]))) begin
+            options.push_back(l);
+          end
         end
-        stage2.victim_line = options[$urandom_range(options.size()-1)];
+        if (options.size() == 0) stage2.victim = 0;
+        else stage2.victim_line = options[$urandom_range(options.size()-1)];
+        stage2.victim_slc_way = slc_home[stage2.victim_line];
       end
-      if (stage2.victim_trk < 0) stage2.victim_trk = pick_idle_tracker();
+      if (stage2.victim && stage2.victim_trk < 0) stage2.victim_trk = pick_idle_tracker();
       if (stage2.victim_trk < 0) begin
         stage2.victim = 0;
       end else begin
@@ -596,8 +648,13 @@ module tb_th_hazard
       end
     end
 
-    // P3 commit inputs
+    // P3 commit inputs. A pass that waits behind a write-back entry finds its
+    // line gone from the SLC.
     if (stage3.valid) begin
+      if (stage3.insert && stage3.exp_match && chain[stage3.line].size() == 1 &&
+          chain[stage3.line][0] >= int'(NUM_TRACKERS)) begin
+        stage3.slc_v = 0;
+      end
       p3_valid = 1;
       p3_trk = trk_idx_t'(stage3.trk);
       p3_addr = line_addr[stage3.line];
@@ -655,10 +712,14 @@ module tb_th_hazard
     if (stage1.valid && stage1.release_stage == 1) rel_trk = stage1.release_entry;
     if (stage2.valid && stage2.release_stage == 2) rel_trk = stage2.release_entry;
     if (stage3.valid && stage3.release_stage == 3) rel_trk = stage3.release_entry;
+    if (rel_trk >= int'(NUM_TRACKERS)) begin
+      rel_wb  = rel_trk - int'(NUM_TRACKERS);
+      rel_trk = -1;
+    end
     if (rel_trk < 0 && forced_trk_release.size() != 0) begin
       if (releasable_trk(forced_trk_release[0])) rel_trk = forced_trk_release.pop_front();
     end
-    if (forced_wb_release.size() != 0) begin
+    if (rel_wb < 0 && forced_wb_release.size() != 0) begin
       if (entry_line[NUM_TRACKERS+forced_wb_release[0]] >= 0)
         rel_wb = forced_wb_release.pop_front();
     end
@@ -687,6 +748,7 @@ module tb_th_hazard
 
     // victim waits is known in P3 from the P2 compare and the write-back line
     #1;
+
     if (stage3.valid && stage3.victim) begin
       bit expected;
       expected = stage3.victim_chain_at_p2 || (stage3.wb && stage3.wb_line == stage3.victim_line);
@@ -715,7 +777,7 @@ module tb_th_hazard
           expect_wake(t);
           emptied_wakes++;
         end else begin
-          make_waiter(t, stage3.line);
+          link_pass(t, stage3.line, stage3.sf_v, stage3.sf_way, stage3.slc_v, stage3.slc_way);
           trk_state[t] = TRK_WAITER;
         end
       end else if (stage3.replay) begin
@@ -761,6 +823,7 @@ module tb_th_hazard
   endtask
 
   task automatic apply_reset();
+    driving = 0;
     rst_n = 0;
     idle_inputs();
     stage1 = empty_pass();
@@ -771,7 +834,8 @@ module tb_th_hazard
     forced_wb_release.delete();
     model_reset();
     repeat (4) @(negedge clk);
-    rst_n = 1;
+    rst_n   = 1;
+    driving = 1;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -917,6 +981,124 @@ module tb_th_hazard
     run_until_quiet(200);
   endtask
 
+  // Write-back entry record, taken from the first waiter and handed on
+  task automatic expect_record(int e, bit sf_v, int sf_way);
+    if (u_dut.entry_sf_valid_r[e] !== sf_v || (sf_v && int'(u_dut.entry_sf_way_r[e]) != sf_way))
+    begin
+      $fatal(1, "tb_th_hazard: cycle %0d entry %0d SF record %0b way %0d, expected %0b way %0d",
+             cycle, e, u_dut.entry_sf_valid_r[e], u_dut.entry_sf_way_r[e], sf_v, sf_way);
+    end
+  endtask
+
+  task automatic probe_lock(int line, bit locked, int way);
+    pass_t p;
+    p = new_pass(16, line, 0, 0, 0, 0);
+    p.insert = 0;
+    launch_q.push_back(p);
+    run_cycle();
+    if (!stage1.valid || stage1.trk != 16) $fatal(1, "tb_th_hazard: probe not launched");
+    @(posedge clk);
+    #1;
+    if (p2_sf_lock[way] !== locked) begin
+      $fatal(1, "tb_th_hazard: cycle %0d SF way %0d lock %0b, expected %0b", cycle, way,
+             p2_sf_lock[way], locked);
+    end
+    run_until_quiet(20);
+  endtask
+
+  task automatic directed_wb_record();
+    pass_t p;
+    int wb;
+    $display("tb_th_hazard: cycle %0d write-back record sequences", cycle);
+    wb = int'(NUM_TRACKERS) + 9;
+
+    // Line 3 evicts dirty line 0 from their shared SLC set. Line 0 sits in
+    // another SF set, so the entry starts without a record.
+    p = new_pass(13, 3, 1, 2, 1, 6);
+    p.wb = 1;
+    p.wb_line = 0;
+    p.wb_idx = 9;
+    launch_q.push_back(p);
+    run_until_quiet(100);
+    expect_record(wb, 0, 0);
+    probe_lock(1, 0, 7);
+
+    // the first waiter read line 0 in SF way 7 and locks it for the chain
+    launch_q.push_back(new_pass(14, 0, 1, 7, 0, 0));
+    run_until_quiet(100);
+    expect_record(wb, 1, 7);
+    probe_lock(1, 1, 7);
+    probe_lock(2, 1, 7);
+
+    // a second waiter leaves the record as it is
+    launch_q.push_back(new_pass(15, 0, 1, 3, 0, 0));
+    run_until_quiet(100);
+    expect_record(wb, 1, 7);
+
+    // the entry drains and its first waiter takes the record over
+    forced_wb_release.push_back(9);
+    run_until_quiet(100);
+    expect_record(14, 1, 7);
+    if (chain[0].size() != 2 || chain[0][0] != 14) $fatal(1, "tb_th_hazard: no hand-over");
+    probe_lock(1, 1, 7);
+    launch_q.push_back(replay_pass(14, 1, 7, 0, 0));
+    run_until_quiet(100);
+
+    // and on down the chain until it empties
+    forced_trk_release.push_back(14);
+    run_until_quiet(100);
+    expect_record(15, 1, 7);
+    probe_lock(1, 1, 7);
+    launch_q.push_back(replay_pass(15, 1, 7, 0, 0));
+    run_until_quiet(100);
+    forced_trk_release.push_back(15);
+    forced_trk_release.push_back(13);
+    run_until_quiet(100);
+    probe_lock(1, 0, 7);
+
+    // A waiter that misses in the SF gives the entry no record, so the way
+    // stays free
+    p = new_pass(13, 4, 1, 2, 1, 6);
+    p.wb = 1;
+    p.wb_line = 1;
+    p.wb_idx = 9;
+    launch_q.push_back(p);
+    launch_q.push_back(new_pass(14, 1, 0, 0, 0, 0));
+    run_until_quiet(100);
+    expect_record(wb, 0, 0);
+    forced_wb_release.push_back(9);
+    run_until_quiet(100);
+    expect_record(14, 0, 0);
+    launch_q.push_back(replay_pass(14, 1, 9, 0, 0));
+    run_until_quiet(100);
+    forced_trk_release.push_back(14);
+    forced_trk_release.push_back(13);
+    run_until_quiet(100);
+
+    // The entry drains while its first waiter is at P1, P2 or P3. The waiter
+    // becomes owner with its own record.
+    for (int stage = 1; stage <= 3; stage++) begin
+      p = new_pass(13, 5, 1, 2, 1, 6);
+      p.wb = 1;
+      p.wb_line = 2;
+      p.wb_idx = 9;
+      launch_q.push_back(p);
+      run_until_quiet(100);
+      p = new_pass(14, 2, 1, 11, 0, 0);
+      p.release_stage = stage;
+      p.release_entry = wb;
+      launch_q.push_back(p);
+      run_until_quiet(100);
+      if (chain[2].size() != 1 || chain[2][0] != 14) $fatal(1, "tb_th_hazard: waiter lost");
+      expect_record(14, 1, 11);
+      launch_q.push_back(replay_pass(14, 1, 11, 0, 0));
+      run_until_quiet(100);
+      forced_trk_release.push_back(14);
+      forced_trk_release.push_back(13);
+      run_until_quiet(100);
+    end
+  endtask
+
   // Two releases and two wakes in one cycle
   task automatic directed_dual_release();
     pass_t p;
@@ -952,26 +1134,30 @@ module tb_th_hazard
     directed_emptied();
     directed_writeback();
     directed_dual_release();
+    directed_wb_record();
     for (int l = 0; l < NUM_LINES; l++) begin
       if (chain[l].size() != 0) $fatal(1, "tb_th_hazard: line %0d not drained", l);
     end
 
+    $display("tb_th_hazard: cycle %0d random traffic", cycle);
     random_mode = 1;
     repeat (RANDOM_CYCLES) run_cycle();
     $display("tb_th_hazard: %0d passes, %0d hand-overs, %0d emptied-chain wakes", passes_done,
              handovers, emptied_wakes);
-    $display("tb_th_hazard: %0d victim waits, %0d dual wakes", victim_waits_seen, dual_wakes);
-    if (handovers < 100 || emptied_wakes < 5 || victim_waits_seen < 20 || dual_wakes < 5) begin
+    $display("tb_th_hazard: %0d victim waits, %0d dual wakes, %0d write-back records",
+             victim_waits_seen, dual_wakes, wb_records);
+    if (handovers < 100 || emptied_wakes < 5 || victim_waits_seen < 20 || dual_wakes < 5 ||
+        wb_records < 20) begin
       $fatal(1, "tb_th_hazard: random traffic too thin");
     end
 
     // reset in mid-traffic, then a pass in the first cycle after reset
-    rst_n = 0;
+    driving = 0;
+    rst_n   = 0;
     @(negedge clk);
     apply_reset();
     random_mode = 0;
     launch_q.push_back(new_pass(1, 0, 1, 1, 1, 1));
-    cycle_body();
     run_until_quiet(50);
     if (chain[0].size() != 1) $fatal(1, "tb_th_hazard: pass after reset lost");
     $display("PASS tb_th_hazard");
