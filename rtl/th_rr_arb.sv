@@ -148,6 +148,8 @@ module th_rr_arb #(
     logic       [GROUPS*GROUP-1:0] request;
     slot_vec_t                     first        [GROUPS];
     slot_vec_t                     masked_first [GROUPS];
+    slot_vec_t                     first_thermo [GROUPS];
+    slot_vec_t                     masked_thermo[GROUPS];
     group_vec_t                    group_any;
     group_vec_t                    group_masked;
 
@@ -158,13 +160,15 @@ module th_rr_arb #(
       slot_vec_t request_prefix;
       slot_vec_t masked_prefix;
 
-      assign group_request   = request[g*GROUP+:GROUP];
-      assign request_prefix  = slot_prefix(group_request);
-      assign masked_prefix   = slot_prefix(group_request & slot_mask_r);
-      assign first[g]        = request_prefix & ~(request_prefix << 1);
-      assign masked_first[g] = masked_prefix & ~(masked_prefix << 1);
-      assign group_any[g]    = request_prefix[GROUP-1];
-      assign group_masked[g] = masked_prefix[GROUP-1];
+      assign group_request    = request[g*GROUP+:GROUP];
+      assign request_prefix   = slot_prefix(group_request);
+      assign masked_prefix    = slot_prefix(group_request & slot_mask_r);
+      assign first[g]         = request_prefix & ~(request_prefix << 1);
+      assign masked_first[g]  = masked_prefix & ~(masked_prefix << 1);
+      assign first_thermo[g]  = request_prefix;
+      assign masked_thermo[g] = masked_prefix;
+      assign group_any[g]     = request_prefix[GROUP-1];
+      assign group_masked[g]  = masked_prefix[GROUP-1];
     end
 
     // -------------------------------------------------------------------------
@@ -178,6 +182,7 @@ module th_rr_arb #(
     group_vec_t group_pick;
     logic       from_pointer;
     slot_vec_t  slot_pick;
+    slot_vec_t  slot_thermo;
 
     assign eligible        = (ptr_group_r & group_masked) | (above_r & group_any);
     assign eligible_prefix = group_prefix(eligible);
@@ -187,9 +192,13 @@ module th_rr_arb #(
     assign from_pointer    = |(group_pick & ptr_group_r & group_masked);
 
     always_comb begin
-      slot_pick = '0;
+      slot_pick   = '0;
+      slot_thermo = '0;
       for (int unsigned g = 0; g < GROUPS; g++) begin
-        if (group_pick[g]) slot_pick = slot_pick | (from_pointer ? masked_first[g] : first[g]);
+        if (group_pick[g]) begin
+          slot_pick   = slot_pick | (from_pointer ? masked_first[g] : first[g]);
+          slot_thermo = slot_thermo | (from_pointer ? masked_thermo[g] : first_thermo[g]);
+        end
       end
     end
 
@@ -211,7 +220,7 @@ module th_rr_arb #(
       end else if (i_advance && o_valid) begin
         ptr_group_r <= group_pick;
         above_r     <= pick_prefix << 1;
-        slot_mask_r <= slot_prefix(slot_pick) << 1;
+        slot_mask_r <= slot_thermo << 1;
       end
     end
 
