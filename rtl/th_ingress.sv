@@ -103,6 +103,7 @@ module th_ingress
   logic     opcode_ok;
   logic     size_ok;
   logic     aligned;
+  logic     half_aligned;
   logic     resend;
 
   assign head_class = head.qos[QOS_W-1-:CLASS_W];
@@ -133,9 +134,20 @@ module th_ingress
     endcase
   end
 
+  // AtomicCompare is aligned to half its size, the compare half
+  always_comb begin
+    case (head.size)
+      SIZE_4:  half_aligned = head.addr[0] == 1'b0;
+      SIZE_8:  half_aligned = head.addr[1:0] == '0;
+      SIZE_16: half_aligned = head.addr[2:0] == '0;
+      SIZE_32: half_aligned = head.addr[3:0] == '0;
+      default: half_aligned = 1'b1;
+    endcase
+  end
+
   always_comb begin
     if (head.opcode == REQ_ATOMIC_COMPARE) begin
-      size_ok = aligned && (head.size inside {SIZE_2, SIZE_4, SIZE_8, SIZE_16, SIZE_32});
+      size_ok = half_aligned && (head.size inside {SIZE_2, SIZE_4, SIZE_8, SIZE_16, SIZE_32});
     end else if (is_atomic(head.opcode)) begin
       size_ok = aligned && (head.size inside {SIZE_1, SIZE_2, SIZE_4, SIZE_8});
     end else if (head.opcode inside {REQ_READ_NO_SNP, REQ_READ_ONCE,
