@@ -163,7 +163,7 @@ module tb_th_ingress
     bytes  = 1 << int'(flit.size);
     offset = int'(flit.addr[5:0]);
     if (flit.opcode == REQ_ATOMIC_COMPARE) begin
-      return bytes >= 2 && bytes <= 32 && (offset % bytes) == 0;
+      return bytes >= 2 && bytes <= 32 && (offset % (bytes / 2)) == 0;
     end
     if (int'(flit.opcode) >= 'h40 && int'(flit.opcode) <= 'h50) begin
       return bytes <= 8 && (offset % bytes) == 0;
@@ -331,6 +331,8 @@ module tb_th_ingress
     bytes = 1 << int'(flit.size);
     flit.addr = PA_W'({$urandom(), $urandom()});
     flit.addr[5:0] = (bytes == 64) ? 6'($urandom()) : 6'(($urandom_range(63) / bytes) * bytes);
+    if (op == REQ_ATOMIC_COMPARE && $urandom_range(1) == 1)
+      flit.addr[5:0] = 6'(($urandom_range(63) / (bytes / 2)) * (bytes / 2));
     if (malformed) begin
       case ($urandom_range(
           3
