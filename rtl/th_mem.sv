@@ -402,7 +402,8 @@ module th_mem
     issue_flit.size = SIZE_64;
     issue_flit.addr = {new_cmd.addr, LINE_OFFSET_W'(0)};
     issue_flit.do_dwt = new_cmd.dwt;
-    issue_flit.exp_comp_ack = 1'b0;
+    issue_flit.exp_comp_ack = new_cmd.dmt && new_cmd.exp_comp_ack
+        && (new_opcode == REQ_READ_NO_SNP);
     issue_flit.mem_cacheable = 1'b1;
     issue_flit.mem_ewa = 1'b1;
     issue_flit.qos = new_cmd.qos;

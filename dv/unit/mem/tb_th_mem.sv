@@ -419,7 +419,6 @@ module tb_th_mem #(
     if (txns.exists(txn)) fail($sformatf("TxnID %0h reused before its last response", f.txn_id));
     if (f.src_id != HOME) fail("request SrcID is not the slice");
     if (f.size != SIZE_64 || f.addr[LINE_OFFSET_W-1:0] != '0) fail("request is not a whole line");
-    if (f.exp_comp_ack) fail("downstream request with ExpCompAck");
     t.addr = f.addr[PA_W-1:LINE_OFFSET_W];
     t.tgt  = expected_target(t.addr);
     t.wb   = -1;
@@ -433,6 +432,9 @@ module tb_th_mem #(
       t.opcode = expected_opcode(t.cmd.opcode);
       if (t.cmd.addr != t.addr) fail("command sent with another address");
       t.need_follow = is_persist_form(t.cmd.opcode);
+      if (f.exp_comp_ack != (t.opcode == REQ_READ_NO_SNP && t.cmd.dmt && t.cmd.exp_comp_ack))
+        fail($sformatf("downstream %s for %h has ExpCompAck %0b", t.opcode.name(), t.addr,
+                       f.exp_comp_ack));
     end else if (f.opcode == REQ_CLEAN_SHARED_PERSIST_SEP) begin
       // persist CMO after a combined write, which must have been accepted
       int parent;
@@ -450,6 +452,7 @@ module tb_th_mem #(
       t.cmd.dmt  = 1'b0;
       t.cmd.dwt  = 1'b0;
       t.opcode   = REQ_CLEAN_SHARED_PERSIST_SEP;
+      if (f.exp_comp_ack) fail("CleanSharedPersistSep with ExpCompAck");
       follow_ups++;
       retire(parent);
     end else begin
@@ -466,6 +469,7 @@ module tb_th_mem #(
       t.cmd        = '0;
       t.cmd.qos    = 4'hF;
       t.opcode     = REQ_WRITE_NO_SNP_FULL;
+      if (f.exp_comp_ack) fail("write-back with ExpCompAck");
     end
 
     if (f.opcode != t.opcode) fail($sformatf("opcode %0h, expected %0h", f.opcode, t.opcode));
