@@ -406,6 +406,18 @@ module th_tb_checkers
     sf_random_enabled = 1'b1;
   endfunction
 
+  // Checker self-test: +SF_RANDOM_SELFTEST=n clears a held line's SF entry
+  // at cycle n, which the random-cycle check must report.
+  longint sf_selftest_at;
+
+  initial begin
+    if (!$value$plusargs("SF_RANDOM_SELFTEST=%d", sf_selftest_at)) sf_selftest_at = -1;
+  end
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && sf_random_enabled && i_cycle == sf_selftest_at) corrupt_sf();
+  end
+
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       sf_pending.delete();

@@ -765,8 +765,7 @@
     case (s)
       CS_I: begin
         if (roll < 60) u_cluster.push_cmd(c, cmd(CMD_READ_SHARED, addr));
-        else if (roll < 90) u_cluster.push_cmd(c, cmd(CMD_READ_UNIQUE, addr));
-        else u_cluster.push_cmd(c, cmd(CMD_WRITE_UNIQUE_FULL, addr));
+        else u_cluster.push_cmd(c, cmd(CMD_READ_UNIQUE, addr));
       end
       CS_UC: begin
         if (roll < 35) u_cluster.push_cmd(c, cmd(CMD_STORE, addr));

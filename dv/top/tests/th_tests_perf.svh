@@ -23,6 +23,7 @@
   // by the slice plus write data flits received by the slice.
   bit     perf_counting;
   longint perf_lines;
+  longint perf_requester_lines;
   longint perf_copy_backs;
   longint perf_first_at  [NUM_CLUSTERS] [256];
   bit     perf_retried   [NUM_CLUSTERS] [256];
@@ -67,6 +68,21 @@
                                                DAT_NCB_WR_DATA_COMP_ACK})
           perf_lines++;
         if (rx_dat_flitv && got.opcode == DAT_COPY_BACK_WR_DATA) perf_copy_backs++;
+
+        // DMT and DWT data bypass the slice ports, so lines are also counted
+        // where the requesters receive and send them
+        for (int c = 0; c < num_clusters; c++) begin
+          dat_flit_t in_flit;
+          dat_flit_t out_flit;
+          in_flit  = dat_flit_t'(cl_dat_flit_in[c]);
+          out_flit = dat_flit_t'(cl_dat_flit[c]);
+          if (cl_dat_valid_in[c] && in_flit.opcode inside {DAT_COMP_DATA, DAT_DATA_SEP_RESP})
+            perf_requester_lines++;
+          if (cl_dat_valid[c] && out_flit.opcode inside {DAT_COPY_BACK_WR_DATA,
+                                                          DAT_NON_COPY_BACK_WR_DATA,
+                                                          DAT_NCB_WR_DATA_COMP_ACK})
+            perf_requester_lines++;
+        end
       end
 
       // loaded latency of the chosen clusters, from the first request flit
@@ -232,24 +248,42 @@
   // ---------------------------------------------------------------------------
 
   function automatic void perf_row(string figure, string target, string measured, logic miss);
-    $display("PERF %-44s | %-22s | %-24s | %s", figure, target, measured, miss ? "MISS" : "met");
+    $display("PERF %-44s | %-22s | %-24s | %s", {figure, perf_condition}, target, measured,
+             miss ? "MISS" : "met");
   endfunction
 
   function automatic void perf_info(string figure, string measured);
-    $display("PERF %-44s | %-22s | %-24s | %s", figure, "not a target", measured, "-");
+    $display("PERF %-44s | %-22s | %-24s | %s", {figure, perf_condition}, "not a target", measured,
+             "-");
   endfunction
+
+  // +NO_DWT clears DWT_EN, so immediate writes go through the slice
+  localparam logic [11:0] PERF_CTRL_ADDR = 12'h010;
+  localparam logic [31:0] PERF_CTRL_NO_DWT = 32'h3;
+  string perf_condition = "";
+
+  task automatic perf_setup();
+    wait_first_credit();
+    if ($test$plusargs("NO_DWT")) begin
+      u_apb.write(PERF_CTRL_ADDR, PERF_CTRL_NO_DWT);
+      perf_condition = " (DWT off)";
+    end
+  endtask
 
   // Start the driver, warm up, count over the window, stop and drain.
   task automatic perf_measure(output real per_cycle);
     perf_driving = 1'b1;
     repeat (PERF_WARM) @(posedge clk);
-    perf_lines      = 0;
-    perf_copy_backs = 0;
-    perf_counting   = 1'b1;
+    perf_lines           = 0;
+    perf_requester_lines = 0;
+    perf_copy_backs      = 0;
+    perf_counting        = 1'b1;
     repeat (PERF_WINDOW) @(posedge clk);
     perf_counting = 1'b0;
     perf_driving  = 1'b0;
     per_cycle     = real'(perf_lines) / real'(PERF_WINDOW);
+    perf_info("Lines at the requesters (DMT and DWT included)",
+              $sformatf("%.3f lines/cycle", real'(perf_requester_lines) / real'(PERF_WINDOW)));
     wait_quiet(200000);
   endtask
 
@@ -293,7 +327,7 @@
   // 50/50 ReadOnce and WriteUniqueFull on the SLC-resident hot set
   task automatic test_perf_mix();
     real per_cycle;
-    wait_first_credit();
+    perf_setup();
     perf_warm_hot();
     perf_mix     = PERF_MIX;
     perf_base    = PERF_HOT_BASE;
@@ -308,7 +342,7 @@
   // The same mix over 2^24 lines
   task automatic test_perf_mem_bound();
     real per_cycle;
-    wait_first_credit();
+    perf_setup();
     perf_mix     = PERF_MIX;
     perf_base    = '0;
     perf_span    = PERF_WIDE_LINES;
@@ -320,7 +354,7 @@
 
   task automatic test_perf_retry(perf_mix_e mix, logic hot, string workload);
     real per_cycle;
-    wait_first_credit();
+    perf_setup();
     perf_mix     = mix;
     perf_base    = hot ? PERF_HOT_BASE : '0;
     perf_span    = hot ? PERF_HOT_LINES : PERF_WIDE_LINES;
@@ -335,7 +369,7 @@
   task automatic test_perf_mem_hit();
     real per_cycle;
     real mean;
-    wait_first_credit();
+    perf_setup();
     for (int i = 0; i < 512; i++) begin
       run(i % num_clusters, CMD_READ_UNIQUE, PERF_HOT_BASE + line_addr_t'(i));
       run(i % num_clusters, CMD_STORE, PERF_HOT_BASE + line_addr_t'(i));
@@ -368,7 +402,7 @@
   // R11: copy-backs that evict dirty SLC lines
   task automatic test_perf_copy_back();
     real per_cycle;
-    wait_first_credit();
+    perf_setup();
     perf_mix     = PERF_COPY_BACK_MIX;
     perf_base    = PERF_HOT_BASE;
     perf_span    = 4 * int'(SLC_SETS) * int'(SLC_WAYS);
