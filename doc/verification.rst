@@ -33,6 +33,8 @@ Module                   Contents
 ``th_tb_apb``            APB4 requester tasks
 ``th_tb_checkers``       Model assertions, SF superset, final image, array
                          access and fault injection
+``th_tb_seq_check``      Message sequence of every transaction against the
+                         flow tables of the interface specification
 ``th_tb_home_stub``      A sequential stand-in for the slice, used only to
                          test the testbench itself (``TB_HOME_STUB``)
 =======================  =====================================================
@@ -72,6 +74,8 @@ Final image            ``+IMAGE_CHECK``: with no dirty cluster copy, a valid
                        unless the SLC copy is dirty. Every valid cluster copy
                        holds the latest version in every test
 Credits                Every RetryAck is matched by exactly one PCrdGrant
+Message sequences      Every transaction takes one legal sequence of its
+                       flow (section 3)
 =====================  ======================================================
 
 The SF check reads each entry from the bank write buffer when the buffer
@@ -84,7 +88,167 @@ the slice has been idle, is exact.
 The MAINT register is checked with OP, SET and WAY read as RW fields that keep
 their last written values after the command finishes.
 
-3. Fault Injection
+3. Message Sequence Checker
+===========================
+
+3.1 Observation
+---------------
+
+``th_tb_seq_check`` sees every flit on the seven channel ports of the slice
+and every flit that the mesh delivers from one testbench node to another
+(DMT and Sep data, the subordinate's DBIDResp for DWT, DWT write data and
+DCT CompData). It keeps one record per transaction and files each message
+under it by the identifiers of the specification's field table (section 2.9
+of the interface specification). The keys are given in the following table.
+
+=============================  ==============================================
+Message                        Transaction found by
+=============================  ==============================================
+Request                        Opens a record for {SrcID, TxnID}
+Response or CompData to R      {TgtID, TxnID}. The DBID names the tracker
+Snoop                          The tracker, else the oldest request on the
+                               line that has no tracker yet, else a flow of
+                               the slice itself (QoS 0xF)
+Snoop answer, CompAck, write   The tracker in TxnID
+data to the slice
+Downstream request             ReturnNID and ReturnTxnID for DMT, Sep and
+                               DWT, else the line's running transaction with
+                               the same QoS, else an SLC write-back
+Subordinate response and data  The downstream TxnID
+Data to a subordinate          The DBID that the subordinate gave
+=============================  ==============================================
+
+A message that no open transaction expects is an error at once. A record is
+checked when the test ends, or earlier once it matches a legal sequence and
+has been quiet for 5,000 cycles.
+
+3.2 Flow tables
+---------------
+
+Every flow and condition of section 4 of the interface specification is one
+row of a table in the checker. A row lists steps, each naming a message kind
+with its allowed Resp values, a count (once, at most once, any, at least
+once, or once exactly when the request set ExpCompAck) and the steps whose
+every message it must follow. Orders that the specification leaves free are
+simply not listed, and a message kind that no step names breaks the row.
+The rows are given in the following table.
+
+==========================  ===================================================
+Flow                        Conditions
+==========================  ===================================================
+SharedRead                  No others (SLC, memory, DMT), sharers (SLC,
+                            memory), owner with DCT, DCT fallback (dirty, SLC,
+                            memory), owner without DCT (snoop data, SLC,
+                            memory)
+UniqueRead                  No others (SLC, memory, DMT), owner with DCT, DCT
+                            fallback (dirty, SLC, memory, DMT), others (dirty
+                            data, clean data, SLC, memory, DMT)
+OnceRead                    No owner (SLC, memory, DMT, Sep), owner with DCT,
+                            DCT fallback (dirty, SLC, memory), owner without
+                            DCT (snoop data, SLC, memory, DMT, Sep)
+ReadNoSnp                   SLC, memory, DMT, Sep
+CleanUnique, MakeUnique     No others, others, and for CleanUnique dirty data
+Evict, StashOnce            Evict, with and without the stash snoop
+CleanShared,                No dirty data, dirty data (to the SLC or written
+CleanInvalid, MakeInvalid   down), invalidate
+CleanSharedPersist(Sep)     Comp after CompCMO and Persist, Comp then
+                            Persist, CompPersist
+WriteNoSnp, WriteUnique     DWT, DWT cancelled, no snoops or snoops (SLC,
+                            written down, allocated, cancelled), ordered
+WriteZero,                  As the immediate writes without data, and with
+WriteUniqueFullStash        the stash snoop after Comp
+CopyBack                    Kept or dropped, written down, allocated and
+                            filled from memory
+WriteEvictOrEvict           Comp and CompAck
+WriteCmo, WritePersistCmo   Write, then CompCMO, or CompCMO and Persist, or
+                            CompPersist, with and without DWT
+AtomicLoad, AtomicStore     SLC or snoop data, memory
+BackInvalidation,           The slice's own flows: snoops with or without
+SlcWriteBack                dirty data, and a write down
+Retry, ErrorResponder       RetryAck, and the error responder's Comp or
+                            CompDBIDResp
+==========================  ===================================================
+
+The SF and SLC state that selects a condition is not visible at the ports,
+so the checker accepts any row of the request's flow. A directed test can
+name the condition (or several) that its request must take and the clusters
+it must snoop (``u_seq.expect_next``), and fails when another legal row is
+seen.
+
+3.3 Field checks
+----------------
+
+The checker also checks the fields of each message as it arrives. The checks
+are given in the following table.
+
+=======================  =====================================================
+Message                  Checks
+=======================  =====================================================
+Responses to R           TxnID of R, one tracker DBID per transaction, QoS of
+                         the request, RespErr OK (EXOK only for Excl, NDERR
+                         only from the error responder, with DBID 0xFF on
+                         CompDBIDResp)
+CompData to R            HomeNID, all bytes enabled except for atomics
+Snoops                   SrcID, TxnID the tracker, never to R except for
+                         atomics, one open snoop per cluster, DoNotGoToSD on
+                         every non-forwarding snoop, FwdNID and FwdTxnID of
+                         R on forwarding snoops, StashNID on stash snoops
+Snoop answers            From a snooped cluster, allowed by the snoop
+                         opcode's row of the snoop table
+DCT and DMT data         TxnID of R, HomeNID, DBID the tracker (DCT) or the
+                         downstream TxnID (DMT), Resp UC from a subordinate
+Write data from R        TxnID the DBID given, byte enables inside the window
+                         and whole for line-sized writes, none on
+                         WriteDataCancel and CopyBackWrData Resp I
+Downstream requests      Target a subordinate, TxnID 0x80 plus an index not in
+                         use, ReturnNID the slice unless DMT, Sep or DWT,
+                         ExpCompAck on DMT, QoS of the request (0xF for the
+                         slice's own flows)
+Downstream write data    Full for WriteNoSnpFull, partial for WriteNoSnpPtl,
+                         one flit after the subordinate's DBIDResp
+Subordinate responses    Each once, in the form the request allows
+PCrdGrant                Fields, and only for a class with a retry waiting
+=======================  =====================================================
+
+3.4 Results
+-----------
+
+At the end of each test the checker prints the number of transactions
+checked under each flow and condition, and any error fails the test. The
+plusarg ``+SEQ_REPORT_ONLY=name[,name]`` turns the errors of the named flows,
+or of the named single checks, into reports. It is given on a test line
+whose only failure is a design fault already filed, so that the line keeps
+the rest of its checks. The named checks are given in the following table.
+
+=================  ==========================================================
+Name               Check
+=================  ==========================================================
+DmtExpCompAck      A DMT ReadNoSnp sets ExpCompAck
+SliceFlowQos       Snoops and downstream requests of the slice's own flows
+                   carry QoS 0xF
+=================  ==========================================================
+
+3.5 Failing on purpose
+----------------------
+
+The checker was run twice on a scratch copy of the testbench, with the
+reduced build, to show that it fails a test that is otherwise clean. The
+runs and their results are given in the following table.
+
+==================================  ============  ===========================================
+Change in the scratch copy          Run           Result
+==================================  ============  ===========================================
+The subordinate model drops the     rs_dmt,       FAIL: "DMT read without data, ReadReceipt
+ReadReceipt of its first DMT read   seed 3        or CompAck" and no legal sequence. The
+                                                  same run without the drop passes
+flow_rs_dmt expects "no others,     flow_rs_dmt,  FAIL: "saw legal condition 'no others,
+memory" for its first read          seed 102      DMT', expected 'no others, memory'"
+==================================  ============  ===========================================
+
+Both runs used ``+SEQ_REPORT_ONLY=DmtExpCompAck,SliceFlowQos`` so that only
+the deliberate fault was counted.
+
+4. Fault Injection
 ==================
 
 The checkers flip single bits in the array models. Bit positions count from
@@ -104,7 +268,7 @@ A flip is applied after the slice has been idle long enough for the bank
 write buffers to drain, because a flip into the RAM copy of a buffered row
 would be overwritten.
 
-4. Test List
+5. Test List
 ============
 
 The top-level tests are listed in ``dv/tests/cases/top_tests.txt`` and run by
@@ -144,7 +308,62 @@ ru_sharers              ReadUnique from one of 32 sharers                    red
 A test that fails because of the design stays in the list marked ``xfail``
 and is listed as a known issue in the README.
 
-5. Acceptance Run
+The flow tests are listed under their own heading. Each one names the
+condition that every request it issues must take (section 3.2), and reads
+every line it wrote back through a cluster that holds nothing, so the data
+is checked against the model, before the final image check. They run on the
+reduced build, except where the flow depends on the SF size. They are given
+in the following table.
+
+==========================  ==================================================  ========  ========
+Test                        Flows and conditions                                Build     Seed
+==========================  ==================================================  ========  ========
+flow_rs_slc                 ReadShared served by a clean and a dirty SLC copy   reduced   101
+flow_rs_dmt                 ReadShared miss with DMT                            reduced   102
+flow_rs_memory              ReadShared miss through the slice, DMT disabled     reduced   103
+flow_rs_sharers             Owner snooped without DCT, then sharers without     reduced   104
+                            owner, from memory and from the SLC
+flow_rs_dct                 DCT from a dirty owner, owner kept in SD            reduced   105
+flow_rs_dct_fallback        DCT fallback after a silent eviction, from memory   reduced   106
+                            and from the SLC
+flow_rs_no_dct_dirty        DCT disabled, SC_PD snoop data handed on and        reduced   107
+                            written down
+flow_ru_dmt                 ReadUnique miss with DMT                            reduced   108
+flow_ru_dct                 SnpUniqueFwd from a dirty owner, and its fallback   reduced   109
+                            with DMT
+flow_ru_others              SnpUnique to an owner and a sharer with dirty       reduced   110
+                            data (UD grant), and to clean sharers then DMT
+flow_bi_dct                 Back-invalidation in an SF set whose lines are      both      111, 112
+                            under DCT reads
+flow_wuf_dwt(_ack)          WriteUniqueFull with DWT, without and with CompAck  reduced   113, 114
+flow_wuf_no_dwt(_ack)       WriteUniqueFull through the slice, DWT disabled     reduced   115, 116
+flow_wuf_slc_dirty(_ack)    WriteUniqueFull into a dirty SLC copy               reduced   117, 118
+flow_wuf_snoops(_ack)       WriteUniqueFull with an owner and a sharer          reduced   119, 120
+flow_wuf_dwt_snoops(_ack)   WriteUniqueFull with DWT after snooping sharers     reduced   121, 122
+flow_copy_back              WriteBackFull, WriteEvictFull and Evict             reduced   123
+flow_read_once              ReadOnce forms with Sep, DMT, SLC and memory        reduced   124
+flow_read_once_owner        ReadOnce with DCT, without DCT, and DCT fallback    reduced   125
+flow_read_no_snp            ReadNoSnp with Sep, DMT, SLC and memory             reduced   126
+flow_wup_merge_ptl          WriteUniquePtl merged with SnpRespDataPtl from an   reduced   127
+                            owner's WriteBackPtl
+flow_wup_wbf_inflight       WriteUniquePtl racing the owner's WriteBackFull,    reduced   128
+                            both orders
+flow_dwt_cancel_full,       DWT write cancelled after DBIDResp, the cancel      reduced   129, 130
+flow_dwt_cancel_ptl         logged and the line unchanged
+flow_clean_unique           CleanUnique with no others, clean sharers and a     reduced   131
+                            dirty owner
+flow_make_unique            MakeUnique with no others and with sharers          reduced   132
+flow_evict_stash            Evict, WriteEvictOrEvict, StashOnce with and        reduced   133
+                            without a stash target
+flow_clean_shared,          CMO over an absent, a clean shared, a dirty owned   reduced   134 to 136
+flow_clean_invalid,         and an SLC-dirty line
+flow_make_invalid           
+flow_<write>_<form>         WriteNoSnpFull, WriteNoSnpPtl, WriteUniqueFull and  reduced   137 to 156
+                            WriteUniquePtl, each with DWT, DWT and CompAck,
+                            no DWT, no DWT and CompAck, and ordered
+==========================  ==================================================  ========  ========
+
+6. Acceptance Run
 =================
 
 The acceptance run is 200,000 random requests, 100,000 on the hot set and
@@ -174,7 +393,7 @@ random_wide  17       100,553   437,026  216        5,053 cycles     PASS
 The hot set is four lines and the wide set 550, so the final image covers few
 SLC lines (4 and 75). The full build has not run the acceptance counts.
 
-6. Not Yet Covered
+7. Not Yet Covered
 ==================
 
 The following are not covered by a test yet:

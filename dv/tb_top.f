@@ -6,4 +6,5 @@ dv/top/th_tb_cluster.sv
 dv/top/th_tb_subordinate.sv
 dv/top/th_tb_apb.sv
 dv/top/th_tb_checkers.sv
+dv/top/th_tb_seq_check.sv
 dv/top/tb_th_home.sv

@@ -427,6 +427,34 @@ module tb_th_home
       .i_cycle(cycle)
   );
 
+  th_tb_seq_check #(
+      .HOME_NODE   (HOME_NODE),
+      .NODES       (NODES),
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_seq (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_cycle         (cycle),
+      .i_rx_req_flitv  (rx_req_flitv),
+      .i_rx_req_flit   (rx_req_flit),
+      .i_tx_req_flitv  (tx_req_flitv),
+      .i_tx_req_flit   (tx_req_flit),
+      .i_tx_snp_flitv  (tx_snp_flitv),
+      .i_tx_snp_flit   (tx_snp_flit),
+      .i_rx_rsp_flitv  (rx_rsp_flitv),
+      .i_rx_rsp_flit   (rx_rsp_flit),
+      .i_tx_rsp_flitv  (tx_rsp_flitv),
+      .i_tx_rsp_flit   (tx_rsp_flit),
+      .i_rx_dat_flitv  (rx_dat_flitv),
+      .i_rx_dat_flit   (rx_dat_flit),
+      .i_tx_dat_flitv  (tx_dat_flitv),
+      .i_tx_dat_flit   (tx_dat_flit),
+      .i_node_rsp_valid(rsp_out_valid),
+      .i_node_rsp_flit (rsp_out_flit),
+      .i_node_dat_valid(dat_out_valid),
+      .i_node_dat_flit (dat_out_flit)
+  );
+
   // non-cluster requester
   logic                       dev_req_valid;
   logic      [REQ_FLIT_W-1:0] dev_req_flit;
@@ -871,6 +899,8 @@ module tb_th_home
       );
     lines = u_check.check_cluster_copies();
     report_stats();
+    if (u_seq.final_check(test_name) != 0)
+      $fatal(1, "%s: %0d sequence errors", test_name, u_seq.error_count());
     $display("%s: %0d lines checked at the end", test_name, lines);
     $display("PASS %s", test_name);
     $finish;
