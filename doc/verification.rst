@@ -411,3 +411,10 @@ The following are not covered by a test yet:
 * Write Zero, atomics, exclusives, CMOs, persistence and stash at the top
   level.
 * The counterexample cases of the protocol model.
+* Flow tests of the persistent CMOs (CleanSharedPersist and
+  CleanSharedPersistSep) and of the combined write-plus-CMO requests, because
+  the cluster model does not issue them. Their rows in the sequence checker
+  have not met a transaction yet. Write Zero, atomics and WriteUniqueFullStash
+  meet the checker only in the feature tests.
+* A delayed CompAck on a write and a cancel issued by a subordinate. Both
+  hooks exist in the models and no flow test uses them yet.
