@@ -335,6 +335,17 @@ package th_ref_pkg;
         id = line_pending[addr][i];
         if (pending_image(id) == data && versions[id].t_early <= t_data) return id;
       end
+    // name the nearest versions, to tell a stale read from a wrong merge
+    for (int k = order_count - 1; k >= 0 && k >= order_count - 4; k--) begin
+      int id;
+      int differ;
+      id     = line_order[addr][k];
+      differ = 0;
+      for (int b = 0; b < int'(LINE_BYTES); b++)
+      differ += int'(versions[id].data[8*b+:8] != data[8*b+:8]);
+      $display("model: line %h version %0d by %0d ordered at %0d differs in %0d bytes", addr, id,
+               versions[id].writer, versions[id].t_late, differ);
+    end
     model_fail($sformatf(
                "cluster %0d read %h (request %0d, data %0d): data matches no version in its window, latest %h",
                cluster,
@@ -415,6 +426,19 @@ package th_ref_pkg;
     int count = 0;
     foreach (line_pending[addr]) count += line_pending[addr].size();
     return count;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // DWT completions seen at the subordinate
+  // ---------------------------------------------------------------------------
+
+  // Cycle at which a subordinate sent its Comp for a DWT write, keyed by the
+  // requester and its TxnID, so that the requester can check that the
+  // slice's Comp came later.
+  longint dwt_comp_cycle[int];
+
+  function automatic int dwt_key(int cluster, int txn_id);
+    return cluster * 256 + txn_id;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -61,7 +61,7 @@ module th_tb_cluster
     if (!$value$plusargs("NON_SNOOP_PCT=%d", non_snoop_pct)) non_snoop_pct = 12;
     if (max_outstanding > int'(MAX_TXN)) max_outstanding = MAX_TXN;
     check_do_not_goto_sd = !$test$plusargs("NO_DNGSD_CHECK");
-    old_mix              = !$test$plusargs("FULL_MIX") || $test$plusargs("OLD_MIX");
+    old_mix              = $test$plusargs("OLD_MIX");
   end
 
   // ---------------------------------------------------------------------------
@@ -131,14 +131,13 @@ module th_tb_cluster
     endcase
   endfunction
 
-  // Resp values allowed on the Comp that ends a dataless flow (section 4.3,
-  // 4.4 and 4.8). The CMO table gives no Resp, so any value is taken.
+  // Resp values allowed on the Comp that ends a dataless flow (sections
+  // 4.3, 4.4 and 4.8)
   function automatic logic comp_resp_allowed(flow_e flow, resp_state_e resp);
     case (flow)
-      FLOW_CLEAN_UNIQUE, FLOW_MAKE_UNIQUE:          return resp == RESP_UC;
-      FLOW_EVICT, FLOW_STASH, FLOW_WRITE_EVICT_OR_EVICT: return resp == RESP_I;
-      FLOW_CMO:                                     return 1'b1;
-      default:                                      return 1'b0;
+      FLOW_CLEAN_UNIQUE, FLOW_MAKE_UNIQUE:                         return resp == RESP_UC;
+      FLOW_EVICT, FLOW_STASH, FLOW_CMO, FLOW_WRITE_EVICT_OR_EVICT: return resp == RESP_I;
+      default:                                                     return 1'b0;
     endcase
   endfunction
 
@@ -249,6 +248,8 @@ module th_tb_cluster
   // random stream
   longint      random_left;
   line_addr_t  random_pool          [           $];
+  line_addr_t  coherent_pool        [           $];
+  line_addr_t  non_snoop_pool       [           $];
   int          pct_write_unique;
   int          pct_read_unique;
   int          pct_store;
@@ -424,15 +425,6 @@ module th_tb_cluster
     end
   endfunction
 
-  // Lines used only by ReadNoSnp and WriteNoSnp in the random stream, so
-  // that no cluster ever caches them
-  function automatic logic non_snoop_line(line_addr_t addr);
-    logic [41:0] mixed;
-    if (old_mix || non_snoop_pct == 0) return 1'b0;
-    mixed = addr ^ (addr >> 5) ^ (addr >> 11) ^ (addr >> 17);
-    return int'(mixed[9:0]) * 100 < non_snoop_pct * 1024;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Transaction completion
   // ---------------------------------------------------------------------------
@@ -509,9 +501,12 @@ module th_tb_cluster
     if (opcode inside {[REQ_ATOMIC_STORE_ADD : REQ_ATOMIC_LOAD_UMIN]})
       opcode = req_opcode_e'({opcode[6:3], cmd.atomic_op});
     r = make_req(c, idx, opcode, cmd.addr, cmd.qos, cmd.pgroup, cmd.exp_comp_ack);
+    // atomics keep the offset as given, because AtomicCompare is aligned to
+    // half its size
     if (!opcode_line_only(opcode)) begin
       r.size = cmd.size;
       r.addr = {cmd.addr, cmd.offset & ~6'((1 << int'(cmd.size)) - 1)};
+      if (is_atomic(opcode)) r.addr = {cmd.addr, cmd.offset};
     end
     r.order           = cmd.order;
     r.excl            = cmd.excl;
@@ -890,6 +885,7 @@ module th_tb_cluster
           if (txn[c][idx].req.order != 2'b00 || txn[c][idx].req.excl)
             fail(c, "DWT for an ordered or exclusive write");
           txn[c][idx].dwt = 1'b1;
+          dwt_comp_cycle.delete(dwt_key(c, idx));
         end else if (f.src_id != HOME) begin
           fail(c, $sformatf("DBIDResp from node %0d", f.src_id));
         end
@@ -907,6 +903,11 @@ module th_tb_cluster
             txn[c][idx].t_comp   = sent;
             if (flow == FLOW_WRITE && !txn[c][idx].got_dbid)
               fail(c, "Comp before DBIDResp on a write");
+            // the slice's Comp follows the subordinate's (section 4.5)
+            if (txn[c][idx].dwt && (!dwt_comp_cycle.exists(dwt_key(c, idx)) ||
+                                    dwt_comp_cycle[dwt_key(c, idx)] >= sent))
+              fail(c, $sformatf("Comp for a DWT write sent at %0d before the subordinate's Comp",
+                                sent));
             if (txn[c][idx].version >= 0) order_write(txn[c][idx].version, sent);
             if (flow == FLOW_RAW && !has_write_data(txn[c][idx].req.opcode))
               txn[c][idx].data_sent = 1'b1;
@@ -1397,9 +1398,10 @@ module th_tb_cluster
     int          total;
     int          roll;
     req_opcode_e op;
-    addr      = random_pool[$urandom_range(random_pool.size()-1, 0)];
-    s         = line_state(c, addr);
-    non_snoop = non_snoop_line(addr);
+    non_snoop = non_snoop_pool.size() > 0 && $urandom_range(99, 0) < non_snoop_pct;
+    if (non_snoop) addr = non_snoop_pool[$urandom_range(non_snoop_pool.size()-1, 0)];
+    else addr = coherent_pool[$urandom_range(coherent_pool.size()-1, 0)];
+    s = line_state(c, addr);
     op        = REQ_READ_SHARED;
     for (int attempt = 0; attempt < 8; attempt++) begin
       total = mix_total[int'(non_snoop)];
@@ -1710,8 +1712,16 @@ module th_tb_cluster
     pct_evict        = evict;
   endfunction
 
+  // Every eighth line of the pool is used only by ReadNoSnp and WriteNoSnp
+  // in the full mix, so that no cluster ever caches it.
   function automatic void set_pool(line_addr_t pool[$]);
     random_pool = pool;
+    coherent_pool.delete();
+    non_snoop_pool.delete();
+    foreach (pool[i]) begin
+      if (i % 8 == 3 && !old_mix) non_snoop_pool.push_back(pool[i]);
+      else coherent_pool.push_back(pool[i]);
+    end
   endfunction
 
   // ===========================================================================

@@ -40,11 +40,13 @@ module th_tb_subordinate
   int read_min;
   int read_max;
   int err_pct;
+  bit write_latency;
 
   initial begin
     if (!$value$plusargs("SUB_READ_MIN=%d", read_min)) read_min = 60;
     if (!$value$plusargs("SUB_READ_MAX=%d", read_max)) read_max = 120;
     if (!$value$plusargs("SUB_ERR_PCT=%d", err_pct)) err_pct = 0;
+    write_latency = $test$plusargs("SUB_WRITE_LATENCY");
   end
 
   // ---------------------------------------------------------------------------
@@ -91,6 +93,7 @@ module th_tb_subordinate
   typedef struct {
     longint    due;
     rsp_flit_t flit;
+    int        dwt_requester;
   } timed_rsp_t;
   timed_rsp_t later_q     [NUM_SUBS] [$];
 
@@ -226,6 +229,7 @@ module th_tb_subordinate
       dbid_op[sub][dbid] = id;
       ops[id].dbid       = txn_id_t'(dbid);
       entry.due          = i_cycle + $urandom_range(6, 2) + extra;
+      entry.dwt_requester = -1;
       if (req.do_dwt) begin
         if (!is_cluster(req.return_nid)) fail(sub, "DWT write with ReturnNID not a cluster");
         entry.flit = make_rsp(
@@ -332,6 +336,7 @@ module th_tb_subordinate
 
         // ReadReceipt follows the data by a few cycles
         entry.due  = i_cycle + $urandom_range(4, 1);
+        entry.dwt_requester = -1;
         entry.flit = make_rsp(sub, HOME, op.req.txn_id, RSP_READ_RECEIPT, '0, err, op.req.qos);
         later_q[sub].push_back(entry);
         reads_done++;
@@ -348,8 +353,13 @@ module th_tb_subordinate
           else memory[addr] = image;
           poison_mem[addr] = op.poison;
         end
+        // with +SUB_WRITE_LATENCY a write's Comp follows its data by the
+        // read latency, as in the measurement conditions
         entry.due = i_cycle + $urandom_range(8, 2) + extra_delay[sub];
+        if (write_latency) entry.due = i_cycle + $urandom_range(read_max, read_min) + extra_delay[sub];
         entry.flit = make_rsp(sub, HOME, op.req.txn_id, RSP_COMP, '0, pick_err(sub), op.req.qos);
+        entry.dwt_requester = op.req.do_dwt ?
+            dwt_key(int'(op.req.return_nid), int'(op.req.return_txn_id)) : -1;
         entry.flit.resp = (op.req.do_dwt && op.cancelled) ? resp_state_e'(3'd1) : RESP_I;
         later_q[sub].push_back(entry);
         writes_done++;
@@ -362,6 +372,7 @@ module th_tb_subordinate
           volatile_buf.delete(addr);
         end
         entry.due = i_cycle + $urandom_range(8, 2);
+        entry.dwt_requester = -1;
         if ($urandom_range(1, 0) == 1) begin
           entry.flit =
               make_rsp(sub, HOME, op.req.txn_id, RSP_COMP_PERSIST, '0, pick_err(sub), op.req.qos);
@@ -446,6 +457,8 @@ module th_tb_subordinate
         // timed responses leave in due order, one per cycle
         for (int i = 0; i < later_q[s].size(); i++) begin
           if (later_q[s][i].due <= i_cycle) begin
+            if (later_q[s][i].dwt_requester >= 0)
+              dwt_comp_cycle[later_q[s][i].dwt_requester] = i_cycle + 1;
             rsp_q[s].push_back(later_q[s][i].flit);
             later_q[s].delete(i);
             break;

@@ -630,6 +630,180 @@
   // Dispatcher
   // ---------------------------------------------------------------------------
 
+  // ---------------------------------------------------------------------------
+  // Request opcodes from every state pair
+  // ---------------------------------------------------------------------------
+
+  // State of a cluster other than the requester after the request, with DCT
+  // enabled (interface.rst sections 4.2 to 4.5)
+  function automatic cstate_e opcode_other_after(req_opcode_e op, cstate_e s);
+    case (op)
+      REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY, REQ_READ_SHARED: begin
+        if (s == CS_UC) return CS_SC;
+        if (s == CS_UD) return CS_SD;
+        return s;
+      end
+      REQ_READ_UNIQUE, REQ_READ_PREFER_UNIQUE, REQ_MAKE_READ_UNIQUE, REQ_CLEAN_UNIQUE,
+      REQ_MAKE_UNIQUE, REQ_CLEAN_INVALID, REQ_MAKE_INVALID, REQ_WRITE_UNIQUE_PTL,
+      REQ_WRITE_UNIQUE_FULL:
+      return CS_I;
+      REQ_CLEAN_SHARED: begin
+        if (s == CS_UD) return CS_UC;
+        if (s == CS_SD) return CS_SC;
+        return s;
+      end
+      default: return s;
+    endcase
+  endfunction
+
+  // State of the requester afterwards. Requests that the cluster model does
+  // not send from its state (a read or write over its own dirty copy) leave
+  // it unchanged.
+  function automatic cstate_e opcode_requester_after(req_opcode_e op, cstate_e s, cstate_e held);
+    case (op)
+      REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY, REQ_READ_SHARED: begin
+        if (s != CS_I) return s;
+        return (held == CS_I) ? CS_UC : CS_SC;
+      end
+      REQ_READ_UNIQUE, REQ_READ_PREFER_UNIQUE, REQ_MAKE_READ_UNIQUE: begin
+        if (cs_unique(s)) return s;
+        if (s == CS_SD && op != REQ_MAKE_READ_UNIQUE) return s;
+        return (cs_dirty(held) || s == CS_SD) ? CS_UD : CS_UC;
+      end
+      REQ_CLEAN_UNIQUE: begin
+        if (s == CS_SC) return CS_UC;
+        if (s == CS_I) return CS_I;
+        return CS_UD;
+      end
+      REQ_MAKE_UNIQUE: return CS_UD;
+      REQ_EVICT, REQ_CLEAN_INVALID, REQ_MAKE_INVALID, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_UNIQUE_FULL,
+      REQ_WRITE_NO_SNP_PTL, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_EVICT_FULL, REQ_WRITE_EVICT_OR_EVICT:
+      return cs_dirty(s) ? s : CS_I;
+      REQ_WRITE_BACK_FULL: return CS_I;
+      REQ_WRITE_BACK_PTL: return cs_dirty(s) ? CS_I : s;
+      REQ_WRITE_CLEAN_FULL: begin
+        if (s == CS_UD) return CS_UC;
+        if (s == CS_SD) return CS_SC;
+        return s;
+      end
+      default: return s;
+    endcase
+  endfunction
+
+  // Put a line in the given states at the requester, one other cluster and a
+  // helper that holds a shared copy where one is needed
+  task automatic place_states(int requester, cstate_e own, int other, cstate_e held, int helper,
+                              line_addr_t addr);
+    int unique_holder;
+    int sharer;
+    unique_holder = -1;
+    sharer        = -1;
+    if (own != CS_I && held != CS_I) begin
+      unique_holder = cs_dirty(own) ? requester : other;
+      sharer        = cs_dirty(own) ? other : requester;
+    end else if (own != CS_I) begin
+      unique_holder = requester;
+      if (own inside {CS_SC, CS_SD}) sharer = helper;
+    end else if (held != CS_I) begin
+      unique_holder = other;
+      if (held inside {CS_SC, CS_SD}) sharer = helper;
+    end
+    if (unique_holder < 0) return;
+    if (cs_dirty(own) || cs_dirty(held)) begin
+      run(unique_holder, CMD_READ_UNIQUE, addr);
+      run(unique_holder, CMD_STORE, addr);
+    end else begin
+      run(unique_holder, CMD_READ_SHARED, addr);
+    end
+    wait_quiet(5000);
+    if (sharer >= 0) run_wait(sharer, CMD_READ_SHARED, addr);
+  endtask
+
+  task automatic test_bfm_opcodes();
+    req_opcode_e ops          [$];
+    cstate_e     states       [5];
+    int          requester;
+    int          other;
+    int          helper;
+    int          reader;
+    int          line;
+    int          combinations;
+    line_addr_t  addr;
+    ops = '{
+        REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY, REQ_READ_SHARED, REQ_READ_UNIQUE,
+        REQ_READ_PREFER_UNIQUE, REQ_MAKE_READ_UNIQUE, REQ_READ_ONCE, REQ_READ_ONCE_CLEAN_INVALID,
+        REQ_READ_ONCE_MAKE_INVALID, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE, REQ_EVICT,
+        REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED, REQ_CLEAN_SHARED, REQ_CLEAN_INVALID,
+        REQ_MAKE_INVALID, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_BACK_PTL,
+        REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL, REQ_WRITE_EVICT_OR_EVICT,
+        REQ_READ_NO_SNP, REQ_WRITE_NO_SNP_PTL, REQ_WRITE_NO_SNP_FULL
+    };
+    states       = '{CS_I, CS_UC, CS_UD, CS_SC, CS_SD};
+    requester    = 2;
+    other        = 5;
+    helper       = 9;
+    reader       = 14;
+    line         = 0;
+    combinations = 0;
+    wait_first_credit();
+    foreach (ops[i]) begin
+      foreach (states[own_index]) begin
+        foreach (states[held_index]) begin
+          cstate_e own;
+          cstate_e held;
+          cstate_e own_after;
+          cstate_e held_after;
+          cmd_t    request;
+          logic    non_snoop;
+          own       = states[own_index];
+          held      = states[held_index];
+          non_snoop = ops[i] inside {REQ_READ_NO_SNP, REQ_WRITE_NO_SNP_PTL, REQ_WRITE_NO_SNP_FULL};
+          // one unique or dirty copy at most, and no copy at all under WriteNoSnp
+          if (cs_unique(own) && held != CS_I) continue;
+          if (cs_unique(held) && own != CS_I) continue;
+          if (cs_dirty(own) && cs_dirty(held)) continue;
+          if (non_snoop && (held != CS_I || !(own inside {CS_I, CS_UC}))) continue;
+          addr = BASE + 42'h30000 + line_addr_t'(line);
+          line++;
+          place_states(requester, own, other, held, helper, addr);
+          expect_state(requester, addr, own);
+          expect_state(other, addr, held);
+
+          request = request_command(ops[i], addr);
+          if (!opcode_line_only(ops[i])) begin
+            request.size   = req_size_e'($urandom_range(6, 0));
+            request.offset = 6'($urandom());
+          end
+          if (ops[i] inside {REQ_WRITE_UNIQUE_PTL, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_NO_SNP_PTL,
+                             REQ_WRITE_NO_SNP_FULL, REQ_READ_ONCE, REQ_READ_NO_SNP})
+            request.exp_comp_ack = 1'($urandom());
+          if (ops[i] inside {REQ_WRITE_UNIQUE_PTL, REQ_WRITE_UNIQUE_FULL} && line % 3 == 0)
+            request.order = 2'b01;
+          if (ops[i] inside {REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED}) begin
+            request.stash_nid_valid = 1'b1;
+            request.stash_nid       = node_id_t'(other);
+          end
+          u_cluster.run_cmd(requester, request);
+          wait_quiet(5000);
+
+          own_after  = opcode_requester_after(ops[i], own, held);
+          held_after = opcode_other_after(ops[i], held);
+          // a request the model does not send from its state changes no other copy
+          if (u_cluster.last_skipped[requester]) held_after = held;
+          expect_state(requester, addr, own_after);
+          expect_state(other, addr, held_after);
+
+          // read the line back through the slice from a cluster with no copy
+          run_wait(reader, CMD_READ_SHARED, addr);
+          combinations++;
+        end
+      end
+    end
+    $display("bfm_opcodes: %0d opcode and state combinations, %0d commands not sent",
+             combinations, u_cluster.commands_skipped);
+    finish();
+  endtask
+
   task automatic run_flow_test(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -688,6 +862,7 @@
       "flow_wu_ptl_no_dwt":    test_flow_write(REQ_WRITE_UNIQUE_PTL, 1'b0, 1'b0, 1'b0);
       "flow_wu_ptl_no_dwt_ack": test_flow_write(REQ_WRITE_UNIQUE_PTL, 1'b0, 1'b1, 1'b0);
       "flow_wu_ptl_ordered":   test_flow_write(REQ_WRITE_UNIQUE_PTL, 1'b1, 1'b1, 1'b1);
+      "bfm_opcodes":             test_bfm_opcodes();
       default:                   found = 1'b0;
     endcase
   endtask
