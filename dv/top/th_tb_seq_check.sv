@@ -926,8 +926,11 @@ module th_tb_seq_check
         if (t.closed || !flow_allows(t.flow, kind)) continue;
         if (!t.internal && t.req.qos != qos) continue;
         if (t.internal && qos != 4'hF) continue;
+        // A write down needs data first, so a request that the slice has
+        // not answered yet cannot own one.
         if (t.tracker == -1 && !t.internal) begin
-          if (waiting == null) waiting = t;
+          if (waiting == null && !(kind == M_DSWR && t.events.size() < 2 && t.flow != "WriteZero"))
+            waiting = t;
         end else if (!t.done) begin
           started = t;
           if (t.tracker == -2 && untracked == null) untracked = t;
@@ -1116,7 +1119,8 @@ module th_tb_seq_check
       // started yet, or a flow of the slice itself
       t = null;
       if (by_tracker.exists(k) && !by_tracker[k].closed && by_tracker[k].line == s.addr &&
-          flow_allows(by_tracker[k].flow, kind) && (!by_tracker[k].done || kind == M_SNPSTASH))
+          flow_allows(by_tracker[k].flow, kind) &&
+          (!by_tracker[k].done || (kind == M_SNPSTASH && by_tracker[k].flow == "WriteUniqueFullStash")))
         t = by_tracker[k];
       if (t == null) t = line_owner(s.addr, kind, s.qos, 1'b1);
       if (t == null) begin
