@@ -172,7 +172,10 @@ A snoopable exclusive store passes or fails at P2 from the SF presence of the
 requester, and a failing MakeReadUnique is decided as a ReadShared. The LPID
 monitor is read at P1 and updated at P3: a committed ReadNoSnp with Excl sets
 its entry, and every committed pass that writes the line clears the entries
-of the other LPIDs.
+of the other LPIDs. A copy-back pass instead marks those entries with its
+tracker, because only dirty data clears them. Its data then clears the
+marked entries (UC_PD or SD_PD) or unmarks them (clean or I) two cycles after
+it arrives, well before the copy-back releases its line.
 
 The downstream table entry, not the tracker, names every downstream
 transaction (TxnID 0x80 plus its index). It points to its tracker or

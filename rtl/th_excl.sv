@@ -26,7 +26,14 @@ module th_excl
     input logic i_p3_excl_load,  // non-snoopable exclusive load sets the LPID's entry
     input  logic        i_p3_write,        // any write or passing exclusive store clears other LPIDs' entries on the line
     input line_addr_t i_p3_addr,
-    input lpid_t i_p3_lpid
+    input lpid_t i_p3_lpid,
+    input logic i_p3_copy_back,  // copy-back pass: other LPIDs' entries wait for its data
+    input trk_idx_t i_p3_trk,
+
+    // copy-back data state, from rx_dat
+    input logic     i_cb_valid,
+    input trk_idx_t i_cb_trk,
+    input logic     i_cb_dirty
 );
 
   localparam int unsigned LPIDS = EXCL_LPIDS;
@@ -67,7 +74,54 @@ module th_excl
   end
 
   assign p3_touched = p3_set | p3_clear;
-  assign entry_valid_nxt = (entry_valid_r & ~p3_clear) | p3_set;
+
+  // ---------------------------------------------------------------------------
+  // Copy-back clears
+  // ---------------------------------------------------------------------------
+
+  // Only dirty copy-back data clears, and its state is known only when the
+  // data arrives. The pass marks the other LPIDs' entries of its line with
+  // its tracker, and the data clears or unmarks them. The copy-back holds
+  // its line until the data is written, so no other pass to the line can
+  // decide on a marked entry.
+  lpid_mask_t pend_r;
+  lpid_mask_t pend_nxt;
+  trk_idx_t   pend_trk_r    [LPIDS];
+  lpid_mask_t p3_pend_set;
+  logic       cb_valid_r;
+  trk_idx_t   cb_trk_r;
+  logic       cb_dirty_r;
+  lpid_mask_t cb_match;
+  lpid_mask_t cb_clear;
+
+  assign p3_pend_set = (i_p3_valid && i_p3_copy_back) ? (p3_match_r & ~p3_own) : '0;
+
+  for (genvar e = 0; e < LPIDS; e++) begin : g_pending
+    assign cb_match[e] = cb_valid_r && pend_r[e] && (pend_trk_r[e] == cb_trk_r);
+  end
+
+  assign cb_clear = cb_dirty_r ? cb_match : '0;
+  assign pend_nxt = ((pend_r & ~cb_match) | p3_pend_set) & ~p3_set;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cb_valid_r <= 1'b0;
+      pend_r     <= '0;
+    end else begin
+      cb_valid_r <= i_cb_valid;
+      pend_r     <= pend_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cb_trk_r   <= i_cb_trk;
+    cb_dirty_r <= i_cb_dirty;
+    for (int e = 0; e < LPIDS; e++) begin
+      if (p3_pend_set[e]) pend_trk_r[e] <= i_p3_trk;
+    end
+  end
+
+  assign entry_valid_nxt = (entry_valid_r & ~p3_clear & ~cb_clear) | p3_set;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) entry_valid_r <= '0;
@@ -162,6 +216,11 @@ module th_excl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_p3_excl_load || i_p3_write) |-> i_p3_valid)
   else $error("th_excl: P3 update without a valid pass");
+
+  a_copy_back_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_p3_copy_back |-> i_p3_valid && !i_p3_write && !i_p3_excl_load)
+  else $error("th_excl: copy-back pass that also writes or loads");
 
   a_load_or_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_p3_excl_load && i_p3_write))

@@ -239,6 +239,8 @@ module th_home
   logic excl_p3_write;
   line_addr_t excl_p3_addr;
   lpid_t excl_p3_lpid;
+  logic excl_p3_copy_back;
+  trk_idx_t excl_p3_trk;
 
   // snoops
   logic snp_cmd_valid;
@@ -574,6 +576,8 @@ module th_home
       .o_excl_p3_write             (excl_p3_write),
       .o_excl_p3_addr              (excl_p3_addr),
       .o_excl_p3_lpid              (excl_p3_lpid),
+      .o_excl_p3_copy_back         (excl_p3_copy_back),
+      .o_excl_p3_trk               (excl_p3_trk),
       .o_snp_cmd_valid             (snp_cmd_valid),
       .o_snp_cmd                   (snp_cmd),
       .i_snp_done_valid            (snp_done_valid),
@@ -784,7 +788,12 @@ module th_home
       .i_p3_excl_load(excl_p3_excl_load),
       .i_p3_write    (excl_p3_write),
       .i_p3_addr     (excl_p3_addr),
-      .i_p3_lpid     (excl_p3_lpid)
+      .i_p3_lpid     (excl_p3_lpid),
+      .i_p3_copy_back(excl_p3_copy_back),
+      .i_p3_trk      (excl_p3_trk),
+      .i_cb_valid    (wdat_valid),
+      .i_cb_trk      (wdat.trk),
+      .i_cb_dirty    ((wdat.resp inside {RESP_UC_PD, RESP_SD_PD}) && !wdat.be_empty)
   );
 
   th_snoop #(

@@ -161,6 +161,8 @@ module th_tracker
     output logic       o_excl_p3_write,
     output line_addr_t o_excl_p3_addr,
     output lpid_t      o_excl_p3_lpid,
+    output logic       o_excl_p3_copy_back,
+    output trk_idx_t   o_excl_p3_trk,
 
     // ---- th_snoop
     output logic      o_snp_cmd_valid,
@@ -548,6 +550,8 @@ module th_tracker
   assign o_excl_p3_valid              = p3_commit;
   assign o_excl_p3_excl_load          = p3_commit && dec_p3_r.excl_load;
   assign o_excl_p3_write              = p3_commit && dec_p3_r.excl_write;
+  assign o_excl_p3_copy_back          = p3_commit && dec_p3_r.excl_copy_back;
+  assign o_excl_p3_trk                = p3_r.trk;
   assign o_excl_p3_addr               = line_of(p3_r.req);
   assign o_excl_p3_lpid               = p3_r.req.lpid;
 

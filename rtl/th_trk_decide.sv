@@ -533,10 +533,7 @@ module th_trk_decide
 
       // ---- copy-backs
       if (any_copy_back) begin
-        // Only an owner can pass dirty data, and only dirty data clears the
-        // monitor. The clear is made here, at the pass.
-        o_dec.excl_write        = !lost_copy && i_sf_owner_valid && (i_sf_owner == src)
-                                  && (op != REQ_WRITE_EVICT_FULL);
+        o_dec.excl_copy_back    = !lost_copy && (op != REQ_WRITE_EVICT_FULL);
         o_dec.plan.rsp_early_op = RSP_COMP_DBID_RESP;
         o_dec.steps             = step_bit(STEP_RSP_EARLY) | step_bit(STEP_WDATA);
         o_dec.slc_touch         = 1'b0;

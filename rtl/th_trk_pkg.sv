@@ -166,6 +166,7 @@ package th_trk_pkg;
     logic zero_fill;
     logic excl_load;
     logic excl_write;
+    logic excl_copy_back;
 
     // plan of the pass's tracker
     steps_t steps;

@@ -68,7 +68,12 @@ module tb_th_excl #(
       .i_p3_excl_load(p3_excl_load),
       .i_p3_write    (p3_write),
       .i_p3_addr     (p3_addr),
-      .i_p3_lpid     (p3_lpid)
+      .i_p3_lpid     (p3_lpid),
+      .i_p3_copy_back(1'b0),
+      .i_p3_trk      ('0),
+      .i_cb_valid    (1'b0),
+      .i_cb_trk      ('0),
+      .i_cb_dirty    (1'b0)
   );
 
   // ---------------------------------------------------------------------------
