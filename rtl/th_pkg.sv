@@ -85,6 +85,7 @@ package th_pkg;
   localparam int unsigned PGROUP_W = 2;
   localparam int unsigned NUM_PGROUPS = 4;
   localparam int unsigned NUM_QOS_CLASSES = 4;
+  localparam logic [QOS_W-1:0] SLICE_FLOW_QOS = '1;
 
   // Transaction ID spaces. DBIDs below NUM_TRACKERS are tracker indices,
   // downstream TxnIDs are MEM_TXN_BASE plus the downstream-table index (so a

@@ -630,6 +630,7 @@ module th_trk_table
                    && (i_p3_dec.victim || i_p3_dec.steps[STEP_STASH_SEND]);
     snp_wr_trk   = i_p3_dec.victim ? i_p3_victim_trk : i_p3_trk;
     snp_wr       = i_p3_dec.snp;
+    snp_wr.qos   = SLICE_FLOW_QOS;
     if (!i_p3_dec.victim) begin
       snp_wr                = '0;
       snp_wr.trk            = i_p3_trk;
@@ -852,6 +853,7 @@ module th_trk_table
       if (i_p3_dec.outcome == OUT_COMMIT && i_p3_dec.victim) begin
         req_r[i_p3_victim_trk]                <= '0;
         req_r[i_p3_victim_trk].src_id         <= i_home_nid;
+        req_r[i_p3_victim_trk].qos            <= SLICE_FLOW_QOS;
         req_r[i_p3_victim_trk].addr           <= {i_p3_victim_addr, LINE_OFFSET_W'(0)};
         plan_r[i_p3_victim_trk]               <= '0;
         plan_r[i_p3_victim_trk].snp_mode      <= SNP_MODE_WRITEBACK;
