@@ -90,8 +90,12 @@ module th_slc_data
   logic          [        1:0] issued_from_input;
   logic          [        1:0] pushes;
 
+  logic                        wr0_valid_r;
+  bank_t                       wr0_bank_r;
+  row_idx_t                    wr0_row_r;
   logic                        wr1_valid_r;
   bank_t                       wr1_bank_r;
+  row_idx_t                    wr1_row_r;
   logic                        wr2_valid_r;
   bank_t                       wr2_bank_r;
 
@@ -131,15 +135,19 @@ module th_slc_data
     end
   end
 
-  // A read waits for every earlier write to its bank to land. Writes reach
-  // the RAM two cycles after issue and always issue in order.
-  bank_t [1:0] window_bank;
-  logic  [1:0] window_ready;
+  // Writes reach the RAM three cycles after issue and always issue in order.
+  // A read waits while an earlier write to its set and way has not landed,
+  // or while its bank is being written.
+  bank_t    [1:0] window_bank;
+  row_idx_t [1:0] window_row;
+  logic     [1:0] window_ready;
 
   for (genvar i = 0; i < 2; i++) begin : g_window
     assign window_bank[i] = window_cmd[i].set[BANK_W-1:0];
+    assign window_row[i] = {window_cmd[i].set[SET_W-1:BANK_W], window_cmd[i].way};
     assign window_ready[i] = window_cmd[i].write ||
-        !((wr1_valid_r && (wr1_bank_r == window_bank[i])) ||
+        !((wr0_valid_r && (wr0_bank_r == window_bank[i]) && (wr0_row_r == window_row[i])) ||
+          (wr1_valid_r && (wr1_bank_r == window_bank[i]) && (wr1_row_r == window_row[i])) ||
           (wr2_valid_r && (wr2_bank_r == window_bank[i])));
   end
 
@@ -203,11 +211,11 @@ module th_slc_data
   assign o_dbuf_rd_trk   = write_cmd.trk;
 
   // ---------------------------------------------------------------------------
-  // Write pipeline: line buffer data, encode, RAM write
+  // Write pipeline: line buffer read, line buffer data, encode, RAM write
   // ---------------------------------------------------------------------------
 
+  trk_idx_t wr0_trk_r;
   trk_idx_t wr1_trk_r;
-  row_idx_t wr1_row_r;
   trk_idx_t wr2_trk_r;
   row_idx_t wr2_row_r;
   row_t     wr2_data_r;
@@ -217,11 +225,13 @@ module th_slc_data
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      wr0_valid_r <= 1'b0;
       wr1_valid_r <= 1'b0;
       wr2_valid_r <= 1'b0;
       wr_done_r   <= 1'b0;
     end else begin
-      wr1_valid_r <= write_issue;
+      wr0_valid_r <= write_issue;
+      wr1_valid_r <= wr0_valid_r;
       wr2_valid_r <= wr1_valid_r;
       wr_done_r   <= wr2_valid_r;
     end
@@ -241,9 +251,12 @@ module th_slc_data
   end
 
   always_ff @(posedge i_clk) begin
-    wr1_bank_r    <= write_cmd.set[BANK_W-1:0];
-    wr1_row_r     <= {write_cmd.set[SET_W-1:BANK_W], write_cmd.way};
-    wr1_trk_r     <= write_cmd.trk;
+    wr0_bank_r    <= write_cmd.set[BANK_W-1:0];
+    wr0_row_r     <= {write_cmd.set[SET_W-1:BANK_W], write_cmd.way};
+    wr0_trk_r     <= write_cmd.trk;
+    wr1_bank_r    <= wr0_bank_r;
+    wr1_row_r     <= wr0_row_r;
+    wr1_trk_r     <= wr0_trk_r;
     wr2_bank_r    <= wr1_bank_r;
     wr2_row_r     <= wr1_row_r;
     wr2_trk_r     <= wr1_trk_r;

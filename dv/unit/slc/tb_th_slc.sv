@@ -383,6 +383,8 @@ module tb_th_slc;
 
   logic        dbuf_pending;
   trk_idx_t    dbuf_pending_trk;
+  logic        dbuf_late;
+  trk_idx_t    dbuf_late_trk;
 
   function automatic pass_t empty_pass();
     pass_t pass;
@@ -738,14 +740,7 @@ module tb_th_slc;
     stage1 = launch;
     launch = empty_pass();
 
-    // Line buffer read port B answers one cycle after the request
-    if (dbuf_pending) begin
-      dbuf_rd_data   = dbuf_data[int'(dbuf_pending_trk)];
-      dbuf_rd_poison = dbuf_poison[int'(dbuf_pending_trk)];
-    end else begin
-      dbuf_rd_data   = random_line();
-      dbuf_rd_poison = line_poison_t'($urandom());
-    end
+    dbuf_drive();
 
     check_data_outputs();
 
@@ -866,8 +861,7 @@ module tb_th_slc;
     #1;
     if (stage2.valid) check_p2(stage2);
     if (dbuf_rd_valid && window_pair()) pair_issues++;
-    dbuf_pending     = dbuf_rd_valid;
-    dbuf_pending_trk = dbuf_rd_trk;
+    dbuf_advance();
 
     // P0
     p0_valid         = 1'b0;
@@ -894,6 +888,24 @@ module tb_th_slc;
         $fatal(1, "tb_th_slc: commit to bank %0d with a full write buffer", stage3.addr[1:0]);
       wbuf_model_valid[stage3.addr[1:0]] = 1'b1;
       wbuf_model_set[stage3.addr[1:0]]   = stage3.addr[SET_W-1:0];
+    end
+  endtask
+
+  // Line buffer read port B answers two cycles after the request
+  task automatic dbuf_advance();
+    dbuf_late        = dbuf_pending;
+    dbuf_late_trk    = dbuf_pending_trk;
+    dbuf_pending     = dbuf_rd_valid;
+    dbuf_pending_trk = dbuf_rd_trk;
+  endtask
+
+  task automatic dbuf_drive();
+    if (dbuf_late) begin
+      dbuf_rd_data   = dbuf_data[int'(dbuf_late_trk)];
+      dbuf_rd_poison = dbuf_poison[int'(dbuf_late_trk)];
+    end else begin
+      dbuf_rd_data   = random_line();
+      dbuf_rd_poison = line_poison_t'($urandom());
     end
   endtask
 
@@ -967,6 +979,7 @@ module tb_th_slc;
     stage3       = empty_pass();
     launch       = empty_pass();
     dbuf_pending = 1'b0;
+    dbuf_late    = 1'b0;
   endtask
 
   // Returns in the first cycle with init done, before its falling edge
@@ -1079,8 +1092,7 @@ module tb_th_slc;
     sched_data_valid = 1'b1;
     sched_data_cmd   = cmd;
     #1;
-    dbuf_pending     = dbuf_rd_valid;
-    dbuf_pending_trk = dbuf_rd_trk;
+    dbuf_advance();
     if (dbuf_rd_valid) $fatal(1, "tb_th_slc: write issued beside a read of its own bank");
     @(negedge clk);
     p3_data_valid    = 1'b0;
@@ -1089,15 +1101,11 @@ module tb_th_slc;
     // read latency from an idle queue is two cycles
     guard = 0;
     while (read_queue.size() != 0 || done_queue.size() != 0) begin
-      if (dbuf_pending) begin
-        dbuf_rd_data   = dbuf_data[int'(dbuf_pending_trk)];
-        dbuf_rd_poison = dbuf_poison[int'(dbuf_pending_trk)];
-      end
+      dbuf_drive();
       if (guard == 1 && !rd_valid) $fatal(1, "tb_th_slc: P3 read took more than two cycles");
       check_data_outputs();
       #1;
-      dbuf_pending     = dbuf_rd_valid;
-      dbuf_pending_trk = dbuf_rd_trk;
+      dbuf_advance();
       @(negedge clk);
       guard++;
       if (guard > 20) $fatal(1, "tb_th_slc: ordering case did not finish");
@@ -1108,20 +1116,21 @@ module tb_th_slc;
     sched_data_valid = 1'b1;
     sched_data_cmd   = cmd;
     #1;
-    dbuf_pending     = dbuf_rd_valid;
-    dbuf_pending_trk = dbuf_rd_trk;
+    dbuf_advance();
     @(negedge clk);
-    dbuf_rd_data   = dbuf_data[int'(dbuf_pending_trk)];
-    dbuf_rd_poison = dbuf_poison[int'(dbuf_pending_trk)];
+    dbuf_drive();
     if (!make_command(cmd, 1'b0, 1'b1, set, way)) $fatal(1, "tb_th_slc: no tracker for the read");
     sched_data_cmd = cmd;
     #1;
-    dbuf_pending = 1'b0;
+    dbuf_advance();
     @(negedge clk);
     sched_data_valid = 1'b0;
     guard            = 0;
     while (read_queue.size() != 0 || done_queue.size() != 0) begin
+      dbuf_drive();
       check_data_outputs();
+      #1;
+      dbuf_advance();
       @(negedge clk);
       guard++;
       if (guard > 20) $fatal(1, "tb_th_slc: ordering case did not finish");
@@ -1256,6 +1265,7 @@ module tb_th_slc;
     p3_valid         = 1'b0;
     p3_data_valid    = 1'b0;
     dbuf_pending     = 1'b0;
+    dbuf_late        = 1'b0;
     for (int c = 0; c < QUEUE_TAG_PASSES + QUEUE_READS + ERR_QUEUE_DEPTH + 6; c++) begin
       @(negedge clk);
 
