@@ -32,7 +32,8 @@ module th_atomic
     input  trk_idx_t i_exec_trk,
     output logic     o_exec_ready,
 
-    // old line from line buffer read port B (shared, the SLC has priority)
+    // old line from line buffer read port B two cycles after the grant (shared,
+    // the SLC has priority)
     output logic         o_dbuf_rd_valid,
     output trk_idx_t     o_dbuf_rd_trk,
     input  logic         i_dbuf_rd_gnt,
@@ -58,9 +59,10 @@ module th_atomic
   localparam int unsigned QUARTER_W = LINE_BITS / 4;
 
   // Results wait here for write port 2. A read is only issued with room
-  // reserved, so the pipeline never stalls. Six entries cover the five
-  // cycles from read grant to write grant at one execute per cycle.
-  localparam int unsigned RESULT_DEPTH = 6;
+  // reserved, so the pipeline never stalls. The six cycles from read grant
+  // to write grant need seven entries at one execute per cycle, and the
+  // queue is rounded up to eight.
+  localparam int unsigned RESULT_DEPTH = 8;
   localparam int unsigned RESULT_COUNT_W = $clog2(RESULT_DEPTH + 1);
 
   typedef struct packed {
@@ -263,16 +265,25 @@ module th_atomic
   // ALU
   // ---------------------------------------------------------------------------
 
+  // The old line arrives two cycles after the grant
+  logic        alu_wait_valid_r;
+  exec_entry_t alu_wait_r;
   logic        alu_in_valid_r;
   exec_entry_t alu_in_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) alu_in_valid_r <= 1'b0;
-    else alu_in_valid_r <= read_fire;
+    if (!i_rst_n) begin
+      alu_wait_valid_r <= 1'b0;
+      alu_in_valid_r   <= 1'b0;
+    end else begin
+      alu_wait_valid_r <= read_fire;
+      alu_in_valid_r   <= alu_wait_valid_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    alu_in_r <= exec_head;
+    alu_wait_r <= exec_head;
+    alu_in_r   <= alu_wait_r;
   end
 
   result_entry_t alu_out;

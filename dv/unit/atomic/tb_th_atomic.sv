@@ -228,6 +228,8 @@ module tb_th_atomic #(
   // Read port B: data one cycle after the grant
   bit           read_data_due;
   trk_idx_t     read_data_trk;
+  logic         read_data_late;
+  trk_idx_t     read_late_trk;
 
   function automatic int unsigned pick_tracker(trk_state_e wanted);
     int unsigned start;
@@ -393,15 +395,18 @@ module tb_th_atomic #(
     if (trk_atomic !== model_atomic_mask())
       $fatal(1, "tb_th_atomic: tracker map %h, model %h", trk_atomic, model_atomic_mask());
 
-    // Read data on the shared bus, or another unit's traffic
-    if (read_data_due) begin
-      rd_data   = to_line(buffer[read_data_trk]);
-      rd_poison = buffer_poison[read_data_trk];
+    // Read data on the shared bus two cycles after the grant, or another
+    // unit's traffic
+    if (read_data_late) begin
+      rd_data   = to_line(buffer[read_late_trk]);
+      rd_poison = buffer_poison[read_late_trk];
     end else begin
       rd_data   = line_data_t'({16{$urandom()}});
       rd_poison = line_poison_t'($urandom());
     end
-    read_data_due = 1'b0;
+    read_data_late = read_data_due;
+    read_late_trk  = read_data_trk;
+    read_data_due  = 1'b0;
     rd_gnt = ($urandom_range(99) < read_grant_percent);
     wr_gnt = ($urandom_range(99) < write_grant_percent);
 
@@ -535,7 +540,8 @@ module tb_th_atomic #(
     for (int t = 0; t < NUM_TRACKERS; t++) state[t] = TRK_IDLE;
     held_slots    = 0;
     alloc_next    = 1'b0;
-    read_data_due = 1'b0;
+    read_data_due  = 1'b0;
+    read_data_late = 1'b0;
     queued.delete();
     rst_n = 1'b1;
   endtask
