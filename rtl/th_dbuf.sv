@@ -72,12 +72,12 @@ module th_dbuf
   typedef logic [LINE_W-1:0] line_t;
   typedef logic [LINE_BYTES-1:0] bytes_t;
 
-  function automatic bytes_t rank_at_least(rank_e rank, bytes_t stored_high, bytes_t stored_low);
+  function automatic bytes_t rank_at_least(rank_e rank, bytes_t code_high_in, bytes_t code_low_in);
     bytes_t high;
     bytes_t low;
     high = {LINE_BYTES{rank[1]}};
     low  = {LINE_BYTES{rank[0]}};
-    return (high & ~stored_high) | (~(high ^ stored_high) & (low | ~stored_low));
+    return (high & ~code_high_in) | (~(high ^ code_high_in) & (low | ~code_low_in));
   endfunction
 
   function automatic logic [LINE_BITS-1:0] spread_bytes(bytes_t bytes);

@@ -146,6 +146,7 @@ module th_home
   logic [TAG_BANKS-1:0] slc_wbuf_valid;
   line_addr_t [TAG_BANKS-1:0] slc_wbuf_addr;
   logic slc_p0_data_block;
+  logic trk_p0_data_block;
   logic slc_p2_hit;
   way_t slc_p2_hit_way;
   logic slc_p2_hit_dirty;
@@ -177,6 +178,7 @@ module th_home
   logic slc_sched_data_valid;
   slc_data_cmd_t slc_sched_data_cmd;
   logic slc_sched_data_ready;
+  logic trk_sched_data_ready;
   logic slc_dbuf_rd_valid;
   trk_idx_t slc_dbuf_rd_trk;
   logic slc_rd_valid;
@@ -302,6 +304,7 @@ module th_home
   /* verilator lint_on UNUSEDSIGNAL */
   line_poison_t dbuf_rdb_poison;
   logic [NUM_TRACKERS-1:0] dbuf_full;
+  logic [NUM_TRACKERS-1:0] dbuf_alloc;
 
   // atomics
   logic atomic_slot_avail;
@@ -392,6 +395,45 @@ module th_home
   assign atomic_dbuf_rd_gnt = !slc_dbuf_rd_valid;
   assign dbuf_rdb_valid = slc_dbuf_rd_valid || atomic_dbuf_rd_valid;
   assign dbuf_rdb_trk = slc_dbuf_rd_valid ? slc_dbuf_rd_trk : atomic_dbuf_rd_trk;
+
+  // Requests and internal work take their trackers here
+  always_comb begin
+    dbuf_alloc = '0;
+    if (ing_req_valid && ing_req_ready) dbuf_alloc[ing_req_trk[$clog2(NUM_TRACKERS)-1:0]] = 1'b1;
+    if (int_take) dbuf_alloc[int_trk[$clog2(NUM_TRACKERS)-1:0]] = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Atomic wait guard
+  // ---------------------------------------------------------------------------
+
+  // An atomic request that has waited ATOMIC_GUARD_WAIT cycles for port 2 or
+  // read B stops new SLC data commands until no atomic request has waited
+  // that long, so the SLC cannot hold both ports forever.
+  localparam int unsigned ATOMIC_GUARD_WAIT = 4;
+  localparam int unsigned ATOMIC_WAIT_LIMIT = 32;
+  localparam int unsigned ATOMIC_WAIT_W = $clog2(ATOMIC_WAIT_LIMIT + 2);
+
+  logic [ATOMIC_WAIT_W-1:0] atomic_rd_wait_r;
+  logic [ATOMIC_WAIT_W-1:0] atomic_wr_wait_r;
+  logic                     atomic_guard;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      atomic_rd_wait_r <= '0;
+      atomic_wr_wait_r <= '0;
+    end else begin
+      if (!atomic_dbuf_rd_valid || atomic_dbuf_rd_gnt) atomic_rd_wait_r <= '0;
+      else if (atomic_rd_wait_r != '1) atomic_rd_wait_r <= atomic_rd_wait_r + 1'b1;
+      if (!atomic_wr_valid || atomic_wr_gnt) atomic_wr_wait_r <= '0;
+      else if (atomic_wr_wait_r != '1) atomic_wr_wait_r <= atomic_wr_wait_r + 1'b1;
+    end
+  end
+
+  assign atomic_guard = (atomic_rd_wait_r >= ATOMIC_WAIT_W'(ATOMIC_GUARD_WAIT)) ||
+      (atomic_wr_wait_r >= ATOMIC_WAIT_W'(ATOMIC_GUARD_WAIT));
+  assign trk_p0_data_block = slc_p0_data_block || atomic_guard;
+  assign trk_sched_data_ready = slc_sched_data_ready && !atomic_guard;
 
   // ---------------------------------------------------------------------------
   // Units
@@ -493,7 +535,7 @@ module th_home
       .i_slc_p0_bank_block         (slc_p0_bank_block),
       .i_slc_wbuf_valid            (slc_wbuf_valid),
       .i_slc_wbuf_addr             (slc_wbuf_addr),
-      .i_slc_p0_data_block         (slc_p0_data_block),
+      .i_slc_p0_data_block         (trk_p0_data_block),
       .i_slc_p2_hit                (slc_p2_hit),
       .i_slc_p2_hit_way            (slc_p2_hit_way),
       .i_slc_p2_hit_dirty          (slc_p2_hit_dirty),
@@ -521,7 +563,7 @@ module th_home
       .o_slc_p3_data_cmd           (slc_p3_data_cmd),
       .o_slc_sched_data_valid      (slc_sched_data_valid),
       .o_slc_sched_data_cmd        (slc_sched_data_cmd),
-      .i_slc_sched_data_ready      (slc_sched_data_ready),
+      .i_slc_sched_data_ready      (trk_sched_data_ready),
       .i_slc_rd_valid              (slc_rd_valid),
       .i_slc_rd_to_wb              (slc_rd_to_wb),
       .i_slc_rd_trk                (slc_rd_trk),
@@ -750,7 +792,7 @@ module th_home
       .i_p3_sfv_set_dirty(slc_p3_sfv_set_dirty),
       .i_p3_data_valid   (slc_p3_data_valid),
       .i_p3_data_cmd     (slc_p3_data_cmd),
-      .i_sched_data_valid(slc_sched_data_valid),
+      .i_sched_data_valid(slc_sched_data_valid && !atomic_guard),
       .i_sched_data_cmd  (slc_sched_data_cmd),
       .o_sched_data_ready(slc_sched_data_ready),
       .o_dbuf_rd_valid   (slc_dbuf_rd_valid),
@@ -877,7 +919,13 @@ module th_home
       .o_rdb_data   (dbuf_rdb_data),
       .o_rdb_be     (dbuf_rdb_be),
       .o_rdb_poison (dbuf_rdb_poison),
-      .o_full       (dbuf_full)
+      .o_full       (dbuf_full),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Parity errors poison the data they reach but are not logged yet
+      .o_err_valid  (),
+      .o_err_trk    (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .i_alloc      (dbuf_alloc)
   );
 
   th_dat_tx u_dat_tx (
@@ -1030,5 +1078,17 @@ module th_home
       .o_tx_rsp_flit (tx_rsp_flit),
       .i_tx_rsp_lcrdv(i_tx_rsp_lcrdv)
   );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_atomic_wait_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (atomic_rd_wait_r < ATOMIC_WAIT_W'(ATOMIC_WAIT_LIMIT))
+      && (atomic_wr_wait_r < ATOMIC_WAIT_W'(ATOMIC_WAIT_LIMIT)))
+  else $error("th_home: atomic request waited %0d cycles for the line buffer", ATOMIC_WAIT_LIMIT);
+`endif
 
 endmodule
