@@ -108,6 +108,33 @@ R20   Stored poison bits have no      medium    Each word's poison bit is       
       protection, so a flip silently            encoded with its data, SECDED   flips on poison bits in the
       poisons or unpoisons a word               over 65 bits, so a data row is  SLC and write-back pool RAM
                                                 584 bits                        models
+R21   A read of a line buffer row     medium    A read that meets a write of    dbuf_m32 and dbuf_m128 unit
+      in the cycle its earlier                  its line takes that write's     tests on macro models that
+      write lands gets whatever the             bytes from a one-cycle copy     return random data on a
+      register file returns on a                (bypass), so the macro's        same-row read, with the
+      same-row collision, which the             collision result is never       collision cover point hit
+      macro views leave undefined               used
+R22   A flipped bit in a line         medium    One parity bit per byte in a    dbuf unit tests flip data,
+      buffer macro reaches the SLC              tenth lane, written under the   poison and parity bits in the
+      with fresh check bits                     same mask and checked at the    arrays and check word poison
+                                                read, poisons its word and is   and the error output
+                                                reported on an error output
+R23   The extra th_slc_data write     medium    A read waits only for an        slc unit test. Throughput not
+      stage holds every read behind             earlier write to its set and    measured at the top level
+      a write to its bank, which                way, or for a write to its
+      drops SLC-served throughput               bank in the same cycle
+      below 0.85 lines per cycle
+R24   The reduced build tiles 36      low       The wrapper picks the least     ram_1r1w_m32, m64 and m200
+      64x64 register files with half            area including halos, so 32     unit tests on the three
+      their rows unused                         rows use 32x46                  tilings
+R25   The cost table leaves out the   low       The table counts them           Synthesis of th_dbuf alone at
+      per-byte poison flops, the                                                the reduced size
+      read-side code conversion and
+      hold buffers on flop-to-macro
+      nets
+R26   The atomic wait guard has no    low       The guard clears when no        a_atomic_wait_bound in
+      stated clear condition                    atomic request has waited 4 or  th_home, top-level atomic
+                                                more cycles                     tests
 ====  ==============================  ========  ==============================  ==============================
 
 2. Coverage Status
@@ -140,6 +167,12 @@ R14   retry                                  Passes with every RetryAck matched
 R20   err_single                             The flipped poison bit is
                                              corrected. The test fails on the
                                              logged address (listed)
+R21   dbuf, dbuf_m32, dbuf_m128              Pass, every read exact through
+                                             same-row collisions
+R22   dbuf, dbuf_m32, dbuf_m128              Pass. The error is not written
+                                             to the error log yet
+R23   slc                                    Passes
+R24   ram_1r1w_d13, m32, m64, m200           Pass
 ====  =====================================  ====================================
 
 3. Protocol Model Findings

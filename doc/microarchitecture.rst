@@ -169,30 +169,32 @@ is kept twice, once per read port:
 
 A write goes to both copies of its plane with the same mask, in the same
 cycle. Every port therefore owns its macros, and there is no bank conflict
-inside th_dbuf. The instances below ``th_dbuf`` are indexed by plane (0 for
-receive, 1 for SLC) and copy (0 for read A, 1 for read B). A row is 576 bits:
-the 512 data bits in lanes 0 to 7 (lane ``w`` holds word ``w``) and, in lane
-8, one poison bit per byte, which repeats the poison bit of the word the byte
-arrived in. The arrays are given in the following table.
+inside th_dbuf. A row is 640 bits in ten 64-bit lanes. Lane ``w`` (0 to 7)
+holds word ``w``, lane 8 holds one poison bit per byte, which repeats the
+poison bit of the word the byte arrived in, and lane 9 holds one even parity
+bit per byte over its eight data bits and its poison bit. All three are
+written under the same byte mask. The arrays are given in the following
+table, where plane 0 is the receive plane and copy 0 serves read A.
 
-==============================  ======  ======  ====================  =========================
-Instance                        Writer  Reader  Full build            Reduced build
-==============================  ======  ======  ====================  =========================
-``g_plane[0].g_copy[0].u_ram``  Port 1  Read A  128 x 576, 9 of       32 x 576, 9 of
-                                                fakeregfile_128x64    fakeregfile_64x64
-``g_plane[0].g_copy[1].u_ram``  Port 1  Read B  Same                  Same
-``g_plane[1].g_copy[0].u_ram``  Port 2  Read A  Same                  Same
-``g_plane[1].g_copy[1].u_ram``  Port 2  Read B  Same                  Same
-Total                                           36 macros, 294,912    36 macros, 73,728 bits
-                                                bits, about 9,900     (32 of 64 rows used),
-                                                um2                   about 8,250 um2
-==============================  ======  ======  ====================  =========================
+==============================  ======  ======  =====================  =====================
+Instance                        Writer  Reader  Full build             Reduced build
+==============================  ======  ======  =====================  =====================
+``g_copy[0].g_plane[0].u_ram``  Port 1  Read A  128 x 640, 10 of       32 x 640, 14 of
+                                                fakeregfile_128x64     fakeregfile_32x46
+``g_copy[1].g_plane[0].u_ram``  Port 1  Read B  Same                   Same
+``g_copy[0].g_plane[1].u_ram``  Port 2  Read A  Same                   Same
+``g_copy[1].g_plane[1].u_ram``  Port 2  Read B  Same                   Same
+Total                                           40 macros, 327,680     56 macros, 81,920
+                                                bits, about 11,000     bits, about 4,600
+                                                um2                    um2
+==============================  ======  ======  =====================  =====================
 
 ``th_ram_1r1w`` is a new wrapper beside ``th_ram_sp``. Its ports are given in
-the following table. A read returns the row one cycle after ``i_rd_en``, and
-``o_rd_data`` holds until the next read. A read of a row that is written in
-the same cycle returns the row as it was before the write. Writes change only
-the bits whose mask bit is set.
+the following table. Writes change only the bits whose mask bit is set. A
+read returns the row in the cycle after ``i_rd_en`` only. A read of the row
+that is written in the same cycle returns unknown data in every bit whose
+mask bit is set and the old data elsewhere, because the macro views give no
+read-during-write behaviour.
 
 =============  ==========  ==========================================
 Port           Width       Meaning
@@ -204,21 +206,26 @@ i_wr_mask      WIDTH       Bit write enables, active high
 i_wr_data      WIDTH       Write data
 i_rd_en        1           Read i_rd_addr
 i_rd_addr      log2 DEPTH  Read row
-o_rd_data      WIDTH       Row read, valid the cycle after i_rd_en
+o_rd_data      WIDTH       Row read, valid in the cycle after i_rd_en
 =============  ==========  ==========================================
 
 Without ``TH_ASAP7_MACROS`` the wrapper is a behavioural array, which
-Verilator and Icarus simulate. With it, an array over 4,096 bits is tiled
-from the register file that needs the fewest macros, then the least area
-(128x64 for 128 rows, 64x64 for 32 rows, where 32x46 would need 13), as
-``th_ram_sp`` does for the fakeram macros. The pins map as rclk and wclk to
+Verilator and Icarus simulate, and which returns X in the written bits of a
+same-row read. With it, an array over 4,096 bits is tiled from the register
+file with the least area including the 2 um placement halo on every side,
+then the fewest macros. The footprints with halo are 465, 396 and 210 um2
+for 128x64, 64x64 and 32x46, so 128 rows use 128x64 and 32 rows use 32x46.
+The reduced build thus takes 56 small macros rather than 40 of 64x64 with
+half their rows unused, at half the area. The pins map as rclk and wclk to
 ``i_clk``, ren_in, raddr_in and rdata_out to the read side and wen_in,
-waddr_in, wdata_in and wmask_in to the write side, all active high. Black-box
-stubs ``syn/fakeregfile_128x64.v`` and ``syn/fakeregfile_64x64.v`` carry the
-LEF pin names, and ``syn/config.mk`` adds their LEF and liberty files to
+waddr_in, wdata_in and wmask_in to the write side, all active high.
+Black-box stubs ``syn/fakeregfile_*.v`` carry the LEF pin names for
+synthesis, and ``syn/config.mk`` adds their LEF and liberty files to
 ADDITIONAL_LEFS and ADDITIONAL_LIBS. Note that the platform's own Verilog for
 these macros declares a one-port pin list that does not match the LEF, so it
-is not used.
+is not used. The simulation models in ``dv/macros/`` use the LEF pins, return
+random data in the written bits of a same-row read and random data in any
+cycle after no read, and let a testbench flip a stored bit.
 
 3.2 Merge state
 ---------------
@@ -241,13 +248,14 @@ Code  Byte holds                              Plane read
 A byte is valid when its code is nonzero or the line's memory flag is set.
 Code 0 stands for both memory data and an empty byte, which is exact because
 memory data always arrives as a whole line, so once the flag is set no byte
-is empty. th_dbuf asserts that a memory write has every byte enable set.
+is empty. Because the plane follows from the code, port 1 never carries SLC
+rank and port 2 carries only SLC and requester rank.
 
 The requester source is one of none, receive plane (write data on port 1),
 SLC plane (an atomic result on port 2) or zero. A line takes requester bytes
 from one source only, because atomic write data goes to the operand store in
-th_atomic and a zero write carries no data flit. This is asserted. The full
-flag is set when every byte is valid and drives ``o_full``.
+th_atomic and a zero write carries no data flit. The full flag is set when
+every byte is valid and drives ``o_full``.
 
 3.3 Writes and the byte merge
 -----------------------------
@@ -259,16 +267,17 @@ line in one cycle, a byte that both would take goes to the higher rank, and
 port 1 wins a tie. Ranks are compared on arrival, so the stored line is the
 same in any arrival order.
 
-A write runs in two stages:
+A write runs in three stages:
 
 * W0, the cycle the write is presented. The line's codes and flags are
   selected by the line index, the take mask is formed and the new codes and
   flags are written to the flip-flops at the end of the cycle. Data, poison
-  (spread to one bit per byte), take mask, line index and the codes and flags
-  as they stood before the write are registered.
-* W1. Both copies of the writer's plane are written at the line's row with
-  the take mask spread to bit enables. A write that takes no byte writes no
-  macro.
+  (spread to one bit per byte), take mask and line index are registered.
+* W1. Parity is formed, and both copies of the writer's plane are written at
+  the line's row with the take mask spread to bit enables. A write that
+  takes no byte writes no macro.
+* W2. The data and poison of W1 are kept one more cycle for the read bypass
+  of section 3.4.
 
 The sources are given in the following table.
 
@@ -293,7 +302,7 @@ Zero fill              None  Requester  Flip-flops only: every code becomes 3
 
 A partial write never needs the bytes it does not write, because the mask
 leaves them untouched in the macro, and the bytes it does not win stay under
-a higher rank in the flip-flops. Poison follows its bytes in lane 8 under
+a higher rank in the flip-flops. Poison and parity follow their bytes under
 the same mask, so a byte that is later overwritten by a clean source loses
 its poison.
 
@@ -308,21 +317,29 @@ A read runs in three stages:
 
 * R0, the cycle the read is presented. The line index is registered.
 * R1. Both planes' copies for the port are read at the line's row. The
-  line's codes and flags are selected by the line index and turned into three
-  bits per byte (valid, SLC plane, zero), which are registered.
-* R2. Each byte is taken from the receive plane or the SLC plane, and is
-  driven as zero when it is not valid or is a zero-fill byte. A word is
-  poisoned when any valid byte of it, other than a zero-fill byte, carries
-  poison from its plane. Data, byte enables and poison are valid in this
-  cycle only.
+  line's codes and flags are selected by the line index and turned into four
+  bits per byte (valid, SLC plane, zero, bypass), which are registered.
+* R2. Each byte is taken from the receive plane, the SLC plane or the W2
+  copy of its plane, and is driven as zero when it is not valid or is a
+  zero-fill byte. A word is poisoned when any valid byte of it, other than a
+  zero-fill byte, carries poison or fails its parity check. Data, byte
+  enables and poison are valid in this cycle only.
 
-A read presented in cycle N returns every write, zero fill and clear
-presented up to cycle N-1 and none presented in cycle N, as before. In R1 the
-flip-flops already hold a write presented in cycle N, while its data lands in
-the macro only at the end of that cycle. When R1 meets a W1 of the same line,
-the read therefore uses the codes and flags that the W1 stage carries from
-before the write, and the macro returns the row from before the write. A read
+A read presented in cycle N returns every write and zero fill presented up
+to and including cycle N, and none presented later. In R1 the flip-flops
+already hold a write presented in cycle N, while its data is written to the
+macro by W1 in the same cycle as the R1 macro read. When R1 meets a W1 of the
+same line, the bytes of that W1's take mask in its plane are marked bypass,
+and R2 takes them from the W2 copy instead of the macro. The result is
+therefore exact whatever the macro returns on a same-row collision. A read
 of a line that is cleared or zero-filled in the same cycle is not allowed.
+
+Parity is checked at R2 on every valid byte read from a macro (not on zero
+fill or bypass bytes, which never came from a macro). A failing byte
+poisons its word, and ``o_err_valid`` is asserted in that cycle with the line
+index on ``o_err_trk`` (read A first when both ports fail). A flipped bit is
+therefore never passed on with fresh check bits. The error is not yet
+written to the error log in th_regs.
 
 3.5 Ports
 ---------
@@ -337,11 +354,11 @@ Port                                Direction  Timing
 i_clear_valid, i_clear_trk          In         Empties the line. o_full and reads presented
                                                from N+1 see it. Never meets a write or zero
                                                fill of the same line
-i_zero_valid, i_zero_trk            In         Zero fill. o_full is high and reads presented
-                                               from N+1 see it. Never meets a write to the
-                                               same line
+i_zero_valid, i_zero_trk            In         Zero fill. o_full is high from N+1 and reads
+                                               presented from N+1 see it. Never meets a write
+                                               to the same line
 i_wr1_valid, i_wr1                  In         Port 1 write (``dbuf_wr_t``). Reads presented
-                                               from N+1 and o_full from N+1 see it
+                                               from N and o_full from N+1 see it
 i_wr2_valid, i_wr2                  In         Port 2 write, same timing
 i_rda_valid, i_rda_trk              In         Read A (tx_dat)
 o_rda_data, o_rda_be, o_rda_poison  Out        Line, bytes valid since the clear (zero where
@@ -350,6 +367,7 @@ o_rda_data, o_rda_be, o_rda_poison  Out        Line, bytes valid since the clear
 i_rdb_valid, i_rdb_trk              In         Read B (SLC write data, atomic old line)
 o_rdb_data, o_rdb_be, o_rdb_poison  Out        As read A
 o_full                              Out        Per line, every byte valid. Registered
+o_err_valid, o_err_trk              Out        Parity error in a read, valid with its data
 i_alloc                             In         Per line, the line is allocated in this
                                                cycle. Used by assertions only
 ==================================  =========  =================================================
@@ -367,12 +385,14 @@ th_dat_tx     A granted flit passes a header stage before the payload stage, so
               A grant needs a credit beyond the flits in both stages. The
               write-back pool read is issued from the header stage, so its data
               arrives with the line buffer data. o_sent moves one cycle later
-th_slc_data   A stage is added between the write issue and the encode stage. A
-              read now waits for every earlier write to its bank in the three
-              stages that lead to the RAM, and o_wr_done moves one cycle later
+th_slc_data   A stage is added between the write issue and the encode stage, so
+              a write reaches the RAM three cycles after issue. A read waits
+              only while an earlier write to its set and way has not reached the
+              RAM, or while the write stage writes its bank in the cycle of the
+              read. o_wr_done moves one cycle later
 th_atomic     The old line arrives two cycles after the read is granted. The
               execute head and slot travel through one more register to meet it,
-              and the outstanding count covers the extra stage
+              and the result queue grows from six entries to eight
 th_home       Builds i_alloc from the request and internal allocations of
               th_ingress. Adds the atomic wait guard of section 3.6
 ============  ====================================================================
@@ -393,10 +413,11 @@ Inside th_dbuf no port waits. th_home shares the ports as follows:
 An atomic request that has waited 4 cycles for port 2 or read B sets the
 guard in th_home. While it is set, th_home drives the P0 data block to the
 tracker and the scheduler's data command ready low, so no new SLC data
-command enters th_slc_data. The queue then holds at most 8 commands, each
-issues within 3 cycles of reaching its head, and the last read reaches port
-2 two cycles later, so an atomic waits at most 4 + 24 + 2 = 30 cycles.
-th_home asserts that no atomic request waits more than 32 cycles.
+command enters th_slc_data. The guard clears in the first cycle in which no
+atomic request has waited 4 or more cycles. The queue then holds at most 8
+commands, each issues within 3 cycles of reaching its head, and the last
+read reaches port 2 two cycles later, so an atomic waits at most 4 + 24 + 2
+= 30 cycles. th_home asserts that no atomic request waits 32 cycles.
 
 3.7 Clear and allocation
 ------------------------
@@ -405,33 +426,42 @@ The tracker clears a line when it releases the tracker, by the clear port. A
 clear resets the line's codes and flags in the flip-flops and writes no macro,
 because bytes left in the macros are never selected while their codes are 0
 and the memory flag is clear. A W1 write still in flight for the line lands
-harmlessly. A line is therefore empty before its tracker is allocated again.
-th_dbuf asserts that a line named by ``i_alloc`` has every code 0, no memory
-flag and no requester source, or is cleared in the same cycle. An
-assertion-only allocated bit per line also checks that every write and zero
-fill names an allocated line.
+harmlessly, and it cannot be bypassed into a read because a clear never
+meets a read or write of its line. A line is therefore empty before its
+tracker is allocated again. th_home sets ``i_alloc`` for the tracker of a
+request accepted at P0 and for an internal tracker taken at P2. th_dbuf
+asserts that a line named by ``i_alloc`` has every code 0, no memory flag and
+no requester source, or is cleared in the same cycle. An assertion-only
+allocated bit per line also checks that every write and zero fill names an
+allocated line.
 
 3.8 Cost
 --------
 
-The estimate for the reduced build is given in the following table. The
-per-unit limit for th_dbuf in make synth is 50,000 cells.
+The estimate for the reduced build is given in the following table, with the
+flip-flops counted among the cells. The per-unit limit for th_dbuf in make
+synth is 50,000 cells.
 
-=================================  ======  ======
-Part                               Flops   Cells
-=================================  ======  ======
-Rank codes, 32 x 64 x 2, update    4,096   16,400
-Line flags                         128     500
-Write-side state select, 2 ports           8,200
-Take masks and new codes                   1,200
-W1 registers and macro drive       1,444   2,050
-Read-side state select, 2 ports            8,200
-R0 to R2 registers and bypass      412     950
-Byte select and poison, 2 ports            2,300
-Total                              6,080   39,800
-=================================  ======  ======
+===========================================  ======  ======
+Part                                         Flops   Cells
+===========================================  ======  ======
+Rank codes, 32 x 64 x 2, update              4,096   16,400
+Line flags                                   128     500
+Write-side state select, 2 ports                     8,200
+Take masks and new codes                             1,200
+W1 registers with per-byte poison, parity    1,292   2,600
+and macro drive
+W2 bypass copy                               1,152   1,200
+Read-side state select and code                      8,700
+conversion, 2 ports
+R0 to R2 registers and bypass compare        536     900
+Byte select, parity check and poison,                4,400
+2 ports
+Hold buffers on flop-to-macro nets (likely)          1,400
+Total                                        7,204   45,500
+===========================================  ======  ======
 
-The 36 macros are counted apart. The full build holds 16,384 rank flops and
+The 56 macros are counted apart. The full build holds 16,384 rank flops and
 selects among 128 lines, and it is timed in make synth but has no cell limit.
 
 3.9 Worked examples
@@ -484,7 +514,8 @@ then takes bytes 16 to 47 because code 3 beats code 2, so the mask writes
 R's bytes over the snooped ones and the line is the same. If R sends
 WriteDataCancel, nothing is written and the line holds the snooped bytes 0
 to 31. An SLC copy on port 2 in any of these cycles takes only the bytes
-still at code 0, in its own plane.
+still at code 0, in its own plane. If d were a+1, R1 would meet the W1 of
+the snooped bytes, and R2 would take bytes 0 to 15 from the W2 copy.
 
 3.10 Assertions
 ---------------
@@ -496,6 +527,8 @@ Assertion                  Checks
 =========================  =====================================================
 a_clear_alone              A clear never meets a write or zero fill of its line
 a_zero_alone               A zero fill never meets a write to its line
+a_port_rank                Port 1 carries no SLC rank, port 2 only SLC and
+                           requester rank
 a_memory_whole_line        A memory write has every byte enable set
 a_one_requester_source     Requester bytes come from one source per line
 a_read_not_cleared         No read meets a clear or zero fill of its line
@@ -505,6 +538,13 @@ a_index_range              Line indices stay below NUM_TRACKERS
 a_addr_range               ``th_ram_1r1w`` addresses stay below DEPTH
 c_read_meets_write         Cover: R1 meets W1 of the same line
 =========================  =====================================================
+
+The unit testbench (``tb_th_dbuf``) runs against a byte model with every
+arrival order of memory, SLC, snooped (full and partial) and requester data,
+cancelled writes, zero fill, poison, parity flips in the RAM arrays and reads
+in the cycle of a write. It runs on the behavioural arrays and on the macro
+mapping with the collision models, at 32 lines (32x46) and 128 lines
+(128x64).
 
 4. Storage
 ==========
