@@ -60,7 +60,10 @@ def main():
     modules = load_modules(out_dir / "stat.json")
     cache = {}
 
-    home = next(name for name in modules if name == "th_home" or name.startswith("th_home$"))
+    # A unit synthesized alone is its own top level
+    home = next(
+        (name for name in modules if name == "th_home" or name.startswith("th_home$")), top
+    )
     rows = []
     for cell_type, count in modules[home]["num_cells_by_type"].items():
         cell_type = cell_type.lstrip("\\")

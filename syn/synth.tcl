@@ -52,6 +52,11 @@ set slang_args [list -D SYNTHESIS -D TH_ASAP7_MACROS --keep-hierarchy \
 foreach macro $macros {
   lappend slang_args --blackboxed-module $macro
 }
+
+# Optional top-level parameter overrides, for one unit at a reduced size
+if {[info exists ::env(SYN_PARAMS)]} {
+  lappend slang_args {*}$::env(SYN_PARAMS)
+}
 read_slang {*}$slang_args
 
 # Initial values are dropped, as no ASAP7 flop can hold one

@@ -24,7 +24,7 @@ foreach lib {
 } {
   read_liberty $lib_dir/$lib
 }
-foreach stub [lsort [glob $syn_dir/fakeram*.v]] {
+foreach stub [lsort [glob $syn_dir/fake*.v]] {
   read_liberty $lib_dir/[file rootname [file tail $stub]].lib
 }
 
