@@ -93,13 +93,18 @@ module th_dat_tx
 
   assign o_dbuf_rd_valid = launch && !launch_hdr.from_wb;
   assign o_dbuf_rd_trk = launch_hdr.trk;
+  assign o_wb_rd_valid = launch && launch_hdr.from_wb;
+  assign o_wb_rd = launch_hdr.wb;
 
   // ---------------------------------------------------------------------------
   // Header stage
   // ---------------------------------------------------------------------------
 
-  // The pool read waits one cycle here so that its data meets the line
-  // buffer data in the payload stage.
+  // The pool data is held here one cycle to meet the line buffer data. The
+  // pool read stays at the grant, because th_mem frees the entry then.
+  line_data_t   header_wb_data_r;
+  line_poison_t header_wb_poison_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) header_r <= 1'b0;
     else header_r <= launch;
@@ -110,10 +115,9 @@ module th_dat_tx
       header_mem_r <= grant_idx;
       header_hdr_r <= launch_hdr;
     end
+    header_wb_data_r   <= i_wb_rd_data;
+    header_wb_poison_r <= i_wb_rd_poison;
   end
-
-  assign o_wb_rd_valid = header_r && header_hdr_r.from_wb;
-  assign o_wb_rd       = header_hdr_r.wb;
 
   // ---------------------------------------------------------------------------
   // Payload stage
@@ -144,9 +148,9 @@ module th_dat_tx
     flit.dbid     = send_hdr_r.dbid;
     flit.qos      = send_hdr_r.qos;
     if (send_hdr_r.from_wb) begin
-      flit.poison = i_wb_rd_poison;
+      flit.poison = header_wb_poison_r;
       flit.be     = '1;
-      flit.data   = i_wb_rd_data;
+      flit.data   = header_wb_data_r;
     end else begin
       flit.poison = i_dbuf_rd_poison;
       flit.be     = send_hdr_r.use_buffer_be ? i_dbuf_rd_be : '1;

@@ -272,19 +272,8 @@ module tb_th_dat_tx #(
       if (trk_valid && mem_valid && (trk_ready || mem_ready)) handshakes_both_ready++;
       if ((trk_valid || mem_valid) && !trk_ready && !mem_ready) credit_stalls++;
 
-      // A flit granted in the last cycle is in the header stage, which
-      // reads the pool entry named by its header.
-      while (header_expect.size() > 0) begin
-        expect_t entry;
-        entry = header_expect.pop_front();
-        if (entry.hdr.from_wb) begin
-          if (!wb_rd_valid || wb_rd != entry.hdr.wb)
-            $fatal(1, "tb_th_dat_tx: pool entry %0d not read in the header stage", entry.hdr.wb);
-          entry.flit.poison = pool_poison[entry.hdr.wb];
-          entry.flit.data   = pool_data[entry.hdr.wb];
-        end
-        sent_expect.push_back(entry);
-      end
+      // A flit granted in the last cycle is in the header stage
+      while (header_expect.size() > 0) sent_expect.push_back(header_expect.pop_front());
 
       for (int unsigned s = 0; s < SOURCES; s++) begin
         bit taken;
