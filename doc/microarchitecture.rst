@@ -383,8 +383,9 @@ Unit          Change
 th_dat_tx     A granted flit passes a header stage before the payload stage, so
               the payload stage meets the read data two cycles after the grant.
               A grant needs a credit beyond the flits in both stages. The
-              write-back pool read is issued from the header stage, so its data
-              arrives with the line buffer data. o_sent moves one cycle later
+              write-back pool is still read at the grant, because th_mem frees
+              the entry then, and its data is held in the header stage (520
+              flops). o_sent moves one cycle later
 th_slc_data   A stage is added between the write issue and the encode stage, so
               a write reaches the RAM three cycles after issue. A read waits
               only while an earlier write to its set and way has not reached the
