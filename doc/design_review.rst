@@ -132,9 +132,9 @@ R25   The cost table leaves out the   low       The table counts them           
       read-side code conversion and
       hold buffers on flop-to-macro
       nets
-R26   The atomic wait guard has no    low       The guard clears when no        a_atomic_wait_bound in
-      stated clear condition                    atomic request has waited 4 or  th_home, top-level atomic
-                                                more cycles                     tests
+R26   The atomic wait guard has no    low       The guard clears when no        planned: a_atomic_wait_bound
+      stated clear condition                    atomic request has waited 4 or  in th_home under top-level
+                                                more cycles                     atomic traffic
 ====  ==============================  ========  ==============================  ==============================
 
 2. Coverage Status
