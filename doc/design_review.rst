@@ -173,6 +173,9 @@ R22   dbuf, dbuf_m32, dbuf_m128              Pass. The error is not written
                                              to the error log yet
 R23   slc                                    Passes
 R24   ram_1r1w_d13, m32, m64, m200           Pass
+R25   th_dbuf alone through syn/synth.sh     64,445 cells, 6,980 flops and 56
+      at the reduced size                    macros, above the 50,000-cell
+                                             limit (listed)
 ====  =====================================  ====================================
 
 3. Protocol Model Findings

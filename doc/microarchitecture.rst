@@ -465,6 +465,21 @@ Total                                        7,204   45,500
 The 56 macros are counted apart. The full build holds 16,384 rank flops and
 selects among 128 lines, and it is timed in make synth but has no cell limit.
 
+th_dbuf was synthesized alone at the reduced size with ``syn/synth.sh`` and
+``SYN_PARAMS="-G NUM_TRACKERS=32"``. The result is given in the following
+table. It misses the 50,000-cell limit. Of the cells, 11,645 are the BUFx2
+cells that synthesis inserts on assignments and 16,180 are AO21 cells, most
+of them in the rank code update. make synth of the whole slice was not run.
+
+==================================  ========
+Result                              Value
+==================================  ========
+Cells, without macros               64,445
+Flip-flops                          6,980
+Register-file macros (32x46)        56
+Worst setup slack before placement  +334 ps
+==================================  ========
+
 3.9 Worked examples
 -------------------
 
