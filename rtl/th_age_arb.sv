@@ -113,7 +113,11 @@ module th_age_arb #(
     slot_vec_t                    winner    [GROUPS];
     logic      [      GROUPS-1:0] group_any;
 
-    assign request = (GROUPS * GROUP)'(i_req);
+    if (GROUPS * GROUP > N) begin : g_request_pad
+      assign request = {{(GROUPS * GROUP - N) {1'b0}}, i_req};
+    end else begin : g_request_exact
+      assign request = i_req;
+    end
 
     // The matrix widened to whole groups, with no age beyond N
     localparam int unsigned PADDED = GROUPS * GROUP;
@@ -121,8 +125,10 @@ module th_age_arb #(
     logic [PADDED-1:0] older_pad[PADDED];
 
     for (genvar a = 0; a < PADDED; a++) begin : g_pad
-      if (a < N) begin : g_row
-        assign older_pad[a] = PADDED'(older_r[a]);
+      if (a < N && PADDED > N) begin : g_row
+        assign older_pad[a] = {{(PADDED - N) {1'b0}}, older_r[a]};
+      end else if (a < N) begin : g_row_exact
+        assign older_pad[a] = older_r[a];
       end else begin : g_none
         assign older_pad[a] = '0;
       end

@@ -153,7 +153,11 @@ module th_rr_arb #(
     group_vec_t                    group_any;
     group_vec_t                    group_masked;
 
-    assign request = (GROUPS * GROUP)'(i_req);
+    if (GROUPS * GROUP > N) begin : g_request_pad
+      assign request = {{(GROUPS * GROUP - N) {1'b0}}, i_req};
+    end else begin : g_request_exact
+      assign request = i_req;
+    end
 
     for (genvar g = 0; g < GROUPS; g++) begin : g_group
       slot_vec_t group_request;
@@ -207,7 +211,10 @@ module th_rr_arb #(
     end
 
     assign o_valid   = any_prefix[GROUPS-1];
-    assign o_gnt_idx = IDX_W'({group_encode(group_pick), slot_encode(slot_pick)});
+    logic [GROUP_W+SLOT_W-1:0] gnt_index;
+
+    assign gnt_index = {group_encode(group_pick), slot_encode(slot_pick)};
+    assign o_gnt_idx = gnt_index[IDX_W-1:0];
 
     // Everything above the grant, in the grant's group and in the groups above
     // it. A grant in the last slot leaves an empty slot mask, which hands the
