@@ -44,7 +44,11 @@ case ${1:-} in
     params=()
     [[ $2 == reduced ]] && params=("${reduced[@]}")
     mkdir -p "$out"
-    verilator "${vflags[@]}" "${params[@]}" -f rtl/th_home.f -f dv/tb_top.f \
+    # The test selection inlines every top-level test into one process, a
+    # function that GCC takes tens of minutes to optimize, so the slice
+    # testbench is compiled without optimization.
+    verilator "${vflags[@]}" "${params[@]}" -MAKEFLAGS "OPT_FAST=${TOP_OPT:--O0}" \
+      -f rtl/th_home.f -f dv/tb_top.f \
       --top-module tb_th_home -Mdir "$out" -o sim >"$out/build.log" 2>&1 ||
       echo "BUILD-FAIL top $2 (see $out/build.log)"
     exit 0 ;;

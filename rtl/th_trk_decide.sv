@@ -669,6 +669,7 @@ module th_trk_decide
         o_dec.snp.addr    = i_sf_victim_addr;
         o_dec.snp.forward = 1'b0;
         o_dec.snp.do_not_goto_sd = 1'b1;
+        o_dec.snp.qos     = SLICE_FLOW_QOS;
       end
     end
   end

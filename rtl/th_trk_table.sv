@@ -400,7 +400,7 @@ module th_trk_table
     o_mem_cmd.return_txn_id = req_r[mem_idx].txn_id;
     if (mem_is_read) begin
       o_mem_cmd.opcode       = plan_r[mem_idx].mem_rd_sep ? REQ_READ_NO_SNP_SEP : REQ_READ_NO_SNP;
-      o_mem_cmd.dmt          = plan_r[mem_idx].mem_rd_dmt;
+      o_mem_cmd.dmt          = plan_r[mem_idx].mem_rd_dmt && !plan_r[mem_idx].mem_rd_sep;
       o_mem_cmd.exp_comp_ack = plan_r[mem_idx].mem_rd_dmt && req_r[mem_idx].exp_comp_ack;
     end else begin
       o_mem_cmd.opcode = plan_r[mem_idx].mem_wr_opcode;
