@@ -62,13 +62,16 @@ PERF_DIR := $(CURDIR)/$(BUILD)/perf
 perf:
 	BUILD_DIR=$(PERF_DIR) dv/run_tests.sh --build-top full
 	test -x $(PERF_DIR)/top_full/sim
+	rm -f $(PERF_DIR)/failed
 	grep -v '^\s*\(#\|$$\)' dv/tests/cases/perf_tests.txt | while read -r name seed args; do \
 	  $(PERF_DIR)/top_full/sim +verilator+rand+reset+2 +verilator+seed+$$seed +TEST=$$name $$args \
 	    >$(PERF_DIR)/$$name.log 2>&1; \
-	  grep -q '^PASS' $(PERF_DIR)/$$name.log || echo "FAIL $$name (see $(PERF_DIR)/$$name.log)"; \
+	  grep -q '^PASS' $(PERF_DIR)/$$name.log || \
+	    echo "FAIL $$name (see $(PERF_DIR)/$$name.log)" | tee -a $(PERF_DIR)/failed; \
 	done
 	@printf '%-44s | %-22s | %-24s | %s\n' Figure Target Measured Result
 	@grep -h '^PERF' $(PERF_DIR)/*.log | sed 's/^PERF //'
+	test ! -e $(PERF_DIR)/failed
 
 # -----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net

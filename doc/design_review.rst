@@ -150,13 +150,20 @@ ID    Test or run                            Result
 ====  =====================================  ====================================
 R1    bi_conflict (reduced, SF superset      Passes
       check on)
+R2    at_r2_order, at_sd_sharers             Pass, with both arrival orders of
+                                             snoop data and operand reached
 R3    rs_owner_evicted, wb_race              Pass
 R4    wu_slc                                 Passes
 R6    reset_maint                            The request on the first credit and
                                              the APB access pass. The
                                              maintenance command fails because
                                              maintenance is not built (listed)
+R8    perf_mem_hit (``make perf``            Longest hit that was not retried
+      workload, run once by hand)            35 cycles, bound 160, on the RTL
+                                             before the line buffer change
 R10   nonclust                               Passes
+R11   perf_copy_back (``make perf``          0.286 lines per cycle, on the RTL
+      workload, run once by hand)            before the line buffer change
 R12   dct_latency                            Passes, 7 cycles alone and during a
                                              31-target invalidation
 R13   ``make synth``                         Reduced build 627,860 cells and
@@ -164,9 +171,14 @@ R13   ``make synth``                         Reduced build 627,860 cells and
 R14   retry                                  Passes with every RetryAck matched
                                              by one PCrdGrant. The per-class
                                              workloads are not measured yet
-R20   err_single                             The flipped poison bit is
-                                             corrected. The test fails on the
-                                             logged address (listed)
+R15   r15_bi_wb_inflight                     See ``top_tests.txt``
+R16   r16_copy_back_state_i                  Passes
+R17   r17_txn_reuse                          Passes
+R18   r18_chain_full_set                     Passes
+R19   r19_dirty_into_clean                   Passes
+R20   err_single                             Passes, the flipped poison bit is
+                                             corrected and the line address
+                                             is logged
 R21   dbuf, dbuf_m32, dbuf_m128              Pass, every read exact through
                                              same-row collisions
 R22   dbuf, dbuf_m32, dbuf_m128              Pass. The error is not written
@@ -194,9 +206,10 @@ woken                                            by P3
 A pass parks after its resource's      high      The pass re-checks at P3 and   th_pipeline model passes. The
 wake-up has already gone, and waits              replays if the resource was    RTL replays a pass whose
 forever                                          released since P1              resource freed in its window
-Waiters behind a write-back entry      high      The write-back entry records   th_pipeline model passes. Not
-hold no record, so the line's SF way             its line's SF way and passes   in the RTL yet (README known
-is chosen as a victim while in use               the record on                  issues)
+Waiters behind a write-back entry      high      The write-back entry takes     th_pipeline model passes. The
+hold no record, so the line's SF way             its line's way record from     RTL does this in th_hazard,
+is chosen as a victim while in use               its first waiter and passes    and model_wb_waiter and
+                                                 the record on                  wb_way_record pass
 Ingress takes the last free tracker    medium    The victim tracker is taken    th_pipeline model passes. The
 between P2 and P3, leaving none for              at P2                          RTL takes it at P2
 the SF victim

@@ -30,11 +30,16 @@ here is in the known-issues list below.
 | Area | State |
 |---|---|
 | Channels | Seven credit-flow-controlled mesh ports (8-deep receive buffers, 15-credit transmitters), APB4 registers, error interrupt |
-| Front end | Request checks, error responder for malformed and non-cluster requests, QoS reservations with hardware floors, RetryAck and oldest-first PCrdGrant with an age limit |
-| Pipeline | P0 to P3 with the same-set interlock, bank write buffers, locked-way masks, SF back-invalidation, dirty SLC victims through the write-back pool, parking on internal trackers, write-back entries and SF ways, tag scrub and replay |
-| Flows | Shared, unique and once reads with DCT and its fallback, DMT and ReadNoSnpSep; WriteUnique and WriteNoSnp, full and partial, with DWT, ordered writes and WriteDataCancel; WriteBackFull, WriteBackPtl, WriteCleanFull, WriteEvictFull and WriteEvictOrEvict; CleanUnique, MakeUnique, Evict, StashOnce; CleanShared, CleanInvalid, MakeInvalid |
-| Storage | SF and SLC tags with SECDED and scrub, SLC data with SECDED over data and poison, PLRU and partition masks |
-| Units wired in, flows pending | th_atomic (operand store and ALU) and th_excl (exclusive monitor) are complete and unit-tested; the tracker does not use them yet |
+| Front end | Request checks, error responder for malformed and non-cluster requests with a 1,024-cycle write-data time-out, QoS reservations with hardware floors, RetryAck and oldest-first PCrdGrant with an age limit |
+| Pipeline | P0 to P3 with the same-set interlock, bank write buffers, locked-way masks, SF back-invalidation, dirty SLC victims through the write-back pool, write-back entries that take their line's way record from their first waiter, parking on internal trackers, write-back entries, SF ways and atomic slots, tag scrub and replay |
+| Flows | Shared, unique and once reads with DCT and its fallback, DMT and ReadNoSnpSep; WriteUnique and WriteNoSnp, full and partial, with DWT, ordered writes and WriteDataCancel; WriteNoSnpZero and WriteUniqueZero; WriteUniqueFullStash; WriteBackFull, WriteBackPtl, WriteCleanFull, WriteEvictFull and WriteEvictOrEvict; CleanUnique, MakeUnique, Evict, StashOnceUnique and StashOnceShared; CleanShared, CleanInvalid, MakeInvalid; non-snoopable exclusives on the 64-LPID monitor; an atomic to a line held SD with sharers, with the old line built in either arrival order of snoop data and operand |
+| Storage | SF and SLC tags with SECDED and scrub, SLC data with SECDED over data and poison, PLRU and partition masks, line buffers in masked register-file macros with byte parity and a write-to-read bypass |
+| Downstream | 64-entry table, DMT, DWT, ReadNoSnpSep, write-back pool, and the subordinate side of persist CMOs and combined write-plus-CMO (the tracker does not issue them yet) |
+
+The testbench checks every transaction's messages against the
+specification's flow tables (`dv/top/th_tb_seq_check.sv`), beside the
+reference model, the single-writer/multiple-reader assertion, the SF superset
+check (at the end and at random cycles) and the final memory image.
 
 ## Documents
 
@@ -51,7 +56,8 @@ here is in the known-issues list below.
 
 The tools are Verilator 5.052, slang and Yosys with `read_slang`, as
 installed on the flow machines. The test command is `make ci`, which `.ci/run`
-calls.
+calls. `.ci/run` installs Debian's `ccache` where it is missing, and the
+builds use it to share compiled objects.
 
 | Target | What it runs |
 |---|---|
@@ -59,48 +65,63 @@ calls.
 | `make test` | Every unit and top-level test in `dv/tests/cases/unit_tests.txt` and `top_tests.txt`, on fixed seeds, through `dv/run_tests.sh` |
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make mutants` | The mutants of `dv/mutants/ci_set.txt` (one-line faults applied to a copy of the RTL) against their tests |
-| `make ci` | The four targets above |
+| `make ci` | The four targets above, lint, elaboration and tests side by side |
 | `make mutants-all` | Every row of `dv/mutants/mutants.tsv` (outside CI) |
+| `make acceptance` | 100,000 random requests on the hot set (full build) and on the wide set (reduced build), outside CI |
+| `make perf` | The performance workloads of the specification (`dv/tests/cases/perf_tests.txt`), outside CI |
 | `make model` | The Murphi models (outside CI, needs the Debian package `rumur`) |
-| `make synth` | Both builds synthesized for ASAP7 with the platform's fake SRAM macros and a pre-placement timing estimate (outside CI, about 80 minutes) |
+| `make synth` | Both builds synthesized for ASAP7 with the platform's fake SRAM and register-file macros and a pre-placement timing estimate (outside CI, about 80 minutes) |
 
-CI runs the top-level tests on short request counts. The mutation table holds
-deliberate test bugs only, each applied to a copy of the RTL under `build/`.
+CI runs the top-level tests on short request counts. The slice testbench is
+compiled without C++ optimization, because the inlined test selection is one
+very large function. The mutation table holds deliberate test bugs only, each
+applied to a copy of the RTL under `build/`. The register-file simulation
+models in `dv/macros/` stand in for the platform's Verilog, whose pin list
+does not match its LEF.
 
 ## Measured results
 
 Each figure names the target that produced it. Timing and size come from
-`make synth`, a pre-placement estimate at the slow corner with no wire load.
+ASAP7 synthesis with a pre-placement estimate at the slow corner and no wire
+load. Figures marked "before" were measured on the RTL before the line
+buffers moved into macros and the tracker gained the atomic, exclusive, zero
+and stash flows, and have not been measured again.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Uncontended SLC read hit, request flit to CompData | at most 14 cycles | 10 cycles | `make test` (slc_hit_latency) |
+| Uncontended SLC read hit, request flit to CompData | at most 14 cycles | 11 cycles | `make test` (slc_hit_latency) |
 | DCT forwarding snoop, request flit to snoop flit, alone and during a 31-target invalidation | at most 8 cycles | 7 cycles | `make test` (dct_latency) |
-| Random requests from 32 clusters, hot set and wide set, every read checked | 200,000 | 100,004 and 100,553 requests passed, both on the reduced build with the settings of `make acceptance` (which runs the hot set on the full build; not yet run that way) | `make acceptance` |
-| Worst slack at 2.22 ns, reduced build | 0 ps | -665 ps | `make synth` |
-| Worst slack at 2.22 ns, full build | 0 ps | -2,418 ps | `make synth` |
-| Reduced build size | | 627,860 cells, 92,720 flops, 83 macros | `make synth` |
-| Full build size | | 1,595,333 cells, 224,429 flops, 347 macros | `make synth` |
-| Murphi message and pipeline models, four configurations | no error, each under 300 s | no error, 7.8 to 12.0 million states, 118 to 268 s | `make model` |
+| 50/50 read/write mix, SLC-resident hot set | at least 0.85 lines per cycle | 0.703 (before), a miss | `make perf` workload `perf_mix`, run once by hand with its arguments |
+| Longest wait from first retry, wide set, classes 0 to 2 and class 3 | 1,500 and 200 cycles | 132 and 0 (no class-3 retry occurred) (before) | `make perf` workload `perf_retry_wide`, run once by hand |
+| SLC hit under memory-bound load, longest, not retried | at most 160 cycles | 35 cycles, mean 14.3 over 6,346 hits (before) | `make perf` workload `perf_mem_hit`, run once by hand |
+| Copy-backs that evict dirty SLC lines | none | 0.286 lines per cycle (before) | `make perf` workload `perf_copy_back`, run once by hand |
+| Random requests from 32 clusters, hot set and wide set, every read checked | 200,000 | 100,004 and 100,553 requests passed (before), both on the reduced build | `make acceptance` |
+| th_dbuf alone, reduced build | 50,000 cells | 64,445 cells, 6,980 flops, 56 register-file macros, +334 ps before placement | `syn/synth.sh th_dbuf` with `SYN_PARAMS="-G NUM_TRACKERS=32"` |
+| Worst slack at 2.22 ns, reduced build | 0 ps | -665 ps (before) | `make synth` |
+| Worst slack at 2.22 ns, full build | 0 ps | -2,418 ps (before) | `make synth` |
+| Reduced build size | | 627,860 cells, 92,720 flops, 83 macros (before, th_dbuf then 208,542 cells) | `make synth` |
+| Murphi pipeline models with the write-back way record from the first waiter | no error, each under 300 s | no error, 9,739,840 states in 1,396 s and 5,585,711 in 584 s, on a machine at load 25 to 33 | `make model` (run past its limit by hand) |
 
 ## Known issues
 
 Each line gives the issue and its reason.
 
-1. Atomics, exclusive stores and non-snoopable exclusives, WriteNoSnpZero and WriteUniqueZero, WriteUniqueFullStash, the combined write-plus-CMO forms and the persistent CMOs are answered with NDERR and change nothing, because their tracker flows are not built yet (th_atomic and th_excl are complete but unused).
-2. The READ, READ_ONCE, WRITE, STASH and CMO allocation classes are ignored, so only copy-backs allocate in the SLC, because allocating reads and writes are not built yet.
+1. The combined write-plus-CMO forms, CleanSharedPersist and CleanSharedPersistSep are answered with NDERR and change nothing, because their tracker plans are not built. th_mem already sends their downstream sequences.
+2. The READ, READ_ONCE, WRITE, STASH and CMO allocation classes are ignored, so only copy-backs and atomics allocate in the SLC, because allocating reads and writes are not built yet.
 3. Set/way maintenance is not built in the tracker, so a command never runs (test reset_maint fails and is listed).
-4. An SLC data error logs the SLC set and way instead of the line address, because the data banks hold no tag (test err_single fails and is listed).
-5. Timing misses 450 MHz by 665 ps (reduced) and 2,418 ps (full) in `make synth`, with the worst paths starting at the tracker's round-robin arbiters and crossing units in one cycle; the ingress grant choice is about 30 gate levels.
-6. The reduced build has 92,720 flops against the 56,000 the plan estimated, and th_dbuf alone (208,598 cells) is past what `make pnr` can route unit by unit on these machines, so `make pnr` has not been run.
+4. Atomics and snoopable exclusives run through the tracker but are not yet correct: AtomicStore is answered with CompData instead of Comp, an atomic can send CompData twice (at_ops, at_compare32 and at_slots fail), and the snoopable exclusive tests ex_race and ex_inval fail. The random tests that draw atomics, zero writes and stash writes (random_hot 215, random_wide 216) read data that matches no version of its line, which is data corruption. Each failing test is listed as xfail in `dv/tests/cases/top_tests.txt` with its reason.
+5. Timing has not been measured since the line buffers moved into macros and th_regs registered its inputs. The last `make synth` missed 450 MHz by 665 ps (reduced) and 2,418 ps (full), with the worst paths starting at the tracker's arbiters and crossing units in one cycle. The ingress grant choice is not yet split across cycles, the P0 launch choice still reaches the ingress pool update in one cycle, and the two-level 128-entry round-robin arbiter is slower than the flat one from input to output in a pre-placement estimate (-935 ps against -757 ps with 40% port budgets).
+6. th_dbuf is 64,445 cells in the reduced build against the 50,000-cell limit per unit, mostly in the rank-code update, and the other units have not been measured since, so `make pnr` has not been run.
 7. Two arrays over 4,096 bits stay in flops (th_dat_route's receive buffer in both builds, th_snoop's command table in the full build), which ORFS synthesis refuses.
-8. The class-3 retry bound of 200 cycles cannot be shown for a single-line convoy carrying class-3 requests while aged retries exist (interface specification section 7.3), and the per-class retry waits, the 0.85 lines-per-cycle mix and the memory-bound figure are not measured yet.
-9. The design-review cases R2, R5, R7, R8, R9, R11 and R15 to R19 have no directed test yet.
-10. The unit test of th_snoop at 128 trackers misses one coverage floor (a response and a data flit for one tracker in one cycle) and is listed as failing.
-11. The error responder has no time-out, so a node that never sends the write data it owes blocks rx_req.
-12. The limit of persistent-memory region 1 cannot be set to the top of the address space, so its last line is not persistent.
+8. The 50/50 mix reached 0.703 lines per cycle against 0.85, the hot-set and single-line-convoy retry waits are not measured, and the class-3 retry bound of 200 cycles cannot be shown for a single-line convoy with aged retries (interface specification section 7.3).
+9. Line-buffer parity errors poison the data but are not logged, because the error log has no line-buffer source yet.
+10. An SLC data error on a read issued by a tracker's scheduler (the DCT fallback read) logs line 0, because the tracker does not yet drive th_slc's scheduler address.
+11. th_mem drops an error report when more than two of one kind wait at once.
+12. The unit test of th_snoop at 128 trackers misses one coverage floor (a response and a data flit for one tracker in one cycle) and is listed as failing.
 13. Coverage and formal targets are not built yet.
-14. The pipeline model's rule that a write-back entry records its line's SF way (doc/protocol_model.rst, rule 12) is not in the RTL: th_hazard compares an SF victim with every entry instead, which does not lock the SF way of a line whose chain is a write-back entry followed by waiters, so a victim choice can fall on that line before the first waiter replays. This can break single-writer/multiple-reader for that line and needs the record in th_hazard.
-15. The directed tests that doc/protocol_model.rst section 7 derives from the model's counterexamples are not written yet.
-16. The mutants of th_tracker, th_mem, th_ingress and th_home are drawn but not yet run in CI.
-17. `.ci/run` took 33 minutes on an 8-core machine shared with other builds, above the ten-minute aim, mostly in Verilator C++ builds of the full and reduced slice and of the mutant copies.
+14. The mutants of th_tracker, th_mem, th_ingress and th_home are drawn but not yet run, so they are not in CI.
+15. `make model` does not finish within its 300-second limit per model on a loaded machine, and th_protocol was not rerun with the current rules.
+16. On a copy-back from an SF owner, th_excl marks other LPIDs' monitor entries at the pass and clears them from the data state; this has no directed top-level test.
+17. The memory-bound 50/50 figure counts lines at the slice ports only, which DMT and DWT data bypass.
+18. With dirty data written down, the slice's Comp for CleanShared, CleanInvalid and CleanUnique reaches R one cycle before the data flit reaches S, which the sequence checker rejects (flow_clean_shared, flow_clean_invalid and flow_clean_unique are listed as failing). random_hot 16 and random_wide 17 report those flows and copy-backs without failing, because random_wide 17 also files two downstream reads under one WriteBackPtl, which is not yet analysed, and random_wide 17 draws no WriteNoSnp or WriteUniquePtl.
+19. err_write_reuse and r15_bi_wb_inflight fail on the sequence checker, the first because its atomic write data has byte enables outside the operand window and the second because two SLC write-backs of one line are filed under one transaction.
