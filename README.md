@@ -125,3 +125,4 @@ Each line gives the issue and its reason.
 17. The memory-bound 50/50 figure counts lines at the slice ports only, which DMT and DWT data bypass.
 18. With dirty data written down, the slice's Comp for CleanShared, CleanInvalid and CleanUnique reaches R one cycle before the data flit reaches S, which the sequence checker rejects (flow_clean_shared, flow_clean_invalid and flow_clean_unique are listed as failing). random_hot 16 and random_wide 17 report those flows and copy-backs without failing, because random_wide 17 also files two downstream reads under one WriteBackPtl, which is not yet analysed, and random_wide 17 draws no WriteNoSnp or WriteUniquePtl.
 19. err_write_reuse and r15_bi_wb_inflight fail on the sequence checker, the first because its atomic write data has byte enables outside the operand window and the second because two SLC write-backs of one line are filed under one transaction.
+20. Mutant m26 (the in-flight pass count into th_slc_data) survives tb_th_slc since th_slc_data stopped holding reads behind writes to other sets, because no seed of the test now fills the data queue. It is out of the CI set until a test holds that queue full.
