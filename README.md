@@ -100,7 +100,7 @@ and stash flows, and have not been measured again.
 | Worst slack at 2.22 ns, reduced build | 0 ps | -665 ps (before) | `make synth` |
 | Worst slack at 2.22 ns, full build | 0 ps | -2,418 ps (before) | `make synth` |
 | Reduced build size | | 627,860 cells, 92,720 flops, 83 macros (before, th_dbuf then 208,542 cells) | `make synth` |
-| `.ci/run` on a clean clone, 8-core machine, compiler cache warm from earlier builds | ten-minute aim | 7 min 45 s (11 min 39 s on the first run of the day's tree) | `.ci/run` |
+| `.ci/run` on a clean clone, 8-core machine, compiler cache warm from earlier builds | ten-minute aim | 7 min 45 s (11 min 39 s with a colder cache) | `.ci/run` |
 | Murphi pipeline models with the write-back way record from the first waiter | no error, each under 300 s | no error, 9,739,840 states in 1,396 s and 5,585,711 in 584 s, on a machine at load 25 to 33 | `make model` (run past its limit by hand) |
 
 ## Known issues
