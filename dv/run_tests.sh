@@ -99,6 +99,7 @@ rm -f "$build/unit_builds.txt.new"
 if [[ -f dv/tests/cases/top_tests.txt && ( -z $filter || $filter == top* ) ]]; then
   grep -v '^\s*\(#\|$\)' dv/tests/cases/top_tests.txt |
     while read -r name seed variant rest; do
+      [[ $filter == top:* && $name != *${filter#top:}* ]] && continue
       expect=pass
       if [[ $rest == xfail* ]]; then expect=xfail; rest=${rest#xfail}; fi
       echo "$variant" >>"$build/top_builds.txt.new"
