@@ -1,5 +1,5 @@
 // =============================================================================
-// th_ref_feature_pkg.sv : reference model of atomics, exclusives, zero, stash
+// th_ref_feature_pkg.sv : reference model of the feature flows
 // =============================================================================
 
 package th_ref_feature_pkg;
@@ -358,6 +358,113 @@ package th_ref_feature_pkg;
 
   function automatic snp_opcode_e stash_snoop_opcode(req_opcode_e opcode);
     return (opcode == REQ_STASH_ONCE_SHARED) ? SNP_STASH_SHARED : SNP_STASH_UNIQUE;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Combined writes, persist CMOs and allocation classes
+  // ---------------------------------------------------------------------------
+
+  function automatic logic is_persist_cmo(req_opcode_e opcode);
+    return opcode inside {REQ_CLEAN_SHARED_PERSIST, REQ_CLEAN_SHARED_PERSIST_SEP};
+  endfunction
+
+  function automatic logic is_combined(req_opcode_e opcode);
+    return opcode inside {[REQ_WRITE_NO_SNP_FULL_CLEAN_SH : REQ_WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP]};
+  endfunction
+
+  function automatic logic combined_persist(req_opcode_e opcode);
+    return opcode inside {REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP, REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP,
+                          REQ_WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP, REQ_WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP,
+                          REQ_WRITE_BACK_FULL_CLEAN_SH_PER_SEP, REQ_WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP};
+  endfunction
+
+  // Write flow that a combined request runs first (sections 4.5 and 4.8)
+  function automatic req_opcode_e combined_write(req_opcode_e opcode);
+    case (opcode)
+      REQ_WRITE_NO_SNP_FULL_CLEAN_SH, REQ_WRITE_NO_SNP_FULL_CLEAN_INV,
+      REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP:
+      return REQ_WRITE_NO_SNP_FULL;
+      REQ_WRITE_NO_SNP_PTL_CLEAN_SH, REQ_WRITE_NO_SNP_PTL_CLEAN_INV,
+      REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP:
+      return REQ_WRITE_NO_SNP_PTL;
+      REQ_WRITE_UNIQUE_FULL_CLEAN_SH, REQ_WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP:
+      return REQ_WRITE_UNIQUE_FULL;
+      REQ_WRITE_UNIQUE_PTL_CLEAN_SH, REQ_WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP:
+      return REQ_WRITE_UNIQUE_PTL;
+      REQ_WRITE_BACK_FULL_CLEAN_SH, REQ_WRITE_BACK_FULL_CLEAN_INV,
+      REQ_WRITE_BACK_FULL_CLEAN_SH_PER_SEP:
+      return REQ_WRITE_BACK_FULL;
+      REQ_WRITE_CLEAN_FULL_CLEAN_SH, REQ_WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP:
+      return REQ_WRITE_CLEAN_FULL;
+      default: return opcode;
+    endcase
+  endfunction
+
+  // Allocation classes of the register map, -1 for requests that never
+  // allocate
+  localparam int ALLOC_READ = 0;
+  localparam int ALLOC_READ_ONCE = 1;
+  localparam int ALLOC_WRITE = 2;
+  localparam int ALLOC_COPY_BACK = 3;
+  localparam int ALLOC_WRITE_EVICT = 4;
+  localparam int ALLOC_ATOMIC = 5;
+  localparam int ALLOC_STASH = 6;
+  localparam int ALLOC_CMO = 7;
+  localparam logic [31:0] ALLOC_RESET = 32'h38;
+
+  function automatic int alloc_class(req_opcode_e opcode);
+    if (is_atomic(opcode)) return ALLOC_ATOMIC;
+    if (combined_persist(opcode)) return -1;
+    if (is_combined(opcode)) return ALLOC_CMO;
+    case (opcode)
+      REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY, REQ_READ_SHARED, REQ_READ_UNIQUE,
+      REQ_READ_PREFER_UNIQUE, REQ_MAKE_READ_UNIQUE:
+      return ALLOC_READ;
+      REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_READ_ONCE_CLEAN_INVALID, REQ_READ_ONCE_MAKE_INVALID:
+      return ALLOC_READ_ONCE;
+      REQ_WRITE_NO_SNP_PTL, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_UNIQUE_FULL,
+      REQ_WRITE_NO_SNP_ZERO, REQ_WRITE_UNIQUE_ZERO:
+      return ALLOC_WRITE;
+      REQ_WRITE_BACK_PTL, REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL: return ALLOC_COPY_BACK;
+      REQ_WRITE_EVICT_FULL: return ALLOC_WRITE_EVICT;
+      REQ_WRITE_UNIQUE_FULL_STASH: return ALLOC_STASH;
+      default: return -1;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Persistence
+  // ---------------------------------------------------------------------------
+
+  // Position in the line's order of the last version serialized before a
+  // cycle. A persist CMO that arrives at that cycle must persist this
+  // version or a later one.
+  function automatic int last_ordered_before(line_addr_t addr, longint when);
+    int position;
+    touch_line(addr);
+    position = 0;
+    foreach (line_order[addr][k])
+    if (versions[line_order[addr][k]].t_late < when) position = k;
+    return position;
+  endfunction
+
+  // Position of the first version whose data left its writer at or after a
+  // cycle, -1 when there is none. With one request open per line, this is
+  // the version a combined write made.
+  function automatic int first_sent_from(line_addr_t addr, longint when);
+    touch_line(addr);
+    foreach (line_order[addr][k])
+    if (versions[line_order[addr][k]].t_early >= when) return k;
+    return -1;
+  endfunction
+
+  // Position of the latest version holding this image, -1 when none does
+  function automatic int version_holding(line_addr_t addr, line_t image);
+    int position;
+    touch_line(addr);
+    position = -1;
+    foreach (line_order[addr][k]) if (versions[line_order[addr][k]].data == image) position = k;
+    return position;
   endfunction
 
 endpackage

@@ -105,6 +105,14 @@ module th_tb_subordinate
   int         extra_delay [NUM_SUBS];
   int         line_hold   [line_addr_t];
 
+  // power failure
+  longint     drop_cycle;
+  longint     dropped_at = -1;
+  int         lines_lost = 0;
+  line_t      kept_image  [line_addr_t];
+
+  initial if (!$value$plusargs("PMEM_DROP_AT=%d", drop_cycle)) drop_cycle = -1;
+
   // statistics
   longint     reads_done;
   longint     writes_done;
@@ -453,6 +461,14 @@ module th_tb_subordinate
       end
       foreach (done_lines[i]) line_ops.delete(done_lines[i]);
 
+      // power failure
+      if (drop_cycle >= 0 && i_cycle >= drop_cycle && dropped_at < 0) begin
+        foreach (memory[addr]) if (is_pmem(sub_of(addr))) kept_image[addr] = memory[addr];
+        lines_lost = volatile_buf.num();
+        volatile_buf.delete();
+        dropped_at = i_cycle;
+      end
+
       for (int s = 0; s < num_subs; s++) begin
         // timed responses leave in due order, one per cycle
         for (int i = 0; i < later_q[s].size(); i++) begin
@@ -479,6 +495,33 @@ module th_tb_subordinate
   // Unpersisted persistent-memory data is lost.
   function automatic void drop_volatile();
     volatile_buf.delete();
+  endfunction
+
+  // Lose every unpersisted line at the end of a given cycle, as a power
+  // failure would, and keep the persistent image of that moment. Later
+  // persists still update the array but not the kept image.
+  function automatic void schedule_drop(longint at);
+    drop_cycle = at;
+  endfunction
+
+  function automatic logic dropped();
+    return dropped_at >= 0;
+  endfunction
+
+  // Persistent image of a line when the drop took place
+  function automatic line_t image_at_drop(line_addr_t addr);
+    if (kept_image.exists(addr)) return kept_image[addr];
+    return initial_line(addr);
+  endfunction
+
+  // Persistent array only, without the volatile buffer
+  function automatic line_t persisted(line_addr_t addr);
+    if (memory.exists(addr)) return memory[addr];
+    return initial_line(addr);
+  endfunction
+
+  function automatic logic persist_pending(line_addr_t addr);
+    return volatile_buf.exists(addr);
   endfunction
 
   function automatic void inject(int sub, int count, resp_err_e err);

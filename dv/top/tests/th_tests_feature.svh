@@ -1,5 +1,5 @@
 // =============================================================================
-// th_tests_feature.svh : atomic, exclusive, zero-write and stash tests
+// th_tests_feature.svh : feature tests, persistence and allocation classes
 // =============================================================================
 
   import th_ref_feature_pkg::*;
@@ -399,7 +399,7 @@
   endtask
 
   // Value pairs: signed minimum against signed maximum, all ones against
-  // one, and random values.
+  // one, random values, and zero against all ones.
   function automatic void extreme_pair(int pair, int bytes, output value_t old, output value_t operand);
     value_t mask;
     mask = value_mask(bytes);
@@ -412,15 +412,19 @@
         old     = mask;
         operand = value_t'(1);
       end
-      default: begin
+      2: begin
         old     = {$urandom(), $urandom()} & mask;
         operand = {$urandom(), $urandom()} & mask;
+      end
+      default: begin
+        old     = '0;
+        operand = mask;
       end
     endcase
   endfunction
 
   // Every operation of AtomicStore and AtomicLoad at 1, 2, 4 and 8 bytes on
-  // three value pairs, AtomicSwap at every size and AtomicCompare at every
+  // four value pairs, AtomicSwap at every size and AtomicCompare at every
   // size passing and failing, eight lines at a time
   task automatic test_at_ops();
     atomic_case_t batch[$];
@@ -432,7 +436,7 @@
     for (int kind = 0; kind < 4; kind++)
     for (int op = 0; op < 8; op++)
     for (int size = 0; size < 6; size++)
-    for (int pair = 0; pair < 3; pair++) begin
+    for (int pair = 0; pair < 4; pair++) begin
       atomic_case_t one;
       req_opcode_e  opcode;
       req_size_e    size_code;
@@ -446,7 +450,7 @@
       size_code = req_size_e'(size);
       bytes     = size_bytes(size_code);
       if (kind >= int'(ATOMIC_KIND_SWAP) && op != 0) continue;
-      if (kind == int'(ATOMIC_KIND_COMPARE) && (size == 0 || pair == 2)) continue;
+      if (kind == int'(ATOMIC_KIND_COMPARE) && (size == 0 || pair >= 2)) continue;
       if (kind != int'(ATOMIC_KIND_COMPARE) && size > 3) continue;
       offset = kind == int'(ATOMIC_KIND_COMPARE) ? (count * bytes / 2) % 64 : (count * bytes) % 64;
       one.cluster  = count % num_clusters;
@@ -1175,6 +1179,899 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Monitor entries and copy-backs
+  // ---------------------------------------------------------------------------
+
+  // Resp of the first CopyBackWrData from cluster c since a cycle
+  function automatic int copy_back_state(int c, longint since);
+    foreach (log_rx_dat[i])
+    if (log_rx_dat[i].cycle >= since && log_rx_dat[i].flit.src_id == node_id_t'(c) &&
+        log_rx_dat[i].flit.opcode == DAT_COPY_BACK_WR_DATA)
+      return int'(log_rx_dat[i].flit.resp);
+    return -1;
+  endfunction
+
+  // LPID 12 of cluster 6 monitors a line that cluster 1 holds as SF owner.
+  // The owner's copy-back clears the entry only when its data is passed
+  // dirty, so the exclusive store after it passes exactly when the owner
+  // wrote nothing. With race set the store is issued with the copy-back.
+  task automatic ex_cb_case(line_addr_t x, cmd_t copy_back, logic store, logic race, string what);
+    longint      since;
+    int          err;
+    int          state;
+    rsp_opcode_e last;
+    cmd_t        excl_store;
+    logic        passes;
+    run_wait(1, CMD_READ_UNIQUE, x);
+    since = cycle;
+    u_cluster.push_cmd(6, excl_cmd(REQ_READ_NO_SNP, x, 12));
+    wait_quiet(5000);
+    feature_check(last_resp_err(6, REQ_READ_NO_SNP, x, since, last) == int'(RESP_ERR_EXOK),
+                  $sformatf("%s: exclusive ReadNoSnp not answered EXOK", what));
+    if (store) run(1, CMD_STORE, x);
+    passes                 = !store;
+    excl_store             = excl_cmd(REQ_WRITE_NO_SNP_FULL, x, 12);
+    excl_store.data_given  = 1'b1;
+    excl_store.data        = random_line_value();
+    excl_store.byte_enable = '1;
+    since                  = cycle;
+    u_cluster.push_cmd(1, copy_back);
+    if (race) begin
+      u_cluster.push_cmd(6, excl_store);
+    end else begin
+      wait_quiet(5000);
+      if (u_cluster.peek_state(1, x) != CS_I) run_wait(1, CMD_EVICT, x);
+      u_cluster.push_cmd(6, excl_store);
+    end
+    wait_quiet(10000);
+    state = copy_back_state(1, since);
+    feature_check(state == int'(store ? RESP_UC_PD : RESP_UC),
+                  $sformatf("%s: copy-back data Resp %0d, expected %0d", what, state,
+                            store ? RESP_UC_PD : RESP_UC));
+    err = last_resp_err(6, REQ_WRITE_NO_SNP_FULL, x, since, last);
+    feature_check(err == int'(exclusive_resp(passes)),
+                  $sformatf("%s: exclusive store answered RespErr %0d, expected %0d", what, err,
+                            exclusive_resp(passes)));
+    if (u_cluster.peek_state(1, x) != CS_I) run_wait(1, CMD_EVICT, x);
+    read_back(10, x, current_data(x), what);
+  endtask
+
+  task automatic test_ex_cb_owner();
+    cmd_t write_clean;
+    feature_start();
+    // CMD_WRITE_BACK_FULL drops a clean line silently, so the clean
+    // copy-backs are generic requests.
+    write_clean = request_command(REQ_WRITE_CLEAN_FULL, FEATURE_BASE + 42'h3402);
+    ex_cb_case(FEATURE_BASE + 42'h3400, request_command(REQ_WRITE_BACK_FULL, FEATURE_BASE + 42'h3400),
+               1'b0, 1'b0, "clean WriteBackFull");
+    ex_cb_case(FEATURE_BASE + 42'h3401, cmd(CMD_WRITE_BACK_FULL, FEATURE_BASE + 42'h3401), 1'b1,
+               1'b0, "dirty WriteBackFull");
+    ex_cb_case(FEATURE_BASE + 42'h3402, write_clean, 1'b1, 1'b0, "dirty WriteCleanFull");
+    ex_cb_case(FEATURE_BASE + 42'h3403, cmd(CMD_WRITE_EVICT_FULL, FEATURE_BASE + 42'h3403), 1'b0,
+               1'b0, "WriteEvictFull");
+    for (int i = 0; i < 4; i++)
+      ex_cb_case(FEATURE_BASE + 42'h3410 + line_addr_t'(i),
+                 request_command(REQ_WRITE_BACK_FULL, FEATURE_BASE + 42'h3410 + line_addr_t'(i)),
+                 1'b0, 1'b1,
+                 $sformatf("clean WriteBackFull racing the store, trial %0d", i));
+    feature_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Persistence and combined writes
+  // ---------------------------------------------------------------------------
+
+  localparam line_addr_t PMEM0_LINE = 42'h3_C000_1000;
+  localparam line_addr_t PMEM1_LINE = 42'h3_E000_1000;
+  localparam line_addr_t PERSIST_DDR_LINE = FEATURE_BASE + 42'h6000;
+
+  // Responses to the request at log index, up to the next new request of
+  // the same cluster with the same TxnID. A re-send after RetryAck carries
+  // AllowRetry 0 and does not end the window.
+  function automatic void responses_of(int index, ref feature_rsp_rec_t found[$]);
+    req_flit_t request;
+    longint    opened;
+    longint    closed;
+    request = log_rx_req[index].flit;
+    opened  = log_rx_req[index].cycle;
+    closed  = -1;
+    for (int i = index + 1; i < log_rx_req.size(); i++)
+    if (log_rx_req[i].flit.src_id == request.src_id && log_rx_req[i].flit.txn_id == request.txn_id &&
+        log_rx_req[i].flit.allow_retry) begin
+      closed = log_rx_req[i].cycle;
+      break;
+    end
+    found.delete();
+    foreach (log_tx_rsp[i])
+    if (log_tx_rsp[i].cycle >= opened && (closed < 0 || log_tx_rsp[i].cycle < closed) &&
+        log_tx_rsp[i].flit.tgt_id == request.src_id && log_tx_rsp[i].flit.txn_id == request.txn_id &&
+        log_tx_rsp[i].flit.opcode != RSP_RETRY_ACK && log_tx_rsp[i].flit.opcode != RSP_PCRD_GRANT)
+      found.push_back(log_tx_rsp[i]);
+  endfunction
+
+  // Checks the responses that end a persist CMO or a combined write against
+  // sections 4.4 and 4.9, and returns the cycle at which the slice told R
+  // that the line is persistent (-1 when it never did).
+  function automatic longint check_ending(int index, string what);
+    req_opcode_e      opcode;
+    feature_rsp_rec_t responses     [$];
+    int               comps;
+    int               cmo_count;
+    int               persists;
+    int               comp_persists;
+    longint           comp_at;
+    longint           cmo_at;
+    longint           persist_at;
+    opcode        = log_rx_req[index].flit.opcode;
+    comps         = 0;
+    cmo_count          = 0;
+    persists      = 0;
+    comp_persists = 0;
+    comp_at       = -1;
+    cmo_at        = -1;
+    persist_at    = -1;
+    responses_of(index, responses);
+    foreach (responses[i]) begin
+      rsp_flit_t f;
+      f = responses[i].flit;
+      feature_check(f.resp_err == RESP_ERR_OK,
+                    $sformatf("%s: response %0h with RespErr %0d", what, f.opcode, f.resp_err));
+      if (f.opcode inside {RSP_COMP, RSP_COMP_CMO, RSP_PERSIST, RSP_COMP_PERSIST})
+        feature_check(f.resp == RESP_I,
+                      $sformatf("%s: response %0h with Resp %0d", what, f.opcode, f.resp));
+      case (f.opcode)
+        RSP_COMP, RSP_COMP_DBID_RESP: begin
+          comps++;
+          comp_at = responses[i].cycle;
+        end
+        RSP_COMP_CMO: begin
+          cmo_count++;
+          cmo_at = responses[i].cycle;
+        end
+        RSP_PERSIST: begin
+          persists++;
+          persist_at = responses[i].cycle;
+        end
+        RSP_COMP_PERSIST: begin
+          comp_persists++;
+          persist_at = responses[i].cycle;
+        end
+        RSP_DBID_RESP, RSP_DBID_RESP_ORD: ;
+        default: feature_check(1'b0, $sformatf("%s: response %0h is not in the flow", what, f.opcode));
+      endcase
+    end
+
+    if (opcode == REQ_CLEAN_SHARED_PERSIST) begin
+      feature_check(comps == 1 && cmo_count == 0 && persists == 0 && comp_persists == 0,
+                    $sformatf("%s: %0d Comp, %0d CompCMO, %0d Persist, %0d CompPersist, expected one Comp",
+                              what, comps, cmo_count, persists, comp_persists));
+      return comp_at;
+    end
+    if (opcode == REQ_CLEAN_SHARED_PERSIST_SEP) begin
+      feature_check(cmo_count == 0 && ((comps == 1 && persists == 1 && comp_persists == 0 &&
+                                   comp_at < persist_at) ||
+                                  (comps == 0 && persists == 0 && comp_persists == 1)),
+                    $sformatf("%s: %0d Comp, %0d Persist, %0d CompPersist, %0d CompCMO, expected Comp then Persist, or CompPersist",
+                              what, comps, persists, comp_persists, cmo_count));
+      return persist_at;
+    end
+    feature_check(comps == 1, $sformatf("%s: %0d Comp or CompDBIDResp, expected 1", what, comps));
+    if (!combined_persist(opcode)) begin
+      feature_check(cmo_count == 1 && persists == 0 && comp_persists == 0 && cmo_at > comp_at,
+                    $sformatf("%s: %0d CompCMO, %0d Persist, %0d CompPersist, expected one CompCMO after Comp",
+                              what, cmo_count, persists, comp_persists));
+      return -1;
+    end
+    feature_check(((cmo_count == 1 && persists == 1 && comp_persists == 0 && comp_at < cmo_at &&
+                    cmo_at < persist_at) ||
+                   (cmo_count == 0 && persists == 0 && comp_persists == 1 && comp_at < persist_at)),
+                  $sformatf("%s: %0d CompCMO, %0d Persist, %0d CompPersist, expected CompCMO then Persist, or CompPersist, after Comp",
+                            what, cmo_count, persists, comp_persists));
+    return persist_at;
+  endfunction
+
+  // Downstream requests of one opcode to line x since a cycle, with the
+  // cycle of the last one
+  function automatic int downstream_at(line_addr_t x, req_opcode_e opcode, longint since,
+                                       output longint last);
+    int count;
+    count = 0;
+    last  = -1;
+    foreach (log_tx_req[i])
+    if (log_tx_req[i].cycle >= since && log_tx_req[i].flit.opcode == opcode &&
+        log_tx_req[i].flit.addr[PA_W-1:LINE_OFFSET_W] == x) begin
+      count++;
+      last = log_tx_req[i].cycle;
+    end
+    return count;
+  endfunction
+
+  // Persist CMO from requester r after the setup left the line in some
+  // state: snoops to every other listed cluster, SF unchanged, SLC copy
+  // gone, one CleanSharedPersistSep down after any write down, and the
+  // persistent array holding the latest data once R is told.
+  task automatic persist_cmo_case(int r, req_opcode_e opcode, line_addr_t x, string what);
+    presence_t listed;
+    presence_t others;
+    longint    since;
+    longint    persist_at;
+    longint    cmo_down_at;
+    longint    write_down_at;
+    longint    partial_at;
+    int        index;
+    int        writes;
+    int        way;
+    logic      dirty;
+    line_t     expected;
+    listed = sf_presence(x);
+    others = listed;
+    others[r] = 1'b0;
+    since  = cycle;
+    u_cluster.push_cmd(r, request_command(opcode, x));
+    wait_quiet(20000);
+    expected = current_data(x);
+    index    = find_request(r, opcode, x, since);
+    if (index < 0) begin
+      feature_check(1'b0, $sformatf("%s: request not seen", what));
+      return;
+    end
+    persist_at = check_ending(index, what);
+    feature_check(snooped(SNP_CLEAN_SHARED, x, since) == others,
+                  $sformatf("%s: SnpCleanShared to%s, expected%s", what,
+                            mask_text(snooped(SNP_CLEAN_SHARED, x, since)), mask_text(others)));
+    feature_check(snoop_count(x, since) == $countones(others),
+                  $sformatf("%s: %0d snoops, expected %0d", what, snoop_count(x, since),
+                            $countones(others)));
+    feature_check(sf_presence(x) == listed,
+                  $sformatf("%s: SF changed from%s to%s", what, mask_text(listed),
+                            mask_text(sf_presence(x))));
+    way = u_check.slc_way(x, dirty);
+    feature_check(way < 0, $sformatf("%s: SLC copy left in way %0d", what, way));
+    feature_check(downstream_at(x, REQ_CLEAN_SHARED_PERSIST_SEP, since, cmo_down_at) == 1,
+                  $sformatf("%s: CleanSharedPersistSep not sent down exactly once", what));
+    writes = downstream_at(x, REQ_WRITE_NO_SNP_FULL, since, write_down_at) +
+        downstream_at(x, REQ_WRITE_NO_SNP_PTL, since, partial_at);
+    if (partial_at > write_down_at) write_down_at = partial_at;
+    feature_check(writes <= 1, $sformatf("%s: %0d writes down", what, writes));
+    if (writes == 1)
+      feature_check(write_down_at < cmo_down_at,
+                    $sformatf("%s: CleanSharedPersistSep down at %0d before the write at %0d", what,
+                              cmo_down_at, write_down_at));
+    feature_check(persist_at >= 0, $sformatf("%s: no Persist or CompPersist", what));
+    feature_check(u_sub.persisted(x) == expected,
+                  $sformatf("%s: persistent array holds %h, expected %h", what, u_sub.persisted(x),
+                            expected));
+    read_back(20, x, expected, what);
+  endtask
+
+  // A dirty owner and a clean sharer, a dirty SLC copy, and a line written
+  // down but not yet persisted
+  task automatic persist_cmo_test(req_opcode_e opcode);
+    line_addr_t x;
+    line_addr_t y;
+    line_addr_t z;
+    x = PMEM0_LINE + 42'h10 + line_addr_t'(opcode == REQ_CLEAN_SHARED_PERSIST_SEP);
+    y = PMEM1_LINE + 42'h10 + line_addr_t'(opcode == REQ_CLEAN_SHARED_PERSIST_SEP);
+    z = PMEM0_LINE + 42'h20 + line_addr_t'(opcode == REQ_CLEAN_SHARED_PERSIST_SEP);
+    feature_start();
+    run(1, CMD_READ_UNIQUE, x);
+    run(1, CMD_STORE, x);
+    wait_quiet(5000);
+    run_wait(3, CMD_READ_SHARED, x);
+    persist_cmo_case(3, opcode, x, "dirty owner, requester SC");
+    make_slc_dirty(5, y);
+    persist_cmo_case(6, opcode, y, "dirty SLC copy");
+    u_cluster.push_cmd(7, write_full_cmd(REQ_WRITE_NO_SNP_FULL, z, random_line_value()));
+    wait_quiet(5000);
+    feature_check(u_sub.persist_pending(z) || u_sub.persisted(z) == current_data(z),
+                  "written line neither pending nor persistent");
+    persist_cmo_case(8, opcode, z, "written down, not persisted");
+    feature_finish();
+  endtask
+
+  // One combined request from cluster 3: a WriteUnique form with a sharer,
+  // a copy-back form from an SD owner with a sharer, a WriteNoSnp form with
+  // no copies. The persist forms use a line in region 0, the others region 1.
+  task automatic combined_test(req_opcode_e opcode);
+    line_addr_t  x;
+    req_opcode_e base;
+    int          requester;
+    int          sharer;
+    cmd_t        k;
+    line_be_t    be;
+    line_t       expected;
+    presence_t   listed;
+    presence_t   others;
+    presence_t   invalidated;
+    longint      since;
+    longint      last;
+    int          index;
+    int          way;
+    logic        dirty;
+    string       what;
+    requester = 3;
+    sharer    = 5;
+    base      = combined_write(opcode);
+    x         = (combined_persist(opcode) ? PMEM0_LINE : PMEM1_LINE) + 42'h100 +
+        line_addr_t'(opcode);
+    what      = opcode.name();
+    feature_start();
+
+    if (is_copy_back(opcode)) begin
+      run(requester, CMD_READ_UNIQUE, x);
+      run(requester, CMD_STORE, x);
+      wait_quiet(5000);
+      run_wait(sharer, CMD_READ_SHARED, x);
+      feature_check(u_cluster.peek_state(requester, x) == CS_SD,
+                    $sformatf("%s: requester holds %s, not SD", what,
+                              cs_name(u_cluster.peek_state(requester, x))));
+      k        = request_command(opcode, x);
+      expected = u_cluster.peek_image(requester, x);
+    end else begin
+      if (base inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL})
+        run_wait(sharer, CMD_READ_SHARED, x);
+      k            = request_command(opcode, x);
+      k.data_given = 1'b1;
+      k.data       = random_line_value();
+      if (opcode_line_only(opcode)) begin
+        be = '1;
+      end else begin
+        k.size   = SIZE_32;
+        k.offset = 6'h20;
+        be       = request_window_be(6'h20, SIZE_32) & {LINE_BYTES / 4{4'b1011}};
+      end
+      k.byte_enable = be;
+      expected      = merge_bytes(current_data(x), k.data, be);
+    end
+    listed = sf_presence(x);
+    others = listed;
+    others[requester] = 1'b0;
+
+    since = cycle;
+    u_cluster.push_cmd(requester, k);
+    wait_quiet(20000);
+    index = find_request(requester, opcode, x, since);
+    if (index < 0) begin
+      feature_check(1'b0, $sformatf("%s: request not seen", what));
+      feature_finish();
+      return;
+    end
+    void'(check_ending(index, what));
+
+    // snoops and final SF entry
+    invalidated = (base inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL} ||
+                   opcode == REQ_WRITE_BACK_FULL_CLEAN_INV) ? others : '0;
+    feature_check(snooped(SNP_CLEAN_INVALID, x, since) == invalidated &&
+                  snoop_count(x, since) == $countones(invalidated),
+                  $sformatf("%s: %0d snoops, SnpCleanInvalid to%s, expected to%s", what,
+                            snoop_count(x, since), mask_text(snooped(SNP_CLEAN_INVALID, x, since)),
+                            mask_text(invalidated)));
+    if (invalidated != '0 || base inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL})
+      feature_check(sf_presence(x) == '0,
+                    $sformatf("%s: SF lists%s, expected no entry", what, mask_text(sf_presence(x))));
+    else if (base == REQ_WRITE_BACK_FULL)
+      feature_check(sf_presence(x) == others,
+                    $sformatf("%s: SF lists%s, expected%s", what, mask_text(sf_presence(x)),
+                              mask_text(others)));
+    else
+      feature_check(sf_presence(x) == listed,
+                    $sformatf("%s: SF lists%s, expected%s", what, mask_text(sf_presence(x)),
+                              mask_text(listed)));
+
+    // persist step, allocation and data
+    feature_check(downstream_at(x, REQ_CLEAN_SHARED_PERSIST_SEP, since, last) ==
+                  (combined_persist(opcode) ? 1 : 0),
+                  $sformatf("%s: %0d CleanSharedPersistSep down", what,
+                            downstream_at(x, REQ_CLEAN_SHARED_PERSIST_SEP, since, last)));
+    way = u_check.slc_way(x, dirty);
+    feature_check(way < 0, $sformatf("%s: SLC way %0d allocated with the CMO class off", what, way));
+    if (combined_persist(opcode))
+      feature_check(u_sub.persisted(x) == expected,
+                    $sformatf("%s: persistent array holds %h, expected %h", what,
+                              u_sub.persisted(x), expected));
+    else
+      feature_check(u_sub.peek(x) == expected,
+                    $sformatf("%s: memory holds %h, expected %h", what, u_sub.peek(x), expected));
+    if (u_cluster.peek_state(requester, x) != CS_I) run_wait(requester, CMD_EVICT, x);
+    read_back(20, x, expected, what);
+    feature_finish();
+  endtask
+
+  // Checks the persistent image of line x after the drop against a persist
+  // acknowledged before it: the image must be the version that the request
+  // made or found (position from), or a later one.
+  function automatic void check_persisted(line_addr_t x, int from, string what);
+    int held;
+    held = version_holding(x, u_sub.image_at_drop(x));
+    feature_check(held >= 0 && held >= from,
+                  $sformatf("%s: line %h holds version %0d after the drop, persisted version %0d or later expected",
+                            what, x, held, from));
+  endfunction
+
+  // Persist CMO racing a copy-back or a WriteUnique of the same line. The
+  // CMO must persist whatever was serialized before it arrived.
+  task automatic persist_race_case(line_addr_t x, logic write_unique, int delay, string what);
+    cmd_t   cmo;
+    cmd_t   other;
+    longint since;
+    longint persist_at;
+    int     index;
+    int     from;
+    int     held;
+    since = cycle;
+    if (write_unique) begin
+      u_cluster.push_cmd(7, write_full_cmd(REQ_WRITE_NO_SNP_FULL, x, random_line_value()));
+      wait_quiet(5000);
+      other = write_full_cmd(REQ_WRITE_UNIQUE_FULL, x, random_line_value());
+      u_cluster.push_cmd(4, other);
+    end else begin
+      run(1, CMD_READ_UNIQUE, x);
+      run(1, CMD_STORE, x);
+      wait_quiet(5000);
+      run(1, CMD_WRITE_BACK_FULL, x);
+    end
+    cmo = request_command(REQ_CLEAN_SHARED_PERSIST_SEP, x);
+    if (delay > 0) u_cluster.push_cmd(5, delay_cmd(delay));
+    u_cluster.push_cmd(5, cmo);
+    wait_quiet(20000);
+    index = find_request(5, REQ_CLEAN_SHARED_PERSIST_SEP, x, since);
+    if (index < 0) begin
+      feature_check(1'b0, $sformatf("%s: CMO not seen", what));
+      return;
+    end
+    persist_at = check_ending(index, what);
+    from = last_ordered_before(x, log_rx_req[index].cycle);
+    held = version_holding(x, u_sub.persisted(x));
+    $display("%s: %s: CMO at %0d, persisted version %0d of %0d", test_name, what,
+             log_rx_req[index].cycle, held, from);
+    feature_check(held >= 0 && held >= from,
+                  $sformatf("%s: persistent array holds version %0d, version %0d or later expected",
+                            what, held, from));
+    if (!write_unique)
+      feature_check(u_sub.persisted(x) == current_data(x),
+                    $sformatf("%s: the owner's dirty data is not persistent", what));
+    read_back(20, x, current_data(x), what);
+  endtask
+
+  task automatic test_ps_race_copy_back();
+    feature_start();
+    for (int i = 0; i < 8; i++)
+      persist_race_case(PMEM0_LINE + 42'h200 + line_addr_t'(i), 1'b0, i * 3,
+                        $sformatf("copy-back race, delay %0d", i * 3));
+    feature_finish();
+  endtask
+
+  task automatic test_ps_race_write_unique();
+    feature_start();
+    for (int i = 0; i < 8; i++)
+      persist_race_case(PMEM1_LINE + 42'h200 + line_addr_t'(i), 1'b1, i * 3,
+                        $sformatf("WriteUnique race, delay %0d", i * 3));
+    feature_finish();
+  endtask
+
+  // Random plain writes, combined writes and persist CMOs from 24 clusters,
+  // each owning one line in each persistent region and one in DDR, so that
+  // one request is open per line and the model's order is the issue order.
+  // The subordinates drop all unpersisted data at a random cycle in the
+  // middle of the traffic. Every line whose persist reached R before then
+  // must hold the persisted version or a later one.
+  localparam int PERSIST_MIX = 20;
+  req_opcode_e persist_mix[PERSIST_MIX] = '{
+      REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL,
+      REQ_WRITE_NO_SNP_FULL, REQ_WRITE_UNIQUE_FULL,
+      REQ_CLEAN_SHARED_PERSIST, REQ_CLEAN_SHARED_PERSIST_SEP, REQ_CLEAN_SHARED_PERSIST_SEP,
+      REQ_CLEAN_SHARED_PERSIST_SEP,
+      REQ_WRITE_NO_SNP_FULL_CLEAN_SH, REQ_WRITE_NO_SNP_FULL_CLEAN_INV,
+      REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP, REQ_WRITE_NO_SNP_PTL_CLEAN_SH,
+      REQ_WRITE_NO_SNP_PTL_CLEAN_INV, REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP,
+      REQ_WRITE_UNIQUE_FULL_CLEAN_SH, REQ_WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP,
+      REQ_WRITE_UNIQUE_PTL_CLEAN_SH, REQ_WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP};
+
+  function automatic cmd_t persist_random_cmd(line_addr_t x);
+    cmd_t        k;
+    req_opcode_e opcode;
+    opcode = persist_mix[$urandom_range(PERSIST_MIX - 1, 0)];
+    k      = request_command(opcode, x);
+    if (has_write_data(opcode)) begin
+      k.data_given = 1'b1;
+      k.data       = random_line_value();
+      if (opcode_line_only(opcode)) begin
+        k.byte_enable = '1;
+      end else begin
+        k.size        = req_size_e'($urandom_range(6, 0));
+        k.offset      = 6'($urandom());
+        k.byte_enable = '0;
+      end
+    end
+    return k;
+  endfunction
+
+  task automatic test_ps_random();
+    line_addr_t       lines     [$];
+    int               owner     [$];
+    longint           requests;
+    longint           issued;
+    longint           drop_after;
+    int               clusters;
+    int               persisted_checked;
+    int               pmem_lines;
+    if (!$value$plusargs("REQUESTS=%d", requests)) requests = 1500;
+    clusters = 24;
+    feature_start();
+    for (int c = 0; c < clusters; c++) begin
+      lines.push_back(PMEM0_LINE + 42'h400 + line_addr_t'(c));
+      lines.push_back(PMEM1_LINE + 42'h400 + line_addr_t'(c));
+      lines.push_back(PERSIST_DDR_LINE + line_addr_t'(c));
+      for (int k = 0; k < 3; k++) owner.push_back(c);
+    end
+    drop_after = $urandom_range(requests * 3 / 4, requests / 4);
+    issued     = 0;
+    while (issued < requests) begin
+      int pick;
+      pick = $urandom_range(lines.size() - 1, 0);
+      if (u_cluster.cmd_q[owner[pick]].size() < 2) begin
+        u_cluster.push_cmd(owner[pick], persist_random_cmd(lines[pick]));
+        issued++;
+        if (issued == drop_after && !u_sub.dropped() && u_sub.drop_cycle < 0)
+          u_sub.schedule_drop(cycle + $urandom_range(40, 0));
+      end
+      @(posedge clk);
+    end
+    wait_quiet(100000);
+    feature_check(u_sub.dropped(), "the persistent memory never dropped its data");
+    $display("%s: %0d requests, drop at cycle %0d lost %0d lines", test_name, issued,
+             u_sub.dropped_at, u_sub.lines_lost);
+
+    // persists acknowledged before the drop
+    persisted_checked = 0;
+    foreach (log_rx_req[i]) begin
+      req_opcode_e opcode;
+      line_addr_t  x;
+      longint      persist_at;
+      int          from;
+      opcode = log_rx_req[i].flit.opcode;
+      x      = log_rx_req[i].flit.addr[PA_W-1:LINE_OFFSET_W];
+      if (!(is_persist_cmo(opcode) || combined_persist(opcode))) continue;
+      if (!log_rx_req[i].flit.allow_retry) continue;
+      persist_at = check_ending(i, $sformatf("%s to %h at %0d", opcode.name(), x, log_rx_req[i].cycle));
+      if (persist_at < 0 || persist_at >= u_sub.dropped_at) continue;
+      if (u_sub.sub_of(x) < int'(NUM_DDR)) continue;
+      from = is_persist_cmo(opcode) ? last_ordered_before(x, log_rx_req[i].cycle) :
+          first_sent_from(x, log_rx_req[i].cycle);
+      check_persisted(x, from, $sformatf("%s at %0d", opcode.name(), log_rx_req[i].cycle));
+      persisted_checked++;
+    end
+
+    // every persistent line holds some version of itself, every DDR line
+    // its latest one
+    pmem_lines = 0;
+    foreach (lines[i]) begin
+      if (u_sub.sub_of(lines[i]) >= int'(NUM_DDR)) begin
+        pmem_lines++;
+        check_persisted(lines[i], 0, "after the drop");
+      end else begin
+        feature_check(u_sub.peek(lines[i]) == current_data(lines[i]),
+                      $sformatf("DDR line %h holds %h, expected %h", lines[i], u_sub.peek(lines[i]),
+                                current_data(lines[i])));
+      end
+    end
+    $display("%s: %0d persists acknowledged before the drop checked, %0d persistent lines",
+             test_name, persisted_checked, pmem_lines);
+    feature_check(persisted_checked > 0, "no persist was acknowledged before the drop");
+    feature_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Allocation classes
+  // ---------------------------------------------------------------------------
+
+  localparam logic [11:0] ALLOC_REG_ADDR = 12'h014;
+
+  task automatic set_alloc(int class_bit, logic enable);
+    logic [31:0] value;
+    value            = ALLOC_RESET;
+    value[class_bit] = enable;
+    u_apb.write(ALLOC_REG_ADDR, value);
+    u_apb.read_check(ALLOC_REG_ADDR, value);
+  endtask
+
+  // Evicts every cached copy, so that a read is served by the slice alone
+  function automatic void drop_copies(line_addr_t x);
+    for (int c = 0; c < num_clusters; c++)
+    if (u_cluster.peek_state(c, x) != CS_I) u_cluster.push_cmd(c, cmd(CMD_EVICT, x));
+  endfunction
+
+  // After a request on a miss: an allocation leaves an SLC way holding the
+  // latest line (dirty when dirty is 1, either when dirty is X), and a
+  // later read from another cluster is an SLC hit with no downstream read.
+  task automatic alloc_check(line_addr_t x, logic allocates, logic dirty, longint since,
+                             string what);
+    int           way;
+    logic         held_dirty;
+    line_poison_t poison;
+    longint       read_at;
+    longint       last;
+    drop_copies(x);
+    wait_quiet(5000);
+    way = u_check.slc_way(x, held_dirty);
+    feature_check((way >= 0) == allocates,
+                  $sformatf("%s: SLC way %0d, %0s", what, way,
+                            allocates ? "allocation expected" : "no allocation expected"));
+    if (way >= 0) begin
+      if (allocates && dirty !== 1'bx)
+        feature_check(held_dirty == dirty, $sformatf("%s: SLC copy dirty %0b, expected %0b", what,
+                                                     held_dirty, dirty));
+      feature_check(u_check.slc_line(x, way, poison) == current_data(x),
+                    $sformatf("%s: SLC copy does not hold the latest line", what));
+    end
+    if (allocates && dirty === 1'b1)
+      feature_check(downstream_at(x, REQ_WRITE_NO_SNP_FULL, since, last) +
+                    downstream_at(x, REQ_WRITE_NO_SNP_PTL, since, last) == 0,
+                    $sformatf("%s: allocated dirty line also written down", what));
+    read_at = cycle;
+    read_back(21, x, current_data(x), what);
+    if (allocates)
+      feature_check(downstream_at(x, REQ_READ_NO_SNP, read_at, last) == 0,
+                    $sformatf("%s: read after the allocation missed the SLC", what));
+  endtask
+
+  // One class, off then on, each on a fresh line
+  task automatic alloc_case(int class_bit, cmd_t k, int requester, logic dirty, string what);
+    longint since;
+    for (int enable = 0; enable < 2; enable++) begin
+      cmd_t one;
+      string name;
+      one      = k;
+      one.addr = k.addr + line_addr_t'(enable);
+      name     = $sformatf("%s, class %0s", what, enable ? "on" : "off");
+      set_alloc(class_bit, enable[0]);
+      if (one.kind == CMD_WRITE_BACK_FULL) begin
+        run(requester, CMD_READ_UNIQUE, one.addr);
+        run(requester, CMD_STORE, one.addr);
+      end else if (one.kind == CMD_WRITE_EVICT_FULL) begin
+        run(requester, CMD_READ_SHARED, one.addr);
+      end
+      wait_quiet(5000);
+      since = cycle;
+      u_cluster.push_cmd(requester, one);
+      wait_quiet(20000);
+      alloc_check(one.addr, enable[0], dirty, since, name);
+    end
+    set_alloc(class_bit, alloc_class_reset(class_bit));
+  endtask
+
+  function automatic logic alloc_class_reset(int class_bit);
+    return ALLOC_RESET[class_bit];
+  endfunction
+
+  function automatic cmd_t alloc_atomic_cmd(line_addr_t x);
+    return atomic_cmd(REQ_ATOMIC_LOAD_ADD, x, SIZE_8, 6'h18, 256'h1234_5678_9ABC_DEF1);
+  endfunction
+
+  task automatic test_al_read();
+    line_addr_t x;
+    x = FEATURE_BASE + 42'h7000;
+    feature_start();
+    alloc_case(ALLOC_READ, cmd(CMD_READ_SHARED, x), 1, 1'b0, "ReadShared");
+    alloc_case(ALLOC_READ, cmd(CMD_READ_UNIQUE, x + 42'h10), 2, 1'b0, "ReadUnique");
+    alloc_case(ALLOC_READ, request_command(REQ_READ_CLEAN, x + 42'h20), 3, 1'b0, "ReadClean");
+    feature_finish();
+  endtask
+
+  task automatic test_al_read_once();
+    line_addr_t x;
+    x = FEATURE_BASE + 42'h7100;
+    feature_start();
+    alloc_case(ALLOC_READ_ONCE, request_command(REQ_READ_ONCE, x), 1, 1'b0, "ReadOnce");
+    alloc_case(ALLOC_READ_ONCE, request_command(REQ_READ_NO_SNP, x + 42'h10), 2, 1'b0, "ReadNoSnp");
+    feature_finish();
+  endtask
+
+  task automatic test_al_write();
+    line_addr_t x;
+    cmd_t       partial;
+    x = FEATURE_BASE + 42'h7200;
+    feature_start();
+    alloc_case(ALLOC_WRITE, write_full_cmd(REQ_WRITE_UNIQUE_FULL, x, random_line_value()), 1, 1'b1,
+               "WriteUniqueFull");
+    alloc_case(ALLOC_WRITE, write_full_cmd(REQ_WRITE_NO_SNP_FULL, x + 42'h10, random_line_value()),
+               2, 1'b1, "WriteNoSnpFull");
+    partial             = request_command(REQ_WRITE_UNIQUE_PTL, x + 42'h20);
+    partial.size        = SIZE_16;
+    partial.offset      = 6'h10;
+    partial.data_given  = 1'b1;
+    partial.data        = random_line_value();
+    partial.byte_enable = request_window_be(6'h10, SIZE_16);
+    alloc_case(ALLOC_WRITE, partial, 3, 1'b1, "WriteUniquePtl");
+    alloc_case(ALLOC_WRITE, request_command(REQ_WRITE_NO_SNP_ZERO, x + 42'h30), 4, 1'b1,
+               "WriteNoSnpZero");
+    feature_finish();
+  endtask
+
+  task automatic test_al_stash();
+    cmd_t k;
+    feature_start();
+    k = stash_cmd(REQ_WRITE_UNIQUE_FULL_STASH, FEATURE_BASE + 42'h7300, 1'b1, node_id_t'(14));
+    alloc_case(ALLOC_STASH, k, 1, 1'b1, "WriteUniqueFullStash");
+    feature_finish();
+  endtask
+
+  // The CMO class covers the CleanSh and CleanInv forms. The persist forms
+  // never allocate, whatever the class.
+  task automatic test_al_cmo();
+    line_addr_t x;
+    longint     since;
+    cmd_t       k;
+    x = PMEM1_LINE + 42'h7400;
+    feature_start();
+    alloc_case(ALLOC_CMO, write_full_cmd(REQ_WRITE_NO_SNP_FULL_CLEAN_SH, x, random_line_value()), 1,
+               1'bx, "WriteNoSnpFullCleanSh");
+    alloc_case(ALLOC_CMO, write_full_cmd(REQ_WRITE_UNIQUE_FULL_CLEAN_SH, x + 42'h10,
+                                         random_line_value()), 2, 1'bx, "WriteUniqueFullCleanSh");
+    u_apb.write(ALLOC_REG_ADDR, 32'hFF);
+    k     = write_full_cmd(REQ_WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP, x + 42'h20, random_line_value());
+    since = cycle;
+    u_cluster.push_cmd(3, k);
+    wait_quiet(20000);
+    alloc_check(k.addr, 1'b0, 1'bx, since, "WriteUniqueFullCleanShPerSep, every class on");
+    u_apb.write(ALLOC_REG_ADDR, ALLOC_RESET);
+    feature_finish();
+  endtask
+
+  task automatic test_al_copy_back();
+    feature_start();
+    alloc_case(ALLOC_COPY_BACK, cmd(CMD_WRITE_BACK_FULL, FEATURE_BASE + 42'h7500), 1, 1'b1,
+               "WriteBackFull");
+    feature_finish();
+  endtask
+
+  task automatic test_al_write_evict();
+    feature_start();
+    alloc_case(ALLOC_WRITE_EVICT, cmd(CMD_WRITE_EVICT_FULL, FEATURE_BASE + 42'h7510), 2, 1'b0,
+               "WriteEvictFull");
+    feature_finish();
+  endtask
+
+  task automatic test_al_atomic();
+    feature_start();
+    alloc_case(ALLOC_ATOMIC, alloc_atomic_cmd(FEATURE_BASE + 42'h7520), 3, 1'b1, "AtomicLoad");
+    feature_finish();
+  endtask
+
+  // Sixteen dirty lines fill one SLC set. An allocation of a seventeenth
+  // line of the set evicts exactly one of them, which is written down with
+  // its latest data.
+  task automatic alloc_victim_test(int class_bit);
+    line_addr_t   lines  [$];
+    line_addr_t   x;
+    line_addr_t   victim;
+    int           set;
+    int           gone;
+    int           way;
+    logic         dirty;
+    longint       since;
+    longint       last;
+    string        what;
+    set  = 37;
+    what = class_bit == ALLOC_READ ? "ReadShared allocation" : "WriteBackFull allocation";
+    feature_start();
+    for (int t = 0; t < 16; t++) lines.push_back(slc_line(set, 16'h300 + t));
+    foreach (lines[i]) make_slc_dirty(1 + i % 8, lines[i]);
+    foreach (lines[i]) begin
+      way = u_check.slc_way(lines[i], dirty);
+      feature_check(way >= 0 && dirty, $sformatf("%s: line %h not dirty in the SLC before", what,
+                                                 lines[i]));
+    end
+    x = slc_line(set, 16'h310);
+    foreach (lines[i])
+      feature_check(u_check.slc_set_of(lines[i]) == u_check.slc_set_of(x),
+                    $sformatf("%s: line %h is not in SLC set %0d", what, lines[i],
+                              u_check.slc_set_of(x)));
+    set_alloc(class_bit, 1'b1);
+    since = cycle;
+    if (class_bit == ALLOC_READ) begin
+      run_wait(20, CMD_READ_SHARED, x);
+      run_wait(20, CMD_EVICT, x);
+    end else begin
+      make_slc_dirty(20, x);
+    end
+    wait_quiet(20000);
+    way = u_check.slc_way(x, dirty);
+    feature_check(way >= 0, $sformatf("%s: line %h not allocated", what, x));
+    gone = 0;
+    foreach (lines[i])
+    if (u_check.slc_way(lines[i], dirty) < 0) begin
+      gone++;
+      victim = lines[i];
+    end
+    feature_check(gone == 1, $sformatf("%s: %0d lines left the set, expected 1", what, gone));
+    if (gone == 1) begin
+      feature_check(downstream_at(victim, REQ_WRITE_NO_SNP_FULL, since, last) == 1,
+                    $sformatf("%s: victim %h not written down once", what, victim));
+      feature_check(u_sub.peek(victim) == current_data(victim),
+                    $sformatf("%s: victim %h holds %h in memory, expected %h", what, victim,
+                              u_sub.peek(victim), current_data(victim)));
+      read_back(21, victim, current_data(victim), what);
+    end
+    read_back(22, x, current_data(x), what);
+    feature_finish();
+  endtask
+
+  // An allocating fill whose read returns DERR is written with every poison
+  // bit set, so the next hit returns poison. The requests are raw, because
+  // the cluster model fails on error answers.
+  function automatic int raw_request(int c, req_opcode_e opcode, line_addr_t x, req_size_e size,
+                                     logic [5:0] offset, line_t data, line_be_t be);
+    req_flit_t r;
+    r           = u_cluster.make_req(c, 0, opcode, x, 4'h0, '0, 1'b0);
+    r.size      = size;
+    r.addr[5:0] = offset;
+    return u_cluster.send_raw(c, r, data, be);
+  endfunction
+
+  task automatic fill_error_case(logic atomic, line_addr_t x, string what);
+    longint           since;
+    longint           hit_at;
+    longint           last;
+    int               index;
+    feature_dat_rec_t data     [$];
+    line_t            operand;
+    line_be_t         be;
+    set_alloc(atomic ? ALLOC_ATOMIC : ALLOC_READ_ONCE, 1'b1);
+    u_sub.inject(u_sub.sub_of(x), 1, RESP_ERR_DERR);
+    since = cycle;
+    if (atomic) begin
+      be      = window_be(make_window(8, 8));
+      operand = line_t'(64'h1) << 64;
+      void'(raw_request(1, REQ_ATOMIC_LOAD_ADD, x, SIZE_8, 6'h08, operand, be));
+    end else begin
+      void'(raw_request(1, REQ_READ_ONCE, x, SIZE_64, 6'h00, '0, '0));
+    end
+    wait_quiet(10000);
+    index = find_request(1, atomic ? REQ_ATOMIC_LOAD_ADD : REQ_READ_ONCE, x, since);
+    if (index >= 0) begin
+      data_for(1, log_rx_req[index].flit.txn_id, since, data);
+      feature_check(data.size() == 1 && data[0].flit.resp_err == RESP_ERR_DERR,
+                    $sformatf("%s: errored fill answered with %0d data flits, RespErr %0d, poison %h, expected DERR",
+                              what, data.size(), data.size() > 0 ? data[0].flit.resp_err : RESP_ERR_OK,
+                              data.size() > 0 ? data[0].flit.poison : '0));
+    end else begin
+      feature_check(1'b0, $sformatf("%s: request not seen", what));
+    end
+
+    hit_at = cycle;
+    void'(raw_request(2, REQ_READ_ONCE, x, SIZE_64, 6'h00, '0, '0));
+    wait_quiet(10000);
+    index = find_request(2, REQ_READ_ONCE, x, hit_at);
+    feature_check(downstream_at(x, REQ_READ_NO_SNP, hit_at, last) +
+                  downstream_at(x, REQ_READ_NO_SNP_SEP, hit_at, last) == 0,
+                  $sformatf("%s: read after the errored fill missed the SLC", what));
+    if (index >= 0) begin
+      data_for(2, log_rx_req[index].flit.txn_id, hit_at, data);
+      feature_check(data.size() == 1 && data[0].flit.src_id == HOME &&
+                    data[0].flit.poison == '1,
+                    $sformatf("%s: hit after the errored fill returned %0d flits, poison %h", what,
+                              data.size(), data.size() > 0 ? data[0].flit.poison : '0));
+    end else begin
+      feature_check(1'b0, $sformatf("%s: hit request not seen", what));
+    end
+    set_alloc(atomic ? ALLOC_ATOMIC : ALLOC_READ_ONCE, alloc_class_reset(atomic ? ALLOC_ATOMIC :
+                                                                         ALLOC_READ_ONCE));
+  endtask
+
+  task automatic test_al_fill_error_read();
+    feature_start();
+    fill_error_case(1'b0, FEATURE_BASE + 42'h7600, "ReadOnce fill with DERR");
+    feature_finish();
+  endtask
+
+  task automatic test_al_fill_error_atomic();
+    feature_start();
+    fill_error_case(1'b1, FEATURE_BASE + 42'h7610, "AtomicLoad fill with DERR");
+    feature_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatcher
   // ---------------------------------------------------------------------------
 
@@ -1195,6 +2092,39 @@
       "wz_none":      test_wz_none();
       "stash_once":   test_stash_once();
       "wu_stash":     test_wu_stash();
+      "ex_cb_owner":  test_ex_cb_owner();
+      "ps_clean_shared_persist":     persist_cmo_test(REQ_CLEAN_SHARED_PERSIST);
+      "ps_clean_shared_persist_sep": persist_cmo_test(REQ_CLEAN_SHARED_PERSIST_SEP);
+      "ps_race_copy_back":           test_ps_race_copy_back();
+      "ps_race_write_unique":        test_ps_race_write_unique();
+      "ps_random":                   test_ps_random();
+      "cw_wns_full_clean_sh":        combined_test(REQ_WRITE_NO_SNP_FULL_CLEAN_SH);
+      "cw_wns_full_clean_inv":       combined_test(REQ_WRITE_NO_SNP_FULL_CLEAN_INV);
+      "cw_wns_full_persist":         combined_test(REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP);
+      "cw_wns_ptl_clean_sh":         combined_test(REQ_WRITE_NO_SNP_PTL_CLEAN_SH);
+      "cw_wns_ptl_clean_inv":        combined_test(REQ_WRITE_NO_SNP_PTL_CLEAN_INV);
+      "cw_wns_ptl_persist":          combined_test(REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP);
+      "cw_wu_full_clean_sh":         combined_test(REQ_WRITE_UNIQUE_FULL_CLEAN_SH);
+      "cw_wu_full_persist":          combined_test(REQ_WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP);
+      "cw_wu_ptl_clean_sh":          combined_test(REQ_WRITE_UNIQUE_PTL_CLEAN_SH);
+      "cw_wu_ptl_persist":           combined_test(REQ_WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP);
+      "cw_wb_full_clean_sh":         combined_test(REQ_WRITE_BACK_FULL_CLEAN_SH);
+      "cw_wb_full_clean_inv":        combined_test(REQ_WRITE_BACK_FULL_CLEAN_INV);
+      "cw_wb_full_persist":          combined_test(REQ_WRITE_BACK_FULL_CLEAN_SH_PER_SEP);
+      "cw_wc_full_clean_sh":         combined_test(REQ_WRITE_CLEAN_FULL_CLEAN_SH);
+      "cw_wc_full_persist":          combined_test(REQ_WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP);
+      "al_read":                     test_al_read();
+      "al_read_once":                test_al_read_once();
+      "al_write":                    test_al_write();
+      "al_stash":                    test_al_stash();
+      "al_cmo":                      test_al_cmo();
+      "al_copy_back":                test_al_copy_back();
+      "al_write_evict":              test_al_write_evict();
+      "al_atomic":                   test_al_atomic();
+      "al_victim_read":              alloc_victim_test(ALLOC_READ);
+      "al_victim_copy_back":         alloc_victim_test(ALLOC_COPY_BACK);
+      "al_fill_error_read":          test_al_fill_error_read();
+      "al_fill_error_atomic":        test_al_fill_error_atomic();
       default:        found = 1'b0;
     endcase
   endtask
