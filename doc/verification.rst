@@ -27,7 +27,7 @@ Module                   Contents
 ``th_tb_subordinate``    Eight DDR and two persistent-memory subordinates with
                          DMT, DWT, ReadNoSnpSep, ReadReceipt, cancellation,
                          per-address ordering, error injection and a volatile
-                         write buffer
+                         write buffer that a power failure drops
 ``th_tb_link_mesh``      One credit link per channel between the slice and
                          every node, with random credit stalls
 ``th_tb_apb``            APB4 requester tasks
@@ -363,6 +363,59 @@ flow_<write>_<form>         WriteNoSnpFull, WriteNoSnpPtl, WriteUniqueFull and  
                             no DWT, no DWT and CompAck, and ordered
 ==========================  ==================================================  ========  ========
 
+The feature tests check each request at the ports against section 4 of the
+interface specification, besides the sequence checker and the model, and
+read every line they wrote back through the slice. Their table is given
+below. Tests whose flows are not built yet were written from the
+specification and are listed as failing.
+
+==========================  ==================================================  ========  ========
+Test                        Covers                                              Build     Seed
+==========================  ==================================================  ========  ========
+at_ops                      Every atomic operation at every size, with signed   reduced   202
+                            and unsigned extremes
+at_compare32                AtomicCompare at 32 bytes, passing and failing      reduced   201
+at_sd_sharers               Atomics to a line held SD with two sharers          reduced   203
+at_r2_order                 Snooped dirty data before and after the operand     reduced   204
+at_slots                    More atomics than atomic slots                      reduced   205
+ex_race, ex_ns_race         Two LPIDs racing exclusive stores, snoopable and    reduced   206, 207
+                            non-snoopable
+ex_inval                    Exclusive store whose copy is invalidated in        reduced   208
+                            flight
+ex_ns_broken                Non-snoopable pair broken by another write          reduced   209
+ex_cb_owner                 Monitor entries under clean and dirty copy-backs    reduced   217
+                            from the SF owner, and a clean copy-back racing
+                            the store
+wz_owner, wz_slc, wz_none   Write Zero over a dirty owner, a dirty SLC copy     reduced   210 to 212
+                            and no copies
+stash_once, wu_stash        Stash to a valid cluster, the requester, a          reduced   213, 214
+                            non-cluster and a subordinate
+ps_clean_shared_persist,    Persist CMO over a dirty owner, a dirty SLC copy    reduced   218, 219
+ps_clean_shared_persist_sep and a line written but not persisted
+ps_race_copy_back,          Persist CMO racing a copy-back or a WriteUnique     reduced   220, 221
+ps_race_write_unique        of the same line
+ps_random                   Random plain writes, combined writes and persist    reduced   222 to 224
+                            CMOs on both regions and DDR, with the
+                            unpersisted data dropped in mid-traffic
+cw_<write>_<cmo>            One test per combined write-plus-CMO form           reduced   225 to 239
+al_<class>                  Each allocation class off and on: allocation, a     reduced   240 to 247
+                            hit afterwards and no write down of a dirty way
+al_victim_read,             A full SLC set of dirty lines, and one victim       reduced   248, 249
+al_victim_copy_back         written down on the next allocation
+al_fill_error_read,         An allocating fill answered DERR, poison on the     reduced   250, 251
+al_fill_error_atomic        next hit
+==========================  ==================================================  ========  ========
+
+In ps_random each of 24 clusters owns one line in each persistent region and
+one in DDR, so that one request is open per line and the model's order of a
+line is its issue order. The subordinates drop every unpersisted line at a
+cycle drawn while the requests are issued (``+PMEM_DROP_AT`` fixes it) and
+keep the persistent image of that moment. For every Persist or CompPersist
+that the slice sent before the drop (the Comp of CleanSharedPersist), the
+image must hold the version that the request persisted or a later one. A
+persist CMO persists the last version serialized before it reached the
+slice, a combined write its own data.
+
 6. Acceptance Run
 =================
 
@@ -408,8 +461,10 @@ The following are not covered by a test yet:
   CompData, so double-bit data tests need it to expect poison first.
 * The retry-wait report per QoS class on the wide set, the hot set and the
   single-line convoy, and the 50/50 throughput and memory-bound figures.
-* Write Zero, atomics, exclusives, CMOs, persistence and stash at the top
-  level.
+* Persistence, combined writes and the READ, READ_ONCE, WRITE, STASH and
+  CMO allocation classes run only as failing feature tests, because the
+  cluster model does not issue persist CMOs and combined writes and the
+  flows are not built.
 * The counterexample cases of the protocol model.
 * Flow tests of the persistent CMOs (CleanSharedPersist and
   CleanSharedPersistSep) and of the combined write-plus-CMO requests, because

@@ -151,11 +151,12 @@
     return count;
   endfunction
 
-  function automatic int comp_acks_from(int c, txn_id_t dbid, longint since);
+  function automatic int comp_acks_from(int c, txn_id_t dbid, longint since, longint last_cycle);
     int count;
     count = 0;
     foreach (log_rx_rsp[i])
-    if (log_rx_rsp[i].cycle >= since && log_rx_rsp[i].flit.src_id == node_id_t'(c) &&
+    if (log_rx_rsp[i].cycle >= since && log_rx_rsp[i].cycle <= last_cycle &&
+        log_rx_rsp[i].flit.src_id == node_id_t'(c) &&
         log_rx_rsp[i].flit.opcode == RSP_COMP_ACK && log_rx_rsp[i].flit.txn_id == dbid)
       count++;
     return count;
@@ -255,6 +256,54 @@
   // Atomic sequence check
   // ---------------------------------------------------------------------------
 
+  // Cycles from the request at log index up to the next new request of the
+  // same cluster with the same TxnID (-1 when none). A re-send after
+  // RetryAck carries AllowRetry 0 and does not end the window.
+  function automatic void request_window(int index, output longint opened, output longint closed);
+    req_flit_t request;
+    request = log_rx_req[index].flit;
+    opened  = log_rx_req[index].cycle;
+    closed  = -1;
+    for (int i = index + 1; i < log_rx_req.size(); i++)
+    if (log_rx_req[i].flit.src_id == request.src_id && log_rx_req[i].flit.txn_id == request.txn_id &&
+        log_rx_req[i].flit.allow_retry) begin
+      closed = log_rx_req[i].cycle;
+      break;
+    end
+  endfunction
+
+  function automatic logic in_window(longint at, longint opened, longint closed);
+    return at >= opened && (closed < 0 || at < closed);
+  endfunction
+
+  // Responses and data from the slice to the request at log index
+  function automatic void responses_of(int index, ref feature_rsp_rec_t found[$]);
+    req_flit_t request;
+    longint    opened;
+    longint    closed;
+    request = log_rx_req[index].flit;
+    request_window(index, opened, closed);
+    found.delete();
+    foreach (log_tx_rsp[i])
+    if (in_window(log_tx_rsp[i].cycle, opened, closed) &&
+        log_tx_rsp[i].flit.tgt_id == request.src_id && log_tx_rsp[i].flit.txn_id == request.txn_id &&
+        log_tx_rsp[i].flit.opcode != RSP_RETRY_ACK && log_tx_rsp[i].flit.opcode != RSP_PCRD_GRANT)
+      found.push_back(log_tx_rsp[i]);
+  endfunction
+
+  function automatic void data_of(int index, ref feature_dat_rec_t found[$]);
+    req_flit_t request;
+    longint    opened;
+    longint    closed;
+    request = log_rx_req[index].flit;
+    request_window(index, opened, closed);
+    found.delete();
+    foreach (log_tx_dat[i])
+    if (in_window(log_tx_dat[i].cycle, opened, closed) &&
+        log_tx_dat[i].flit.tgt_id == request.src_id && log_tx_dat[i].flit.txn_id == request.txn_id)
+      found.push_back(log_tx_dat[i]);
+  endfunction
+
   // Checks one atomic at the ports against section 4.10: DBIDResp, write data
   // on the outbound window only, SnpCleanInvalid to exactly the clusters
   // listed, CompData with the old value or Comp, Resp I, no CompAck.
@@ -270,6 +319,7 @@
     window_t          outbound;
     string            old_error;
     presence_t        targets;
+    longint           last_at;
     index = find_request(c, k.opcode, k.addr, since);
     if (index < 0) begin
       feature_check(1'b0, $sformatf("%s: request %0h from cluster %0d not seen", what, k.opcode, c));
@@ -280,12 +330,14 @@
                   $sformatf("%s: request size %0d offset %h", what, request.size, request.addr[5:0]));
     feature_check(!request.exp_comp_ack, $sformatf("%s: atomic with ExpCompAck", what));
 
-    responses_for(c, request.txn_id, since, responses);
-    data_for(c, request.txn_id, since, data);
+    responses_of(index, responses);
+    data_of(index, data);
     if (responses.size() == 0) begin
       feature_check(1'b0, $sformatf("%s: no response", what));
       return;
     end
+    last_at = responses[$].cycle;
+    if (data.size() > 0 && data[$].cycle > last_at) last_at = data[$].cycle;
     feature_check(responses[0].flit.opcode == RSP_DBID_RESP,
                   $sformatf("%s: first response %0h, expected DBIDResp", what,
                             responses[0].flit.opcode));
@@ -320,7 +372,10 @@
                     $sformatf("%s: AtomicStore completion missing or not Comp I", what));
     end
 
-    write_data_from(c, dbid, since, wdata);
+    // the DBID names a tracker, which a later request of the same cluster
+    // may get again, so only flits inside this atomic's responses count
+    write_data_from(c, dbid, responses[0].cycle, wdata);
+    for (int i = wdata.size() - 1; i >= 0; i--) if (wdata[i].cycle > last_at) wdata.delete(i);
     outbound = outbound_window(k.opcode, k.size, k.offset);
     operand  = operand_line(k.opcode, k.size, k.offset, k.atomic_operand);
     feature_check(wdata.size() == 1 && wdata[0].flit.opcode == DAT_NON_COPY_BACK_WR_DATA,
@@ -340,7 +395,8 @@
     feature_check(snoop_count(k.addr, since) == $countones(listed),
                   $sformatf("%s: %0d snoops for %0d listed clusters", what,
                             snoop_count(k.addr, since), $countones(listed)));
-    feature_check(comp_acks_from(c, dbid, since) == 0, $sformatf("%s: CompAck sent", what));
+    feature_check(comp_acks_from(c, dbid, responses[0].cycle, last_at + 16) == 0,
+                  $sformatf("%s: CompAck sent", what));
   endfunction
 
   function automatic line_t be_mask(line_be_t be);
@@ -385,16 +441,23 @@
     wait_quiet(40000);
     foreach (cases[i]) begin
       cmd_t  k;
-      line_t operand;
-      line_t expected;
       string name;
-      k        = cases[i].command;
-      operand  = operand_line(k.opcode, k.size, k.offset, k.atomic_operand);
-      expected = atomic_result(k.opcode, k.size, k.offset, cases[i].old_line, operand);
-      name     = $sformatf("%s op %0h size %0d offset %h", what, k.opcode, 1 << k.size, k.offset);
+      k    = cases[i].command;
+      name = $sformatf("%s op %0h size %0d offset %h", what, k.opcode, 1 << k.size, k.offset);
       check_atomic(cases[i].cluster, k, cases[i].old_line, '0, since, name);
       check_line_gone(k.addr, name);
-      read_back((cases[i].cluster + 2) % num_clusters, k.addr, expected, name);
+    end
+
+    // read-backs only after every check, because they reuse clusters and
+    // TxnIDs of the batch
+    foreach (cases[i]) begin
+      cmd_t  k;
+      line_t operand;
+      k       = cases[i].command;
+      operand = operand_line(k.opcode, k.size, k.offset, k.atomic_operand);
+      read_back((cases[i].cluster + 2) % num_clusters, k.addr,
+                atomic_result(k.opcode, k.size, k.offset, cases[i].old_line, operand),
+                $sformatf("%s op %0h size %0d offset %h", what, k.opcode, 1 << k.size, k.offset));
     end
   endtask
 
@@ -1265,30 +1328,6 @@
   localparam line_addr_t PMEM1_LINE = 42'h3_E000_1000;
   localparam line_addr_t PERSIST_DDR_LINE = FEATURE_BASE + 42'h6000;
 
-  // Responses to the request at log index, up to the next new request of
-  // the same cluster with the same TxnID. A re-send after RetryAck carries
-  // AllowRetry 0 and does not end the window.
-  function automatic void responses_of(int index, ref feature_rsp_rec_t found[$]);
-    req_flit_t request;
-    longint    opened;
-    longint    closed;
-    request = log_rx_req[index].flit;
-    opened  = log_rx_req[index].cycle;
-    closed  = -1;
-    for (int i = index + 1; i < log_rx_req.size(); i++)
-    if (log_rx_req[i].flit.src_id == request.src_id && log_rx_req[i].flit.txn_id == request.txn_id &&
-        log_rx_req[i].flit.allow_retry) begin
-      closed = log_rx_req[i].cycle;
-      break;
-    end
-    found.delete();
-    foreach (log_tx_rsp[i])
-    if (log_tx_rsp[i].cycle >= opened && (closed < 0 || log_tx_rsp[i].cycle < closed) &&
-        log_tx_rsp[i].flit.tgt_id == request.src_id && log_tx_rsp[i].flit.txn_id == request.txn_id &&
-        log_tx_rsp[i].flit.opcode != RSP_RETRY_ACK && log_tx_rsp[i].flit.opcode != RSP_PCRD_GRANT)
-      found.push_back(log_tx_rsp[i]);
-  endfunction
-
   // Checks the responses that end a persist CMO or a combined write against
   // sections 4.4 and 4.9, and returns the cycle at which the slice told R
   // that the line is persistent (-1 when it never did).
@@ -1646,6 +1685,33 @@
     for (int i = 0; i < 8; i++)
       persist_race_case(PMEM1_LINE + 42'h200 + line_addr_t'(i), 1'b1, i * 3,
                         $sformatf("WriteUnique race, delay %0d", i * 3));
+    feature_finish();
+  endtask
+
+  // The subordinates' power failure: a write to a persistent region that
+  // was never persisted is lost, and a DDR line keeps its data.
+  task automatic test_ps_drop_unpersisted();
+    line_addr_t x;
+    line_addr_t y;
+    cmd_t       persistent;
+    cmd_t       volatile_write;
+    x              = PMEM0_LINE + 42'h30;
+    y              = PERSIST_DDR_LINE + 42'h30;
+    persistent     = write_full_cmd(REQ_WRITE_NO_SNP_FULL, x, random_line_value());
+    volatile_write = write_full_cmd(REQ_WRITE_NO_SNP_FULL, y, random_line_value());
+    feature_start();
+    u_cluster.push_cmd(1, persistent);
+    u_cluster.push_cmd(2, volatile_write);
+    wait_quiet(5000);
+    feature_check(u_sub.peek(x) == persistent.data && u_sub.persist_pending(x),
+                  "write to the persistent region not held unpersisted");
+    u_sub.schedule_drop(cycle + 1);
+    repeat (4) @(posedge clk);
+    feature_check(u_sub.dropped() && u_sub.lines_lost == 1,
+                  $sformatf("drop lost %0d lines, expected 1", u_sub.lines_lost));
+    feature_check(u_sub.image_at_drop(x) == initial_line(x) && u_sub.peek(x) == initial_line(x),
+                  "unpersisted write survived the drop");
+    feature_check(u_sub.peek(y) == volatile_write.data, "DDR line changed at the drop");
     feature_finish();
   endtask
 
@@ -2098,6 +2164,7 @@
       "ps_race_copy_back":           test_ps_race_copy_back();
       "ps_race_write_unique":        test_ps_race_write_unique();
       "ps_random":                   test_ps_random();
+      "ps_drop_unpersisted":         test_ps_drop_unpersisted();
       "cw_wns_full_clean_sh":        combined_test(REQ_WRITE_NO_SNP_FULL_CLEAN_SH);
       "cw_wns_full_clean_inv":       combined_test(REQ_WRITE_NO_SNP_FULL_CLEAN_INV);
       "cw_wns_full_persist":         combined_test(REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP);
