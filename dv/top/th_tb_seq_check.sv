@@ -138,6 +138,8 @@ module th_tb_seq_check
     longint cycle;
   } event_t;
 
+  typedef class mem_op_c;
+
   class txn_c;
     int          id;
     string       flow;
@@ -159,6 +161,7 @@ module th_tb_seq_check
     int          snoop_open  [int];
     int          snoop_op    [int];
     int          mem_ids     [$];
+    mem_op_c     ops         [$];
     string       expect_cond;
     presence_t   expect_snoopees;
     bit          expect_mask;
@@ -378,6 +381,32 @@ module th_tb_seq_check
       rows.push_back(row);
     endfunction
 
+    // Copy the rows of one flow, except those whose condition names a word
+    // of skip, to another flow.
+    function void copy_rows(string from, string to, string skip[$]);
+      int count;
+      count = rows.size();
+      for (int r = 0; r < count; r++) begin
+        row_t row;
+        logic skipped;
+        if (rows[r].flow != from) continue;
+        skipped = 1'b0;
+        foreach (skip[w]) begin
+          string cond;
+          cond = rows[r].cond;
+          for (int i = 0; i + skip[w].len() <= cond.len(); i++)
+          if (cond.substr(i, i + skip[w].len() - 1) == skip[w]) skipped = 1'b1;
+        end
+        if (skipped) continue;
+        row      = rows[r];
+        row.flow = to;
+        if (!flow_kinds.exists(to)) flow_kinds[to] = 0;
+        for (int k = 0; k < row.nsteps; k++) flow_kinds[to] |= row.steps[k].kinds;
+        flow_rows[to].push_back(rows.size());
+        rows.push_back(row);
+      end
+    endfunction
+
     localparam longint SNOOP_KINDS = (longint'(1) << M_SNPSH) | (longint'(1) << M_SNPSHF) |
         (longint'(1) << M_SNPONCE) | (longint'(1) << M_SNPONCEF) | (longint'(1) << M_SNPUNQ) |
         (longint'(1) << M_SNPUNQF) | (longint'(1) << M_SNPCS) | (longint'(1) << M_SNPCI) |
@@ -439,6 +468,11 @@ module th_tb_seq_check
       add("UniqueRead", "others, memory",                 "1", {"REQ; SNPUNQ+<REQ; SRESP=I+<SNPUNQ; ", MEM, "; HDATA=UC<SRESP,SDATAH; ACK<HDATA"});
       add("UniqueRead", "others, DMT",                    "1", "REQ; SNPUNQ+<REQ; SRESP=I+<SNPUNQ; DSDMT<SRESP; SDMT=UC<DSDMT; SRR<DSDMT; ACKM<SDMT");
 
+      // MakeReadUnique with Excl (4.11): passing through the slice, failing
+      // as a shared read
+      copy_rows("UniqueRead", "ExclUniqueRead", '{"DCT", "DMT"});
+      copy_rows("SharedRead", "ExclUniqueRead", '{});
+
       // once reads and ReadNoSnp
       add("OnceRead",   "no owner, SLC",                  "-", "REQ; HDATA=I<REQ; ACK~<HDATA");
       add("OnceRead",   "no owner, memory",               "-", {"REQ; ", MEM, "; HDATA=I<SDATAH; ACK~<HDATA"});
@@ -462,6 +496,8 @@ module th_tb_seq_check
       add("CleanUnique", "no others",                     "1", "REQ; COMP=UC<REQ; ACK<COMP");
       add("CleanUnique", "others",                        "1", "REQ; SNPCI+<REQ; SRESP|SRDATA=I+<SNPCI; COMP=UC<SRESP; ACK<COMP");
       add("CleanUnique", "others, dirty data",            "1", {"REQ; SNPCI+<REQ; SRESP|SRDATA=I*<SNPCI; SRDPD=I_PD+<SNPCI; ", down_opt("SRDPD"), "; COMP=UC<SRESP,SRDPD,SDBID,HDATAS; ACK<COMP"});
+      add("ExclCleanUnique", "failed",                    "1", "REQ; COMP=I<REQ; ACK<COMP");
+      copy_rows("CleanUnique", "ExclCleanUnique", '{});
       add("MakeUnique",  "no others",                     "1", "REQ; COMP=UC<REQ; ACK<COMP");
       add("MakeUnique",  "others",                        "1", "REQ; SNPMI+<REQ; SRESP=I+<SNPMI; COMP=UC<SRESP; ACK<COMP");
       add("Evict",       "evict",                         "-", "REQ; COMP=I<REQ");
@@ -519,6 +555,10 @@ module th_tb_seq_check
       add("CopyBack", "kept or dropped",                  "-", "REQ; CDBID<REQ; CBDATA<CDBID");
       add("CopyBack", "written down",                     "-", {"REQ; CDBID<REQ; CBDATA=UC_PD,SD_PD<CDBID; ", down("CBDATA")});
       add("CopyBack", "allocated, filled from memory",    "-", "REQ; CDBID<REQ; CBDATA=I<CDBID; DSREAD<CBDATA; SDATAH<DSREAD; SRR<DSREAD");
+      // WriteBackPtl may bring part of a line, so an allocated way may be
+      // filled from memory first, from the pass on (4.1)
+      copy_rows("CopyBack", "CopyBackPtl", '{});
+      add("CopyBackPtl", "allocated, merged over memory", "-", "REQ; CDBID<REQ; CBDATA<CDBID; DSREAD<REQ; SDATAH<DSREAD; SRR<DSREAD");
       add("WriteEvictOrEvict", "evict",                   "1", "REQ; COMP=I<REQ; ACK<COMP");
 
       // Combined write and CMO (4.9)
@@ -572,6 +612,8 @@ module th_tb_seq_check
     int        counts        [string];
     int        grants_open   [int];
     string     report_only   [$];
+    bit         trace_on;
+    line_addr_t trace_line;
 
     // ---------------------------------------------------------------------------
     // Errors
@@ -632,8 +674,8 @@ module th_tb_seq_check
         REQ_WRITE_UNIQUE_PTL, REQ_WRITE_UNIQUE_FULL: return "WriteUnique";
         REQ_WRITE_NO_SNP_ZERO, REQ_WRITE_UNIQUE_ZERO: return "WriteZero";
         REQ_WRITE_UNIQUE_FULL_STASH: return "WriteUniqueFullStash";
-        REQ_WRITE_BACK_PTL, REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL:
-        return "CopyBack";
+        REQ_WRITE_BACK_PTL: return "CopyBackPtl";
+        REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL: return "CopyBack";
         REQ_WRITE_EVICT_OR_EVICT: return "WriteEvictOrEvict";
         REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP, REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP,
         REQ_WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP, REQ_WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP,
@@ -775,6 +817,8 @@ module th_tb_seq_check
         fail(t, {"message ", kind_names[kind], " is in no sequence of this flow"});
       t.events.push_back(ev);
       t.last_cycle = now;
+      if (trace_on && t.line == trace_line)
+        $display("TRACE seq at cycle %0d: %s: %s(%0d)", now, describe(t), kind_names[kind], resp);
       t.done       = t.open_snoops == 0 && matching_row(t) >= 0;
     endfunction
 
@@ -811,11 +855,7 @@ module th_tb_seq_check
       t.closed = 1'b1;
       foreach (t.snoop_open[c])
       if (t.snoop_open[c] > 0) fail(t, $sformatf("snoop to cluster %0d never answered", c));
-      foreach (t.mem_ids[i]) begin
-        mem_op_c op;
-        op = by_mem.exists(t.mem_ids[i]) ? by_mem[t.mem_ids[i]] : null;
-        if (op != null && op.owner == t) check_mem_done(op);
-      end
+      foreach (t.ops[i]) if (t.ops[i].owner == t) check_mem_done(t.ops[i]);
       if (t.expect_mask && t.snoopees != t.expect_snoopees)
         fail(t, $sformatf("snooped clusters %h, expected %h", t.snoopees, t.expect_snoopees));
       r = matching_row(t);
@@ -886,6 +926,16 @@ module th_tb_seq_check
     // Downstream requests (4.14)
     // ---------------------------------------------------------------------------
 
+    // A downstream entry is free for reuse after the last subordinate
+    // response to the slice and any DMT CompAck (4.14). DataSepResp goes to
+    // the requester on another link, so it may still be on its way.
+    function void check_mem_free(mem_op_c op);
+      if (op.kind == M_DSSEP) begin
+        if (!op.got_receipt)
+          fail(op.owner, $sformatf("downstream TxnID %0h reused before its ReadReceipt", op.m));
+      end else check_mem_done(op);
+    endfunction
+
     function void check_mem_done(mem_op_c op);
       string what;
       what = "";
@@ -903,14 +953,30 @@ module th_tb_seq_check
       if (what != "") fail(op.owner, $sformatf("downstream TxnID %0h: %s", op.m, what));
     endfunction
 
-    // The line's transaction that may own a downstream request or a snoop. A
-    // downstream request goes to the newest transaction that has started and
-    // is not complete, else to the oldest that has not started, else to the
-    // newest complete one (a write down may follow the last response). A snoop
-    // whose tracker is unknown goes to a transaction that started without a
-    // tracker, else to the oldest that has not started. Flows of the slice carry
-    // QoS 0xF, so a QoS that differs from the request's rules a transaction out.
+    // The line's transaction that may own a downstream request or a snoop.
+    // Only a transaction that some row of its flow still allows to take the
+    // message, in its count and after the steps it must follow, is a
+    // candidate. Of those, a downstream request goes to the newest that has
+    // started and is not complete, else to the oldest that has not started,
+    // else to the newest complete one (a write down may follow the last
+    // response). A snoop whose tracker is unknown goes to a transaction that
+    // started without a tracker, else to the oldest that has not started.
+    // Flows of the slice carry QoS 0xF, so a QoS that differs from the
+    // request's rules a transaction out. When no transaction has room for a
+    // downstream request, it is charged to the one the same order picks
+    // without that test, so that the error names the flow that most likely
+    // sent it.
     function txn_c line_owner(line_addr_t line, msg_e kind, qos_t qos, logic snoop);
+      txn_c t;
+      t = line_pick(line, kind, qos, snoop, 1'b1);
+      // A slice write-back or snoop with no room anywhere starts a flow of
+      // its own instead.
+      if (t == null && !snoop && !(kind == M_DSWR && qos == 4'hF))
+        t = line_pick(line, kind, qos, snoop, 1'b0);
+      return t;
+    endfunction
+
+    function txn_c line_pick(line_addr_t line, msg_e kind, qos_t qos, logic snoop, logic room);
       txn_c started;
       txn_c untracked;
       txn_c waiting;
@@ -926,11 +992,9 @@ module th_tb_seq_check
         if (t.closed || !flow_allows(t.flow, kind)) continue;
         if (!t.internal && t.req.qos != qos) continue;
         if (t.internal && qos != 4'hF) continue;
-        // A write down needs data first, so a request that the slice has
-        // not answered yet cannot own one.
+        if (room && !can_take(t, kind)) continue;
         if (t.tracker == -1 && !t.internal) begin
-          if (waiting == null && !(kind == M_DSWR && t.events.size() < 2 && t.flow != "WriteZero"))
-            waiting = t;
+          if (waiting == null) waiting = t;
         end else if (!t.done) begin
           started = t;
           if (t.tracker == -2 && untracked == null) untracked = t;
@@ -939,37 +1003,78 @@ module th_tb_seq_check
       if (snoop) return (untracked != null) ? untracked : waiting;
       if (started != null) return started;
       if (waiting != null) return waiting;
-      if (finished != null && kind inside {M_DSWR, M_DSREAD} && takes_downstream(finished, kind))
-        return finished;
+      if (finished != null && kind inside {M_DSWR, M_DSREAD}) return finished;
       return null;
     endfunction
 
-    // A complete transaction may still write its line down (a write's
-    // merged line after the last response) or fill an allocated way (a
-    // copy-back with Resp I). It owns the new request only if a row of its
-    // flow matches it with that request and its answers added.
-    function logic takes_downstream(txn_c t, msg_e kind);
-      txn_c   trial;
-      event_t ev;
-      trial         = new();
-      trial.flow    = t.flow;
-      trial.exp_ack = t.exp_ack;
-      trial.events  = t.events;
-      ev.resp       = 0;
-      ev.kind       = kind;
-      ev.cycle      = now;
-      trial.events.push_back(ev);
-      ev.kind  = (kind == M_DSWR) ? M_SDBID : M_SDATAH;
-      ev.cycle = now + 1;
-      trial.events.push_back(ev);
-      ev.kind  = (kind == M_DSWR) ? M_SCOMP : M_SRR;
-      ev.cycle = now + 2;
-      trial.events.push_back(ev);
-      if (kind == M_DSWR) begin
-        ev.kind = M_HDATAS;
-        trial.events.push_back(ev);
+    // Whether the events of a transaction, with one more message of the
+    // given kind now, can still grow into a row of its flow: no step past
+    // its count, and no step ahead of a step it must follow.
+    function logic can_take(txn_c t, msg_e kind);
+      foreach (flow_rows[t.flow][i]) if (prefix_of_row(t, flow_rows[t.flow][i], kind)) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function logic prefix_of_row(txn_c t, int r, msg_e kind);
+      int     count[MAX_STEPS];
+      longint first[MAX_STEPS];
+      longint last [MAX_STEPS];
+      int     s;
+      if (rows[r].ack == 0 && t.exp_ack) return 1'b0;
+      if (rows[r].ack == 1 && !t.exp_ack) return 1'b0;
+      for (int k = 0; k < rows[r].nsteps; k++) begin
+        count[k] = 0;
+        first[k] = 0;
+        last[k]  = 0;
       end
-      return matching_row(trial) >= 0;
+      foreach (t.events[e]) begin
+        s = rows[r].step_of[t.events[e].kind];
+        if (s < 0) return 1'b0;
+        if (rows[r].steps[s].resps != 0 && !rows[r].steps[s].resps[t.events[e].resp]) return 1'b0;
+        if (count[s] == 0 || t.events[e].cycle < first[s]) first[s] = t.events[e].cycle;
+        if (count[s] == 0 || t.events[e].cycle > last[s]) last[s] = t.events[e].cycle;
+        count[s]++;
+      end
+      s = rows[r].step_of[kind];
+      if (s < 0) return 1'b0;
+      if (count[s] == 0) first[s] = now;
+      last[s] = now;
+      count[s]++;
+      for (int k = 0; k < rows[r].nsteps; k++) begin
+        case (rows[r].steps[k].mult)
+          "1", "?": if (count[k] > 1) return 1'b0;
+          "~": if (count[k] > int'(t.exp_ack)) return 1'b0;
+          default: ;
+        endcase
+      end
+      for (int k = 0; k < rows[r].nsteps; k++) begin
+        if (count[k] == 0) continue;
+        for (int p = 0; p < rows[r].nsteps; p++) begin
+          if (!rows[r].steps[k].preds[p]) continue;
+          if (count[p] == 0) begin
+            if (rows[r].steps[p].mult inside {"1", "+"} ||
+                (rows[r].steps[p].mult == "~" && t.exp_ack))
+              return 1'b0;
+            continue;
+          end
+          if (first[k] < last[p]) return 1'b0;
+          if (first[k] == last[p] &&
+              ((rows[r].steps[k].kinds | rows[r].steps[p].kinds) & ~SLICE_KINDS) != 0)
+            return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // Open transactions of a line with their messages, for error reports
+    function string line_list(line_addr_t line, txn_c skip);
+      string text;
+      text = "";
+      if (by_line.exists(line))
+        foreach (by_line[line][i])
+        if (by_line[line][i] != skip && !by_line[line][i].closed)
+          text = {text, "\n    ", describe(by_line[line][i]), ":", event_list(by_line[line][i])};
+      return text;
     endfunction
 
     function void on_tx_req(req_flit_t r);
@@ -1006,8 +1111,9 @@ module th_tb_seq_check
         if (t == null) begin
           t = new_txn(kind == M_DSWR ? "SlcWriteBack" : "Unknown", line);
           t.internal = 1'b1;
-          if (kind != M_DSWR) fail(t, $sformatf("%s with no transaction on the line",
-                                                kind_names[kind]));
+          if (kind != M_DSWR)
+            fail(t, $sformatf("%s with no transaction on the line that can take it:%s",
+                              kind_names[kind], line_list(line, t)));
         end
       end
 
@@ -1026,7 +1132,7 @@ module th_tb_seq_check
       if (by_mem.exists(int'(r.txn_id))) begin
         mem_op_c old;
         old = by_mem[int'(r.txn_id)];
-        if (!old.owner.closed) check_mem_done(old);
+        if (!old.owner.closed) check_mem_free(old);
       end
 
       op          = new();
@@ -1038,6 +1144,7 @@ module th_tb_seq_check
       op.dbid     = -1;
       by_mem[op.m] = op;
       t.mem_ids.push_back(op.m);
+      t.ops.push_back(op);
       if (!t.internal && t.tracker < 0) t.tracker = -2;
       record(t, kind, 0);
     endfunction
@@ -1104,6 +1211,15 @@ module th_tb_seq_check
       endcase
     endfunction
 
+    // A WriteUniqueFullStash sends its stash snoop after its last response,
+    // and only to a valid StashNID other than R (4.7).
+    function logic stash_owed(txn_c t);
+      if (t.flow != "WriteUniqueFullStash" || !t.req.stash_nid_valid) return 1'b0;
+      if (!is_cluster(t.req.stash_nid) || t.req.stash_nid == t.requester) return 1'b0;
+      foreach (t.events[e]) if (t.events[e].kind == M_SNPSTASH) return 1'b0;
+      return 1'b1;
+    endfunction
+
     function void on_snoop(snp_flit_t s);
       txn_c t;
       msg_e kind;
@@ -1117,10 +1233,15 @@ module th_tb_seq_check
 
       // owner: the tracker's transaction on this line, or one that has not
       // started yet, or a flow of the slice itself
+      // A tracker freed and taken again on the same line sends its first
+      // snoop before any response names it, so the old record must also
+      // agree in QoS and still have room for the snoop.
       t = null;
       if (by_tracker.exists(k) && !by_tracker[k].closed && by_tracker[k].line == s.addr &&
           flow_allows(by_tracker[k].flow, kind) &&
-          (!by_tracker[k].done || (kind == M_SNPSTASH && by_tracker[k].flow == "WriteUniqueFullStash")))
+          (by_tracker[k].internal ? s.qos == 4'hF : by_tracker[k].req.qos == s.qos) &&
+          can_take(by_tracker[k], kind) &&
+          (!by_tracker[k].done || (kind == M_SNPSTASH && stash_owed(by_tracker[k]))))
         t = by_tracker[k];
       if (t == null) t = line_owner(s.addr, kind, s.qos, 1'b1);
       if (t == null) begin
@@ -1195,7 +1316,7 @@ module th_tb_seq_check
       // A requester reuses a TxnID once it has every response, while the
       // slice may still write the line down, so the old record stays open
       // for messages found by tracker, line or downstream TxnID.
-      t = new_txn(malformed(r) ? "ErrorResponder" : flow_of(r.opcode), r.addr[PA_W-1:LINE_OFFSET_W]);
+      t = new_txn(malformed(r) ? "ErrorResponder" : exclusive_flow(r), r.addr[PA_W-1:LINE_OFFSET_W]);
       t.requester = r.src_id;
       t.txn_id    = r.txn_id;
       t.req       = r;
@@ -1214,6 +1335,29 @@ module th_tb_seq_check
       end
       if (!r.allow_retry && r.pcrd_type != 1'b0) fail(t, "re-send with PCrdType set");
       record(t, M_REQ, 0);
+    endfunction
+
+    // A snoopable exclusive store passes or fails at its pass (4.11), and a
+    // failing one runs a flow of its own.
+    function string exclusive_flow(req_flit_t r);
+      if (r.excl && r.opcode == REQ_CLEAN_UNIQUE) return "ExclCleanUnique";
+      if (r.excl && r.opcode == REQ_MAKE_READ_UNIQUE) return "ExclUniqueRead";
+      return flow_of(r.opcode);
+    endfunction
+
+    // RespErr of a snoopable exclusive store: EXOK with the unique grant of a
+    // passing store, OK with the Comp I or shared grant of a failing one
+    function void check_exclusive_err(txn_c t, msg_e kind, resp_err_e err, int resp);
+      if (t.flow == "ExclCleanUnique" && kind == M_COMP) begin
+        if (resp == int'(RESP_UC) && err != RESP_ERR_EXOK) fail(t, "passing exclusive CleanUnique without EXOK");
+        if (resp == int'(RESP_I) && err != RESP_ERR_OK) fail(t, "failing exclusive CleanUnique without OK");
+      end
+      if (t.flow == "ExclUniqueRead" && kind == M_HDATA) begin
+        if (err == RESP_ERR_EXOK && !(resp inside {int'(RESP_UC), int'(RESP_UC_PD)}))
+          fail(t, "exclusive MakeReadUnique with EXOK and a shared grant");
+        if (resp == int'(RESP_SC) && err != RESP_ERR_OK)
+          fail(t, "failing exclusive MakeReadUnique without OK");
+      end
     endfunction
 
     function int key_of(txn_c t);
@@ -1304,6 +1448,7 @@ module th_tb_seq_check
       end else begin
         set_tracker(t, int'(f.dbid));
       end
+      check_exclusive_err(t, kind, f.resp_err, int'(f.resp));
       record(t, kind, int'(f.resp));
     endfunction
 
@@ -1338,6 +1483,7 @@ module th_tb_seq_check
       if (!is_atomic(t.req.opcode) && f.be != '1) fail(t, "CompData without every byte enabled");
       if (f.qos != t.req.qos) fail(t, "CompData QoS differs from the request");
       check_resp_err(t, f.resp_err, "CompData");
+      check_exclusive_err(t, M_HDATA, f.resp_err, int'(f.resp));
       set_tracker(t, int'(f.dbid));
       record(t, M_HDATA, int'(f.resp));
     endfunction
@@ -1572,9 +1718,14 @@ module th_tb_seq_check
       if (t == null) return;
       if (f.home_nid != HOME) fail(t, $sformatf("%s HomeNID %0d", f.opcode.name(), f.home_nid));
       if (is_subordinate(f.src_id)) begin
+        // by the request's own reads, as the entry may already be reused
         mem_op_c op;
-        op = by_mem.exists(int'(f.dbid)) ? by_mem[int'(f.dbid)] : null;
-        if (op == null || op.owner != t || !(op.kind inside {M_DSDMT, M_DSSEP})) begin
+        op = null;
+        foreach (t.ops[i])
+        if (t.ops[i].m == int'(f.dbid) && t.ops[i].kind inside {M_DSDMT, M_DSSEP} &&
+            t.ops[i].sub == f.src_id && !t.ops[i].got_data && op == null)
+          op = t.ops[i];
+        if (op == null) begin
           fail(t, $sformatf("subordinate data with DBID %0h, no DMT or Sep read", f.dbid));
           return;
         end
@@ -1652,6 +1803,7 @@ module th_tb_seq_check
       string list;
       string parts[$];
       now = 0;
+      trace_on = $value$plusargs("SEQ_TRACE_LINE=%h", trace_line);
       build_tables();
       if (table_errors != 0) $fatal(1, "seq: %0d errors in the sequence tables", table_errors);
       if ($value$plusargs("SEQ_REPORT_ONLY=%s", list)) begin
