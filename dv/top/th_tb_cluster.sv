@@ -51,6 +51,7 @@ module th_tb_cluster
   bit     check_do_not_goto_sd;
   bit     old_mix;
   int     non_snoop_pct;
+  int     race_pct;
 
   initial begin
     if (!$value$plusargs("CACHE_LINES=%d", cache_lines)) cache_lines = 16;
@@ -59,6 +60,7 @@ module th_tb_cluster
     if (!$value$plusargs("WU_COMP_ACK=%d", write_comp_ack)) write_comp_ack = 1'b0;
     if (!$value$plusargs("COMPLETION_BOUND=%d", completion_bound)) completion_bound = 20000;
     if (!$value$plusargs("NON_SNOOP_PCT=%d", non_snoop_pct)) non_snoop_pct = 12;
+    if (!$value$plusargs("CB_RACE_PCT=%d", race_pct)) race_pct = 0;
     if (max_outstanding > int'(MAX_TXN)) max_outstanding = MAX_TXN;
     check_do_not_goto_sd = !$test$plusargs("NO_DNGSD_CHECK");
     old_mix              = $test$plusargs("OLD_MIX");
@@ -105,13 +107,25 @@ module th_tb_cluster
       REQ_MAKE_UNIQUE: return FLOW_MAKE_UNIQUE;
       REQ_EVICT: return FLOW_EVICT;
       REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED: return FLOW_STASH;
-      REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID: return FLOW_CMO;
+      REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID, REQ_CLEAN_SHARED_PERSIST,
+      REQ_CLEAN_SHARED_PERSIST_SEP:
+      return FLOW_CMO;
       REQ_WRITE_NO_SNP_PTL, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_UNIQUE_FULL:
       return FLOW_WRITE;
       REQ_WRITE_BACK_PTL, REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL:
       return FLOW_COPY_BACK;
       REQ_WRITE_EVICT_OR_EVICT: return FLOW_WRITE_EVICT_OR_EVICT;
       REQ_WRITE_NO_SNP_ZERO, REQ_WRITE_UNIQUE_ZERO, REQ_WRITE_UNIQUE_FULL_STASH: return FLOW_WRITE;
+      REQ_WRITE_NO_SNP_FULL_CLEAN_SH, REQ_WRITE_NO_SNP_FULL_CLEAN_INV,
+      REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP, REQ_WRITE_NO_SNP_PTL_CLEAN_SH,
+      REQ_WRITE_NO_SNP_PTL_CLEAN_INV, REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP,
+      REQ_WRITE_UNIQUE_FULL_CLEAN_SH, REQ_WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP,
+      REQ_WRITE_UNIQUE_PTL_CLEAN_SH, REQ_WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP:
+      return FLOW_WRITE;
+      REQ_WRITE_BACK_FULL_CLEAN_SH, REQ_WRITE_BACK_FULL_CLEAN_INV,
+      REQ_WRITE_BACK_FULL_CLEAN_SH_PER_SEP, REQ_WRITE_CLEAN_FULL_CLEAN_SH,
+      REQ_WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP:
+      return FLOW_COPY_BACK;
       REQ_ATOMIC_STORE_ADD, REQ_ATOMIC_STORE_CLR, REQ_ATOMIC_STORE_EOR, REQ_ATOMIC_STORE_SET,
       REQ_ATOMIC_STORE_SMAX, REQ_ATOMIC_STORE_SMIN, REQ_ATOMIC_STORE_UMAX, REQ_ATOMIC_STORE_UMIN,
       REQ_ATOMIC_LOAD_ADD, REQ_ATOMIC_LOAD_CLR, REQ_ATOMIC_LOAD_EOR, REQ_ATOMIC_LOAD_SET,
@@ -129,6 +143,34 @@ module th_tb_cluster
       FLOW_ATOMIC:    return PHASE_OPERAND;
       default:        return PHASE_NONE;
     endcase
+  endfunction
+
+  // Completion that follows the write or Comp of a combined or persist
+  // request (sections 4.4 and 4.9)
+  typedef enum logic [1:0] {
+    CMO_NONE,
+    CMO_COMP_CMO,
+    CMO_PERSIST
+  } cmo_e;
+
+  function automatic cmo_e cmo_of(req_opcode_e op);
+    case (op)
+      REQ_WRITE_NO_SNP_FULL_CLEAN_SH, REQ_WRITE_NO_SNP_FULL_CLEAN_INV, REQ_WRITE_NO_SNP_PTL_CLEAN_SH,
+      REQ_WRITE_NO_SNP_PTL_CLEAN_INV, REQ_WRITE_UNIQUE_FULL_CLEAN_SH, REQ_WRITE_UNIQUE_PTL_CLEAN_SH,
+      REQ_WRITE_BACK_FULL_CLEAN_SH, REQ_WRITE_BACK_FULL_CLEAN_INV, REQ_WRITE_CLEAN_FULL_CLEAN_SH:
+      return CMO_COMP_CMO;
+      REQ_CLEAN_SHARED_PERSIST_SEP, REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP,
+      REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP, REQ_WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP,
+      REQ_WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP, REQ_WRITE_BACK_FULL_CLEAN_SH_PER_SEP,
+      REQ_WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP:
+      return CMO_PERSIST;
+      default: return CMO_NONE;
+    endcase
+  endfunction
+
+  function automatic logic write_clean_form(req_opcode_e op);
+    return op inside {REQ_WRITE_CLEAN_FULL, REQ_WRITE_CLEAN_FULL_CLEAN_SH,
+                      REQ_WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP};
   endfunction
 
   // Resp values allowed on the Comp that ends a dataless flow (sections
@@ -179,6 +221,9 @@ module th_tb_cluster
     bit          fill;
     bit          dwt;
     bit          error_answer;
+    bit          write_done;
+    bit          got_cmo;
+    bit          got_persist;
     txn_id_t     comp_dbid;
     longint      t_first;
     longint      t_comp;
@@ -240,6 +285,10 @@ module th_tb_cluster
   longint      local_hits;
   longint      commands_skipped;
   longint      partial_snoop_data;
+  longint      silent_evictions = 0;
+  longint      copy_back_races = 0;
+  longint      copy_backs_lost = 0;
+  longint      races_provoked = 0;
   longint      worst_latency;
   int          worst_latency_op;
   longint      op_done              [   cmd_kind_e];
@@ -459,6 +508,9 @@ module th_tb_cluster
     txn[c][idx].fill        = 1'b0;
     txn[c][idx].dwt         = 1'b0;
     txn[c][idx].error_answer = 1'b0;
+    txn[c][idx].write_done  = 1'b0;
+    txn[c][idx].got_cmo     = 1'b0;
+    txn[c][idx].got_persist = 1'b0;
     txn[c][idx].comp_dbid   = '0;
     txn[c][idx].wdata       = '0;
     txn[c][idx].wbe         = '1;
@@ -478,6 +530,19 @@ module th_tb_cluster
     opcode_sent[int'(req.opcode)]++;
     if (random_left > 0) random_left--;
     req_q[c].push_back(req);
+    if (race_pct > 0 && random_left > 0) provoke_copy_backs(c, txn[c][idx].addr);
+  endfunction
+
+  // Random stream only: other holders of the line start a copy-back at
+  // once, so that it races the snoop this request may cause. The copy-back
+  // reaches the slice before or after the request, depending on the mesh.
+  function automatic void provoke_copy_backs(int c, line_addr_t addr);
+    for (int other = 0; other < num_clusters; other++) begin
+      if (other == c || !state[other].exists(addr) || line_busy(other, addr)) continue;
+      if ($urandom_range(99, 0) >= race_pct) continue;
+      cmd_q[other].push_front(command(CMD_WRITE_EVICT_FULL, addr));
+      races_provoked++;
+    end
   endfunction
 
   function automatic void send_request(int c, int idx, cmd_kind_e kind, req_opcode_e opcode,
@@ -544,7 +609,10 @@ module th_tb_cluster
       fail(c, $sformatf("snoop with source %0d target %0d", f.src_id, f.tgt_id));
     if (f.ret_to_src) fail(c, "snoop with RetToSrc set");
 
-    copy_back = line_busy(c, addr) && txn[c][busy[c][addr]].flow == FLOW_COPY_BACK;
+    // A stash snoop is answered with SnpResp and the state kept (2.4), even
+    // with a copy-back in flight, so that the copy-back still carries the data.
+    copy_back = line_busy(c, addr) && txn[c][busy[c][addr]].flow == FLOW_COPY_BACK &&
+        !(f.opcode inside {SNP_STASH_UNIQUE, SNP_STASH_SHARED});
     forward   = f.opcode inside {SNP_SHARED_FWD, SNP_CLEAN_FWD, SNP_ONCE_FWD,
                                  SNP_NOT_SHARED_DIRTY_FWD, SNP_UNIQUE_FWD};
     if (!forward && !f.do_not_goto_sd && check_do_not_goto_sd)
@@ -561,6 +629,7 @@ module th_tb_cluster
     rsp_opcode = RSP_SNP_RESP;
 
     if (copy_back) begin
+      copy_back_races++;
       // A copy-back in flight answers as if the line were already gone. A
       // WriteBackPtl with only some bytes dirty passes just those bytes
       // where SnpRespDataPtl is allowed.
@@ -696,7 +765,8 @@ module th_tb_cluster
                            txn[c][idx].req.qos
                            ));
         if (cs_dirty(s)) home_takes_latest(addr);
-        if (txn[c][idx].req.opcode == REQ_WRITE_CLEAN_FULL && s != CS_I)
+        if (s == CS_I) copy_backs_lost++;
+        if (write_clean_form(txn[c][idx].req.opcode) && s != CS_I)
           set_line(c, addr, cs_unique(s) ? CS_UC : CS_SC, image[c][addr]);
         else if (s != CS_I) set_line(c, addr, CS_I, '0);
       end
@@ -750,13 +820,54 @@ module th_tb_cluster
   endfunction
 
   function automatic void try_finish_write(int c, int idx);
-    if (txn[c][idx].got_comp && txn[c][idx].data_sent) begin
+    if (txn[c][idx].got_comp && txn[c][idx].data_sent && !txn[c][idx].write_done) begin
       // no CompAck follows an error responder answer
       if (txn[c][idx].req.exp_comp_ack && !txn[c][idx].ack_sent && !txn[c][idx].error_answer)
         send_comp_ack(c, txn[c][idx].addr, txn[c][idx].comp_dbid, txn[c][idx].req.qos);
       if (txn[c][idx].flow != FLOW_RAW) requester_done(txn[c][idx].addr, 1'b0);
-      finish_txn(c, idx);
+      txn[c][idx].write_done = 1'b1;
     end
+    if (txn[c][idx].write_done && cmo_complete(c, idx)) finish_txn(c, idx);
+  endfunction
+
+  // The CompCMO and Persist of a combined request, or one CompPersist
+  function automatic logic cmo_complete(int c, int idx);
+    if (txn[c][idx].flow == FLOW_RAW) return 1'b1;
+    case (cmo_of(txn[c][idx].req.opcode))
+      CMO_COMP_CMO: return txn[c][idx].got_cmo;
+      CMO_PERSIST:  return txn[c][idx].got_cmo && txn[c][idx].got_persist;
+      default:      return 1'b1;
+    endcase
+  endfunction
+
+  // CompCMO, Persist and CompPersist to the requester (sections 4.4 and
+  // 4.9). CompCMO follows Comp, and Comp or CompCMO never follows Persist.
+  function automatic void handle_cmo_rsp(int c, int idx, rsp_flit_t f, longint sent);
+    cmo_e kind;
+    kind = cmo_of(txn[c][idx].req.opcode);
+    if (f.src_id != HOME) fail(c, $sformatf("response %0h not from the slice", f.opcode));
+    if (kind == CMO_NONE || (f.opcode != RSP_COMP_CMO && kind != CMO_PERSIST))
+      fail(c, $sformatf("response %0h for %s", f.opcode, txn[c][idx].req.opcode.name()));
+    if (f.resp != RESP_I) fail(c, $sformatf("response %0h with Resp %0d", f.opcode, f.resp));
+    if (txn[c][idx].req.opcode == REQ_CLEAN_SHARED_PERSIST_SEP) begin
+      // Comp takes the place of CompCMO
+      if (f.opcode == RSP_COMP_CMO) fail(c, "CompCMO for CleanSharedPersistSep");
+      if (f.opcode == RSP_PERSIST && !txn[c][idx].got_comp) fail(c, "Persist before Comp");
+      if (f.opcode == RSP_COMP_PERSIST && txn[c][idx].got_comp) fail(c, "CompPersist after Comp");
+      finish_dataless(c, idx, RESP_I, sent);
+      return;
+    end
+    if (!txn[c][idx].got_comp) fail(c, $sformatf("response %0h before Comp", f.opcode));
+    if (f.opcode != RSP_PERSIST) begin
+      if (txn[c][idx].got_cmo) fail(c, "second CompCMO");
+      txn[c][idx].got_cmo = 1'b1;
+    end
+    if (f.opcode != RSP_COMP_CMO) begin
+      if (txn[c][idx].got_persist) fail(c, "second Persist");
+      if (f.opcode == RSP_PERSIST && !txn[c][idx].got_cmo) fail(c, "Persist before CompCMO");
+      txn[c][idx].got_persist = 1'b1;
+    end
+    try_finish_write(c, idx);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -913,12 +1024,17 @@ module th_tb_cluster
               txn[c][idx].data_sent = 1'b1;
             try_finish_write(c, idx);
           end
-          FLOW_CLEAN_UNIQUE, FLOW_MAKE_UNIQUE, FLOW_EVICT, FLOW_STASH, FLOW_CMO,
-          FLOW_WRITE_EVICT_OR_EVICT:
+          FLOW_CMO:
+          if (txn[c][idx].req.opcode == REQ_CLEAN_SHARED_PERSIST_SEP) begin
+            if (f.resp != RESP_I) fail(c, $sformatf("Comp Resp %0d for CleanSharedPersistSep", f.resp));
+            txn[c][idx].got_comp = 1'b1;
+          end else finish_dataless(c, idx, f.resp, sent);
+          FLOW_CLEAN_UNIQUE, FLOW_MAKE_UNIQUE, FLOW_EVICT, FLOW_STASH, FLOW_WRITE_EVICT_OR_EVICT:
           finish_dataless(c, idx, f.resp, sent);
           default: fail(c, $sformatf("Comp for %s", txn[c][idx].req.opcode.name()));
         endcase
       end
+      RSP_COMP_CMO, RSP_PERSIST, RSP_COMP_PERSIST: handle_cmo_rsp(c, idx, f, sent);
       RSP_RESP_SEP_DATA: begin
         if (f.src_id != HOME) fail(c, "RespSepData not from the slice");
         if (flow != FLOW_RAW && (flow != FLOW_READ_ONCE || txn[c][idx].req.exp_comp_ack))
@@ -1052,6 +1168,7 @@ module th_tb_cluster
     if (!found) return 1'b0;
     if (!cs_dirty(state[c][victim]) && silent_evict) begin
       set_line(c, victim, CS_I, '0);
+      silent_evictions++;
       return 1'b1;
     end
     idx = free_txn(c);
@@ -1121,8 +1238,7 @@ module th_tb_cluster
       FLOW_COPY_BACK: begin
         if (s == CS_I) return ISSUE_SKIP;
         if (op == REQ_WRITE_EVICT_FULL && cs_dirty(s)) return ISSUE_SKIP;
-        if (op inside {REQ_WRITE_BACK_PTL, REQ_WRITE_CLEAN_FULL} && !cs_dirty(s))
-          return ISSUE_SKIP;
+        if ((op == REQ_WRITE_BACK_PTL || write_clean_form(op)) && !cs_dirty(s)) return ISSUE_SKIP;
         return ISSUE_SEND;
       end
       FLOW_WRITE_EVICT_OR_EVICT: return (s == CS_I || cs_dirty(s)) ? ISSUE_SKIP : ISSUE_SEND;
@@ -1249,6 +1365,7 @@ module th_tb_cluster
         if (!cs_valid(s)) return 1'b1;
         if (!cs_dirty(s) && cmd.kind == CMD_EVICT && silent_evict) begin
           set_line(c, cmd.addr, CS_I, '0);
+          silent_evictions++;
           return 1'b1;
         end
         if (!cs_dirty(s) && cmd.kind == CMD_WRITE_BACK_FULL) return 1'b1;
@@ -1379,7 +1496,9 @@ module th_tb_cluster
   endfunction
 
   function automatic logic non_snoop_opcode(req_opcode_e op);
-    return op inside {REQ_READ_NO_SNP, REQ_WRITE_NO_SNP_PTL, REQ_WRITE_NO_SNP_FULL};
+    return op inside {REQ_READ_NO_SNP, REQ_WRITE_NO_SNP_PTL, REQ_WRITE_NO_SNP_FULL,
+                      REQ_WRITE_NO_SNP_ZERO, [REQ_WRITE_NO_SNP_FULL_CLEAN_SH :
+                                              REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP]};
   endfunction
 
   // Size and offset of a request that allows less than a line
@@ -1426,6 +1545,13 @@ module th_tb_cluster
         roll -= mix_weight[int'(non_snoop)][i];
       end
       if (issue_rule(op, s) == ISSUE_SEND) break;
+    end
+    // half the evictions of clean lines are silent
+    if (op == REQ_EVICT && silent_evict && !cs_dirty(s) && $urandom_range(1, 0) == 1) begin
+      cmd      = '0;
+      cmd.kind = CMD_EVICT;
+      cmd.addr = addr;
+      return cmd;
     end
     cmd        = request_command(op, addr);
     cmd.qos    = (random_qos == 4'hF) ? qos_t'($urandom()) : random_qos;
@@ -1598,9 +1724,12 @@ module th_tb_cluster
       op = req_opcode_e'(i);
       if (opcode_sent[i] > 0) line = {line, $sformatf(" %s=%0d", op.name(), opcode_sent[i])};
     end
-    if (requests_sent > 0)
+    if (requests_sent > 0) begin
       $display("cluster requests by opcode:%s (skipped %0d, partial snoop data %0d)", line,
                commands_skipped, partial_snoop_data);
+      $display("cluster races: %0d silent evictions, %0d snoops met a copy-back, %0d copy-backs sent in I, %0d copy-backs provoked",
+               silent_evictions, copy_back_races, copy_backs_lost, races_provoked);
+    end
   end
 
   // ---------------------------------------------------------------------------
