@@ -395,10 +395,24 @@ package th_ref_pkg;
 
   // A requester completed on the line. dirty_grant is set when it received
   // the line as UD from the slice, which keeps the dirty data in a cluster.
+  // A write ordered since the snoop (a WriteUniquePtl merged over the
+  // snooped data) is already newer, so the candidate never replaces it.
   function automatic void requester_done(line_addr_t addr, logic dirty_grant);
     if (!home_candidate.exists(addr)) return;
-    if (!dirty_grant) home_version[addr] = home_candidate[addr];
+    if (!dirty_grant && ordered_after(addr, home_candidate[addr], home_version[addr]))
+      home_version[addr] = home_candidate[addr];
     home_candidate.delete(addr);
+  endfunction
+
+  // Whether version a comes after version b in the order of their line.
+  // Order times never decrease along a line, so only a tie needs the list.
+  function automatic logic ordered_after(line_addr_t addr, int a, int b);
+    if (versions[a].t_late != versions[b].t_late) return versions[a].t_late > versions[b].t_late;
+    for (int k = line_order[addr].size() - 1; k >= 0; k--) begin
+      if (line_order[addr][k] == a) return a != b;
+      if (line_order[addr][k] == b) return 1'b0;
+    end
+    return 1'b0;
   endfunction
 
   function automatic void note_dirty_dropped(line_addr_t addr);

@@ -312,6 +312,7 @@ module th_tb_checkers
   int          sf_random_checks = 0;
   int          sf_random_lines = 0;
   int          sf_random_excused = 0;
+  int          sf_random_busy = 0;
   longint      sf_next_check;
   int          sf_inval_flight [line_addr_t] [NUM_CLUSTERS];
   longint      sf_inval_sent   [line_addr_t] [NUM_CLUSTERS];
@@ -359,6 +360,7 @@ module th_tb_checkers
       end
     end
     sf_random_checks++;
+    if (tb_th_home.u_cluster.open_requests() > 0) sf_random_busy++;
   endfunction
 
   // Pending misses are settled by an invalidating snoop sent at or after the
@@ -435,8 +437,24 @@ module th_tb_checkers
 
   final begin
     if (sf_random_enabled)
-      $display("SF random-cycle check: %0d checks over %0d lines, %0d misses excused, %0d open",
-               sf_random_checks, sf_random_lines, sf_random_excused, sf_pending.size());
+      $display("SF random-cycle check: %0d checks (%0d with requests open) over %0d lines, %0d misses excused, %0d open",
+               sf_random_checks, sf_random_busy, sf_random_lines, sf_random_excused,
+               sf_pending.size());
+  end
+
+  // At the end of a test, a random-cycle check that never ran under traffic
+  // fails, and so does a run with +EXPECT_RACES that drew no silent
+  // eviction or no snoop meeting a copy-back.
+  initial begin
+    @(tb_th_home.finish_start);
+    if (sf_random_enabled && sf_random_busy == 0)
+      $fatal(1, "SF random-cycle check: no check ran while requests were open");
+    if ($test$plusargs("EXPECT_RACES") &&
+        (tb_th_home.u_cluster.silent_evictions == 0 || tb_th_home.u_cluster.copy_back_races == 0 ||
+         tb_th_home.u_cluster.copy_backs_lost == 0))
+      $fatal(1, "races not reached: %0d silent evictions, %0d snoops met a copy-back, %0d copy-backs in I",
+             tb_th_home.u_cluster.silent_evictions, tb_th_home.u_cluster.copy_back_races,
+             tb_th_home.u_cluster.copy_backs_lost);
   end
 
   // ---------------------------------------------------------------------------
