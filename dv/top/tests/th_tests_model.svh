@@ -757,8 +757,24 @@
     line_addr_t addr;
     cstate_e    s;
     int         roll;
+    logic       held;
     if (u_cluster.cmd_q[c].size() != 0 || u_cluster.active_txns[c] >= 4) return;
-    addr = copy_back_pool[$urandom_range(copy_back_pool.size() - 1, 0)];
+    // Up to four draws, keeping the first line held dirty, else the first
+    // held at all, so that held lines are stored to and written back before
+    // other clusters snoop them away.
+    held = 1'b0;
+    for (int draw = 0; draw < 4; draw++) begin
+      line_addr_t drawn;
+      drawn = copy_back_pool[$urandom_range(copy_back_pool.size() - 1, 0)];
+      if (cs_dirty(u_cluster.peek_state(c, drawn))) begin
+        addr = drawn;
+        break;
+      end
+      if (draw == 0 || (!held && u_cluster.peek_state(c, drawn) != CS_I)) begin
+        addr = drawn;
+        held = u_cluster.peek_state(c, drawn) != CS_I;
+      end
+    end
     if (u_cluster.line_busy(c, addr)) return;
     s    = u_cluster.peek_state(c, addr);
     roll = $urandom_range(99, 0);
@@ -805,9 +821,11 @@
     wait_quiet(100000);
     u_check.check_sf_superset();
     u_check.check_memory_image();
-    $display("%s: %0d random-cycle SF checks, %0d excused, WriteCleanFull %0d WriteEvictOrEvict %0d",
+    $display("%s: %0d random-cycle SF checks, %0d excused, WriteBackFull %0d WriteCleanFull %0d WriteEvictFull %0d WriteEvictOrEvict %0d",
              test_name, u_check.sf_random_checks, u_check.sf_random_excused,
+             u_cluster.opcode_sent[int'(REQ_WRITE_BACK_FULL)],
              u_cluster.opcode_sent[int'(REQ_WRITE_CLEAN_FULL)],
+             u_cluster.opcode_sent[int'(REQ_WRITE_EVICT_FULL)],
              u_cluster.opcode_sent[int'(REQ_WRITE_EVICT_OR_EVICT)]);
     if (u_check.sf_random_checks == 0) case_fail("no random-cycle SF check ran");
     if (u_cluster.opcode_sent[int'(REQ_WRITE_CLEAN_FULL)] == 0 ||
@@ -851,7 +869,8 @@
       if (u_cluster.send_raw(round + 4, r, poison_bytes, '1) < 0) case_fail("no free TxnID");
       r.opcode = REQ_ATOMIC_STORE_ADD;
       r.size   = SIZE_8;
-      if (u_cluster.send_raw(round + 8, r, poison_bytes, '1) < 0) case_fail("no free TxnID");
+      if (u_cluster.send_raw(round + 8, r, poison_bytes, line_be_t'(8'hFF)) < 0)
+        case_fail("no free TxnID");
       wait_quiet(20000);
 
       for (int i = answers; i < u_cluster.raw_answers.size(); i++)
