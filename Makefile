@@ -8,7 +8,7 @@ FULL_TOP    := th_home
 REDUCED_TOP := th_home_reduced
 export TMPDIR := /tmp
 
-.PHONY: ci lint lint-verilator lint-slang test elab elab-full elab-reduced mutants mutants-all acceptance perf model synth clean
+.PHONY: ci lint lint-verilator lint-slang test elab elab-full elab-reduced mutants mutants-all acceptance perf perf-report model synth clean
 
 # Lint, elaboration and the test lists share the machine; mutants follow so
 # that their builds do not compete with the test builds.
@@ -57,21 +57,50 @@ acceptance:
 # Performance report: the specification's workloads on the full build (outside CI)
 # -----------------------------------------------------------------------------
 
-PERF_DIR := $(CURDIR)/$(BUILD)/perf
+PERF_DIR  := $(CURDIR)/$(BUILD)/perf
+PERF_JOBS ?= 2
+PERF_LIST := grep -v '^\s*\(\#\|$$\)' dv/tests/cases/perf_tests.txt
+PERF_ROW  := '%-18s %-5s | %-52s | %-26s | %-36s | %s\n'
 
+# Each workload prints PLAN rows when it starts and PERF rows when it has
+# measured. A run without PASS shows its PLAN rows as failed, never a figure.
 perf:
 	BUILD_DIR=$(PERF_DIR) dv/run_tests.sh --build-top full
 	test -x $(PERF_DIR)/top_full/sim
-	rm -f $(PERF_DIR)/failed
-	grep -v '^\s*\(#\|$$\)' dv/tests/cases/perf_tests.txt | while read -r name seed args; do \
-	  $(PERF_DIR)/top_full/sim +verilator+rand+reset+2 +verilator+seed+$$seed +TEST=$$name $$args \
-	    >$(PERF_DIR)/$$name.log 2>&1; \
-	  grep -q '^PASS' $(PERF_DIR)/$$name.log || \
-	    echo "FAIL $$name (see $(PERF_DIR)/$$name.log)" | tee -a $(PERF_DIR)/failed; \
+	rm -f $(PERF_DIR)/*.log
+	$(PERF_LIST) | xargs -P $(PERF_JOBS) -L 1 sh -c 'name=$$0 seed=$$1; shift; \
+	  timeout 7200 $(PERF_DIR)/top_full/sim +verilator+rand+reset+2 +verilator+seed+$$seed \
+	  +TEST=$$name "$$@" >$(PERF_DIR)/$$name.log 2>&1; exit 0'
+	$(MAKE) --no-print-directory perf-report
+
+perf-report:
+	@printf $(PERF_ROW) Workload Seed Figure Target Measured Result
+	@$(PERF_LIST) | while read -r name seed args; do \
+	  log=$(PERF_DIR)/$$name.log; \
+	  if ! grep -q '^PLAN' $$log 2>/dev/null; then \
+	    printf $(PERF_ROW) $$name $$seed - - "not run" FAIL; \
+	  elif grep -q '^PASS' $$log; then \
+	    sed -n 's/^PERF //p' $$log | \
+	      awk -F'|' -v f=$(PERF_ROW) -v n=$$name -v s=$$seed '{printf f, n, s, $$1, $$2, $$3, $$4}'; \
+	  else \
+	    sed -n 's/^PLAN //p' $$log | \
+	      awk -F'|' -v f=$(PERF_ROW) -v n=$$name -v s=$$seed '{printf f, n, s, $$1, $$2, "failed", "FAIL"}'; \
+	  fi; \
 	done
-	@printf '%-44s | %-22s | %-24s | %s\n' Figure Target Measured Result
-	@grep -h '^PERF' $(PERF_DIR)/*.log | sed 's/^PERF //'
-	test ! -e $(PERF_DIR)/failed
+	@echo
+	@echo "Lines per cycle count the read data that the 32 clusters receive (from the slice, by DMT"
+	@echo "or by DCT) and the write data that they send (to the slice or by DWT), over a window of"
+	@echo "20,000 cycles after warm-up. Lines at the slice ports are counted as in section 9.2 of"
+	@echo "the interface specification. Retry waits run from the first RetryAck on tx_rsp to the"
+	@echo "re-sent request on rx_req. Logs are in $(PERF_DIR)."
+	@echo
+	@echo "Slice probes over the window (passing runs only):"
+	@$(PERF_LIST) | while read -r name seed args; do \
+	  grep -q '^PASS' $(PERF_DIR)/$$name.log 2>/dev/null && sed -n 's/^PROBE //p' $(PERF_DIR)/$$name.log; \
+	done; true
+	@! $(PERF_LIST) | while read -r name seed args; do \
+	  grep -q '^PASS' $(PERF_DIR)/$$name.log 2>/dev/null || echo $$name; \
+	done | grep .
 
 # -----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net
