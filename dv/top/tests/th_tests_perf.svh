@@ -152,6 +152,8 @@
   longint probe_mem_max;
   longint probe_mem_stall;
   longint probe_data_queue;
+  longint probe_data_reads;
+  longint probe_data_writes;
   longint probe_slc_write_wait;
   longint probe_dat_wait;
   longint probe_rsp_wait;
@@ -182,6 +184,8 @@
     probe_mem_max        = 0;
     probe_mem_stall      = 0;
     probe_data_queue     = 0;
+    probe_data_reads     = 0;
+    probe_data_writes    = 0;
     probe_slc_write_wait = 0;
     probe_dat_wait       = 0;
     probe_rsp_wait       = 0;
@@ -226,6 +230,8 @@
       if (u_dut.cnt_slc_miss) probe_slc_miss++;
       if (u_dut.mem_cmd_valid && !u_dut.mem_cmd_ready) probe_mem_stall++;
       probe_data_queue += longint'(u_dut.u_slc.u_data.count_r);
+      if (u_dut.u_slc.u_data.read_issue) probe_data_reads++;
+      if (u_dut.u_slc.u_data.write_issue) probe_data_writes++;
       if (u_dut.slc_sched_data_valid && !u_dut.trk_sched_data_ready) probe_slc_write_wait++;
       if (u_dut.trk_dat_valid && !u_dut.trk_dat_ready) probe_dat_wait++;
       if (u_dut.trk_rsp_valid && !u_dut.trk_rsp_ready) probe_rsp_wait++;
@@ -280,6 +286,9 @@
     probe_line(workload, "Downstream command held", probe_share(probe_mem_stall));
     probe_line(workload, "SLC data queue depth, mean",
                $sformatf("%.2f", real'(probe_data_queue) / real'(PERF_WINDOW)));
+    probe_line(workload, "SLC data reads and writes issued",
+               $sformatf("%.3f and %.3f per cycle", real'(probe_data_reads) / real'(PERF_WINDOW),
+                         real'(probe_data_writes) / real'(PERF_WINDOW)));
     probe_line(workload, "SLC write command held", probe_share(probe_slc_write_wait));
     probe_line(workload, "Tracker data flit held for tx_dat", probe_share(probe_dat_wait));
     probe_line(workload, "Tracker response held for tx_rsp", probe_share(probe_rsp_wait));
