@@ -64,9 +64,14 @@ PERF_ROW  := '%-18s %-5s | %-52s | %-26s | %-36s | %s\n'
 
 # Each workload prints PLAN rows when it starts and PERF rows when it has
 # measured. A run without PASS shows its PLAN rows as failed, never a figure.
-perf:
+PERF_SOURCES := rtl/th_home.f dv/tb_top.f $(shell cat rtl/th_home.f dv/tb_top.f | grep -v '^+') \
+                $(wildcard dv/top/tests/*.svh)
+
+$(PERF_DIR)/top_full/sim: $(PERF_SOURCES)
 	BUILD_DIR=$(PERF_DIR) dv/run_tests.sh --build-top full
-	test -x $(PERF_DIR)/top_full/sim
+	test -x $@ && touch $@
+
+perf: $(PERF_DIR)/top_full/sim
 	rm -f $(PERF_DIR)/*.log
 	$(PERF_LIST) | xargs -P $(PERF_JOBS) -L 1 sh -c 'name=$$0 seed=$$1; shift; \
 	  timeout 7200 $(PERF_DIR)/top_full/sim +verilator+rand+reset+2 +verilator+seed+$$seed \
@@ -81,7 +86,8 @@ perf-report:
 	    printf $(PERF_ROW) $$name $$seed - - "not run" FAIL; \
 	  elif grep -q '^PASS' $$log; then \
 	    sed -n 's/^PERF //p' $$log | \
-	      awk -F'|' -v f=$(PERF_ROW) -v n=$$name -v s=$$seed '{printf f, n, s, $$1, $$2, $$3, $$4}'; \
+	      awk -F'|' -v f=$(PERF_ROW) -v n=$$name -v s=$$seed \
+	        '{gsub(/^ +| +$$/, "", $$4); printf f, n, s, $$1, $$2, $$3, $$4}'; \
 	  else \
 	    sed -n 's/^PLAN //p' $$log | \
 	      awk -F'|' -v f=$(PERF_ROW) -v n=$$name -v s=$$seed '{printf f, n, s, $$1, $$2, "failed", "FAIL"}'; \
