@@ -393,7 +393,134 @@ random_wide  17       100,553   437,026  216        5,053 cycles     PASS
 The hot set is four lines and the wide set 550, so the final image covers few
 SLC lines (4 and 75). The full build has not run the acceptance counts.
 
-7. Not Yet Covered
+7. Performance Report
+=====================
+
+``make perf`` builds the full testbench and runs the workloads of section 9.3
+of the interface specification, listed with their seeds in
+``dv/tests/cases/perf_tests.txt``, two at a time. It then prints one table
+row per figure with its target, the measured value and the result. Each
+workload names its rows when it starts and prints its figures only at the
+end. A run that did not print ``PASS`` shows every one of its rows as
+failed, and a run that never started shows as not run, so a number in the
+table always comes from a run that passed every check. ``make perf-report``
+prints the table again from the logs in ``build/perf``.
+
+Lines per cycle are counted at the requesters, which is what the 50/50
+target is about. A line is a read data flit that a cluster receives (from
+the slice, from a subordinate by DMT or Sep, or from a peer by DCT) or a write
+data flit that a cluster sends (to the slice, or to a subordinate by DWT),
+over a window of 20,000 cycles after a warm-up of 2,000. The count of
+section 9.2 at the slice ports, which DMT and DWT data bypass, is printed
+beside it. On the SLC-resident hot set the two counts agree, because every
+read hits the SLC and every write goes into its dirty SLC copy. A retry wait
+runs from the first RetryAck of a request on tx_rsp to its re-send with
+AllowRetry clear on rx_req, which the slice always accepts. A class that was
+never retried is reported as not shown rather than as a wait of zero.
+
+The workloads follow section 9.3, with the points given in the following
+table.
+
+==================  ===========================================================
+Workload            As run
+==================  ===========================================================
+perf_mix            Hot set warmed with ReadUnique, a store and WriteBackFull
+                    per line, so every line is dirty in the SLC. The mix is
+                    then ReadOnce (ExpCompAck 0) and WriteUniqueFull (Order 0,
+                    ExpCompAck 0), QoS class 0
+perf_mem_bound      The same mix over 2^24 lines from line 0
+perf_retry_wide     The wide-set mix, atomics included (the four kinds drawn
+                    alike, each with one of its eight operations).
+                    ``+SEQ_REPORT_ONLY=OnceRead``, because the sequence
+                    checker closes a ReadNoSnpSep at the subordinate's
+                    ReadReceipt, which can reach the slice before the
+                    DataSepResp reaches the requester
+perf_retry_hot      The wide-set mix over the 16,384 hot lines, started cold.
+                    Warmed as for perf_mix (``+HOT_WARM``), the set is served
+                    by the SLC, trackers are held about 20 cycles and the pool
+                    never runs out (seed 63: no RetryAck, 17.9 trackers busy),
+                    so no retry would be measured.
+                    ``+SEQ_REPORT_ONLY=OnceRead,CleanShared``, for the
+                    checker fault above and for the CleanShared Comp that
+                    reaches the requester before the dirty data reaches the
+                    subordinate
+perf_retry_convoy   Each cluster keeps one request to line 0x20000000 open
+                    and fills its other slots from the wide-set mix. A
+                    cluster whose copy already serves the drawn request
+                    sends nothing for the line until it loses its copy
+perf_mem_hit        Clusters 24 to 31 read 512 SLC-resident lines while 0 to
+                    23 run the memory-bound mix
+perf_copy_back      ReadUnique and a store over four times the SLC, so that
+                    cluster evictions write back and evict dirty SLC lines
+==================  ===========================================================
+
+Every run uses the subordinate latency of section 9.2 for reads and writes
+(``+SUB_WRITE_LATENCY``), 32 clusters with at most 8 requests open and one per
+line, and no credit stalls. DWT is left enabled in every run. The mesh model
+delivers a flit to the slice one cycle after it is sent rather than two to
+four, which shortens the measured retry waits by up to three cycles and does
+not change the throughput, because requests queue in the mesh in every
+saturated run.
+
+The report was run once with ``make perf``. Its figures are given in the
+following table, where a wait is the longest over every retried request of
+the class in the run.
+
+==================  ====  ================================  =================  ==========  ==========
+Workload            Seed  Figure                            Target             Measured    Result
+==================  ====  ================================  =================  ==========  ==========
+perf_mix            61    50/50 mix, lines per cycle        at least 0.85      0.834       miss
+perf_retry_hot      63    Longest retry wait, classes 0     1,500 and 200      143, 147,   met for
+                          to 2 and class 3                  cycles             147, none   0 to 2
+perf_retry_wide     64    Longest retry wait, classes 0     1,500 and 200      160, 147,   met for
+                          to 2 and class 3                  cycles             151, none   0 to 2
+perf_retry_convoy   65    Longest retry wait, classes 0     1,500 and 200      874, 240,   met for
+                          to 2 and class 3                  cycles             195, none   0 to 2
+perf_mem_hit        66    SLC hit not retried, longest      at most 160        30 (47      met
+                                                            cycles             hits)
+perf_mem_bound      62    50/50 mix, lines per cycle        none (bound 0.71)  0.296       none
+perf_copy_back      67    Copy-back data flits per cycle    none               0.283       none
+==================  ====  ================================  =================  ==========  ==========
+
+No class-3 request was retried in any run, so the 200-cycle target is not
+shown. The retries per class were 870, 664 and 508 on the hot set, 1,026, 757
+and 557 on the wide set and 3,097, 2,229 and 1,609 in the convoy. In
+perf_mem_hit only 47 hits of the reading clusters were not retried, and the
+1,771 retried hits waited up to 728 cycles, for the reason given at the end
+of this section.
+
+The 50/50 mix on the hot set is limited by the rate at which the main
+pipeline launches requests, not by trackers, retries, memory or link
+credits. In the run of ``perf_mix`` (seed 61) requests wait in the mesh for
+an rx_req credit in every cycle of the window, no RetryAck is sent, 13.6 of
+128 trackers are busy on average and no downstream entry is used. P0
+launches 0.834 requests per cycle, and the request in the ingress stage is
+held in 16.6% of cycles. In 10.1% of cycles th_slc_data holds it, because
+its command queue has no room for the passes in flight, and in 6.3% a full
+tag write buffer in the bank that the P3 pass is writing holds it.
+
+The data queue fills because a WriteUniqueFull into its dirty SLC copy reads
+the SLC line before writing it, so the data banks issue 0.834 reads and
+0.417 writes per cycle, and they issue at most one read per cycle. A scratch
+copy with a 16-entry queue reached only 0.847 lines per cycle with the queue
+almost full. A scratch copy that skips the read for a full-line write that
+sends no snoops reached 0.909 lines per cycle, with the queue 0.35 deep and
+every check passing. The tag write buffer holds one row per bank and drains
+only in a cycle its bank is not read. Two commits in a row to one bank
+followed by a launch into that bank, about one launch in 16, therefore lose
+a cycle. Skipping the read and a second write buffer row per bank together
+remove both holds.
+
+The memory-bound mix is held far below its Little's-law bound by retries.
+Once a retry of class 0 waits, th_ingress retries every new request of that
+class until no retry waits. Grants and RetryAcks share one response
+register, so a retry is still waiting when the next request arrives and the
+state does not end. In the run of ``perf_mem_bound`` (seed 62) every new
+request is retried once (0.296 RetryAck and 0.296 accepted requests per
+cycle) while only 33.1 of 128 trackers and 31.0 of 64 downstream entries are
+busy.
+
+8. Not Yet Covered
 ==================
 
 The following are not covered by a test yet:
@@ -406,8 +533,8 @@ The following are not covered by a test yet:
 * Double-bit flips, the stuck tag bit of finding R7, and subordinate DERR on
   an allocating fill and on a DMT read. The cluster model fails on poisoned
   CompData, so double-bit data tests need it to expect poison first.
-* The retry-wait report per QoS class on the wide set, the hot set and the
-  single-line convoy, and the 50/50 throughput and memory-bound figures.
+* A class-3 retry in any workload of section 9.3, so the 200-cycle target is
+  not shown (section 7).
 * Write Zero, atomics, exclusives, CMOs, persistence and stash at the top
   level.
 * The counterexample cases of the protocol model.
