@@ -62,8 +62,6 @@ PERF_JOBS ?= 2
 PERF_LIST := grep -v '^\s*\(\#\|$$\)' dv/tests/cases/perf_tests.txt
 PERF_ROW  := '%-18s %-5s | %-52s | %-26s | %-36s | %s\n'
 
-# Each workload prints PLAN rows when it starts and PERF rows when it has
-# measured. A run without PASS shows its PLAN rows as failed, never a figure.
 PERF_SOURCES := rtl/th_home.f dv/tb_top.f $(shell cat rtl/th_home.f dv/tb_top.f | grep -v '^+') \
                 $(wildcard dv/top/tests/*.svh)
 
@@ -71,6 +69,8 @@ $(PERF_DIR)/top_full/sim: $(PERF_SOURCES)
 	BUILD_DIR=$(PERF_DIR) dv/run_tests.sh --build-top full
 	test -x $@ && touch $@
 
+# Each workload prints PLAN rows when it starts and PERF rows when it has
+# measured. A run without PASS shows its PLAN rows as failed, never a figure.
 perf: $(PERF_DIR)/top_full/sim
 	rm -f $(PERF_DIR)/*.log
 	$(PERF_LIST) | xargs -P $(PERF_JOBS) -L 1 sh -c 'name=$$0 seed=$$1; shift; \
@@ -94,8 +94,8 @@ perf-report:
 	  fi; \
 	done
 	@echo
-	@echo "Lines per cycle count the read data that the 32 clusters receive (from the slice, by DMT"
-	@echo "or by DCT) and the write data that they send (to the slice or by DWT), over a window of"
+	@echo "Lines per cycle count the read data that the 32 clusters receive (from the slice, by DMT,"
+	@echo "Sep or DCT) and the write data that they send (to the slice or by DWT), over a window of"
 	@echo "20,000 cycles after warm-up. Lines at the slice ports are counted as in section 9.2 of"
 	@echo "the interface specification. Retry waits run from the first RetryAck on tx_rsp to the"
 	@echo "re-sent request on rx_req. Logs are in $(PERF_DIR)."
