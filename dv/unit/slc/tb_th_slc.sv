@@ -23,6 +23,9 @@ module tb_th_slc;
   localparam int unsigned ERR_QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_TAG_PASSES = 6;
   localparam int unsigned QUEUE_READS = 8;
+  localparam int unsigned PRESS_WAYS = 2;
+  localparam int unsigned PRESS_CYCLES = 6000;
+  localparam int unsigned PRESS_MIN_BLOCKS = 200;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
 
   typedef logic [TAG_W-1:0] tag_t;
@@ -360,6 +363,10 @@ module tb_th_slc;
   logic        tag_traffic;
   logic        data_traffic;
   logic        read_stream;
+  logic        queue_press;
+  logic        press_read_back;
+  set_t        press_set;
+  int          press_way;
   int unsigned stream_reads;
   int unsigned fill_next;
 
@@ -386,6 +393,7 @@ module tb_th_slc;
   int unsigned stored_poison = 0;
   int unsigned pair_issues = 0;
   int unsigned data_blocks = 0;
+  int unsigned press_blocks = 0;
 
   logic        dbuf_pending;
   trk_idx_t    dbuf_pending_trk;
@@ -563,6 +571,9 @@ module tb_th_slc;
       sfv_dirty_sets++;
     end
     if ($urandom_range(9) == 0) pass.commit = 1'b0;
+
+    // No tag writes under queue pressure, so no bank block stops a launch
+    if (queue_press) pass.commit = 1'b0;
   endtask
 
   // Model update for the row that the pass in P3 commits at the next edge
@@ -782,6 +793,7 @@ module tb_th_slc;
       $fatal(1, "tb_th_slc: bank block %b, model %b", p0_bank_block, exp_block);
     if (sched_data_ready !== !p0_data_block)
       $fatal(1, "tb_th_slc: scheduler ready and data block disagree");
+    if (queue_press && p0_data_block && stage1.valid && stage2.valid) press_blocks++;
 
     // P3
     if (p3_sfv_hit !== (stage3.valid && stage3.exp_sfv_hit) ||
@@ -816,8 +828,8 @@ module tb_th_slc;
     p3_data_cmd      = slc_data_cmd_t'({$urandom(), $urandom()});
     sched_data_valid = 1'b0;
     sched_data_cmd   = slc_data_cmd_t'({$urandom(), $urandom()});
-    if (data_traffic && stage3.valid && $urandom_range(1) == 0) begin
-      p3_data_way = $urandom_range(SLC_WAYS - 1);
+    if (stage3.valid && (queue_press || (data_traffic && $urandom_range(1) == 0))) begin
+      p3_data_way = queue_press ? $urandom_range(PRESS_WAYS - 1) : $urandom_range(SLC_WAYS - 1);
       if (make_command(cmd, 1'b0, 1'b0, set, p3_data_way, 1'b1,
                        line_of(p3_tags[p3_data_way], set))) begin
         p3_data_valid = 1'b1;
@@ -843,6 +855,25 @@ module tb_th_slc;
         stream_reads--;
       end else if (!sched_data_ready) begin
         $fatal(1, "tb_th_slc: read stream stalled by the queue");
+      end
+    end else if (queue_press) begin
+      // write a line, then read it straight back
+      if (!sched_data_ready) begin
+        data_blocks++;
+      end else if (press_read_back) begin
+        if (make_command(cmd, 1'b0, 1'b1, press_set, press_way)) begin
+          sched_data_valid = 1'b1;
+          sched_data_cmd   = cmd;
+          press_read_back  = 1'b0;
+        end
+      end else begin
+        press_set = data_set($urandom_range(DATA_SETS - 1));
+        press_way = $urandom_range(PRESS_WAYS - 1);
+        if (make_command(cmd, 1'b1, 1'b0, press_set, press_way)) begin
+          sched_data_valid = 1'b1;
+          sched_data_cmd   = cmd;
+          press_read_back  = 1'b1;
+        end
       end
     end else if (data_traffic && $urandom_range(2) != 0) begin
       set = data_set($urandom_range(DATA_SETS - 1));
@@ -893,7 +924,8 @@ module tb_th_slc;
     p0_addr          = line_addr_t'({$urandom(), $urandom()});
     if (allow_launch && tag_traffic && !p0_data_block) begin
       addr = line_of(tag_t'($urandom_range(POOL_TAGS - 1) * 977 + 3),
-                     pool_set[$urandom_range(POOL_SETS-1)]);
+                     queue_press ? data_set($urandom_range(DATA_SETS - 1)) :
+                                   pool_set[$urandom_range(POOL_SETS-1)]);
       if (!set_busy(addr[SET_W-1:0]) && !p0_bank_block[addr[1:0]]) begin
         launch.valid = 1'b1;
         launch.addr  = addr;
@@ -1437,6 +1469,10 @@ module tb_th_slc;
     tag_traffic      = 1'b0;
     data_traffic     = 1'b0;
     read_stream      = 1'b0;
+    queue_press      = 1'b0;
+    press_read_back  = 1'b0;
+    press_set        = '0;
+    press_way        = 0;
     stream_reads     = 0;
     fill_next        = DATA_SETS * SLC_WAYS;
     clear_models();
@@ -1497,6 +1533,20 @@ module tb_th_slc;
     end
     drain_all();
     compare_errors("data phase");
+
+    // Data queue held full with passes in flight
+    tag_traffic  = 1'b1;
+    data_traffic = 1'b0;
+    queue_press  = 1'b1;
+    for (int i = 0; i < PRESS_CYCLES; i++) step(1'b1);
+    queue_press     = 1'b0;
+    press_read_back = 1'b0;
+    drain_all();
+    compare_errors("queue press");
+    if (press_blocks < PRESS_MIN_BLOCKS)
+      $fatal(1, "tb_th_slc: data block with two passes in flight in %0d cycles", press_blocks);
+    $display("tb_th_slc: queue press: data block with two passes in flight in %0d cycles",
+             press_blocks);
 
     // Read stream, one read per cycle across the banks, no tag traffic
     tag_traffic  = 1'b0;
