@@ -397,6 +397,8 @@ ps_race_write_unique        of the same line
 ps_random                   Random plain writes, combined writes and persist    reduced   222 to 224
                             CMOs on both regions and DDR, with the
                             unpersisted data dropped in mid-traffic
+ps_drop_unpersisted         A write to a persistent region that was never       reduced   252
+                            persisted is lost at the drop, a DDR line is kept
 cw_<write>_<cmo>            One test per combined write-plus-CMO form           reduced   225 to 239
 al_<class>                  Each allocation class off and on: allocation, a     reduced   240 to 247
                             hit afterwards and no write down of a dirty way
@@ -463,7 +465,6 @@ The following are not covered by a test yet:
   single-line convoy, and the 50/50 throughput and memory-bound figures.
 * Persistence, combined writes and the READ, READ_ONCE, WRITE, STASH and
   CMO allocation classes run only as failing feature tests, because the
-  cluster model does not issue persist CMOs and combined writes and the
   flows are not built.
 * The counterexample cases of the protocol model.
 * Flow tests of the persistent CMOs (CleanSharedPersist and
