@@ -148,19 +148,33 @@ README's known issues.
 ====  =====================================  ====================================
 ID    Test or run                            Result
 ====  =====================================  ====================================
-R1    bi_conflict (reduced, SF superset      Passes
-      check on)
+R1    bi_conflict (reduced, SF superset      Pass. copy_back_conflicts checks the
+      check on), copy_back_conflicts         SF superset at random cycles under
+                                             every copy-back kind in three full
+                                             SF sets and one full SLC set
 R2    at_r2_order, at_sd_sharers             Pass, with both arrival orders of
                                              snoop data and operand reached
-R3    rs_owner_evicted, wb_race              Pass
+R3    rs_owner_evicted, wb_race, random_hot  Pass. The random runs drew silent
+      60 and random_wide 61 (silent          evictions, snoops meeting a
+      evictions, copy-backs started to race  copy-back and copy-backs sent in I
+      snoops)                                (``+EXPECT_RACES``)
 R4    wu_slc                                 Passes
+R5    None                                   No top-level test yet. The
+                                             subordinate model injects DERR,
+                                             but no test does so on an
+                                             allocating fill
 R6    reset_maint                            The request on the first credit and
                                              the APB access pass. The
                                              maintenance command fails because
                                              maintenance is not built (listed)
+R7    None                                   No top-level test yet. The
+                                             checkers flip tag bits once, and
+                                             no test holds one stuck
 R8    perf_mem_hit (``make perf``            Longest hit that was not retried
       workload, run once by hand)            35 cycles, bound 160, on the RTL
                                              before the line buffer change
+R9    None                                   No top-level test yet. No test
+                                             injects DERR on a DMT read
 R10   nonclust                               Passes
 R11   perf_copy_back (``make perf``          0.286 lines per cycle, on the RTL
       workload, run once by hand)            before the line buffer change
@@ -171,7 +185,8 @@ R13   ``make synth``                         Reduced build 627,860 cells and
 R14   retry                                  Passes with every RetryAck matched
                                              by one PCrdGrant. The per-class
                                              workloads are not measured yet
-R15   r15_bi_wb_inflight                     See ``top_tests.txt``
+R15   r15_bi_wb_inflight                     Passes, the miss arrives during the
+                                             write-back in 6 of 6 rounds
 R16   r16_copy_back_state_i                  Passes
 R17   r17_txn_reuse                          Passes
 R18   r18_chain_full_set                     Passes

@@ -69,6 +69,13 @@ Completion             Every request completes within 20,000 cycles
                        (``+COMPLETION_BOUND``)
 SF superset            ``+SF_CHECK``: every held line has a valid SF entry
                        listing each holder
+SF at random cycles    ``+SF_RANDOM_CHECK``: every 40 to 400 cycles, under
+                       traffic, each holder of each line is listed, or is
+                       excused as below. A test fails if no such check ran
+                       while requests were open
+Races drawn            ``+EXPECT_RACES``: the run drew at least one silent
+                       eviction, one snoop meeting a copy-back and one
+                       copy-back sent in I
 Final image            ``+IMAGE_CHECK``: with no dirty cluster copy, a valid
                        SLC copy holds the latest version, and memory does
                        unless the SLC copy is dirty. Every valid cluster copy
@@ -83,7 +90,16 @@ holds its row, otherwise from the RAM model. Under traffic a snoop decided at
 P3 reaches its cluster a few cycles after the SF row dropped that cluster, so
 a periodic check reports a missing presence bit only after seeing it at three
 checks in a row (2,000 cycles apart). The check at the end of a test, after
-the slice has been idle, is exact.
+the slice has been idle, is exact. The random-cycle check excuses a missing
+holder while the holder's own copy-back or Evict is open, while an
+invalidating snoop to it is in flight, or when such a snoop leaves the slice
+within 5,000 cycles of the check.
+
+The cluster model drops half the clean lines that the random stream evicts
+without sending Evict. With ``+CB_RACE_PCT=n``, each request of the random
+stream makes every other holder of its line start a copy-back (WriteBackFull
+or WriteEvictFull) at once with probability n percent, so the copy-back and
+the snoop the request causes meet in both orders.
 
 The MAINT register is checked with OP, SET and WAY read as RW fields that keep
 their last written values after the command finishes.
@@ -106,19 +122,28 @@ Message                        Transaction found by
 =============================  ==============================================
 Request                        Opens a record for {SrcID, TxnID}
 Response or CompData to R      {TgtID, TxnID}. The DBID names the tracker
-Snoop                          The tracker, else the oldest request on the
-                               line that has no tracker yet, else a flow of
-                               the slice itself (QoS 0xF)
+Snoop                          The tracker, if its record has the snoop's
+                               QoS and room for it, else the oldest request
+                               on the line that has no tracker yet, else a
+                               flow of the slice itself (QoS 0xF)
 Snoop answer, CompAck, write   The tracker in TxnID
 data to the slice
 Downstream request             ReturnNID and ReturnTxnID for DMT, Sep and
                                DWT, else the line's running transaction with
-                               the same QoS, else an SLC write-back
-Subordinate response and data  The downstream TxnID
+                               the same QoS whose flow has room for it, else
+                               an SLC write-back
+Subordinate response and data  The downstream TxnID. DMT and Sep data among
+                               the request's own reads, since the entry may
+                               be reused once ReadReceipt has arrived
 Data to a subordinate          The DBID that the subordinate gave
 =============================  ==============================================
 
-A message that no open transaction expects is an error at once. A record is
+A transaction has room for a message when some row of its flow still
+allows one more of that kind and every step that the message must follow
+has been seen. A downstream request that no transaction has room for is
+charged to the one picked by the same order without that test, so that the
+error names the likely flow. A message that no open transaction expects is
+an error at once. A record is
 checked when the test ends, or earlier once it matches a legal sequence and
 has been quiet for 5,000 cycles.
 
@@ -148,6 +173,10 @@ OnceRead                    No owner (SLC, memory, DMT, Sep), owner with DCT,
                             DCT (snoop data, SLC, memory, DMT, Sep)
 ReadNoSnp                   SLC, memory, DMT, Sep
 CleanUnique, MakeUnique     No others, others, and for CleanUnique dirty data
+ExclCleanUnique             CleanUnique with Excl: the CleanUnique rows, and
+                            failed (Comp I, CompAck, no snoop)
+ExclUniqueRead              MakeReadUnique with Excl: the UniqueRead rows
+                            without DCT or DMT, and every SharedRead row
 Evict, StashOnce            Evict, with and without the stash snoop
 CleanShared,                No dirty data, dirty data (to the SLC or written
 CleanInvalid, MakeInvalid   down), invalidate
@@ -159,6 +188,8 @@ WriteZero,                  As the immediate writes without data, and with
 WriteUniqueFullStash        the stash snoop after Comp
 CopyBack                    Kept or dropped, written down, allocated and
                             filled from memory
+CopyBackPtl                 WriteBackPtl: the CopyBack rows, and allocated
+                            with one memory read from the pass on
 WriteEvictOrEvict           Comp and CompAck
 WriteCmo, WritePersistCmo   Write, then CompCMO, or CompCMO and Persist, or
                             CompPersist, with and without DWT
@@ -218,7 +249,8 @@ checked under each flow and condition, and any error fails the test. The
 plusarg ``+SEQ_REPORT_ONLY=name[,name]`` turns the errors of the named flows,
 or of the named single checks, into reports. It is given on a test line
 whose only failure is a design fault already filed, so that the line keeps
-the rest of its checks. The named checks are given in the following table.
+the rest of its checks. ``+SEQ_TRACE_LINE=addr`` prints every message filed
+for one line address. The named checks are given in the following table.
 
 =================  ==========================================================
 Name               Check
@@ -307,6 +339,24 @@ ru_sharers              ReadUnique from one of 32 sharers                    red
 
 A test that fails because of the design stays in the list marked ``xfail``
 and is listed as a known issue in the README.
+
+The random and model-based lines added for copy-backs and races are given in
+the following table. The random lines run 3,000 requests with all checks on,
+``+SF_RANDOM_CHECK`` included.
+
+======================  ===================================================  ========  =====
+Test                    Covers                                               Build     Seed
+======================  ===================================================  ========  =====
+random_wide             Full opcode mix on the wide set                      reduced   17, 18
+random_hot, random_wide Copy-backs started to race snoops                    reduced   60, 61
+                        (``+CB_RACE_PCT=30``), silent evictions,
+                        ``+EXPECT_RACES``
+copy_back_conflicts     Every copy-back kind and Evict in three full SF      reduced   57
+                        sets and one full SLC set, SF checked at random
+                        cycles
+bfm_opcodes             Every cluster opcode from every pair of requester    reduced   59
+                        and other-holder states
+======================  ===================================================  ========  =====
 
 The flow tests are listed under their own heading. Each one names the
 condition that every request it issues must take (section 3.2), and reads
@@ -398,11 +448,6 @@ SLC lines (4 and 75). The full build has not run the acceptance counts.
 
 The following are not covered by a test yet:
 
-* The six review cases R15 to R20 other than the poison-bit flip (SF victim
-  with an SLC write-back in flight, copy-back from a cluster that lost the
-  line into a new SLC way, downstream TxnID reuse, 16 woken ReadShared behind
-  WriteBackFull in one SF set, dirty snoop data into a clean SLC copy then
-  eviction).
 * Double-bit flips, the stuck tag bit of finding R7, and subordinate DERR on
   an allocating fill and on a DMT read. The cluster model fails on poisoned
   CompData, so double-bit data tests need it to expect poison first.
@@ -410,11 +455,10 @@ The following are not covered by a test yet:
   single-line convoy, and the 50/50 throughput and memory-bound figures.
 * Write Zero, atomics, exclusives, CMOs, persistence and stash at the top
   level.
-* The counterexample cases of the protocol model.
 * Flow tests of the persistent CMOs (CleanSharedPersist and
-  CleanSharedPersistSep) and of the combined write-plus-CMO requests, because
-  the cluster model does not issue them. Their rows in the sequence checker
-  have not met a transaction yet. Write Zero, atomics and WriteUniqueFullStash
+  CleanSharedPersistSep) and of the combined write-plus-CMO requests. The
+  cluster model issues them, but the slice answers them with NDERR, so their
+  rows in the sequence checker have not met a transaction yet. Write Zero, atomics and WriteUniqueFullStash
   meet the checker only in the feature tests.
 * A delayed CompAck on a write and a cancel issued by a subordinate. Both
   hooks exist in the models and no flow test uses them yet.
