@@ -1200,6 +1200,10 @@ SnpResp I, or SnpRespData I_PD (or           must stay a superset.
 SnpRespDataPtl I_PD) from its copy-back      SnpMakeInvalid needs no data,
 data, and goes to I. SnpMakeInvalid is       because the requester writes
 always answered with SnpResp I               the whole line
+A stash target answers SnpStashUnique and    A stash flow writes no data, so
+SnpStashShared with SnpResp and keeps its    dirty data in a stash answer
+state, also with a copy-back in flight,      would be lost
+and never returns data to them
 A copy-back sent after the line was          The slice drops it
 invalidated carries CopyBackWrData with
 Resp I and no byte enabled
@@ -1218,6 +1222,10 @@ A requester of WriteUnique, an atomic, a     The slice does not snoop R
 CleanInvalid or a MakeInvalid holds no
 copy, and a requester of CleanShared or a
 persist CMO holds no dirty copy
+ReadNoSnp and every WriteNoSnp form,         WriteNoSnp sends no snoops and
+WriteNoSnpZero included, go only to lines    leaves the SF unchanged, so a
+that no cluster caches                       cached copy would keep its old
+                                             bytes
 Shared and unique reads, CleanUnique,        The slice waits for CompAck
 MakeUnique, WriteEvictOrEvict and ordered
 writes set ExpCompAck. Atomics do not

@@ -211,7 +211,7 @@ has left. Both entries report to the same tracker.
 
 th_mem reports progress to the owning tracker on three event ports: one for
 subordinate responses and CompAck, one for read data written to the line
-buffer and one for write data sent (accepted). The response kinds are Comp
+buffer and one for write data granted on tx_dat. The response kinds are Comp
 (for DWT writes), CompCMO, Persist, CompPersist, ReadReceipt (for DMT and
 ReadNoSnpSep) and CompAck, each with its RespErr. DBIDResp, every event of a
 write-back entry, the Comp of a write that the slice sends and the
@@ -220,6 +220,12 @@ tracker frees before those two can arrive, and a reused tracker would take
 them as its own. A tracker running a persist flow therefore sees
 CompCMO and Persist as separate events, or one CompPersist, and chooses among
 Comp, CompCMO, Persist and CompPersist to the requester from them.
+
+A write that the slice sends counts as accepted only when th_dat_tx reports
+its data flit sent, two cycles after the tx_dat grant, and not at th_mem's
+grant event. A response that waits for the write (the Comp of a clean CMO,
+CleanUnique or AtomicStore) therefore never reaches the link before the data
+flit does.
 
 Errors from the write-back pool, from subordinate responses and from
 subordinate data each wait in a two-entry queue and leave one per cycle, pool

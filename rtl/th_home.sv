@@ -177,6 +177,7 @@ module th_home
   slc_data_cmd_t slc_p3_data_cmd;
   logic slc_sched_data_valid;
   slc_data_cmd_t slc_sched_data_cmd;
+  line_addr_t slc_sched_data_addr;
   logic slc_sched_data_ready;
   logic trk_sched_data_ready;
   logic slc_dbuf_rd_valid;
@@ -565,6 +566,7 @@ module th_home
       .o_slc_p3_data_cmd           (slc_p3_data_cmd),
       .o_slc_sched_data_valid      (slc_sched_data_valid),
       .o_slc_sched_data_cmd        (slc_sched_data_cmd),
+      .o_slc_sched_data_addr       (slc_sched_data_addr),
       .i_slc_sched_data_ready      (trk_sched_data_ready),
       .i_slc_rd_valid              (slc_rd_valid),
       .i_slc_rd_to_wb              (slc_rd_to_wb),
@@ -659,7 +661,8 @@ module th_home
       .o_dat_valid                 (trk_dat_valid),
       .o_dat_hdr                   (trk_dat_hdr),
       .i_dat_ready                 (trk_dat_ready),
-      .i_dat_sent_valid            (dat_sent_valid && !dat_sent_mem),
+      .i_dat_sent_valid            (dat_sent_valid),
+      .i_dat_sent_mem              (dat_sent_mem),
       .i_dat_sent_hdr              (dat_sent_hdr),
       .o_err                       (err[ERR_SRC_TRACKER]),
       .o_cnt_slc_hit               (cnt_slc_hit),
@@ -798,8 +801,7 @@ module th_home
       .i_p3_data_cmd     (slc_p3_data_cmd),
       .i_sched_data_valid(slc_sched_data_valid && !atomic_guard),
       .i_sched_data_cmd  (slc_sched_data_cmd),
-      // Scheduler reads carry no line address, so their data errors log line 0.
-      .i_sched_data_addr ('0),
+      .i_sched_data_addr (slc_sched_data_addr),
       .o_sched_data_ready(slc_sched_data_ready),
       .o_dbuf_rd_valid   (slc_dbuf_rd_valid),
       .o_dbuf_rd_trk     (slc_dbuf_rd_trk),

@@ -104,6 +104,7 @@ module th_tracker
     output slc_data_cmd_t o_slc_p3_data_cmd,
     output logic          o_slc_sched_data_valid,
     output slc_data_cmd_t o_slc_sched_data_cmd,
+    output line_addr_t    o_slc_sched_data_addr,
     input  logic          i_slc_sched_data_ready,
     input  logic          i_slc_rd_valid,          // SLC data landed in a line buffer
     input  logic          i_slc_rd_to_wb,
@@ -215,6 +216,7 @@ module th_tracker
     output dat_hdr_t  o_dat_hdr,
     input  logic      i_dat_ready,
     input  logic      i_dat_sent_valid,
+    input  logic      i_dat_sent_mem,
     input  dat_hdr_t  i_dat_sent_hdr,
 
     output err_evt_t o_err,
@@ -624,6 +626,8 @@ module th_tracker
       .i_slc_wr_done_trk  (i_slc_wr_done_trk),
       .i_wdat_valid       (i_wdat_valid),
       .i_wdat             (i_wdat),
+      .i_mem_sent_valid   (i_dat_sent_valid && i_dat_sent_mem && !i_dat_sent_hdr.from_wb),
+      .i_mem_sent_trk     (i_dat_sent_hdr.trk),
       .i_comp_ack_valid   (i_comp_ack_valid),
       .i_comp_ack_trk     (i_comp_ack_trk),
       .i_dbuf_full        (i_dbuf_full),
@@ -640,6 +644,7 @@ module th_tracker
       .i_mem_cmd_ready    (i_mem_cmd_ready),
       .o_slc_cmd_valid    (o_slc_sched_data_valid),
       .o_slc_cmd          (o_slc_sched_data_cmd),
+      .o_slc_cmd_addr     (o_slc_sched_data_addr),
       .i_slc_cmd_ready    (i_slc_sched_data_ready),
       .o_snp_valid        (table_snp_valid),
       .o_snp              (table_snp),
@@ -685,8 +690,7 @@ module th_tracker
   assign o_cnt_sf_victim = p3_commit && dec_p3_r.victim;
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_dat_sent_valid,
-                           i_dat_sent_hdr, i_maint_valid, i_maint_op, i_maint_set,
+  assign unused_inputs = ^{i_dat_sent_hdr, i_maint_valid, i_maint_op, i_maint_set,
                            i_maint_way, i_slc_p3_sfv_dirty, i_hz_p2_tail,
                            i_hz_p2_own_slc_way_valid, i_hz_p2_own_slc_way, i_home_nid,
                            i_sf_p2_victim_owner_valid, i_sf_p2_victim_owner, p3_r.replay_flag,
@@ -716,6 +720,36 @@ module th_tracker
   a_snoop_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p3_snoop && table_snp_valid |-> !table_snp_ready);
+
+  // Victim ways never belong to a line that a tracker holds in th_hazard.
+  // An SF victim may still wait behind a write-back entry, which is not a
+  // tracker.
+  logic       slc_victim_p3_r;
+  line_addr_t slc_victim_addr_p3_r;
+
+  always_ff @(posedge i_clk) begin
+    slc_victim_p3_r      <= i_slc_p2_victim_valid;
+    slc_victim_addr_p3_r <= i_slc_p2_victim_addr;
+  end
+
+  function automatic logic line_held(line_addr_t addr);
+    logic held;
+    held = 1'b0;
+    for (int index = 0; index < int'(NUM_TRACKERS); index++) begin
+      if (u_table.owns_r[index] && (line_of(u_table.req_r[index]) == addr)) held = 1'b1;
+    end
+    return held;
+  endfunction
+
+  a_sf_victim_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p3_commit && dec_p3_r.victim |-> !line_held(victim_addr_p3_r))
+  else $error("th_tracker: SF victim %h is a line held by a tracker", victim_addr_p3_r);
+
+  a_slc_victim_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p3_commit && dec_p3_r.slc_fill && slc_victim_p3_r |-> !line_held(slc_victim_addr_p3_r))
+  else $error("th_tracker: SLC victim %h is a line held by a tracker", slc_victim_addr_p3_r);
 `endif
 
 endmodule

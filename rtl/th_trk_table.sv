@@ -65,6 +65,8 @@ module th_trk_table
     /* verilator lint_off UNUSEDSIGNAL */
     input dat_evt_t                      i_wdat,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                          i_mem_sent_valid,
+    input trk_idx_t                      i_mem_sent_trk,
     input logic                          i_comp_ack_valid,
     input trk_idx_t                      i_comp_ack_trk,
     input logic      [ NUM_TRACKERS-1:0] i_dbuf_full,
@@ -83,6 +85,7 @@ module th_trk_table
     input  logic          i_mem_cmd_ready,
     output logic          o_slc_cmd_valid,
     output slc_data_cmd_t o_slc_cmd,
+    output line_addr_t    o_slc_cmd_addr,
     input  logic          i_slc_cmd_ready,
     output logic          o_snp_valid,
     output snp_cmd_t      o_snp,
@@ -446,6 +449,8 @@ module th_trk_table
     o_slc_cmd.way   = plan_r[slc_idx].slc_way;
   end
 
+  assign o_slc_cmd_addr = req_r[slc_idx].addr[PA_W-1:LINE_OFFSET_W];
+
   // ---------------------------------------------------------------------------
   // Deferred snoops
   // ---------------------------------------------------------------------------
@@ -752,7 +757,6 @@ module th_trk_table
           if (mem_evt_hit[index][port]) begin
             case (i_mem_evt[port].kind)
               MEM_EVT_DATA:     steps_nxt[STEP_MEM_DATA] = 1'b0;
-              MEM_EVT_ACCEPTED: if (!plan_r[index].mem_wr_dwt) steps_nxt[STEP_MEM_ACC] = 1'b0;
               MEM_EVT_COMP:     if (plan_r[index].mem_wr_dwt) steps_nxt[STEP_MEM_ACC] = 1'b0;
               MEM_EVT_COMP_ACK: steps_nxt[STEP_COMPACK] = 1'b0;
               // DMT data is known delivered when the subordinate's receipt arrives
@@ -760,6 +764,12 @@ module th_trk_table
               default:          ;
             endcase
           end
+        end
+        // A slice-issued write counts as accepted once its data flit has
+        // left, so a response that waits for it never overtakes the data.
+        if (i_mem_sent_valid && (i_mem_sent_trk == trk_idx_t'(index))
+            && !plan_r[index].mem_wr_dwt) begin
+          steps_nxt[STEP_MEM_ACC] = 1'b0;
         end
         if (i_slc_rd_valid && (i_slc_rd_trk == trk_idx_t'(index))) begin
           steps_nxt[STEP_SLC_DATA] = 1'b0;
