@@ -306,6 +306,10 @@ module th_home
   line_be_t dbuf_rdb_be;
   /* verilator lint_on UNUSEDSIGNAL */
   line_poison_t dbuf_rdb_poison;
+  // tracker errors that meet a P3 error, for a second error log lane
+  /* verilator lint_off UNUSEDSIGNAL */
+  err_evt_t trk_err_cancel;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_TRACKERS-1:0] dbuf_full;
   logic [NUM_TRACKERS-1:0] dbuf_alloc;
 
@@ -665,6 +669,7 @@ module th_home
       .i_dat_sent_mem              (dat_sent_mem),
       .i_dat_sent_hdr              (dat_sent_hdr),
       .o_err                       (err[ERR_SRC_TRACKER]),
+      .o_err_cancel                (trk_err_cancel),
       .o_cnt_slc_hit               (cnt_slc_hit),
       .o_cnt_slc_miss              (cnt_slc_miss),
       .o_cnt_sf_victim             (cnt_sf_victim)

@@ -220,6 +220,7 @@ module th_tracker
     input  dat_hdr_t  i_dat_sent_hdr,
 
     output err_evt_t o_err,
+    output err_evt_t o_err_cancel,
     output logic     o_cnt_slc_hit,
     output logic     o_cnt_slc_miss,
     output logic     o_cnt_sf_victim
@@ -668,8 +669,12 @@ module th_tracker
   // Errors and counters
   // ---------------------------------------------------------------------------
 
+  // A WriteDataCancel error that meets a P3 error leaves on the second port,
+  // so no report is lost and none is counted twice.
   always_comb begin
-    o_err = table_err;
+    o_err        = table_err;
+    o_err_cancel = '0;
+    if (p3_r.valid && (dec_p3_r.hard_error || p3_error)) o_err_cancel = table_err;
     if (p3_r.valid && dec_p3_r.hard_error) begin
       o_err        = '0;
       o_err.valid  = 1'b1;
