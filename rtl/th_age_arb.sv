@@ -3,7 +3,9 @@
 // =============================================================================
 
 module th_age_arb #(
-    parameter int unsigned N = 4
+    parameter int unsigned N        = 4,
+    parameter int unsigned FLAT_MAX = 16,
+    parameter bit          NEXT     = 1'b0
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
@@ -14,7 +16,10 @@ module th_age_arb #(
     input  logic [        N-1:0] i_req,
     output logic [        N-1:0] o_gnt,
     output logic [$clog2(N)-1:0] o_gnt_idx,
-    output logic                 o_valid
+    output logic                 o_valid,
+    output logic [        N-1:0] o_next_gnt,
+    output logic [$clog2(N)-1:0] o_next_idx,
+    output logic                 o_next_valid
 );
 
   if (N < 2) begin : g_bad_n
@@ -23,7 +28,7 @@ module th_age_arb #(
 
   localparam int unsigned IDX_W = $clog2(N);
 
-  // Past GROUP entries the pick runs in two levels
+  // Past FLAT_MAX entries the pick runs in two levels of GROUP entries
   localparam int unsigned GROUP = 16;
 
   // Constant mask of the indices above one entry
@@ -81,7 +86,7 @@ module th_age_arb #(
   // Grant
   // ---------------------------------------------------------------------------
 
-  if (N <= GROUP) begin : g_flat
+  if (N <= FLAT_MAX) begin : g_flat
 
     // An entry loses to a lower-index requester that is older, found by
     // column, or to a higher-index requester that is older, found along its
@@ -209,6 +214,58 @@ module th_age_arb #(
   end
 
   // ---------------------------------------------------------------------------
+  // Next oldest requester
+  // ---------------------------------------------------------------------------
+
+  // The requester with exactly one older requester, which is the grant once
+  // the current grant is taken away. Every entry sees its older requesters at
+  // once, so this runs beside the grant rather than after it.
+  if (NEXT) begin : g_next
+    logic [N-1:0] older_request[N];
+
+    // Two flags per node of a balanced tree: any bit set, more than one set
+    function automatic logic exactly_one(logic [N-1:0] value);
+      logic [N-1:0] any;
+      logic [N-1:0] many;
+      any  = value;
+      many = '0;
+      for (int unsigned stride = 1; stride < N; stride = stride * 2) begin
+        for (int unsigned k = 0; k + stride < N; k += 2 * stride) begin
+          many[k] = many[k] | many[k+stride] | (any[k] & any[k+stride]);
+          any[k]  = any[k] | any[k+stride];
+        end
+      end
+      return any[0] && !many[0];
+    endfunction
+
+    for (genvar a = 0; a < N; a++) begin : g_entry
+      for (genvar b = 0; b < N; b++) begin : g_other
+        if (b < a) begin : g_below
+          assign older_request[a][b] = i_req[b] && older_r[b][a];
+        end else if (b > a) begin : g_above
+          assign older_request[a][b] = i_req[b] && !older_r[a][b];
+        end else begin : g_self
+          assign older_request[a][b] = 1'b0;
+        end
+      end
+
+      assign o_next_gnt[a] = i_req[a] && exactly_one(older_request[a]);
+    end
+
+    for (genvar b = 0; b < IDX_W; b++) begin : g_next_index
+      localparam logic [N-1:0] INDEX_BIT_MASK = index_bit_mask(b);
+      assign o_next_idx[b] = |(o_next_gnt & INDEX_BIT_MASK);
+    end
+
+    assign o_next_valid = |o_next_gnt;
+
+  end else begin : g_no_next
+    assign o_next_gnt   = '0;
+    assign o_next_idx   = '0;
+    assign o_next_valid = 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
@@ -247,6 +304,19 @@ module th_age_arb #(
   else $error("th_age_arb: grant not one-hot");
 
   // An empty grant under requests means the matrix lost its total order
+  a_next_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_next_gnt))
+  else $error("th_age_arb: next grant not one-hot");
+
+  a_next_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_next_gnt & o_gnt) == '0)
+  else $error("th_age_arb: next grant equals the grant");
+
+  a_next_when_two :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      NEXT |-> (o_next_valid == ($countones(i_req) > 1)))
+  else $error("th_age_arb: two requests but no next grant");
+
   a_grant_when_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (i_req != '0))
   else $error("th_age_arb: requests but no grant");

@@ -27,8 +27,8 @@ module th_ingress
     /* verilator lint_on UNUSEDSIGNAL */
 
     // accepted request to P0 (ingress head candidate). o_req_valid never depends on i_req_ready.
-    // The tracker index is set aside when the request is offered and is the request's own
-    // from the cycle i_req_ready is high.
+    // The tracker index is set aside when the request is accepted and is the request's own
+    // from the cycle i_req_ready is high. i_req_ready reaches only the queue pointers.
     output logic      o_req_valid,
     output trk_idx_t  o_req_trk,
     output req_flit_t o_req,
@@ -168,7 +168,6 @@ module th_ingress
   // Head decision
   // ---------------------------------------------------------------------------
 
-  logic                                   stage_valid_r;
   logic                                   stage_free;
   logic                                   rsp_valid_r;
   logic                                   rsp_free;
@@ -197,7 +196,6 @@ module th_ingress
   logic                                   retry_fire;
   logic                                   responder_send;
 
-  assign stage_free = !stage_valid_r || i_req_ready;
   assign rsp_free = !rsp_valid_r || i_rsp_ready;
 
   // The cluster index of a non-cluster source aliases a real cluster, so
@@ -211,7 +209,9 @@ module th_ingress
   // retried request is never overtaken by a later one.
   assign new_ok = may_take[head_class] && !class_waiting[head_class] && fresh_avail && !grant_fire;
 
-  assign grant_fire = grant_req && fresh_avail && rsp_free;
+  // The grant acts on the choice registered in the previous cycle, and the
+  // class is checked again because the last cycle's take may have used its room.
+  assign grant_fire = grant_req && may_take[grant_class] && fresh_avail && rsp_free;
   assign responder_send = (responder_r == RESPONDER_SEND) && rsp_free && !grant_fire;
 
   assign error_fire = head_valid && to_error && (responder_r == RESPONDER_IDLE);
@@ -225,6 +225,20 @@ module th_ingress
   // ---------------------------------------------------------------------------
   // Tracker pool and retry queues
   // ---------------------------------------------------------------------------
+
+  // Frees come from the tracker's completion logic and are registered here
+  // before they touch the pool counts.
+  logic     trk_free_valid_r;
+  trk_idx_t trk_free_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) trk_free_valid_r <= 1'b0;
+    else trk_free_valid_r <= i_trk_free_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    trk_free_r <= i_trk_free;
+  end
 
   th_ingress_pool #(
       .NUM_TRACKERS     (NUM_TRACKERS),
@@ -251,8 +265,8 @@ module th_ingress
       .o_int_avail     (o_int_avail),
       .o_int_trk       (o_int_trk),
       .i_int_take      (i_int_take),
-      .i_trk_free_valid(i_trk_free_valid),
-      .i_trk_free      (i_trk_free)
+      .i_trk_free_valid(trk_free_valid_r),
+      .i_trk_free      (trk_free_r)
   );
 
   th_ingress_retry u_retry (
@@ -278,27 +292,48 @@ module th_ingress
   // Request to P0
   // ---------------------------------------------------------------------------
 
-  logic      stage_valid_nxt;
-  req_flit_t stage_flit_r;
-  trk_idx_t  stage_trk_r;
+  // Accepted requests wait for P0 in a two-entry queue. Room is taken from the
+  // registered count, so the P0 launch choice (i_req_ready) reaches only the
+  // count and the read pointer, never the head decision or the pool.
+  localparam int unsigned QUEUE_DEPTH = 2;
 
-  assign stage_valid_nxt = resend_fire || accept_fire || (stage_valid_r && !i_req_ready);
+  typedef logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count_t;
+
+  req_flit_t    queue_flit_r [QUEUE_DEPTH];
+  trk_idx_t     queue_trk_r  [QUEUE_DEPTH];
+  logic         queue_head_r;
+  queue_count_t queue_count_r;
+  queue_count_t queue_count_nxt;
+  logic         queue_push;
+  logic         queue_pop;
+  logic         queue_slot;
+
+  assign stage_free      = queue_count_r != queue_count_t'(QUEUE_DEPTH);
+  assign queue_push      = resend_fire || accept_fire;
+  assign queue_pop       = o_req_valid && i_req_ready;
+  assign queue_slot      = queue_head_r ^ (queue_count_r != '0);
+  assign queue_count_nxt = queue_count_r + queue_count_t'(queue_push) - queue_count_t'(queue_pop);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) stage_valid_r <= 1'b0;
-    else stage_valid_r <= stage_valid_nxt;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (resend_fire || accept_fire) begin
-      stage_flit_r <= head;
-      stage_trk_r  <= resend_fire ? held_trk : fresh_trk;
+    if (!i_rst_n) begin
+      queue_head_r  <= 1'b0;
+      queue_count_r <= '0;
+    end else begin
+      queue_head_r  <= queue_head_r ^ queue_pop;
+      queue_count_r <= queue_count_nxt;
     end
   end
 
-  assign o_req_valid = stage_valid_r;
-  assign o_req       = stage_flit_r;
-  assign o_req_trk   = stage_trk_r;
+  always_ff @(posedge i_clk) begin
+    if (queue_push) begin
+      queue_flit_r[queue_slot] <= head;
+      queue_trk_r[queue_slot]  <= resend_fire ? held_trk : fresh_trk;
+    end
+  end
+
+  assign o_req_valid = queue_count_r != '0;
+  assign o_req       = queue_flit_r[queue_head_r];
+  assign o_req_trk   = queue_trk_r[queue_head_r];
 
   // ---------------------------------------------------------------------------
   // Error responder
@@ -421,7 +456,7 @@ module th_ingress
         err_r.addr   <= head.addr[PA_W-1:LINE_OFFSET_W];
         err_r.src_id <= head.src_id;
       end
-      cnt_accepted_r <= stage_valid_r && i_req_ready;
+      cnt_accepted_r <= queue_push;
       cnt_retry_r    <= retry_fire;
     end
   end
@@ -476,6 +511,16 @@ module th_ingress
       (o_req_valid && o_int_avail) |-> (o_req_trk != o_int_trk))
   else $error("th_ingress: tracker offered to P0 and to internal flows");
 
+  a_queue_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(queue_count_r) <= int'(QUEUE_DEPTH))
+  else $error("th_ingress: P0 queue overflow");
+
+  a_queue_trackers_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (queue_count_r == queue_count_t'(QUEUE_DEPTH)) |-> (queue_trk_r[0] != queue_trk_r[1]))
+  else $error("th_ingress: one tracker queued twice for P0");
+
   a_responder_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((responder_r == RESPONDER_DATA) &&
@@ -484,8 +529,9 @@ module th_ingress
 
   a_staged_not_freed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_req_valid && !i_req_ready && i_trk_free_valid) |-> (i_trk_free != o_req_trk))
-  else $error("th_ingress: offered tracker freed before P0 took it");
+      (i_trk_free_valid && o_req_valid) |-> ((i_trk_free != o_req_trk || i_req_ready) &&
+      ((queue_count_r != queue_count_t'(QUEUE_DEPTH)) || (i_trk_free != queue_trk_r[!queue_head_r]))))
+  else $error("th_ingress: queued tracker freed before P0 took it");
 `endif
 
 endmodule

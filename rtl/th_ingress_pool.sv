@@ -209,7 +209,8 @@ module th_ingress_pool
   // ---------------------------------------------------------------------------
 
   // Every tracker is in exactly one of: free, a candidate register, held for a
-  // granted retry, or busy (given to a request or to an internal flow).
+  // granted retry, taken by an internal flow in the previous cycle, or busy
+  // (given to a request or to an internal flow).
   pool_vec_t               free_r;
   pool_vec_t               free_nxt;
   pool_vec_t               held_r;
@@ -224,10 +225,12 @@ module th_ingress_pool
   logic                    fresh_valid_nxt;
   trk_idx_t                fresh_trk_r;
   trk_idx_t                fresh_trk_nxt;
-  logic                    int_valid_r;
-  logic                    int_valid_nxt;
-  trk_idx_t                int_trk_r;
-  trk_idx_t                int_trk_nxt;
+  logic      [        1:0] int_valid_r;
+  logic      [        1:0] int_valid_nxt;
+  trk_idx_t                int_trk_r       [2];
+  logic                    int_head_r;
+  logic                    int_taken_r;
+  trk_idx_t                int_taken_trk_r;
 
   assign free_is_request = request_r[i_trk_free[POOL_IDX_W-1:0]];
   assign free_class      = class_r[i_trk_free[POOL_IDX_W-1:0]];
@@ -259,19 +262,29 @@ module th_ingress_pool
   logic fresh_fill;
   logic fresh_release;
 
-  assign int_need        = !int_valid_r || i_int_take;
+  // Internal candidates sit in two slots, so a take from P2 only clears the
+  // head slot and moves the head, and the other slot is offered at once. The
+  // refill looks at the slots as registered and never at i_int_take.
+  logic int_fill_slot;
+
+  assign int_need        = !int_valid_r[0] || !int_valid_r[1];
   assign int_fill        = int_need && any_free;
+  assign int_fill_slot   = int_valid_r[int_head_r] ? !int_head_r : int_head_r;
   assign fresh_need      = (!fresh_valid_r || i_fresh_take) && request_room;
   assign fresh_fill      = fresh_need && (int_fill ? two_free : any_free);
   assign fresh_release   = fresh_valid_r && !i_fresh_take && !request_room;
 
-  assign int_valid_nxt   = int_fill || (int_valid_r && !i_int_take);
-  assign int_trk_nxt     = int_fill ? first_trk : int_trk_r;
+  always_comb begin
+    int_valid_nxt = int_valid_r;
+    if (i_int_take) int_valid_nxt[int_head_r] = 1'b0;
+    if (int_fill) int_valid_nxt[int_fill_slot] = 1'b1;
+  end
+
   assign fresh_valid_nxt = fresh_fill || (fresh_valid_r && !i_fresh_take && !fresh_release);
   assign fresh_trk_nxt   = fresh_fill ? last_trk : fresh_trk_r;
 
-  assign o_int_avail     = int_valid_r;
-  assign o_int_trk       = int_trk_r;
+  assign o_int_avail     = int_valid_r[int_head_r];
+  assign o_int_trk       = int_trk_r[int_head_r];
   assign o_fresh_avail   = fresh_valid_r;
   assign o_fresh_trk     = fresh_trk_r;
 
@@ -302,7 +315,7 @@ module th_ingress_pool
   pool_vec_t fill_onehot;
 
   assign fresh_onehot = decode(1'b1, fresh_trk_r);
-  assign int_onehot   = decode(1'b1, int_trk_r);
+  assign int_onehot   = decode(int_taken_r, int_taken_trk_r);
   assign freed_onehot = decode(i_trk_free_valid, i_trk_free);
   assign fill_onehot  = (int_fill ? first_onehot : '0) | (fresh_fill ? last_onehot : '0);
 
@@ -318,7 +331,7 @@ module th_ingress_pool
     busy_nxt = busy_r & ~freed_onehot;
     if (i_held_take) busy_nxt = busy_nxt | held_onehot;
     if (i_fresh_take && !i_fresh_hold) busy_nxt = busy_nxt | fresh_onehot;
-    if (i_int_take) busy_nxt = busy_nxt | int_onehot;
+    busy_nxt = busy_nxt | int_onehot;
 
     request_nxt = request_r & ~freed_onehot;
     if (i_held_drop) request_nxt = request_nxt & ~held_onehot;
@@ -332,7 +345,9 @@ module th_ingress_pool
       busy_r        <= '0;
       request_r     <= '0;
       fresh_valid_r <= 1'b0;
-      int_valid_r   <= 1'b0;
+      int_valid_r   <= '0;
+      int_head_r    <= 1'b0;
+      int_taken_r   <= 1'b0;
     end else begin
       free_r        <= free_nxt;
       held_r        <= held_nxt;
@@ -340,12 +355,15 @@ module th_ingress_pool
       request_r     <= request_nxt;
       fresh_valid_r <= fresh_valid_nxt;
       int_valid_r   <= int_valid_nxt;
+      int_head_r    <= int_head_r ^ i_int_take;
+      int_taken_r   <= i_int_take;
     end
   end
 
   always_ff @(posedge i_clk) begin
     fresh_trk_r <= fresh_trk_nxt;
-    int_trk_r   <= int_trk_nxt;
+    if (int_fill) int_trk_r[int_fill_slot] <= first_trk;
+    if (i_int_take) int_taken_trk_r <= o_int_trk;
     if (i_fresh_take) class_r[fresh_trk_r[POOL_IDX_W-1:0]] <= i_fresh_class;
   end
 
@@ -356,20 +374,24 @@ module th_ingress_pool
 `ifndef SYNTHESIS
   pool_vec_t fresh_slot;
   pool_vec_t int_slot;
+  pool_vec_t int_taken_slot;
   logic      states_exclusive;
   logic      states_cover;
   logic      class_counts_match;
   int        request_count;
 
   assign fresh_slot = fresh_valid_r ? fresh_onehot : '0;
-  assign int_slot   = int_valid_r ? int_onehot : '0;
+  assign int_slot = (int_valid_r[0] ? decode(1'b1, int_trk_r[0]) : '0) |
+      (int_valid_r[1] ? decode(1'b1, int_trk_r[1]) : '0);
+  assign int_taken_slot = int_onehot;
 
   always_comb begin
     int class_count[CLASSES];
     states_exclusive = ((free_r & held_r) | (free_r & busy_r) | (held_r & busy_r) |
-                        ((free_r | held_r | busy_r) & (fresh_slot | int_slot)) |
-                        (fresh_slot & int_slot)) == '0;
-    states_cover = (free_r | held_r | busy_r | fresh_slot | int_slot) == '1;
+                        ((free_r | held_r | busy_r) & (fresh_slot | int_slot | int_taken_slot)) |
+                        (fresh_slot & (int_slot | int_taken_slot)) | (int_slot & int_taken_slot))
+        == '0;
+    states_cover = (free_r | held_r | busy_r | fresh_slot | int_slot | int_taken_slot) == '1;
     request_count = 0;
     for (int c = 0; c < int'(CLASSES); c++) class_count[c] = 0;
     for (int i = 0; i < int'(NUM_TRACKERS); i++) begin
@@ -421,8 +443,19 @@ module th_ingress_pool
   else $error("th_ingress_pool: held tracker taken and dropped at once");
 
   a_int_take_avail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_int_take |-> int_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_int_take |-> o_int_avail)
   else $error("th_ingress_pool: internal take without a candidate");
+
+  // The head slot is empty only when both are
+  a_int_head_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int_valid_r[!int_head_r] |-> int_valid_r[int_head_r])
+  else $error("th_ingress_pool: internal candidate behind an empty head");
+
+  a_int_slots_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (int_valid_r == 2'b11) |-> (int_trk_r[0] != int_trk_r[1]))
+  else $error("th_ingress_pool: one tracker in both internal slots");
 
   a_returns_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -15,7 +15,7 @@ module th_ingress_retry
     input cluster_t                               i_retry_cluster,
     input logic     [$clog2(NUM_QOS_CLASSES)-1:0] i_retry_class,
 
-    // grant choice
+    // grant choice, made one cycle ahead of the grant
     input  logic     [        NUM_QOS_CLASSES-1:0] i_may_take,
     output logic                                   o_grant_req,
     output cluster_t                               o_grant_cluster,
@@ -129,6 +129,10 @@ module th_ingress_retry
   cluster_t [CLASSES-1:0]                   head_cluster;
   logic     [CLASSES-1:0]                   head_valid;
   logic     [CLASSES-1:0]                   head_aged;
+  logic     [CLASSES-1:0][NUM_CLUSTERS-1:0] next_onehot;
+  cluster_t [CLASSES-1:0]                   next_cluster;
+  logic     [CLASSES-1:0]                   next_valid;
+  logic     [CLASSES-1:0]                   next_aged;
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_queue
     logic     set_valid;
@@ -142,46 +146,105 @@ module th_ingress_retry
     assign clr_idx   = o_grant_cluster;
 
     th_age_arb #(
-        .N(NUM_CLUSTERS)
+        .N       (NUM_CLUSTERS),
+        .FLAT_MAX(NUM_CLUSTERS),
+        .NEXT    (1'b1)
     ) u_age (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_set_valid(set_valid),
-        .i_set_idx  (set_idx),
-        .i_clr_valid(clr_valid),
-        .i_clr_idx  (clr_idx),
-        .i_req      (pending_nz_r[c]),
-        .o_gnt      (head_onehot[c]),
-        .o_gnt_idx  (head_cluster[c]),
-        .o_valid    (head_valid[c])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_set_valid (set_valid),
+        .i_set_idx   (set_idx),
+        .i_clr_valid (clr_valid),
+        .i_clr_idx   (clr_idx),
+        .i_req       (pending_nz_r[c]),
+        .o_gnt       (head_onehot[c]),
+        .o_gnt_idx   (head_cluster[c]),
+        .o_valid     (head_valid[c]),
+        .o_next_gnt  (next_onehot[c]),
+        .o_next_idx  (next_cluster[c]),
+        .o_next_valid(next_valid[c])
     );
 
     assign head_aged[c] = |(head_onehot[c] & aged_r[c]);
+    assign next_aged[c] = |(next_onehot[c] & aged_r[c]);
   end
 
   // ---------------------------------------------------------------------------
   // Grant choice
   // ---------------------------------------------------------------------------
 
+  // The choice is made one cycle and acted on the next. It is made twice, once
+  // on the queues as they stand and once as they will stand if the choice of
+  // the previous cycle is granted now, in which case that class offers its
+  // next cluster. The late grant only selects between the two.
+  //
   // Highest class that may use a tracker, unless a class head has waited past
   // the age limit, in which case the highest such class goes first.
-  logic [CLASSES-1:0] eligible;
-  logic [CLASSES-1:0] eligible_aged;
-  logic [CLASSES-1:0] candidates;
+  function automatic logic [CLASS_W:0] choose(logic [CLASSES-1:0] valid, logic [CLASSES-1:0] aged,
+                                              logic [CLASSES-1:0] may_take);
+    logic [CLASSES-1:0] eligible;
+    logic [CLASSES-1:0] candidates;
+    logic [CLASS_W-1:0] chosen;
+    eligible   = valid & may_take;
+    candidates = ((eligible & aged) != '0) ? (eligible & aged) : eligible;
+    chosen     = '0;
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      if (candidates[c]) chosen = CLASS_W'(c);
+    end
+    return {eligible != '0, chosen};
+  endfunction
 
-  assign eligible      = head_valid & i_may_take;
-  assign eligible_aged = eligible & head_aged;
-  assign candidates    = (eligible_aged != '0) ? eligible_aged : eligible;
+  logic                   pick_valid_r;
+  logic     [CLASS_W-1:0] pick_class_r;
+  cluster_t               pick_cluster_r;
+
+  logic     [CLASSES-1:0] taken_class;
+  logic     [CLASSES-1:0] after_valid;
+  logic     [CLASSES-1:0] after_aged;
+  cluster_t [CLASSES-1:0] after_cluster;
+  logic     [CLASS_W:0]   stand_choice;
+  logic     [CLASS_W:0]   after_choice;
+  logic                   pick_valid_nxt;
+  logic     [CLASS_W-1:0] pick_class_nxt;
+  cluster_t               pick_cluster_nxt;
 
   always_comb begin
-    o_grant_class = '0;
     for (int unsigned c = 0; c < CLASSES; c++) begin
-      if (candidates[c]) o_grant_class = CLASS_W'(c);
+      taken_class[c]   = pick_valid_r && (pick_class_r == CLASS_W'(c));
+      after_valid[c]   = taken_class[c] ? next_valid[c] : head_valid[c];
+      after_aged[c]    = taken_class[c] ? next_aged[c] : head_aged[c];
+      after_cluster[c] = taken_class[c] ? next_cluster[c] : head_cluster[c];
     end
   end
 
-  assign o_grant_req     = eligible != '0;
-  assign o_grant_cluster = head_cluster[o_grant_class];
+  assign stand_choice = choose(head_valid, head_aged, i_may_take);
+  assign after_choice = choose(after_valid, after_aged, i_may_take);
+
+  always_comb begin
+    if (i_grant_fire) begin
+      pick_valid_nxt   = after_choice[CLASS_W];
+      pick_class_nxt   = after_choice[CLASS_W-1:0];
+      pick_cluster_nxt = after_cluster[after_choice[CLASS_W-1:0]];
+    end else begin
+      pick_valid_nxt   = stand_choice[CLASS_W];
+      pick_class_nxt   = stand_choice[CLASS_W-1:0];
+      pick_cluster_nxt = head_cluster[stand_choice[CLASS_W-1:0]];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pick_valid_r <= 1'b0;
+    else pick_valid_r <= pick_valid_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    pick_class_r   <= pick_class_nxt;
+    pick_cluster_r <= pick_cluster_nxt;
+  end
+
+  assign o_grant_req     = pick_valid_r;
+  assign o_grant_class   = pick_class_r;
+  assign o_grant_cluster = pick_cluster_r;
   assign o_query_granted = granted_nz_r[i_query_class][i_query_cluster];
   assign o_class_waiting = head_valid;
 
@@ -197,6 +260,12 @@ module th_ingress_retry
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant_fire |-> o_grant_req)
   else $error("th_ingress_retry: grant with no eligible retry");
+
+  // The cluster chosen is still the head of its class when the grant is made
+  a_pick_is_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_valid_r |-> head_onehot[pick_class_r][pick_cluster_r])
+  else $error("th_ingress_retry: chosen cluster is no longer the head of its class");
 
   a_consume_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_consume |-> o_query_granted)

@@ -3,7 +3,8 @@
 // =============================================================================
 
 module th_rr_arb #(
-    parameter int unsigned N = 4
+    parameter int unsigned N        = 4,
+    parameter int unsigned FLAT_MAX = 16
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
@@ -20,9 +21,10 @@ module th_rr_arb #(
 
   localparam int unsigned IDX_W = $clog2(N);
 
-  // Past GROUP requesters the pick runs in two levels: every group finds its
-  // first request, then the pointer's group and the groups above it are searched
-  // before the wrap. The order is the same as one flat rotating search.
+  // Past FLAT_MAX requesters the pick runs in two levels of GROUP: every group
+  // finds its first request, then the pointer's group and the groups above it
+  // are searched before the wrap. The order is the same as one flat rotating
+  // search.
   localparam int unsigned GROUP = 16;
   localparam int unsigned SLOT_W = $clog2(GROUP);
   localparam int unsigned GROUPS = (N + GROUP - 1) / GROUP;
@@ -35,7 +37,7 @@ module th_rr_arb #(
     return result;
   endfunction
 
-  if (N <= GROUP) begin : g_flat
+  if (N <= FLAT_MAX) begin : g_flat
 
     // Inclusive prefix OR in log2(N) levels of shifted ORs
     function automatic logic [N-1:0] prefix_or(logic [N-1:0] value);
@@ -145,11 +147,14 @@ module th_rr_arb #(
     // First level: every group alone
     // -------------------------------------------------------------------------
 
+    // A group searches from the pointer only when it holds the pointer and has
+    // a request at or above it. In every other case the group is either passed
+    // over or searched from its first slot, so each group settles its own
+    // first request while the second level runs.
     logic       [GROUPS*GROUP-1:0] request;
-    slot_vec_t                     first        [GROUPS];
-    slot_vec_t                     masked_first [GROUPS];
-    slot_vec_t                     first_thermo [GROUPS];
-    slot_vec_t                     masked_thermo[GROUPS];
+    slot_vec_t                     local_first [GROUPS];
+    slot_vec_t                     local_thermo[GROUPS];
+    logic       [      SLOT_W-1:0] local_index [GROUPS];
     group_vec_t                    group_any;
     group_vec_t                    group_masked;
 
@@ -161,59 +166,57 @@ module th_rr_arb #(
 
     for (genvar g = 0; g < GROUPS; g++) begin : g_group
       slot_vec_t group_request;
+      slot_vec_t masked_request;
       slot_vec_t request_prefix;
       slot_vec_t masked_prefix;
+      logic      from_pointer;
 
-      assign group_request    = request[g*GROUP+:GROUP];
-      assign request_prefix   = slot_prefix(group_request);
-      assign masked_prefix    = slot_prefix(group_request & slot_mask_r);
-      assign first[g]         = request_prefix & ~(request_prefix << 1);
-      assign masked_first[g]  = masked_prefix & ~(masked_prefix << 1);
-      assign first_thermo[g]  = request_prefix;
-      assign masked_thermo[g] = masked_prefix;
-      assign group_any[g]     = request_prefix[GROUP-1];
-      assign group_masked[g]  = masked_prefix[GROUP-1];
+      assign group_request   = request[g*GROUP+:GROUP];
+      assign masked_request  = group_request & slot_mask_r;
+      assign request_prefix  = slot_prefix(group_request);
+      assign masked_prefix   = slot_prefix(masked_request);
+      assign group_any[g]    = |group_request;
+      assign group_masked[g] = |masked_request;
+      assign from_pointer    = ptr_group_r[g] && group_masked[g];
+      assign local_thermo[g] = from_pointer ? masked_prefix : request_prefix;
+      assign local_first[g]  = local_thermo[g] & ~(local_thermo[g] << 1);
+      assign local_index[g]  = slot_encode(local_first[g]);
     end
 
     // -------------------------------------------------------------------------
     // Second level: pointer group, groups above, then the wrap
     // -------------------------------------------------------------------------
 
-    group_vec_t eligible;
-    group_vec_t eligible_prefix;
-    group_vec_t any_prefix;
-    group_vec_t pick_prefix;
-    group_vec_t group_pick;
-    logic       from_pointer;
-    slot_vec_t  slot_pick;
-    slot_vec_t  slot_thermo;
+    group_vec_t                eligible;
+    group_vec_t                eligible_prefix;
+    group_vec_t                any_prefix;
+    group_vec_t                pick_prefix;
+    group_vec_t                group_pick;
+    logic       [SLOT_W-1:0]   slot_index;
+    slot_vec_t                 slot_thermo;
+    logic       [GROUP_W+SLOT_W-1:0] gnt_index;
 
     assign eligible        = (ptr_group_r & group_masked) | (above_r & group_any);
     assign eligible_prefix = group_prefix(eligible);
     assign any_prefix      = group_prefix(group_any);
     assign pick_prefix     = eligible_prefix[GROUPS-1] ? eligible_prefix : any_prefix;
     assign group_pick      = pick_prefix & ~(pick_prefix << 1);
-    assign from_pointer    = |(group_pick & ptr_group_r & group_masked);
 
     always_comb begin
-      slot_pick   = '0;
+      slot_index  = '0;
       slot_thermo = '0;
       for (int unsigned g = 0; g < GROUPS; g++) begin
-        if (group_pick[g]) begin
-          slot_pick   = slot_pick | (from_pointer ? masked_first[g] : first[g]);
-          slot_thermo = slot_thermo | (from_pointer ? masked_thermo[g] : first_thermo[g]);
-        end
+        slot_index  = slot_index | (group_pick[g] ? local_index[g] : '0);
+        slot_thermo = slot_thermo | (group_pick[g] ? local_thermo[g] : '0);
       end
     end
 
     for (genvar i = 0; i < N; i++) begin : g_grant
-      assign o_gnt[i] = group_pick[i/GROUP] && slot_pick[i%GROUP];
+      assign o_gnt[i] = group_pick[i/GROUP] && local_first[i/GROUP][i%GROUP];
     end
 
-    assign o_valid   = any_prefix[GROUPS-1];
-    logic [GROUP_W+SLOT_W-1:0] gnt_index;
-
-    assign gnt_index = {group_encode(group_pick), slot_encode(slot_pick)};
+    assign o_valid   = |i_req;
+    assign gnt_index = {group_encode(group_pick), slot_index};
     assign o_gnt_idx = gnt_index[IDX_W-1:0];
 
     // Everything above the grant, in the grant's group and in the groups above

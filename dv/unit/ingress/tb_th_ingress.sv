@@ -22,6 +22,10 @@ module tb_th_ingress
   localparam int HOLD_SCALE = int'(NUM_TRACKERS / RED_NUM_TRACKERS);
   localparam node_id_t HOME = 7'd37;
   localparam int DATA_TIMEOUT = 1024;
+  // Cycles of plenty before the candidate registers are taken to be full.
+  // A free reaches the pool two cycles after the model sees it, and a refill
+  // takes one more.
+  localparam int HISTORY = 6;
   localparam int FLOORS[CLASSES] = '{
       int'(QOS_FLOOR_0),
       int'(QOS_FLOOR_1),
@@ -183,6 +187,25 @@ module tb_th_ingress
 
   sent_t sent_q[$];
 
+  // Requests accepted and not yet taken by P0, in order
+  typedef struct {
+    req_flit_t flit;
+    int        class_index;
+  } queued_t;
+
+  queued_t p0_q[$];
+
+  // Grant choice of the previous cycle, which a grant in this cycle must match
+  bit    pick_valid;
+  bit    pick_aged;
+  int    pick_class;
+  int    pick_cluster;
+
+  // Free driven in the previous cycle, counted by the pool one cycle late
+  bit       late_free_valid;
+  trk_idx_t late_free;
+  bit       free_sent[NUM_TRACKERS];
+
   int    reserve[CLASSES];
   int    shared_cap;
   int    used[CLASSES];
@@ -209,8 +232,8 @@ module tb_th_ingress
   line_addr_t responder_addr;
   int         responder_data_start;
 
-  int         history_free      [      4];
-  int         history_used      [      4];
+  int         history_free      [HISTORY];
+  int         history_used      [HISTORY];
 
   int         retries_sent      [CLASSES] [CLUSTERS];
   int         grants_sent       [CLASSES] [CLUSTERS];
@@ -244,7 +267,7 @@ module tb_th_ingress
 
   function automatic int free_count();
     int total;
-    total = 0;
+    total = -int'(p0_q.size());
     for (int t = 0; t < int'(NUM_TRACKERS); t++) if (trk_use[t] == 0) total++;
     for (int c = 0; c < CLASSES; c++) for (int k = 0; k < CLUSTERS; k++) total -= granted[c][k];
     return total;
@@ -252,8 +275,8 @@ module tb_th_ingress
 
   // Enough trackers free for long enough that every candidate register is full
   function automatic bit settled();
-    for (int i = 0; i < 4; i++) begin
-      if (history_free[i] < 4 || history_used[i] > EXTERNAL - 2) return 0;
+    for (int i = 0; i < HISTORY; i++) begin
+      if (history_free[i] < 6 || history_used[i] > EXTERNAL - 2) return 0;
     end
     return 1;
   endfunction
@@ -412,8 +435,9 @@ module tb_th_ingress
   // ---------------------------------------------------------------------------
 
   // Inputs and outputs of the previous cycle
-  logic     prev_req_valid;
-  logic     prev_req_ready;
+  logic      prev_req_valid;
+  logic      prev_req_ready;
+  req_flit_t prev_req;
   trk_idx_t prev_req_trk;
   logic     prev_rsp_valid;
   logic     prev_rsp_ready;
@@ -452,6 +476,7 @@ module tb_th_ingress
     bit any_aged;
     int expect_class;
     int expect_cluster;
+    int offered[CLASSES];
     int actions;
     responder_e responder_before;
     bit timeout_due;
@@ -459,24 +484,21 @@ module tb_th_ingress
 
     t = cycle - 1;
     responder_before = responder;
-    staged = req_valid && (!prev_req_valid || prev_req_ready);
+    staged = cnt_accepted;
     rsp_loaded = rsp_valid && (!prev_rsp_valid || prev_rsp_ready);
     rsp_free = !prev_rsp_valid || prev_rsp_ready;
-    stage_free = !prev_req_valid || prev_req_ready;
+    stage_free = p0_q.size() < 2;
     is_grant = rsp_loaded && rsp.opcode == RSP_PCRD_GRANT;
     is_retry = rsp_loaded && rsp.opcode == RSP_RETRY_ACK;
     is_error_rsp = rsp_loaded && (rsp.opcode == RSP_COMP || rsp.opcode == RSP_COMP_DBID_RESP);
 
-    for (int i = 3; i > 0; i--) begin
+    for (int i = HISTORY - 1; i > 0; i--) begin
       history_free[i] = history_free[i-1];
       history_used[i] = history_used[i-1];
     end
     history_free[0] = free_count();
     history_used[0] = used_total();
 
-    if (cnt_accepted !== (prev_req_valid && prev_req_ready)) begin
-      $fatal(1, "tb_th_ingress: cycle %0d accepted counter wrong", t);
-    end
     if (cnt_retry !== is_retry) $fatal(1, "tb_th_ingress: cycle %0d retry counter wrong", t);
     if (rsp_loaded && !(is_grant || is_retry || is_error_rsp)) begin
       $fatal(1, "tb_th_ingress: cycle %0d unknown response", t);
@@ -500,33 +522,48 @@ module tb_th_ingress
       new_ok = may_take(c) && queue[c].size() == 0;
     end
 
-    // Grant choice: aged heads first, then class order
-    any_eligible = 0;
-    any_aged = 0;
-    expect_class = -1;
-    for (int cc = 0; cc < CLASSES; cc++) begin
-      eligible[cc] = queue[cc].size() != 0 && may_take(cc);
-      eligible_aged[cc] = eligible[cc] && aged(cc, queue[cc][0], t);
-      any_eligible |= eligible[cc];
-      any_aged |= eligible_aged[cc];
-    end
-    for (int cc = 0; cc < CLASSES; cc++) begin
-      if (any_aged ? eligible_aged[cc] : eligible[cc]) expect_class = cc;
-    end
-    expect_cluster = expect_class >= 0 ? queue[expect_class][0] : -1;
-
+    // A grant carries the choice made one cycle earlier, which must still be
+    // allowed to take a tracker
+    expect_class   = pick_valid ? pick_class : -1;
+    expect_cluster = pick_valid ? pick_cluster : -1;
     if (is_grant) begin
-      if (!any_eligible) $fatal(1, "tb_th_ingress: cycle %0d PCrdGrant with no eligible retry", t);
+      if (!pick_valid) $fatal(1, "tb_th_ingress: cycle %0d PCrdGrant with no eligible retry", t);
       if (int'(rsp.tgt_id) != expect_cluster || int'(rsp.qos[3:2]) != expect_class ||
           rsp.pcrd_type != 1'b0) begin
         $fatal(1, "tb_th_ingress: cycle %0d PCrdGrant to %0d class %0d, expected %0d class %0d", t,
                rsp.tgt_id, rsp.qos[3:2], expect_cluster, expect_class);
       end
-      if (any_aged) stat_aged_grants++;
-    end else if (any_eligible && rsp_free && settled()) begin
+      if (!may_take(expect_class)) begin
+        $fatal(1, "tb_th_ingress: cycle %0d PCrdGrant in class %0d without room", t, expect_class);
+      end
+      if (queue[expect_class].size() == 0 || queue[expect_class][0] != expect_cluster) begin
+        $fatal(1, "tb_th_ingress: cycle %0d granted cluster is not the head of its class", t);
+      end
+    end else if (pick_valid && may_take(pick_class) && rsp_free && settled()) begin
       $fatal(1, "tb_th_ingress: cycle %0d PCrdGrant due to %0d class %0d not sent", t,
              expect_cluster, expect_class);
     end
+
+    // Choice for the next cycle: aged heads first, then class order, on the
+    // queues as they stand once this cycle's grant is taken out
+    any_eligible = 0;
+    any_aged = 0;
+    for (int cc = 0; cc < CLASSES; cc++) begin
+      int position;
+      position = (is_grant && cc == expect_class) ? 1 : 0;
+      offered[cc] = queue[cc].size() > position ? queue[cc][position] : -1;
+      eligible[cc] = offered[cc] >= 0 && may_take(cc);
+      eligible_aged[cc] = eligible[cc] && aged(cc, offered[cc], t);
+      any_eligible |= eligible[cc];
+      any_aged |= eligible_aged[cc];
+    end
+    if (is_grant && pick_aged) stat_aged_grants++;
+    pick_valid = any_eligible;
+    pick_aged  = any_aged;
+    for (int cc = 0; cc < CLASSES; cc++) begin
+      if (any_aged ? eligible_aged[cc] : eligible[cc]) pick_class = cc;
+    end
+    pick_cluster = pick_valid ? offered[pick_class] : -1;
 
     // Error responder
     if (is_error_rsp) begin
@@ -588,13 +625,9 @@ module tb_th_ingress
       stat_errors++;
       void'(sent_q.pop_front());
     end else if (staged) begin
-      int trk;
-      trk = int'(req_trk);
+      queued_t entry;
       if (head_error) $fatal(1, "tb_th_ingress: cycle %0d bad request accepted", t);
-      if (req !== head.flit) $fatal(1, "tb_th_ingress: cycle %0d request to P0 is not the head", t);
-      if (trk >= int'(NUM_TRACKERS) || trk_use[trk] != 0) begin
-        $fatal(1, "tb_th_ingress: cycle %0d tracker %0d given twice", t, trk);
-      end
+      if (!stage_free) $fatal(1, "tb_th_ingress: cycle %0d accepted with the P0 queue full", t);
       if (!head.flit.allow_retry) begin
         granted[c][k]--;
         stat_resends++;
@@ -605,9 +638,9 @@ module tb_th_ingress
         if (used[c] < reserve[c] && shared_used() >= shared_cap) stat_reserve_hits++;
         used[c]++;
       end
-      trk_use[trk]   = 1;
-      trk_class[trk] = c;
-      free_due[trk]  = 1 << 30;
+      entry.flit = head.flit;
+      entry.class_index = c;
+      p0_q.push_back(entry);
       outstanding[node_of(head.flit.src_id)]--;
       stat_accepted++;
       void'(sent_q.pop_front());
@@ -667,14 +700,36 @@ module tb_th_ingress
       stat_grants++;
     end
 
-    // Handshake with P0, frees, internal takes, error data
+    // Handshake with P0, frees, internal takes, error data. An entry accepted
+    // in this cycle sits behind any entry that P0 took in it.
     if (prev_req_valid && prev_req_ready) begin
-      free_due[prev_req_trk] = cycle + int'($urandom_range(hold_max, hold_min));
+      int trk;
+      queued_t entry;
+      trk = int'(prev_req_trk);
+      if (p0_q.size() == 0 || (staged && p0_q.size() == 1)) begin
+        $fatal(1, "tb_th_ingress: cycle %0d P0 took a request that was not accepted", t);
+      end
+      entry = p0_q.pop_front();
+      if (prev_req !== entry.flit) begin
+        $fatal(1, "tb_th_ingress: cycle %0d request to P0 out of order", t);
+      end
+      if (trk >= int'(NUM_TRACKERS) || trk_use[trk] != 0) begin
+        $fatal(1, "tb_th_ingress: cycle %0d tracker %0d given twice", t, trk);
+      end
+      trk_use[trk]   = 1;
+      trk_class[trk] = entry.class_index;
+      free_due[trk]  = cycle + int'($urandom_range(hold_max, hold_min));
     end
-    if (prev_free_valid) begin
-      if (trk_use[prev_free] == 1) used[trk_class[prev_free]]--;
-      trk_use[prev_free] = 0;
+    if (req_valid != (p0_q.size() != 0) || (req_valid && req !== p0_q[0].flit)) begin
+      $fatal(1, "tb_th_ingress: cycle %0d request to P0 is not the oldest accepted", t);
     end
+    if (late_free_valid) begin
+      if (trk_use[late_free] == 1) used[trk_class[late_free]]--;
+      trk_use[late_free]   = 0;
+      free_sent[late_free] = 0;
+    end
+    late_free_valid = prev_free_valid;
+    late_free       = prev_free;
     if (prev_int_take) begin
       if (trk_use[prev_int_trk] != 0) begin
         $fatal(1, "tb_th_ingress: cycle %0d internal tracker %0d in use", t, prev_int_trk);
@@ -711,9 +766,10 @@ module tb_th_ingress
       for (int i = 0; i < int'(NUM_TRACKERS); i++) begin
         int tr;
         tr = (start + i) % int'(NUM_TRACKERS);
-        if (!trk_free_valid && trk_use[tr] != 0 && free_due[tr] <= cycle) begin
+        if (!trk_free_valid && trk_use[tr] != 0 && !free_sent[tr] && free_due[tr] <= cycle) begin
           trk_free_valid = 1;
           trk_free = trk_idx_t'(tr);
+          free_sent[tr] = 1;
         end
       end
     end
@@ -767,6 +823,7 @@ module tb_th_ingress
 
     prev_req_valid = req_valid;
     prev_req_ready = req_ready;
+    prev_req = req;
     prev_req_trk = req_trk;
     prev_rsp_valid = rsp_valid;
     prev_rsp_ready = rsp_ready;
@@ -805,14 +862,19 @@ module tb_th_ingress
       end
     end
     for (int t = 0; t < int'(NUM_TRACKERS); t++) begin
-      trk_use[t]  = 0;
-      free_due[t] = 0;
+      trk_use[t]   = 0;
+      free_due[t]  = 0;
+      free_sent[t] = 0;
     end
+    p0_q.delete();
+    pick_valid = 0;
+    pick_aged = 0;
+    late_free_valid = 0;
     for (int n = 0; n < NODES; n++) begin
       send_q[n].delete();
       outstanding[n] = 0;
     end
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < HISTORY; i++) begin
       history_free[i] = 0;
       history_used[i] = EXTERNAL;
     end
@@ -882,7 +944,7 @@ module tb_th_ingress
     hold_max = 20;
     waited = 0;
     for (int t = 0; t < int'(NUM_TRACKERS); t++) begin
-      if (trk_use[t] != 0 && free_due[t] != (1 << 30) && free_due[t] > cycle + 50) begin
+      if (trk_use[t] != 0 && free_due[t] > cycle + 50) begin
         free_due[t] = cycle + int'($urandom_range(50, 1));
       end
     end
