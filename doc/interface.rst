@@ -1372,6 +1372,11 @@ A granted tracker is held for the re-sent request. The cluster re-sends its
 oldest retried request of the granted class, so grants within a class are
 oldest-first by retry.
 
+The order is applied to the state of the cycle before the PCrdGrant is sent.
+A retry can therefore be granted from the second cycle after its RetryAck,
+and a retry that passes the age limit in the cycle of a grant is first
+treated as aged at the next grant.
+
 7.3 Retry bounds
 ----------------
 

@@ -133,6 +133,62 @@ corrected row back and replays. The replay carries a flag and decides on the
 corrected words even if the syndrome repeats, which is then logged as a hard
 error, so a stuck bit cannot livelock a set.
 
+2.5 Ingress
+-----------
+
+th_ingress checks the request at the head of its receive buffer, takes a
+tracker for it and places it in a two-entry queue in front of P0. Room in the
+queue is read from its registered count, so the P0 launch choice reaches only
+the queue's count and read pointer, and never the head decision or the
+tracker pool. With the queue empty, a request flit valid in cycle 0 is
+decided in cycle 1 and offered to P0 in cycle 2. Every input that updates
+the pool is registered or reaches no more than a few gates before a flop, as
+given in the following table.
+
+==================  ==========================================================
+Input               Path inside th_ingress
+==================  ==========================================================
+i_req_ready         Queue count and read pointer only
+i_trk_free          Registered at the boundary, counted by the pool one cycle
+                    later
+i_int_take          Clears the head internal slot and moves the head. The
+                    taken tracker is marked busy in the next cycle
+i_rsp_ready         Frees the response register and selects between the two
+                    grant choices below
+==================  ==========================================================
+
+Internal trackers are offered from two slots, so the next slot is offered in
+the cycle after a take and P2 can take one tracker per cycle. The slots and
+the fresh candidate for requests are refilled from the free trackers, the
+internal slots from the lowest index and the fresh candidate from the
+highest.
+
+The PCrdGrant choice is made in one cycle and acted on in the next, as given
+in the following table. Cycle r is the cycle in which the RetryAck is loaded
+into the response register.
+
+=======  =====================================================================
+Cycle    Grant path
+=======  =====================================================================
+r        RetryAck loaded. The cluster's pending count is raised and it joins
+         its class queue as youngest
+r+1      Choice: the oldest cluster of each class from its age matrix, and
+         the highest class that may take a tracker, aged heads first. Class
+         and cluster are registered
+r+2      Grant: the chosen class is checked again for room, a fresh tracker
+         is held for it and PCrdGrant is loaded. The counts and the class
+         queue are updated at the end of the cycle
+=======  =====================================================================
+
+The choice is made twice in every cycle, once on the queues as they stand
+and once as they will stand after the grant that may fire in the same cycle.
+In the second case the granted class offers its next-oldest cluster, which
+its age matrix finds beside the oldest. The grant selects between the two at
+the end of the cycle, so grants can be sent in consecutive cycles. A choice
+whose class has lost its room by the grant cycle is dropped, and a new choice
+is made from the current state. A new request is accepted only while no
+retry of its class waits and no grant is sent in the same cycle.
+
 3. Plans and Data Path
 ======================
 

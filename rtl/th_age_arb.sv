@@ -105,30 +105,50 @@ module th_age_arb #(
     assign older_lower_req = or_tree(lower_terms);
     assign o_gnt = i_req & ~older_lower_req & ~older_higher_req;
 
+    for (genvar b = 0; b < IDX_W; b++) begin : g_index
+      localparam logic [N-1:0] INDEX_BIT_MASK = index_bit_mask(b);
+      assign o_gnt_idx[b] = |(o_gnt & INDEX_BIT_MASK);
+    end
+
   end else begin : g_two_level
 
-    // Each group of GROUP entries finds its oldest requester on its own block
-    // of the matrix. The group winners are then compared in pairs, one matrix
-    // bit per pair, and the winner older than every other wins.
+    // Each entry checks the requesters of every group, its own included, as
+    // one term per group, and the terms are ANDed. No step waits for another
+    // group's winner, and the index is put together from the winning group and
+    // the slot within it.
     localparam int unsigned GROUPS = (N + GROUP - 1) / GROUP;
+    localparam int unsigned PADDED = GROUPS * GROUP;
+    localparam int unsigned SLOT_W = $clog2(GROUP);
+    localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
 
     typedef logic [GROUP-1:0] slot_vec_t;
 
-    logic      [GROUPS*GROUP-1:0] request;
-    slot_vec_t                    winner    [GROUPS];
-    logic      [      GROUPS-1:0] group_any;
+    function automatic logic [SLOT_W-1:0] slot_encode(slot_vec_t onehot);
+      logic [SLOT_W-1:0] result;
+      result = '0;
+      for (int unsigned s = 0; s < GROUP; s++) result = result | (onehot[s] ? SLOT_W'(s) : '0);
+      return result;
+    endfunction
 
-    if (GROUPS * GROUP > N) begin : g_request_pad
-      assign request = {{(GROUPS * GROUP - N) {1'b0}}, i_req};
+    function automatic logic [GROUP_W-1:0] group_encode(logic [GROUPS-1:0] onehot);
+      logic [GROUP_W-1:0] result;
+      result = '0;
+      for (int unsigned g = 0; g < GROUPS; g++) result = result | (onehot[g] ? GROUP_W'(g) : '0);
+      return result;
+    endfunction
+
+    logic      [PADDED-1:0] request;
+    logic      [PADDED-1:0] older_pad  [PADDED];
+    slot_vec_t              slot_grant [GROUPS];
+    logic      [GROUPS-1:0] group_pick;
+
+    if (PADDED > N) begin : g_request_pad
+      assign request = {{(PADDED - N) {1'b0}}, i_req};
     end else begin : g_request_exact
       assign request = i_req;
     end
 
     // The matrix widened to whole groups, with no age beyond N
-    localparam int unsigned PADDED = GROUPS * GROUP;
-
-    logic [PADDED-1:0] older_pad[PADDED];
-
     for (genvar a = 0; a < PADDED; a++) begin : g_pad
       if (a < N && PADDED > N) begin : g_row
         assign older_pad[a] = {{(PADDED - N) {1'b0}}, older_r[a]};
@@ -139,79 +159,51 @@ module th_age_arb #(
       end
     end
 
-    // Oldest requester of each group: an entry loses to an older requester
-    // below it, read down its column, or above it, read along its row
     for (genvar g = 0; g < GROUPS; g++) begin : g_group
       for (genvar i = 0; i < GROUP; i++) begin : g_slot
-        slot_vec_t older_than_me;
+        logic [GROUPS-1:0] group_clear;
 
-        for (genvar j = 0; j < GROUP; j++) begin : g_other
-          if (j < i) begin : g_below
-            assign older_than_me[j] = older_pad[g*GROUP+j][g*GROUP+i];
-          end else if (j > i) begin : g_above
-            assign older_than_me[j] = !older_pad[g*GROUP+i][g*GROUP+j];
-          end else begin : g_self
-            assign older_than_me[j] = 1'b0;
-          end
-        end
+        for (genvar h = 0; h < GROUPS; h++) begin : g_other_group
+          slot_vec_t older;
 
-        assign winner[g][i] = request[g*GROUP+i] && !(|(request[g*GROUP+:GROUP] & older_than_me));
-      end
-
-      assign group_any[g] = |request[g*GROUP+:GROUP];
-    end
-
-    // beats[g][h] for g < h: the winner of group g is older than that of h
-    logic beats[GROUPS][GROUPS];
-
-    for (genvar g = 0; g < GROUPS; g++) begin : g_row_group
-      for (genvar h = 0; h < GROUPS; h++) begin : g_column_group
-        if (h > g) begin : g_pair
-          slot_vec_t column;
-
-          for (genvar j = 0; j < GROUP; j++) begin : g_column
-            slot_vec_t block_column;
-
-            for (genvar i = 0; i < GROUP; i++) begin : g_bit
-              assign block_column[i] = older_pad[g*GROUP+i][h*GROUP+j];
+          for (genvar j = 0; j < GROUP; j++) begin : g_other
+            if (h * GROUP + j < g * GROUP + i) begin : g_below
+              assign older[j] = older_pad[h*GROUP+j][g*GROUP+i];
+            end else if (h * GROUP + j > g * GROUP + i) begin : g_above
+              assign older[j] = !older_pad[g*GROUP+i][h*GROUP+j];
+            end else begin : g_self
+              assign older[j] = 1'b0;
             end
-
-            assign column[j] = |(winner[g] & block_column);
           end
 
-          assign beats[g][h] = |(column & winner[h]);
-        end else begin : g_none
-          assign beats[g][h] = 1'b0;
+          assign group_clear[h] = !(|(request[h*GROUP+:GROUP] & older));
         end
+
+        assign slot_grant[g][i] = request[g*GROUP+i] && (&group_clear);
       end
+
+      assign group_pick[g] = |slot_grant[g];
     end
 
-    logic [GROUPS-1:0] group_pick;
+    logic [        SLOT_W-1:0] slot_index;
+    logic [GROUP_W+SLOT_W-1:0] gnt_index;
 
     always_comb begin
-      for (int unsigned g = 0; g < GROUPS; g++) begin
-        logic lost;
-        lost = 1'b0;
-        for (int unsigned h = 0; h < GROUPS; h++) begin
-          if (h < g) lost = lost | (group_any[h] && beats[h][g]);
-          if (h > g) lost = lost | (group_any[h] && !beats[g][h]);
-        end
-        group_pick[g] = group_any[g] && !lost;
-      end
+      slot_index = '0;
+      for (int unsigned g = 0; g < GROUPS; g++) slot_index = slot_index | slot_encode(slot_grant[g]);
     end
 
     for (genvar i = 0; i < N; i++) begin : g_grant
-      assign o_gnt[i] = group_pick[i/GROUP] && winner[i/GROUP][i%GROUP];
+      assign o_gnt[i] = slot_grant[i/GROUP][i%GROUP];
     end
 
+    assign gnt_index = {group_encode(group_pick), slot_index};
+    assign o_gnt_idx = gnt_index[IDX_W-1:0];
+
   end
 
-  assign o_valid = |o_gnt;
-
-  for (genvar b = 0; b < IDX_W; b++) begin : g_index
-    localparam logic [N-1:0] INDEX_BIT_MASK = index_bit_mask(b);
-    assign o_gnt_idx[b] = |(o_gnt & INDEX_BIT_MASK);
-  end
+  // The matrix is a total order, so any request is granted
+  assign o_valid = |i_req;
 
   // ---------------------------------------------------------------------------
   // Next oldest requester

@@ -72,7 +72,7 @@ def main():
 
     line = "{:<14} {:>9} {:>8} {:>7} {:>7}"
     print(line.format("Unit", "Cells", "Flops", "Latches", "Macros"))
-    for name, count, total in sorted(rows):
+    for name, count, total in sorted(rows, key=lambda row: (row[0], row[1])):
         print(line.format(name, *(count * total[key] for key in total)))
 
     design = rollup(top, modules, cache)

@@ -51,6 +51,13 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
 puts ""
 puts "Worst path"
 report_checks -path_delay max -fields {fanout cap slew} -digits 1
+# The port budgets of constraints.sdc, seen from this netlist's own ports
+puts ""
+puts "Worst path from an input port"
+report_checks -path_delay max -from [all_inputs -no_clocks] -fields {fanout} -digits 1
+puts ""
+puts "Worst path to an output port"
+report_checks -path_delay max -to [all_outputs] -fields {fanout} -digits 1
 puts ""
 puts "Worst path per unit"
 set endpoints [dict create]

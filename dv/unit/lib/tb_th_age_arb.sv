@@ -3,8 +3,9 @@
 // =============================================================================
 
 module tb_th_age_arb #(
-    parameter int unsigned N      = 12,
-    parameter int unsigned CYCLES = 40000
+    parameter int unsigned N        = 12,
+    parameter int unsigned FLAT_MAX = 16,
+    parameter int unsigned CYCLES   = 40000
 );
 
   localparam int unsigned IDX_W = $clog2(N);
@@ -44,9 +45,14 @@ module tb_th_age_arb #(
   logic [    N-1:0] grant;
   logic [IDX_W-1:0] grant_index;
   logic             grant_valid;
+  logic [    N-1:0] next;
+  logic [IDX_W-1:0] next_index;
+  logic             next_valid;
 
   th_age_arb #(
-      .N(N)
+      .N       (N),
+      .FLAT_MAX(FLAT_MAX),
+      .NEXT    (1'b1)
   ) u_dut (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
@@ -57,7 +63,10 @@ module tb_th_age_arb #(
       .i_req      (request),
       .o_gnt      (grant),
       .o_gnt_idx  (grant_index),
-      .o_valid    (grant_valid)
+      .o_valid     (grant_valid),
+      .o_next_gnt  (next),
+      .o_next_idx  (next_index),
+      .o_next_valid(next_valid)
   );
 
   // ---------------------------------------------------------------------------
@@ -94,8 +103,14 @@ module tb_th_age_arb #(
     return 0;
   endfunction
 
-  function automatic int model_pick(logic [N-1:0] requests);
-    foreach (age_order[i]) if (requests[age_order[i]]) return int'(age_order[i]);
+  // Oldest requester after skipping the given number of older ones
+  function automatic int model_pick(logic [N-1:0] requests, int unsigned skip);
+    foreach (age_order[i]) begin
+      if (requests[age_order[i]]) begin
+        if (skip == 0) return int'(age_order[i]);
+        skip--;
+      end
+    end
     return -1;
   endfunction
 
@@ -117,6 +132,8 @@ module tb_th_age_arb #(
 
   initial begin
     int expected;
+    int expected_next;
+    int unsigned nexts;
     int unsigned fill_percent;
     int unsigned request_percent;
     int unsigned grants;
@@ -127,6 +144,7 @@ module tb_th_age_arb #(
     bit first_after_reset;
 
     grants = 0;
+    nexts = 0;
     full_cycles = 0;
     resets = 0;
     resets_of_live = 0;
@@ -155,7 +173,15 @@ module tb_th_age_arb #(
       foreach (age_order[i]) if ($urandom_range(99) < request_percent) request[age_order[i]] = 1'b1;
       #1;
 
-      expected = model_pick(request);
+      expected = model_pick(request, 0);
+      expected_next = model_pick(request, 1);
+      if (expected_next < 0) begin
+        if (next_valid || next != '0) $fatal(1, "tb_th_age_arb: next %h with one request", next);
+      end else begin
+        if (!next_valid || next != (N'(1) << expected_next) || next_index != IDX_W'(expected_next))
+          $fatal(1, "tb_th_age_arb: next %h index %0d, model %0d", next, next_index, expected_next);
+        nexts++;
+      end
       if (expected < 0) begin
         if (grant_valid || grant != '0) $fatal(1, "tb_th_age_arb: grant %h with no request", grant);
       end else begin
@@ -191,7 +217,7 @@ module tb_th_age_arb #(
       end
     end
 
-    if (full_cycles == 0 || not_oldest == 0 || resets_of_live == 0 || resets < 2)
+    if (full_cycles == 0 || not_oldest == 0 || resets_of_live == 0 || resets < 2 || nexts == 0)
       $fatal(
           1,
           "tb_th_age_arb: corners missed (full %0d, skipped oldest %0d, re-set %0d)",
@@ -200,8 +226,8 @@ module tb_th_age_arb #(
           resets_of_live
       );
 
-    $display("tb_th_age_arb: N %0d, %0d grants, %0d past a non-requesting oldest, %0d resets", N,
-             grants, not_oldest, resets);
+    $display("tb_th_age_arb: N %0d, %0d grants, %0d next, %0d past a non-requesting oldest, %0d resets",
+             N, grants, nexts, not_oldest, resets);
     $display("PASS tb_th_age_arb");
     $finish;
   end

@@ -3,8 +3,9 @@
 // =============================================================================
 
 module tb_th_rr_arb #(
-    parameter int unsigned N      = 5,
-    parameter int unsigned CYCLES = 40000
+    parameter int unsigned N        = 5,
+    parameter int unsigned FLAT_MAX = 16,
+    parameter int unsigned CYCLES   = 40000
 );
 
   localparam int unsigned IDX_W = $clog2(N);
@@ -43,7 +44,8 @@ module tb_th_rr_arb #(
   logic             grant_valid;
 
   th_rr_arb #(
-      .N(N)
+      .N       (N),
+      .FLAT_MAX(FLAT_MAX)
   ) u_dut (
       .i_clk    (clk),
       .i_rst_n  (rst_n),
