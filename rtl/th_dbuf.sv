@@ -71,6 +71,7 @@ module th_dbuf
 
   typedef logic [LINE_W-1:0] line_t;
   typedef logic [LINE_BYTES-1:0] bytes_t;
+  typedef logic [NUM_TRACKERS-1:0] line_onehot_t;
 
   function automatic bytes_t rank_at_least(rank_e rank, bytes_t code_high_in, bytes_t code_low_in);
     bytes_t high;
@@ -126,11 +127,31 @@ module th_dbuf
   assign wr[1]    = i_wr2;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_select
+    line_onehot_t onehot;
+    bytes_t       select_high;
+    bytes_t       select_low;
+    logic         stored_zero;
+
     assign wr_line[p] = line_t'(wr[p].trk);
-    assign stored_high[p] = code_high[wr_line[p]];
-    assign stored_low[p] = code_low[wr_line[p]];
-    assign stored_memory[p] = memory[wr_line[p]];
+    assign onehot = line_onehot_t'(1) << wr_line[p];
+
+    // The codes are selected by AND-OR on a one-hot line, which maps to far
+    // fewer cells than a mux tree on the binary index.
+    always_comb begin
+      select_high = '0;
+      select_low  = '0;
+      for (int t = 0; t < NUM_TRACKERS; t++) begin
+        select_high = select_high | (code_high[t] & {LINE_BYTES{onehot[t]}});
+        select_low  = select_low | (code_low[t] & {LINE_BYTES{onehot[t]}});
+      end
+    end
+
+    // A zero-filled line stands for code 3 in every byte
     assign stored_source[p] = source[wr_line[p]];
+    assign stored_zero = stored_source[p] == SOURCE_ZERO;
+    assign stored_high[p] = select_high | {LINE_BYTES{stored_zero}};
+    assign stored_low[p] = select_low | {LINE_BYTES{stored_zero}};
+    assign stored_memory[p] = memory[wr_line[p]];
     assign pass[p] = {LINE_BYTES{wr_valid[p]}} & wr[p].be & rank_at_least(
         wr[p].rank, stored_high[p], stored_low[p]
     );
@@ -200,31 +221,41 @@ module th_dbuf
     bytes_t  code_low_r;
     logic    memory_r;
     source_e source_r;
+    logic    code_keep;
+    logic    code_take1;
+    logic    code_take2;
+
+    // Codes: reset and clear are folded into the select terms, which leaves
+    // one AND-OR cell per code bit. A zero fill leaves the codes alone, since
+    // the zero source stands for code 3 in every byte.
+    assign code_keep  = i_rst_n && !clear_hit && !hit1 && !hit2;
+    assign code_take1 = i_rst_n && hit1;
+    assign code_take2 = i_rst_n && hit2 && !hit1;
 
     always_ff @(posedge i_clk) begin
+      code_high_r <= (code_high_r & {LINE_BYTES{code_keep}}) |
+          (new_high[0] & {LINE_BYTES{code_take1}}) | (new_high[1] & {LINE_BYTES{code_take2}});
+      code_low_r <= (code_low_r & {LINE_BYTES{code_keep}}) |
+          (new_low[0] & {LINE_BYTES{code_take1}}) | (new_low[1] & {LINE_BYTES{code_take2}});
+    end
+
+    // Line flags
+    always_ff @(posedge i_clk) begin
       if (!i_rst_n || clear_hit) begin
-        code_high_r <= '0;
-        code_low_r  <= '0;
-        memory_r    <= 1'b0;
-        source_r    <= SOURCE_NONE;
-        full_r[t]   <= 1'b0;
+        memory_r  <= 1'b0;
+        source_r  <= SOURCE_NONE;
+        full_r[t] <= 1'b0;
       end else if (zero_hit) begin
-        code_high_r <= '1;
-        code_low_r  <= '1;
-        source_r    <= SOURCE_ZERO;
-        full_r[t]   <= 1'b1;
+        source_r  <= SOURCE_ZERO;
+        full_r[t] <= 1'b1;
       end else if (hit1) begin
-        code_high_r <= new_high[0];
-        code_low_r  <= new_low[0];
-        memory_r    <= new_memory[0];
-        source_r    <= new_source[0];
-        full_r[t]   <= new_full[0];
+        memory_r  <= new_memory[0];
+        source_r  <= new_source[0];
+        full_r[t] <= new_full[0];
       end else if (hit2) begin
-        code_high_r <= new_high[1];
-        code_low_r  <= new_low[1];
-        memory_r    <= new_memory[1];
-        source_r    <= new_source[1];
-        full_r[t]   <= new_full[1];
+        memory_r  <= new_memory[1];
+        source_r  <= new_source[1];
+        full_r[t] <= new_full[1];
       end
     end
 
@@ -298,9 +329,10 @@ module th_dbuf
 
   for (genvar c = 0; c < PORTS; c++) begin : g_copy
 
-    // R0: line index
-    logic  r1_valid_r;
-    line_t r1_line_r;
+    // R0: line index, binary for the macros and one-hot for the codes
+    logic         r1_valid_r;
+    line_t        r1_line_r;
+    line_onehot_t r1_onehot_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) r1_valid_r <= 1'b0;
@@ -308,7 +340,8 @@ module th_dbuf
     end
 
     always_ff @(posedge i_clk) begin
-      r1_line_r <= line_t'(rd_trk[c]);
+      r1_line_r   <= line_t'(rd_trk[c]);
+      r1_onehot_r <= line_onehot_t'(1) << line_t'(rd_trk[c]);
     end
 
     // R1: macro read and byte sources
@@ -340,14 +373,20 @@ module th_dbuf
     bytes_t              byte_bypass;
     logic    [PORTS-1:0] meets_write;
 
-    assign line_high = code_high[r1_line_r];
-    assign line_low = code_low[r1_line_r];
+    always_comb begin
+      line_high = '0;
+      line_low  = '0;
+      for (int t = 0; t < NUM_TRACKERS; t++) begin
+        line_high = line_high | (code_high[t] & {LINE_BYTES{r1_onehot_r[t]}});
+        line_low  = line_low | (code_low[t] & {LINE_BYTES{r1_onehot_r[t]}});
+      end
+    end
     assign line_source = source[r1_line_r];
     assign requester = line_high & line_low;
-    assign byte_valid = line_high | line_low | {LINE_BYTES{memory[r1_line_r]}};
+    assign byte_zero = {LINE_BYTES{line_source == SOURCE_ZERO}};
+    assign byte_valid = line_high | line_low | {LINE_BYTES{memory[r1_line_r]}} | byte_zero;
     assign byte_slc    = (~line_high & line_low) |
         (requester & {LINE_BYTES{line_source == SOURCE_SLC}});
-    assign byte_zero = requester & {LINE_BYTES{line_source == SOURCE_ZERO}};
 
     // A write landing in the macro row this cycle is taken from the W2 copy
     // next cycle, because the macro read of a row being written is unknown.

@@ -3,8 +3,9 @@
 // =============================================================================
 
 module th_fifo #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 4
+    parameter int unsigned WIDTH          = 32,
+    parameter int unsigned DEPTH          = 4,
+    parameter bit          REGISTER_SLOTS = 1'b0
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -73,13 +74,27 @@ module th_fifo #(
   // Storage
   // ---------------------------------------------------------------------------
 
-  logic [WIDTH-1:0] entries_r[DEPTH];
+  if (REGISTER_SLOTS) begin : g_slots
+    logic [DEPTH-1:0][WIDTH-1:0] slots_r;
 
-  always_ff @(posedge i_clk) begin
-    if (i_push) entries_r[wr_ptr_r] <= i_data;
+    for (genvar s = 0; s < DEPTH; s++) begin : g_slot
+      always_ff @(posedge i_clk) begin
+        if (i_push && (wr_ptr_r == PTR_W'(s))) slots_r[s] <= i_data;
+      end
+    end
+
+    assign o_data = slots_r[rd_ptr_r];
+
+  end else begin : g_array
+    logic [WIDTH-1:0] entries_r[DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (i_push) entries_r[wr_ptr_r] <= i_data;
+    end
+
+    assign o_data = entries_r[rd_ptr_r];
   end
 
-  assign o_data  = entries_r[rd_ptr_r];
   assign o_full  = full_r;
   assign o_empty = empty_r;
   assign o_count = count_r;

@@ -27,9 +27,13 @@ module th_link_rx #(
   logic               buffer_empty;
   logic [COUNT_W-1:0] buffer_count;
 
+  // The slots are plain registers rather than an inferred memory. A link
+  // buffer of eight flits is too shallow for a 32-row register file, and the
+  // head flit is needed in the cycle it is popped, a cycle ahead of a macro read.
   th_fifo #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH         (WIDTH),
+      .DEPTH         (DEPTH),
+      .REGISTER_SLOTS(1'b1)
   ) u_buffer (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
