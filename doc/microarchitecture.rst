@@ -311,7 +311,10 @@ cycle after no read, and let a testbench flip a stored bit.
 ---------------
 
 Every byte holds a two-bit rank code in flip-flops, and every line holds three
-flags: a memory flag, a requester source and a full flag. The rank codes are
+flags: a memory flag, a requester source and a full flag. The codes of all
+lines are read by a one-hot decode of the line index and an AND-OR across the
+lines, which costs far fewer cells than a multiplexer tree on the binary
+index. The rank codes are
 given in the following table. A higher code wins.
 
 ====  ======================================  ===============================
@@ -332,7 +335,9 @@ is empty. Because the plane follows from the code, port 1 never carries SLC
 rank and port 2 carries only SLC and requester rank.
 
 The requester source is one of none, receive plane (write data on port 1),
-SLC plane (an atomic result on port 2) or zero. A line takes requester bytes
+SLC plane (an atomic result on port 2) or zero. A zero source stands for code
+3 in every byte, whatever the code flip-flops hold, so a zero fill changes
+only the line flags. A line takes requester bytes
 from one source only, because atomic write data goes to the operand store in
 th_atomic and a zero write carries no data flit. The full flag is set when
 every byte is valid and drives ``o_full``.
@@ -351,7 +356,10 @@ A write runs in three stages:
 
 * W0, the cycle the write is presented. The line's codes and flags are
   selected by the line index, the take mask is formed and the new codes and
-  flags are written to the flip-flops at the end of the cycle. Data, poison
+  flags are written to the flip-flops at the end of the cycle. Each code bit
+  keeps its value, takes port 1's new line or takes port 2's new line, and
+  reset and clear fold into those three selects, so every code bit is one
+  AND-OR cell and a flip-flop. Data, poison
   (spread to one bit per byte), take mask and line index are registered.
 * W1. Parity is formed, and both copies of the writer's plane are written at
   the line's row with the take mask spread to bit enables. A write that
@@ -375,9 +383,9 @@ SLC read data          2     SLC        Takes every byte not held at requester
                                         or snoop rank
 Atomic result          2     Requester  Takes the bytes of the result window.
                                         Sets the requester source to SLC plane
-Zero fill              None  Requester  Flip-flops only: every code becomes 3
-                                        and the requester source becomes zero.
-                                        No macro is written
+Zero fill              None  Requester  Flip-flops only: the requester source
+                                        becomes zero, which reads as code 3 in
+                                        every byte. No macro is written
 =====================  ====  =========  =========================================
 
 A partial write never needs the bytes it does not write, because the mask
@@ -395,7 +403,8 @@ arrived, takes InitialData from it and writes the result on port 2.
 
 A read runs in three stages:
 
-* R0, the cycle the read is presented. The line index is registered.
+* R0, the cycle the read is presented. The line index is registered, with
+  its one-hot decode for the code select.
 * R1. Both planes' copies for the port are read at the line's row. The
   line's codes and flags are selected by the line index and turned into four
   bits per byte (valid, SLC plane, zero, bypass), which are registered.
@@ -416,10 +425,21 @@ of a line that is cleared or zero-filled in the same cycle is not allowed.
 
 Parity is checked at R2 on every valid byte read from a macro (not on zero
 fill or bypass bytes, which never came from a macro). A failing byte
-poisons its word, and ``o_err_valid`` is asserted in that cycle with the line
-index on ``o_err_trk`` (read A first when both ports fail). A flipped bit is
-therefore never passed on with fresh check bits. The error is not yet
-written to the error log in th_regs.
+poisons its word, and the error port reports the read, with one lane per
+read port (lane 0 for read A, lane 1 for read B), as given in the following
+table. Both lanes can report in one cycle. A flipped bit is therefore never
+passed on with fresh check bits. th_dbuf holds no line address, so the error
+carries the line index, which is the tracker index.
+
+===========  ===========  =================================================
+Port         Width        Meaning
+===========  ===========  =================================================
+o_err_valid  2            The lane's read failed parity in at least one
+                          valid byte. Asserted for one cycle, in the cycle
+                          its data is valid (N+2 for a read presented in
+                          cycle N)
+o_err_trk    2 x TRK_W    Line of the lane's failing read
+===========  ===========  =================================================
 
 3.5 Ports
 ---------
@@ -447,7 +467,8 @@ o_rda_data, o_rda_be, o_rda_poison  Out        Line, bytes valid since the clear
 i_rdb_valid, i_rdb_trk              In         Read B (SLC write data, atomic old line)
 o_rdb_data, o_rdb_be, o_rdb_poison  Out        As read A
 o_full                              Out        Per line, every byte valid. Registered
-o_err_valid, o_err_trk              Out        Parity error in a read, valid with its data
+o_err_valid, o_err_trk              Out        Parity error per read port, valid with its
+                                               data in cycle N+2 (section 3.4)
 i_alloc                             In         Per line, the line is allocated in this
                                                cycle. Used by assertions only
 ==================================  =========  =================================================
@@ -519,46 +540,30 @@ allocated line.
 3.8 Cost
 --------
 
-The estimate for the reduced build is given in the following table, with the
-flip-flops counted among the cells. The per-unit limit for th_dbuf in make
-synth is 50,000 cells.
+The per-unit limit for th_dbuf in make synth is 50,000 cells, with the
+flip-flops counted among the cells and the macros counted apart. Most of the
+cells hold and select the merge state. The 4,096 code bits of the reduced
+build take one flip-flop and one AND-OR cell each, and each of the four code
+selects (two write ports, two read ports) is an AND-OR of 128 bits across 32
+lines. The W1 and W2 registers, the parity trees and the byte select make up
+most of the rest.
 
-===========================================  ======  ======
-Part                                         Flops   Cells
-===========================================  ======  ======
-Rank codes, 32 x 64 x 2, update              4,096   16,400
-Line flags                                   128     500
-Write-side state select, 2 ports                     8,200
-Take masks and new codes                             1,200
-W1 registers with per-byte poison, parity    1,292   2,600
-and macro drive
-W2 bypass copy                               1,152   1,200
-Read-side state select and code                      8,700
-conversion, 2 ports
-R0 to R2 registers and bypass compare        536     900
-Byte select, parity check and poison,                4,400
-2 ports
-Hold buffers on flop-to-macro nets (likely)          1,400
-Total                                        7,204   45,500
-===========================================  ======  ======
+th_dbuf was synthesized alone with ``syn/synth.sh``, at the reduced size with
+``SYN_PARAMS="-G NUM_TRACKERS=32"`` and at the full size with no override.
+The results are given in the following table. The slack is a pre-placement
+estimate at the slow corner.
 
-The 56 macros are counted apart. The full build holds 16,384 rank flops and
-selects among 128 lines, and it is timed in make synth but has no cell limit.
+==================================  =============  =============
+Result                              Reduced build  Full build
+==================================  =============  =============
+Cells, without macros               38,349         110,146
+Flip-flops                          6,918          19,794
+Register-file macros                56 (32x46)     40 (128x64)
+Worst setup slack before placement  +205 ps        +114 ps
+==================================  =============  =============
 
-th_dbuf was synthesized alone at the reduced size with ``syn/synth.sh`` and
-``SYN_PARAMS="-G NUM_TRACKERS=32"``. The result is given in the following
-table. It misses the 50,000-cell limit. Of the cells, 11,645 are the BUFx2
-cells that synthesis inserts on assignments and 16,180 are AO21 cells, most
-of them in the rank code update. make synth of the whole slice was not run.
-
-==================================  ========
-Result                              Value
-==================================  ========
-Cells, without macros               64,445
-Flip-flops                          6,980
-Register-file macros (32x46)        56
-Worst setup slack before placement  +334 ps
-==================================  ========
+The full build holds 16,384 code flip-flops and selects among 128 lines, and
+it has no cell limit.
 
 3.9 Worked examples
 -------------------
@@ -702,6 +707,47 @@ one-entry write buffer (``u_array.wbuf_valid_r[b]``, ``wbuf_row_r[b]`` and
 take the buffered copy when the buffer holds that row. Once the slice has
 been idle for a few cycles every buffer has drained.
 
+4.2 Snoop command table
+-----------------------
+
+th_snoop keeps the fields of each tracker's snoop command in a table of one
+68-bit row per tracker (opcode, line address, RetToSrc, DoNotGoToSD, QoS,
+FwdNID and FwdTxnID), behind the two-port RAM wrapper ``th_ram_1r1w``. The
+full build's 128 rows take two fakeregfile_128x64 macros, and the reduced
+build's 32 rows (2,176 bits) stay in flip-flops inside the wrapper. Every
+command writes its row. The table is read once per cycle at most, and the
+users are given in the following table in priority order.
+
+=====================  =================  ===============================================
+Reader                 Read when          Row held
+=====================  =================  ===============================================
+Forwarding send stage  An entry leaves    Taken from the table output in the next cycle,
+                       the forwarding     then kept in flops while the stage waits for a
+                       queue              credit
+Multicast send stage   A tracker is       Taken from the table output in the next cycle,
+                       granted            then kept in flops for the tracker's later flits
+=====================  =================  ===============================================
+
+A multicast grant waits in a cycle in which a forwarding entry reads the
+table. This costs no flit, because multicast sends only while the forwarding
+queue and stage are both empty. A forwarding command that finds the queue
+empty and the stage free goes straight into the stage with its fields, since
+its row is written in that same cycle. A forwarding snoop therefore still
+leaves on the cycle after its command, as in section 6. A command never
+writes a row being read, because its tracker is idle and so is neither queued
+nor pending.
+
+4.3 Link receive buffers
+------------------------
+
+Each receive buffer holds 8 flits in plain registers (``th_fifo`` with
+``REGISTER_SLOTS`` set) rather than an inferred memory, so synthesis finds no
+array in it. The rx_dat buffer holds 8 data flits of 634 bits, which is
+5,072 bits and more than the 4,096-bit limit for flip-flop arrays. It stays
+in flip-flops because 8 rows would use a quarter of the smallest
+register-file macro, and because the head flit is taken in the cycle it
+becomes visible, a cycle before a macro read could return it.
+
 5. Ordering and Flow Control
 ============================
 
@@ -759,8 +805,8 @@ dirty victim per cycle.
 
 The widest logic per stage is a 128-entry 42-bit CAM compare, a 76-bit SECDED
 syndrome beside a 30-bit tag compare, a 128-way round-robin pick, a 64-bit
-add, or the line buffer's select of 132 bits of merge state from 128 lines
-followed by a two-bit rank compare. The atomic ALU takes three stages, and AtomicCompare at 32 bytes
+add, or the line buffer's one-hot AND-OR select of 128 bits of merge state
+from 128 lines followed by a two-bit rank compare. The atomic ALU takes three stages, and AtomicCompare at 32 bytes
 compares 16 bytes.
 
 7. Configuration

@@ -43,9 +43,9 @@ module th_dbuf
     // every byte of the line valid
     output logic [NUM_TRACKERS-1:0] o_full,
 
-    // parity error on a read, with the data it poisoned
-    output logic     o_err_valid,
-    output trk_idx_t o_err_trk,
+    // parity error per read port (0 read A, 1 read B), with the data it poisoned
+    output logic     [1:0] o_err_valid,
+    output trk_idx_t [1:0] o_err_trk,
 
     // lines allocated this cycle, for assertions only
     input logic [NUM_TRACKERS-1:0] i_alloc
@@ -463,8 +463,9 @@ module th_dbuf
     assign unused_index = ^rd_trk[c];
   end
 
-  assign o_err_valid = |rd_error;
-  assign o_err_trk   = rd_error[0] ? trk_idx_t'(rd_err_line[0]) : trk_idx_t'(rd_err_line[1]);
+  assign o_err_valid  = rd_error;
+  assign o_err_trk[0] = trk_idx_t'(rd_err_line[0]);
+  assign o_err_trk[1] = trk_idx_t'(rd_err_line[1]);
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -51,6 +51,13 @@ module th_snoop
     qos_t        qos;
   } snp_fields_t;
 
+  // Command table row, with the fields only a forwarding snoop uses
+  typedef struct packed {
+    snp_fields_t fields;
+    node_id_t    fwd_nid;
+    txn_id_t     fwd_txn_id;
+  } table_row_t;
+
   // Forwarding queue entry
   typedef struct packed {
     trk_idx_t trk;
@@ -93,6 +100,7 @@ module th_snoop
   line_idx_t   cmd_line;
   cluster_t    cmd_fwd_target;
   snp_fields_t cmd_fields;
+  table_row_t  cmd_row;
 
   assign cmd_line       = i_cmd.trk[IDX_W-1:0];
   assign cmd_fwd_target = target_index(i_cmd.targets);
@@ -103,20 +111,45 @@ module th_snoop
     cmd_fields.ret_to_src     = i_cmd.ret_to_src;
     cmd_fields.do_not_goto_sd = i_cmd.do_not_goto_sd;
     cmd_fields.qos            = i_cmd.qos;
+
+    cmd_row.fields            = cmd_fields;
+    cmd_row.fwd_nid           = i_cmd.fwd_nid;
+    cmd_row.fwd_txn_id        = i_cmd.fwd_txn_id;
   end
 
-  // per-tracker command table
-  snp_fields_t fields_r    [NUM_TRACKERS];
-  node_id_t    fwd_nid_r   [NUM_TRACKERS];
-  txn_id_t     fwd_txn_id_r[NUM_TRACKERS];
+  // ---------------------------------------------------------------------------
+  // Command table
+  // ---------------------------------------------------------------------------
 
-  always_ff @(posedge i_clk) begin
-    if (i_cmd_valid) begin
-      fields_r[cmd_line]     <= cmd_fields;
-      fwd_nid_r[cmd_line]    <= i_cmd.fwd_nid;
-      fwd_txn_id_r[cmd_line] <= i_cmd.fwd_txn_id;
-    end
-  end
+  // One read per cycle, for a forwarding entry entering its send stage or for
+  // a multicast grant, forwarding first. Each stage takes the row from the
+  // table output in the cycle after the read and holds it in flops after
+  // that. A command never writes a row being read, because its tracker is
+  // idle and so neither queued nor pending.
+  logic       table_read;
+  line_idx_t  table_read_line;
+  table_row_t table_row;
+  logic       fwd_pop;
+  line_idx_t  fwd_head_line;
+  logic       mc_load;
+  line_idx_t  mc_grant_idx;
+
+  assign table_read      = fwd_pop || mc_load;
+  assign table_read_line = fwd_pop ? fwd_head_line : mc_grant_idx;
+
+  th_ram_1r1w #(
+      .DEPTH(NUM_TRACKERS),
+      .WIDTH($bits(table_row_t))
+  ) u_table (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_cmd_valid),
+      .i_wr_addr(cmd_line),
+      .i_wr_mask('1),
+      .i_wr_data(cmd_row),
+      .i_rd_en  (table_read),
+      .i_rd_addr(table_read_line),
+      .o_rd_data(table_row)
+  );
 
   // ---------------------------------------------------------------------------
   // Response decode
@@ -261,15 +294,14 @@ module th_snoop
   logic                           mc_valid_r;
   logic        [NUM_TRACKERS-1:0] mc_onehot_r;
   presence_t                      mc_targets_r;
+  logic                           mc_fresh_r;
   snp_fields_t                    mc_fields_r;
+  snp_fields_t                    mc_fields;
 
   logic        [NUM_TRACKERS-1:0] mc_request;
   logic        [NUM_TRACKERS-1:0] mc_grant;
-  line_idx_t                      mc_grant_idx;
   logic                           mc_grant_valid;
-  logic                           mc_load;
   presence_t                      mc_pick_targets;
-  snp_fields_t                    mc_pick_fields;
   presence_t                      mc_remaining;
 
   assign mc_request = pending_any & ~(mc_valid_r ? mc_onehot_r : '0);
@@ -288,16 +320,26 @@ module th_snoop
 
   always_comb begin
     mc_pick_targets = '0;
-    mc_pick_fields  = '0;
     for (int t = 0; t < NUM_TRACKERS; t++) begin
       mc_pick_targets = mc_pick_targets | (mc_grant[t] ? pending_r[t] : '0);
-      mc_pick_fields  = mc_pick_fields | (mc_grant[t] ? fields_r[t] : '0);
     end
   end
 
+  // A grant waits while a forwarding entry reads the table, which costs no
+  // flit because multicast never sends while forwarding work is held.
   assign mc_lowest    = lowest_target(mc_targets_r);
   assign mc_remaining = mc_targets_r & ~mc_lowest;
-  assign mc_load      = mc_grant_valid && (!mc_valid_r || mc_send);
+  assign mc_load      = mc_grant_valid && (!mc_valid_r || mc_send) && !fwd_pop;
+  assign mc_fields    = mc_fresh_r ? table_row.fields : mc_fields_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) mc_fresh_r <= 1'b0;
+    else mc_fresh_r <= mc_load;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mc_fresh_r) mc_fields_r <= table_row.fields;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -315,7 +357,6 @@ module th_snoop
     if (mc_load) begin
       mc_line_r    <= mc_grant_idx;
       mc_targets_r <= mc_pick_targets;
-      mc_fields_r  <= mc_pick_fields;
     end else if (mc_send) begin
       mc_targets_r <= mc_remaining;
     end
@@ -325,17 +366,34 @@ module th_snoop
   // Forwarding queue
   // ---------------------------------------------------------------------------
 
-  // Holds at most one entry per tracker, so it never overflows.
+  // Queue and send stage hold at most one entry per tracker, so the queue
+  // never overflows.
   fwd_entry_t                              fwd_push_entry;
   fwd_entry_t                              fwd_head;
   logic                                    fwd_empty;
   logic                                    fwd_full;
   logic       [$clog2(NUM_TRACKERS+1)-1:0] fwd_count;
   logic                                    fwd_send;
-  line_idx_t                               fwd_line;
+  logic                                    fwd_direct;
+  logic                                    fwd_stage_free;
+  table_row_t                              fwd_row;
+
+  // Send stage
+  logic                                    fwd_valid_r;
+  fwd_entry_t                              fwd_entry_r;
+  logic                                    fwd_fresh_r;
+  table_row_t                              fwd_row_r;
 
   assign fwd_push_entry.trk    = i_cmd.trk;
   assign fwd_push_entry.target = cmd_fwd_target;
+
+  // A command that finds the queue empty and the stage free goes straight to
+  // the stage with its row, because the table row is only written in this
+  // cycle. Queued entries read their row from the table.
+  assign fwd_stage_free        = !fwd_valid_r || fwd_send;
+  assign fwd_pop               = !fwd_empty && fwd_stage_free;
+  assign fwd_direct            = i_cmd_valid && i_cmd.forward && fwd_empty && fwd_stage_free;
+  assign fwd_head_line         = fwd_head.trk[IDX_W-1:0];
 
   th_fifo #(
       .WIDTH($bits(fwd_entry_t)),
@@ -343,16 +401,36 @@ module th_snoop
   ) u_fwd_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (i_cmd_valid && i_cmd.forward),
+      .i_push (i_cmd_valid && i_cmd.forward && !fwd_direct),
       .i_data (fwd_push_entry),
       .o_full (fwd_full),
-      .i_pop  (fwd_send),
+      .i_pop  (fwd_pop),
       .o_data (fwd_head),
       .o_empty(fwd_empty),
       .o_count(fwd_count)
   );
 
-  assign fwd_line = fwd_head.trk[IDX_W-1:0];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_valid_r <= 1'b0;
+      fwd_fresh_r <= 1'b0;
+    end else begin
+      fwd_valid_r <= fwd_direct || fwd_pop || (fwd_valid_r && !fwd_send);
+      fwd_fresh_r <= fwd_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fwd_direct) fwd_entry_r <= fwd_push_entry;
+    else if (fwd_pop) fwd_entry_r <= fwd_head;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fwd_direct) fwd_row_r <= cmd_row;
+    else if (fwd_fresh_r) fwd_row_r <= table_row;
+  end
+
+  assign fwd_row = fwd_fresh_r ? table_row : fwd_row_r;
 
   // ---------------------------------------------------------------------------
   // Link
@@ -367,32 +445,32 @@ module th_snoop
   snp_flit_t                mc_flit;
   snp_flit_t                link_flit;
 
-  assign fwd_send   = !fwd_empty && (credits != '0);
-  assign mc_send    = mc_valid_r && fwd_empty && (credits >= MULTICAST_MIN_CREDITS);
+  assign fwd_send   = fwd_valid_r && (credits != '0);
+  assign mc_send    = mc_valid_r && !fwd_valid_r && fwd_empty && (credits >= MULTICAST_MIN_CREDITS);
   assign link_valid = fwd_send || mc_send;
 
   always_comb begin
     fwd_flit                = '0;
-    fwd_flit.tgt_id         = node_id_t'(fwd_head.target);
+    fwd_flit.tgt_id         = node_id_t'(fwd_entry_r.target);
     fwd_flit.src_id         = i_home_nid;
-    fwd_flit.txn_id         = txn_id_t'(fwd_head.trk);
-    fwd_flit.fwd_nid        = fwd_nid_r[fwd_line];
-    fwd_flit.fwd_txn_id     = fwd_txn_id_r[fwd_line];
-    fwd_flit.opcode         = fields_r[fwd_line].opcode;
-    fwd_flit.addr           = fields_r[fwd_line].addr;
-    fwd_flit.ret_to_src     = fields_r[fwd_line].ret_to_src;
-    fwd_flit.do_not_goto_sd = fields_r[fwd_line].do_not_goto_sd;
-    fwd_flit.qos            = fields_r[fwd_line].qos;
+    fwd_flit.txn_id         = txn_id_t'(fwd_entry_r.trk);
+    fwd_flit.fwd_nid        = fwd_row.fwd_nid;
+    fwd_flit.fwd_txn_id     = fwd_row.fwd_txn_id;
+    fwd_flit.opcode         = fwd_row.fields.opcode;
+    fwd_flit.addr           = fwd_row.fields.addr;
+    fwd_flit.ret_to_src     = fwd_row.fields.ret_to_src;
+    fwd_flit.do_not_goto_sd = fwd_row.fields.do_not_goto_sd;
+    fwd_flit.qos            = fwd_row.fields.qos;
 
     mc_flit                 = '0;
     mc_flit.tgt_id          = node_id_t'(target_index(mc_lowest));
     mc_flit.src_id          = i_home_nid;
     mc_flit.txn_id          = txn_id_t'(mc_line_r);
-    mc_flit.opcode          = mc_fields_r.opcode;
-    mc_flit.addr            = mc_fields_r.addr;
-    mc_flit.ret_to_src      = mc_fields_r.ret_to_src;
-    mc_flit.do_not_goto_sd  = mc_fields_r.do_not_goto_sd;
-    mc_flit.qos             = mc_fields_r.qos;
+    mc_flit.opcode          = mc_fields.opcode;
+    mc_flit.addr            = mc_fields.addr;
+    mc_flit.ret_to_src      = mc_fields.ret_to_src;
+    mc_flit.do_not_goto_sd  = mc_fields.do_not_goto_sd;
+    mc_flit.qos             = mc_fields.qos;
 
     link_flit               = fwd_send ? fwd_flit : mc_flit;
   end
@@ -472,7 +550,7 @@ module th_snoop
   assign unused_inputs = ^{i_rsp.tgt_id, i_rsp.src_id[NODE_W-1:CLUSTER_W], i_rsp.txn_id,
                            i_rsp.fwd_state, i_rsp.dbid, i_rsp.pcrd_type, i_rsp.qos, i_dat.trk,
                            i_dat.be_empty, i_dat.be_full, i_dat_src[NODE_W-1:CLUSTER_W], i_cmd.trk,
-                           fwd_head.trk, fwd_full, fwd_count};
+                           fwd_full, fwd_count};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -523,8 +601,13 @@ module th_snoop
 
   a_credit_reserve :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mc_send |-> (credits >= MULTICAST_MIN_CREDITS) && fwd_empty)
+      mc_send |-> (credits >= MULTICAST_MIN_CREDITS) && fwd_empty && !fwd_valid_r)
   else $error("th_snoop: multicast snoop took the reserved credit");
+
+  a_table_row_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_cmd_valid && table_read) |-> (cmd_line != table_read_line))
+  else $error("th_snoop: command for tracker %0d writes the table row being read", i_cmd.trk);
 
   a_link_has_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) link_valid |-> link_ready)

@@ -71,8 +71,8 @@ module tb_th_dbuf #(
   line_be_t                        rdb_be;
   line_poison_t                    rdb_poison;
   logic         [NUM_TRACKERS-1:0] full;
-  logic                            err_valid;
-  trk_idx_t                        err_trk;
+  logic         [             1:0] err_valid;
+  trk_idx_t     [             1:0] err_trk;
   logic         [NUM_TRACKERS-1:0] alloc;
 
   th_dbuf #(
@@ -227,6 +227,7 @@ module tb_th_dbuf #(
   int unsigned  reads_checked = 0;
   int unsigned  read_meets_write = 0;
   int unsigned  parity_reads = 0;
+  int unsigned  double_errors = 0;
   int unsigned  resets = 0;
   int unsigned  order_rounds = 0;
   int unsigned  orders_seen          [          24];
@@ -425,15 +426,17 @@ module tb_th_dbuf #(
   endtask
 
   task automatic check_error();
-    read_expect_t a;
-    read_expect_t b;
-    bit           want;
-    a    = expect_a[READ_LATENCY-1];
-    b    = expect_b[READ_LATENCY-1];
-    want = (a.valid && a.error) || (b.valid && b.error);
-    if (err_valid !== want) $fatal(1, "tb_th_dbuf: error output %b, model %b", err_valid, want);
-    if (want && err_trk !== ((a.valid && a.error) ? a.line : b.line))
-      $fatal(1, "tb_th_dbuf: error names line %0d", err_trk);
+    read_expect_t expected[2];
+    logic [1:0] want;
+    expected[0] = expect_a[READ_LATENCY-1];
+    expected[1] = expect_b[READ_LATENCY-1];
+    for (int port = 0; port < 2; port++) want[port] = expected[port].valid && expected[port].error;
+    if (err_valid !== want) $fatal(1, "tb_th_dbuf: error outputs %b, model %b", err_valid, want);
+    for (int port = 0; port < 2; port++) begin
+      if (want[port] && err_trk[port] !== expected[port].line)
+        $fatal(1, "tb_th_dbuf: error on read %0d names line %0d", port, err_trk[port]);
+    end
+    if (&want) double_errors++;
   endtask
 
   task automatic check_full();
@@ -868,6 +871,7 @@ module tb_th_dbuf #(
              NUM_TRACKERS, reads_checked, order_rounds, same_line_pairs);
     $display("tb_th_dbuf: %0d reads met a write, %0d macro collisions, %0d flips, %0d parity reads",
              read_meets_write, macro_collisions, flips_done, parity_reads);
+    $display("tb_th_dbuf: %0d cycles with a parity error on both reads", double_errors);
     $display("PASS tb_th_dbuf");
     $finish;
   end

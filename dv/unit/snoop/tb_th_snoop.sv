@@ -629,6 +629,12 @@ module tb_th_snoop #(
       if (phase == 6) apply_reset();
     end
 
+    // Few trackers at a time, so one tracker's answers meet on both ports
+    commands_issued = 0;
+    commands_limit  = COMMANDS / 32;
+    set_mode(3, 0, 0, 100, 100);
+    while (commands_issued < commands_limit) run_cycles(1);
+
     // Single-target snoops finishing together
     commands_issued = 0;
     commands_limit  = COMMANDS / 4;

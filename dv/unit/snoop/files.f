@@ -1,0 +1,9 @@
+rtl/th_pkg.sv
+rtl/th_fifo.sv
+rtl/th_rr_arb.sv
+rtl/th_link_tx.sv
+rtl/th_ram_1r1w.sv
+rtl/th_snoop.sv
+dv/macros/fakeregfile_128x64.sv
+dv/macros/fakeregfile_64x64.sv
+dv/macros/fakeregfile_32x46.sv
