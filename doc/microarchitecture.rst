@@ -556,10 +556,10 @@ estimate at the slow corner.
 ==================================  =============  =============
 Result                              Reduced build  Full build
 ==================================  =============  =============
-Cells, without macros               38,349         110,146
+Cells, without macros               38,349         105,691
 Flip-flops                          6,918          19,794
 Register-file macros                56 (32x46)     40 (128x64)
-Worst setup slack before placement  +205 ps        +114 ps
+Worst setup slack before placement  +205 ps        +16 ps
 ==================================  =============  =============
 
 The full build holds 16,384 code flip-flops and selects among 128 lines, and
@@ -642,8 +642,8 @@ c_read_meets_write         Cover: R1 meets W1 of the same line
 
 The unit testbench (``tb_th_dbuf``) runs against a byte model with every
 arrival order of memory, SLC, snooped (full and partial) and requester data,
-cancelled writes, zero fill, poison, parity flips in the RAM arrays and reads
-in the cycle of a write. It runs on the behavioural arrays and on the macro
+cancelled writes, zero fill, poison, parity flips in the RAM arrays (with
+errors on both reads in one cycle) and reads in the cycle of a write. It runs on the behavioural arrays and on the macro
 mapping with the collision models, at 32 lines (32x46) and 128 lines
 (128x64).
 

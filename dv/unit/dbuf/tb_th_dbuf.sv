@@ -837,7 +837,7 @@ module tb_th_dbuf #(
     if (same_line_pairs < 100 || port2_wins < 20 || blocked_bytes < 1000 ||
         cancelled_writes < 100 || poisoned_reads < 100 || full_reads < 100 || zero_fills < 100 ||
         clears < 100 || resets < 2 || read_meets_write < 1000 || parity_reads < 50 ||
-        flips_done < 100 || allocations < 100)
+        flips_done < 100 || allocations < 100 || double_errors < 5)
       $fatal(
           1,
           "tb_th_dbuf: corners missed (pairs %0d, port 2 wins %0d, ties %0d, blocked %0d, %s",
@@ -854,11 +854,12 @@ module tb_th_dbuf #(
               clears,
               resets,
               $sformatf(
-                  "meets %0d, parity reads %0d, flips %0d, allocations %0d)",
+                  "meets %0d, parity reads %0d, flips %0d, allocations %0d, double errors %0d)",
                   read_meets_write,
                   parity_reads,
                   flips_done,
-                  allocations
+                  allocations,
+                  double_errors
               )
           )
       );
