@@ -127,9 +127,9 @@ R23   The extra th_slc_data write     medium    A read waits only for an        
 R24   The reduced build tiles 36      low       The wrapper picks the least     ram_1r1w_m32, m64 and m200
       64x64 register files with half            area including halos, so 32     unit tests on the three
       their rows unused                         rows use 32x46                  tilings
-R25   The cost table leaves out the   low       The table counts them           Synthesis of th_dbuf alone at
-      per-byte poison flops, the                                                the reduced size
-      read-side code conversion and
+R25   The cost table leaves out the   low       The cost section gives the      Synthesis of th_dbuf alone at
+      per-byte poison flops, the                synthesized result in place     the reduced size
+      read-side code conversion and             of an estimate
       hold buffers on flop-to-macro
       nets
 R26   The atomic wait guard has no    low       The guard clears when no        planned: a_atomic_wait_bound
@@ -181,13 +181,14 @@ R20   err_single                             Passes, the flipped poison bit is
                                              is logged
 R21   dbuf, dbuf_m32, dbuf_m128              Pass, every read exact through
                                              same-row collisions
-R22   dbuf, dbuf_m32, dbuf_m128              Pass. The error is not written
-                                             to the error log yet
+R22   dbuf, dbuf_m32, dbuf_m128              Pass, each read port reports its
+                                             own parity errors, both in one
+                                             cycle where both fail
 R23   slc                                    Passes
 R24   ram_1r1w_d13, m32, m64, m200           Pass
-R25   th_dbuf alone through syn/synth.sh     64,445 cells, 6,980 flops and 56
-      at the reduced size                    macros, above the 50,000-cell
-                                             limit (listed)
+R25   th_dbuf alone through syn/synth.sh     38,349 cells, 6,918 flops and 56
+      at the reduced size                    macros, within the 50,000-cell
+                                             limit
 ====  =====================================  ====================================
 
 3. Protocol Model Findings
