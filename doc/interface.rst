@@ -568,8 +568,9 @@ SLC)                         replayed on the corrected row and completes
                              normally. Logged as corrected. A repeat on the
                              replay is logged as a hard error
 Double-bit tag error         The way is invalidated and the error logged as
-                             uncorrectable with its set and way, interrupt.
-                             Coherence of that line is lost
+                             uncorrectable with the line of the pass, which
+                             names the set, interrupt. Coherence of that line
+                             is lost
 Single-bit data error (SLC   Corrected on read and logged
 or write-back pool)
 Double-bit data error        The word is returned with its poison bit set and

@@ -436,8 +436,12 @@ and is taken exactly once.
 6. Error Log
 ============
 
-Each unit reports at most one error per cycle on its own source. The sources
-are given in the following table.
+The errors of the slice are reported by the units in the following table.
+Each unit reports at most one error of each kind per cycle, and nothing
+queues on the way to the log, so no report is lost. The SLC can report a tag
+error and a data error in one cycle, and the downstream memory interface a
+write-back pool error, a subordinate response error and a subordinate data
+error.
 
 .. list-table::
    :header-rows: 1
@@ -457,13 +461,16 @@ are given in the following table.
      - Trackers
    * - 5
      - Response and data routing
+   * - 6
+     - Line buffers
 
 When no error is held, the first error is captured into ERR_STATUS,
-ERR_ADDR_LO, ERR_ADDR_HI and ERR_SRC_NODE. When several sources report in the
-same cycle, the lowest SOURCE is captured and OVERFLOW is set. An error that
-arrives while one is held leaves the record as it is and sets OVERFLOW. A W1C
-of VALID in the same cycle as a new error clears the old record and captures
-the new error.
+ERR_ADDR_LO, ERR_ADDR_HI and ERR_SRC_NODE. When several reports arrive in the
+same cycle, the one with the lowest SOURCE is captured and OVERFLOW is set.
+Within one SOURCE a tag error comes before a data error, and a pool error
+before a response error before a data error. An error that arrives while one
+is held leaves the record as it is and sets OVERFLOW. A W1C of VALID in the
+same cycle as a new error clears the old record and captures the new error.
 
 Every reported error is counted, whatever the record holds. The codes and
 their classes are given in the following table. CE_COUNT and UE_COUNT add all
@@ -472,72 +479,104 @@ replaces its value, and events in the cycle of that write are not counted.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 30 20 40
+   :widths: 8 22 14 14 42
 
    * - CODE
      - Name
      - Class
      - Counted in
+     - Raised by (SOURCE)
    * - 0x1
      - ERR_SF_TAG_CE
      - corrected
      - CE_COUNT
+     - Single-bit SF tag error (1)
    * - 0x2
      - ERR_SF_TAG_UE
      - uncorrectable
      - UE_COUNT
+     - Double-bit SF tag error (1)
    * - 0x3
      - ERR_SLC_TAG_CE
      - corrected
      - CE_COUNT
+     - Single-bit SLC tag error (2)
    * - 0x4
      - ERR_SLC_TAG_UE
      - uncorrectable
      - UE_COUNT
+     - Double-bit SLC tag error (2)
    * - 0x5
      - ERR_TAG_HARD
      - uncorrectable
      - UE_COUNT
+     - Tag syndrome repeated on the replay after a scrub (4)
    * - 0x6
      - ERR_SLC_DATA_CE
      - corrected
      - CE_COUNT
+     - Single-bit error in an SLC data word (2) or a write-back pool word (3)
    * - 0x7
      - ERR_SLC_DATA_UE
      - uncorrectable
      - UE_COUNT
+     - Double-bit error in an SLC data word (2), parity error in a line
+       buffer (6)
    * - 0x8
      - ERR_WB_DATA_UE
      - uncorrectable
      - UE_COUNT
+     - Double-bit error in a write-back pool word (3)
    * - 0x9
      - ERR_SUB_RESP
      - other
      - none
+     - RespErr DERR or NDERR in a subordinate's Comp, CompData, ReadReceipt,
+       CompCMO, Persist or CompPersist (3)
    * - 0xA
      - ERR_WRITE_CANCEL
      - other
      - none
+     - WriteDataCancel received by the slice (4)
    * - 0xB
      - ERR_DWT_CANCEL
      - other
      - none
+     - Cancel reported in a subordinate's Comp of a DWT write (3)
    * - 0xC
      - ERR_MALFORMED
      - other
      - none
+     - Malformed request (0, or 4 for a check made at P3)
    * - 0xD
      - ERR_BAD_SOURCE
      - other
      - none
+     - Request from a node that is not a cluster (0)
    * - 0xE
      - ERR_UNEXPECTED
      - other
      - none
+     - Inbound response that names no sink (5)
    * - 0xF
      - ERR_DATA_TIMEOUT
      - other
      - none
+     - Write data owed to the error responder not sent (0)
+
+ERR_ADDR holds the line address of the transaction that met the error. A tag
+error holds the line of the pass that found it, whose low bits name the set,
+because the damaged tag cannot be trusted, and ERR_UNEXPECTED holds zero.
+ERR_SRC_NODE holds the requester's node for ingress and tracker errors, the
+sending node for ERR_UNEXPECTED, the subordinate's node for subordinate
+responses and DWT cancels, the slice's own node for write-back pool errors,
+and zero for tag, SLC data and line buffer errors.
+
+A subordinate read whose data came to the slice with an error is logged at
+the data, and its ReadReceipt is not logged again. A DMT read is logged at its
+ReadReceipt, because its data goes straight to the requester. A Comp of a DWT
+write that carries both a cancel and an error response is logged as
+ERR_SUB_RESP.
 
 7. Interrupt
 ============

@@ -73,7 +73,11 @@ module th_mem
     output logic     [MEM_EVT_PORTS-1:0] o_evt_valid,
     output mem_evt_t [MEM_EVT_PORTS-1:0] o_evt,
 
+    // errors: pool reads, subordinate responses and subordinate data, each
+    // on its own lane so that none waits or is lost
     output err_evt_t o_err,
+    output err_evt_t o_err_rsp,
+    output err_evt_t o_err_dat,
     output logic     o_cnt_read,
     output logic     o_cnt_write
 );
@@ -765,33 +769,19 @@ module th_mem
   // Error log
   // ---------------------------------------------------------------------------
 
-  // Pool, response and data errors can fall in one cycle, so each kind waits
-  // in its own short queue and one leaves per cycle, pool first. An event
-  // that finds its queue full is dropped, which takes errors on every
-  // response for several cycles in a row.
-  localparam int unsigned ERR_KINDS = 3;
-  localparam int unsigned ERR_POOL = 0;
-  localparam int unsigned ERR_RSP = 1;
-  localparam int unsigned ERR_DAT = 2;
-  localparam int unsigned ERR_DEPTH = 2;
+  // Pool, response and data errors can fall in one cycle, so each has its own
+  // lane into th_regs. A read whose data came to the slice with an error has
+  // it logged at the data, and its ReadReceipt is not logged again.
+  logic               rsp_error;
+  logic               dwt_cancel;
+  logic               dat_error;
+  logic               pool_error;
+  logic               pool_corrected;
+  line_addr_t         pool_read_addr_r;
+  logic [ENTRIES-1:0] err_seen_r;
 
-  logic                          rsp_error;
-  logic                          dwt_cancel;
-  logic                          dat_error;
-  logic                          pool_error;
-  logic                          pool_corrected;
-  line_addr_t                    pool_read_addr_r;
-  err_evt_t   [ERR_KINDS-1:0]    err_in;
-  err_evt_t   [ERR_KINDS-1:0]    err_head;
-  logic       [ERR_KINDS-1:0]    err_push;
-  logic       [ERR_KINDS-1:0]    err_pop;
-  logic       [ERR_KINDS-1:0]    err_full;
-  logic       [ERR_KINDS-1:0]    err_empty;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ERR_KINDS-1:0][$clog2(ERR_DEPTH+1)-1:0] err_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign rsp_error = rsp_hit && (i_rsp.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR});
+  assign rsp_error = rsp_hit && (i_rsp.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR})
+                     && !(rsp_bits[B_RECEIPT] && err_seen_r[rsp_idx]);
   assign dat_error = dat_hit && (i_dat.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR});
 
   // A subordinate reports a cancelled DWT write with Resp 1 in its Comp.
@@ -800,60 +790,40 @@ module th_mem
   assign pool_error = pool_read_r && (pool_double != '0);
   assign pool_corrected = pool_read_r && (pool_single != '0);
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_seen_r <= '0;
+    end else begin
+      if (dat_error) err_seen_r[dat_idx] <= 1'b1;
+      if (issue_fire) err_seen_r[entry_free_idx] <= 1'b0;
+    end
+  end
+
   // The entry may be taken again in the cycle after its read, so the address
   // is captured with the read.
   always_ff @(posedge i_clk) begin
     if (i_wb_rd_valid) pool_read_addr_r <= wb_addr_r[i_wb_rd];
   end
 
+  // An error response wins over a cancel reported in the same Comp.
   always_comb begin
-    err_in = '0;
+    o_err            = '0;
+    o_err.valid      = pool_error || pool_corrected;
+    o_err.code       = pool_error ? ERR_WB_DATA_UE : ERR_SLC_DATA_CE;
+    o_err.addr       = pool_read_addr_r;
+    o_err.src_id     = i_home_nid;
 
-    err_in[ERR_POOL].valid  = pool_error || pool_corrected;
-    err_in[ERR_POOL].code   = pool_error ? ERR_WB_DATA_UE : ERR_SLC_DATA_CE;
-    err_in[ERR_POOL].addr   = pool_read_addr_r;
-    err_in[ERR_POOL].src_id = i_home_nid;
+    o_err_rsp        = '0;
+    o_err_rsp.valid  = rsp_error || dwt_cancel;
+    o_err_rsp.code   = rsp_error ? ERR_SUB_RESP : ERR_DWT_CANCEL;
+    o_err_rsp.addr   = entry_r[rsp_idx].addr;
+    o_err_rsp.src_id = i_rsp.src_id;
 
-    err_in[ERR_RSP].valid   = rsp_error || dwt_cancel;
-    err_in[ERR_RSP].code    = rsp_error ? ERR_SUB_RESP : ERR_DWT_CANCEL;
-    err_in[ERR_RSP].addr    = entry_r[rsp_idx].addr;
-    err_in[ERR_RSP].src_id  = i_rsp.src_id;
-
-    err_in[ERR_DAT].valid   = dat_error;
-    err_in[ERR_DAT].code    = ERR_SUB_RESP;
-    err_in[ERR_DAT].addr    = entry_r[dat_idx].addr;
-    err_in[ERR_DAT].src_id  = i_dat.src_id;
-  end
-
-  for (genvar kind = 0; kind < ERR_KINDS; kind++) begin : g_err
-    assign err_push[kind] = err_in[kind].valid && (!err_full[kind] || err_pop[kind]);
-
-    th_fifo #(
-        .WIDTH($bits(err_evt_t)),
-        .DEPTH(ERR_DEPTH)
-    ) u_queue (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (err_push[kind]),
-        .i_data (err_in[kind]),
-        .o_full (err_full[kind]),
-        .i_pop  (err_pop[kind]),
-        .o_data (err_head[kind]),
-        .o_empty(err_empty[kind]),
-        .o_count(err_count[kind])
-    );
-  end
-
-  always_comb begin
-    err_pop = '0;
-    o_err   = '0;
-    for (int kind = ERR_KINDS - 1; kind >= 0; kind--) begin
-      if (!err_empty[kind]) begin
-        err_pop = '0;
-        err_pop[kind] = 1'b1;
-        o_err = err_head[kind];
-      end
-    end
+    o_err_dat        = '0;
+    o_err_dat.valid  = dat_error;
+    o_err_dat.code   = ERR_SUB_RESP;
+    o_err_dat.addr   = entry_r[dat_idx].addr;
+    o_err_dat.src_id = i_dat.src_id;
   end
 
   // Sent reports are covered by the grant, and the credit count by th_dat_tx.

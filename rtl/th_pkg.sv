@@ -598,7 +598,24 @@ package th_pkg;
   localparam int unsigned ERR_SRC_MEM = 3;
   localparam int unsigned ERR_SRC_TRACKER = 4;
   localparam int unsigned ERR_SRC_ROUTE = 5;
-  localparam int unsigned NUM_ERR_SRC = 6;
+  localparam int unsigned ERR_SRC_DBUF = 6;
+  localparam int unsigned NUM_ERR_SRC = 7;
+
+  // Error report lanes into th_regs. Lanes 0 to 6 are the sources above, and
+  // a unit that can raise several errors in one cycle has a lane for each
+  // further kind, logged under its own SOURCE.
+  localparam int unsigned ERR_LANE_SLC_DATA = 7;
+  localparam int unsigned ERR_LANE_MEM_RSP = 8;
+  localparam int unsigned ERR_LANE_MEM_DAT = 9;
+  localparam int unsigned NUM_ERR_LANES = 10;
+
+  function automatic int unsigned err_lane_source(int unsigned lane);
+    case (lane)
+      ERR_LANE_SLC_DATA: return ERR_SRC_SLC;
+      ERR_LANE_MEM_RSP, ERR_LANE_MEM_DAT: return ERR_SRC_MEM;
+      default: return lane;
+    endcase
+  endfunction
 
   // Set/way maintenance operations
   typedef enum logic [1:0] {

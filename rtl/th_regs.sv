@@ -39,8 +39,8 @@ module th_regs
     input  logic             i_maint_done,   // flow finished, busy clears
 
     // error events and counted events
-    input err_evt_t [NUM_ERR_SRC-1:0] i_err,
-    input logic     [    NUM_CNT-1:0] i_cnt,
+    input err_evt_t [NUM_ERR_LANES-1:0] i_err,
+    input logic     [      NUM_CNT-1:0] i_cnt,
 
     output logic o_irq
 );
@@ -84,7 +84,8 @@ module th_regs
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned SET_W = 11;
   localparam int unsigned SRC_IDX_W = $clog2(NUM_ERR_SRC);
-  localparam int unsigned EVT_COUNT_W = $clog2(NUM_ERR_SRC + 1);
+  localparam int unsigned LANE_IDX_W = $clog2(NUM_ERR_LANES);
+  localparam int unsigned EVT_COUNT_W = $clog2(NUM_ERR_LANES + 1);
 
   // Reset values
   localparam logic [7:0] ALLOC_RESET = 8'h38;
@@ -140,8 +141,8 @@ module th_regs
 
   // Every input from the core is registered here, so no path from another
   // unit goes on into the log, counter or maintenance logic in its own cycle.
-  err_evt_t [NUM_ERR_SRC-1:0] err_r;
-  logic     [    NUM_CNT-1:0] cnt_r;
+  err_evt_t [NUM_ERR_LANES-1:0] err_r;
+  logic     [      NUM_CNT-1:0] cnt_r;
   logic                       init_done_r;
   logic                       maint_taken_r;
   logic                       maint_done_r;
@@ -191,10 +192,27 @@ module th_regs
     endcase
   end
 
-  // Zero wait states once out of reset
-  assign o_pready = i_rst_n;
-  assign o_pslverr = access && (!mapped || (i_pwrite && read_only));
-  assign write_en = access && i_pwrite && !o_pslverr;
+  // Zero wait states once out of reset. The address is stable from the setup
+  // phase, so it is taken into flops there and the read mux and the error
+  // run from them, which keeps the APB port free of paths through the mux.
+  // The capture is not reset, because an access in the first cycle after
+  // reset has its setup phase inside reset.
+  logic        setup;
+  logic        slverr_r;
+  logic [11:0] paddr_r;
+
+  assign setup = i_psel && !i_penable;
+
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      paddr_r  <= i_paddr;
+      slverr_r <= !mapped || (i_pwrite && read_only);
+    end
+  end
+
+  assign o_pready  = i_rst_n;
+  assign o_pslverr = access && slverr_r;
+  assign write_en  = access && i_pwrite && !slverr_r;
 
   // Written value with unstrobed bytes kept
   assign merged = merge(rdata, i_pwdata, wmask);
@@ -382,14 +400,14 @@ module th_regs
   // Error log
   // ---------------------------------------------------------------------------
 
-  logic       [NUM_ERR_SRC-1:0] err_event;
-  logic       [NUM_ERR_SRC-1:0] ce_event;
-  logic       [NUM_ERR_SRC-1:0] ue_event;
-  logic       [NUM_ERR_SRC-1:0] other_event;
-  logic       [EVT_COUNT_W-1:0] ce_events;
-  logic       [EVT_COUNT_W-1:0] ue_events;
-  logic       [EVT_COUNT_W-1:0] err_events;
-  logic       [  SRC_IDX_W-1:0] first_source;
+  logic       [NUM_ERR_LANES-1:0] err_event;
+  logic       [NUM_ERR_LANES-1:0] ce_event;
+  logic       [NUM_ERR_LANES-1:0] ue_event;
+  logic       [NUM_ERR_LANES-1:0] other_event;
+  logic       [  EVT_COUNT_W-1:0] ce_events;
+  logic       [  EVT_COUNT_W-1:0] ue_events;
+  logic       [  EVT_COUNT_W-1:0] err_events;
+  logic       [   LANE_IDX_W-1:0] first_lane;
 
   logic                         err_valid_r;
   logic                         err_overflow_r;
@@ -410,16 +428,24 @@ module th_regs
     ce_events    = '0;
     ue_events    = '0;
     err_events   = '0;
-    first_source = '0;
-    for (int s = NUM_ERR_SRC - 1; s >= 0; s--) begin
-      err_event[s]   = err_r[s].valid;
-      ce_event[s]    = err_r[s].valid && is_ce(err_r[s].code);
-      ue_event[s]    = err_r[s].valid && is_ue(err_r[s].code);
-      other_event[s] = err_r[s].valid && !ce_event[s] && !ue_event[s];
-      ce_events      = ce_events + EVT_COUNT_W'(ce_event[s]);
-      ue_events      = ue_events + EVT_COUNT_W'(ue_event[s]);
-      err_events     = err_events + EVT_COUNT_W'(err_event[s]);
-      if (err_event[s]) first_source = SRC_IDX_W'(s);
+    for (int lane = 0; lane < NUM_ERR_LANES; lane++) begin
+      err_event[lane]   = err_r[lane].valid;
+      ce_event[lane]    = err_r[lane].valid && is_ce(err_r[lane].code);
+      ue_event[lane]    = err_r[lane].valid && is_ue(err_r[lane].code);
+      other_event[lane] = err_r[lane].valid && !ce_event[lane] && !ue_event[lane];
+      ce_events         = ce_events + EVT_COUNT_W'(ce_event[lane]);
+      ue_events         = ue_events + EVT_COUNT_W'(ue_event[lane]);
+      err_events        = err_events + EVT_COUNT_W'(err_event[lane]);
+    end
+  end
+
+  // Lowest SOURCE first, then lowest lane
+  always_comb begin
+    first_lane = '0;
+    for (int source = NUM_ERR_SRC - 1; source >= 0; source--) begin
+      for (int lane = NUM_ERR_LANES - 1; lane >= 0; lane--) begin
+        if (err_event[lane] && (err_lane_source(lane) == source)) first_lane = LANE_IDX_W'(lane);
+      end
     end
   end
 
@@ -463,10 +489,10 @@ module th_regs
       ce_count_r     <= ce_count_nxt;
       ue_count_r     <= ue_count_nxt;
       if (err_capture) begin
-        err_code_r   <= err_r[first_source].code;
-        err_source_r <= first_source;
-        err_addr_r   <= err_r[first_source].addr;
-        err_node_r   <= err_r[first_source].src_id;
+        err_code_r   <= err_r[first_lane].code;
+        err_source_r <= SRC_IDX_W'(err_lane_source(32'(first_lane)));
+        err_addr_r   <= err_r[first_lane].addr;
+        err_node_r   <= err_r[first_lane].src_id;
       end
     end
   end
@@ -536,7 +562,7 @@ module th_regs
 
   always_comb begin
     rdata = '0;
-    case (i_paddr)
+    case (paddr_r)
       ADDR_ID:             rdata = {DEVICE_ID, 12'd0, 4'(SLICE_ID)};
       ADDR_BUILD:          rdata = {12'd0, 12'(SLC_SETS), 8'(NUM_TRACKERS)};
       ADDR_CTRL:           rdata[2:0] = ctrl_r;
@@ -577,12 +603,12 @@ module th_regs
       ADDR_IRQ_ENABLE:     rdata[IRQ_W-1:0] = irq_enable_r;
       ADDR_IRQ_STATUS:     rdata[IRQ_W-1:0] = irq_status_r;
       default: begin
-        if (i_paddr[11:5] == ADDR_PERF0[11:5]) rdata = perf_r[i_paddr[4:2]];
+        if (paddr_r[11:5] == ADDR_PERF0[11:5]) rdata = perf_r[paddr_r[4:2]];
       end
     endcase
   end
 
-  assign o_prdata = (access && !i_pwrite && !o_pslverr) ? rdata : '0;
+  assign o_prdata = (access && !i_pwrite && !slverr_r) ? rdata : '0;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -87,7 +87,9 @@ module th_slc
     output logic     o_wr_done_valid,
     output trk_idx_t o_wr_done_trk,
 
-    output err_evt_t o_err
+    // tag errors, and data errors on their own lane
+    output err_evt_t o_err,
+    output err_evt_t o_err_data
 );
 
   localparam int unsigned SET_W = $clog2(SLC_SETS);
@@ -475,52 +477,14 @@ module th_slc
   // Error report
   // ---------------------------------------------------------------------------
 
-  // Data events queue behind tag events, which take the port first. A data
-  // event that finds the queue full is dropped, which takes more than four
-  // erroneous tag passes in a row.
-  localparam int unsigned ERR_QUEUE_DEPTH = 4;
-
-  err_evt_t                                 tag_err;
-  err_evt_t                                 queued_err;
-  logic                                     err_push;
-  logic                                     err_pop;
-  logic                                     err_full;
-  logic                                     err_empty;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // occupancy is not needed beyond the flags
-  logic     [$clog2(ERR_QUEUE_DEPTH+1)-1:0] err_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   always_comb begin
-    tag_err       = '0;
-    tag_err.valid = p2_valid_r && (p2_err_single_r || p2_err_double_r);
-    tag_err.code  = p2_err_double_r ? ERR_SLC_TAG_UE : ERR_SLC_TAG_CE;
-    tag_err.addr  = p2_addr_r;
+    o_err       = '0;
+    o_err.valid = p2_valid_r && (p2_err_single_r || p2_err_double_r);
+    o_err.code  = p2_err_double_r ? ERR_SLC_TAG_UE : ERR_SLC_TAG_CE;
+    o_err.addr  = p2_addr_r;
   end
 
-  assign err_pop  = !tag_err.valid && !err_empty;
-  assign err_push = data_err.valid && (!err_full || err_pop);
-
-  th_fifo #(
-      .WIDTH($bits(err_evt_t)),
-      .DEPTH(ERR_QUEUE_DEPTH)
-  ) u_err_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (err_push),
-      .i_data (data_err),
-      .o_full (err_full),
-      .i_pop  (err_pop),
-      .o_data (queued_err),
-      .o_empty(err_empty),
-      .o_count(err_count)
-  );
-
-  always_comb begin
-    o_err = '0;
-    if (tag_err.valid) o_err = tag_err;
-    else if (!err_empty) o_err = queued_err;
-  end
+  assign o_err_data = data_err;
 
   // ---------------------------------------------------------------------------
   // Assertions

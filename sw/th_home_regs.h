@@ -153,6 +153,7 @@
 #define TH_HOME_ERR_SRC_MEM          3u
 #define TH_HOME_ERR_SRC_TRACKER      4u
 #define TH_HOME_ERR_SRC_ROUTE        5u
+#define TH_HOME_ERR_SRC_DBUF         6u
 
 // PERFn events
 #define TH_HOME_PERF_REQ_ACCEPTED    0u

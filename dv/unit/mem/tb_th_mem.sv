@@ -73,6 +73,8 @@ module tb_th_mem #(
   logic         [MEM_EVT_PORTS-1:0]   evt_valid;
   mem_evt_t     [MEM_EVT_PORTS-1:0]   evt;
   err_evt_t                           err;
+  err_evt_t                           err_rsp;
+  err_evt_t                           err_dat;
   logic                               cnt_read;
   logic                               cnt_write;
 
@@ -118,6 +120,8 @@ module tb_th_mem #(
       .o_evt_valid       (evt_valid),
       .o_evt             (evt),
       .o_err             (err),
+      .o_err_rsp         (err_rsp),
+      .o_err_dat         (err_dat),
       .o_cnt_read        (cnt_read),
       .o_cnt_write       (cnt_write)
   );
@@ -149,6 +153,7 @@ module tb_th_mem #(
     logic        comp_sent;
     int          rsp_left;
     logic        ack_left;
+    logic        data_err;
     longint      issued_at;
   } txn_t;
 
@@ -487,6 +492,7 @@ module tb_th_mem #(
 
     t.need_dbid = is_write_op(t.opcode) && !t.cmd.dwt;
     t.ack_left  = t.opcode == REQ_READ_NO_SNP && t.cmd.dmt && t.cmd.exp_comp_ack;
+    t.data_err  = 1'b0;
     txns[txn]   = t;
     answer(txn);
     txns[txn].rsp_left = count_rsp(txn);
@@ -527,19 +533,6 @@ module tb_th_mem #(
       rd_pending = 1'b0;
     end
 
-    if (err.valid) begin
-      int hit;
-      hit = -1;
-      foreach (err_expect[i]) begin
-        if (hit < 0 && err_expect[i].code == err.code && err_expect[i].addr == err.addr
-            && err_expect[i].src_id == err.src_id)
-          hit = i;
-      end
-      if (hit < 0) fail($sformatf("unexpected error code %0h addr %h node %0d", err.code, err.addr,
-                                  err.src_id));
-      err_expect.delete(hit);
-      errors_seen++;
-    end
 
     // link credits
     tx_req_lcrdv = 1'b0;
@@ -613,6 +606,22 @@ module tb_th_mem #(
     if (cmd_valid) cmd = cmd_queue[0];
   endtask
 
+  function automatic void check_err(err_evt_t lane, string what);
+    int hit;
+    if (!lane.valid) return;
+    hit = -1;
+    foreach (err_expect[i]) begin
+      if (hit < 0 && err_expect[i].code == lane.code && err_expect[i].addr == lane.addr
+          && err_expect[i].src_id == lane.src_id)
+        hit = i;
+    end
+    if (hit < 0)
+      fail($sformatf("unexpected %s error code %0h addr %h node %0d", what, lane.code, lane.addr,
+                     lane.src_id));
+    else err_expect.delete(hit);
+    errors_seen++;
+  endfunction
+
   task automatic check_cycle();
     mem_evt_t         exp_evt;
     logic             exp_valid;
@@ -641,7 +650,9 @@ module tb_th_mem #(
       if (rsp.opcode inside {RSP_DBID_RESP, RSP_COMP_DBID_RESP}) txns[rsp_txn].got_dbid = 1'b1;
       if (rsp.opcode inside {RSP_COMP, RSP_COMP_DBID_RESP}) txns[rsp_txn].comp_sent = 1'b1;
       if (rsp.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR}) begin
-        err_expect.push_back('{valid: 1'b1, code: ERR_SUB_RESP, addr: t.addr, src_id: rsp.src_id});
+        if (!(rsp.opcode == RSP_READ_RECEIPT && t.data_err))
+          err_expect.push_back('{valid: 1'b1, code: ERR_SUB_RESP, addr: t.addr,
+                                 src_id: rsp.src_id});
       end else if (t.cmd.dwt && rsp.opcode == RSP_COMP && rsp.resp == RESP_SC) begin
         err_expect.push_back('{valid: 1'b1, code: ERR_DWT_CANCEL, addr: t.addr,
                                src_id: rsp.src_id});
@@ -664,8 +675,10 @@ module tb_th_mem #(
       exp_evt.kind = MEM_EVT_DATA;
       exp_evt.resp_err = dat.resp_err;
       txns[dat_txn].rsp_left--;
-      if (dat.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR})
+      if (dat.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR}) begin
         err_expect.push_back('{valid: 1'b1, code: ERR_SUB_RESP, addr: t.addr, src_id: dat.src_id});
+        txns[dat_txn].data_err = 1'b1;
+      end
       if (!dbuf_wr_valid || dbuf_wr.trk != t.cmd.trk || dbuf_wr.rank != RANK_MEM
           || dbuf_wr.be != dat.be || dbuf_wr.data != dat.data
           || dbuf_wr.poison != ((dat.resp_err == RESP_ERR_OK) ? dat.poison : '1))
@@ -722,6 +735,11 @@ module tb_th_mem #(
 
     if (cnt_read) cnt_reads++;
     if (cnt_write) cnt_writes++;
+
+    // every lane, each event matched to one expected error
+    check_err(err, "pool");
+    check_err(err_rsp, "response");
+    check_err(err_dat, "data");
 
     if (rsp_valid) retire(rsp_txn);
     if (dat_valid) retire(dat_txn);

@@ -56,7 +56,7 @@ module tb_th_regs #(
   way_t                        maint_way;
   logic                        maint_ready = 1'b0;
   logic                        maint_done = 1'b0;
-  err_evt_t  [NUM_ERR_SRC-1:0] err = '0;
+  err_evt_t  [NUM_ERR_LANES-1:0] err = '0;
   logic      [    NUM_CNT-1:0] cnt = '0;
   logic                        irq;
 
@@ -309,20 +309,42 @@ module tb_th_regs #(
   endfunction
 
   // One cycle of events. A W1C of VALID in the same cycle is applied first.
-  function automatic void model_events(err_evt_t [NUM_ERR_SRC-1:0] events, bit clear_valid);
+  function automatic void model_events(err_evt_t [NUM_ERR_LANES-1:0] events, bit clear_valid);
     int unsigned count;
     int unsigned ce;
     int unsigned ue;
+    int          first;
     count = 0;
     ce    = 0;
     ue    = 0;
+    first = -1;
     if (clear_valid) begin
       log_valid    = 1'b0;
       log_overflow = 1'b0;
     end
-    for (int s = 0; s < NUM_ERR_SRC; s++) begin
+
+    // The lowest SOURCE is captured, lanes of one source in lane order
+    for (int source = 0; source < NUM_ERR_SRC && first < 0; source++) begin
+      for (int lane = 0; lane < NUM_ERR_LANES && first < 0; lane++) begin
+        if (events[lane].valid && err_lane_source(lane) == source) first = lane;
+      end
+    end
+    if (first >= 0) begin
+      if (!log_valid) begin
+        log_valid  = 1'b1;
+        log_code   = events[first].code;
+        log_source = 3'(err_lane_source(first));
+        log_addr   = events[first].addr;
+        log_node   = events[first].src_id;
+      end else begin
+        log_overflow = 1'b1;
+      end
+    end
+
+    for (int s = 0; s < NUM_ERR_LANES; s++) begin
       if (!events[s].valid) continue;
       count++;
+      if (s != first) log_overflow = 1'b1;
       case (class_of(
           events[s].code
       ))
@@ -336,15 +358,6 @@ module tb_th_regs #(
         end
         default: irq_status_model[2] = 1'b1;
       endcase
-      if (!log_valid) begin
-        log_valid  = 1'b1;
-        log_code   = events[s].code;
-        log_source = 3'(s);
-        log_addr   = events[s].addr;
-        log_node   = events[s].src_id;
-      end else begin
-        log_overflow = 1'b1;
-      end
     end
     ce_model = saturate(32'(ce_model) + ce);
     ue_model = saturate(32'(ue_model) + ue);
@@ -384,7 +397,7 @@ module tb_th_regs #(
     return event_value;
   endfunction
 
-  task automatic inject(err_evt_t [NUM_ERR_SRC-1:0] events);
+  task automatic inject(err_evt_t [NUM_ERR_LANES-1:0] events);
     err = events;
     model_events(events, 1'b0);
     @(negedge clk);
@@ -621,10 +634,10 @@ module tb_th_regs #(
   endtask
 
   task automatic test_error_log();
-    err_evt_t [NUM_ERR_SRC-1:0] events;
+    err_evt_t [NUM_ERR_LANES-1:0] events;
 
     // One error from each source alone, cleared between
-    for (int s = 0; s < NUM_ERR_SRC; s++) begin
+    for (int s = 0; s < NUM_ERR_LANES; s++) begin
       events    = '0;
       events[s] = random_event(1'b1);
       inject(events);
@@ -645,6 +658,19 @@ module tb_th_regs #(
     inject(events);
     check_log("simultaneous");
     if (!log_overflow || log_source != 3'd2) $fatal(1, "tb_th_regs: model lost the first error");
+
+    // A second lane of a unit is logged under that unit's SOURCE, ahead of
+    // higher sources on lower lanes
+    write_reg(ERR_STATUS, 32'h1);
+    model_events('0, 1'b1);
+    events = '0;
+    events[ERR_SRC_MEM] = random_event(1'b1);
+    events[ERR_LANE_SLC_DATA] = random_event(1'b1);
+    events[ERR_LANE_MEM_DAT] = random_event(1'b1);
+    inject(events);
+    check_log("second lanes");
+    if (log_source != 3'(ERR_SRC_SLC) || log_addr != events[ERR_LANE_SLC_DATA].addr)
+      $fatal(1, "tb_th_regs: model did not take the SLC data lane first");
 
     // A later error keeps the first and sets overflow
     write_reg(ERR_STATUS, 32'h1);
@@ -687,7 +713,7 @@ module tb_th_regs #(
     // Random bursts of events with random clears
     for (int n = 0; n < 300; n++) begin
       events = '0;
-      for (int s = 0; s < NUM_ERR_SRC; s++)
+      for (int s = 0; s < NUM_ERR_LANES; s++)
       if ($urandom_range(3) == 0) events[s] = random_event(1'b1);
       inject(events);
       if ($urandom_range(4) == 0) begin
@@ -705,7 +731,7 @@ module tb_th_regs #(
     ue_model = 16'hFFFE;
     for (int n = 0; n < 3; n++) begin
       events = '0;
-      for (int s = 0; s < NUM_ERR_SRC; s++) begin
+      for (int s = 0; s < NUM_ERR_LANES; s++) begin
         events[s]      = random_event(1'b1);
         events[s].code = (s % 2 == 0) ? ERR_SF_TAG_CE : ERR_TAG_HARD;
       end
@@ -734,7 +760,7 @@ module tb_th_regs #(
   endtask
 
   task automatic test_interrupt();
-    err_evt_t [NUM_ERR_SRC-1:0] events;
+    err_evt_t [NUM_ERR_LANES-1:0] events;
 
     write_reg(IRQ_STATUS, 32'hF);
     irq_status_model = '0;
@@ -926,11 +952,11 @@ module tb_th_regs #(
 
   // Reset in the middle of counting and error traffic
   task automatic test_mid_reset();
-    err_evt_t [NUM_ERR_SRC-1:0] events;
+    err_evt_t [NUM_ERR_LANES-1:0] events;
     cnt_enable = 1'b1;
     for (int n = 0; n < 50; n++) begin
       events = '0;
-      for (int s = 0; s < NUM_ERR_SRC; s++)
+      for (int s = 0; s < NUM_ERR_LANES; s++)
       if ($urandom_range(2) == 0) events[s] = random_event(1'b1);
       err = events;
       @(negedge clk);
