@@ -81,7 +81,7 @@ module th_home
   logic init_done;
   logic sf_init_done;
   logic slc_init_done;
-  err_evt_t [NUM_ERR_SRC-1:0] err;
+  err_evt_t [NUM_ERR_LANES-1:0] err;
   logic [NUM_CNT-1:0] cnt;
 
   // ingress and pool
@@ -99,6 +99,8 @@ module th_home
   logic ing_rsp_ready;
   logic err_dat_valid;
   node_id_t err_dat_src;
+  logic dbuf_err_valid;
+  trk_idx_t dbuf_err_trk;
 
   // maintenance
   logic maint_valid;
@@ -813,7 +815,8 @@ module th_home
       .o_rd_poison       (slc_rd_poison),
       .o_wr_done_valid   (slc_wr_done_valid),
       .o_wr_done_trk     (slc_wr_done_trk),
-      .o_err             (err[ERR_SRC_SLC])
+      .o_err             (err[ERR_SRC_SLC]),
+      .o_err_data        (err[ERR_LANE_SLC_DATA])
   );
 
   th_excl u_excl (
@@ -903,6 +906,8 @@ module th_home
       .o_evt_valid       (mem_evt_valid),
       .o_evt             (mem_evt),
       .o_err             (err[ERR_SRC_MEM]),
+      .o_err_rsp         (err[ERR_LANE_MEM_RSP]),
+      .o_err_dat         (err[ERR_LANE_MEM_DAT]),
       .o_cnt_read        (cnt_mem_read),
       .o_cnt_write       (cnt_mem_write)
   );
@@ -931,12 +936,25 @@ module th_home
       .o_rdb_be     (dbuf_rdb_be),
       .o_rdb_poison (dbuf_rdb_poison),
       .o_full       (dbuf_full),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Parity errors poison the data they reach but are not logged yet
-      .o_err_valid  (),
-      .o_err_trk    (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .o_err_valid  (dbuf_err_valid),
+      .o_err_trk    (dbuf_err_trk),
       .i_alloc      (dbuf_alloc)
+  );
+
+  th_err_addr #(
+      .NUM_TRACKERS(NUM_TRACKERS)
+  ) u_err_addr (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_p3_valid       (hz_p3_valid),
+      .i_p3_trk         (hz_p3_trk),
+      .i_p3_addr        (hz_p3_addr),
+      .i_p2_victim_addr (hz_p2_victim_addr),
+      .i_p3_victim_valid(hz_p3_victim_valid),
+      .i_p3_victim_trk  (hz_p3_victim_trk),
+      .i_dbuf_err_valid (dbuf_err_valid),
+      .i_dbuf_err_trk   (dbuf_err_trk),
+      .o_err            (err[ERR_SRC_DBUF])
   );
 
   th_dat_tx u_dat_tx (
