@@ -1368,6 +1368,12 @@ frees, it goes to the first of:
    and may use the tracker.
 3. A new request.
 
+A new request of a class with ungranted retries is accepted only when, in
+the cycle before, the trackers its class could take outnumbered the
+ungranted retries of all classes by at least two. Every waiting retry can
+then still be granted, so no grant is delayed, and a burst of retries cannot
+keep every later request retried while trackers stand idle.
+
 A granted tracker is held for the re-sent request. The cluster re-sends its
 oldest retried request of the granted class, so grants within a class are
 oldest-first by retry.

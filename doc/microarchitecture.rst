@@ -186,8 +186,12 @@ In the second case the granted class offers its next-oldest cluster, which
 its age matrix finds beside the oldest. The grant selects between the two at
 the end of the cycle, so grants can be sent in consecutive cycles. A choice
 whose class has lost its room by the grant cycle is dropped, and a new choice
-is made from the current state. A new request is accepted only while no
-retry of its class waits and no grant is sent in the same cycle.
+is made from the current state. A new request is never accepted in the
+cycle of a grant. The rule of interface section 7.2 for new requests of a
+class with waiting retries uses a flag per class registered in the cycle
+before. In one cycle at most one of an acceptance, a RetryAck and a grant
+happens, and a grant lowers both the free count and the retry count, so a
+margin of two trackers at the flag leaves at least one at its use.
 
 3. Plans and Data Path
 ======================

@@ -114,33 +114,15 @@ module th_age_arb #(
 
     // Each entry checks the requesters of every group, its own included, as
     // one term per group, and the terms are ANDed. No step waits for another
-    // group's winner, and the index is put together from the winning group and
-    // the slot within it.
+    // group's winner.
     localparam int unsigned GROUPS = (N + GROUP - 1) / GROUP;
     localparam int unsigned PADDED = GROUPS * GROUP;
-    localparam int unsigned SLOT_W = $clog2(GROUP);
-    localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
 
     typedef logic [GROUP-1:0] slot_vec_t;
-
-    function automatic logic [SLOT_W-1:0] slot_encode(slot_vec_t onehot);
-      logic [SLOT_W-1:0] result;
-      result = '0;
-      for (int unsigned s = 0; s < GROUP; s++) result = result | (onehot[s] ? SLOT_W'(s) : '0);
-      return result;
-    endfunction
-
-    function automatic logic [GROUP_W-1:0] group_encode(logic [GROUPS-1:0] onehot);
-      logic [GROUP_W-1:0] result;
-      result = '0;
-      for (int unsigned g = 0; g < GROUPS; g++) result = result | (onehot[g] ? GROUP_W'(g) : '0);
-      return result;
-    endfunction
 
     logic      [PADDED-1:0] request;
     logic      [PADDED-1:0] older_pad  [PADDED];
     slot_vec_t              slot_grant [GROUPS];
-    logic      [GROUPS-1:0] group_pick;
 
     if (PADDED > N) begin : g_request_pad
       assign request = {{(PADDED - N) {1'b0}}, i_req};
@@ -181,24 +163,16 @@ module th_age_arb #(
 
         assign slot_grant[g][i] = request[g*GROUP+i] && (&group_clear);
       end
-
-      assign group_pick[g] = |slot_grant[g];
-    end
-
-    logic [        SLOT_W-1:0] slot_index;
-    logic [GROUP_W+SLOT_W-1:0] gnt_index;
-
-    always_comb begin
-      slot_index = '0;
-      for (int unsigned g = 0; g < GROUPS; g++) slot_index = slot_index | slot_encode(slot_grant[g]);
     end
 
     for (genvar i = 0; i < N; i++) begin : g_grant
       assign o_gnt[i] = slot_grant[i/GROUP][i%GROUP];
     end
 
-    assign gnt_index = {group_encode(group_pick), slot_index};
-    assign o_gnt_idx = gnt_index[IDX_W-1:0];
+    for (genvar b = 0; b < IDX_W; b++) begin : g_index
+      localparam logic [N-1:0] INDEX_BIT_MASK = index_bit_mask(b);
+      assign o_gnt_idx[b] = |(o_gnt & INDEX_BIT_MASK);
+    end
 
   end
 

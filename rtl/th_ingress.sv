@@ -184,6 +184,9 @@ module th_ingress
   logic                                   grant_fire;
   logic                                   query_granted;
   logic             [NUM_QOS_CLASSES-1:0] class_waiting;
+  logic             [NUM_QOS_CLASSES-1:0] class_open_r;
+  logic             [NUM_QOS_CLASSES-1:0][TRK_W:0] room;
+  logic             [               14:0] pending_total;
 
   logic                                   granted;
   logic                                   malformed;
@@ -205,9 +208,26 @@ module th_ingress
   assign to_error = !source_ok || malformed || (resend && !granted);
   assign drop_grant = source_ok && malformed && resend && granted;
 
-  // A new request is accepted only while no retry of its class waits, so a
-  // retried request is never overtaken by a later one.
-  assign new_ok = may_take[head_class] && !class_waiting[head_class] && fresh_avail && !grant_fire;
+  // A new request is accepted while no retry of its class waits, or while its
+  // class could take more trackers than there are ungranted retries of any
+  // class, so that taking one delays no grant. The second rule ends a retry
+  // storm, in which every new request would otherwise be retried behind
+  // grants that share the response register.
+  assign new_ok = may_take[head_class] && (!class_waiting[head_class] || class_open_r[head_class]) &&
+      fresh_avail && !grant_fire;
+
+  // Registered, so one cycle old. At most one of a take and a RetryAck
+  // happens per cycle and a grant moves both counts, so a margin of two
+  // leaves at least one tracker over when the flag is used.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      class_open_r <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_QOS_CLASSES; c++) begin
+        class_open_r[c] <= 16'(room[c]) > (16'(pending_total) + 16'd1);
+      end
+    end
+  end
 
   // The grant acts on the choice registered in the previous cycle, and the
   // class is checked again because the last cycle's take may have used its room.
@@ -257,6 +277,7 @@ module th_ingress
       .i_fresh_hold    (grant_fire),
       .i_fresh_class   (grant_fire ? grant_class : head_class),
       .o_may_take      (may_take),
+      .o_room          (room),
       .i_held_class    (head_class),
       .o_held_avail    (held_avail),
       .o_held_trk      (held_trk),
@@ -285,7 +306,8 @@ module th_ingress
       .i_query_class  (head_class),
       .o_query_granted(query_granted),
       .i_consume      (resend_fire || (error_fire && drop_grant)),
-      .o_class_waiting(class_waiting)
+      .o_class_waiting(class_waiting),
+      .o_pending_total(pending_total)
   );
 
   // ---------------------------------------------------------------------------

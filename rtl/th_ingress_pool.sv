@@ -24,6 +24,7 @@ module th_ingress_pool
     input  logic                                   i_fresh_hold,
     input  logic     [$clog2(NUM_QOS_CLASSES)-1:0] i_fresh_class,
     output logic     [        NUM_QOS_CLASSES-1:0] o_may_take,
+    output logic     [NUM_QOS_CLASSES-1:0][  TRK_W:0] o_room,
 
     // trackers held for granted retries, per class
     input  logic     [$clog2(NUM_QOS_CLASSES)-1:0] i_held_class,
@@ -202,6 +203,25 @@ module th_ingress_pool
   for (genvar c = 0; c < CLASSES; c++) begin : g_may_take
     assign o_may_take[c] = request_room &&
         ((reserved_used_r[c] < reserve_r[c]) || (shared_total_r < shared_cap_r));
+  end
+
+  // Trackers each class could still take: what is left of its reservation and
+  // of the shared part, within the room left for requests
+  count_t request_left;
+  count_t shared_left;
+
+  assign request_left = count_t'(EXTERNAL_TRACKERS) - request_total_r;
+  assign shared_left  = (shared_total_r < shared_cap_r) ? (shared_cap_r - shared_total_r) : '0;
+
+  always_comb begin
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      logic [COUNT_W:0] class_left;
+      class_left = (COUNT_W + 1)'(shared_left);
+      if (reserved_used_r[c] < reserve_r[c]) begin
+        class_left = class_left + (COUNT_W + 1)'(reserve_r[c] - reserved_used_r[c]);
+      end
+      o_room[c] = (class_left < (COUNT_W + 1)'(request_left)) ? count_t'(class_left) : request_left;
+    end
   end
 
   // ---------------------------------------------------------------------------

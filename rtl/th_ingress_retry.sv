@@ -28,7 +28,8 @@ module th_ingress_retry
     output logic                                   o_query_granted,
     input  logic                                   i_consume,
 
-    output logic [NUM_QOS_CLASSES-1:0] o_class_waiting
+    output logic [NUM_QOS_CLASSES-1:0] o_class_waiting,
+    output logic [               15-1:0] o_pending_total
 );
 
   localparam int unsigned CLASSES = NUM_QOS_CLASSES;
@@ -90,6 +91,22 @@ module th_ingress_retry
       end
     end
   end
+
+  // Ungranted retries of every class and cluster
+  localparam int unsigned TOTAL_W = COUNT_W + $clog2(CLASSES * NUM_CLUSTERS);
+
+  if (TOTAL_W != 15) begin : g_bad_total
+    $error("th_ingress_retry pending total width does not match its port");
+  end
+
+  logic [TOTAL_W-1:0] pending_total_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pending_total_r <= '0;
+    else pending_total_r <= pending_total_r + TOTAL_W'(i_retry_valid) - TOTAL_W'(i_grant_fire);
+  end
+
+  assign o_pending_total = pending_total_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -311,7 +328,7 @@ module th_ingress_retry
 
   a_credits_balance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      retries_total - grants_total == pending_sum)
+      (retries_total - grants_total == pending_sum) && (longint'(pending_total_r) == pending_sum))
   else $error("th_ingress_retry: pending count disagrees with RetryAck and PCrdGrant");
 `endif
 

@@ -195,6 +195,11 @@ module tb_th_ingress
 
   queued_t p0_q[$];
 
+  // A class may be accepted past its waiting retries when, one cycle earlier,
+  // it could take at least two more trackers than there were ungranted retries
+  bit    open_prev[CLASSES];
+  int    stat_open_accepts;
+
   // Grant choice of the previous cycle, which a grant in this cycle must match
   bit    pick_valid;
   bit    pick_aged;
@@ -263,6 +268,24 @@ module tb_th_ingress
   function automatic bit may_take(int c);
     if (used_total() >= EXTERNAL) return 0;
     return used[c] < reserve[c] || shared_used() < shared_cap;
+  endfunction
+
+  // Trackers a class could still take, within the room left for requests
+  function automatic int room(int c);
+    int shared_left;
+    int reserved_left;
+    int request_left;
+    request_left  = EXTERNAL - used_total();
+    shared_left   = shared_cap > shared_used() ? shared_cap - shared_used() : 0;
+    reserved_left = reserve[c] > used[c] ? reserve[c] - used[c] : 0;
+    return shared_left + reserved_left < request_left ? shared_left + reserved_left : request_left;
+  endfunction
+
+  function automatic int pending_total();
+    int total;
+    total = 0;
+    for (int c = 0; c < CLASSES; c++) for (int k = 0; k < CLUSTERS; k++) total += pending[c][k];
+    return total;
   endfunction
 
   function automatic int free_count();
@@ -477,6 +500,7 @@ module tb_th_ingress
     int expect_class;
     int expect_cluster;
     int offered[CLASSES];
+    bit open_now[CLASSES];
     int actions;
     responder_e responder_before;
     bit timeout_due;
@@ -498,6 +522,7 @@ module tb_th_ingress
     end
     history_free[0] = free_count();
     history_used[0] = used_total();
+    for (int cc = 0; cc < CLASSES; cc++) open_now[cc] = room(cc) > pending_total() + 1;
 
     if (cnt_retry !== is_retry) $fatal(1, "tb_th_ingress: cycle %0d retry counter wrong", t);
     if (rsp_loaded && !(is_grant || is_retry || is_error_rsp)) begin
@@ -519,7 +544,7 @@ module tb_th_ingress
       k = cluster_ok ? int'(head.flit.src_id) : 0;
       legal = request_legal(head.flit);
       head_error = !cluster_ok || !legal || (!head.flit.allow_retry && granted[c][k] == 0);
-      new_ok = may_take(c) && queue[c].size() == 0;
+      new_ok = may_take(c) && (queue[c].size() == 0 || open_prev[c]);
     end
 
     // A grant carries the choice made one cycle earlier, which must still be
@@ -636,6 +661,7 @@ module tb_th_ingress
           $fatal(1, "tb_th_ingress: cycle %0d class %0d accepted without room", t, c);
         end
         if (used[c] < reserve[c] && shared_used() >= shared_cap) stat_reserve_hits++;
+        if (queue[c].size() != 0) stat_open_accepts++;
         used[c]++;
       end
       entry.flit = head.flit;
@@ -730,6 +756,7 @@ module tb_th_ingress
     end
     late_free_valid = prev_free_valid;
     late_free       = prev_free;
+    open_prev       = open_now;
     if (prev_int_take) begin
       if (trk_use[prev_int_trk] != 0) begin
         $fatal(1, "tb_th_ingress: cycle %0d internal tracker %0d in use", t, prev_int_trk);
@@ -750,10 +777,11 @@ module tb_th_ingress
   // ---------------------------------------------------------------------------
 
   int rogue_rate;  // per mille per cycle
+  int rsp_ready_rate = 75;  // percent of cycles tx_rsp takes a flit
 
   task automatic drive();
     // responses
-    rsp_ready = $urandom_range(99) < 75;
+    rsp_ready = $urandom_range(99) < rsp_ready_rate;
     if (rsp_valid && rsp_ready) deliver(rsp);
 
     req_ready = req_valid && ($urandom_range(99) < 80);
@@ -867,6 +895,7 @@ module tb_th_ingress
       free_sent[t] = 0;
     end
     p0_q.delete();
+    for (int c = 0; c < CLASSES; c++) open_prev[c] = 0;
     pick_valid = 0;
     pick_aged = 0;
     late_free_valid = 0;
@@ -966,6 +995,8 @@ module tb_th_ingress
              stat_accepted, stat_retries, stat_grants, stat_aged_grants);
     $display("tb_th_ingress: %s %0d re-sent, %0d errors, %0d by reservation, %0d time-outs",
              phase, stat_resends, stat_errors, stat_reserve_hits, stat_timeouts);
+    $display("tb_th_ingress: %s %0d accepted past waiting retries of their class", phase,
+             stat_open_accepts);
   endtask
 
   task automatic set_load(int rate, int bad_rate, int rogue, int min_hold, int max_hold,
@@ -1065,6 +1096,16 @@ module tb_th_ingress
     set_load(8, 0, 0, 100, 400, 2);
     wait_cycles(PHASE_CYCLES * 2);
     drain("age limit");
+
+    // a slow response channel holds grants back while trackers free, so new
+    // requests pass waiting retries of their class
+    set_config(0, 0, 0, 0, 600);
+    set_load(6, 0, 0, 20, 250, 0);
+    rsp_ready_rate = 25;
+    wait_cycles(PHASE_CYCLES);
+    rsp_ready_rate = 75;
+    drain("slow responses");
+    if (stat_open_accepts == 0) $fatal(1, "tb_th_ingress: no request passed waiting retries");
 
     // programmed reservations above the floors
     set_config(0, 3, 0, 8, 400);

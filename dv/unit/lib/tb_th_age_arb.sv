@@ -5,6 +5,7 @@
 module tb_th_age_arb #(
     parameter int unsigned N        = 12,
     parameter int unsigned FLAT_MAX = 16,
+    parameter bit          NEXT     = 1'b1,
     parameter int unsigned CYCLES   = 40000
 );
 
@@ -52,7 +53,7 @@ module tb_th_age_arb #(
   th_age_arb #(
       .N       (N),
       .FLAT_MAX(FLAT_MAX),
-      .NEXT    (1'b1)
+      .NEXT    (NEXT)
   ) u_dut (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
@@ -174,7 +175,7 @@ module tb_th_age_arb #(
       #1;
 
       expected = model_pick(request, 0);
-      expected_next = model_pick(request, 1);
+      expected_next = NEXT ? model_pick(request, 1) : -1;
       if (expected_next < 0) begin
         if (next_valid || next != '0) $fatal(1, "tb_th_age_arb: next %h with one request", next);
       end else begin
@@ -217,7 +218,7 @@ module tb_th_age_arb #(
       end
     end
 
-    if (full_cycles == 0 || not_oldest == 0 || resets_of_live == 0 || resets < 2 || nexts == 0)
+    if (full_cycles == 0 || not_oldest == 0 || resets_of_live == 0 || resets < 2 || (NEXT && nexts == 0))
       $fatal(
           1,
           "tb_th_age_arb: corners missed (full %0d, skipped oldest %0d, re-set %0d)",
