@@ -18,16 +18,26 @@ module th_err_addr
     input logic       i_p3_victim_valid,
     input trk_idx_t   i_p3_victim_trk,
 
-    // line buffer parity error, reported one cycle later with its line
+    // line buffer parity error, logged one cycle later as uncorrectable data
     input  logic     i_dbuf_err_valid,
     input  trk_idx_t i_dbuf_err_trk,
-    output err_evt_t o_err
+    output err_evt_t o_dbuf_err,
+
+    // SLC data error, passed on one cycle later with the tracker's line when
+    // it came from a scheduler read
+    input  err_evt_t i_slc_err,
+    input  logic     i_slc_err_lookup,
+    input  trk_idx_t i_slc_err_trk,
+    output err_evt_t o_slc_err
 );
 
   localparam int unsigned IDX_W = $clog2(NUM_TRACKERS);
   localparam int unsigned PASS = 0;
   localparam int unsigned VICTIM = 1;
   localparam int unsigned WRITERS = 2;
+  localparam int unsigned DBUF = 0;
+  localparam int unsigned SLC = 1;
+  localparam int unsigned READERS = 2;
 
   // ---------------------------------------------------------------------------
   // Address tables
@@ -35,38 +45,48 @@ module th_err_addr
 
   // A pass and the SF victim it creates write in the same cycle, so each has
   // its own table, and one flag per tracker names the table written last.
-  line_addr_t                                     victim_addr_r;
-  logic       [WRITERS-1:0]                       wr_en;
-  logic       [WRITERS-1:0][         IDX_W-1:0] wr_idx;
-  line_addr_t [WRITERS-1:0]                       wr_addr;
-  line_addr_t [WRITERS-1:0]                       rd_addr;
-  logic       [NUM_TRACKERS-1:0]                  from_victim_r;
+  // Each reader has its own copy of both tables.
+  line_addr_t                                         victim_addr_r;
+  logic       [WRITERS-1:0]                           wr_en;
+  logic       [WRITERS-1:0][IDX_W-1:0]                wr_idx;
+  line_addr_t [WRITERS-1:0]                           wr_addr;
+  logic       [READERS-1:0]                           rd_en;
+  logic       [READERS-1:0][IDX_W-1:0]                rd_idx;
+  line_addr_t [READERS-1:0][WRITERS-1:0]              rd_addr;
+  logic       [NUM_TRACKERS-1:0]                      from_victim_r;
 
   always_ff @(posedge i_clk) begin
     victim_addr_r <= i_p2_victim_addr;
   end
 
-  assign wr_en[PASS]      = i_p3_valid;
-  assign wr_idx[PASS]     = IDX_W'(i_p3_trk);
-  assign wr_addr[PASS]    = i_p3_addr;
-  assign wr_en[VICTIM]    = i_p3_victim_valid;
-  assign wr_idx[VICTIM]   = IDX_W'(i_p3_victim_trk);
-  assign wr_addr[VICTIM]  = victim_addr_r;
+  assign wr_en[PASS]     = i_p3_valid;
+  assign wr_idx[PASS]    = IDX_W'(i_p3_trk);
+  assign wr_addr[PASS]   = i_p3_addr;
+  assign wr_en[VICTIM]   = i_p3_victim_valid;
+  assign wr_idx[VICTIM]  = IDX_W'(i_p3_victim_trk);
+  assign wr_addr[VICTIM] = victim_addr_r;
 
-  for (genvar writer = 0; writer < WRITERS; writer++) begin : g_table
-    th_ram_1r1w #(
-        .DEPTH(NUM_TRACKERS),
-        .WIDTH(LINE_ADDR_W)
-    ) u_ram (
-        .i_clk    (i_clk),
-        .i_wr_en  (wr_en[writer]),
-        .i_wr_addr(wr_idx[writer]),
-        .i_wr_mask('1),
-        .i_wr_data(wr_addr[writer]),
-        .i_rd_en  (i_dbuf_err_valid),
-        .i_rd_addr(IDX_W'(i_dbuf_err_trk)),
-        .o_rd_data(rd_addr[writer])
-    );
+  assign rd_en[DBUF]     = i_dbuf_err_valid;
+  assign rd_idx[DBUF]    = IDX_W'(i_dbuf_err_trk);
+  assign rd_en[SLC]      = i_slc_err.valid && i_slc_err_lookup;
+  assign rd_idx[SLC]     = IDX_W'(i_slc_err_trk);
+
+  for (genvar reader = 0; reader < READERS; reader++) begin : g_reader
+    for (genvar writer = 0; writer < WRITERS; writer++) begin : g_writer
+      th_ram_1r1w #(
+          .DEPTH(NUM_TRACKERS),
+          .WIDTH(LINE_ADDR_W)
+      ) u_ram (
+          .i_clk    (i_clk),
+          .i_wr_en  (wr_en[writer]),
+          .i_wr_addr(wr_idx[writer]),
+          .i_wr_mask('1),
+          .i_wr_data(wr_addr[writer]),
+          .i_rd_en  (rd_en[reader]),
+          .i_rd_addr(rd_idx[reader]),
+          .o_rd_data(rd_addr[reader][writer])
+      );
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -79,40 +99,72 @@ module th_err_addr
   end
 
   // ---------------------------------------------------------------------------
-  // Report
+  // Lookup
   // ---------------------------------------------------------------------------
 
   // A read of a row written in the same cycle takes the written address,
   // because the register-file macro leaves that read undefined.
-  logic                                  err_valid_r;
-  logic                                  use_victim_r;
-  logic       [WRITERS-1:0]              bypass_r;
-  line_addr_t [WRITERS-1:0]              bypass_addr_r;
+  logic       [READERS-1:0]                           use_victim_r;
+  logic       [READERS-1:0][WRITERS-1:0]              bypass_r;
+  line_addr_t [WRITERS-1:0]                           bypass_addr_r;
+  line_addr_t [READERS-1:0]                           found;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_valid_r <= 1'b0;
-    end else begin
-      err_valid_r <= i_dbuf_err_valid;
+    bypass_addr_r <= wr_addr;
+    for (int reader = 0; reader < READERS; reader++) begin
+      use_victim_r[reader] <= from_victim_r[rd_idx[reader]];
+      for (int writer = 0; writer < WRITERS; writer++) begin
+        bypass_r[reader][writer] <= wr_en[writer] && (wr_idx[writer] == rd_idx[reader]);
+      end
+      if (wr_en[VICTIM] && (wr_idx[VICTIM] == rd_idx[reader])) use_victim_r[reader] <= 1'b1;
+      else if (wr_en[PASS] && (wr_idx[PASS] == rd_idx[reader])) use_victim_r[reader] <= 1'b0;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    use_victim_r <= from_victim_r[IDX_W'(i_dbuf_err_trk)];
-    for (int writer = 0; writer < WRITERS; writer++) begin
-      bypass_r[writer]      <= wr_en[writer] && (wr_idx[writer] == IDX_W'(i_dbuf_err_trk));
-      bypass_addr_r[writer] <= wr_addr[writer];
-    end
-    if (wr_en[VICTIM] && (wr_idx[VICTIM] == IDX_W'(i_dbuf_err_trk))) use_victim_r <= 1'b1;
-    else if (wr_en[PASS] && (wr_idx[PASS] == IDX_W'(i_dbuf_err_trk))) use_victim_r <= 1'b0;
   end
 
   always_comb begin
-    o_err       = '0;
-    o_err.valid = err_valid_r;
-    o_err.code  = ERR_SLC_DATA_UE;
-    if (use_victim_r) o_err.addr = bypass_r[VICTIM] ? bypass_addr_r[VICTIM] : rd_addr[VICTIM];
-    else o_err.addr = bypass_r[PASS] ? bypass_addr_r[PASS] : rd_addr[PASS];
+    for (int reader = 0; reader < READERS; reader++) begin
+      if (use_victim_r[reader]) begin
+        found[reader] = bypass_r[reader][VICTIM] ? bypass_addr_r[VICTIM] :
+            rd_addr[reader][VICTIM];
+      end else begin
+        found[reader] = bypass_r[reader][PASS] ? bypass_addr_r[PASS] : rd_addr[reader][PASS];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reports
+  // ---------------------------------------------------------------------------
+
+  logic     dbuf_valid_r;
+  err_evt_t slc_err_r;
+  logic     slc_lookup_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dbuf_valid_r    <= 1'b0;
+      slc_err_r.valid <= 1'b0;
+    end else begin
+      dbuf_valid_r    <= i_dbuf_err_valid;
+      slc_err_r.valid <= i_slc_err.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    slc_err_r.code   <= i_slc_err.code;
+    slc_err_r.addr   <= i_slc_err.addr;
+    slc_err_r.src_id <= i_slc_err.src_id;
+    slc_lookup_r     <= i_slc_err_lookup;
+  end
+
+  always_comb begin
+    o_dbuf_err       = '0;
+    o_dbuf_err.valid = dbuf_valid_r;
+    o_dbuf_err.code  = ERR_SLC_DATA_UE;
+    o_dbuf_err.addr  = found[DBUF];
+
+    o_slc_err        = slc_err_r;
+    if (slc_lookup_r) o_slc_err.addr = found[SLC];
   end
 
   // ---------------------------------------------------------------------------
@@ -120,9 +172,15 @@ module th_err_addr
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_err_addr_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err.valid |-> !$isunknown(o_err.addr))
+  a_dbuf_addr_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dbuf_err.valid |-> !$isunknown(o_dbuf_err.addr))
   else $error("th_err_addr: line buffer error reported without a known line address");
+
+  a_slc_addr_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_slc_err.valid |-> !$isunknown(o_slc_err.addr))
+  else $error("th_err_addr: SLC data error reported without a known line address");
 `endif
 
 endmodule

@@ -101,6 +101,9 @@ module th_home
   node_id_t err_dat_src;
   logic dbuf_err_valid;
   trk_idx_t dbuf_err_trk;
+  err_evt_t slc_data_err;
+  logic slc_data_err_lookup;
+  trk_idx_t slc_data_err_trk;
 
   // maintenance
   logic maint_valid;
@@ -800,7 +803,8 @@ module th_home
       .i_p3_data_cmd     (slc_p3_data_cmd),
       .i_sched_data_valid(slc_sched_data_valid && !atomic_guard),
       .i_sched_data_cmd  (slc_sched_data_cmd),
-      // Scheduler reads carry no line address, so their data errors log line 0.
+      // Scheduler reads carry no line address, so their data errors are given
+      // one by th_err_addr from the tracker.
       .i_sched_data_addr ('0),
       .o_sched_data_ready(slc_sched_data_ready),
       .o_dbuf_rd_valid   (slc_dbuf_rd_valid),
@@ -816,7 +820,9 @@ module th_home
       .o_wr_done_valid   (slc_wr_done_valid),
       .o_wr_done_trk     (slc_wr_done_trk),
       .o_err             (err[ERR_SRC_SLC]),
-      .o_err_data        (err[ERR_LANE_SLC_DATA])
+      .o_err_data        (slc_data_err),
+      .o_err_data_lookup (slc_data_err_lookup),
+      .o_err_data_trk    (slc_data_err_trk)
   );
 
   th_excl u_excl (
@@ -954,7 +960,11 @@ module th_home
       .i_p3_victim_trk  (hz_p3_victim_trk),
       .i_dbuf_err_valid (dbuf_err_valid),
       .i_dbuf_err_trk   (dbuf_err_trk),
-      .o_err            (err[ERR_SRC_DBUF])
+      .o_dbuf_err       (err[ERR_SRC_DBUF]),
+      .i_slc_err        (slc_data_err),
+      .i_slc_err_lookup (slc_data_err_lookup),
+      .i_slc_err_trk    (slc_data_err_trk),
+      .o_slc_err        (err[ERR_LANE_SLC_DATA])
   );
 
   th_dat_tx u_dat_tx (
