@@ -39,6 +39,8 @@ th_mem          64-entry downstream table, write-back pool, DMT, DWT,
                 ReadNoSnpSep, persist CMOs, subordinate responses
 th_regs         APB4 registers, configuration, maintenance, error log,
                 interrupt
+th_err_addr     Line address of every tracker, written at P3, for the error
+                reports of line buffers and SLC scheduler reads
 th_rsp_route,   Inbound response and data steering by TxnID space
 th_dat_route
 th_rsp_tx,      Outbound response and data arbitration onto the links

@@ -572,6 +572,11 @@ sending node for ERR_UNEXPECTED, the subordinate's node for subordinate
 responses and DWT cancels, the slice's own node for write-back pool errors,
 and zero for tag, SLC data and line buffer errors.
 
+A pass that meets a single-bit tag error reports it as corrected, and so
+does its replay if the syndrome repeats, because the replay also decides on
+corrected words. The tracker then adds ERR_TAG_HARD, so a stuck tag bit met
+by one request counts twice in CE_COUNT and once in UE_COUNT.
+
 A subordinate read whose data came to the slice with an error is logged at
 the data, and its ReadReceipt is not logged again. A DMT read is logged at its
 ReadReceipt, because its data goes straight to the requester. A Comp of a DWT

@@ -262,7 +262,14 @@ SF tag        tag                            6 + 32 = 38 and up
 SLC tag       valid, dirty                   1, 0
 SLC tag       tag                            2 and up
 SLC data      data, poison, check            0 to 63, 64, 65 to 72
+Pool data     data, poison, check            0 to 63, 64, 65 to 72
 ============  =============================  ================================
+
+The write-back pool is ``u_mem.u_pool.mem``, one 584-bit row per entry with
+word ``w`` at bits ``[w*73 +: 73]``. A pool row lives only from its fill to its
+read, so a test flips it in the cycle after the fill lands. A stuck bit is
+modelled by forcing the bit into the RAM copy of its row on every falling
+clock edge.
 
 A flip is applied after the slice has been idle long enough for the bank
 write buffers to drain, because a flip into the RAM copy of a buffered row
