@@ -430,18 +430,26 @@ binaries as ``make test``, with a larger request count and watchdog:
      +SF_CHECK +IMAGE_CHECK
 
 Each run passes when it prints ``PASS random_hot`` or ``PASS random_wide``.
-Both commands have been run once on the reduced build, with the results given
-in the following table.
+``make acceptance`` builds both variants under ``build/accept`` and runs the
+hot set on the full build and the wide set on the reduced build, with the
+sequence checker on and no flow reported only. The runs and their results
+are given in the following table.
 
-===========  =======  ========  =======  =========  ===============  ======
-Test         Seed     Requests  Cycles   SF checks  Worst latency    Result
-===========  =======  ========  =======  =========  ===============  ======
-random_hot   16       100,004   744,184  373        10,367 cycles    PASS
-random_wide  17       100,553   437,026  216        5,053 cycles     PASS
-===========  =======  ========  =======  =========  ===============  ======
-
-The hot set is four lines and the wide set 550, so the final image covers few
-SLC lines (4 and 75). The full build has not run the acceptance counts.
+==========================  ===========  =======  ================================================
+Testbench                   Test         Seed     Result
+==========================  ===========  =======  ================================================
+Before the model fixes      random_hot   16       FAIL at cycle 216,862: a read of line 0x408000
+                                                  matched no version (the cluster model had
+                                                  answered a stash snoop with its copy-back data)
+Before the model fixes      random_wide  17       FAIL at cycle 29,789: a read after a MakeInvalid
+                                                  matched no version (the model had taken the
+                                                  home version from snoop data that a
+                                                  WriteUniquePtl had already merged)
+With the model fixes        random_wide  17       FAIL: 100,552 requests, 58,531 reads checked,
+                                                  SF and final image clean, 171 sequence errors,
+                                                  all CleanUnique, CleanShared and CleanInvalid
+                                                  sending Comp before the data written down
+==========================  ===========  =======  ================================================
 
 7. Not Yet Covered
 ==================
