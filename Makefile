@@ -8,7 +8,7 @@ FULL_TOP    := th_home
 REDUCED_TOP := th_home_reduced
 export TMPDIR := /tmp
 
-.PHONY: ci lint lint-verilator lint-slang test elab elab-full elab-reduced mutants mutants-all acceptance perf model synth clean
+.PHONY: ci lint lint-verilator lint-slang test elab elab-full elab-reduced mutants mutants-all coverage acceptance perf model synth clean
 
 # Lint, elaboration and the test lists share the machine; mutants follow so
 # that their builds do not compete with the test builds.
@@ -101,6 +101,14 @@ mutants:
 
 mutants-all:
 	BUILD_DIR=$(CURDIR)/$(BUILD)/mutants dv/mutants/run.sh
+
+# -----------------------------------------------------------------------------
+# Coverage: line and branch points per unit against 90% (outside CI)
+# -----------------------------------------------------------------------------
+
+# COV_UNITS and COV_TOP pick tests by name part, "none" skips a list
+coverage:
+	BUILD_DIR=$(CURDIR)/$(BUILD)/coverage dv/coverage/run.sh
 
 # -----------------------------------------------------------------------------
 # Synthesis: both builds mapped to ASAP7 with a timing estimate (outside CI)
