@@ -157,13 +157,15 @@ report() {
     BEGIN { while ((getline line < excluded) > 0) { split(line, f, "\t"); skip[f[1] ":" f[2]] = 1 } }
     FNR == 1 { type = (FILENAME ~ /branch\.info$/) ? "branch" : "line" }
     /^SF:/ { file = substr($0, 4); sub(".*/rtl/", "rtl/", file); next }
-    # A line point is a DA record of line.info, a branch point a BRDA record
-    # of branch.info
+    # A line point is a DA record of line.info. A branch point is a BRDA
+    # record of branch.info, which has one per instance, so a branch counts
+    # once per source line and kind, and is hit when any instance took it.
     (type == "line" && /^DA:/) || (type == "branch" && /^BRDA:/) {
       if (file !~ /^rtl\//) next
       split(substr($0, index($0, ":") + 1), f, ",")
       count = f[length(f)]
-      if ((file ":" f[1]) in skip) { dropped[type]++; next }
+      key = file ":" f[1]
+      if (key in skip) { dropped[type]++; next }
       base = file; sub(/^rtl\//, "", base); sub(/\.sv$/, "", base)
       unit = base
       if (base ~ /^th_ingress/) unit = "th_ingress"
@@ -173,12 +175,19 @@ report() {
       else if (base ~ /^th_secded_|^th_fifo$|^th_ram_|_arb$|^th_link_/) unit = "library"
       else if (base ~ /^th_home|_route$|^th_rsp_tx$/) unit = "th_home"
       units[unit] = 1
-      total[unit, type]++
-      if (count > 0) hit[unit, type]++
+      point = type SUBSEP key SUBSEP f[3]
+      owner[point] = unit
+      if (!(point in taken)) taken[point] = 0
+      if (count > 0) taken[point] = 1
       next
     }
     function pct(u, t) { return total[u, t] ? 100 * hit[u, t] / total[u, t] : 0 }
     END {
+      for (point in taken) {
+        split(point, part, SUBSEP)
+        total[owner[point], part[1]]++
+        hit[owner[point], part[1]] += taken[point]
+      }
       for (u in units) {
         verdict = (pct(u, "line") >= target && pct(u, "branch") >= target) ? "met" : "missed"
         if (verdict == "missed") missed++
