@@ -1,0 +1,68 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : SymbiYosys proofs and their Verilator mirrors
+# =============================================================================
+#
+# Usage: dv/formal/run.sh [build-dir] [name-filter]
+
+set -u
+export TMPDIR=/tmp
+
+FORMAL_DIR=$(cd "$(dirname "$0")" && pwd)
+ROOT=$(cd "$FORMAL_DIR/../.." && pwd)
+BUILD_DIR=$(mkdir -p "${1:-$ROOT/build/formal}" && cd "${1:-$ROOT/build/formal}" && pwd)
+FILTER=${2:-}
+MIRROR_SEED=${MIRROR_SEED:-1}
+MIRROR_CYCLES=${MIRROR_CYCLES:-200000}
+failed=0
+
+# Method column: an unbounded proof, or a bounded check with its depth
+method_of() {
+  local sby=$1 mode depth engine
+  mode=$(sed -n 's/^mode *//p' "$sby" | head -1)
+  depth=$(sed -n 's/^depth *//p' "$sby" | head -1)
+  engine=$(sed -n '/^\[engines\]/{n;p}' "$sby" | awk '{print $1 "-" $2}')
+  case $mode in
+    prove) if [ -n "$depth" ]; then echo "prove k=$depth"; else echo "prove $engine"; fi ;;
+    *) echo "bmc depth ${depth:-20}" ;;
+  esac
+}
+
+printf '%-14s %-22s %-8s %7s   %-8s %s\n' Proof Method Result Time Mirror Detail
+while read -r name folder task harness params; do
+  case $name in '#'* | '') continue ;; esac
+  if [ -n "$FILTER" ] && [[ $name != *$FILTER* ]]; then continue; fi
+  sby_file=$(ls "$FORMAL_DIR/$folder"/*.sby)
+  [ "$task" = - ] && task=""
+
+  # Proof
+  start=$(date +%s)
+  (cd "$FORMAL_DIR/$folder" && sby -f -d "$BUILD_DIR/$name" "$(basename "$sby_file")" $task \
+    >"$BUILD_DIR/$name.sby.log" 2>&1)
+  seconds=$(($(date +%s) - start))
+  result=$(awk '{print $1}' "$BUILD_DIR/$name/status" 2>/dev/null)
+  result=${result:-ERROR}
+  detail=$(grep -o 'failed assertion [^ ]* .*' "$BUILD_DIR/$name.sby.log" | head -1)
+
+  # Mirror: the same properties as concurrent SVA under random stimulus
+  sim_dir=$BUILD_DIR/$name/mirror
+  rtl_files=$(sed -n 's#^\.\./\.\./\.\./##p' "$sby_file" | sed "s#^#$ROOT/#")
+  [ "$params" = - ] && params=""
+  mirror=FAIL
+  if verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
+      --x-initial unique --x-assign unique --top-module th_fv_tb --Mdir "$sim_dir" -o sim \
+      "+define+FV_HARNESS=$harness" "+define+FV_PARAMS=$params" \
+      $rtl_files "$FORMAL_DIR/$folder/$harness.sv" "$FORMAL_DIR/th_fv_tb.sv" \
+      >"$BUILD_DIR/$name.mirror_build.log" 2>&1 &&
+    "$sim_dir/sim" +verilator+seed+"$MIRROR_SEED" +verilator+rand+reset+2 \
+      +CYCLES="$MIRROR_CYCLES" >"$BUILD_DIR/$name.mirror.log" 2>&1 &&
+    grep -q '^PASS' "$BUILD_DIR/$name.mirror.log"; then
+    mirror=PASS
+  fi
+
+  printf '%-14s %-22s %-8s %6ss   %-8s %s\n' "$name" "$(method_of "$sby_file")" "$result" \
+    "$seconds" "$mirror" "$detail"
+  if [ "$result" != PASS ] || [ "$mirror" != PASS ]; then failed=1; fi
+done <"$FORMAL_DIR/proofs.txt"
+
+exit $failed
