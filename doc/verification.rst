@@ -310,6 +310,22 @@ err_single              Single-bit flips in SLC data, poison, SLC tag and    red
 dct_latency             DCT snoop latency alone and during a 31-target       reduced   22
                         invalidation, against 8 cycles
 ru_sharers              ReadUnique from one of 32 sharers                    reduced   23
+err_flip                Single and double flips in SLC data, poison, check   reduced   301
+                        bits, SLC and SF tags and the write-back pool, with
+                        the data returned, the log, the counts, the scrub
+                        and the interrupt
+err_sub_resp            Subordinate DERR on DMT and slice reads, slice and   reduced   302
+                        DWT writes, DWT cancel, malformed and non-cluster
+                        requests, each logged with its line and node
+err_stuck_tag           Stuck SLC and SF tag bits under traffic to other     reduced   303
+                        sets, ending in ERR_TAG_HARD
+err_partition           Four partition groups with distinct masks, masks     reduced   304
+                        rotated in mid-traffic and an empty mask, checked in
+                        the SLC tag RAM
+err_reset_mid           Reset in mid-traffic while errors are logged, APB    reduced   305
+                        access in the first cycle after reset
+err_resp_pass           Subordinate DERR passed in the slice's CompData      reduced   306
+err_write_cancel        WriteDataCancel to the slice, logged, line unchanged reduced   307
 ======================  ===================================================  ========  =====
 
 A test that fails because of the design stays in the list marked ``xfail``
@@ -410,9 +426,13 @@ The following are not covered by a test yet:
   line into a new SLC way, downstream TxnID reuse, 16 woken ReadShared behind
   WriteBackFull in one SF set, dirty snoop data into a clean SLC copy then
   eviction).
-* Double-bit flips, the stuck tag bit of finding R7, and subordinate DERR on
-  an allocating fill and on a DMT read. The cluster model fails on poisoned
-  CompData, so double-bit data tests need it to expect poison first.
+* Subordinate DERR on an allocating fill, because reads and writes do not
+  allocate yet, and errors on persist CMOs, which the tracker does not issue.
+  The error tests read poisoned lines with unchecked requests, because the
+  cluster model fails on poisoned CompData.
+* A flip in a line buffer macro at the top level. Its error is logged under
+  SOURCE 6, which only the th_dbuf unit tests exercise, and they check the
+  error output of th_dbuf, not the log.
 * The retry-wait report per QoS class on the wide set, the hot set and the
   single-line convoy, and the 50/50 throughput and memory-bound figures.
 * Write Zero, atomics, exclusives, CMOs, persistence and stash at the top

@@ -1508,12 +1508,14 @@ module tb_th_home
 `include "th_tests_flow.svh"
 `include "th_tests_model.svh"
 `include "th_tests_feature.svh"
+`include "th_tests_err.svh"
 
   task automatic run_group_test(string name);
     bit found;
     run_flow_test(name, found);
     if (!found) run_model_test(name, found);
     if (!found) run_feature_test(name, found);
+    if (!found) run_err_test(name, found);
     if (!found) $fatal(1, "unknown test %s", name);
   endtask
 
