@@ -158,9 +158,15 @@ R6    reset_maint                            The request on the first credit and
                                              the APB access pass. The
                                              maintenance command fails because
                                              maintenance is not built (listed)
+R7    err_stuck_tag                          Passes. A stuck SLC and a stuck SF
+                                             tag bit each end in ERR_TAG_HARD
+                                             while traffic to other sets
+                                             completes
 R8    perf_mem_hit (``make perf``            Longest hit that was not retried
       workload, run once by hand)            35 cycles, bound 160, on the RTL
                                              before the line buffer change
+R9    err_sub_resp                           Passes, the DERR of a DMT read is
+                                             logged from its ReadReceipt
 R10   nonclust                               Passes
 R11   perf_copy_back (``make perf``          0.286 lines per cycle, on the RTL
       workload, run once by hand)            before the line buffer change
@@ -176,13 +182,17 @@ R16   r16_copy_back_state_i                  Passes
 R17   r17_txn_reuse                          Passes
 R18   r18_chain_full_set                     Passes
 R19   r19_dirty_into_clean                   Passes
-R20   err_single                             Passes, the flipped poison bit is
-                                             corrected and the line address
-                                             is logged
+R20   err_single, err_flip                   Pass. A single poison flip is
+                                             corrected, a poison and check
+                                             flip returns the word poisoned,
+                                             and a double flip in the
+                                             write-back pool reaches memory as
+                                             poison, each logged with its line
 R21   dbuf, dbuf_m32, dbuf_m128              Pass, every read exact through
                                              same-row collisions
-R22   dbuf, dbuf_m32, dbuf_m128              Pass. The error is not written
-                                             to the error log yet
+R22   dbuf, dbuf_m32, dbuf_m128              Pass. The error is logged under
+                                             SOURCE 6 with its tracker's line,
+                                             which no top-level test flips yet
 R23   slc                                    Passes
 R24   ram_1r1w_d13, m32, m64, m200           Pass
 R25   th_dbuf alone through syn/synth.sh     64,445 cells, 6,980 flops and 56
