@@ -167,11 +167,24 @@ module th_err_addr
     if (slc_lookup_r) o_slc_err.addr = found[SLC];
   end
 
+  // Tracker indices are padded to the full build's width, and the padding is
+  // checked below.
+  logic unused_index;
+  assign unused_index = ^{i_p3_trk, i_p3_victim_trk, i_dbuf_err_trk, i_slc_err_trk};
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  a_index_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_p3_valid || (32'(i_p3_trk) < NUM_TRACKERS))
+      && (!i_p3_victim_valid || (32'(i_p3_victim_trk) < NUM_TRACKERS))
+      && (!i_dbuf_err_valid || (32'(i_dbuf_err_trk) < NUM_TRACKERS))
+      && (!(i_slc_err.valid && i_slc_err_lookup) || (32'(i_slc_err_trk) < NUM_TRACKERS)))
+  else $error("th_err_addr: tracker index beyond the tracker count");
+
   a_dbuf_addr_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_dbuf_err.valid |-> !$isunknown(o_dbuf_err.addr))
