@@ -342,6 +342,22 @@ err_single              Single-bit flips in SLC data, poison, SLC tag and    red
 dct_latency             DCT snoop latency alone and during a 31-target       reduced   22
                         invalidation, against 8 cycles
 ru_sharers              ReadUnique from one of 32 sharers                    reduced   23
+err_flip                Single and double flips in SLC data, poison, check   reduced   301
+                        bits, SLC and SF tags and the write-back pool, with
+                        the data returned, the log, the counts, the scrub
+                        and the interrupt
+err_sub_resp            Subordinate DERR on DMT and slice reads, slice and   reduced   302
+                        DWT writes, DWT cancel, malformed and non-cluster
+                        requests, each logged with its line and node
+err_stuck_tag           Stuck SLC and SF tag bits under traffic to other     reduced   303
+                        sets, ending in ERR_TAG_HARD
+err_partition           Four partition groups with distinct masks, masks     reduced   304
+                        rotated in mid-traffic and an empty mask, checked in
+                        the SLC tag RAM
+err_reset_mid           Reset in mid-traffic while errors are logged, APB    reduced   305
+                        access in the first cycle after reset
+err_resp_pass           Subordinate DERR passed in the slice's CompData      reduced   306
+err_write_cancel        WriteDataCancel to the slice, logged, line unchanged reduced   307
 ======================  ===================================================  ========  =====
 
 A test that fails because of the design stays in the list marked ``xfail``
@@ -645,15 +661,18 @@ busy.
 
 The following are not covered by a test yet:
 
-* Double-bit flips, the stuck tag bit of finding R7, and subordinate DERR on
-  an allocating fill and on a DMT read. The cluster model fails on poisoned
-  CompData, so double-bit data tests need it to expect poison first.
+* Subordinate DERR on an allocating fill, because reads and writes do not
+  allocate yet, and errors on persist CMOs, which the tracker does not issue.
+  The error tests read poisoned lines with unchecked requests, because the
+  cluster model fails on poisoned CompData.
+* A flip in a line buffer macro at the top level. Its error is logged under
+  SOURCE 6, which only the th_dbuf unit tests exercise, and they check the
+  error output of th_dbuf, not the log.
 * A class-3 retry in any workload of section 9.3, so the 200-cycle target is
   not shown (section 7).
 * Persistence, combined writes and the READ, READ_ONCE, WRITE, STASH and
   CMO allocation classes run only as failing feature tests, because the
   flows are not built.
-* The counterexample cases of the protocol model.
 * Flow tests of the persistent CMOs (CleanSharedPersist and
   CleanSharedPersistSep) and of the combined write-plus-CMO requests. The
   cluster model issues them, but the slice answers them with NDERR, so their
