@@ -445,6 +445,11 @@ Before the model fixes      random_wide  17       FAIL at cycle 29,789: a read a
                                                   matched no version (the model had taken the
                                                   home version from snoop data that a
                                                   WriteUniquePtl had already merged)
+With the model fixes        random_hot   16       FAIL: 100,004 requests in 1,431,771 cycles,
+                                                  46,102 reads checked, SF and final image
+                                                  clean, 1,488 sequence errors, all
+                                                  CleanUnique, CleanShared and CleanInvalid
+                                                  sending Comp before the data written down
 With the model fixes        random_wide  17       FAIL: 100,552 requests, 58,531 reads checked,
                                                   SF and final image clean, 171 sequence errors,
                                                   all CleanUnique, CleanShared and CleanInvalid
