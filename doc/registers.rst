@@ -439,9 +439,10 @@ and is taken exactly once.
 The errors of the slice are reported by the units in the following table.
 Each unit reports at most one error of each kind per cycle, and nothing
 queues on the way to the log, so no report is lost. The SLC can report a tag
-error and a data error in one cycle, and the downstream memory interface a
+error and a data error in one cycle, the downstream memory interface a
 write-back pool error, a subordinate response error and a subordinate data
-error.
+error, the trackers a pass error and a WriteDataCancel, and the line buffers
+one parity error on each of their two read ports.
 
 .. list-table::
    :header-rows: 1
@@ -467,8 +468,9 @@ error.
 When no error is held, the first error is captured into ERR_STATUS,
 ERR_ADDR_LO, ERR_ADDR_HI and ERR_SRC_NODE. When several reports arrive in the
 same cycle, the one with the lowest SOURCE is captured and OVERFLOW is set.
-Within one SOURCE a tag error comes before a data error, and a pool error
-before a response error before a data error. An error that arrives while one
+Within one SOURCE a tag error comes before a data error, a pool error
+before a response error before a data error, a pass error before a
+WriteDataCancel, and read port A before read port B. An error that arrives while one
 is held leaves the record as it is and sets OVERFLOW. A W1C of VALID in the
 same cycle as a new error clears the old record and captures the new error.
 

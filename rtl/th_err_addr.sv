@@ -18,25 +18,17 @@ module th_err_addr
     input logic       i_p3_victim_valid,
     input trk_idx_t   i_p3_victim_trk,
 
-    // line buffer parity error, logged one cycle later as uncorrectable data
-    input  logic     i_dbuf_err_valid,
-    input  trk_idx_t i_dbuf_err_trk,
-    output err_evt_t o_dbuf_err,
-
-    // SLC data error, passed on one cycle later with the tracker's line when
-    // it came from a scheduler read
-    input  err_evt_t i_slc_err,
-    input  logic     i_slc_err_lookup,
-    input  trk_idx_t i_slc_err_trk,
-    output err_evt_t o_slc_err
+    // line buffer parity errors, one lane per read port, logged one cycle
+    // later as uncorrectable data
+    input  logic     [1:0] i_dbuf_err_valid,
+    input  trk_idx_t [1:0] i_dbuf_err_trk,
+    output err_evt_t [1:0] o_dbuf_err
 );
 
   localparam int unsigned IDX_W = $clog2(NUM_TRACKERS);
   localparam int unsigned PASS = 0;
   localparam int unsigned VICTIM = 1;
   localparam int unsigned WRITERS = 2;
-  localparam int unsigned DBUF = 0;
-  localparam int unsigned SLC = 1;
   localparam int unsigned READERS = 2;
 
   // ---------------------------------------------------------------------------
@@ -66,10 +58,10 @@ module th_err_addr
   assign wr_idx[VICTIM]  = IDX_W'(i_p3_victim_trk);
   assign wr_addr[VICTIM] = victim_addr_r;
 
-  assign rd_en[DBUF]     = i_dbuf_err_valid;
-  assign rd_idx[DBUF]    = IDX_W'(i_dbuf_err_trk);
-  assign rd_en[SLC]      = i_slc_err.valid && i_slc_err_lookup;
-  assign rd_idx[SLC]     = IDX_W'(i_slc_err_trk);
+  for (genvar reader = 0; reader < READERS; reader++) begin : g_read_port
+    assign rd_en[reader]  = i_dbuf_err_valid[reader];
+    assign rd_idx[reader] = IDX_W'(i_dbuf_err_trk[reader]);
+  end
 
   for (genvar reader = 0; reader < READERS; reader++) begin : g_reader
     for (genvar writer = 0; writer < WRITERS; writer++) begin : g_writer
@@ -136,41 +128,26 @@ module th_err_addr
   // Reports
   // ---------------------------------------------------------------------------
 
-  logic     dbuf_valid_r;
-  err_evt_t slc_err_r;
-  logic     slc_lookup_r;
+  logic [READERS-1:0] dbuf_valid_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dbuf_valid_r    <= 1'b0;
-      slc_err_r.valid <= 1'b0;
-    end else begin
-      dbuf_valid_r    <= i_dbuf_err_valid;
-      slc_err_r.valid <= i_slc_err.valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    slc_err_r.code   <= i_slc_err.code;
-    slc_err_r.addr   <= i_slc_err.addr;
-    slc_err_r.src_id <= i_slc_err.src_id;
-    slc_lookup_r     <= i_slc_err_lookup;
+    if (!i_rst_n) dbuf_valid_r <= '0;
+    else dbuf_valid_r <= i_dbuf_err_valid;
   end
 
   always_comb begin
-    o_dbuf_err       = '0;
-    o_dbuf_err.valid = dbuf_valid_r;
-    o_dbuf_err.code  = ERR_SLC_DATA_UE;
-    o_dbuf_err.addr  = found[DBUF];
-
-    o_slc_err        = slc_err_r;
-    if (slc_lookup_r) o_slc_err.addr = found[SLC];
+    for (int reader = 0; reader < READERS; reader++) begin
+      o_dbuf_err[reader]       = '0;
+      o_dbuf_err[reader].valid = dbuf_valid_r[reader];
+      o_dbuf_err[reader].code  = ERR_SLC_DATA_UE;
+      o_dbuf_err[reader].addr  = found[reader];
+    end
   end
 
   // Tracker indices are padded to the full build's width, and the padding is
   // checked below.
   logic unused_index;
-  assign unused_index = ^{i_p3_trk, i_p3_victim_trk, i_dbuf_err_trk, i_slc_err_trk};
+  assign unused_index = ^{i_p3_trk, i_p3_victim_trk, i_dbuf_err_trk};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -181,19 +158,15 @@ module th_err_addr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!i_p3_valid || (32'(i_p3_trk) < NUM_TRACKERS))
       && (!i_p3_victim_valid || (32'(i_p3_victim_trk) < NUM_TRACKERS))
-      && (!i_dbuf_err_valid || (32'(i_dbuf_err_trk) < NUM_TRACKERS))
-      && (!(i_slc_err.valid && i_slc_err_lookup) || (32'(i_slc_err_trk) < NUM_TRACKERS)))
+      && (!i_dbuf_err_valid[0] || (32'(i_dbuf_err_trk[0]) < NUM_TRACKERS))
+      && (!i_dbuf_err_valid[1] || (32'(i_dbuf_err_trk[1]) < NUM_TRACKERS)))
   else $error("th_err_addr: tracker index beyond the tracker count");
 
   a_dbuf_addr_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_dbuf_err.valid |-> !$isunknown(o_dbuf_err.addr))
+      !(o_dbuf_err[0].valid && $isunknown(o_dbuf_err[0].addr))
+      && !(o_dbuf_err[1].valid && $isunknown(o_dbuf_err[1].addr)))
   else $error("th_err_addr: line buffer error reported without a known line address");
-
-  a_slc_addr_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_slc_err.valid |-> !$isunknown(o_slc_err.addr))
-  else $error("th_err_addr: SLC data error reported without a known line address");
 `endif
 
 endmodule

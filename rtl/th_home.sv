@@ -99,11 +99,8 @@ module th_home
   logic ing_rsp_ready;
   logic err_dat_valid;
   node_id_t err_dat_src;
-  logic dbuf_err_valid;
-  trk_idx_t dbuf_err_trk;
-  err_evt_t slc_data_err;
-  logic slc_data_err_lookup;
-  trk_idx_t slc_data_err_trk;
+  logic [1:0] dbuf_err_valid;
+  trk_idx_t [1:0] dbuf_err_trk;
 
   // maintenance
   logic maint_valid;
@@ -311,10 +308,6 @@ module th_home
   line_be_t dbuf_rdb_be;
   /* verilator lint_on UNUSEDSIGNAL */
   line_poison_t dbuf_rdb_poison;
-  // tracker errors that meet a P3 error, for a second error log lane
-  /* verilator lint_off UNUSEDSIGNAL */
-  err_evt_t trk_err_cancel;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_TRACKERS-1:0] dbuf_full;
   logic [NUM_TRACKERS-1:0] dbuf_alloc;
 
@@ -674,7 +667,7 @@ module th_home
       .i_dat_sent_mem              (dat_sent_mem),
       .i_dat_sent_hdr              (dat_sent_hdr),
       .o_err                       (err[ERR_SRC_TRACKER]),
-      .o_err_cancel                (trk_err_cancel),
+      .o_err_cancel                (err[ERR_LANE_TRK_CANCEL]),
       .o_cnt_slc_hit               (cnt_slc_hit),
       .o_cnt_slc_miss              (cnt_slc_miss),
       .o_cnt_sf_victim             (cnt_sf_victim)
@@ -826,9 +819,7 @@ module th_home
       .o_wr_done_valid   (slc_wr_done_valid),
       .o_wr_done_trk     (slc_wr_done_trk),
       .o_err             (err[ERR_SRC_SLC]),
-      .o_err_data        (slc_data_err),
-      .o_err_data_lookup (slc_data_err_lookup),
-      .o_err_data_trk    (slc_data_err_trk)
+      .o_err_data        (err[ERR_LANE_SLC_DATA])
   );
 
   th_excl u_excl (
@@ -966,11 +957,7 @@ module th_home
       .i_p3_victim_trk  (hz_p3_victim_trk),
       .i_dbuf_err_valid (dbuf_err_valid),
       .i_dbuf_err_trk   (dbuf_err_trk),
-      .o_dbuf_err       (err[ERR_SRC_DBUF]),
-      .i_slc_err        (slc_data_err),
-      .i_slc_err_lookup (slc_data_err_lookup),
-      .i_slc_err_trk    (slc_data_err_trk),
-      .o_slc_err        (err[ERR_LANE_SLC_DATA])
+      .o_dbuf_err       ({err[ERR_LANE_DBUF_B], err[ERR_SRC_DBUF]})
   );
 
   th_dat_tx u_dat_tx (

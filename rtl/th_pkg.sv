@@ -607,12 +607,16 @@ package th_pkg;
   localparam int unsigned ERR_LANE_SLC_DATA = 7;
   localparam int unsigned ERR_LANE_MEM_RSP = 8;
   localparam int unsigned ERR_LANE_MEM_DAT = 9;
-  localparam int unsigned NUM_ERR_LANES = 10;
+  localparam int unsigned ERR_LANE_TRK_CANCEL = 10;
+  localparam int unsigned ERR_LANE_DBUF_B = 11;
+  localparam int unsigned NUM_ERR_LANES = 12;
 
   function automatic int unsigned err_lane_source(int unsigned lane);
     case (lane)
       ERR_LANE_SLC_DATA: return ERR_SRC_SLC;
       ERR_LANE_MEM_RSP, ERR_LANE_MEM_DAT: return ERR_SRC_MEM;
+      ERR_LANE_TRK_CANCEL: return ERR_SRC_TRACKER;
+      ERR_LANE_DBUF_B: return ERR_SRC_DBUF;
       default: return lane;
     endcase
   endfunction

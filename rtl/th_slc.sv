@@ -87,12 +87,9 @@ module th_slc
     output logic     o_wr_done_valid,
     output trk_idx_t o_wr_done_trk,
 
-    // tag errors, and data errors on their own lane. A data error of a
-    // scheduler read names its tracker for an address lookup.
+    // tag errors, and data errors on their own lane
     output err_evt_t o_err,
-    output err_evt_t o_err_data,
-    output logic     o_err_data_lookup,
-    output trk_idx_t o_err_data_trk
+    output err_evt_t o_err_data
 );
 
   localparam int unsigned SET_W = $clog2(SLC_SETS);
@@ -473,9 +470,7 @@ module th_slc
       .o_rd_poison       (o_rd_poison),
       .o_wr_done_valid   (o_wr_done_valid),
       .o_wr_done_trk     (o_wr_done_trk),
-      .o_err             (data_err),
-      .o_err_lookup      (o_err_data_lookup),
-      .o_err_trk         (o_err_data_trk)
+      .o_err             (data_err)
   );
 
   // ---------------------------------------------------------------------------

@@ -40,11 +40,7 @@ module th_slc_data
     output logic     o_wr_done_valid,
     output trk_idx_t o_wr_done_trk,
 
-    // A scheduler read carries no line address, so its error names the
-    // tracker for a lookup instead.
-    output err_evt_t o_err,
-    output logic     o_err_lookup,
-    output trk_idx_t o_err_trk
+    output err_evt_t o_err
 );
 
   localparam int unsigned SET_W = $clog2(SLC_SETS);
@@ -80,7 +76,6 @@ module th_slc_data
 
   slc_data_cmd_t               queue_r           [QUEUE_DEPTH];
   line_addr_t                  queue_addr_r      [QUEUE_DEPTH];
-  logic                        queue_sched_r     [QUEUE_DEPTH];
   logic          [  PTR_W-1:0] head_r;
   logic          [  PTR_W-1:0] head_nxt;
   logic          [COUNT_W-1:0] count_r;
@@ -91,11 +86,9 @@ module th_slc_data
   logic          [        1:0] in_count;
   slc_data_cmd_t [        1:0] in_cmd;
   line_addr_t    [        1:0] in_addr;
-  logic          [        1:0] in_sched;
   logic          [        1:0] window_valid;
   slc_data_cmd_t [        1:0] window_cmd;
   line_addr_t    [        1:0] window_addr;
-  logic          [        1:0] window_sched;
   logic          [        1:0] window_issue;
   logic          [        1:0] issued;
   logic          [        1:0] issued_from_queue;
@@ -127,8 +120,6 @@ module th_slc_data
   assign in_cmd[1]          = i_sched_data_cmd;
   assign in_addr[0]         = i_p3_data_valid ? i_p3_data_addr : i_sched_data_addr;
   assign in_addr[1]         = i_sched_data_addr;
-  assign in_sched[0]        = !i_p3_data_valid;
-  assign in_sched[1]        = 1'b1;
   assign tail               = head_r + PTR_W'(count_r);
 
   // The first two commands in issue order: queued ones, then P3, then the
@@ -137,28 +128,24 @@ module th_slc_data
     window_valid = '0;
     window_cmd   = '0;
     window_addr  = '0;
-    window_sched = '0;
     if (count_r >= COUNT_W'(2)) begin
       window_valid   = 2'b11;
       window_cmd[0]  = queue_r[head_r];
       window_cmd[1]  = queue_r[head_r+PTR_W'(1)];
       window_addr[0] = queue_addr_r[head_r];
       window_addr[1] = queue_addr_r[head_r+PTR_W'(1)];
-      window_sched   = {queue_sched_r[head_r+PTR_W'(1)], queue_sched_r[head_r]};
     end else if (count_r == COUNT_W'(1)) begin
       window_valid   = {in_count != '0, 1'b1};
       window_cmd[0]  = queue_r[head_r];
       window_cmd[1]  = in_cmd[0];
       window_addr[0] = queue_addr_r[head_r];
       window_addr[1] = in_addr[0];
-      window_sched   = {in_sched[0], queue_sched_r[head_r]};
     end else begin
       window_valid   = {in_count == 2'd2, in_count != '0};
       window_cmd[0]  = in_cmd[0];
       window_cmd[1]  = in_cmd[1];
       window_addr[0] = in_addr[0];
       window_addr[1] = in_addr[1];
-      window_sched   = in_sched;
     end
   end
 
@@ -205,8 +192,6 @@ module th_slc_data
     if (pushes == 2'd2) queue_r[tail+PTR_W'(1)] <= in_cmd[1];
     if (pushes >= 2'd1) queue_addr_r[tail] <= in_addr[issued_from_input[0]];
     if (pushes == 2'd2) queue_addr_r[tail+PTR_W'(1)] <= in_addr[1];
-    if (pushes >= 2'd1) queue_sched_r[tail] <= in_sched[issued_from_input[0]];
-    if (pushes == 2'd2) queue_sched_r[tail+PTR_W'(1)] <= in_sched[1];
   end
 
   // ---------------------------------------------------------------------------
@@ -218,7 +203,6 @@ module th_slc_data
   logic          read_issue;
   slc_data_cmd_t read_cmd;
   line_addr_t    read_addr;
-  logic          read_sched;
   logic          write_issue;
   slc_data_cmd_t write_cmd;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -228,7 +212,6 @@ module th_slc_data
     write_issue = 1'b0;
     read_cmd    = window_cmd[0];
     read_addr   = window_addr[0];
-    read_sched  = window_sched[0];
     write_cmd   = window_cmd[0];
     for (int i = 0; i < 2; i++) begin
       if (window_issue[i] && window_cmd[i].write) begin
@@ -239,7 +222,6 @@ module th_slc_data
         read_issue = 1'b1;
         read_cmd   = window_cmd[i];
         read_addr  = window_addr[i];
-        read_sched = window_sched[i];
       end
     end
   end
@@ -342,7 +324,6 @@ module th_slc_data
   trk_idx_t                          rd1_trk_r;
   wb_idx_t                           rd1_wb_r;
   line_addr_t                        rd1_addr_r;
-  logic                              rd1_sched_r;
   row_t                              rd1_row;
   line_data_t                        rd1_data;
   line_poison_t                      rd1_poison;
@@ -361,7 +342,6 @@ module th_slc_data
       rd1_trk_r   <= read_cmd.trk;
       rd1_wb_r    <= read_cmd.wb;
       rd1_addr_r  <= read_addr;
-      rd1_sched_r <= read_sched;
     end
   end
 
@@ -401,8 +381,6 @@ module th_slc_data
   logic         err_valid_r;
   err_code_e    err_code_r;
   line_addr_t   err_addr_r;
-  logic         err_lookup_r;
-  trk_idx_t     err_trk_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -415,15 +393,13 @@ module th_slc_data
   end
 
   always_ff @(posedge i_clk) begin
-    rd_to_wb_r   <= rd1_to_wb_r;
-    rd_trk_r     <= rd1_trk_r;
-    rd_wb_r      <= rd1_wb_r;
-    rd_data_r    <= rd1_data;
-    rd_poison_r  <= rd1_poison;
-    err_code_r   <= (|rd1_double) ? ERR_SLC_DATA_UE : ERR_SLC_DATA_CE;
-    err_addr_r   <= rd1_addr_r;
-    err_lookup_r <= rd1_sched_r;
-    err_trk_r    <= rd1_trk_r;
+    rd_to_wb_r  <= rd1_to_wb_r;
+    rd_trk_r    <= rd1_trk_r;
+    rd_wb_r     <= rd1_wb_r;
+    rd_data_r   <= rd1_data;
+    rd_poison_r <= rd1_poison;
+    err_code_r  <= (|rd1_double) ? ERR_SLC_DATA_UE : ERR_SLC_DATA_CE;
+    err_addr_r  <= rd1_addr_r;
   end
 
   assign o_rd_valid  = rd_valid_r;
@@ -438,9 +414,6 @@ module th_slc_data
     o_err.code  = err_code_r;
     o_err.addr  = err_addr_r;
   end
-
-  assign o_err_lookup = err_lookup_r;
-  assign o_err_trk    = err_trk_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
