@@ -58,6 +58,11 @@ module th_tb_apb (
     o_penable <= 1'b0;
     o_pwrite  <= 1'b0;
     accesses++;
+
+    // One idle cycle between transfers. Without it Verilator's timing
+    // scheduler let the idle values win over the next transfer's setup phase,
+    // so a second back-to-back write was never selected.
+    @(posedge i_clk);
   endtask
 
   task automatic write(input logic [11:0] addr, input logic [31:0] data,
