@@ -1509,8 +1509,8 @@ SF hit with no hazard, from the request flit     At most 8 cycles
 valid on rx_req to the forwarding snoop valid
 on tx_snp, alone and during a 32-target
 broadcast
-SLC read hit that is not retried, under any     At most 160 cycles (H of
-load, from request flit to CompData             section 7.3)
+SLC read hit that is not retried, under any      At most 160 cycles (H of
+load, from request flit to CompData              section 7.3)
 50/50 read/write mix on the SLC-resident         At least 0.85 lines per cycle
 workload
 Longest wait from the first RetryAck of a        At most 1,500 cycles

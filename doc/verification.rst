@@ -357,7 +357,8 @@ err_partition           Four partition groups with distinct masks, masks     red
 err_reset_mid           Reset in mid-traffic while errors are logged, APB    reduced   305
                         access in the first cycle after reset
 err_resp_pass           Subordinate DERR passed in the slice's CompData      reduced   306
-err_write_cancel        WriteDataCancel to the slice, logged, line unchanged reduced   307
+err_write_cancel        WriteDataCancel to the slice, logged, line           reduced   307
+                        unchanged
 ======================  ===================================================  ========  =====
 
 A test that fails because of the design stays in the list marked ``xfail``
