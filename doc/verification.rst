@@ -352,8 +352,8 @@ err_sub_resp            Subordinate DERR on DMT and slice reads, slice and   red
 err_stuck_tag           Stuck SLC and SF tag bits under traffic to other     reduced   303
                         sets, ending in ERR_TAG_HARD
 err_partition           Four partition groups with distinct masks, masks     reduced   304
-                        rotated in mid-traffic and an empty mask, checked in
-                        the SLC tag RAM
+                        rotated in mid-traffic and an empty mask, checked
+                        in the SLC tag RAM
 err_reset_mid           Reset in mid-traffic while errors are logged, APB    reduced   305
                         access in the first cycle after reset
 err_resp_pass           Subordinate DERR passed in the slice's CompData      reduced   306
