@@ -368,19 +368,19 @@ The random and model-based lines added for copy-backs and races are given in
 the following table. The random lines run 3,000 requests with all checks on,
 ``+SF_RANDOM_CHECK`` included.
 
-======================  ===================================================  ========  =====
-Test                    Covers                                               Build     Seed
-======================  ===================================================  ========  =====
-random_wide             Full opcode mix on the wide set                      reduced   17, 18
-random_hot, random_wide Copy-backs started to race snoops                    reduced   60, 61
-                        (``+CB_RACE_PCT=30``), silent evictions,
-                        ``+EXPECT_RACES``
-copy_back_conflicts     Every copy-back kind and Evict in three full SF      reduced   57
-                        sets and one full SLC set, SF checked at random
-                        cycles
-bfm_opcodes             Every cluster opcode from every pair of requester    reduced   59
-                        and other-holder states
-======================  ===================================================  ========  =====
+========================  ===================================================  ========  ======
+Test                      Covers                                               Build     Seed
+========================  ===================================================  ========  ======
+random_wide               Full opcode mix on the wide set                      reduced   17, 18
+random_hot, random_wide   Copy-backs started to race snoops                    reduced   60, 61
+                          (``+CB_RACE_PCT=30``), silent evictions,
+                          ``+EXPECT_RACES``
+copy_back_conflicts       Every copy-back kind and Evict in three full SF      reduced   57
+                          sets and one full SLC set, SF checked at random
+                          cycles
+bfm_opcodes               Every cluster opcode from every pair of requester    reduced   59
+                          and other-holder states
+========================  ===================================================  ========  ======
 
 The flow tests are listed under their own heading. Each one names the
 condition that every request it issues must take (section 3.2), and reads
@@ -443,44 +443,44 @@ read every line they wrote back through the slice. Their table is given
 below. Tests whose flows are not built yet were written from the
 specification and are listed as failing.
 
-==========================  ==================================================  ========  ========
-Test                        Covers                                              Build     Seed
-==========================  ==================================================  ========  ========
-at_ops                      Every atomic operation at every size, with signed   reduced   202
-                            and unsigned extremes
-at_compare32                AtomicCompare at 32 bytes, passing and failing      reduced   201
-at_sd_sharers               Atomics to a line held SD with two sharers          reduced   203
-at_r2_order                 Snooped dirty data before and after the operand     reduced   204
-at_slots                    More atomics than atomic slots                      reduced   205
-ex_race, ex_ns_race         Two LPIDs racing exclusive stores, snoopable and    reduced   206, 207
-                            non-snoopable
-ex_inval                    Exclusive store whose copy is invalidated in        reduced   208
-                            flight
-ex_ns_broken                Non-snoopable pair broken by another write          reduced   209
-ex_cb_owner                 Monitor entries under clean and dirty copy-backs    reduced   217
-                            from the SF owner, and a clean copy-back racing
-                            the store
-wz_owner, wz_slc, wz_none   Write Zero over a dirty owner, a dirty SLC copy     reduced   210 to 212
-                            and no copies
-stash_once, wu_stash        Stash to a valid cluster, the requester, a          reduced   213, 214
-                            non-cluster and a subordinate
-ps_clean_shared_persist,    Persist CMO over a dirty owner, a dirty SLC copy    reduced   218, 219
-ps_clean_shared_persist_sep and a line written but not persisted
-ps_race_copy_back,          Persist CMO racing a copy-back or a WriteUnique     reduced   220, 221
-ps_race_write_unique        of the same line
-ps_random                   Random plain writes, combined writes and persist    reduced   222 to 224
-                            CMOs on both regions and DDR, with the
-                            unpersisted data dropped in mid-traffic
-ps_drop_unpersisted         A write to a persistent region that was never       reduced   252
-                            persisted is lost at the drop, a DDR line is kept
-cw_<write>_<cmo>            One test per combined write-plus-CMO form           reduced   225 to 239
-al_<class>                  Each allocation class off and on: allocation, a     reduced   240 to 247
-                            hit afterwards and no write down of a dirty way
-al_victim_read,             A full SLC set of dirty lines, and one victim       reduced   248, 249
-al_victim_copy_back         written down on the next allocation
-al_fill_error_read,         An allocating fill answered DERR, poison on the     reduced   250, 251
-al_fill_error_atomic        next hit
-==========================  ==================================================  ========  ========
+============================  ==================================================  ========  ========
+Test                          Covers                                              Build     Seed
+============================  ==================================================  ========  ========
+at_ops                        Every atomic operation at every size, with signed   reduced   202
+                              and unsigned extremes
+at_compare32                  AtomicCompare at 32 bytes, passing and failing      reduced   201
+at_sd_sharers                 Atomics to a line held SD with two sharers          reduced   203
+at_r2_order                   Snooped dirty data before and after the operand     reduced   204
+at_slots                      More atomics than atomic slots                      reduced   205
+ex_race, ex_ns_race           Two LPIDs racing exclusive stores, snoopable and    reduced   206, 207
+                              non-snoopable
+ex_inval                      Exclusive store whose copy is invalidated in        reduced   208
+                              flight
+ex_ns_broken                  Non-snoopable pair broken by another write          reduced   209
+ex_cb_owner                   Monitor entries under clean and dirty copy-backs    reduced   217
+                              from the SF owner, and a clean copy-back racing
+                              the store
+wz_owner, wz_slc, wz_none     Write Zero over a dirty owner, a dirty SLC copy     reduced   210 to 212
+                              and no copies
+stash_once, wu_stash          Stash to a valid cluster, the requester, a          reduced   213, 214
+                              non-cluster and a subordinate
+ps_clean_shared_persist,      Persist CMO over a dirty owner, a dirty SLC copy    reduced   218, 219
+ps_clean_shared_persist_sep   and a line written but not persisted
+ps_race_copy_back,            Persist CMO racing a copy-back or a WriteUnique     reduced   220, 221
+ps_race_write_unique          of the same line
+ps_random                     Random plain writes, combined writes and persist    reduced   222 to 224
+                              CMOs on both regions and DDR, with the
+                              unpersisted data dropped in mid-traffic
+ps_drop_unpersisted           A write to a persistent region that was never       reduced   252
+                              persisted is lost at the drop, a DDR line is kept
+cw_<write>_<cmo>              One test per combined write-plus-CMO form           reduced   225 to 239
+al_<class>                    Each allocation class off and on: allocation, a     reduced   240 to 247
+                              hit afterwards and no write down of a dirty way
+al_victim_read,               A full SLC set of dirty lines, and one victim       reduced   248, 249
+al_victim_copy_back           written down on the next allocation
+al_fill_error_read,           An allocating fill answered DERR, poison on the     reduced   250, 251
+al_fill_error_atomic          next hit
+============================  ==================================================  ========  ========
 
 In ps_random each of 24 clusters owns one line in each persistent region and
 one in DDR, so that one request is open per line and the model's order of a
