@@ -418,3 +418,148 @@ The following are not covered by a test yet:
   meet the checker only in the feature tests.
 * A delayed CompAck on a write and a cancel issued by a subordinate. Both
   hooks exist in the models and no flow test uses them yet.
+
+8. Mutants
+==========
+
+The mutant table ``dv/mutants/mutants.tsv`` holds one-line RTL faults, each
+with its old text, new text and the test that must catch it.
+``dv/mutants/draw.sh`` drew 30 lines with shuf on seed 1297, half in control
+logic, in proportion to each unit's candidate lines, and picked each fault
+from a fixed list of operators. Two rows (m07 and m17) were dropped when their
+lines left the RTL, and a second draw on seed 3119 added m31 and m32. A unit
+without a testbench of its own names the top-level test ``smoke``.
+
+``dv/mutants/run.sh`` copies ``rtl/`` and ``dv/`` into the build folder,
+builds the named test unmutated, then applies each row to its own copy and
+runs the test on the listed seeds. A row is killed when the test fails on a
+checker, an assertion or the testbench's cycle watchdog. A build error or a
+wall-clock time-out (ten times the unmutated run, at least 60 s) is no kill.
+``make mutants`` runs the rows of ``dv/mutants/ci_set.txt`` and
+``make mutants-all`` runs every row.
+
+8.1 Results
+-----------
+
+The rows were last run on the RTL of the main branch as it stood when this
+table was written, while th_tracker, th_ingress and th_mem were being changed
+on other branches. Unit rows ran against their unit tests. A top-level row
+ran first against ``smoke`` on the full build, and where ``smoke`` passed,
+every other top-level test of the full build that is not listed as failing
+was run on the same mutant binary. A row killed that way names the first
+test that failed. Some surviving rows were also run on a reduced build, as
+their notes say. The results are given in the following table.
+
+MUTANT_TABLE
+
+Of the 30 rows, m22 is a survivor of th_mem and the th_home and th_tracker
+survivors pass every test that was run on them. Each keeps its reason in the
+status column of the table until a test kills it or it is proved
+equivalent.
+
+8.2 CI set
+----------
+
+The CI set holds the killed rows whose unit tests pass, and the waived and
+equivalent rows, which ``run.sh --ci`` lists as skipped. It is given in the
+following table.
+
+==========  ============================================  ==================
+Unit        Rows                                          Test
+==========  ============================================  ==================
+th_atomic   m01, m16                                      atomic
+th_hazard   m02, m03 (equivalent), m18 (waived)           tb_th_hazard
+th_ingress  m05, m06, m19, m20                            tb_th_ingress
+th_mem      m21                                           mem
+th_regs     m08, m23, m24                                 regs
+th_sf       m25                                           tb_th_sf
+th_slc      m09, m26                                      tb_th_slc
+th_snoop    m10, m27                                      snoop
+th_tracker  m31                                           smoke (full)
+==========  ============================================  ==================
+
+Each unit row costs one unit build. The ingress and th_mem rows took 45 to
+86 s each to build on the shared machine, and their tests run in under 6 s.
+The top-level row m31 costs two builds of the full slice testbench (the
+unmutated one for its baseline and the mutant), each 250 to 450 s here, and
+smoke fails on it within 10 cycles. With the four parallel jobs of ``run.sh`` it adds
+about one top-level build, 4 to 8 minutes, to ``make mutants``. This is an
+estimate from the build times above, because ``make mutants`` was not run
+as a whole. The other killed top-level rows (m11, m14 and m29) stay out of the CI
+set, because each needs its own top-level build and random_hot (m14) runs
+for about 4 minutes at -O0.
+
+9. Coverage
+===========
+
+``make coverage`` builds the unit and top-level tests with Verilator's
+``--coverage-line``, runs them on their listed seeds, merges the data of the
+passing runs with ``verilator_coverage --write`` and reports line and branch
+points per unit against the 90% target. It runs outside CI. ``COV_UNITS``
+and ``COV_TOP`` name the unit and top-level tests to run (all when empty,
+none for ``none``), and ``dv/coverage/run.sh --report`` reports the last
+data again. The target fails while any unit misses 90% or any run fails.
+
+Verilator counts a line point for each statement block, over the source
+lines of the block, and a branch point for each arm of an ``if`` or
+conditional operator. Continuous assignments carry no point. The branch data
+has one record per instance, and a branch is counted once per source line and
+kind, taken when any instance took it. A unit is the group of files that
+``draw.sh`` uses, with the FIFO, arbiter, RAM, SECDED and link files counted
+as the library.
+
+9.1 Exclusions
+--------------
+
+Each exclusion is listed with its reason in ``dv/coverage/exclusions.txt``.
+They are given in the following table.
+
+==========  ========================  ========================================
+Files       Region                    Reason
+==========  ========================  ========================================
+rtl/\*.sv   Every block from ifndef   Assertion and checker code, which
+            SYNTHESIS to its endif    synthesis never sees
+==========  ========================  ========================================
+
+9.2 Results
+-----------
+
+``make coverage`` has been run once, on a subset that fitted the time: the
+unit tests slc, ingress, mem, hazard, regs, atomic and sf (15 runs) and the
+top-level tests retry, err_single, flow_rs_slc, bi_conflict, wz_slc,
+at_sd_sharers and flow_wuf_dwt on the reduced build (7 runs), all passing.
+The command was:
+
+.. code-block:: sh
+
+   COV_UNITS="slc ingress mem hazard regs atomic sf" \
+   COV_TOP="retry err_single flow_rs_slc bi_conflict wz_slc at_sd_sharers flow_wuf_dwt" \
+   JOBS=1 make coverage
+
+The figures per unit are given in the following table. They hold for this
+subset only. Units without a unit test in it (th_snoop, th_dbuf, th_excl,
+th_dat_tx, the library) are measured from the top-level tests alone, and the
+full build, the other unit tests and the remaining top-level tests were not
+run with coverage.
+
+============  ================  ======  ================  ======  ======
+Unit          Line points       %       Branch points     %       90%
+============  ================  ======  ================  ======  ======
+library       59 / 78           75.6%   76 / 77           98.7%   missed
+th_atomic     77 / 77           100.0%  91 / 91           100.0%  met
+th_dat_tx     16 / 16           100.0%  15 / 15           100.0%  met
+th_dbuf       57 / 57           100.0%  30 / 34           88.2%   missed
+th_excl       17 / 17           100.0%  20 / 22           90.9%   met
+th_hazard     144 / 144         100.0%  102 / 102         100.0%  met
+th_home       25 / 25           100.0%  15 / 20           75.0%   missed
+th_ingress    152 / 152         100.0%  143 / 143         100.0%  met
+th_mem        182 / 188         96.8%   87 / 87           100.0%  met
+th_regs       136 / 136         100.0%  156 / 157         99.4%   met
+th_sf         37 / 37           100.0%  27 / 27           100.0%  met
+th_slc        122 / 122         100.0%  100 / 100         100.0%  met
+th_snoop      83 / 83           100.0%  27 / 27           100.0%  met
+th_tag_array  7 / 7             100.0%  26 / 26           100.0%  met
+th_tracker    305 / 358         85.2%   201 / 285         70.5%   missed
+============  ================  ======  ================  ======  ======
+
+59 line and 136 branch records fell in excluded regions.
