@@ -451,45 +451,46 @@ was run on the same mutant binary. A row killed that way names the first
 test that failed. Some surviving rows were also run on a reduced build, as
 their notes say. The results are given in the following table.
 
-=====  ===========  ==============  ==========  ====================================================
-Row    Unit         Test            Result      Note
-=====  ===========  ==============  ==========  ====================================================
-m01    th_atomic    atomic          killed
-m02    th_hazard    tb_th_hazard    killed
-m03    th_hazard    tb_th_hazard    equivalent  eqy proof, dv/mutants/m03.eqy
-m04    th_home      smoke           survived    Atomic grant, no full-build test has atomics
-m05    th_ingress   tb_th_ingress   killed      Accepted counter check in the testbench
-m06    th_ingress   tb_th_ingress   killed      Assertion a_pending_flag in th_ingress_retry
-m08    th_regs      regs            killed
-m09    th_slc       tb_th_slc       killed
-m10    th_snoop     snoop           killed
-m11    th_tracker   wb_race         killed      smoke passes, wb_race drain check fails
-m12    th_tracker   smoke           survived    Passes every full-build test
-m13    th_tracker   smoke           survived    Passes every full- and reduced-build test
-m14    th_tracker   random_hot      killed      smoke passes, random_hot sequence check fails
-m15    th_tracker   smoke           survived    Passes every full-build test
-m16    th_atomic    atomic          killed
-m18    th_hazard    tb_th_hazard    waived      Value read only while a pass is in P2
-m19    th_ingress   tb_th_ingress   killed      Good request sent to the error responder
-m20    th_ingress   tb_th_ingress   killed      PCrdGrant class check
-m21    th_mem       mem             killed      Assertion a_rsp_has_entry in th_mem
-m22    th_mem       mem             survived    Default response decode, no test or proof yet
-m23    th_regs      regs            killed
-m24    th_regs      regs            killed
-m25    th_sf        tb_th_sf        killed
-m26    th_slc       tb_th_slc       killed      Queue press phase, assertion a_p3_always_fits
-m27    th_snoop     snoop           killed
-m28    th_tracker   smoke           survived    Passes every full- and reduced-build test
-m29    th_tracker   flow_bi_dct     killed      smoke passes, flow_bi_dct fails (SF superset check)
-m30    th_tracker   smoke           survived    Passes every full-build test
-m31    th_tracker   smoke           killed      Assertion a_advance_needs_grant in th_rr_arb
-m32    th_tracker   smoke           pending
-=====  ===========  ==============  ==========  ====================================================
+=====  ===========  ====================  ==========  ====================================================
+Row    Unit         Test                  Result      Note
+=====  ===========  ====================  ==========  ====================================================
+m01    th_atomic    atomic                killed
+m02    th_hazard    tb_th_hazard          killed
+m03    th_hazard    tb_th_hazard          equivalent  eqy proof, dv/mutants/m03.eqy
+m04    th_home      smoke                 survived    Atomic grant, no full-build test has atomics
+m05    th_ingress   tb_th_ingress         killed      Accepted counter check in the testbench
+m06    th_ingress   tb_th_ingress         killed      Assertion a_pending_flag in th_ingress_retry
+m08    th_regs      regs                  killed
+m09    th_slc       tb_th_slc             killed
+m10    th_snoop     snoop                 killed
+m11    th_tracker   wb_race               killed      smoke passes, wb_race drain check fails
+m12    th_tracker   smoke                 survived    Passes every full-build test
+m13    th_tracker   smoke                 survived    Passes every full- and reduced-build test
+m14    th_tracker   random_hot            killed      smoke passes, random_hot sequence check fails
+m15    th_tracker   smoke                 survived    Passes every full-build test
+m16    th_atomic    atomic                killed
+m18    th_hazard    tb_th_hazard          waived      Value read only while a pass is in P2
+m19    th_ingress   tb_th_ingress         killed      Good request sent to the error responder
+m20    th_ingress   tb_th_ingress         killed      PCrdGrant class check
+m21    th_mem       mem                   killed      Assertion a_rsp_has_entry in th_mem
+m22    th_mem       mem                   survived    Default response decode, no test or proof yet
+m23    th_regs      regs                  killed
+m24    th_regs      regs                  killed
+m25    th_sf        tb_th_sf              killed
+m26    th_slc       tb_th_slc             killed      Queue press phase, assertion a_p3_always_fits
+m27    th_snoop     snoop                 killed
+m28    th_tracker   smoke                 survived    Passes every full- and reduced-build test
+m29    th_tracker   flow_bi_dct           killed      smoke passes, flow_bi_dct fails (SF superset check)
+m30    th_tracker   smoke                 survived    Passes every full-build test
+m31    th_tracker   smoke                 killed      Assertion a_advance_needs_grant in th_rr_arb
+m32    th_tracker   rs_sharers_slc_dirty  killed      smoke passes, rs_sharers_slc_dirty drain check fails
+=====  ===========  ====================  ==========  ====================================================
 
-Of the 30 rows, m22 is a survivor of th_mem and the th_home and th_tracker
-survivors pass every test that was run on them. Each keeps its reason in the
-status column of the table until a test kills it or it is proved
-equivalent.
+Of the 30 rows, 21 are killed, one is equivalent, one is waived and seven
+survive: m22 of th_mem, m04 of th_home and m12, m13, m15, m28 and m30 of
+th_tracker. The th_home and th_tracker survivors pass every test that was run
+on them. Each keeps its reason in the status column of the table until a
+test kills it or it is proved equivalent.
 
 8.2 CI set
 ----------
@@ -519,9 +520,9 @@ unmutated one for its baseline and the mutant), each 250 to 450 s here, and
 smoke fails on it within 10 cycles. With the four parallel jobs of ``run.sh`` it adds
 about one top-level build, 4 to 8 minutes, to ``make mutants``. This is an
 estimate from the build times above, because ``make mutants`` was not run
-as a whole. The other killed top-level rows (m11, m14 and m29) stay out of the CI
-set, because each needs its own top-level build and random_hot (m14) runs
-for about 4 minutes at -O0.
+as a whole. The other killed top-level rows (m11, m14, m29 and m32) stay
+out of the CI set, because each needs its own top-level build and random_hot
+(m14) runs for about 4 minutes at -O0.
 
 9. Coverage
 ===========
