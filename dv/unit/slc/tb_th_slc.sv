@@ -112,6 +112,7 @@ module tb_th_slc;
   logic                          wr_done_valid;
   trk_idx_t                      wr_done_trk;
   err_evt_t                      err;
+  err_evt_t                      err_data;
 
   th_slc #(
       .SLC_SETS    (SETS),
@@ -172,7 +173,8 @@ module tb_th_slc;
       .o_rd_poison       (rd_poison),
       .o_wr_done_valid   (wr_done_valid),
       .o_wr_done_trk     (wr_done_trk),
-      .o_err             (err)
+      .o_err             (err),
+      .o_err_data        (err_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -752,6 +754,7 @@ module tb_th_slc;
       trk_busy[trk] = 1'b0;
     end
     if (err.valid) err_seen[err_key(err.code, err.addr)]++;
+    if (err_data.valid) err_seen[err_key(err_data.code, err_data.addr)]++;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1252,10 +1255,10 @@ module tb_th_slc;
     if (read_queue.size() != 0) $fatal(1, "tb_th_slc: collision reads did not return");
   endtask
 
-  // A run of tag error passes holds the port while data errors return back to
-  // back, so the data error queue fills and then takes a new event in every
-  // cycle that it pops. The port is compared each cycle against a model of the
-  // queue, and a data event is never lost while the queue has room.
+  // A run of tag error passes meets data errors returning back to back. Tag
+  // errors leave on o_err two cycles after launch and data errors on o_err_data
+  // with their read data, so both lanes are compared every cycle and must
+  // report together in the cycles where they meet.
   task automatic error_queue_fill();
     slc_data_cmd_t cmd;
     set_t          tag_set;
@@ -1267,11 +1270,8 @@ module tb_th_slc;
     err_evt_t      tag_pipe    [2];
     err_evt_t      launched;
     err_evt_t      expected;
-    err_evt_t      arrival;
-    err_evt_t      queue_model [$];
-    logic          popped;
-    int            size_before;
-    int            full_pops;
+    err_evt_t      expected_data;
+    int            both_lanes;
     int            read_start;
 
     // Tag rows of the passes
@@ -1317,7 +1317,7 @@ module tb_th_slc;
     read_start       = QUEUE_TAG_PASSES - ERR_QUEUE_DEPTH;
     tag_pipe[0]      = '0;
     tag_pipe[1]      = '0;
-    full_pops        = 0;
+    both_lanes       = 0;
     p2_sfv_valid     = 1'b0;
     p2_lock          = '0;
     p3_valid         = 1'b0;
@@ -1327,41 +1327,23 @@ module tb_th_slc;
     for (int c = 0; c < QUEUE_TAG_PASSES + QUEUE_READS + ERR_QUEUE_DEPTH + 6; c++) begin
       @(negedge clk);
 
-      // Port: tag event first, else the queue head
-      expected = '0;
-      popped   = 1'b0;
-      if (tag_pipe[1].valid) begin
-        expected = tag_pipe[1];
-      end else if (queue_model.size() != 0) begin
-        expected = queue_model.pop_front();
-        popped   = 1'b1;
+      // Tag lane two cycles after launch, data lane with the read data
+      expected      = tag_pipe[1];
+      expected_data = '0;
+      if (rd_valid && read_queue.size() != 0 && read_queue[0].err) begin
+        expected_data.valid = 1'b1;
+        expected_data.code  = read_queue[0].err_double ? ERR_SLC_DATA_UE : ERR_SLC_DATA_CE;
+        expected_data.addr  = read_queue[0].line;
       end
       if (err.valid !== expected.valid || (expected.valid && err !== expected))
-        $fatal(
-            1,
-            "tb_th_slc: cycle %0d of the error queue case, event %b code %0d addr %h source %0d, model %b %0d %h",
-            c,
-            err.valid,
-            err.code,
-            err.addr,
-            err.src_id,
-            expected.valid,
-            expected.code,
-            expected.addr
-        );
-
-      // Data event returning with its read joins the queue at the edge
-      if (rd_valid && read_queue.size() != 0 && read_queue[0].err) begin
-        size_before = queue_model.size() + int'(popped);
-        if (queue_model.size() >= ERR_QUEUE_DEPTH)
-          $fatal(1, "tb_th_slc: error queue case would overflow the queue");
-        if (popped && size_before == ERR_QUEUE_DEPTH) full_pops++;
-        arrival       = '0;
-        arrival.valid = 1'b1;
-        arrival.code  = read_queue[0].err_double ? ERR_SLC_DATA_UE : ERR_SLC_DATA_CE;
-        arrival.addr  = read_queue[0].line;
-        queue_model.push_back(arrival);
-      end
+        $fatal(1, "tb_th_slc: cycle %0d of the error lane case, tag event %b code %0d addr %h, model %b %0d %h",
+               c, err.valid, err.code, err.addr, expected.valid, expected.code, expected.addr);
+      if (err_data.valid !== expected_data.valid
+          || (expected_data.valid && err_data !== expected_data))
+        $fatal(1, "tb_th_slc: cycle %0d of the error lane case, data event %b code %0d addr %h, model %b %0d %h",
+               c, err_data.valid, err_data.code, err_data.addr, expected_data.valid,
+               expected_data.code, expected_data.addr);
+      if (expected.valid && expected_data.valid) both_lanes++;
       check_data_outputs();
 
       // Tag passes, back to back with no commit
@@ -1393,10 +1375,9 @@ module tb_th_slc;
     p0_valid         = 1'b0;
     sched_data_valid = 1'b0;
 
-    if (read_queue.size() != 0 || queue_model.size() != 0)
-      $fatal(1, "tb_th_slc: error queue case did not drain");
-    if (full_pops < QUEUE_READS - ERR_QUEUE_DEPTH)
-      $fatal(1, "tb_th_slc: error queue took %0d events while full and popping", full_pops);
+    if (read_queue.size() != 0) $fatal(1, "tb_th_slc: error lane case did not drain");
+    if (both_lanes < 2)
+      $fatal(1, "tb_th_slc: tag and data errors met in only %0d cycles of the lane case", both_lanes);
   endtask
 
   // Masks change under traffic, between passes: group 1 empties, the others

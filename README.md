@@ -30,10 +30,11 @@ here is in the known-issues list below.
 | Area | State |
 |---|---|
 | Channels | Seven credit-flow-controlled mesh ports (8-deep receive buffers, 15-credit transmitters), APB4 registers, error interrupt |
-| Front end | Request checks, error responder for malformed and non-cluster requests with a 1,024-cycle write-data time-out, QoS reservations with hardware floors, RetryAck and oldest-first PCrdGrant with an age limit |
+| Front end | Request checks, error responder for malformed and non-cluster requests with a 1,024-cycle write-data time-out, QoS reservations with hardware floors, RetryAck and oldest-first PCrdGrant with an age limit, the grant chosen a cycle ahead, a two-entry queue in front of P0 |
 | Pipeline | P0 to P3 with the same-set interlock, bank write buffers, locked-way masks, SF back-invalidation, dirty SLC victims through the write-back pool, write-back entries that take their line's way record from their first waiter, parking on internal trackers, write-back entries, SF ways and atomic slots, tag scrub and replay |
-| Flows | Shared, unique and once reads with DCT and its fallback, DMT and ReadNoSnpSep; WriteUnique and WriteNoSnp, full and partial, with DWT, ordered writes and WriteDataCancel; WriteNoSnpZero and WriteUniqueZero; WriteUniqueFullStash; WriteBackFull, WriteBackPtl, WriteCleanFull, WriteEvictFull and WriteEvictOrEvict; MakeUnique, Evict, StashOnceUnique and StashOnceShared; CleanUnique, CleanShared and CleanInvalid where no dirty data is written down (known issue 18); MakeInvalid; non-snoopable exclusives on the 64-LPID monitor; an atomic to a line held SD with sharers, with the old line built in either arrival order of snoop data and operand |
-| Storage | SF and SLC tags with SECDED and scrub, SLC data with SECDED over data and poison, PLRU and partition masks, line buffers in masked register-file macros with byte parity and a write-to-read bypass |
+| Flows | Shared, unique and once reads with DCT and its fallback, DMT and ReadNoSnpSep; WriteUnique and WriteNoSnp, full and partial, with DWT, ordered writes and WriteDataCancel; WriteNoSnpZero and WriteUniqueZero; WriteUniqueFullStash; WriteBackFull, WriteBackPtl, WriteCleanFull, WriteEvictFull and WriteEvictOrEvict; MakeUnique, Evict, StashOnceUnique and StashOnceShared; CleanUnique, CleanShared and CleanInvalid, with Comp sent once dirty data written down has left; MakeInvalid; AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare with the eight operations at every size, the old line built from snooped dirty data, the SLC or memory in either arrival order of snoop data and operand; snoopable exclusives decided on the SF and non-snoopable exclusives on the 64-LPID monitor |
+| Storage | SF and SLC tags with SECDED and scrub, SLC data with SECDED over data and poison, PLRU and partition masks, line buffers in masked register-file macros with byte parity and a write-to-read bypass, the snoop command table in a register-file macro |
+| Errors | Every error source of the register map logged with its line address on a lane of its own (SF and SLC tags, SLC data, write-back pool, subordinate responses including DMT reads by ReadReceipt and DWT writes, WriteDataCancel, malformed and non-cluster requests, line-buffer parity on both read ports), with counts, first-error record, overflow and interrupt; way partitioning in four groups |
 | Downstream | 64-entry table, DMT, DWT, ReadNoSnpSep, write-back pool, and the subordinate side of persist CMOs and combined write-plus-CMO (the tracker does not issue them yet) |
 
 The testbench checks every transaction's messages against the
