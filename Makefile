@@ -8,7 +8,7 @@ FULL_TOP    := th_home
 REDUCED_TOP := th_home_reduced
 export TMPDIR := /tmp
 
-.PHONY: ci lint lint-verilator lint-slang test elab elab-full elab-reduced mutants mutants-all acceptance perf model synth clean
+.PHONY: ci lint lint-verilator lint-slang test elab elab-full elab-reduced mutants mutants-all acceptance perf model formal synth clean
 
 # Lint, elaboration and the test lists share the machine; mutants follow so
 # that their builds do not compete with the test builds.
@@ -109,6 +109,13 @@ mutants-all:
 synth:
 	syn/synth.sh $(REDUCED_TOP) rtl/th_home_reduced.f $(BUILD)/syn/reduced
 	syn/synth.sh $(FULL_TOP) rtl/th_home.f $(BUILD)/syn/full
+
+# -----------------------------------------------------------------------------
+# Formal: SymbiYosys proofs and their Verilator mirrors (outside CI)
+# -----------------------------------------------------------------------------
+
+formal:
+	dv/formal/run.sh $(CURDIR)/$(BUILD)/formal
 
 # -----------------------------------------------------------------------------
 # Protocol models (outside CI)

@@ -18,10 +18,11 @@ failed=0
 
 # Method column: an unbounded proof, or a bounded check with its depth
 method_of() {
-  local sby=$1 mode depth engine
-  mode=$(sed -n 's/^mode *//p' "$sby" | head -1)
-  depth=$(sed -n 's/^depth *//p' "$sby" | head -1)
-  engine=$(sed -n '/^\[engines\]/{n;p}' "$sby" | awk '{print $1 "-" $2}')
+  local sby=$1 task=$2 mode depth engine
+  mode=$(sed -n "s/^\($task: *\)\?mode *//p" "$sby" | head -1)
+  depth=$(sed -n "s/^\($task: *\)\?depth *//p" "$sby" | head -1)
+  engine=$(sed -n '/^\[engines\]/,/^\[/p' "$sby" | sed -n "s/^\($task: *\)\?\(abc\|smtbmc\)/\2/p" |
+    head -1 | awk '{print $1 "-" $2}')
   case $mode in
     prove) if [ -n "$depth" ]; then echo "prove k=$depth"; else echo "prove $engine"; fi ;;
     *) echo "bmc depth ${depth:-20}" ;;
@@ -60,7 +61,7 @@ while read -r name folder task harness params; do
     mirror=PASS
   fi
 
-  printf '%-14s %-22s %-8s %6ss   %-8s %s\n' "$name" "$(method_of "$sby_file")" "$result" \
+  printf '%-14s %-22s %-8s %6ss   %-8s %s\n' "$name" "$(method_of "$sby_file" "${task:-none}")" "$result" \
     "$seconds" "$mirror" "$detail"
   if [ "$result" != PASS ] || [ "$mirror" != PASS ]; then failed=1; fi
 done <"$FORMAL_DIR/proofs.txt"

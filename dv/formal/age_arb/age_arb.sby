@@ -3,10 +3,13 @@ n4
 n20
 
 [options]
-mode prove
+n4: mode prove
+n20: mode bmc
+n20: depth 24
 
 [engines]
-abc pdr
+n4: abc pdr
+n20: abc bmc3
 
 [script]
 n4: read_slang -DFORMAL -DSYNTHESIS th_age_arb.sv th_fv_age_arb.sv --top th_fv_age_arb -G N=4

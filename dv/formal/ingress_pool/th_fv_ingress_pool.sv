@@ -1,0 +1,247 @@
+// =============================================================================
+// th_fv_ingress_pool.sv : th_ingress_pool ownership and reservation harness
+// =============================================================================
+
+module th_fv_ingress_pool
+  import th_pkg::*;
+#(
+    parameter int unsigned NUM_TRACKERS      = 8,
+    parameter int unsigned INTERNAL_TRACKERS = 2,
+    parameter int unsigned QOS_FLOOR_0       = 1,
+    parameter int unsigned QOS_FLOOR_1       = 1,
+    parameter int unsigned QOS_FLOOR_2       = 1,
+    parameter int unsigned QOS_FLOOR_3       = 2
+) (
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  logic [63:0] i_stim,
+    output logic [31:0] o_hits
+);
+
+  localparam int unsigned CLASSES  = NUM_QOS_CLASSES;
+  localparam int unsigned CLASS_W  = $clog2(CLASSES);
+  localparam int unsigned EXTERNAL = NUM_TRACKERS - INTERNAL_TRACKERS;
+  localparam int unsigned IDX_W    = $clog2(NUM_TRACKERS);
+  localparam int unsigned USE_W    = IDX_W + 2;
+  localparam logic [CLASSES-1:0][USE_W-1:0] FLOORS = {
+    USE_W'(QOS_FLOOR_3), USE_W'(QOS_FLOOR_2), USE_W'(QOS_FLOOR_1), USE_W'(QOS_FLOOR_0)
+  };
+
+  typedef enum logic [1:0] {
+    TRACKER_FREE = 2'd0,
+    TRACKER_HELD = 2'd1,
+    TRACKER_BUSY = 2'd2,
+    TRACKER_INTERNAL = 2'd3
+  } tracker_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Unit
+  // ---------------------------------------------------------------------------
+
+  logic                                    fresh_avail;
+  trk_idx_t                                fresh_trk;
+  logic                                    fresh_take;
+  logic                                    fresh_hold;
+  logic     [CLASS_W-1:0]                  fresh_class;
+  logic     [CLASSES-1:0]                  may_take;
+  logic     [CLASS_W-1:0]                  held_class;
+  logic                                    held_avail;
+  trk_idx_t                                held_trk;
+  logic                                    held_take;
+  logic                                    held_drop;
+  logic                                    int_avail;
+  trk_idx_t                                int_trk;
+  logic                                    int_take;
+  logic                                    free_valid;
+  trk_idx_t                                free_trk;
+  logic     [CLASSES-1:0][TRK_W:0]         reserve;
+
+  assign reserve = '0;
+
+  th_ingress_pool #(
+      .NUM_TRACKERS     (NUM_TRACKERS),
+      .INTERNAL_TRACKERS(INTERNAL_TRACKERS),
+      .QOS_FLOOR_0      (QOS_FLOOR_0),
+      .QOS_FLOOR_1      (QOS_FLOOR_1),
+      .QOS_FLOOR_2      (QOS_FLOOR_2),
+      .QOS_FLOOR_3      (QOS_FLOOR_3)
+  ) u_pool (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_reserve       (reserve),
+      .o_fresh_avail   (fresh_avail),
+      .o_fresh_trk     (fresh_trk),
+      .i_fresh_take    (fresh_take),
+      .i_fresh_hold    (fresh_hold),
+      .i_fresh_class   (fresh_class),
+      .o_may_take      (may_take),
+      .i_held_class    (held_class),
+      .o_held_avail    (held_avail),
+      .o_held_trk      (held_trk),
+      .i_held_take     (held_take),
+      .i_held_drop     (held_drop),
+      .o_int_avail     (int_avail),
+      .o_int_trk       (int_trk),
+      .i_int_take      (int_take),
+      .i_trk_free_valid(free_valid),
+      .i_trk_free      (free_trk)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference tracker states
+  // ---------------------------------------------------------------------------
+
+  tracker_state_e               state_r    [NUM_TRACKERS];
+  logic           [CLASS_W-1:0] class_r    [NUM_TRACKERS];
+  logic           [  USE_W-1:0] used       [CLASSES];
+  logic           [  USE_W-1:0] internal_used;
+
+  // Legal stimulus: takes only of offered trackers, frees only of busy ones. A
+  // fresh take with hold set keeps the tracker for a granted retry.
+  logic fresh_use;
+  assign fresh_class = i_stim[1:0];
+  assign fresh_use   = i_stim[2] && fresh_avail && may_take[fresh_class];
+  assign fresh_take  = fresh_use;
+  assign fresh_hold  = fresh_use && i_stim[3];
+  assign held_class  = i_stim[5:4];
+  assign held_take   = i_stim[6] && held_avail;
+  assign held_drop   = i_stim[7] && held_avail && !i_stim[6];
+  assign int_take    = i_stim[8] && int_avail;
+  assign free_trk    = TRK_W'(i_stim[16+:IDX_W]);
+  assign free_valid  = i_stim[9] && (int'(free_trk) < NUM_TRACKERS) &&
+      ((state_r[free_trk[IDX_W-1:0]] == TRACKER_BUSY) ||
+       (state_r[free_trk[IDX_W-1:0]] == TRACKER_INTERNAL));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned t = 0; t < NUM_TRACKERS; t++) begin
+        state_r[t] <= TRACKER_FREE;
+        class_r[t] <= '0;
+      end
+    end else begin
+      for (int unsigned t = 0; t < NUM_TRACKERS; t++) begin
+        if (fresh_use && (int'(fresh_trk) == t)) begin
+          state_r[t] <= fresh_hold ? TRACKER_HELD : TRACKER_BUSY;
+          class_r[t] <= fresh_class;
+        end else if (held_take && (int'(held_trk) == t)) begin
+          state_r[t] <= TRACKER_BUSY;
+        end else if (held_drop && (int'(held_trk) == t)) begin
+          state_r[t] <= TRACKER_FREE;
+        end else if (int_take && (int'(int_trk) == t)) begin
+          state_r[t] <= TRACKER_INTERNAL;
+        end else if (free_valid && (int'(free_trk) == t)) begin
+          state_r[t] <= TRACKER_FREE;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    internal_used = '0;
+    for (int unsigned c = 0; c < CLASSES; c++) used[c] = '0;
+    for (int unsigned t = 0; t < NUM_TRACKERS; t++) begin
+      if (state_r[t] == TRACKER_INTERNAL) internal_used = internal_used + 1'b1;
+      else if (state_r[t] != TRACKER_FREE) used[class_r[t]] = used[class_r[t]] + 1'b1;
+    end
+  end
+
+  // The reservation limits are registered, so the first cycles after reset
+  // offer nothing to any class.
+  logic [1:0] settle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) settle_r <= '0;
+    else if (settle_r != 2'd3) settle_r <= settle_r + 2'd1;
+  end
+
+  // Trackers that requests hold, each class counted at no less than its floor
+  logic [USE_W+1:0] claimed;
+  logic [USE_W+1:0] external_used;
+  logic             below_floor_denied;
+
+  always_comb begin
+    claimed            = '0;
+    external_used      = '0;
+    below_floor_denied = 1'b0;
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      claimed       = claimed + (USE_W + 2)'((used[c] > FLOORS[c]) ? used[c] : FLOORS[c]);
+      external_used = external_used + (USE_W + 2)'(used[c]);
+      if ((used[c] < FLOORS[c]) && !may_take[c] && (settle_r == 2'd3)) below_floor_denied = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Offered trackers
+  // ---------------------------------------------------------------------------
+
+  logic fresh_ok;
+  logic int_ok;
+  logic held_ok;
+  logic distinct_ok;
+
+  assign fresh_ok = !fresh_avail ||
+      ((int'(fresh_trk) < NUM_TRACKERS) && (state_r[fresh_trk[IDX_W-1:0]] == TRACKER_FREE));
+  assign int_ok = !int_avail ||
+      ((int'(int_trk) < NUM_TRACKERS) && (state_r[int_trk[IDX_W-1:0]] == TRACKER_FREE));
+  assign held_ok = !held_avail ||
+      ((int'(held_trk) < NUM_TRACKERS) && (state_r[held_trk[IDX_W-1:0]] == TRACKER_HELD) &&
+       (class_r[held_trk[IDX_W-1:0]] == held_class));
+  assign distinct_ok = !(fresh_avail && int_avail) || (fresh_trk != int_trk);
+
+  logic [31:0] hits_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) hits_r <= '0;
+    else if (held_take && (claimed == (USE_W + 2)'(EXTERNAL))) hits_r <= hits_r + 32'd1;
+  end
+
+  assign o_hits = hits_r;
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+
+  // p_fresh     a fresh tracker offered is free
+  // p_internal  an internal tracker offered is free
+  // p_held      a held tracker offered is held for the class asked
+  // p_distinct  the fresh and the internal offer never name one tracker
+  // p_floor     the classes together never claim more than the pool, each
+  //             counted at no less than its floor
+  // p_external  requests never hold more than the pool
+  // p_may_take  a class below its floor may always take, from the third
+  //             cycle after reset
+`ifdef FORMAL
+  logic init_r = 1'b1;
+  always_ff @(posedge i_clk) init_r <= 1'b0;
+  always_comb if (init_r) assume (!i_rst_n);
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !init_r) begin
+      p_fresh : assert (fresh_ok);
+      p_internal : assert (int_ok);
+      p_held : assert (held_ok);
+      p_distinct : assert (distinct_ok);
+      p_floor : assert (claimed <= (USE_W + 2)'(EXTERNAL));
+      p_external : assert (external_used <= (USE_W + 2)'(EXTERNAL));
+      p_may_take : assert (!below_floor_denied);
+    end
+  end
+`else
+  a_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fresh_ok);
+  a_internal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int_ok);
+  a_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_ok);
+  a_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) distinct_ok);
+  a_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) claimed <= (USE_W + 2)'(EXTERNAL));
+  a_external :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      external_used <= (USE_W + 2)'(EXTERNAL));
+  a_may_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !below_floor_denied);
+`endif
+
+endmodule
