@@ -418,3 +418,86 @@ The following are not covered by a test yet:
   meet the checker only in the feature tests.
 * A delayed CompAck on a write and a cancel issued by a subordinate. Both
   hooks exist in the models and no flow test uses them yet.
+
+8. Formal Proofs
+================
+
+8.1 Harnesses
+-------------
+
+Each proof under ``dv/formal/`` is one harness module that instantiates a unit
+by its ports at a small size, drives it from a free 64-bit stimulus word and
+checks its outputs against a small reference written from the unit's
+specification. Stimulus that the unit's rules forbid is masked off in the
+harness (a pop of an empty FIFO, a request from an age-matrix entry that is
+not set, a take of a tracker not offered), so the same harness runs under
+SymbiYosys and under simulation. Where ordering is checked, one item is
+picked by the stimulus as it enters and is followed through, together with
+the number of items ahead of it.
+
+Every property is written twice in its harness. Under ``FORMAL`` it is an
+immediate assertion in a clocked block, which is the form that Yosys's
+``read_slang`` accepts. Otherwise it is the same expression as a concurrent
+SVA assertion with ``disable iff (!i_rst_n)``. The second form is run by
+``th_fv_tb``, a Verilator testbench that drives the harness with
+``$urandom`` on seed 1 for 200,000 cycles and resets it for two to five
+cycles about every 20,000 cycles. The testbench fails when the harness
+reports no completed watched event (a watched item delivered, or a watched
+request granted after waiting), so a mirror cannot pass without exercising
+its main property.
+
+``make formal`` runs every proof of ``dv/formal/proofs.txt`` and then its
+mirror, prints one line per proof with its method and result, and fails when
+a proof fails, errors or is undecided, or when a mirror fails. It is not part
+of ``make ci``. An unbounded proof uses ABC's PDR engine. A bounded check
+states its depth in cycles from reset, with reset held in the first cycle.
+
+8.2 Properties
+--------------
+
+The properties of each harness are given in the following table.
+
+==================  ===========================================================
+Harness             Properties
+==================  ===========================================================
+th_fv_fifo          Count and flags match the number of items held. The
+                    watched item leaves intact after exactly the items pushed
+                    before it, so none is lost, duplicated or reordered
+th_fv_link          th_link_tx feeds th_link_rx directly. The watched flit
+                    leaves the receiver intact after exactly the flits
+                    accepted before it. Transmit credits, the flit on the
+                    wire, buffered flits and owed slots add up to the receive
+                    depth. The buffer never overflows. A transmitter holding
+                    a credit takes its flit, and an owed credit is returned in
+                    the cycle after a cycle with the receiver enabled
+th_fv_rr_arb        One-hot grant, only to a requester, whenever any request
+                    is up, with a matching index. The grant is the first
+                    requester at or after the index following the last taken
+                    grant (index 0 after reset). A request held continuously
+                    is passed over by at most N-1 taken grants
+th_fv_age_arb       One-hot grant whenever any request is up, with a matching
+                    index. The grant is the requester that was set longest ago.
+                    A request held continuously waits for at most N-1 grants
+                    that are taken and cleared
+th_fv_ingress_pool  Fresh and internal offers name free trackers and never the
+                    same one. A held offer names a tracker held for the class
+                    asked. Requests hold no more than the pool, and the
+                    classes together, each counted at no less than its floor,
+                    claim no more than the pool. From the third cycle after
+                    reset a class below its floor may always take
+==================  ===========================================================
+
+The progress bounds follow from the units' specifications. A round-robin
+pointer moves past every taken grant, so a waiting requester is passed over
+by each other requester at most once. The age matrix grants the oldest
+requester and a newly set entry becomes the youngest, so only entries set
+before the waiting one can be granted ahead of it, and there are at most N-1
+of them. In both arbiters the bound counts taken grants, because a grant that
+the consumer leaves in place does not move the arbiter on.
+
+8.3 Results
+-----------
+
+The results of one run of ``make formal`` are given in the following table.
+The time is the SymbiYosys run alone, on one core of the shared machine.
+

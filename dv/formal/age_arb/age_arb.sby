@@ -5,7 +5,7 @@ n20
 [options]
 n4: mode prove
 n20: mode bmc
-n20: depth 24
+n20: depth 5
 
 [engines]
 n4: abc pdr

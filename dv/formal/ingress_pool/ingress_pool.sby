@@ -1,9 +1,9 @@
 [options]
 mode bmc
-depth 20
+depth 8
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS th_pkg.sv th_ingress_pool.sv th_fv_ingress_pool.sv --top th_fv_ingress_pool

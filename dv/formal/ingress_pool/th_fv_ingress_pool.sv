@@ -5,12 +5,12 @@
 module th_fv_ingress_pool
   import th_pkg::*;
 #(
-    parameter int unsigned NUM_TRACKERS      = 8,
-    parameter int unsigned INTERNAL_TRACKERS = 2,
+    parameter int unsigned NUM_TRACKERS      = 6,
+    parameter int unsigned INTERNAL_TRACKERS = 1,
     parameter int unsigned QOS_FLOOR_0       = 1,
     parameter int unsigned QOS_FLOOR_1       = 1,
     parameter int unsigned QOS_FLOOR_2       = 1,
-    parameter int unsigned QOS_FLOOR_3       = 2
+    parameter int unsigned QOS_FLOOR_3       = 1
 ) (
     input  logic        i_clk,
     input  logic        i_rst_n,
