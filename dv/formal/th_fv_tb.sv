@@ -1,26 +1,92 @@
 // =============================================================================
-// th_fv_tb.sv : random stimulus for one formal harness
+// th_fv_tb.sv : random stimulus for every formal harness
 // =============================================================================
-
-`ifndef FV_PARAMS
-`define FV_PARAMS
-`endif
 
 module th_fv_tb;
 
+  localparam int unsigned HARNESSES = 8;
+
   logic        clk;
   logic        rst_n;
-  logic [63:0] stim;
-  logic [31:0] hits;
+  logic [63:0] stim    [HARNESSES];
+  logic [31:0] hits    [HARNESSES];
+  string       names   [HARNESSES];
   int unsigned cycles;
   int unsigned resets;
+  int unsigned idle;
 
-  `FV_HARNESS `FV_PARAMS u_harness (
+  // ---------------------------------------------------------------------------
+  // Harnesses, named as in proofs.txt
+  // ---------------------------------------------------------------------------
+
+  th_fv_fifo u_fifo (
       .i_clk  (clk),
       .i_rst_n(rst_n),
-      .i_stim (stim),
-      .o_hits (hits)
+      .i_stim (stim[0]),
+      .o_hits (hits[0])
   );
+
+  th_fv_link u_link (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim[1]),
+      .o_hits (hits[1])
+  );
+
+  th_fv_rr_arb #(
+      .N(4)
+  ) u_rr_arb_n4 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim[2]),
+      .o_hits (hits[2])
+  );
+
+  th_fv_rr_arb #(
+      .N(20)
+  ) u_rr_arb_n20 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim[3]),
+      .o_hits (hits[3])
+  );
+
+  th_fv_age_arb #(
+      .N(4)
+  ) u_age_arb_n4 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim[4]),
+      .o_hits (hits[4])
+  );
+
+  th_fv_age_arb #(
+      .N(20)
+  ) u_age_arb_n20 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim[5]),
+      .o_hits (hits[5])
+  );
+
+  th_fv_ingress_pool u_ingress_pool (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim[6]),
+      .o_hits (hits[6])
+  );
+
+  th_fv_excl u_excl (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim[7]),
+      .o_hits (hits[7])
+  );
+
+  initial begin
+    names = '{"fifo", "link", "rr_arb_n4", "rr_arb_n20", "age_arb_n4", "age_arb_n20",
+              "ingress_pool", "excl"};
+  end
 
   // ---------------------------------------------------------------------------
   // Clock and stimulus
@@ -34,14 +100,14 @@ module th_fv_tb;
   task automatic drive_cycle(input logic reset_cycle);
     @(negedge clk);
     rst_n = !reset_cycle;
-    stim  = {$urandom, $urandom};
+    for (int h = 0; h < HARNESSES; h++) stim[h] = {$urandom, $urandom};
   endtask
 
   initial begin
     if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 200000;
     resets = 0;
     rst_n  = 1'b0;
-    stim   = '0;
+    for (int h = 0; h < HARNESSES; h++) stim[h] = '0;
     repeat (4) drive_cycle(1'b1);
     for (int unsigned c = 0; c < cycles; c++) begin
       if ($urandom_range(19999, 0) == 0) begin
@@ -51,12 +117,18 @@ module th_fv_tb;
       drive_cycle(1'b0);
     end
     @(negedge clk);
-    if (hits == 0) begin
-      $display("FAIL no watched event completed in %0d cycles", cycles);
+
+    // Every harness must have completed watched events
+    idle = 0;
+    for (int h = 0; h < HARNESSES; h++) begin
+      $display("MIRROR %s %0d", names[h], hits[h]);
+      if (hits[h] == 0) idle++;
+    end
+    if (idle != 0) begin
+      $display("FAIL %0d harnesses completed no watched event", idle);
       $fatal(1);
     end
-    $display("PASS %0d cycles, %0d resets, %0d watched events after the last reset", cycles,
-             resets, hits);
+    $display("PASS %0d cycles, %0d resets", cycles, resets);
     $finish;
   end
 
