@@ -485,6 +485,11 @@ th_fv_ingress_pool  Fresh and internal offers name free trackers and never the
                     classes together, each counted at no less than its floor,
                     claim no more than the pool. From the third cycle after
                     reset a class below its floor may always take
+th_fv_excl          Passes flow through P1 to P3 one per cycle, never two to
+                    one line at once. A non-snoopable exclusive store passes
+                    exactly when its LPID's entry holds its line, judged after
+                    the update of the pass in P3. Between two exclusive loads
+                    to a line at most one exclusive store to it passes
 ==================  ===========================================================
 
 The progress bounds follow from the units' specifications. A round-robin

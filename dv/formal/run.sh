@@ -29,18 +29,16 @@ method_of() {
   esac
 }
 
-# Mirrors: every harness in one Verilator build, run once, each property as
-# concurrent SVA under random stimulus
+# Mirrors: every harness in one Verilator build, run once per harness, each
+# property as concurrent SVA under random stimulus
 sim_dir=$BUILD_DIR/mirror
 rtl_files=$(sed -n 's#^\.\./\.\./\.\./##p' "$FORMAL_DIR"/*/*.sby | awk '!seen[$0]++' | sed "s#^#$ROOT/#")
 harness_files=$(ls "$FORMAL_DIR"/*/th_fv_*.sv)
-mirror_ran=0
+mirror_built=0
 if verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
     --x-initial unique --x-assign unique --top-module th_fv_tb --Mdir "$sim_dir" -o sim \
     $rtl_files $harness_files "$FORMAL_DIR/th_fv_tb.sv" >"$BUILD_DIR/mirror_build.log" 2>&1; then
-  "$sim_dir/sim" +verilator+seed+"$MIRROR_SEED" +verilator+rand+reset+2 \
-    +verilator+error+limit+1000 +CYCLES="$MIRROR_CYCLES" >"$BUILD_DIR/mirror.log" 2>&1
-  mirror_ran=1
+  mirror_built=1
 fi
 
 printf '%-14s %-22s %-8s %7s   %-8s %s\n' Proof Method Result Time Mirror Detail
@@ -60,9 +58,13 @@ while read -r name folder task; do
   detail=$(grep -o 'failed assertion [^ ]* .*' "$BUILD_DIR/$name.sby.log" | head -1)
 
   mirror=FAIL
-  if [ $mirror_ran = 1 ] && ! grep -q "th_fv_tb\.u_$name\." "$BUILD_DIR/mirror.log" &&
-    grep -q "^MIRROR $name [1-9]" "$BUILD_DIR/mirror.log"; then
+  if [ $mirror_built = 1 ] &&
+    "$sim_dir/sim" +verilator+seed+"$MIRROR_SEED" +verilator+rand+reset+2 +HARNESS="$name" \
+      +CYCLES="$MIRROR_CYCLES" >"$BUILD_DIR/$name.mirror.log" 2>&1 &&
+    grep -q "^PASS $name" "$BUILD_DIR/$name.mirror.log"; then
     mirror=PASS
+  else
+    detail="$detail$(grep -m1 -o 'Assertion failed in [^:]*' "$BUILD_DIR/$name.mirror.log")"
   fi
 
   printf '%-14s %-22s %-8s %6ss   %-8s %s\n' "$name" "$(method_of "$sby_file" "${task:-none}")" "$result" \

@@ -8,6 +8,8 @@ module th_fv_tb;
 
   logic        clk;
   logic        rst_n;
+  logic        harness_rst_n[HARNESSES];
+  string       selected;
   logic [63:0] stim    [HARNESSES];
   logic [31:0] hits    [HARNESSES];
   string       names   [HARNESSES];
@@ -21,14 +23,14 @@ module th_fv_tb;
 
   th_fv_fifo u_fifo (
       .i_clk  (clk),
-      .i_rst_n(rst_n),
+      .i_rst_n(harness_rst_n[0]),
       .i_stim (stim[0]),
       .o_hits (hits[0])
   );
 
   th_fv_link u_link (
       .i_clk  (clk),
-      .i_rst_n(rst_n),
+      .i_rst_n(harness_rst_n[1]),
       .i_stim (stim[1]),
       .o_hits (hits[1])
   );
@@ -37,7 +39,7 @@ module th_fv_tb;
       .N(4)
   ) u_rr_arb_n4 (
       .i_clk  (clk),
-      .i_rst_n(rst_n),
+      .i_rst_n(harness_rst_n[2]),
       .i_stim (stim[2]),
       .o_hits (hits[2])
   );
@@ -46,7 +48,7 @@ module th_fv_tb;
       .N(20)
   ) u_rr_arb_n20 (
       .i_clk  (clk),
-      .i_rst_n(rst_n),
+      .i_rst_n(harness_rst_n[3]),
       .i_stim (stim[3]),
       .o_hits (hits[3])
   );
@@ -55,7 +57,7 @@ module th_fv_tb;
       .N(4)
   ) u_age_arb_n4 (
       .i_clk  (clk),
-      .i_rst_n(rst_n),
+      .i_rst_n(harness_rst_n[4]),
       .i_stim (stim[4]),
       .o_hits (hits[4])
   );
@@ -64,21 +66,21 @@ module th_fv_tb;
       .N(20)
   ) u_age_arb_n20 (
       .i_clk  (clk),
-      .i_rst_n(rst_n),
+      .i_rst_n(harness_rst_n[5]),
       .i_stim (stim[5]),
       .o_hits (hits[5])
   );
 
   th_fv_ingress_pool u_ingress_pool (
       .i_clk  (clk),
-      .i_rst_n(rst_n),
+      .i_rst_n(harness_rst_n[6]),
       .i_stim (stim[6]),
       .o_hits (hits[6])
   );
 
   th_fv_excl u_excl (
       .i_clk  (clk),
-      .i_rst_n(rst_n),
+      .i_rst_n(harness_rst_n[7]),
       .i_stim (stim[7]),
       .o_hits (hits[7])
   );
@@ -86,6 +88,12 @@ module th_fv_tb;
   initial begin
     names = '{"fifo", "link", "rr_arb_n4", "rr_arb_n20", "age_arb_n4", "age_arb_n20",
               "ingress_pool", "excl"};
+  end
+
+  // Only the harness named by +HARNESS leaves reset, so a failure in one
+  // harness never stops the others' runs.
+  always_comb begin
+    for (int h = 0; h < HARNESSES; h++) harness_rst_n[h] = rst_n && (names[h] == selected);
   end
 
   // ---------------------------------------------------------------------------
@@ -105,6 +113,10 @@ module th_fv_tb;
 
   initial begin
     if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 200000;
+    if (!$value$plusargs("HARNESS=%s", selected)) begin
+      $display("FAIL no +HARNESS given");
+      $fatal(1);
+    end
     resets = 0;
     rst_n  = 1'b0;
     for (int h = 0; h < HARNESSES; h++) stim[h] = '0;
@@ -118,17 +130,19 @@ module th_fv_tb;
     end
     @(negedge clk);
 
-    // Every harness must have completed watched events
-    idle = 0;
+    // The harness must have completed watched events
+    idle = 1;
     for (int h = 0; h < HARNESSES; h++) begin
-      $display("MIRROR %s %0d", names[h], hits[h]);
-      if (hits[h] == 0) idle++;
+      if (names[h] == selected) begin
+        $display("MIRROR %s %0d", names[h], hits[h]);
+        if (hits[h] != 0) idle = 0;
+      end
     end
     if (idle != 0) begin
-      $display("FAIL %0d harnesses completed no watched event", idle);
+      $display("FAIL %s completed no watched event", selected);
       $fatal(1);
     end
-    $display("PASS %0d cycles, %0d resets", cycles, resets);
+    $display("PASS %s %0d cycles, %0d resets", selected, cycles, resets);
     $finish;
   end
 
