@@ -72,9 +72,11 @@ module th_fv_excl
     end
   end
 
+  logic p2_excl;
   logic p2_excl_store;
   logic p3_write;
 
+  assign p2_excl       = p2_valid_r && ((p2_kind_r == PASS_EXCL_LOAD) || (p2_kind_r == PASS_EXCL_STORE));
   assign p2_excl_store = p2_valid_r && (p2_kind_r == PASS_EXCL_STORE);
   assign p3_write = p3_valid_r &&
       ((p3_kind_r == PASS_WRITE) || ((p3_kind_r == PASS_EXCL_STORE) && p3_passed_r));
@@ -86,7 +88,7 @@ module th_fv_excl
       .i_p1_addr     (p1_addr),
       .i_p1_src      ('0),
       .i_p1_lpid     (p1_lpid),
-      .i_p2_excl     (p2_excl_store),
+      .i_p2_excl     (p2_excl),
       .i_p2_snoopable(1'b0),
       .i_p2_sf_hit   (1'b0),
       .i_p2_presence ('0),
