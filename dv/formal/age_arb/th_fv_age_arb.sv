@@ -28,8 +28,12 @@ module th_fv_age_arb #(
   logic [IDX_W-1:0] clr_idx;
   logic [    N-1:0] req;
 
+  // Half the clears name the granted entry, so random stimulus also takes
+  // grants.
+  logic [IDX_W-1:0] gnt_idx;
+
   assign set_idx   = i_stim[IDX_W-1:0];
-  assign clr_idx   = i_stim[IDX_W+15:16];
+  assign clr_idx   = i_stim[34] ? gnt_idx : i_stim[IDX_W+15:16];
   assign set_valid = i_stim[32] && (int'(set_idx) < N);
   assign clr_valid = i_stim[33] && (int'(clr_idx) < N) && live_r[clr_idx] &&
       !(set_valid && (set_idx == clr_idx));
@@ -53,7 +57,6 @@ module th_fv_age_arb #(
   // ---------------------------------------------------------------------------
 
   logic [    N-1:0] gnt;
-  logic [IDX_W-1:0] gnt_idx;
   logic             valid;
 
   th_age_arb #(
