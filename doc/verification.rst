@@ -506,3 +506,54 @@ the consumer leaves in place does not move the arbiter on.
 The results of one run of ``make formal`` are given in the following table.
 The time is the SymbiYosys run alone, on one core of the shared machine.
 
+====================  ==================================  ==============  ===========  ======  ======
+Proof                 Unit and size                       Property        Method       Result  Time
+====================  ==================================  ==============  ===========  ======  ======
+fifo                  th_fifo, depth 3, width 4           Order, count    Prove (PDR)  PASS    1 s
+link                  th_link_tx with 3 credits and       Order,          Prove (PDR)  PASS    2 s
+                      th_link_rx with depth 2, width 4    credits,
+                                                          return
+rr_arb_n4             th_rr_arb, N = 4                    Grant order,    Prove (PDR)  PASS    1 s
+                                                          progress
+rr_arb_n20            th_rr_arb, N = 20 (two-level pick)  Grant order,    Prove (PDR)  PASS    90 s
+                                                          progress
+age_arb_n4            th_age_arb, N = 4                   Oldest first,   Prove (PDR)  PASS    1 s
+                                                          progress
+age_arb_n20           th_age_arb, N = 20 (two-level       Oldest first,   BMC, 5       PASS    31 s
+                      pick)                               progress
+ingress_pool          th_ingress_pool, 6 trackers, 1      Ownership,      BMC, 8       PASS    6 s
+                      internal, floors 1, 1, 1, 1         floors
+excl                  th_excl, 3 LPIDs, 2 lines           Monitor, race   BMC, 12      PASS    80 s
+====================  ==================================  ==============  ===========  ======  ======
+
+PDR at 20 age-matrix entries and at 6 trackers did not finish in eight
+minutes, so both are bounded. A depth counts cycles from the reset cycle, so
+a depth of 5 covers four cycles of traffic.
+
+The mirrors ran 200,000 cycles each on seed 1 with 12 resets. Every mirror
+passed except excl, in which th_excl's own assertion ``a_no_cross_clear``
+fails in cycle 21 while the harness's monitor check still holds. The row
+fails ``make formal`` until the case is resolved. The watched events counted
+after the last reset are given in the following table.
+
+============  =====  ============  =====
+Mirror        Hits   Mirror        Hits
+============  =====  ============  =====
+fifo          1,882  age_arb_n4    65
+link          1,320  age_arb_n20   40
+rr_arb_n4     730    ingress_pool  75
+rr_arb_n20    221    excl          FAIL
+============  =====  ============  =====
+
+8.4 Not Covered
+---------------
+
+The following are not covered by a proof yet:
+
+* th_hazard (one owner per line, arrival order and release of waiters).
+* The snoopable exclusives of th_excl, which pass on the SF presence vector,
+  and the copy-back path that marks monitor entries until its data arrives.
+  The harness ties ``i_p2_snoopable``, ``i_p3_copy_back`` and ``i_cb_valid``
+  low.
+* th_ingress_pool with nonzero reservation registers (``i_reserve`` is tied
+  to zero, so every reservation is its floor).
