@@ -441,7 +441,8 @@ immediate assertion in a clocked block, which is the form that Yosys's
 SVA assertion with ``disable iff (!i_rst_n)``. The second form is run by
 ``th_fv_tb``, a Verilator testbench that drives the harness with
 ``$urandom`` on seed 1 for 200,000 cycles and resets it for two to five
-cycles about every 20,000 cycles. The testbench fails when the harness
+cycles about every 20,000 cycles. One build holds every harness, and
+``+HARNESS=name`` takes only the named one out of reset. The testbench fails when the harness
 reports no completed watched event (a watched item delivered, or a watched
 request granted after waiting), so a mirror cannot pass without exercising
 its main property.
