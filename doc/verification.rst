@@ -511,20 +511,20 @@ The time is the SymbiYosys run alone, on one core of the shared machine.
 Proof                 Unit and size                       Property        Method       Result  Time
 ====================  ==================================  ==============  ===========  ======  ======
 fifo                  th_fifo, depth 3, width 4           Order, count    Prove (PDR)  PASS    1 s
-link                  th_link_tx with 3 credits and       Order,          Prove (PDR)  PASS    2 s
+link                  th_link_tx with 3 credits and       Order,          Prove (PDR)  PASS    1 s
                       th_link_rx with depth 2, width 4    credits,
                                                           return
 rr_arb_n4             th_rr_arb, N = 4                    Grant order,    Prove (PDR)  PASS    1 s
                                                           progress
-rr_arb_n20            th_rr_arb, N = 20 (two-level pick)  Grant order,    Prove (PDR)  PASS    90 s
+rr_arb_n20            th_rr_arb, N = 20 (two-level pick)  Grant order,    Prove (PDR)  PASS    82 s
                                                           progress
 age_arb_n4            th_age_arb, N = 4                   Oldest first,   Prove (PDR)  PASS    1 s
                                                           progress
-age_arb_n20           th_age_arb, N = 20 (two-level       Oldest first,   BMC, 5       PASS    31 s
+age_arb_n20           th_age_arb, N = 20 (two-level       Oldest first,   BMC, 5       PASS    25 s
                       pick)                               progress
-ingress_pool          th_ingress_pool, 6 trackers, 1      Ownership,      BMC, 8       PASS    6 s
+ingress_pool          th_ingress_pool, 6 trackers, 1      Ownership,      BMC, 8       PASS    5 s
                       internal, floors 1, 1, 1, 1         floors
-excl                  th_excl, 3 LPIDs, 2 lines           Monitor, race   BMC, 12      PASS    80 s
+excl                  th_excl, 3 LPIDs, 2 lines           Monitor, race   BMC, 12      PASS    71 s
 ====================  ==================================  ==============  ===========  ======  ======
 
 PDR at 20 age-matrix entries and at 6 trackers did not finish in eight
