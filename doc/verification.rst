@@ -687,7 +687,7 @@ The following are not covered by a test yet:
 * A delayed CompAck on a write and a cancel issued by a subordinate. Both
   hooks exist in the models and no flow test uses them yet.
 
-8. Mutants
+9. Mutants
 ==========
 
 The mutant table ``dv/mutants/mutants.tsv`` holds one-line RTL faults, each
@@ -706,7 +706,7 @@ wall-clock time-out (ten times the unmutated run, at least 60 s) is no kill.
 ``make mutants`` runs the rows of ``dv/mutants/ci_set.txt`` and
 ``make mutants-all`` runs every row.
 
-8.1 Results
+9.1 Results
 -----------
 
 Rows m04 to m06, m11 to m15, m19 to m22, m26 and m28 to m32 were last run
@@ -760,7 +760,7 @@ th_tracker. The th_home and th_tracker survivors pass every test that was run
 on them. Each keeps its reason in the status column of the table until a
 test kills it or it is proved equivalent.
 
-8.2 CI set
+9.2 CI set
 ----------
 
 The CI set holds the killed rows whose unit tests pass, and the waived and
@@ -792,8 +792,8 @@ as a whole. The other killed top-level rows (m11, m14, m29 and m32) stay
 out of the CI set, because each needs its own top-level build and random_hot
 (m14) runs for about 4 minutes at -O0.
 
-9. Coverage
-===========
+10. Coverage
+============
 
 ``make coverage`` builds the unit and top-level tests with Verilator's
 ``--coverage-line``, runs them on their listed seeds, merges the data of the
@@ -811,8 +811,8 @@ kind, taken when any instance took it. A unit is the group of files that
 ``draw.sh`` uses, with the FIFO, arbiter, RAM, SECDED and link files counted
 as the library.
 
-9.1 Exclusions
---------------
+10.1 Exclusions
+---------------
 
 Each exclusion is listed with its reason in ``dv/coverage/exclusions.txt``.
 They are given in the following table.
@@ -824,8 +824,8 @@ rtl/\*.sv   Every block from ifndef   Assertion and checker code, which
             SYNTHESIS to its endif    synthesis never sees
 ==========  ========================  ========================================
 
-9.2 Results
------------
+10.2 Results
+------------
 
 ``make coverage`` has been run once, on a subset that fitted the time: the
 unit tests slc, ingress, mem, hazard, regs, atomic and sf (15 runs) and the
@@ -866,3 +866,143 @@ th_tracker    305 / 358         85.2%   201 / 285         70.5%   missed
 ============  ================  ======  ================  ======  ======
 
 59 line and 136 branch records fell in excluded regions.
+
+11. Formal Proofs
+=================
+
+11.1 Harnesses
+--------------
+
+Each proof under ``dv/formal/`` is one harness module that instantiates a unit
+by its ports at a small size, drives it from a free 64-bit stimulus word and
+checks its outputs against a small reference written from the unit's
+specification. Stimulus that the unit's rules forbid is masked off in the
+harness (a pop of an empty FIFO, a request from an age-matrix entry that is
+not set, a take of a tracker not offered), so the same harness runs under
+SymbiYosys and under simulation. Where ordering is checked, one item is
+picked by the stimulus as it enters and is followed through, together with
+the number of items ahead of it.
+
+Every property is written twice in its harness. Under ``FORMAL`` it is an
+immediate assertion in a clocked block, which is the form that Yosys's
+``read_slang`` accepts. Otherwise it is the same expression as a concurrent
+SVA assertion with ``disable iff (!i_rst_n)``. The second form is run by
+``th_fv_tb``, a Verilator testbench that drives the harness with
+``$urandom`` on seed 1 for 200,000 cycles and resets it for two to five
+cycles about every 20,000 cycles. One build holds every harness, and
+``+HARNESS=name`` takes only the named one out of reset. The testbench fails when the harness
+reports no completed watched event (a watched item delivered, or a watched
+request granted after waiting), so a mirror cannot pass without exercising
+its main property.
+
+``make formal`` runs every proof of ``dv/formal/proofs.txt`` and then its
+mirror, prints one line per proof with its method and result, and fails when
+a proof fails, errors or is undecided, or when a mirror fails. It is not part
+of ``make ci``. An unbounded proof uses ABC's PDR engine. A bounded check
+states its depth in cycles from reset, with reset held in the first cycle.
+
+11.2 Properties
+---------------
+
+The properties of each harness are given in the following table.
+
+==================  ===========================================================
+Harness             Properties
+==================  ===========================================================
+th_fv_fifo          Count and flags match the number of items held. The
+                    watched item leaves intact after exactly the items pushed
+                    before it, so none is lost, duplicated or reordered
+th_fv_link          th_link_tx feeds th_link_rx directly. The watched flit
+                    leaves the receiver intact after exactly the flits
+                    accepted before it. Transmit credits, the flit on the
+                    wire, buffered flits and owed slots add up to the receive
+                    depth. The buffer never overflows. A transmitter holding
+                    a credit takes its flit, and an owed credit is returned in
+                    the cycle after a cycle with the receiver enabled
+th_fv_rr_arb        One-hot grant, only to a requester, whenever any request
+                    is up, with a matching index. The grant is the first
+                    requester at or after the index following the last taken
+                    grant (index 0 after reset). A request held continuously
+                    is passed over by at most N-1 taken grants
+th_fv_age_arb       One-hot grant whenever any request is up, with a matching
+                    index. The grant is the requester that was set longest ago.
+                    A request held continuously waits for at most N-1 grants
+                    that are taken and cleared
+th_fv_ingress_pool  Fresh and internal offers name free trackers and never the
+                    same one. A held offer names a tracker held for the class
+                    asked. Requests hold no more than the pool, and the
+                    classes together, each counted at no less than its floor,
+                    claim no more than the pool. From the third cycle after
+                    reset a class below its floor may always take
+th_fv_excl          Passes flow through P1 to P3 one per cycle, never two to
+                    one line at once. A non-snoopable exclusive store passes
+                    exactly when its LPID's entry holds its line, judged after
+                    the update of the pass in P3. Between two exclusive loads
+                    to a line at most one exclusive store to it passes
+==================  ===========================================================
+
+The progress bounds follow from the units' specifications. A round-robin
+pointer moves past every taken grant, so a waiting requester is passed over
+by each other requester at most once. The age matrix grants the oldest
+requester and a newly set entry becomes the youngest, so only entries set
+before the waiting one can be granted ahead of it, and there are at most N-1
+of them. In both arbiters the bound counts taken grants, because a grant that
+the consumer leaves in place does not move the arbiter on.
+
+11.3 Results
+------------
+
+The results of one run of ``make formal`` are given in the following table.
+The time is the SymbiYosys run alone, on one core of the shared machine.
+
+====================  ==================================  ==============  ===========  ======  ======
+Proof                 Unit and size                       Property        Method       Result  Time
+====================  ==================================  ==============  ===========  ======  ======
+fifo                  th_fifo, depth 3, width 4           Order, count    Prove (PDR)  PASS    1 s
+link                  th_link_tx with 3 credits and       Order,          Prove (PDR)  PASS    1 s
+                      th_link_rx with depth 2, width 4    credits,
+                                                          return
+rr_arb_n4             th_rr_arb, N = 4                    Grant order,    Prove (PDR)  PASS    1 s
+                                                          progress
+rr_arb_n20            th_rr_arb, N = 20 (two-level pick)  Grant order,    Prove (PDR)  PASS    82 s
+                                                          progress
+age_arb_n4            th_age_arb, N = 4                   Oldest first,   Prove (PDR)  PASS    1 s
+                                                          progress
+age_arb_n20           th_age_arb, N = 20 (two-level       Oldest first,   BMC, 5       PASS    25 s
+                      pick)                               progress
+ingress_pool          th_ingress_pool, 6 trackers, 1      Ownership,      BMC, 8       PASS    5 s
+                      internal, floors 1, 1, 1, 1         floors
+excl                  th_excl, 3 LPIDs, 2 lines           Monitor, race   BMC, 12      PASS    71 s
+====================  ==================================  ==============  ===========  ======  ======
+
+PDR at 20 age-matrix entries and at 6 trackers did not finish in eight
+minutes, so both are bounded. A depth counts cycles from the reset cycle, so
+a depth of 5 covers four cycles of traffic.
+
+The mirrors ran 200,000 cycles each on seed 1 with 12 resets. Every mirror
+passed except excl, in which th_excl's own assertion ``a_no_cross_clear``
+fails in cycle 21 while the harness's monitor check still holds. The row
+fails ``make formal`` until the case is resolved. The watched events counted
+after the last reset are given in the following table.
+
+============  =====  ============  =====
+Mirror        Hits   Mirror        Hits
+============  =====  ============  =====
+fifo          1,882  age_arb_n4    65
+link          1,320  age_arb_n20   40
+rr_arb_n4     730    ingress_pool  75
+rr_arb_n20    221    excl          FAIL
+============  =====  ============  =====
+
+11.4 Not Covered
+----------------
+
+The following are not covered by a proof yet:
+
+* th_hazard (one owner per line, arrival order and release of waiters).
+* The snoopable exclusives of th_excl, which pass on the SF presence vector,
+  and the copy-back path that marks monitor entries until its data arrives.
+  The harness ties ``i_p2_snoopable``, ``i_p3_copy_back`` and ``i_cb_valid``
+  low.
+* th_ingress_pool with nonzero reservation registers (``i_reserve`` is tied
+  to zero, so every reservation is its floor).

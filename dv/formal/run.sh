@@ -18,18 +18,31 @@ failed=0
 
 # Method column: an unbounded proof, or a bounded check with its depth
 method_of() {
-  local sby=$1 mode depth engine
-  mode=$(sed -n 's/^mode *//p' "$sby" | head -1)
-  depth=$(sed -n 's/^depth *//p' "$sby" | head -1)
-  engine=$(sed -n '/^\[engines\]/{n;p}' "$sby" | awk '{print $1 "-" $2}')
+  local sby=$1 task=$2 mode depth engine
+  mode=$(sed -n "s/^\($task: *\)\?mode *//p" "$sby" | head -1)
+  depth=$(sed -n "s/^\($task: *\)\?depth *//p" "$sby" | head -1)
+  engine=$(sed -n '/^\[engines\]/,/^\[/p' "$sby" | sed -n "s/^\($task: *\)\?\(abc\|smtbmc\)/\2/p" |
+    head -1 | awk '{print $1 "-" $2}')
   case $mode in
     prove) if [ -n "$depth" ]; then echo "prove k=$depth"; else echo "prove $engine"; fi ;;
     *) echo "bmc depth ${depth:-20}" ;;
   esac
 }
 
+# Mirrors: every harness in one Verilator build, run once per harness, each
+# property as concurrent SVA under random stimulus
+sim_dir=$BUILD_DIR/mirror
+rtl_files=$(sed -n 's#^\.\./\.\./\.\./##p' "$FORMAL_DIR"/*/*.sby | awk '!seen[$0]++' | sed "s#^#$ROOT/#")
+harness_files=$(ls "$FORMAL_DIR"/*/th_fv_*.sv)
+mirror_built=0
+if verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
+    --x-initial unique --x-assign unique --top-module th_fv_tb --Mdir "$sim_dir" -o sim \
+    $rtl_files $harness_files "$FORMAL_DIR/th_fv_tb.sv" >"$BUILD_DIR/mirror_build.log" 2>&1; then
+  mirror_built=1
+fi
+
 printf '%-14s %-22s %-8s %7s   %-8s %s\n' Proof Method Result Time Mirror Detail
-while read -r name folder task harness params; do
+while read -r name folder task; do
   case $name in '#'* | '') continue ;; esac
   if [ -n "$FILTER" ] && [[ $name != *$FILTER* ]]; then continue; fi
   sby_file=$(ls "$FORMAL_DIR/$folder"/*.sby)
@@ -44,23 +57,17 @@ while read -r name folder task harness params; do
   result=${result:-ERROR}
   detail=$(grep -o 'failed assertion [^ ]* .*' "$BUILD_DIR/$name.sby.log" | head -1)
 
-  # Mirror: the same properties as concurrent SVA under random stimulus
-  sim_dir=$BUILD_DIR/$name/mirror
-  rtl_files=$(sed -n 's#^\.\./\.\./\.\./##p' "$sby_file" | sed "s#^#$ROOT/#")
-  [ "$params" = - ] && params=""
   mirror=FAIL
-  if verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
-      --x-initial unique --x-assign unique --top-module th_fv_tb --Mdir "$sim_dir" -o sim \
-      "+define+FV_HARNESS=$harness" "+define+FV_PARAMS=$params" \
-      $rtl_files "$FORMAL_DIR/$folder/$harness.sv" "$FORMAL_DIR/th_fv_tb.sv" \
-      >"$BUILD_DIR/$name.mirror_build.log" 2>&1 &&
-    "$sim_dir/sim" +verilator+seed+"$MIRROR_SEED" +verilator+rand+reset+2 \
+  if [ $mirror_built = 1 ] &&
+    "$sim_dir/sim" +verilator+seed+"$MIRROR_SEED" +verilator+rand+reset+2 +HARNESS="$name" \
       +CYCLES="$MIRROR_CYCLES" >"$BUILD_DIR/$name.mirror.log" 2>&1 &&
-    grep -q '^PASS' "$BUILD_DIR/$name.mirror.log"; then
+    grep -q "^PASS $name" "$BUILD_DIR/$name.mirror.log"; then
     mirror=PASS
+  else
+    detail="$detail$(grep -m1 -o 'Assertion failed in [^:]*' "$BUILD_DIR/$name.mirror.log")"
   fi
 
-  printf '%-14s %-22s %-8s %6ss   %-8s %s\n' "$name" "$(method_of "$sby_file")" "$result" \
+  printf '%-14s %-22s %-8s %6ss   %-8s %s\n' "$name" "$(method_of "$sby_file" "${task:-none}")" "$result" \
     "$seconds" "$mirror" "$detail"
   if [ "$result" != PASS ] || [ "$mirror" != PASS ]; then failed=1; fi
 done <"$FORMAL_DIR/proofs.txt"
