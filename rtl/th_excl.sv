@@ -231,10 +231,11 @@ module th_excl
   else $error("th_excl: exclusive at P2 without a pass");
 
   // A line never has two passes in P1..P3, so a clear from P3 cannot reach
-  // the entry that a store in P2 relies on.
+  // the entry that a store in P2 relies on. The match bits are computed every
+  // cycle, so they count only while P2 holds a pass.
   a_no_cross_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(p2_own_r && i_p3_valid && i_p3_write && p3_match_r[p2_lpid_r]))
+      !(p2_valid_r && p2_own_r && i_p3_valid && i_p3_write && p3_match_r[p2_lpid_r]))
   else $error("th_excl: P3 write clears the entry of the store in P2");
 
   for (genvar e = 0; e < LPIDS; e++) begin : g_entry_checks
