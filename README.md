@@ -69,7 +69,9 @@ builds use it to share compiled objects.
 | `make ci` | The four targets above, lint, elaboration and tests side by side |
 | `make mutants-all` | Every row of `dv/mutants/mutants.tsv` (outside CI) |
 | `make acceptance` | 100,000 random requests on the hot set (full build) and on the wide set (reduced build), outside CI |
-| `make perf` | The performance workloads of the specification (`dv/tests/cases/perf_tests.txt`), outside CI |
+| `make perf` | The performance workloads of the specification (`dv/tests/cases/perf_tests.txt`) and their report table, outside CI (`make perf-report` prints the table again) |
+| `make coverage` | Line and branch points per unit from the unit and top-level tests against 90%, outside CI (`COV_UNITS` and `COV_TOP` pick the tests) |
+| `make formal` | SymbiYosys proofs of the FIFO, link, arbiters, ingress pool and LPID monitor, each with its property mirrored as SVA in a Verilator run, outside CI |
 | `make model` | The Murphi models (outside CI, needs the Debian package `rumur`) |
 | `make synth` | Both builds synthesized for ASAP7 with the platform's fake SRAM and register-file macros and a pre-placement timing estimate (outside CI, about 80 minutes) |
 
