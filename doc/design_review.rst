@@ -171,21 +171,24 @@ R7    err_stuck_tag                          Passes. A stuck SLC and a stuck SF
                                              tag bit each end in ERR_TAG_HARD
                                              while traffic to other sets
                                              completes
-R8    perf_mem_hit (``make perf``            Longest hit that was not retried
-      workload, run once by hand)            35 cycles, bound 160, on the RTL
-                                             before the line buffer change
+R8    perf_mem_hit (``make perf``)           Longest hit that was not retried
+                                             30 cycles over 47 hits, bound 160.
+                                             1,771 hits were retried and waited
+                                             up to 728 cycles
 R9    err_sub_resp                           Passes, the DERR of a DMT read is
                                              logged from its ReadReceipt
 R10   nonclust                               Passes
-R11   perf_copy_back (``make perf``          0.286 lines per cycle, on the RTL
-      workload, run once by hand)            before the line buffer change
+R11   perf_copy_back (``make perf``)         0.283 data flits per cycle
 R12   dct_latency                            Passes, 7 cycles alone and during a
                                              31-target invalidation
-R13   ``make synth``                         Reduced build 627,860 cells and
-                                             92,720 flops. ``make pnr`` not run
-R14   retry                                  Passes with every RetryAck matched
-                                             by one PCrdGrant. The per-class
-                                             workloads are not measured yet
+R13   ``make synth``                         Reduced build 521,698 cells and
+                                             82,724 flops, four units over
+                                             50,000 cells. ``make pnr`` not run
+R14   retry, perf_retry_hot,                 retry passes with every RetryAck
+      perf_retry_wide, perf_retry_convoy     matched by one PCrdGrant. Longest
+      (``make perf``)                        waits 874 cycles (convoy, class
+                                             0), and no class-3 request is
+                                             retried in any workload
 R15   r15_bi_wb_inflight                     Passes, the miss arrives during the
                                              write-back in 6 of 6 rounds
 R16   r16_copy_back_state_i                  Passes

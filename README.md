@@ -86,47 +86,53 @@ does not match its LEF.
 
 Each figure names the target that produced it. Timing and size come from
 ASAP7 synthesis with a pre-placement estimate at the slow corner and no wire
-load. Figures marked "before" were measured on the RTL before the line
-buffers moved into macros and the tracker gained the atomic, exclusive, zero
-and stash flows, and have not been measured again.
+load. The performance figures were measured on the RTL before the ingress
+grant split, the two-entry P0 queue and the new acceptance rule past waiting
+retries, and have not been measured again.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Uncontended SLC read hit, request flit to CompData | at most 14 cycles | 11 cycles | `make test` (slc_hit_latency) |
 | DCT forwarding snoop, request flit to snoop flit, alone and during a 31-target invalidation | at most 8 cycles | 7 cycles | `make test` (dct_latency) |
-| 50/50 read/write mix, SLC-resident hot set | at least 0.85 lines per cycle | 0.703 (before), a miss | `make perf` workload `perf_mix`, run once by hand with its arguments |
-| Longest wait from first retry, wide set, classes 0 to 2 and class 3 | 1,500 and 200 cycles | 132 and 0 (no class-3 retry occurred) (before) | `make perf` workload `perf_retry_wide`, run once by hand |
-| SLC hit under memory-bound load, longest, not retried | at most 160 cycles | 35 cycles, mean 14.3 over 6,346 hits (before) | `make perf` workload `perf_mem_hit`, run once by hand |
-| Copy-backs that evict dirty SLC lines | none | 0.286 lines per cycle (before) | `make perf` workload `perf_copy_back`, run once by hand |
-| Random requests from 32 clusters, hot set and wide set, every read checked | 200,000 | 100,004 and 100,553 requests passed (before), both on the reduced build | `make acceptance` |
-| th_dbuf alone, reduced build | 50,000 cells | 64,445 cells, 6,980 flops, 56 register-file macros, +334 ps before placement | `syn/synth.sh th_dbuf` with `SYN_PARAMS="-G NUM_TRACKERS=32"` |
-| Worst slack at 2.22 ns, reduced build | 0 ps | -665 ps (before) | `make synth` |
-| Worst slack at 2.22 ns, full build | 0 ps | -2,418 ps (before) | `make synth` |
-| Reduced build size | | 627,860 cells, 92,720 flops, 83 macros (before, th_dbuf then 208,542 cells) | `make synth` |
-| `.ci/run` on a clean clone, 8-core machine, compiler cache warm from earlier builds | ten-minute aim | 7 min 45 s (11 min 39 s with a colder cache) | `.ci/run` |
+| 50/50 read/write mix, SLC-resident hot set, lines at the requesters | at least 0.85 lines per cycle | 0.834, a miss | `make perf` (perf_mix) |
+| Longest wait from first retry, classes 0, 1, 2 and 3, hot set | 1,500 cycles, 200 for class 3 | 143, 147, 147, no class-3 retry | `make perf` (perf_retry_hot) |
+| The same, wide set | 1,500 cycles, 200 for class 3 | 160, 147, 151, no class-3 retry | `make perf` (perf_retry_wide) |
+| The same, single-line convoy | 1,500 cycles, 200 for class 3 | 874, 240, 195, no class-3 retry | `make perf` (perf_retry_convoy) |
+| SLC hit under memory-bound load, longest, not retried | at most 160 cycles | 30 cycles over 47 hits (1,771 retried hits waited up to 728) | `make perf` (perf_mem_hit) |
+| 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.296 lines per cycle | `make perf` (perf_mem_bound) |
+| Copy-backs that evict dirty SLC lines | none | 0.283 data flits per cycle | `make perf` (perf_copy_back) |
+| Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 | ACCEPT_RESULT | `make acceptance` commands, run by hand on the `make test` binaries |
+| Worst slack at 2.22 ns, reduced build | 0 ps | -384.9 ps (tracker downstream arbiter into th_mem) | `make synth` |
+| Worst slack at 2.22 ns, full build | 0 ps | FULL_SLACK | `make synth` |
+| Reduced build size | 50,000 cells per unit | 521,698 cells, 82,724 flops, 139 macros; over the limit: th_tracker 69,470, th_ingress 59,371, th_slc 56,986, th_mem 55,151 | `make synth` |
+| Full build size | | FULL_SIZE | `make synth` |
+| `make formal` | every proof and mirror passes | 8 of 8 proofs and mirrors pass, three of them bounded (depth 5, 8 and 12) | `make formal` (3 min 49 s) |
+| Line and branch coverage per unit | 90% | met by 11 units on a subset of tests; missed by th_tracker (85.2% line, 70.5% branch), th_home (75.0% branch), th_dbuf (88.2% branch) and the library modules (75.6% line) | `make coverage` on the subset in `doc/verification.rst` section 10 |
+| Mutants | every row killed, at most two waived | 21 killed, 1 equivalent, 1 waived, 7 surviving | `make mutants-all` rows run one by one |
+| `.ci/run` on a clean clone, 8-core machine | ten-minute aim | CI_TIME | `.ci/run` |
 | Murphi pipeline models with the write-back way record from the first waiter | no error, each under 300 s | no error, 9,739,840 states in 1,396 s and 5,585,711 in 584 s, on a machine at load 25 to 33 | `make model` (run past its limit by hand) |
 
 ## Known issues
 
-Each line gives the issue and its reason.
+Each line gives the issue and its reason. Each failing test is listed as
+xfail in `dv/tests/cases/top_tests.txt` with its reason.
 
-1. The combined write-plus-CMO forms, CleanSharedPersist and CleanSharedPersistSep are answered with NDERR and change nothing, because their tracker plans are not built. th_mem already sends their downstream sequences.
-2. The READ, READ_ONCE, WRITE, STASH and CMO allocation classes are ignored, so only copy-backs and atomics allocate in the SLC, because allocating reads and writes are not built yet.
-3. Set/way maintenance is not built in the tracker, so a command never runs (test reset_maint fails and is listed).
-4. Atomics and snoopable exclusives run through the tracker but are not yet correct: AtomicStore is answered with CompData instead of Comp, an atomic can send CompData twice (at_ops, at_compare32 and at_slots fail), and the snoopable exclusive tests ex_race and ex_inval fail. The random tests that draw atomics, zero writes and stash writes (random_hot 215, random_wide 216) read data that matches no version of its line, which is data corruption. Each failing test is listed as xfail in `dv/tests/cases/top_tests.txt` with its reason.
-5. Timing has not been measured since the line buffers moved into macros and th_regs registered its inputs. The last `make synth` missed 450 MHz by 665 ps (reduced) and 2,418 ps (full), with the worst paths starting at the tracker's arbiters and crossing units in one cycle. The ingress grant choice is not yet split across cycles, the P0 launch choice still reaches the ingress pool update in one cycle, and the two-level 128-entry round-robin arbiter is slower than the flat one from input to output in a pre-placement estimate (-935 ps against -757 ps with 40% port budgets).
-6. th_dbuf is 64,445 cells in the reduced build against the 50,000-cell limit per unit, mostly in the rank-code update, and the other units have not been measured since, so `make pnr` has not been run.
-7. Two arrays over 4,096 bits stay in flops (th_dat_route's receive buffer in both builds, th_snoop's command table in the full build), which ORFS synthesis refuses.
-8. The 50/50 mix reached 0.703 lines per cycle against 0.85, the hot-set and single-line-convoy retry waits are not measured, and the class-3 retry bound of 200 cycles cannot be shown for a single-line convoy with aged retries (interface specification section 7.3).
-9. Line-buffer parity errors poison the data but are not logged, because the error log has no line-buffer source yet.
-10. An SLC data error on a read issued by a tracker's scheduler (the DCT fallback read) logs line 0, because the tracker does not yet drive th_slc's scheduler address.
-11. th_mem drops an error report when more than two of one kind wait at once.
-12. The unit test of th_snoop at 128 trackers misses one coverage floor (a response and a data flit for one tracker in one cycle) and is listed as failing.
-13. Coverage and formal targets are not built yet.
-14. The mutants of th_tracker, th_mem, th_ingress and th_home are drawn but not yet run, so they are not in CI.
-15. `make model` does not finish within its 300-second limit per model on a loaded machine, and th_protocol was not rerun with the current rules.
-16. On a copy-back from an SF owner, th_excl marks other LPIDs' monitor entries at the pass and clears them from the data state; this has no directed top-level test.
-17. The memory-bound 50/50 figure counts lines at the slice ports only, which DMT and DWT data bypass.
-18. With dirty data written down, the slice's Comp for CleanShared, CleanInvalid and CleanUnique reaches R one cycle before the data flit reaches S, which the sequence checker rejects (flow_clean_shared, flow_clean_invalid and flow_clean_unique are listed as failing). random_hot 16 and random_wide 17 report those flows and copy-backs without failing, because random_wide 17 also files two downstream reads under one WriteBackPtl, which is not yet analysed, and random_wide 17 draws no WriteNoSnp or WriteUniquePtl.
-19. err_write_reuse and r15_bi_wb_inflight fail on the sequence checker, the first because its atomic write data has byte enables outside the operand window and the second because two SLC write-backs of one line are filed under one transaction.
-20. Mutant m26 (the in-flight pass count into th_slc_data) survives tb_th_slc since th_slc_data stopped holding reads behind writes to other sets, because no seed of the test now fills the data queue. It is out of the CI set until a test holds that queue full.
+1. The combined write-plus-CMO forms, CleanSharedPersist and CleanSharedPersistSep are answered with NDERR and change nothing, because their tracker plans are not built (th_mem already sends their downstream sequences). The fourth use case therefore fails: the cw_* tests, the ps_* tests other than ps_drop_unpersisted, and al_cmo.
+2. The READ, READ_ONCE, WRITE, STASH and CMO allocation classes are ignored, so only copy-backs, WriteEvictFull and atomics allocate in the SLC, because allocating reads and writes are not built (al_read, al_read_once, al_write, al_stash, al_victim_read and al_fill_error_read fail). The errored allocating fill of review finding R5 is tested only for atomics.
+3. Set/way maintenance is not built in the tracker, so a command never runs (reset_maint fails).
+4. A subordinate RespErr is logged but not passed to the requester: a read through the slice and an atomic after an errored fill return CompData with RespErr OK (err_resp_pass and al_fill_error_atomic fail).
+5. After WriteDataCancel on a write through the slice, the slice writes the line down as a WriteNoSnpPtl with no byte enabled and QoS 0, which the sequence checker rejects (err_write_cancel fails).
+6. The block misses 450 MHz before placement. The tracker's 128-way step schedulers still pick and read the chosen entry in one cycle, and th_slc_data's command input reaches the data macro address in the same cycle in the full build.
+7. Four units of the reduced build are over 50,000 cells (th_tracker, th_ingress, th_slc, th_mem), so `make pnr` has not been run. th_err_addr keeps a copy of every tracker's line in four tables for the line-buffer error log (34,557 cells in the reduced build, where the tables fall to flops), which the tracker's own request table could serve instead.
+8. The 50/50 mix reaches 0.834 lines per cycle against 0.85. A WriteUniqueFull into a dirty SLC copy reads the line before writing it, which fills th_slc_data's queue, and each tag bank buffers one row (a scratch copy that skips the read reached 0.909). No workload retries a class-3 request, so the 200-cycle class-3 bound is not shown.
+9. The memory-bound mix ran at 0.296 lines per cycle because every new request was retried while a retry of its class waited. th_ingress now accepts a new request past waiting retries when its class has room to spare, and the figure has not been measured since.
+10. The interface specification asks for the oldest aged retry of any class (section 7.2) and for a shared tracker before the class's own reservation (section 7.1). th_ingress grants the highest class whose head is aged and takes the class's reservation first.
+11. `make coverage` has run only on a subset of the tests (seven unit tests and seven reduced-build tests), where four units miss 90%. Neither coverage nor formal is in CI yet.
+12. `make formal` has no proof of th_hazard, checks th_ingress_pool with no reservation registers set and th_excl's monitor only (not snoopable exclusives or copy-back marking), and bounds three proofs (age arbiter at 20 entries to depth 5, ingress pool to depth 8, LPID monitor to depth 12).
+13. Mutants m04 (th_home) and m12, m13, m15, m28 and m30 (th_tracker) survive every top-level test run on them, and m22 (th_mem) survives the th_mem tests with no equivalence proof. m04, m12, m15 and m30 were run on the full build only. The mutant results were taken on the RTL before this release's tracker, ingress and th_mem changes.
+14. `make model` does not finish within its 300-second limit per model on a loaded machine, and th_protocol was not rerun with the current rules.
+15. The interface specification's table 2.4 and section 5 disagree on whether a cluster with a copy-back in flight may answer SnpOnce with SnpRespData I_PD; the sequence checker accepts it.
+16. A WriteBackPtl that allocates an SLC way and then receives CopyBackWrData Resp I was seen to read memory twice in one run on earlier RTL; the random stream has changed since and no test reproduces it.
+17. The mesh model delivers a flit to the slice one cycle after it is sent, not two to four as section 9.2 of the interface specification sets, which shortens measured retry waits by up to three cycles.
+18. No top-level test flips a bit in a line-buffer macro or in an SLC word read by a tracker's scheduler, so those two error-log paths have run only in unit tests.
+19. The two-level 128-entry age arbiter is 27 ps slower than the flat one before placement (no 128-entry age arbiter is used in the design).
