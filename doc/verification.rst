@@ -533,7 +533,17 @@ With the model fixes        random_wide  17       FAIL: 100,552 requests, 58,531
                                                   SF and final image clean, 171 sequence errors,
                                                   all CleanUnique, CleanShared and CleanInvalid
                                                   sending Comp before the data written down
+With the Comp fix           random_wide  17       PASS: 100,555 requests in 297,567 cycles,
+                                                  58,282 reads checked, 191,022 transactions
+                                                  checked with no sequence error, SF and final
+                                                  image clean
+With the Comp fix           random_hot   16       Not finished before the release (about an
+                                                  hour on the full build)
 ==========================  ===========  =======  ================================================
+
+The rows marked "with the Comp fix" ran on the release RTL, in which a
+slice-issued write counts as accepted only once its data flit has left, so
+the Comp of a CMO with dirty data written down no longer overtakes the data.
 
 7. Performance Report
 =====================

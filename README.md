@@ -101,11 +101,11 @@ retries, and have not been measured again.
 | SLC hit under memory-bound load, longest, not retried | at most 160 cycles | 30 cycles over 47 hits (1,771 retried hits waited up to 728) | `make perf` (perf_mem_hit) |
 | 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.296 lines per cycle | `make perf` (perf_mem_bound) |
 | Copy-backs that evict dirty SLC lines | none | 0.283 data flits per cycle | `make perf` (perf_copy_back) |
-| Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 | ACCEPT_RESULT | `make acceptance` commands, run by hand on the `make test` binaries |
+| Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 | wide set: 100,555 requests passed, 58,282 reads checked and 191,022 transactions sequence-checked with no error; the hot-set run on the full build did not finish before this release | `make acceptance` commands, run by hand on the `make test` binaries |
 | Worst slack at 2.22 ns, reduced build | 0 ps | -384.9 ps (tracker downstream arbiter into th_mem) | `make synth` |
-| Worst slack at 2.22 ns, full build | 0 ps | FULL_SLACK | `make synth` |
+| Worst slack at 2.22 ns, full build | 0 ps | -2,226.5 ps (tracker SLC scheduler arbiter through th_slc_data to the data macro address) | `make synth` |
 | Reduced build size | 50,000 cells per unit | 521,698 cells, 82,724 flops, 139 macros; over the limit: th_tracker 69,470, th_ingress 59,371, th_slc 56,986, th_mem 55,151 | `make synth` |
-| Full build size | | FULL_SIZE | `make synth` |
+| Full build size | | 916,039 cells, 139,115 flops, 393 macros (th_tracker 274,213, th_dbuf 108,230, th_hazard 89,278, th_snoop 88,148 cells) | `make synth` |
 | `make formal` | every proof and mirror passes | 8 of 8 proofs and mirrors pass, three of them bounded (depth 5, 8 and 12) | `make formal` (3 min 49 s) |
 | Line and branch coverage per unit | 90% | met by 11 units on a subset of tests; missed by th_tracker (85.2% line, 70.5% branch), th_home (75.0% branch), th_dbuf (88.2% branch) and the library modules (75.6% line) | `make coverage` on the subset in `doc/verification.rst` section 10 |
 | Mutants | every row killed, at most two waived | 21 killed, 1 equivalent, 1 waived, 7 surviving | `make mutants-all` rows run one by one |
