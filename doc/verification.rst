@@ -782,25 +782,22 @@ Unit        Rows                                          Test
 ==========  ============================================  ==================
 th_atomic   m01, m16                                      atomic
 th_hazard   m02, m03 (equivalent), m18 (waived)           tb_th_hazard
-th_ingress  m05, m06, m19, m20                            tb_th_ingress
+th_ingress  m06, m19, m20                                 tb_th_ingress
 th_mem      m21                                           mem
-th_regs     m08, m23, m24                                 regs
+th_regs     m23, m24                                      regs
 th_sf       m25                                           tb_th_sf
-th_slc      m09, m26                                      tb_th_slc
+th_slc      m26                                           tb_th_slc
 th_snoop    m10, m27                                      snoop
-th_tracker  m31                                           smoke (full)
 ==========  ============================================  ==================
 
 Each unit row costs one unit build. The ingress and th_mem rows took 45 to
 86 s each to build on the shared machine, and their tests run in under 6 s.
-The top-level row m31 costs two builds of the full slice testbench (the
-unmutated one for its baseline and the mutant), each 250 to 450 s here, and
-smoke fails on it within 10 cycles. With the four parallel jobs of ``run.sh`` it adds
-about one top-level build, 4 to 8 minutes, to ``make mutants``. This is an
-estimate from the build times above, because ``make mutants`` was not run
-as a whole. The other killed top-level rows (m11, m14, m29 and m32) stay
-out of the CI set, because each needs its own top-level build and random_hot
-(m14) runs for about 4 minutes at -O0.
+The killed top-level rows (m11, m14, m29, m31 and m32) stay out of the CI
+set, because each needs its own build of the slice testbench, which took
+well over ten minutes in a ``make mutants`` run on the shared machine.
+Rows m05, m08 and m09 were dropped when the lines they changed were
+reworked in th_ingress, th_regs and th_slc, and a later draw is to add rows
+in their place.
 
 10. Coverage
 ============
