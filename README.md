@@ -108,7 +108,7 @@ retries, and have not been measured again.
 | Full build size | | 916,039 cells, 139,115 flops, 393 macros (th_tracker 274,213, th_dbuf 108,230, th_hazard 89,278, th_snoop 88,148 cells) | `make synth` |
 | `make formal` | every proof and mirror passes | 8 of 8 proofs and mirrors pass, three of them bounded (depth 5, 8 and 12) | `make formal` (3 min 49 s) |
 | Line and branch coverage per unit | 90% | met by 11 units on a subset of tests; missed by th_tracker (85.2% line, 70.5% branch), th_home (75.0% branch), th_dbuf (88.2% branch) and the library modules (75.6% line) | `make coverage` on the subset in `doc/verification.rst` section 10 |
-| Mutants | every row killed, at most two waived | 21 killed, 1 equivalent, 1 waived, 7 surviving | `make mutants-all` rows run one by one |
+| Mutants | every row killed, at most two waived | 18 killed, 1 equivalent, 1 waived, 7 surviving, 3 dropped because their lines were reworked | `make mutants-all` rows run one by one |
 | `.ci/run` on a clean clone, 8-core machine | ten-minute aim | CI_TIME | `.ci/run` |
 | Murphi pipeline models with the write-back way record from the first waiter | no error, each under 300 s | no error, 9,739,840 states in 1,396 s and 5,585,711 in 584 s, on a machine at load 25 to 33 | `make model` (run past its limit by hand) |
 
@@ -129,7 +129,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 10. The interface specification asks for the oldest aged retry of any class (section 7.2) and for a shared tracker before the class's own reservation (section 7.1). th_ingress grants the highest class whose head is aged and takes the class's reservation first.
 11. `make coverage` has run only on a subset of the tests (seven unit tests and seven reduced-build tests), where four units miss 90%. Neither coverage nor formal is in CI yet.
 12. `make formal` has no proof of th_hazard, checks th_ingress_pool with no reservation registers set and th_excl's monitor only (not snoopable exclusives or copy-back marking), and bounds three proofs (age arbiter at 20 entries to depth 5, ingress pool to depth 8, LPID monitor to depth 12).
-13. Mutants m04 (th_home) and m12, m13, m15, m28 and m30 (th_tracker) survive every top-level test run on them, and m22 (th_mem) survives the th_mem tests with no equivalence proof. m04, m12, m15 and m30 were run on the full build only. The mutant results were taken on the RTL before this release's tracker, ingress and th_mem changes.
+13. The mutant table holds 27 live rows, because m05, m08 and m09 were dropped when their lines were reworked, and no new draw has been made. Mutants m04 (th_home) and m12, m13, m15, m28 and m30 (th_tracker) survive every top-level test run on them, and m22 (th_mem) survives the th_mem tests with no equivalence proof. m04, m12, m15 and m30 were run on the full build only. The mutant results were taken on the RTL before this release's tracker, ingress and th_mem changes.
 14. `make model` does not finish within its 300-second limit per model on a loaded machine, and th_protocol was not rerun with the current rules.
 15. The interface specification's table 2.4 and section 5 disagree on whether a cluster with a copy-back in flight may answer SnpOnce with SnpRespData I_PD; the sequence checker accepts it.
 16. A WriteBackPtl that allocates an SLC way and then receives CopyBackWrData Resp I was seen to read memory twice in one run on earlier RTL; the random stream has changed since and no test reproduces it.
