@@ -109,7 +109,7 @@ retries, and have not been measured again.
 | `make formal` | every proof and mirror passes | 8 of 8 proofs and mirrors pass, three of them bounded (depth 5, 8 and 12) | `make formal` (3 min 49 s) |
 | Line and branch coverage per unit | 90% | met by 11 units on a subset of tests; missed by th_tracker (85.2% line, 70.5% branch), th_home (75.0% branch), th_dbuf (88.2% branch) and the library modules (75.6% line) | `make coverage` on the subset in `doc/verification.rst` section 10 |
 | Mutants | every row killed, at most two waived | 18 killed, 1 equivalent, 1 waived, 7 surviving, 3 dropped because their lines were reworked | `make mutants-all` rows run one by one |
-| `.ci/run` on a clean clone, 8-core machine | ten-minute aim | CI_TIME | `.ci/run` |
+| `.ci/run` on a clean clone, 8-core machine | ten-minute aim | 26 min for lint, elaboration and `make test` with a full-build synthesis and an acceptance run sharing the machine, and 86 s for `make mutants` with a warm compiler cache, measured separately | `.ci/run` |
 | Murphi pipeline models with the write-back way record from the first waiter | no error, each under 300 s | no error, 9,739,840 states in 1,396 s and 5,585,711 in 584 s, on a machine at load 25 to 33 | `make model` (run past its limit by hand) |
 
 ## Known issues
