@@ -17,7 +17,7 @@ vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
 if command -v ccache >/dev/null && [[ -z ${OBJCACHE:-} ]]; then
   export OBJCACHE=ccache
   export CCACHE_DIR=${CCACHE_DIR:-${TMPDIR:-/tmp}/th_ccache}
-  export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-8G}
+  export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-3G}
 fi
 
 reduced=(-GNUM_TRACKERS=32 -GINTERNAL_TRACKERS=4 -GWB_ENTRIES=16

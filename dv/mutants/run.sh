@@ -116,6 +116,7 @@ case ${1:-} in
     fi
     start=$(date +%s)
     result=$(run_tree "$tree" "$test" 1200)
+    rm -rf "$tree/out"
     printf '%s\t%s\t%s\n' "$test" "$result" $(($(date +%s) - start))
     exit 0 ;;
   --mutant)
@@ -129,6 +130,7 @@ case ${1:-} in
     fi
     where="$file:$at"
     if ! build_tree "$tree" "$test" >"$tree/build.out" 2>&1; then
+      rm -rf "$tree/out"
       printf '%s\tno-build\t%s\n' "$id" "$where"
       exit 0
     fi
@@ -139,6 +141,8 @@ case ${1:-} in
       fail)    result=killed ;;
       timeout) result=timeout ;;
     esac
+    # The logs stay; the build is large and no longer needed
+    rm -rf "$tree/out"
     printf '%s\t%s\t%s\n' "$id" "$result" "$where"
     exit 0 ;;
 esac
