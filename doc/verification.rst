@@ -537,13 +537,17 @@ With the Comp fix           random_wide  17       PASS: 100,555 requests in 297,
                                                   58,282 reads checked, 191,022 transactions
                                                   checked with no sequence error, SF and final
                                                   image clean
-With the Comp fix           random_hot   16       Not finished before the release (about an
-                                                  hour on the full build)
+With the Comp fix           random_hot   16       PASS: 100,004 requests in 1,443,350 cycles,
+                                                  46,394 reads checked, 199,765 transactions
+                                                  checked with no sequence error, SF (722
+                                                  checks) and final image clean
 ==========================  ===========  =======  ================================================
 
-The rows marked "with the Comp fix" ran on the release RTL, in which a
-slice-issued write counts as accepted only once its data flit has left, so
-the Comp of a CMO with dirty data written down no longer overtakes the data.
+The rows marked "with the Comp fix" ran on the RTL in which a slice-issued
+write first counted as accepted only once its data flit had left, so the Comp
+of a CMO with dirty data written down no longer overtakes the data. That RTL
+had no persist CMOs, combined writes, allocating reads and writes or set/way
+maintenance. The hot-set run took 4,918 s on the full build.
 
 7. Performance Report
 =====================

@@ -101,7 +101,7 @@ retries, and have not been measured again.
 | SLC hit under memory-bound load, longest, not retried | at most 160 cycles | 30 cycles over 47 hits (1,771 retried hits waited up to 728) | `make perf` (perf_mem_hit) |
 | 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.296 lines per cycle | `make perf` (perf_mem_bound) |
 | Copy-backs that evict dirty SLC lines | none | 0.283 data flits per cycle | `make perf` (perf_copy_back) |
-| Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 | wide set: 100,555 requests passed, 58,282 reads checked and 191,022 transactions sequence-checked with no error; the hot-set run on the full build did not finish before this release | `make acceptance` commands, run by hand on the `make test` binaries |
+| Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 | hot set: 100,004 requests, 46,394 reads checked, 199,765 transactions sequence-checked, no error; wide set: 100,555 requests, 58,282 reads checked, 191,022 transactions sequence-checked, no error (both on the RTL before the persist, allocation and maintenance flows) | `make acceptance` commands, run by hand on the `make test` binaries |
 | Worst slack at 2.22 ns, reduced build | 0 ps | -384.9 ps (tracker downstream arbiter into th_mem) | `make synth` |
 | Worst slack at 2.22 ns, full build | 0 ps | -2,226.5 ps (tracker SLC scheduler arbiter through th_slc_data to the data macro address) | `make synth` |
 | Reduced build size | 50,000 cells per unit | 521,698 cells, 82,724 flops, 139 macros; over the limit: th_tracker 69,470, th_ingress 59,371, th_slc 56,986, th_mem 55,151 | `make synth` |
