@@ -132,6 +132,9 @@ module th_trk_table
   trk_idx_t     [        N-1:0] rsv_trk_r;
   park_e        [        N-1:0] park_r;
   snp_cmd_t     [        N-1:0] snp_r;
+  resp_err_e    [        N-1:0] sub_err_r;
+  logic         [        N-1:0] cancel_r;
+  logic         [        N-1:0] snp_dirty_r;
 
   // ---------------------------------------------------------------------------
   // Replay candidate
@@ -298,6 +301,13 @@ module th_trk_table
     end
   end
 
+  // A subordinate error replaces the planned RespErr of the final Comp or
+  // CompData. The first response of a write is sent before any downstream
+  // result and keeps its planned value.
+  function automatic resp_err_e pass_err(resp_err_e planned, resp_err_e sub_err);
+    return (sub_err == RESP_ERR_OK) ? planned : sub_err;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Response scheduler (tx_rsp)
   // ---------------------------------------------------------------------------
@@ -328,7 +338,8 @@ module th_trk_table
     o_rsp.src_id   = i_home_nid;
     o_rsp.txn_id   = req_r[rsp_idx].txn_id;
     o_rsp.opcode   = rsp_early ? plan_r[rsp_idx].rsp_early_op : plan_r[rsp_idx].rsp_late_op;
-    o_rsp.resp_err = plan_r[rsp_idx].rsp_err;
+    o_rsp.resp_err = rsp_early ? plan_r[rsp_idx].rsp_err :
+        pass_err(plan_r[rsp_idx].rsp_err, sub_err_r[rsp_idx]);
     o_rsp.resp     = rsp_early ? RESP_I : plan_r[rsp_idx].rsp_late_resp;
     o_rsp.dbid     = txn_id_t'(rsp_idx);
     o_rsp.qos      = req_r[rsp_idx].qos;
@@ -361,7 +372,7 @@ module th_trk_table
     o_dat_hdr.tgt_id   = req_r[dat_idx].src_id;
     o_dat_hdr.txn_id   = req_r[dat_idx].txn_id;
     o_dat_hdr.opcode   = DAT_COMP_DATA;
-    o_dat_hdr.resp_err = plan_r[dat_idx].cd_err;
+    o_dat_hdr.resp_err = pass_err(plan_r[dat_idx].cd_err, sub_err_r[dat_idx]);
     o_dat_hdr.resp     = plan_r[dat_idx].cd_resp;
     o_dat_hdr.dbid     = txn_id_t'(dat_idx);
     o_dat_hdr.home_nid = i_home_nid;
@@ -654,6 +665,9 @@ module th_trk_table
       replay_flag_r <= '0;
       rsv_valid_r   <= '0;
       owns_r        <= '0;
+      sub_err_r     <= '{default: RESP_ERR_OK};
+      cancel_r      <= '0;
+      snp_dirty_r   <= '0;
     end else begin
       for (int index = 0; index < N; index++) begin
         entry_state_e state_nxt;
@@ -661,9 +675,15 @@ module th_trk_table
         logic         is_p3;
         logic         is_victim;
         logic         is_unused_rsv;
+        resp_err_e    sub_err_nxt;
+        logic         cancel_nxt;
+        logic         snp_dirty_nxt;
 
-        state_nxt = state_r[index];
-        steps_nxt = steps_r[index];
+        state_nxt     = state_r[index];
+        steps_nxt     = steps_r[index];
+        sub_err_nxt   = sub_err_r[index];
+        cancel_nxt    = cancel_r[index];
+        snp_dirty_nxt = snp_dirty_r[index];
         is_p3 = i_p3_valid && (i_p3_trk == trk_idx_t'(index));
         is_victim = i_p3_valid && (i_p3_dec.outcome == OUT_COMMIT) && i_p3_dec.victim
                     && (i_p3_victim_trk == trk_idx_t'(index));
@@ -689,6 +709,9 @@ module th_trk_table
               replay_flag_r[index] <= 1'b0;
               rsv_valid_r[index]   <= 1'b0;
               owns_r[index]        <= i_p3_dec.outcome == OUT_COMMIT;
+              sub_err_nxt = RESP_ERR_OK;
+              cancel_nxt    = 1'b0;
+              snp_dirty_nxt = 1'b0;
             end
             OUT_WAIT: begin
               state_nxt = ST_WAITER;
@@ -709,6 +732,9 @@ module th_trk_table
           if (i_p3_victim_waits) steps_nxt |= step_bit(STEP_SNP_SEND);
           if (i_p3_dec.victim_presence == '0) steps_nxt = '0;
           owns_r[index] <= 1'b1;
+          sub_err_nxt   = RESP_ERR_OK;
+          cancel_nxt    = 1'b0;
+          snp_dirty_nxt = 1'b0;
         end
         if (is_unused_rsv) begin
           state_nxt = ST_ACTIVE;
@@ -741,6 +767,7 @@ module th_trk_table
           if (steps_r[index][STEP_SNP_WAIT]) begin
             steps_nxt[STEP_SNP_WAIT] = 1'b0;
             steps_nxt |= snoop_fallback(plan_r[index], i_snp_done, i_dbuf_full[index]);
+            if (i_snp_done.dirty_received) snp_dirty_nxt = 1'b1;
           end else begin
             steps_nxt[STEP_STASH_WAIT] = 1'b0;
           end
@@ -763,6 +790,10 @@ module th_trk_table
               MEM_EVT_RECEIPT:  if (plan_r[index].mem_rd_dmt) steps_nxt[STEP_MEM_DATA] = 1'b0;
               default:          ;
             endcase
+            if (i_mem_evt[port].kind inside {MEM_EVT_DATA, MEM_EVT_COMP, MEM_EVT_RECEIPT}
+                && i_mem_evt[port].resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR}) begin
+              sub_err_nxt = i_mem_evt[port].resp_err;
+            end
           end
         end
         // A slice-issued write counts as accepted once its data flit has
@@ -783,6 +814,9 @@ module th_trk_table
         if (i_wdat_valid && (i_wdat.trk == trk_idx_t'(index))) begin
           steps_nxt[STEP_WDATA] = 1'b0;
           if (i_wdat.opcode == DAT_NCB_WR_DATA_COMP_ACK) steps_nxt[STEP_COMPACK] = 1'b0;
+          if (i_wdat.opcode == DAT_WRITE_DATA_CANCEL && plan_r[index].cb_mode == CB_MODE_NONE) begin
+            cancel_nxt = 1'b1;
+          end
           // A copy-back acts on the state in its data: with I nothing is
           // written and a newly allocated way is filled from memory, and
           // clean data is written only into a newly allocated way.
@@ -801,6 +835,10 @@ module th_trk_table
             end
           end
         end
+
+        // A cancelled write still writes the dirty snoop data it gathered, but
+        // with none there is nothing to write and the copy stays as it is.
+        if (cancel_nxt && !snp_dirty_nxt && !steps_nxt[STEP_SNP_WAIT]) steps_nxt &= ~WRITE_STEPS;
 
         // schedulers
         if (rsp_fire && (rsp_idx == $clog2(N)'(index))) begin
@@ -823,8 +861,11 @@ module th_trk_table
           owns_r[index] <= 1'b0;
         end
 
-        state_r[index] <= state_nxt;
-        steps_r[index] <= steps_nxt;
+        state_r[index]     <= state_nxt;
+        steps_r[index]     <= steps_nxt;
+        sub_err_r[index]   <= sub_err_nxt;
+        cancel_r[index]    <= cancel_nxt;
+        snp_dirty_r[index] <= snp_dirty_nxt;
       end
 
       // the freed tracker is held for the parked pass
