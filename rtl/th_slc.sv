@@ -49,6 +49,12 @@ module th_slc
     output way_t       o_p3_sfv_way,
     output logic       o_p3_sfv_dirty,
 
+    // P2: set/way maintenance read of one way of the row
+    input  way_t       i_p2_read_way,
+    output logic       o_p2_read_valid,
+    output logic       o_p2_read_dirty,
+    output line_addr_t o_p2_read_addr,
+
     // P3: commit on the row read at P0
     input logic i_p3_valid,
     input logic i_p3_fill,          // retag i_p3_way to the pass's line, valid, dirty = i_p3_dirty
@@ -59,6 +65,7 @@ module th_slc
     input way_t i_p3_way,
     input logic i_p3_dirty,
     input logic i_p3_sfv_set_dirty, // mark the SF victim's SLC copy dirty
+    input logic i_p3_clean,         // clear the dirty bit of i_p3_way
 
     // data commands, served in issue order. Port 0 (P3) is always accepted; port 1 has ready.
     // A scheduler command names the line it reads, which only the error log uses.
@@ -375,6 +382,14 @@ module th_slc
   assign o_p3_sfv_dirty = p3_sfv_dirty_r;
 
   // ---------------------------------------------------------------------------
+  // P2: set/way read
+  // ---------------------------------------------------------------------------
+
+  assign o_p2_read_valid = p2_way_valid_r[i_p2_read_way];
+  assign o_p2_read_dirty = p2_way_dirty_r[i_p2_read_way];
+  assign o_p2_read_addr  = {p2_row_r.ways[i_p2_read_way].data.tag, p2_addr_r[SET_W-1:0]};
+
+  // ---------------------------------------------------------------------------
   // P3: commit
   // ---------------------------------------------------------------------------
 
@@ -397,6 +412,7 @@ module th_slc
       way_entry.dirty = i_p3_dirty;
     end
     if (i_p3_set_dirty) way_entry.dirty = 1'b1;
+    if (i_p3_clean) way_entry.dirty = 1'b0;
   end
 
   always_comb begin
@@ -420,7 +436,7 @@ module th_slc
       .o_check(sfv_check)
   );
 
-  assign way_change = i_p3_fill || i_p3_set_dirty || i_p3_invalidate;
+  assign way_change = i_p3_fill || i_p3_set_dirty || i_p3_invalidate || i_p3_clean;
   assign commit = i_p3_valid && (way_change || i_p3_touch || i_p3_scrub || i_p3_sfv_set_dirty);
 
   always_comb begin
