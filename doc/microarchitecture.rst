@@ -76,10 +76,11 @@ P3     The registered decision drives every commit: tag rows into the bank
 =====  =======================================================================
 
 Candidates at P0 are the ingress head, the replay FIFO (woken waiters,
-unparked passes and scrub replays) and the maintenance command. They are
-served round-robin, and the ingress head gets at least every other slot
-while it has a request. An idle pipeline launches a request in the cycle it
-is allocated.
+unparked passes and scrub replays) and the maintenance command. The
+maintenance command goes first when it is ready (section 2.6). The ingress
+head and the replay FIFO are served round-robin, and the ingress head gets
+at least every other slot while it has a request. An idle pipeline launches
+a request in the cycle it is allocated.
 
 2.2 Same-set interlock
 ----------------------
@@ -194,6 +195,55 @@ class with waiting retries uses a flag per class registered in the cycle
 before. In one cycle at most one of an acceptance, a RetryAck and a grant
 happens, and a grant lowers both the free count and the retry count, so a
 margin of two trackers at the flag leaves at least one at its use.
+
+2.6 Set/way maintenance
+-----------------------
+
+th_tracker takes the command from th_regs into its own register when it has
+none and answers with a one-cycle ready, so the command is taken exactly
+once. th_regs presents a command only after the tag sweep, and P0 launches
+nothing before it either. The command is launched as a pass whose line
+address holds SET in its SLC set bits and zero above, under the same-set
+interlock like any pass. The pass needs no tracker. At P1 th_hazard leaves
+out the line compare for this pass, so the SLC locked-way mask covers every
+line of the set with a transaction in flight. At P2 th_slc returns the valid
+bit, dirty bit and line address of way WAY from the corrected row, and the
+decision takes the outcome given in the following table.
+
+======================================  ========================================
+Condition at P2                         Outcome
+======================================  ========================================
+Tag error in a row read, first pass     Corrected rows written back, launched
+                                        again with the replay flag
+WAY locked                              No change. Launched again after the
+                                        next tracker or write-back release
+WAY invalid, or clean with OP clean     No change, finished
+WAY clean, OP invalidate or clean and   WAY invalidated, finished
+invalidate
+WAY dirty, OP invalidate                WAY invalidated and its data dropped,
+                                        finished
+WAY dirty, OP clean or clean and        Launched again after the next
+invalidate, no write-back entry free    write-back release
+WAY dirty, OP clean or clean and        Write-back entry taken as for a dirty
+invalidate                              SLC victim. WAY marked clean (clean) or
+                                        invalidated (clean and invalidate),
+                                        finished
+======================================  ========================================
+
+A release that falls between the launch and P3 is remembered, so a command
+that meets it is launched again at once. The command never waits for a
+tracker, so it cannot deadlock with traffic, but its place behind a busy
+line is not held. Under unbroken traffic to the line in WAY it waits until
+that traffic pauses.
+
+The finish is reported to th_regs at P3 of the pass that commits. The
+write-back entry then holds the line address in th_hazard until the
+subordinate has accepted the write and the data has been sent, and its data
+is read from the data bank ahead of any later write to the way. A request
+that passes after the command therefore sees the new SLC state and waits
+for the write-back like behind any SLC victim. The entry made by a clean has
+no SLC way record, so the clean copy in WAY can be chosen as a victim while
+the write is in flight, which loses nothing because the copy is clean.
 
 3. Plans and Data Path
 ======================

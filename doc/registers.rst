@@ -433,6 +433,14 @@ A command written while the tag arrays are being initialized after reset waits
 behind BUSY. It is presented to the pipeline once initialization has finished
 and is taken exactly once.
 
+The flow is finished at the pipeline pass that changes the way or finds
+nothing to change. A pass that finds the line in the way held by a
+transaction in flight changes nothing and is repeated after that
+transaction, so BUSY can stay set for as long as traffic to that line lasts.
+A dirty line that is cleaned is written down with QoS 0xF. Its write is
+still in flight when BUSY clears, and every later request to the line waits
+until the subordinate has accepted it.
+
 6. Error Log
 ============
 

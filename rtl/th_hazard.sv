@@ -17,6 +17,7 @@ module th_hazard
     input logic       i_p1_valid,
     input line_addr_t i_p1_addr,
     input trk_idx_t   i_p1_trk,
+    input logic       i_p1_maint,  // set/way pass: no line compare, every line of the set locks
 
     // P2 results. "Other" means entries whose line differs from the pass's line,
     // so a pass never locks itself out of its own line's ways.
@@ -238,7 +239,7 @@ module th_hazard
 
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      line_hit[e] = entry_valid_r[e] && (entry_addr_r[e] == i_p1_addr);
+      line_hit[e] = entry_valid_r[e] && !i_p1_maint && (entry_addr_r[e] == i_p1_addr);
       self_onehot[e] = (hz_idx_t'(i_p1_trk) == hz_idx_t'(e));
       sf_lock_hit[e] = entry_valid_r[e] && entry_owner_r[e] && entry_sf_valid_r[e] &&
           !line_hit[e] && (entry_addr_r[e][SF_SET_W-1:0] == i_p1_addr[SF_SET_W-1:0]);

@@ -173,6 +173,12 @@ module th_home
   way_t slc_p3_way;
   logic slc_p3_dirty;
   logic slc_p3_sfv_set_dirty;
+  logic slc_p3_clean;
+  way_t slc_p2_read_way;
+  logic slc_p2_read_valid;
+  logic slc_p2_read_dirty;
+  line_addr_t slc_p2_read_addr;
+  logic hz_p1_maint;
 
   // SLC data
   logic slc_p3_data_valid;
@@ -564,6 +570,11 @@ module th_home
       .o_slc_p3_way                (slc_p3_way),
       .o_slc_p3_dirty              (slc_p3_dirty),
       .o_slc_p3_sfv_set_dirty      (slc_p3_sfv_set_dirty),
+      .o_slc_p3_clean              (slc_p3_clean),
+      .o_slc_p2_read_way           (slc_p2_read_way),
+      .i_slc_p2_read_valid         (slc_p2_read_valid),
+      .i_slc_p2_read_dirty         (slc_p2_read_dirty),
+      .i_slc_p2_read_addr          (slc_p2_read_addr),
       .o_slc_p3_data_valid         (slc_p3_data_valid),
       .o_slc_p3_data_cmd           (slc_p3_data_cmd),
       .o_slc_sched_data_valid      (slc_sched_data_valid),
@@ -579,6 +590,8 @@ module th_home
       .o_hz_p1_valid               (hz_p1_valid),
       .o_hz_p1_addr                (hz_p1_addr),
       .o_hz_p1_trk                 (hz_p1_trk),
+      .o_hz_p1_maint               (hz_p1_maint),
+      .i_hz_p2_slc_lock            (slc_p2_lock),
       .i_hz_p2_match               (hz_p2_match),
       .i_hz_p2_tail                (hz_p2_tail),
       .i_hz_p2_own                 (hz_p2_own),
@@ -684,6 +697,7 @@ module th_home
       .i_p1_valid               (hz_p1_valid),
       .i_p1_addr                (hz_p1_addr),
       .i_p1_trk                 (hz_p1_trk),
+      .i_p1_maint               (hz_p1_maint),
       .o_p2_match               (hz_p2_match),
       .o_p2_tail                (hz_p2_tail),
       .o_p2_own                 (hz_p2_own),
@@ -791,6 +805,10 @@ module th_home
       .o_p3_sfv_hit      (slc_p3_sfv_hit),
       .o_p3_sfv_way      (slc_p3_sfv_way),
       .o_p3_sfv_dirty    (slc_p3_sfv_dirty),
+      .i_p2_read_way     (slc_p2_read_way),
+      .o_p2_read_valid   (slc_p2_read_valid),
+      .o_p2_read_dirty   (slc_p2_read_dirty),
+      .o_p2_read_addr    (slc_p2_read_addr),
       .i_p3_valid        (slc_p3_valid),
       .i_p3_fill         (slc_p3_fill),
       .i_p3_set_dirty    (slc_p3_set_dirty),
@@ -800,6 +818,7 @@ module th_home
       .i_p3_way          (slc_p3_way),
       .i_p3_dirty        (slc_p3_dirty),
       .i_p3_sfv_set_dirty(slc_p3_sfv_set_dirty),
+      .i_p3_clean        (slc_p3_clean),
       .i_p3_data_valid   (slc_p3_data_valid),
       .i_p3_data_cmd     (slc_p3_data_cmd),
       .i_sched_data_valid(slc_sched_data_valid && !atomic_guard),

@@ -98,6 +98,11 @@ module th_tracker
     output way_t                       o_slc_p3_way,
     output logic                       o_slc_p3_dirty,
     output logic                       o_slc_p3_sfv_set_dirty,
+    output logic                       o_slc_p3_clean,
+    output way_t                       o_slc_p2_read_way,
+    input  logic                       i_slc_p2_read_valid,
+    input  logic                       i_slc_p2_read_dirty,
+    input  line_addr_t                 i_slc_p2_read_addr,
 
     // ---- th_slc data
     output logic          o_slc_p3_data_valid,
@@ -114,9 +119,11 @@ module th_tracker
     input  trk_idx_t      i_slc_wr_done_trk,
 
     // ---- th_hazard
-    output logic             o_hz_p1_valid,
-    output line_addr_t       o_hz_p1_addr,
-    output trk_idx_t         o_hz_p1_trk,
+    output logic                      o_hz_p1_valid,
+    output line_addr_t                o_hz_p1_addr,
+    output trk_idx_t                  o_hz_p1_trk,
+    output logic                      o_hz_p1_maint,
+    input  logic       [SLC_WAYS-1:0] i_hz_p2_slc_lock,
     input  logic             i_hz_p2_match,
     input  hz_idx_t          i_hz_p2_tail,
     input  logic             i_hz_p2_own,
@@ -234,6 +241,7 @@ module th_tracker
 
   typedef struct packed {
     logic      valid;
+    logic      maint;
     trk_idx_t  trk;
     req_flit_t req;
     logic      replay_flag;
@@ -295,12 +303,101 @@ module th_tracker
   logic      p3_snoop;
 
   // ---------------------------------------------------------------------------
+  // Set/way maintenance command
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    MAINT_IDLE  = 2'd0,
+    MAINT_READY = 2'd1,
+    MAINT_PIPE  = 2'd2,
+    MAINT_SLEEP = 2'd3
+  } maint_state_e;
+
+  maint_state_e               maint_state_r;
+  maint_state_e               maint_state_nxt;
+  maint_op_e                  maint_op_r;
+  logic         [SLC_SET_W-1:0] maint_set_r;
+  way_t                       maint_way_r;
+  logic                       maint_replay_r;
+  logic                       maint_replay_nxt;
+  logic                       maint_woken_r;
+  logic                       maint_woken_nxt;
+  logic                       maint_release;
+  logic                       maint_p3;
+  logic                       launch_maint;
+
+  // Any release can unlock the way or free a write-back entry, so every one
+  // wakes a waiting command. One that falls while the pass is in flight is
+  // kept, because the pass read the state before it.
+  assign maint_release = release_valid || i_hz_wb_release_valid;
+  assign maint_p3      = p3_r.valid && p3_r.maint;
+  assign o_maint_ready = (maint_state_r == MAINT_IDLE) && i_maint_valid;
+  assign o_maint_done  = maint_p3 && (dec_p3_r.outcome == OUT_COMMIT);
+
+  always_comb begin
+    maint_state_nxt  = maint_state_r;
+    maint_replay_nxt = maint_replay_r;
+    maint_woken_nxt  = maint_woken_r || maint_release;
+    case (maint_state_r)
+      MAINT_IDLE: begin
+        if (i_maint_valid) maint_state_nxt = MAINT_READY;
+        maint_replay_nxt = 1'b0;
+      end
+      MAINT_READY: begin
+        if (launch_maint) maint_state_nxt = MAINT_PIPE;
+        maint_woken_nxt = 1'b0;
+      end
+      MAINT_PIPE: begin
+        if (maint_p3) begin
+          case (dec_p3_r.outcome)
+            OUT_COMMIT: maint_state_nxt = MAINT_IDLE;
+            OUT_SCRUB: begin
+              maint_state_nxt  = MAINT_READY;
+              maint_replay_nxt = 1'b1;
+            end
+            default: maint_state_nxt = maint_woken_nxt ? MAINT_READY : MAINT_SLEEP;
+          endcase
+        end
+      end
+      default: begin
+        if (maint_release) maint_state_nxt = MAINT_READY;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      maint_state_r  <= MAINT_IDLE;
+      maint_replay_r <= 1'b0;
+      maint_woken_r  <= 1'b0;
+    end else begin
+      maint_state_r  <= maint_state_nxt;
+      maint_replay_r <= maint_replay_nxt;
+      maint_woken_r  <= maint_woken_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      maint_op_r  <= MAINT_CLEAN;
+      maint_set_r <= '0;
+      maint_way_r <= '0;
+    end else if (o_maint_ready) begin
+      maint_op_r  <= i_maint_op;
+      maint_set_r <= i_maint_set[SLC_SET_W-1:0];
+      maint_way_r <= i_maint_way;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // P0: candidate choice and same-set interlock
   // ---------------------------------------------------------------------------
 
   logic      ing_blocked;
   logic      rpl_blocked;
+  logic      maint_blocked;
   logic      last_ing_r;
+  line_addr_t maint_addr;
 
   function automatic logic blocked(line_addr_t addr);
     logic                 hit;
@@ -322,15 +419,22 @@ module th_tracker
     return hit;
   endfunction
 
-  assign ing_blocked = blocked(line_of(i_req));
-  assign rpl_blocked = blocked(line_of(rpl_req));
+  assign maint_addr    = line_addr_t'(maint_set_r);
+  assign ing_blocked   = blocked(line_of(i_req));
+  assign rpl_blocked   = blocked(line_of(rpl_req));
+  assign maint_blocked = blocked(maint_addr);
 
-  // The ingress head gets at least every other launch while it waits.
+  // A maintenance command goes first. It launches at most once per pass
+  // result, so it cannot hold the pipeline. The ingress head gets at least
+  // every other launch of the rest while it waits.
   always_comb begin
-    launch_ing = 1'b0;
-    launch_rpl = 1'b0;
+    launch_ing   = 1'b0;
+    launch_rpl   = 1'b0;
+    launch_maint = 1'b0;
     if (i_init_done) begin
-      if (rpl_valid && !rpl_blocked && (last_ing_r || !i_req_valid || ing_blocked)) begin
+      if (maint_state_r == MAINT_READY && !maint_blocked) begin
+        launch_maint = 1'b1;
+      end else if (rpl_valid && !rpl_blocked && (last_ing_r || !i_req_valid || ing_blocked)) begin
         launch_rpl = 1'b1;
       end else if (i_req_valid && !ing_blocked) begin
         launch_ing = 1'b1;
@@ -345,12 +449,21 @@ module th_tracker
 
   always_comb begin
     p0             = '0;
-    p0.valid       = launch_ing || launch_rpl;
+    p0.valid       = launch_ing || launch_rpl || launch_maint;
+    p0.maint       = launch_maint;
     p0.trk         = launch_ing ? i_req_trk : rpl_trk;
     p0.req         = launch_ing ? i_req : rpl_req;
     p0.replay_flag = launch_rpl && rpl_replay_flag;
     p0.rsv_valid   = launch_rpl && rpl_rsv_valid;
     p0.rsv_trk     = rpl_rsv_trk;
+    if (launch_maint) begin
+      p0.trk         = '0;
+      p0.req         = '0;
+      p0.req.addr    = {maint_addr, LINE_OFFSET_W'(0)};
+      p0.req.src_id  = i_home_nid;
+      p0.req.qos     = SLICE_FLOW_QOS;
+      p0.replay_flag = maint_replay_r;
+    end
   end
 
   assign o_req_ready    = launch_ing;
@@ -358,10 +471,6 @@ module th_tracker
   assign o_sf_p0_addr   = line_of(p0.req);
   assign o_slc_p0_valid = p0.valid;
   assign o_slc_p0_addr  = line_of(p0.req);
-
-  // Maintenance passes are not built: the command stays pending behind busy.
-  assign o_maint_ready = 1'b0;
-  assign o_maint_done  = 1'b0;
 
   // ---------------------------------------------------------------------------
   // P1
@@ -372,10 +481,16 @@ module th_tracker
       p1_r.valid <= 1'b0;
       p2_r.valid <= 1'b0;
       p3_r.valid <= 1'b0;
+      p1_r.maint <= 1'b0;
+      p2_r.maint <= 1'b0;
+      p3_r.maint <= 1'b0;
     end else begin
       p1_r.valid <= p0.valid;
       p2_r.valid <= p1_r.valid;
       p3_r.valid <= p2_r.valid;
+      p1_r.maint <= p0.maint;
+      p2_r.maint <= p1_r.maint;
+      p3_r.maint <= p2_r.maint;
     end
   end
 
@@ -400,7 +515,8 @@ module th_tracker
   assign o_hz_p1_valid         = p1_r.valid;
   assign o_hz_p1_addr          = line_of(p1_r.req);
   assign o_hz_p1_trk           = p1_r.trk;
-  assign o_excl_p1_valid       = p1_r.valid;
+  assign o_hz_p1_maint         = p1_r.maint;
+  assign o_excl_p1_valid       = p1_r.valid && !p1_r.maint;
   assign o_excl_p1_addr        = line_of(p1_r.req);
   assign o_excl_p1_src         = p1_r.req.src_id;
   assign o_excl_p1_lpid        = p1_r.req.lpid;
@@ -458,12 +574,21 @@ module th_tracker
       .i_tracker_list_busy (park_tracker_busy),
       .i_wb_avail          (i_mem_wb_avail),
       .i_wb_list_busy      (park_wb_busy),
+      .i_maint             (p2_r.maint),
+      .i_maint_op          (maint_op_r),
+      .i_maint_way         (maint_way_r),
+      .i_maint_way_valid   (i_slc_p2_read_valid),
+      .i_maint_way_dirty   (i_slc_p2_read_dirty),
+      .i_maint_way_addr    (i_slc_p2_read_addr),
+      .i_maint_way_locked  (i_hz_p2_slc_lock[maint_way_r]),
       .o_dec               (dec_p2),
       .o_int_take          (int_take_dec),
       .o_victim_trk        (victim_trk_p2)
   );
 
-  assign int_take_p2          = p2_r.valid && (dec_p2.outcome == OUT_COMMIT) && int_take_dec;
+  assign int_take_p2          = p2_r.valid && !p2_r.maint && (dec_p2.outcome == OUT_COMMIT)
+                                && int_take_dec;
+  assign o_slc_p2_read_way    = maint_way_r;
   assign o_int_take           = int_take_p2;
   assign o_hz_p2_victim_valid = p2_r.valid && dec_p2.victim;
   assign o_hz_p2_victim_addr  = i_sf_p2_victim_addr;
@@ -484,11 +609,13 @@ module th_tracker
   logic p3_scrub;
   logic p3_wait;
   logic p3_error;
+  logic p3_request;
   logic [10:0] p3_slc_set;
 
   assign p3_commit              = p3_r.valid && (dec_p3_r.outcome == OUT_COMMIT);
   assign p3_scrub               = p3_r.valid && (dec_p3_r.outcome == OUT_SCRUB);
-  assign p3_wait                = p3_r.valid && (dec_p3_r.outcome == OUT_WAIT);
+  assign p3_wait                = p3_r.valid && !p3_r.maint && (dec_p3_r.outcome == OUT_WAIT);
+  assign p3_request             = p3_commit && !p3_r.maint;
   assign p3_error               = p3_r.valid && (dec_p3_r.outcome == OUT_ERROR);
   assign p3_slc_set             = slc_set_field(line_of(p3_r.req));
 
@@ -512,6 +639,9 @@ module th_tracker
   assign o_slc_p3_way           = dec_p3_r.slc_way;
   assign o_slc_p3_dirty         = dec_p3_r.slc_dirty;
   assign o_slc_p3_sfv_set_dirty = p3_commit && dec_p3_r.slc_sfv_set_dirty && i_slc_p3_sfv_hit;
+  // a maintenance write-back that keeps the way leaves it clean
+  assign o_slc_p3_clean         = p3_commit && p3_r.maint && dec_p3_r.wb_take
+                                  && !dec_p3_r.slc_invalidate;
 
   // SLC data read of a hit line, or of a dirty victim into the write-back pool
   always_comb begin
@@ -526,8 +656,8 @@ module th_tracker
   end
 
   // hazard table
-  assign o_hz_p3_valid                = p3_commit || p3_wait;
-  assign o_hz_p3_insert               = p3_wait || (p3_commit && !p3_own_r);
+  assign o_hz_p3_valid                = p3_request || p3_wait;
+  assign o_hz_p3_insert               = p3_wait || (p3_request && !p3_own_r);
   assign o_hz_p3_waiter               = p3_wait;
   assign o_hz_p3_trk                  = p3_r.trk;
   assign o_hz_p3_addr                 = line_of(p3_r.req);
@@ -550,10 +680,10 @@ module th_tracker
   assign o_mem_wb_addr                = dec_p3_r.wb_addr;
 
   // exclusive monitor
-  assign o_excl_p3_valid              = p3_commit;
-  assign o_excl_p3_excl_load          = p3_commit && dec_p3_r.excl_load;
-  assign o_excl_p3_write              = p3_commit && dec_p3_r.excl_write;
-  assign o_excl_p3_copy_back          = p3_commit && dec_p3_r.excl_copy_back;
+  assign o_excl_p3_valid              = p3_request;
+  assign o_excl_p3_excl_load          = p3_request && dec_p3_r.excl_load;
+  assign o_excl_p3_write              = p3_request && dec_p3_r.excl_write;
+  assign o_excl_p3_copy_back          = p3_request && dec_p3_r.excl_copy_back;
   assign o_excl_p3_trk                = p3_r.trk;
   assign o_excl_p3_addr               = line_of(p3_r.req);
   assign o_excl_p3_lpid               = p3_r.req.lpid;
@@ -600,7 +730,7 @@ module th_tracker
       .i_rpl_launch       (launch_rpl),
       .o_park_tracker_busy(park_tracker_busy),
       .o_park_wb_busy     (park_wb_busy),
-      .i_p3_valid         (p3_r.valid),
+      .i_p3_valid         (p3_r.valid && !p3_r.maint),
       .i_p3_trk           (p3_r.trk),
       .i_p3_req           (p3_r.req),
       .i_p3_rsv_valid     (p3_r.rsv_valid),
@@ -690,13 +820,12 @@ module th_tracker
     end
   end
 
-  assign o_cnt_slc_hit   = p3_commit && (dec_p3_r.slc_read || dec_p3_r.slc_touch);
-  assign o_cnt_slc_miss  = p3_commit && !(dec_p3_r.slc_read || dec_p3_r.slc_touch);
-  assign o_cnt_sf_victim = p3_commit && dec_p3_r.victim;
+  assign o_cnt_slc_hit   = p3_request && (dec_p3_r.slc_read || dec_p3_r.slc_touch);
+  assign o_cnt_slc_miss  = p3_request && !(dec_p3_r.slc_read || dec_p3_r.slc_touch);
+  assign o_cnt_sf_victim = p3_request && dec_p3_r.victim;
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_dat_sent_hdr, i_maint_valid, i_maint_op, i_maint_set,
-                           i_maint_way, i_slc_p3_sfv_dirty, i_hz_p2_tail,
+  assign unused_inputs = ^{i_dat_sent_hdr, i_maint_set, i_slc_p3_sfv_dirty, i_hz_p2_tail,
                            i_hz_p2_own_slc_way_valid, i_hz_p2_own_slc_way, i_home_nid,
                            i_sf_p2_victim_owner_valid, i_sf_p2_victim_owner, p3_r.replay_flag,
                            INTERNAL_TRACKERS, WB_ENTRIES, p1_r, p2_r.valid};
@@ -718,6 +847,18 @@ module th_tracker
   ) != slc_set_of(
       line_of(p1_r.req)
   ));
+
+  a_maint_one_launch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    launch_maint |-> !launch_ing && !launch_rpl);
+
+  a_maint_taken_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_maint_ready |-> maint_state_r == MAINT_IDLE);
+
+  a_maint_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    maint_p3 |-> maint_state_r == MAINT_PIPE);
 
   a_victim_tracker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_int_take |-> i_int_avail);
@@ -750,6 +891,18 @@ module th_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p3_commit && dec_p3_r.victim |-> !line_held(victim_addr_p3_r))
   else $error("th_tracker: SF victim %h is a line held by a tracker", victim_addr_p3_r);
+
+  line_addr_t maint_addr_p3_r;
+
+  always_ff @(posedge i_clk) begin
+    maint_addr_p3_r <= i_slc_p2_read_addr;
+  end
+
+  a_maint_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    maint_p3 && (dec_p3_r.outcome == OUT_COMMIT) && (dec_p3_r.slc_invalidate || dec_p3_r.wb_take)
+    |-> !line_held(maint_addr_p3_r))
+  else $error("th_tracker: maintenance changed line %h held by a tracker", maint_addr_p3_r);
 
   a_slc_victim_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

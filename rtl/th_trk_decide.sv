@@ -56,6 +56,15 @@ module th_trk_decide
     input logic     i_wb_avail,
     input logic     i_wb_list_busy,
 
+    // set/way maintenance pass
+    input logic       i_maint,
+    input maint_op_e  i_maint_op,
+    input way_t       i_maint_way,
+    input logic       i_maint_way_valid,
+    input logic       i_maint_way_dirty,
+    input line_addr_t i_maint_way_addr,
+    input logic       i_maint_way_locked,
+
     output decision_t o_dec,
     output logic      o_int_take,
     output trk_idx_t  o_victim_trk
@@ -670,6 +679,32 @@ module th_trk_decide
         o_dec.snp.forward = 1'b0;
         o_dec.snp.do_not_goto_sd = 1'b1;
         o_dec.snp.qos     = SLICE_FLOW_QOS;
+      end
+    end
+
+    // ---- set/way maintenance
+    // The pass address names only the SLC set, so none of the request
+    // decision above applies to it.
+    if (i_maint) begin
+      // a dirty way is written down unless the command only invalidates
+      logic maint_write_back;
+      maint_write_back = i_maint_way_valid && i_maint_way_dirty
+                         && (i_maint_op != MAINT_INVALIDATE);
+      o_dec         = '0;
+      o_dec.slc_way = i_maint_way;
+      if ((i_sf_err || i_slc_err) && !i_replay_flag) begin
+        o_dec.outcome = OUT_SCRUB;
+      end else if (i_maint_way_locked) begin
+        o_dec.outcome = OUT_WAIT;
+      end else if (maint_write_back && !wb_ok) begin
+        o_dec.outcome = OUT_PARK;
+        o_dec.park    = PARK_WB;
+      end else begin
+        o_dec.outcome        = OUT_COMMIT;
+        o_dec.slc_invalidate = i_maint_way_valid && (i_maint_op != MAINT_CLEAN);
+        o_dec.wb_take        = maint_write_back;
+        o_dec.wb_addr        = i_maint_way_addr;
+        o_dec.wb_way         = i_maint_way;
       end
     end
   end

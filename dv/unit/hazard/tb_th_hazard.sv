@@ -96,6 +96,7 @@ module tb_th_hazard
       .i_p1_valid               (p1_valid),
       .i_p1_addr                (p1_addr),
       .i_p1_trk                 (p1_trk),
+      .i_p1_maint               (1'b0),
       .o_p2_match               (p2_match),
       .o_p2_tail                (p2_tail),
       .o_p2_own                 (p2_own),
