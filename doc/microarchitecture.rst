@@ -25,7 +25,8 @@ th_ingress      Request receive buffer, source and form checks, error
 th_hazard       Address CAM over trackers and write-back entries, owner and
                 waiter chains with way records, locked-way masks, wake-up
 th_tracker      P0 arbitration, P2 decision table, P3 commit, flow plans,
-                step schedulers, replay FIFO and parking lists
+                step schedulers, replay FIFO and parking lists, set/way
+                maintenance, line address of line buffer error reports
 th_sf           SF tag banks with SECDED, lookup, victim choice, tag sweep
 th_slc          SLC tag banks with PLRU, partition masks, allocation, data
                 banks with SECDED and poison, in-order data command queue
@@ -39,8 +40,6 @@ th_mem          64-entry downstream table, write-back pool, DMT, DWT,
                 ReadNoSnpSep, persist CMOs, subordinate responses
 th_regs         APB4 registers, configuration, maintenance, error log,
                 interrupt
-th_err_addr     Line address of every tracker, written at P3, for the error
-                reports of line buffers and SLC scheduler reads
 th_rsp_route,   Inbound response and data steering by TxnID space
 th_dat_route
 th_rsp_tx,      Outbound response and data arbitration onto the links

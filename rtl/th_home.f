@@ -23,7 +23,6 @@ rtl/th_slc.sv
 rtl/th_snoop.sv
 rtl/th_ram_1r1w.sv
 rtl/th_dbuf.sv
-rtl/th_err_addr.sv
 rtl/th_dat_tx.sv
 rtl/th_atomic_alu.sv
 rtl/th_atomic.sv

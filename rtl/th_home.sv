@@ -679,6 +679,9 @@ module th_home
       .i_dat_sent_valid            (dat_sent_valid),
       .i_dat_sent_mem              (dat_sent_mem),
       .i_dat_sent_hdr              (dat_sent_hdr),
+      .i_dbuf_err_valid            (dbuf_err_valid),
+      .i_dbuf_err_trk              (dbuf_err_trk),
+      .o_dbuf_err                  ({err[ERR_LANE_DBUF_B], err[ERR_SRC_DBUF]}),
       .o_err                       (err[ERR_SRC_TRACKER]),
       .o_err_cancel                (err[ERR_LANE_TRK_CANCEL]),
       .o_cnt_slc_hit               (cnt_slc_hit),
@@ -961,22 +964,6 @@ module th_home
       .o_err_valid  (dbuf_err_valid),
       .o_err_trk    (dbuf_err_trk),
       .i_alloc      (dbuf_alloc)
-  );
-
-  th_err_addr #(
-      .NUM_TRACKERS(NUM_TRACKERS)
-  ) u_err_addr (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_p3_valid       (hz_p3_valid),
-      .i_p3_trk         (hz_p3_trk),
-      .i_p3_addr        (hz_p3_addr),
-      .i_p2_victim_addr (hz_p2_victim_addr),
-      .i_p3_victim_valid(hz_p3_victim_valid),
-      .i_p3_victim_trk  (hz_p3_victim_trk),
-      .i_dbuf_err_valid (dbuf_err_valid),
-      .i_dbuf_err_trk   (dbuf_err_trk),
-      .o_dbuf_err       ({err[ERR_LANE_DBUF_B], err[ERR_SRC_DBUF]})
   );
 
   th_dat_tx u_dat_tx (

@@ -226,6 +226,10 @@ module th_tracker
     input  logic      i_dat_sent_mem,
     input  dat_hdr_t  i_dat_sent_hdr,
 
+    input  logic     [1:0] i_dbuf_err_valid,
+    input  trk_idx_t [1:0] i_dbuf_err_trk,
+    output err_evt_t [1:0] o_dbuf_err,
+
     output err_evt_t o_err,
     output err_evt_t o_err_cancel,
     output logic     o_cnt_slc_hit,
@@ -313,18 +317,18 @@ module th_tracker
     MAINT_SLEEP = 2'd3
   } maint_state_e;
 
-  maint_state_e               maint_state_r;
-  maint_state_e               maint_state_nxt;
-  maint_op_e                  maint_op_r;
+  maint_state_e                 maint_state_r;
+  maint_state_e                 maint_state_nxt;
+  maint_op_e                    maint_op_r;
   logic         [SLC_SET_W-1:0] maint_set_r;
-  way_t                       maint_way_r;
-  logic                       maint_replay_r;
-  logic                       maint_replay_nxt;
-  logic                       maint_woken_r;
-  logic                       maint_woken_nxt;
-  logic                       maint_release;
-  logic                       maint_p3;
-  logic                       launch_maint;
+  way_t                         maint_way_r;
+  logic                         maint_replay_r;
+  logic                         maint_replay_nxt;
+  logic                         maint_woken_r;
+  logic                         maint_woken_nxt;
+  logic                         maint_release;
+  logic                         maint_p3;
+  logic                         launch_maint;
 
   // Any release can unlock the way or free a write-back entry, so every one
   // wakes a waiting command. One that falls while the pass is in flight is
@@ -393,10 +397,10 @@ module th_tracker
   // P0: candidate choice and same-set interlock
   // ---------------------------------------------------------------------------
 
-  logic      ing_blocked;
-  logic      rpl_blocked;
-  logic      maint_blocked;
-  logic      last_ing_r;
+  logic       ing_blocked;
+  logic       rpl_blocked;
+  logic       maint_blocked;
+  logic       last_ing_r;
   line_addr_t maint_addr;
 
   function automatic logic blocked(line_addr_t addr);
@@ -789,6 +793,9 @@ module th_tracker
       .o_free_trk         (free_trk),
       .o_clear_valid      (o_dbuf_clear_valid),
       .o_clear_trk        (o_dbuf_clear_trk),
+      .i_dbuf_err_valid   (i_dbuf_err_valid),
+      .i_dbuf_err_trk     (i_dbuf_err_trk),
+      .o_dbuf_err         (o_dbuf_err),
       .o_err              (table_err)
   );
 

@@ -102,6 +102,11 @@ module th_trk_table
     output logic     o_clear_valid,
     output trk_idx_t o_clear_trk,
 
+    // ---- line buffer parity errors, reported with the tracker's line
+    input  logic     [1:0] i_dbuf_err_valid,
+    input  trk_idx_t [1:0] i_dbuf_err_trk,
+    output err_evt_t [1:0] o_dbuf_err,
+
     output err_evt_t o_err
 );
 
@@ -927,6 +932,30 @@ module th_trk_table
     o_err.code   = ERR_WRITE_CANCEL;
     o_err.addr   = req_r[i_wdat.trk].addr[PA_W-1:LINE_OFFSET_W];
     o_err.src_id = req_r[i_wdat.trk].src_id;
+  end
+
+  // A line buffer error is reported one cycle after the read that found it.
+  // The request copy of a tracker holds its line from allocation, and that of
+  // a victim tracker from P3, so it serves as the error address.
+  logic     [1:0] dbuf_err_valid_r;
+  trk_idx_t [1:0] dbuf_err_trk_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) dbuf_err_valid_r <= '0;
+    else dbuf_err_valid_r <= i_dbuf_err_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    dbuf_err_trk_r <= i_dbuf_err_trk;
+  end
+
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      o_dbuf_err[port]       = '0;
+      o_dbuf_err[port].valid = dbuf_err_valid_r[port];
+      o_dbuf_err[port].code  = ERR_SLC_DATA_UE;
+      o_dbuf_err[port].addr  = req_r[dbuf_err_trk_r[port]].addr[PA_W-1:LINE_OFFSET_W];
+    end
   end
 
   logic unused_signals;
