@@ -140,6 +140,8 @@ module th_trk_table
   resp_err_e    [        N-1:0] sub_err_r;
   logic         [        N-1:0] cancel_r;
   logic         [        N-1:0] snp_dirty_r;
+  logic         [        N-1:0] fill_r;
+  logic         [        N-1:0] fill_read_r;
 
   // ---------------------------------------------------------------------------
   // Replay candidate
@@ -673,6 +675,8 @@ module th_trk_table
       sub_err_r     <= '{default: RESP_ERR_OK};
       cancel_r      <= '0;
       snp_dirty_r   <= '0;
+      fill_r        <= '0;
+      fill_read_r   <= '0;
     end else begin
       for (int index = 0; index < N; index++) begin
         entry_state_e state_nxt;
@@ -717,6 +721,8 @@ module th_trk_table
               sub_err_nxt = RESP_ERR_OK;
               cancel_nxt    = 1'b0;
               snp_dirty_nxt = 1'b0;
+              fill_r[index]      <= i_p3_dec.slc_fill;
+              fill_read_r[index] <= i_p3_dec.slc_fill && !i_p3_dec.steps[STEP_MEM_DATA];
             end
             OUT_WAIT: begin
               state_nxt = ST_WAITER;
@@ -819,8 +825,11 @@ module th_trk_table
         if (i_wdat_valid && (i_wdat.trk == trk_idx_t'(index))) begin
           steps_nxt[STEP_WDATA] = 1'b0;
           if (i_wdat.opcode == DAT_NCB_WR_DATA_COMP_ACK) steps_nxt[STEP_COMPACK] = 1'b0;
+          // A way filled at the pass must still be written whole, so a
+          // cancelled write that planned no memory read adds one.
           if (i_wdat.opcode == DAT_WRITE_DATA_CANCEL && plan_r[index].cb_mode == CB_MODE_NONE) begin
             cancel_nxt = 1'b1;
+            if (fill_read_r[index]) steps_nxt |= step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA);
           end
           // A copy-back acts on the state in its data: with I nothing is
           // written and a newly allocated way is filled from memory, and
@@ -843,7 +852,9 @@ module th_trk_table
 
         // A cancelled write still writes the dirty snoop data it gathered, but
         // with none there is nothing to write and the copy stays as it is.
-        if (cancel_nxt && !snp_dirty_nxt && !steps_nxt[STEP_SNP_WAIT]) steps_nxt &= ~WRITE_STEPS;
+        if (cancel_nxt && !fill_r[index] && !snp_dirty_nxt && !steps_nxt[STEP_SNP_WAIT]) begin
+          steps_nxt &= ~WRITE_STEPS;
+        end
 
         // schedulers
         if (rsp_fire && (rsp_idx == $clog2(N)'(index))) begin
