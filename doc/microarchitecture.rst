@@ -268,6 +268,15 @@ written, so an allocated way never receives leftover bytes.
 
 Zero writes fill the line buffer with zeros at requester rank at P3.
 
+A write whose data is replaced by WriteDataCancel keeps its responses and
+drops its SLC and downstream write steps once every snoop is answered,
+unless a snoop returned dirty data, which is then written as planned. A way
+filled at the pass is still written whole, and a memory read is added for it
+when the plan has none. A RespErr of DERR or NDERR in a subordinate's
+CompData, Comp or ReadReceipt is kept per tracker and replaces the planned
+RespErr of the CompData and of the last response. The first response of a
+write is sent before any downstream result and keeps its planned value.
+
 An atomic takes one of the 16 operand slots of th_atomic at P3, and a pass
 that finds none parks on the atomic list, which is woken whenever a result
 leaves th_atomic. The plan orders the atomic steps as follows:
