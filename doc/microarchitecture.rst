@@ -25,7 +25,8 @@ th_ingress      Request receive buffer, source and form checks, error
 th_hazard       Address CAM over trackers and write-back entries, owner and
                 waiter chains with way records, locked-way masks, wake-up
 th_tracker      P0 arbitration, P2 decision table, P3 commit, flow plans,
-                step schedulers, replay FIFO and parking lists
+                step schedulers, replay FIFO and parking lists, set/way
+                maintenance, line address of line buffer error reports
 th_sf           SF tag banks with SECDED, lookup, victim choice, tag sweep
 th_slc          SLC tag banks with PLRU, partition masks, allocation, data
                 banks with SECDED and poison, in-order data command queue
@@ -39,8 +40,6 @@ th_mem          64-entry downstream table, write-back pool, DMT, DWT,
                 ReadNoSnpSep, persist CMOs, subordinate responses
 th_regs         APB4 registers, configuration, maintenance, error log,
                 interrupt
-th_err_addr     Line address of every tracker, written at P3, for the error
-                reports of line buffers and SLC scheduler reads
 th_rsp_route,   Inbound response and data steering by TxnID space
 th_dat_route
 th_rsp_tx,      Outbound response and data arbitration onto the links
@@ -76,10 +75,11 @@ P3     The registered decision drives every commit: tag rows into the bank
 =====  =======================================================================
 
 Candidates at P0 are the ingress head, the replay FIFO (woken waiters,
-unparked passes and scrub replays) and the maintenance command. They are
-served round-robin, and the ingress head gets at least every other slot
-while it has a request. An idle pipeline launches a request in the cycle it
-is allocated.
+unparked passes and scrub replays) and the maintenance command. The
+maintenance command goes first when it is ready (section 2.6). The ingress
+head and the replay FIFO are served round-robin, and the ingress head gets
+at least every other slot while it has a request. An idle pipeline launches
+a request in the cycle it is allocated.
 
 2.2 Same-set interlock
 ----------------------
@@ -195,6 +195,55 @@ before. In one cycle at most one of an acceptance, a RetryAck and a grant
 happens, and a grant lowers both the free count and the retry count, so a
 margin of two trackers at the flag leaves at least one at its use.
 
+2.6 Set/way maintenance
+-----------------------
+
+th_tracker takes the command from th_regs into its own register when it has
+none and answers with a one-cycle ready, so the command is taken exactly
+once. th_regs presents a command only after the tag sweep, and P0 launches
+nothing before it either. The command is launched as a pass whose line
+address holds SET in its SLC set bits and zero above, under the same-set
+interlock like any pass. The pass needs no tracker. At P1 th_hazard leaves
+out the line compare for this pass, so the SLC locked-way mask covers every
+line of the set with a transaction in flight. At P2 th_slc returns the valid
+bit, dirty bit and line address of way WAY from the corrected row, and the
+decision takes the outcome given in the following table.
+
+======================================  ========================================
+Condition at P2                         Outcome
+======================================  ========================================
+Tag error in a row read, first pass     Corrected rows written back, launched
+                                        again with the replay flag
+WAY locked                              No change. Launched again after the
+                                        next tracker or write-back release
+WAY invalid, or clean with OP clean     No change, finished
+WAY clean, OP invalidate or clean and   WAY invalidated, finished
+invalidate
+WAY dirty, OP invalidate                WAY invalidated and its data dropped,
+                                        finished
+WAY dirty, OP clean or clean and        Launched again after the next
+invalidate, no write-back entry free    write-back release
+WAY dirty, OP clean or clean and        Write-back entry taken as for a dirty
+invalidate                              SLC victim. WAY marked clean (clean) or
+                                        invalidated (clean and invalidate),
+                                        finished
+======================================  ========================================
+
+A release that falls between the launch and P3 is remembered, so a command
+that meets it is launched again at once. The command never waits for a
+tracker, so it cannot deadlock with traffic, but its place behind a busy
+line is not held. Under unbroken traffic to the line in WAY it waits until
+that traffic pauses.
+
+The finish is reported to th_regs at P3 of the pass that commits. The
+write-back entry then holds the line address in th_hazard until the
+subordinate has accepted the write and the data has been sent, and its data
+is read from the data bank ahead of any later write to the way. A request
+that passes after the command therefore sees the new SLC state and waits
+for the write-back like behind any SLC victim. The entry made by a clean has
+no SLC way record, so the clean copy in WAY can be chosen as a victim while
+the write is in flight, which loses nothing because the copy is clean.
+
 3. Plans and Data Path
 ======================
 
@@ -218,6 +267,15 @@ and a newly allocated way is filled by a downstream read before it is
 written, so an allocated way never receives leftover bytes.
 
 Zero writes fill the line buffer with zeros at requester rank at P3.
+
+A write whose data is replaced by WriteDataCancel keeps its responses and
+drops its SLC and downstream write steps once every snoop is answered,
+unless a snoop returned dirty data, which is then written as planned. A way
+filled at the pass is still written whole, and a memory read is added for it
+when the plan has none. A RespErr of DERR or NDERR in a subordinate's
+CompData, Comp or ReadReceipt is kept per tracker and replaces the planned
+RespErr of the CompData and of the last response. The first response of a
+write is sent before any downstream result and keeps its planned value.
 
 An atomic takes one of the 16 operand slots of th_atomic at P3, and a pass
 that finds none parks on the atomic list, which is woken whenever a result

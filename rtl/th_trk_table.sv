@@ -102,6 +102,11 @@ module th_trk_table
     output logic     o_clear_valid,
     output trk_idx_t o_clear_trk,
 
+    // ---- line buffer parity errors, reported with the tracker's line
+    input  logic     [1:0] i_dbuf_err_valid,
+    input  trk_idx_t [1:0] i_dbuf_err_trk,
+    output err_evt_t [1:0] o_dbuf_err,
+
     output err_evt_t o_err
 );
 
@@ -132,6 +137,11 @@ module th_trk_table
   trk_idx_t     [        N-1:0] rsv_trk_r;
   park_e        [        N-1:0] park_r;
   snp_cmd_t     [        N-1:0] snp_r;
+  resp_err_e    [        N-1:0] sub_err_r;
+  logic         [        N-1:0] cancel_r;
+  logic         [        N-1:0] snp_dirty_r;
+  logic         [        N-1:0] fill_r;
+  logic         [        N-1:0] fill_read_r;
 
   // ---------------------------------------------------------------------------
   // Replay candidate
@@ -298,6 +308,13 @@ module th_trk_table
     end
   end
 
+  // A subordinate error replaces the planned RespErr of the final Comp or
+  // CompData. The first response of a write is sent before any downstream
+  // result and keeps its planned value.
+  function automatic resp_err_e pass_err(resp_err_e planned, resp_err_e sub_err);
+    return (sub_err == RESP_ERR_OK) ? planned : sub_err;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Response scheduler (tx_rsp)
   // ---------------------------------------------------------------------------
@@ -328,7 +345,8 @@ module th_trk_table
     o_rsp.src_id   = i_home_nid;
     o_rsp.txn_id   = req_r[rsp_idx].txn_id;
     o_rsp.opcode   = rsp_early ? plan_r[rsp_idx].rsp_early_op : plan_r[rsp_idx].rsp_late_op;
-    o_rsp.resp_err = plan_r[rsp_idx].rsp_err;
+    o_rsp.resp_err = rsp_early ? plan_r[rsp_idx].rsp_err :
+        pass_err(plan_r[rsp_idx].rsp_err, sub_err_r[rsp_idx]);
     o_rsp.resp     = rsp_early ? RESP_I : plan_r[rsp_idx].rsp_late_resp;
     o_rsp.dbid     = txn_id_t'(rsp_idx);
     o_rsp.qos      = req_r[rsp_idx].qos;
@@ -361,7 +379,7 @@ module th_trk_table
     o_dat_hdr.tgt_id   = req_r[dat_idx].src_id;
     o_dat_hdr.txn_id   = req_r[dat_idx].txn_id;
     o_dat_hdr.opcode   = DAT_COMP_DATA;
-    o_dat_hdr.resp_err = plan_r[dat_idx].cd_err;
+    o_dat_hdr.resp_err = pass_err(plan_r[dat_idx].cd_err, sub_err_r[dat_idx]);
     o_dat_hdr.resp     = plan_r[dat_idx].cd_resp;
     o_dat_hdr.dbid     = txn_id_t'(dat_idx);
     o_dat_hdr.home_nid = i_home_nid;
@@ -654,6 +672,11 @@ module th_trk_table
       replay_flag_r <= '0;
       rsv_valid_r   <= '0;
       owns_r        <= '0;
+      sub_err_r     <= '{default: RESP_ERR_OK};
+      cancel_r      <= '0;
+      snp_dirty_r   <= '0;
+      fill_r        <= '0;
+      fill_read_r   <= '0;
     end else begin
       for (int index = 0; index < N; index++) begin
         entry_state_e state_nxt;
@@ -661,9 +684,15 @@ module th_trk_table
         logic         is_p3;
         logic         is_victim;
         logic         is_unused_rsv;
+        resp_err_e    sub_err_nxt;
+        logic         cancel_nxt;
+        logic         snp_dirty_nxt;
 
-        state_nxt = state_r[index];
-        steps_nxt = steps_r[index];
+        state_nxt     = state_r[index];
+        steps_nxt     = steps_r[index];
+        sub_err_nxt   = sub_err_r[index];
+        cancel_nxt    = cancel_r[index];
+        snp_dirty_nxt = snp_dirty_r[index];
         is_p3 = i_p3_valid && (i_p3_trk == trk_idx_t'(index));
         is_victim = i_p3_valid && (i_p3_dec.outcome == OUT_COMMIT) && i_p3_dec.victim
                     && (i_p3_victim_trk == trk_idx_t'(index));
@@ -689,6 +718,11 @@ module th_trk_table
               replay_flag_r[index] <= 1'b0;
               rsv_valid_r[index]   <= 1'b0;
               owns_r[index]        <= i_p3_dec.outcome == OUT_COMMIT;
+              sub_err_nxt = RESP_ERR_OK;
+              cancel_nxt    = 1'b0;
+              snp_dirty_nxt = 1'b0;
+              fill_r[index]      <= i_p3_dec.slc_fill;
+              fill_read_r[index] <= i_p3_dec.slc_fill && !i_p3_dec.steps[STEP_MEM_DATA];
             end
             OUT_WAIT: begin
               state_nxt = ST_WAITER;
@@ -709,6 +743,9 @@ module th_trk_table
           if (i_p3_victim_waits) steps_nxt |= step_bit(STEP_SNP_SEND);
           if (i_p3_dec.victim_presence == '0) steps_nxt = '0;
           owns_r[index] <= 1'b1;
+          sub_err_nxt   = RESP_ERR_OK;
+          cancel_nxt    = 1'b0;
+          snp_dirty_nxt = 1'b0;
         end
         if (is_unused_rsv) begin
           state_nxt = ST_ACTIVE;
@@ -741,6 +778,7 @@ module th_trk_table
           if (steps_r[index][STEP_SNP_WAIT]) begin
             steps_nxt[STEP_SNP_WAIT] = 1'b0;
             steps_nxt |= snoop_fallback(plan_r[index], i_snp_done, i_dbuf_full[index]);
+            if (i_snp_done.dirty_received) snp_dirty_nxt = 1'b1;
           end else begin
             steps_nxt[STEP_STASH_WAIT] = 1'b0;
           end
@@ -763,6 +801,10 @@ module th_trk_table
               MEM_EVT_RECEIPT:  if (plan_r[index].mem_rd_dmt) steps_nxt[STEP_MEM_DATA] = 1'b0;
               default:          ;
             endcase
+            if (i_mem_evt[port].kind inside {MEM_EVT_DATA, MEM_EVT_COMP, MEM_EVT_RECEIPT}
+                && i_mem_evt[port].resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR}) begin
+              sub_err_nxt = i_mem_evt[port].resp_err;
+            end
           end
         end
         // A slice-issued write counts as accepted once its data flit has
@@ -783,6 +825,12 @@ module th_trk_table
         if (i_wdat_valid && (i_wdat.trk == trk_idx_t'(index))) begin
           steps_nxt[STEP_WDATA] = 1'b0;
           if (i_wdat.opcode == DAT_NCB_WR_DATA_COMP_ACK) steps_nxt[STEP_COMPACK] = 1'b0;
+          // A way filled at the pass must still be written whole, so a
+          // cancelled write that planned no memory read adds one.
+          if (i_wdat.opcode == DAT_WRITE_DATA_CANCEL && plan_r[index].cb_mode == CB_MODE_NONE) begin
+            cancel_nxt = 1'b1;
+            if (fill_read_r[index]) steps_nxt |= step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA);
+          end
           // A copy-back acts on the state in its data: with I nothing is
           // written and a newly allocated way is filled from memory, and
           // clean data is written only into a newly allocated way.
@@ -800,6 +848,12 @@ module th_trk_table
                              step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC));
             end
           end
+        end
+
+        // A cancelled write still writes the dirty snoop data it gathered, but
+        // with none there is nothing to write and the copy stays as it is.
+        if (cancel_nxt && !fill_r[index] && !snp_dirty_nxt && !steps_nxt[STEP_SNP_WAIT]) begin
+          steps_nxt &= ~WRITE_STEPS;
         end
 
         // schedulers
@@ -823,8 +877,11 @@ module th_trk_table
           owns_r[index] <= 1'b0;
         end
 
-        state_r[index] <= state_nxt;
-        steps_r[index] <= steps_nxt;
+        state_r[index]     <= state_nxt;
+        steps_r[index]     <= steps_nxt;
+        sub_err_r[index]   <= sub_err_nxt;
+        cancel_r[index]    <= cancel_nxt;
+        snp_dirty_r[index] <= snp_dirty_nxt;
       end
 
       // the freed tracker is held for the parked pass
@@ -886,6 +943,30 @@ module th_trk_table
     o_err.code   = ERR_WRITE_CANCEL;
     o_err.addr   = req_r[i_wdat.trk].addr[PA_W-1:LINE_OFFSET_W];
     o_err.src_id = req_r[i_wdat.trk].src_id;
+  end
+
+  // A line buffer error is reported one cycle after the read that found it.
+  // The request copy of a tracker holds its line from allocation, and that of
+  // a victim tracker from P3, so it serves as the error address.
+  logic     [1:0] dbuf_err_valid_r;
+  trk_idx_t [1:0] dbuf_err_trk_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) dbuf_err_valid_r <= '0;
+    else dbuf_err_valid_r <= i_dbuf_err_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    dbuf_err_trk_r <= i_dbuf_err_trk;
+  end
+
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      o_dbuf_err[port]       = '0;
+      o_dbuf_err[port].valid = dbuf_err_valid_r[port];
+      o_dbuf_err[port].code  = ERR_SLC_DATA_UE;
+      o_dbuf_err[port].addr  = req_r[dbuf_err_trk_r[port]].addr[PA_W-1:LINE_OFFSET_W];
+    end
   end
 
   logic unused_signals;
