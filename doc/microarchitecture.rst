@@ -200,9 +200,10 @@ margin of two trackers at the flag leaves at least one at its use.
 
 The P3 decision writes a plan into the tracker: the steps still to run and
 what each waits for. The steps are snoop, downstream read, downstream write
-(with or without DWT), persist CMO, SLC data read, SLC data write, atomic
-compute, each response to the requester, wait for write data, wait for
-CompAck and the stash snoop of WriteUniqueFullStash. Each step has a
+(with or without DWT), persist CMO and its two subordinate responses, SLC
+data read, SLC data write, atomic compute, each response to the requester
+(first, last, CMO and Persist), wait for write data, wait for CompAck and
+the stash snoop of WriteUniqueFullStash. Each step has a
 scheduler that picks ready entries round-robin, one per resource per cycle.
 A tracker frees itself, releases its hazard entry and clears its line buffer
 when its plan is empty. The buffer is cleared on every free, not only when
@@ -218,6 +219,53 @@ and a newly allocated way is filled by a downstream read before it is
 written, so an allocated way never receives leftover bytes.
 
 Zero writes fill the line buffer with zeros at requester rank at P3.
+
+A combined write-plus-CMO runs the plan of its plain write (WriteNoSnp,
+WriteUnique, WriteBackFull or WriteCleanFull) with maintenance steps added
+at P3. The plans are given in the following table.
+
+=========================  ==================================================
+Request                    Plan added to the write plan
+=========================  ==================================================
+CleanSh and CleanInv       A CompCMO step. It waits for the write's own
+forms                      responses, the write data and every SLC or
+                           downstream write of the plan
+WriteBackFullCleanInv      Also SnpCleanInvalid to every other cluster, in
+                           write-back snoop mode, and the SF entry removed.
+                           When another cluster is the owner, the copy-back
+                           data is written whatever its state, so that a
+                           clean or I state cannot drop the owner's dirty
+                           bytes
+CleanShPerSep forms        The SLC copy is invalidated at P3. A dirty copy is
+                           read into the line buffer at SLC rank and the
+                           merged line is written down, with DWT under the
+                           usual rule. A copy-back that would have written
+                           the SLC copy writes down instead. Then the persist
+                           steps below, with CompCMO as the CMO response
+CleanSharedPersist,        SnpCleanShared to every other cluster in
+CleanSharedPersistSep      write-back snoop mode with no SLC way, so dirty
+                           snoop data is written down. The SLC copy is
+                           handled as for the CleanShPerSep forms. Then the
+                           persist steps, with Comp as the CMO response
+=========================  ==================================================
+
+The persist steps are five: send CleanSharedPersistSep, wait for S's
+CompCMO, wait for S's Persist, the CMO response and the Persist response.
+CompPersist from S clears both waits. The downstream scheduler issues the
+persist CMO as its own command (opcode CleanSharedPersist) once every data
+step and write step of the plan has finished, so a write that the slice
+sends has had its data flit reported sent and a DWT write has had S's Comp.
+A plan whose copy-back or snoops bring no dirty data sends the persist CMO
+alone. The CMO response waits for the persist CMO to leave, S's CompCMO and
+the write's responses. The response scheduler sends it as CompPersist when
+S's Persist has already arrived and then drops the Persist response.
+CleanSharedPersist has no Persist response, and its Comp also waits for
+S's Persist. The flows do not depend on the line's subordinate. A DDR
+subordinate answers CleanSharedPersistSep like a persistent-memory one.
+
+A plan that reads a dirty SLC copy for a persist form sets ``keep_write``,
+because the copy has been invalidated and a WriteDataCancel from the
+requester must not drop the write that carries it.
 
 An atomic takes one of the 16 operand slots of th_atomic at P3, and a pass
 that finds none parks on the atomic list, which is woken whenever a result

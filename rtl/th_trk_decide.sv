@@ -96,11 +96,16 @@ module th_trk_decide
   logic        is_evict;
   logic        is_stash_once;
   logic        is_cmo;
+  logic        is_persist_cmo;
+  logic        is_combined;
+  logic        is_combined_persist;
+  logic        is_clean_inv_back;
   logic        supported;
 
-  // A failing exclusive MakeReadUnique runs as a ReadShared.
+  // A failing exclusive MakeReadUnique runs as a ReadShared, and a combined
+  // write-plus-CMO runs the flow of its plain write.
   assign excl_fail_read = (i_req.opcode == REQ_MAKE_READ_UNIQUE) && i_req.excl && !i_excl_pass;
-  assign op = excl_fail_read ? REQ_READ_SHARED : i_req.opcode;
+  assign op = excl_fail_read ? REQ_READ_SHARED : plain_write_of(i_req.opcode);
   assign src = i_req.src_id[CLUSTER_W-1:0];
   assign src_bit = presence_t'(1) << src;
   assign line = i_req.addr[PA_W-1:LINE_OFFSET_W];
@@ -132,8 +137,9 @@ module th_trk_decide
 
   // Exclusive stores: CleanUnique and MakeReadUnique decide on the SF,
   // WriteNoSnp on the LPID monitor. th_excl gives the result for both.
-  assign is_excl_store = i_req.excl && (op inside {REQ_CLEAN_UNIQUE, REQ_MAKE_READ_UNIQUE,
-                                                   REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL});
+  assign is_excl_store = i_req.excl && !is_combined
+                         && (op inside {REQ_CLEAN_UNIQUE, REQ_MAKE_READ_UNIQUE,
+                                        REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL});
   assign excl_fail = is_excl_store && !i_excl_pass;
 
   // The slice itself answers EXOK, so these never use DMT, Sep or DCT.
@@ -146,11 +152,14 @@ module th_trk_decide
   assign is_evict = op inside {REQ_EVICT, REQ_WRITE_EVICT_OR_EVICT};
   assign is_stash_once = op inside {REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED};
   assign is_cmo = op inside {REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
+  assign is_persist_cmo = op inside {REQ_CLEAN_SHARED_PERSIST, REQ_CLEAN_SHARED_PERSIST_SEP};
+  assign is_combined = is_combined_form(i_req.opcode);
+  assign is_combined_persist = is_combined_persist_form(i_req.opcode);
+  assign is_clean_inv_back = i_req.opcode == REQ_WRITE_BACK_FULL_CLEAN_INV;
 
-  // Combined write-plus-CMO and persistent CMO flows are not built.
   assign supported = any_read || is_write || any_copy_back
                      || is_clean_unique || is_make_unique || is_evict || is_stash_once || is_cmo
-                     || is_atomic_op;
+                     || is_persist_cmo || is_atomic_op;
 
   // ---------------------------------------------------------------------------
   // Allocation needs
@@ -179,6 +188,7 @@ module th_trk_decide
   always_comb begin
     alloc_class = 1'b0;
     case (1'b1)
+      is_combined:                      alloc_class = i_cfg.alloc_en[ALLOC_CMO] && !is_combined_persist;
       is_shared_read || is_unique_read: alloc_class = i_cfg.alloc_en[ALLOC_READ];
       is_once_read || is_no_snp_read:   alloc_class = i_cfg.alloc_en[ALLOC_READ_ONCE];
       is_write:                         alloc_class = i_cfg.alloc_en[ALLOC_WRITE];
@@ -654,6 +664,69 @@ module th_trk_decide
           o_dec.plan.snp_mode = (op == REQ_MAKE_INVALID) ? SNP_MODE_NONE : SNP_MODE_WRITEBACK;
           o_dec.slc_set_dirty = i_slc_hit && (op != REQ_MAKE_INVALID);
         end
+      end
+
+      // ---- CleanSharedPersist and CleanSharedPersistSep
+      if (is_persist_cmo) begin
+        o_dec.slc_touch = 1'b0;
+        if (others != '0) begin
+          o_dec.snoop       = 1'b1;
+          o_dec.snp.targets = others;
+          o_dec.snp.opcode  = SNP_CLEAN_SHARED;
+          o_dec.steps |= step_bit(STEP_SNP_WAIT);
+          o_dec.plan.snp_mode = SNP_MODE_WRITEBACK;
+        end
+      end
+
+      // ---- WriteBackFullCleanInv
+      // Every other copy is invalidated. Snooped dirty data goes where the
+      // copy-back data goes, and the copy-back data then always writes,
+      // because a clean or I state must not drop the owner's dirty bytes.
+      if (is_clean_inv_back) begin
+        o_dec.sf_write       = i_sf_hit;
+        o_dec.sf_entry_valid = 1'b0;
+        o_dec.sf_presence    = '0;
+        o_dec.sf_owner_valid = 1'b0;
+        if (others != '0) begin
+          o_dec.snoop       = 1'b1;
+          o_dec.snp.targets = others;
+          o_dec.snp.opcode  = SNP_CLEAN_INVALID;
+          o_dec.steps |= step_bit(STEP_SNP_WAIT);
+          o_dec.plan.snp_mode = SNP_MODE_WRITEBACK;
+          o_dec.slc_set_dirty = i_slc_hit;
+          if (owner_other) o_dec.plan.cb_mode = CB_MODE_NONE;
+        end
+      end
+
+      // ---- persist forms
+      // The SLC copy is dropped at the pass and every dirty byte goes down,
+      // a dirty copy by way of the line buffer. CleanSharedPersistSep follows
+      // once every write is accepted.
+      if (is_persist_cmo || is_combined_persist) begin
+        o_dec.slc_touch          = 1'b0;
+        o_dec.slc_set_dirty      = 1'b0;
+        o_dec.slc_invalidate     = i_slc_hit;
+        o_dec.plan.slc_way_valid = 1'b0;
+        o_dec.steps &= ~(step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE));
+        if (i_slc_hit && i_slc_hit_dirty) begin
+          o_dec.slc_read        = 1'b1;
+          o_dec.plan.cb_mode    = CB_MODE_NONE;
+          o_dec.plan.keep_write = 1'b1;
+          o_dec.steps |= step_bit(STEP_SLC_DATA) | step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC);
+        end else if (o_dec.plan.cb_mode == CB_MODE_SLC_OLD) begin
+          o_dec.plan.cb_mode = CB_MODE_MEM;
+          o_dec.steps |= step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC);
+        end
+        o_dec.plan.rsp_cmo_op = is_persist_cmo ? RSP_COMP : RSP_COMP_CMO;
+        o_dec.steps |= step_bit(STEP_CMO_SEND) | step_bit(STEP_CMO_COMP)
+                       | step_bit(STEP_CMO_PERSIST) | step_bit(STEP_RSP_CMO);
+        if (op != REQ_CLEAN_SHARED_PERSIST) o_dec.steps |= step_bit(STEP_RSP_PERSIST);
+      end
+
+      // ---- CleanSh and CleanInv parts of combined writes
+      if (is_combined && !is_combined_persist) begin
+        o_dec.plan.rsp_cmo_op = RSP_COMP_CMO;
+        o_dec.steps |= step_bit(STEP_RSP_CMO);
       end
 
       // Every snoop that does not forward carries DoNotGoToSD, so an owner

@@ -29,10 +29,15 @@ package th_trk_pkg;
     STEP_ATOMIC      = 15,  // atomic execute to issue
     STEP_ATOMIC_DONE = 16,  // atomic result in the line buffer
     STEP_STASH_SEND  = 17,  // stash snoop, after the last response
-    STEP_STASH_WAIT  = 18   // stash snoop answered
+    STEP_STASH_WAIT  = 18,  // stash snoop answered
+    STEP_CMO_SEND    = 19,  // CleanSharedPersistSep to issue, after every write
+    STEP_CMO_COMP    = 20,  // subordinate CompCMO
+    STEP_CMO_PERSIST = 21,  // subordinate Persist
+    STEP_RSP_CMO     = 22,  // CompCMO, or the Comp of a persist CMO
+    STEP_RSP_PERSIST = 23   // Persist, unless folded into CompPersist
   } step_e;
 
-  localparam int unsigned NUM_STEPS = 19;
+  localparam int unsigned NUM_STEPS = 24;
   typedef logic [NUM_STEPS-1:0] steps_t;
 
   function automatic steps_t step_bit(step_e step);
@@ -53,6 +58,85 @@ package th_trk_pkg;
   localparam steps_t WRITE_STEPS = (steps_t'(1) << STEP_MEM_WR) | (steps_t'(1) << STEP_MEM_ACC)
       | (steps_t'(1) << STEP_SLC_WR) | (steps_t'(1) << STEP_SLC_WR_DONE);
   localparam steps_t READ_ISSUE_STEPS = (steps_t'(1) << STEP_MEM_RD);
+  // The persist CMO goes down once every write of the line is accepted.
+  localparam steps_t CMO_SEND_AFTER = DATA_IN_STEPS | WRITE_STEPS;
+  localparam steps_t CMO_RSP_AFTER = CMO_SEND_AFTER | RSP_STEPS | (steps_t'(1) << STEP_CMO_SEND)
+      | (steps_t'(1) << STEP_CMO_COMP);
+
+  // ---------------------------------------------------------------------------
+  // Maintenance responses
+  // ---------------------------------------------------------------------------
+
+  // The CMO response follows the write's own responses and the committed
+  // write. Without a Persist step of its own (CleanSharedPersist) it also
+  // waits for the subordinate's Persist.
+  function automatic logic cmo_rsp_ready(steps_t pending);
+    return pending[STEP_RSP_CMO] && ((pending & CMO_RSP_AFTER) == '0)
+           && (pending[STEP_RSP_PERSIST] || !pending[STEP_CMO_PERSIST]);
+  endfunction
+
+  function automatic logic persist_rsp_ready(steps_t pending);
+    return pending[STEP_RSP_PERSIST] && !pending[STEP_RSP_CMO] && !pending[STEP_CMO_PERSIST];
+  endfunction
+
+  // A CMO response granted after the subordinate's Persist has arrived goes
+  // as CompPersist, because Comp and CompCMO never follow a Persist.
+  function automatic logic cmo_rsp_folds(steps_t pending);
+    return pending[STEP_RSP_CMO] && pending[STEP_RSP_PERSIST] && !pending[STEP_CMO_PERSIST];
+  endfunction
+
+  // Response of a tracker granted with neither RSP_EARLY nor RSP_LATE pending
+  function automatic rsp_opcode_e cmo_rsp_opcode(steps_t pending, rsp_opcode_e cmo_op);
+    if (!pending[STEP_RSP_CMO]) return RSP_PERSIST;
+    if (cmo_rsp_folds(pending)) return RSP_COMP_PERSIST;
+    return cmo_op;
+  endfunction
+
+  function automatic steps_t cmo_rsp_clears(steps_t pending);
+    if (!pending[STEP_RSP_CMO]) return steps_t'(1) << STEP_RSP_PERSIST;
+    if (cmo_rsp_folds(pending)) return (steps_t'(1) << STEP_RSP_CMO) | (steps_t'(1) << STEP_RSP_PERSIST);
+    return steps_t'(1) << STEP_RSP_CMO;
+  endfunction
+
+  function automatic logic cmo_send_ready(steps_t pending);
+    return pending[STEP_CMO_SEND] && ((pending & CMO_SEND_AFTER) == '0);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Combined write-plus-CMO forms
+  // ---------------------------------------------------------------------------
+
+  // Each combined form runs the flow of its plain write.
+  function automatic req_opcode_e plain_write_of(req_opcode_e op);
+    case (op)
+      REQ_WRITE_NO_SNP_FULL_CLEAN_SH, REQ_WRITE_NO_SNP_FULL_CLEAN_INV,
+      REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP:
+      return REQ_WRITE_NO_SNP_FULL;
+      REQ_WRITE_NO_SNP_PTL_CLEAN_SH, REQ_WRITE_NO_SNP_PTL_CLEAN_INV,
+      REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP:
+      return REQ_WRITE_NO_SNP_PTL;
+      REQ_WRITE_UNIQUE_FULL_CLEAN_SH, REQ_WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP:
+      return REQ_WRITE_UNIQUE_FULL;
+      REQ_WRITE_UNIQUE_PTL_CLEAN_SH, REQ_WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP:
+      return REQ_WRITE_UNIQUE_PTL;
+      REQ_WRITE_BACK_FULL_CLEAN_SH, REQ_WRITE_BACK_FULL_CLEAN_INV,
+      REQ_WRITE_BACK_FULL_CLEAN_SH_PER_SEP:
+      return REQ_WRITE_BACK_FULL;
+      REQ_WRITE_CLEAN_FULL_CLEAN_SH, REQ_WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP:
+      return REQ_WRITE_CLEAN_FULL;
+      default: return op;
+    endcase
+  endfunction
+
+  function automatic logic is_combined_form(req_opcode_e op);
+    return op inside {[REQ_WRITE_NO_SNP_FULL_CLEAN_SH : REQ_WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP]};
+  endfunction
+
+  function automatic logic is_combined_persist_form(req_opcode_e op);
+    return op inside {REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP, REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP,
+                      REQ_WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP, REQ_WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP,
+                      REQ_WRITE_BACK_FULL_CLEAN_SH_PER_SEP, REQ_WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP};
+  endfunction
 
   // What a snoop result selects
   typedef enum logic [2:0] {
@@ -79,6 +163,7 @@ package th_trk_pkg;
   typedef struct packed {
     rsp_opcode_e rsp_early_op;
     rsp_opcode_e rsp_late_op;
+    rsp_opcode_e rsp_cmo_op;
     resp_state_e rsp_late_resp;
     resp_err_e   rsp_err;
     resp_state_e cd_resp;
@@ -96,6 +181,7 @@ package th_trk_pkg;
     logic        late_after_read;
     logic        mem_rd_sep;
     logic        internal;
+    logic        keep_write;  // the write carries a dropped dirty SLC copy, even after a cancel
   } plan_t;
 
   // ---------------------------------------------------------------------------
