@@ -279,7 +279,8 @@ module th_trk_table
       rdy_rsp[index]   = active[index]
                          && (pending[STEP_RSP_EARLY]
                              || (pending[STEP_RSP_LATE] && !pending[STEP_RSP_EARLY]
-                                 && ((pending & late_deps(plan_r[index])) == '0)));
+                                 && ((pending & late_deps(plan_r[index])) == '0))
+                             || cmo_rsp_ready(pending) || persist_rsp_ready(pending));
       // An atomic's CompData carries the old line, so it leaves before the
       // result is written, and the execute waits until it has left.
       rdy_dat[index] = active[index] && pending[STEP_COMPDATA] && ((pending & OLD_LINE_STEPS) == '0);
@@ -287,7 +288,8 @@ module th_trk_table
                           && ((pending & OLD_LINE_STEPS) == '0);
       rdy_mem[index]   = active[index]
                          && ((pending[STEP_MEM_RD] && ((pending & FETCH_AFTER) == '0))
-                             || (pending[STEP_MEM_WR] && ((pending & DATA_IN_STEPS) == '0)));
+                             || (pending[STEP_MEM_WR] && ((pending & DATA_IN_STEPS) == '0))
+                             || cmo_send_ready(pending));
       rdy_slc[index]   = active[index]
                          && ((pending[STEP_SLC_RD] && ((pending & FETCH_AFTER) == '0))
                              || (pending[STEP_SLC_WR] && ((pending & DATA_IN_STEPS) == '0)));
@@ -332,6 +334,10 @@ module th_trk_table
     o_rsp.resp     = rsp_early ? RESP_I : plan_r[rsp_idx].rsp_late_resp;
     o_rsp.dbid     = txn_id_t'(rsp_idx);
     o_rsp.qos      = req_r[rsp_idx].qos;
+    if (!rsp_early && !steps_r[rsp_idx][STEP_RSP_LATE]) begin
+      o_rsp.opcode = cmo_rsp_opcode(steps_r[rsp_idx], plan_r[rsp_idx].rsp_cmo_op);
+      o_rsp.resp   = RESP_I;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -377,6 +383,7 @@ module th_trk_table
   logic [$clog2(N)-1:0] mem_idx;
   logic                 mem_fire;
   logic                 mem_is_read;
+  logic                 mem_is_cmo;
 
   th_rr_arb #(
       .N(N)
@@ -392,6 +399,7 @@ module th_trk_table
 
   assign mem_is_read = steps_r[mem_idx][STEP_MEM_RD]
                        && ((steps_r[mem_idx] & FETCH_AFTER) == '0);
+  assign mem_is_cmo  = !mem_is_read && !steps_r[mem_idx][STEP_MEM_WR];
   assign mem_fire    = o_mem_cmd_valid && i_mem_cmd_ready;
 
   always_comb begin
@@ -413,6 +421,10 @@ module th_trk_table
           && plan_r[mem_idx].mem_wr_opcode inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL}) begin
         o_mem_cmd.opcode = i_dbuf_full[mem_idx] ? REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL;
       end
+    end
+    if (mem_is_cmo) begin
+      o_mem_cmd.opcode = REQ_CLEAN_SHARED_PERSIST;
+      o_mem_cmd.dwt    = 1'b0;
     end
   end
 
@@ -761,6 +773,12 @@ module th_trk_table
               MEM_EVT_COMP_ACK: steps_nxt[STEP_COMPACK] = 1'b0;
               // DMT data is known delivered when the subordinate's receipt arrives
               MEM_EVT_RECEIPT:  if (plan_r[index].mem_rd_dmt) steps_nxt[STEP_MEM_DATA] = 1'b0;
+              MEM_EVT_COMP_CMO: steps_nxt[STEP_CMO_COMP] = 1'b0;
+              MEM_EVT_PERSIST:  steps_nxt[STEP_CMO_PERSIST] = 1'b0;
+              MEM_EVT_COMP_PERSIST: begin
+                steps_nxt[STEP_CMO_COMP]    = 1'b0;
+                steps_nxt[STEP_CMO_PERSIST] = 1'b0;
+              end
               default:          ;
             endcase
           end
@@ -806,11 +824,15 @@ module th_trk_table
         if (rsp_fire && (rsp_idx == $clog2(N)'(index))) begin
           if (rsp_early) steps_nxt[STEP_RSP_EARLY] = 1'b0;
           else steps_nxt[STEP_RSP_LATE] = 1'b0;
+          if (!rsp_early && !steps_r[index][STEP_RSP_LATE]) begin
+            steps_nxt &= ~cmo_rsp_clears(steps_r[index]);
+          end
         end
         if (dat_fire && (dat_idx == $clog2(N)'(index))) steps_nxt[STEP_COMPDATA] = 1'b0;
         if (mem_fire && (mem_idx == $clog2(N)'(index))) begin
           if (mem_is_read) steps_nxt[STEP_MEM_RD] = 1'b0;
           else steps_nxt[STEP_MEM_WR] = 1'b0;
+          if (mem_is_cmo) steps_nxt[STEP_CMO_SEND] = 1'b0;
         end
         if (slc_fire && (slc_idx == $clog2(N)'(index))) begin
           if (slc_is_read) steps_nxt[STEP_SLC_RD] = 1'b0;
