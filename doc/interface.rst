@@ -873,6 +873,10 @@ S may send CompPersist in place of steps 6 and 8, in which case R receives
 CompPersist in place of steps 7 and 9. The line is released at the last
 response to R.
 
+The persistent CMOs and the persist forms of section 4.9 run the same flow
+for a line in DDR. Its subordinate answers CleanSharedPersistSep like a
+persistent-memory subordinate, and R receives the same responses.
+
 4.5 Immediate writes
 --------------------
 
