@@ -690,9 +690,10 @@ written. A once read or ReadNoSnp served by DMT receives the subordinate's
 CompData with Resp UC and keeps no copy, because its grant is I. A requester
 whose MakeReadUnique completes while it still holds its copy keeps its own
 bytes and ignores the CompData bytes. It ends in UD if its copy was SD or UD,
-otherwise in UC. A read allocates in the SLC only on a miss and only when its class
-is enabled (section 8). An allocated way is filled with the line the
-requester receives.
+otherwise in UC. A read allocates in the SLC only on a miss, only when its
+class is enabled (section 8) and only when it sends no snoop. A read that
+snoops can receive its line from the owner by DCT, which the slice never
+sees. An allocated way is filled with the line the requester receives.
 
 The release is at the last of: every snoop answered, CompData sent (or DMT
 data known sent by ReadReceipt), every slice write accepted, and CompAck

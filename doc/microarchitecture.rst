@@ -217,6 +217,20 @@ the state in its data: with state I an existing SLC copy is kept unchanged
 and a newly allocated way is filled by a downstream read before it is
 written, so an allocated way never receives leftover bytes.
 
+Allocating reads and writes follow the copy-back rules for the victim, the
+locked ways and the write-back entry. The new way is written from the line
+buffer once every data source has arrived. An allocating read takes memory
+data through the slice, so CompData and the SLC write carry the same line.
+An allocating partial write reads memory as well, while a full or zero write
+does not. A memory read answered with an error leaves every poison bit set
+in the line buffer, so the way is written poisoned and th_mem logs the
+error.
+
+A full write (WriteUniqueFull, WriteNoSnpFull or WriteUniqueFullStash) that
+sends no snoops writes a dirty SLC copy without reading it first, because the
+requester supplies every byte. When snoops are sent the copy is read, so that
+a cancelled write still puts snooped dirty bytes over a whole line.
+
 Zero writes fill the line buffer with zeros at requester rank at P3.
 
 An atomic takes one of the 16 operand slots of th_atomic at P3, and a pass

@@ -159,6 +159,8 @@ module th_trk_decide
   logic sf_alloc;
   logic slc_alloc;
   logic alloc_class;
+  logic alloc_flow;
+  logic read_snoops;
   logic need_victim;
   logic need_wb;
   logic victim_ok;
@@ -176,11 +178,26 @@ module th_trk_decide
   assign sfv_same_as_slcv = need_victim && i_slc_victim_valid
                             && (i_slc_victim_addr == i_sf_victim_addr);
 
+  // class enable, combined forms by the opcode as received
   always_comb begin
     alloc_class = 1'b0;
     case (1'b1)
+      i_req.opcode inside {REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP,
+                           REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP,
+                           REQ_WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP,
+                           REQ_WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP,
+                           REQ_WRITE_BACK_FULL_CLEAN_SH_PER_SEP,
+                           REQ_WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP}:
+      alloc_class = 1'b0;
+      i_req.opcode inside {REQ_WRITE_NO_SNP_FULL_CLEAN_SH, REQ_WRITE_NO_SNP_FULL_CLEAN_INV,
+                           REQ_WRITE_NO_SNP_PTL_CLEAN_SH, REQ_WRITE_NO_SNP_PTL_CLEAN_INV,
+                           REQ_WRITE_UNIQUE_FULL_CLEAN_SH, REQ_WRITE_UNIQUE_PTL_CLEAN_SH,
+                           REQ_WRITE_BACK_FULL_CLEAN_SH, REQ_WRITE_BACK_FULL_CLEAN_INV,
+                           REQ_WRITE_CLEAN_FULL_CLEAN_SH}:
+      alloc_class = i_cfg.alloc_en[ALLOC_CMO];
       is_shared_read || is_unique_read: alloc_class = i_cfg.alloc_en[ALLOC_READ];
       is_once_read || is_no_snp_read:   alloc_class = i_cfg.alloc_en[ALLOC_READ_ONCE];
+      is_stash_write:                   alloc_class = i_cfg.alloc_en[ALLOC_STASH];
       is_write:                         alloc_class = i_cfg.alloc_en[ALLOC_WRITE];
       op == REQ_WRITE_EVICT_FULL:       alloc_class = i_cfg.alloc_en[ALLOC_WRITE_EVICT];
       any_copy_back:                    alloc_class = i_cfg.alloc_en[ALLOC_COPY_BACK];
@@ -189,9 +206,16 @@ module th_trk_decide
     endcase
   end
 
-  // Allocating reads and writes are not built: they run without allocation.
-  assign slc_alloc = ((any_copy_back && !lost_copy) || is_atomic_op) && alloc_class && !i_slc_hit
-                     && i_slc_alloc_avail && !sfv_same_as_slcv;
+  // A read that snoops may get its line from the owner by DCT, so the slice
+  // never sees it. Only reads served from memory through the slice allocate.
+  assign read_snoops = ((is_shared_read || is_once_read) && owner_other)
+                       || (is_unique_read && (others != '0));
+
+  assign alloc_flow = (any_read && !read_snoops) || (is_write && !excl_fail)
+                      || (any_copy_back && !lost_copy) || is_atomic_op;
+
+  assign slc_alloc = alloc_flow && alloc_class && !i_slc_hit && i_slc_alloc_avail
+                     && !sfv_same_as_slcv;
 
   assign need_wb = slc_alloc && i_slc_victim_valid && i_slc_victim_dirty;
   assign victim_ok = i_rsv_valid || (i_int_avail && !i_tracker_list_busy);
@@ -385,6 +409,14 @@ module th_trk_decide
           if (i_slc_hit) begin
             o_dec.slc_read = 1'b1;
             o_dec.steps |= step_bit(STEP_SLC_DATA) | step_bit(STEP_COMPDATA);
+          end else if (slc_alloc) begin
+            // memory data through the slice, to the requester and the new way
+            o_dec.slc_fill           = 1'b1;
+            o_dec.slc_touch          = 1'b1;
+            o_dec.plan.slc_way_valid = 1'b1;
+            o_dec.plan.slc_way       = i_slc_alloc_way;
+            o_dec.steps |= step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA) | step_bit(STEP_COMPDATA)
+                           | step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE);
           end else if (o_dec.plan.cd_resp != RESP_SC && dmt_ok) begin
             o_dec.plan.mem_rd_dmt = 1'b1;
             o_dec.steps |= step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA);
@@ -432,7 +464,7 @@ module th_trk_decide
           o_dec.steps |= step_bit(STEP_SNP_WAIT);
           o_dec.plan.snp_mode = SNP_MODE_MERGE;
         end
-        if (use_dwt) begin
+        if (use_dwt && !slc_alloc) begin
           // The subordinate takes the data straight from the requester and
           // its Comp closes the write.
           o_dec.slc_invalidate        = i_slc_hit;
@@ -454,14 +486,27 @@ module th_trk_decide
           end else begin
             o_dec.plan.rsp_early_op = RSP_COMP_DBID_RESP;
           end
+
           if (i_slc_hit && i_slc_hit_dirty) begin
-            // A dirty SLC copy is updated in place. It is read first so the
-            // line stays whole whatever the requester sends.
+            // The dirty copy is updated in place. Partial data and snooped
+            // dirty bytes merge over the copy, so it is read first. A full
+            // write with no snoops replaces every byte and skips the read.
             o_dec.slc_touch          = 1'b1;
-            o_dec.slc_read           = !is_zero;
+            o_dec.slc_read           = !is_zero && (!is_write_full || write_snoops);
             o_dec.plan.slc_way_valid = 1'b1;
             o_dec.steps |= step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE);
-            if (!is_zero) o_dec.steps |= step_bit(STEP_SLC_DATA);
+            if (o_dec.slc_read) o_dec.steps |= step_bit(STEP_SLC_DATA);
+
+          end else if (slc_alloc) begin
+            // new way, partial data completed from memory
+            o_dec.slc_fill           = 1'b1;
+            o_dec.slc_dirty          = 1'b1;
+            o_dec.slc_touch          = 1'b1;
+            o_dec.plan.slc_way_valid = 1'b1;
+            o_dec.plan.slc_way       = i_slc_alloc_way;
+            o_dec.steps |= step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE);
+            if (!is_write_full) o_dec.steps |= step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA);
+
           end else begin
             // a clean SLC copy is dropped at the pass so no stale copy outlives the write
             o_dec.slc_invalidate = i_slc_hit;
