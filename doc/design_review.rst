@@ -159,10 +159,12 @@ R3    rs_owner_evicted, wb_race, random_hot  Pass. The random runs drew silent
       evictions, copy-backs started to race  copy-back and copy-backs sent in I
       snoops)                                (``+EXPECT_RACES``)
 R4    wu_slc                                 Passes
-R5    None                                   No top-level test yet. The
-                                             subordinate model injects DERR,
-                                             but no test does so on an
-                                             allocating fill
+R5    al_fill_error_read,                    The way is written with every
+      al_fill_error_atomic                   poison bit set and the next read
+                                             hits it and returns poison. Both
+                                             fail (listed) because the
+                                             CompData of the errored fill
+                                             carries RespErr OK
 R6    reset_maint                            The request on the first credit and
                                              the APB access pass. The
                                              maintenance command fails because

@@ -621,7 +621,7 @@ the class in the run.
 ==================  ====  ================================  =================  ==========  ==========
 Workload            Seed  Figure                            Target             Measured    Result
 ==================  ====  ================================  =================  ==========  ==========
-perf_mix            61    50/50 mix, lines per cycle        at least 0.85      0.834       miss
+perf_mix            61    50/50 mix, lines per cycle        at least 0.85      0.907       met
 perf_retry_hot      63    Longest retry wait, classes 0     1,500 and 200      143, 147,   met for
                           to 2 and class 3                  cycles             147, none   0 to 2
 perf_retry_wide     64    Longest retry wait, classes 0     1,500 and 200      160, 147,   met for
@@ -641,35 +641,30 @@ perf_mem_hit only 47 hits of the reading clusters were not retried, and the
 1,771 retried hits waited up to 728 cycles, for the reason given at the end
 of this section.
 
+The perf_mix and perf_mem_bound rows were run again on their own command
+lines after a full-line write with no snoops stopped reading the dirty SLC
+copy it replaces. The other rows are from the earlier run.
+
 The 50/50 mix on the hot set is limited by the rate at which the main
 pipeline launches requests, not by trackers, retries, memory or link
 credits. In the run of ``perf_mix`` (seed 61) requests wait in the mesh for
-an rx_req credit in every cycle of the window, no RetryAck is sent, 13.6 of
+an rx_req credit in every cycle of the window, no RetryAck is sent, 14.5 of
 128 trackers are busy on average and no downstream entry is used. P0
-launches 0.834 requests per cycle, and the request in the ingress stage is
-held in 16.6% of cycles. In 10.1% of cycles th_slc_data holds it, because
-its command queue has no room for the passes in flight, and in 6.3% a full
-tag write buffer in the bank that the P3 pass is writing holds it.
-
-The data queue fills because a WriteUniqueFull into its dirty SLC copy reads
-the SLC line before writing it, so the data banks issue 0.834 reads and
-0.417 writes per cycle, and they issue at most one read per cycle. A scratch
-copy with a 16-entry queue reached only 0.847 lines per cycle with the queue
-almost full. A scratch copy that skips the read for a full-line write that
-sends no snoops reached 0.909 lines per cycle, with the queue 0.35 deep and
-every check passing. The tag write buffer holds one row per bank and drains
-only in a cycle its bank is not read. Two commits in a row to one bank
-followed by a launch into that bank, about one launch in 16, therefore lose
-a cycle. Skipping the read and a second write buffer row per bank together
-remove both holds.
+launches 0.907 requests per cycle. The data banks issue 0.458 reads and
+0.450 writes per cycle, the SLC data queue is 0.34 deep on average and holds
+the ingress stage in 0.3% of cycles. The main remaining hold is a full tag
+write buffer in the bank that the P3 pass is writing (8.5% of cycles). The
+buffer holds one row per bank and drains only in a cycle its bank is not
+read, so two commits in a row to one bank followed by a launch into that
+bank, about one launch in 16, lose a cycle.
 
 The memory-bound mix is held far below its Little's-law bound by retries.
 Once a retry of class 0 waits, th_ingress retries every new request of that
 class until no retry waits. Grants and RetryAcks share one response
 register, so a retry is still waiting when the next request arrives and the
 state does not end. In the run of ``perf_mem_bound`` (seed 62) every new
-request is retried once (0.296 RetryAck and 0.296 accepted requests per
-cycle) while only 33.1 of 128 trackers and 31.0 of 64 downstream entries are
+request is retried once (0.297 RetryAck and 0.297 accepted requests per
+cycle) while only 33.5 of 128 trackers and 31.0 of 64 downstream entries are
 busy.
 
 8. Not Yet Covered
@@ -677,18 +672,15 @@ busy.
 
 The following are not covered by a test yet:
 
-* Subordinate DERR on an allocating fill, because reads and writes do not
-  allocate yet, and errors on persist CMOs, which the tracker does not issue.
-  The error tests read poisoned lines with unchecked requests, because the
+* Errors on persist CMOs, which the tracker does not issue. The error tests read poisoned lines with unchecked requests, because the
   cluster model fails on poisoned CompData.
 * A flip in a line buffer macro at the top level. Its error is logged under
   SOURCE 6, which only the th_dbuf unit tests exercise, and they check the
   error output of th_dbuf, not the log.
 * A class-3 retry in any workload of section 9.3, so the 200-cycle target is
   not shown (section 7).
-* Persistence, combined writes and the READ, READ_ONCE, WRITE, STASH and
-  CMO allocation classes run only as failing feature tests, because the
-  flows are not built.
+* Persistence, combined writes and the CMO allocation class run only as
+  failing feature tests, because the flows are not built.
 * Flow tests of the persistent CMOs (CleanSharedPersist and
   CleanSharedPersistSep) and of the combined write-plus-CMO requests. The
   cluster model issues them, but the slice answers them with NDERR, so their
