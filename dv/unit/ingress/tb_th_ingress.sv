@@ -203,6 +203,7 @@ module tb_th_ingress
   // Grant choice of the previous cycle, which a grant in this cycle must match
   bit    pick_valid;
   bit    pick_aged;
+  bit    pick_below;  // an older aged head of a lower class went first
   int    pick_class;
   int    pick_cluster;
 
@@ -247,6 +248,7 @@ module tb_th_ingress
   int         stat_grants;
   int         stat_errors;
   int         stat_aged_grants;
+  int         stat_oldest_picks;
   int         stat_resends;
   int         stat_reserve_hits;
   int         stat_timeouts;
@@ -302,6 +304,13 @@ module tb_th_ingress
       if (history_free[i] < 6 || history_used[i] > EXTERNAL - 2) return 0;
     end
     return 1;
+  endfunction
+
+  function automatic int highest_aged(bit candidates[CLASSES]);
+    int result;
+    result = -1;
+    for (int c = 0; c < CLASSES; c++) if (candidates[c]) result = c;
+    return result;
   endfunction
 
   function automatic bit aged(int c, int k, int now);
@@ -497,6 +506,8 @@ module tb_th_ingress
     bit eligible_aged[CLASSES];
     bit any_eligible;
     bit any_aged;
+    bit found_aged;
+    int oldest_stamp;
     int expect_class;
     int expect_cluster;
     int offered[CLASSES];
@@ -569,10 +580,12 @@ module tb_th_ingress
              expect_cluster, expect_class);
     end
 
-    // Choice for the next cycle: aged heads first, then class order, on the
-    // queues as they stand once this cycle's grant is taken out
+    // Choice for the next cycle: the oldest aged head of any class, else the
+    // highest class, on the queues as they stand once this cycle's grant is
+    // taken out
     any_eligible = 0;
     any_aged = 0;
+    found_aged = 0;
     for (int cc = 0; cc < CLASSES; cc++) begin
       int position;
       position = (is_grant && cc == expect_class) ? 1 : 0;
@@ -583,11 +596,22 @@ module tb_th_ingress
       any_aged |= eligible_aged[cc];
     end
     if (is_grant && pick_aged) stat_aged_grants++;
+    if (is_grant && pick_below) stat_oldest_picks++;
     pick_valid = any_eligible;
     pick_aged  = any_aged;
+    oldest_stamp = 0;
     for (int cc = 0; cc < CLASSES; cc++) begin
-      if (any_aged ? eligible_aged[cc] : eligible[cc]) pick_class = cc;
+      if (any_aged) begin
+        if (eligible_aged[cc] && (!found_aged || stamp[cc][offered[cc]] < oldest_stamp)) begin
+          pick_class   = cc;
+          oldest_stamp = stamp[cc][offered[cc]];
+          found_aged   = 1;
+        end
+      end else if (eligible[cc]) begin
+        pick_class = cc;
+      end
     end
+    pick_below = any_aged && pick_class != highest_aged(eligible_aged);
     pick_cluster = pick_valid ? offered[pick_class] : -1;
 
     // Error responder
@@ -898,6 +922,7 @@ module tb_th_ingress
     for (int c = 0; c < CLASSES; c++) open_prev[c] = 0;
     pick_valid = 0;
     pick_aged = 0;
+    pick_below = 0;
     late_free_valid = 0;
     for (int n = 0; n < NODES; n++) begin
       send_q[n].delete();
@@ -997,6 +1022,8 @@ module tb_th_ingress
              phase, stat_resends, stat_errors, stat_reserve_hits, stat_timeouts);
     $display("tb_th_ingress: %s %0d accepted past waiting retries of their class", phase,
              stat_open_accepts);
+    $display("tb_th_ingress: %s %0d aged grants went to a lower class with an older head", phase,
+             stat_oldest_picks);
   endtask
 
   task automatic set_load(int rate, int bad_rate, int rogue, int min_hold, int max_hold,
@@ -1096,6 +1123,7 @@ module tb_th_ingress
     set_load(8, 0, 0, 100, 400, 2);
     wait_cycles(PHASE_CYCLES * 2);
     drain("age limit");
+    if (stat_oldest_picks == 0) $fatal(1, "tb_th_ingress: no aged grant passed a higher class");
 
     // a slow response channel holds grants back while trackers free, so new
     // requests pass waiting retries of their class
