@@ -135,6 +135,31 @@ R25   The cost table leaves out the   low       The cost section gives the      
 R26   The atomic wait guard has no    low       The guard clears when no        planned: a_atomic_wait_bound
       stated clear condition                    atomic request has waited 4 or  in th_home under top-level
                                                 more cycles                     atomic traffic
+R27   Shared trackers taken before    medium    A class fills its reservation   tb_th_ingress checks every
+      the class reservation (full               first and returns shared        acceptance and grant against
+      build): class 3 has 16                    trackers first, so it holds a   the rule of interface section
+      requests in flight in shared              shared tracker only while its   7.1, and its reservations
+      trackers when class 0 floods.             reservation is full. The        phase counts acceptances
+      Class 0 is retried at 56 + 8              specification was changed to    made by reservation
+      = 64 trackers while the 16                this rule
+      class-3 reserved trackers
+      stand idle, and it would get
+      80 with the reservation first
+R28   Aged retries served highest     high      Of the aged queue heads that    tb_th_ingress checks every
+      class first: an aged class-0              may take a tracker, the oldest  grant against the oldest-aged
+      retry waits behind every                  goes first, whatever its class  rule and fails unless some
+      class-1 retry that ages after                                             aged grant went to a lower
+      it, so the grants ahead of it                                             class with an older head
+      are not limited to older
+      retries and the 1,500-cycle
+      bound cannot be argued
+R29   A cluster's later retries of    high      None yet. Exact order needs a   Listed in the README's known
+      one class are aged from the               stamp per retry, not per        issues. perf_retry_* print
+      grant of the earlier one, so              queue entry. Interface section  the longest wait per class
+      a cluster with three class-0              7.3 states that such retries
+      retries waiting can wait                  are not covered by the bound
+      about 3 x 600 cycles, past
+      the 1,500-cycle bound
 ====  ==============================  ========  ==============================  ==============================
 
 2. Coverage Status
@@ -214,6 +239,11 @@ R24   ram_1r1w_d13, m32, m64, m200           Pass
 R25   th_dbuf alone through syn/synth.sh     38,349 cells, 6,918 flops and 56
       at the reduced size                    macros, within the 50,000-cell
                                              limit
+R27   ingress, ingress_full (unit tests)     Pass
+R28   ingress, ingress_full (unit tests)     Pass, with older aged heads of a
+                                             lower class granted first in every
+                                             phase from saturation on
+R29   None                                   Not fixed
 ====  =====================================  ====================================
 
 3. Protocol Model Findings

@@ -1345,10 +1345,20 @@ Reset in mid-traffic             Every transaction is dropped. Partners are
 Of the NUM_TRACKERS trackers, INTERNAL_TRACKERS are never given to requests
 and serve back-invalidation and maintenance flows. The rest form the ingress
 pool. Each QoS class has a reservation that only that class may use, and the
-remainder of the pool is shared by all classes. A request takes a shared
-tracker first and a reserved one of its own class only when no shared tracker
-is free. The reservation of each class is the larger of its register value
-and its hardware floor. The values are given in the following table.
+remainder of the pool is shared by all classes. A class fills its own
+reservation first and takes shared trackers beyond it. A freed tracker of a
+class goes back to the shared part while the class holds more than its
+reservation, so the reserved part in use by a class is always the smaller of
+its trackers in use and its reservation. A request of class c may therefore
+take a tracker when all of the following hold:
+
+* fewer trackers than the ingress pool are in use by requests,
+* class c holds fewer trackers than its reservation, or the trackers that
+  all classes hold beyond their reservations number fewer than the shared
+  part.
+
+The reservation of each class is the larger of its register value and its
+hardware floor. The values are given in the following table.
 
 ==========================  =========  ===========  ==========================
 Item                        Full       Reduced      Notes
@@ -1361,18 +1371,22 @@ Floor, class 1              8          2
 Floor, class 2              8          2
 Floor, class 3              16         4
 Shared at the floors        72         18
-Retry age limit (default)   600        600          Cycles from RetryAck
+Retry age limit (default)   600        600          Cycles in the class queue
 ==========================  =========  ===========  ==========================
 
 7.2 Grant order
 ---------------
 
 For each class the slice keeps a count of ungranted retries per cluster and
-a queue of clusters ordered by their oldest ungranted retry. When a tracker
-frees, it goes to the first of:
+a queue of the clusters that have ungranted retries of that class. A cluster
+joins the back of the queue with its first ungranted retry of the class. A
+cluster that is granted and still has ungranted retries of the class joins
+the back again. The age of a queue entry counts from the cycle it joined, and
+an entry is aged once its age reaches the age limit. When a tracker frees, it
+goes to the first of:
 
-1. The oldest ungranted retry that is older than the age limit and may use
-   the tracker, whatever its class.
+1. The oldest aged queue head whose class may use the tracker, whatever its
+   class.
 2. The head of the queue of the highest class that has an ungranted retry
    and may use the tracker.
 3. A new request.
@@ -1384,13 +1398,15 @@ then still be granted, so no grant is delayed, and a burst of retries cannot
 keep every later request retried while trackers stand idle.
 
 A granted tracker is held for the re-sent request. The cluster re-sends its
-oldest retried request of the granted class, so grants within a class are
-oldest-first by retry.
+oldest retried request of the granted class, so the retries of one cluster
+and class are granted oldest-first, and the clusters of one class take turns
+in the order they joined.
 
 The order is applied to the state of the cycle before the PCrdGrant is sent.
 A retry can therefore be granted from the second cycle after its RetryAck,
-and a retry that passes the age limit in the cycle of a grant is first
-treated as aged at the next grant.
+and an entry that reaches the age limit in the cycle of a grant is first
+treated as aged at the next grant. When RETRY_AGE is lowered, the entries
+that it ages are marked at one per cycle in each class, oldest first.
 
 7.3 Retry bounds
 ----------------
@@ -1411,18 +1427,27 @@ every tracker that was busy at its start frees, and the class-3 reservation
 alone supplies 16 frees, so the retry is granted within 160 cycles and
 accepted within 160 + 20 = 180 cycles, inside the 200-cycle target.
 
-Any class. A retry that is not granted within 600 cycles becomes aged. At
-most 143 retries can be ahead of it in the aged order, and at most 16
-class-3 retries can take a tracker that it could also use. A class-0 retry
-may use the 72 shared trackers and its own 8. Under the convoy at most 33
-trackers wait behind the hot line, so at least 80 - 33 = 47 of them free in
-every window of H. The 159 grants ahead take at most ceil(159 / 47) = 4
-windows, 640 cycles. The wait is therefore at most 600 + 640 + 20 = 1,260
-cycles, inside the 1,500-cycle target.
+Any class. Take a retry that is the oldest ungranted retry of its cluster
+and class, so its cluster's queue entry joined with it. The entry becomes
+aged within 600 cycles. The four queues hold at most 128 entries, so at most
+127 older aged entries are granted ahead of it, and at most 16 class-3
+retries can take a tracker that it could also use. A class-0 retry may use
+the 72 shared trackers and its own 8. Under the convoy at most 33 trackers
+wait behind the hot line, so at least 80 - 33 = 47 of them free in every
+window of H. The 143 grants ahead take at most ceil(143 / 47) = 4 windows,
+640 cycles. The wait is therefore at most 600 + 640 + 20 = 1,260 cycles,
+inside the 1,500-cycle target. Taking aged entries oldest first is what
+bounds the grants ahead. If the highest aged class went first instead, a
+class-0 entry could wait behind every class-1 entry that aged after it.
 
-Where the bound cannot be shown. The class-3 figure above assumes that no
-aged retry is waiting and that class-3 flows do not wait behind their line.
-When aged retries exist, they take shared trackers ahead of class 3, and a
+Where the bound cannot be shown. A later retry of a cluster waits one turn
+of its class queue for each earlier retry of the cluster and class. After
+each grant the entry joins again at the back and is aged only 600 cycles
+later, so a retry with earlier retries of its cluster and class waiting is
+not covered by the 1,500-cycle bound. Class 3 is not affected, because a
+cluster has at most one class-3 request outstanding. The class-3 figure
+above assumes that no aged retry is waiting and that class-3 flows do not
+wait behind their line. When aged retries exist, they take shared trackers ahead of class 3, and a
 class-3 retry then relies on its own reservation. In the single-line convoy,
 class-3 requests queued on the hot line can hold that reservation for up to
 33 line holds (about 1,300 cycles at 40 cycles per hold), so the 200-cycle

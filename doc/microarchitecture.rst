@@ -174,8 +174,8 @@ Cycle    Grant path
 =======  =====================================================================
 r        RetryAck loaded. The cluster's pending count is raised and it joins
          its class queue as youngest
-r+1      Choice: the oldest cluster of each class from its age matrix, and
-         the highest class that may take a tracker, aged heads first. Class
+r+1      Choice: the head of each class queue, then of the classes that may
+         take a tracker the oldest aged head, else the highest class. Class
          and cluster are registered
 r+2      Grant: the chosen class is checked again for room, a fresh tracker
          is held for it and PCrdGrant is loaded. The counts and the class
@@ -184,9 +184,10 @@ r+2      Grant: the chosen class is checked again for room, a fresh tracker
 
 The choice is made twice in every cycle, once on the queues as they stand
 and once as they will stand after the grant that may fire in the same cycle.
-In the second case the granted class offers its next-oldest cluster, which
-its age matrix finds beside the oldest. The grant selects between the two at
-the end of the cycle, so grants can be sent in consecutive cycles. A choice
+In the second case the granted class offers the second entry of its queue.
+Both choices are registered, and the grant, registered beside them, selects
+one of them in the next cycle. The late ready of tx_rsp therefore reaches
+only a flop, and grants can be sent in consecutive cycles. A choice
 whose class has lost its room by the grant cycle is dropped, and a new choice
 is made from the current state. A new request is never accepted in the
 cycle of a grant. The rule of interface section 7.2 for new requests of a
@@ -194,6 +195,15 @@ class with waiting retries uses a flag per class registered in the cycle
 before. In one cycle at most one of an acceptance, a RetryAck and a grant
 happens, and a grant lowers both the free count and the retry count, so a
 margin of two trackers at the flag leaves at least one at its use.
+
+Each class queue is a 32-entry FIFO of a cluster and the cycle it joined.
+Only the head is ever granted and at most one entry joins any queue in a
+cycle, so the join cycles rise from head to tail and the aged entries are
+the first ones of each queue. A count per class marks them, and only the
+entry after the last aged one is compared with the age limit. The pending
+and granted counts, 8 bits for each of the 128 class and cluster pairs,
+change at one pair per event. Each event has one adder, reached through a
+one-hot AND-OR read, and the pairs have write enables only.
 
 3. Plans and Data Path
 ======================
