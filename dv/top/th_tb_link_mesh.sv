@@ -54,6 +54,7 @@ module th_tb_link_mesh
   int     delay_min;
   int     delay_max;
   longint last_due                                                [NODES];
+  longint last_home_due                                           [NODES];
   int     rx_credits;  // credits the slice has given and not used
   int     tx_credits;  // credits given to the slice and not used
   int     rx_credits_max;
@@ -74,15 +75,35 @@ module th_tb_link_mesh
     return ($urandom_range(99) < stall_pct);
   endfunction
 
+  function automatic longint transit_due(longint sent);
+    return sent + longint'($urandom_range(delay_max, delay_min)) - 1;
+  endfunction
+
   // Each flit gets its own transit time, but never overtakes an earlier flit
   // to the same target.
   function automatic void push_node(entry_t entry);
     node_id_t tgt;
     tgt       = target_of(entry.flit);
-    entry.due = entry.sent + longint'($urandom_range(delay_max, delay_min)) - 1;
+    entry.due = transit_due(entry.sent);
     if (entry.due < last_due[tgt]) entry.due = last_due[tgt];
     last_due[tgt] = entry.due;
     to_node[tgt].push_back(entry);
+  endfunction
+
+  // Flits to the slice keep their order per source only, so flits of
+  // different sources can pass each other in transit.
+  function automatic void push_home(entry_t entry, int source);
+    entry.due = transit_due(entry.sent);
+    if (entry.due < last_home_due[source]) entry.due = last_home_due[source];
+    last_home_due[source] = entry.due;
+    to_home.push_back(entry);
+  endfunction
+
+  // First flit to the slice whose transit has ended, or -1. An earlier flit
+  // of the same source is never due later, so it is always taken first.
+  function automatic int home_ready(longint now);
+    foreach (to_home[i]) if (to_home[i].due <= now) return i;
+    return -1;
   endfunction
 
   function automatic node_id_t target_of(logic [W-1:0] flit);
@@ -104,6 +125,7 @@ module th_tb_link_mesh
     if (!i_rst_n) begin
       foreach (to_node[n]) to_node[n].delete();
       foreach (last_due[n]) last_due[n] = 0;
+      foreach (last_home_due[n]) last_home_due[n] = 0;
       to_home.delete();
       rx_credits      = 0;
       tx_credits      = 0;
@@ -128,6 +150,7 @@ module th_tb_link_mesh
       reset_edges++;
     end else begin
       entry_t entry;
+      int     ready;
       reset_edges = 0;
 
       // flits from testbench nodes
@@ -142,7 +165,7 @@ module th_tb_link_mesh
           if (target_of(entry.flit) == node_id_t'(HOME_NODE)) begin
             if (!HOME_RX)
               $fatal(1, "mesh %s: node %0d sent to the slice, which has no receiver", NAME, n);
-            to_home.push_back(entry);
+            push_home(entry, n);
           end else begin
             if (!i_node_present[target_of(entry.flit)])
               $fatal(
@@ -190,8 +213,10 @@ module th_tb_link_mesh
               LINK_RX_DEPTH
           );
       end
-      if (to_home.size() > 0 && rx_credits > 0 && !stall()) begin
-        entry = to_home.pop_front();
+      ready = home_ready(i_cycle);
+      if (ready >= 0 && rx_credits > 0 && !stall()) begin
+        entry = to_home[ready];
+        to_home.delete(ready);
         o_rx_flitv <= 1'b1;
         o_rx_flit  <= entry.flit;
         rx_credits--;
