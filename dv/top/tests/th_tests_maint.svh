@@ -1,0 +1,390 @@
+// =============================================================================
+// th_tests_maint.svh : set/way maintenance tests
+// =============================================================================
+
+  // ---------------------------------------------------------------------------
+  // Register fields
+  // ---------------------------------------------------------------------------
+
+  localparam logic [1:0] MAINT_CLEAN            = 2'd0;
+  localparam logic [1:0] MAINT_INVALIDATE       = 2'd1;
+  localparam logic [1:0] MAINT_CLEAN_INVALIDATE = 2'd2;
+  localparam logic [1:0] MAINT_RESERVED         = 2'd3;
+
+  localparam logic [31:0] MAINT_FIELDS = 32'h00F7_FF03;
+  localparam logic [31:0] IRQ_MAINT    = 32'h8;
+  localparam longint      MAINT_BOUND  = 5000;
+
+  function automatic logic [31:0] maint_word(logic [1:0] op, int set, int way);
+    return 32'(op) | (32'(set) << 8) | (32'(way) << 20);
+  endfunction
+
+  function automatic string maint_name(logic [1:0] op);
+    case (op)
+      MAINT_CLEAN:      return "clean";
+      MAINT_INVALIDATE: return "invalidate";
+      default:          return "clean-and-invalidate";
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Downstream requests per line
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    longint      cycle;
+    req_opcode_e opcode;
+    qos_t        qos;
+  } maint_down_t;
+
+  bit          maint_watch = 1'b0;
+  maint_down_t maint_down  [line_addr_t][$];
+
+  always @(posedge clk) begin
+    if (rst_n && maint_watch && tx_req_flitv) begin
+      req_flit_t r;
+      r = req_flit_t'(tx_req_flit);
+      maint_down[r.addr[PA_W-1:LINE_OFFSET_W]].push_back('{cycle, r.opcode, r.qos});
+    end
+  end
+
+  // Writes of line x sent downstream since a cycle. A write of the slice's
+  // own flow must be a WriteNoSnpFull with QoS 0xF.
+  function automatic int maint_writes(line_addr_t x, longint since, string what);
+    int writes;
+    writes = 0;
+    if (!maint_down.exists(x)) return 0;
+    foreach (maint_down[x][i]) begin
+      if (maint_down[x][i].cycle < since) continue;
+      if (maint_down[x][i].opcode inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL}) begin
+        writes++;
+        err_check(maint_down[x][i].opcode == REQ_WRITE_NO_SNP_FULL,
+                  $sformatf("%s: write of %h sent as opcode %0h", what, x,
+                            maint_down[x][i].opcode));
+        err_check(maint_down[x][i].qos == 4'hF,
+                  $sformatf("%s: write of %h with QoS %h", what, x, maint_down[x][i].qos));
+      end else begin
+        err_check(1'b0, $sformatf("%s: downstream opcode %0h for %h", what,
+                                  maint_down[x][i].opcode, x));
+      end
+    end
+    return writes;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Command and completion
+  // ---------------------------------------------------------------------------
+
+  task automatic maint_start(logic [1:0] op, int set, int way);
+    err_write(MAINT_REG_ADDR, MAINT_GO | maint_word(op, set, way));
+  endtask
+
+  // BUSY must clear within the bound, with the command still readable, and
+  // the finished command must raise IRQ_STATUS.MAINT and o_irq once.
+  task automatic maint_wait_done(logic [1:0] op, int set, int way, string what);
+    logic [31:0] value;
+    longint      start;
+    start = cycle;
+    do begin
+      u_apb.read(MAINT_REG_ADDR, value);
+      if (cycle - start > MAINT_BOUND)
+        $fatal(1, "%s: %s: BUSY still set after %0d cycles", test_name, what, cycle - start);
+    end while ((value & MAINT_BUSY) != 0);
+    err_check((value & MAINT_ERROR) == 0, $sformatf("%s: ERROR set, MAINT %h", what, value));
+    err_check((value & MAINT_FIELDS) == maint_word(op, set, way),
+              $sformatf("%s: MAINT reads %h after the command, expected fields %h", what, value,
+                        maint_word(op, set, way)));
+
+    u_apb.read(IRQ_STATUS_ADDR, value);
+    err_check((value & IRQ_MAINT) != 0, $sformatf("%s: IRQ_STATUS %h without MAINT", what, value));
+    repeat (2) @(posedge clk);
+    err_check(irq == 1'b1, $sformatf("%s: o_irq low with MAINT enabled and set", what));
+    err_write(IRQ_STATUS_ADDR, IRQ_MAINT);
+    repeat (3) @(posedge clk);
+    u_apb.read(IRQ_STATUS_ADDR, value);
+    err_check((value & IRQ_MAINT) == 0, $sformatf("%s: IRQ_STATUS %h after W1C", what, value));
+    err_check(irq == 1'b0, $sformatf("%s: o_irq high after IRQ_STATUS was cleared", what));
+  endtask
+
+  // A command that must be refused: ERROR set, nothing started
+  task automatic maint_expect_refused(logic [1:0] op, int set, int way, string what);
+    logic [31:0] value;
+    longint      since;
+    since = cycle;
+    maint_start(op, set, way);
+    u_apb.read(MAINT_REG_ADDR, value);
+    err_check((value & MAINT_ERROR) != 0, $sformatf("%s: GO not refused, MAINT %h", what, value));
+    err_check((value & MAINT_BUSY) == 0, $sformatf("%s: BUSY set by a refused GO", what));
+    err_write(MAINT_REG_ADDR, MAINT_ERROR);
+    u_apb.read(MAINT_REG_ADDR, value);
+    err_check((value & MAINT_ERROR) == 0, $sformatf("%s: ERROR not cleared by W1C", what));
+    repeat (200) @(posedge clk);
+    u_apb.read(IRQ_STATUS_ADDR, value);
+    err_check((value & IRQ_MAINT) == 0, $sformatf("%s: IRQ_STATUS.MAINT after a refused GO", what));
+    foreach (maint_down[x])
+      foreach (maint_down[x][i])
+        err_check(maint_down[x][i].cycle < since,
+                  $sformatf("%s: downstream request for %h after a refused GO", what, x));
+  endtask
+
+  // While a command is under way, a second GO is refused and changes no
+  // field, and a W1C of ERROR still clears ERROR.
+  task automatic maint_busy_checks(logic [1:0] op, int set, int way, string what);
+    logic [31:0] value;
+    logic [1:0]  other_op;
+    other_op = (op == MAINT_CLEAN) ? MAINT_INVALIDATE : MAINT_CLEAN;
+    u_apb.read(MAINT_REG_ADDR, value);
+    err_check((value & MAINT_BUSY) != 0, $sformatf("%s: BUSY clear while the command waits", what));
+    maint_start(other_op, set ^ 1, way ^ 1);
+    u_apb.read(MAINT_REG_ADDR, value);
+    err_check((value & (MAINT_BUSY | MAINT_ERROR)) == (MAINT_BUSY | MAINT_ERROR),
+              $sformatf("%s: GO while BUSY: MAINT %h, expected BUSY and ERROR", what, value));
+    err_check((value & MAINT_FIELDS) == maint_word(op, set, way),
+              $sformatf("%s: GO while BUSY changed MAINT to %h", what, value));
+    err_write(MAINT_REG_ADDR, MAINT_ERROR);
+    u_apb.read(MAINT_REG_ADDR, value);
+    err_check((value & (MAINT_BUSY | MAINT_ERROR)) == MAINT_BUSY,
+              $sformatf("%s: W1C of ERROR while BUSY: MAINT %h", what, value));
+    err_check((value & MAINT_FIELDS) == maint_word(op, set, way),
+              $sformatf("%s: W1C of ERROR changed MAINT to %h", what, value));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Line state after a command
+  // ---------------------------------------------------------------------------
+
+  // A clean writes dirty data down once and keeps the line clean in its
+  // way. An invalidate drops the line with its dirty data, which memory
+  // never receives, so the model is rebased on memory. A
+  // clean-and-invalidate writes dirty data down once and drops the line.
+  task automatic maint_check_line(logic [1:0] op, line_addr_t x, int way, logic was_dirty,
+                                  line_t latest, line_t memory_before, longint since,
+                                  string what);
+    logic         dirty;
+    int           way_after;
+    int           writes;
+    int           expected_writes;
+    line_poison_t poison;
+    repeat (200) @(posedge clk);
+    wait_quiet(20000);
+    writes          = maint_writes(x, since, what);
+    expected_writes = (op != MAINT_INVALIDATE && was_dirty) ? 1 : 0;
+    err_check(writes == expected_writes,
+              $sformatf("%s: %0d writes of %h sent down, expected %0d", what, writes, x,
+                        expected_writes));
+    way_after = u_check.slc_way(x, dirty);
+    if (op == MAINT_CLEAN) begin
+      err_check(way_after == way && !dirty,
+                $sformatf("%s: after clean the line is in way %0d, dirty %0b, expected way %0d clean",
+                          what, way_after, dirty, way));
+      if (way_after >= 0)
+        err_check(u_check.slc_line(x, way_after, poison) == latest,
+                  $sformatf("%s: SLC copy is not the latest version", what));
+    end else begin
+      err_check(way_after < 0, $sformatf("%s: line still valid in way %0d", what, way_after));
+    end
+    if (op == MAINT_INVALIDATE && was_dirty) begin
+      err_check(u_sub.peek(x) == memory_before, $sformatf("%s: memory written by invalidate", what));
+      rebase(x, memory_before, cycle);
+    end else begin
+      err_check(u_sub.peek(x) == latest, $sformatf("%s: memory does not hold the latest version",
+                                                   what));
+    end
+  endtask
+
+  // A read after the command sees the new state. Its data is checked by the
+  // model, and its source shows whether the SLC still held the line.
+  task automatic maint_read_after(logic [1:0] op, line_addr_t x, int reader, string what);
+    run_wait(reader, CMD_READ_SHARED, x);
+    if (op == MAINT_CLEAN) expect_source(reader, HOME, what);
+    else expect_subordinate_source(reader, what);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cases
+  // ---------------------------------------------------------------------------
+
+  // Line x cached nowhere and valid in the SLC
+  task automatic maint_idle_line(logic [1:0] op, line_addr_t x, int reader, string what);
+    logic   dirty;
+    int     way;
+    int     set;
+    line_t  latest;
+    line_t  memory_before;
+    longint since;
+    way = u_check.slc_way(x, dirty);
+    if (way < 0) $fatal(1, "%s: %s: line %h not in the SLC", test_name, what, x);
+    set           = u_check.slc_set_of(x);
+    latest        = current_data(x);
+    memory_before = u_sub.peek(x);
+    since         = cycle;
+    maint_start(op, set, way);
+    maint_wait_done(op, set, way, what);
+    maint_check_line(op, x, way, dirty, latest, memory_before, since, what);
+    maint_read_after(op, x, reader, what);
+  endtask
+
+  // The command is written while a ReadShared from holder is in flight on the
+  // line, held open by a late CompAck. It is serialized behind the read, so
+  // BUSY stays set until the read ends and the holder keeps its UC copy.
+  task automatic maint_line_in_flight(logic [1:0] op, line_addr_t x, int holder, int reader,
+                                      string what);
+    logic   dirty;
+    int     way;
+    int     set;
+    line_t  latest;
+    line_t  memory_before;
+    longint since;
+    longint start;
+    way = u_check.slc_way(x, dirty);
+    if (way < 0) $fatal(1, "%s: %s: line %h not in the SLC", test_name, what, x);
+    set           = u_check.slc_set_of(x);
+    latest        = current_data(x);
+    memory_before = u_sub.peek(x);
+
+    u_cluster.hold_comp_ack(holder, x, 800);
+    run(holder, CMD_READ_SHARED, x);
+    start = cycle;
+    while (u_cluster.peek_state(holder, x) == CS_I) begin
+      @(posedge clk);
+      if (cycle - start > 2000) $fatal(1, "%s: %s: no CompData for the read", test_name, what);
+    end
+    since = cycle;
+    maint_start(op, set, way);
+    maint_busy_checks(op, set, way, what);
+    maint_wait_done(op, set, way, what);
+    err_check(cycle - start > 800, $sformatf("%s: command finished %0d cycles after the read's data, before its CompAck",
+                                             what, cycle - start));
+    maint_check_line(op, x, way, dirty, latest, memory_before, since, what);
+    expect_state(holder, x, CS_UC);
+    run_wait(reader, CMD_READ_SHARED, x);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // maint_clean, maint_invalidate, maint_clean_invalidate
+  // ---------------------------------------------------------------------------
+
+  task automatic test_maint_op(logic [1:0] op);
+    line_addr_t clean_line;
+    line_addr_t dirty_line;
+    line_addr_t busy_line;
+    line_addr_t kept_line;
+    string      name;
+    logic       dirty;
+    int         way;
+    int         base_tag;
+    name           = maint_name(op);
+    base_tag       = 600 + 10 * int'(op);
+    clean_line     = slc_line(30, base_tag);
+    dirty_line     = slc_line(31, base_tag);
+    busy_line      = slc_line(32, base_tag);
+    kept_line      = slc_line(35, base_tag);
+    maint_watch    = 1'b1;
+    wait_first_credit();
+    err_write(IRQ_ENABLE_ADDR, IRQ_MAINT);
+
+    // Clean and dirty lines cached nowhere
+    make_slc_clean(1, clean_line);
+    maint_idle_line(op, clean_line, 2, $sformatf("%s of a clean line", name));
+    make_slc_dirty(1, dirty_line);
+    maint_idle_line(op, dirty_line, 3, $sformatf("%s of a dirty line", name));
+
+    // A transaction in flight on the line. An invalidate is raced against a
+    // clean line only, because dropping dirty data under a cluster's copy
+    // would leave that copy newer than memory.
+    if (op == MAINT_INVALIDATE) make_slc_clean(1, busy_line);
+    else make_slc_dirty(1, busy_line);
+    maint_line_in_flight(op, busy_line, 4, 5, $sformatf("%s with a read in flight", name));
+
+    // A set that holds no line: nothing is sent, the command still finishes
+    maint_start(op, 34, 7);
+    maint_wait_done(op, 34, 7, $sformatf("%s of an empty way", name));
+    repeat (200) @(posedge clk);
+    foreach (maint_down[x])
+      err_check(u_check.slc_set_of(x) != 34,
+                $sformatf("%s of an empty way: request for %h", name, x));
+
+    // Refused commands start nothing, so a dirty line in the named way stays
+    make_slc_dirty(1, kept_line);
+    way = u_check.slc_way(kept_line, dirty);
+    if (way < 0) $fatal(1, "%s: line %h not in the SLC", test_name, kept_line);
+    maint_expect_refused(MAINT_RESERVED, 35, way, "OP 3");
+    if (SLC_SETS < 2048) maint_expect_refused(op, int'(SLC_SETS), way, "SET beyond the SLC");
+    err_check(u_check.slc_way(kept_line, dirty) == way && dirty,
+              "refused commands changed the line in their way");
+
+    read_back_all();
+    maint_watch = 1'b0;
+    err_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // maint_sweep: commands written during the tag sweep after reset
+  // ---------------------------------------------------------------------------
+
+  // Each command is written halfway through the sweep, after a line was made
+  // dirty before the reset. It waits behind BUSY until the sweep ends, runs
+  // once on the empty array and leaves traffic working.
+  task automatic test_maint_sweep();
+    line_addr_t  x;
+    logic [31:0] value;
+    logic        dirty;
+    longint      start;
+    longint      released;
+    maint_watch = 1'b1;
+    x = slc_line(40, 900);
+    wait_first_credit();
+    for (int op = 0; op < 3; op++) begin
+      string what;
+      what = $sformatf("%s during the sweep", maint_name(2'(op)));
+      make_slc_dirty(1, x);
+
+      rst_n <= 1'b0;
+      repeat (3) @(posedge clk);
+      foreach (line_order[addr]) rebase(addr, u_sub.peek(addr), cycle);
+      reset_states();
+      maint_down.delete();
+      rst_n <= 1'b1;
+      @(posedge clk);
+      start = cycle;
+      repeat (SWEEP_CYCLES / 2) @(posedge clk);
+      err_check(u_mesh_req.first_rx_credit < 0, $sformatf("%s: credit before the sweep ended", what));
+      err_write(IRQ_ENABLE_ADDR, IRQ_MAINT);
+      maint_start(2'(op), 40, 5);
+      maint_busy_checks(2'(op), 40, 5, what);
+      maint_wait_done(2'(op), 40, 5, what);
+      released = u_mesh_req.first_rx_credit;
+      err_check(released >= 0 && released < cycle,
+                $sformatf("%s: BUSY cleared before the sweep ended", what));
+      err_check(u_check.slc_way(x, dirty) < 0, $sformatf("%s: line valid after reset", what));
+
+      // Taken exactly once: no second completion, and a new command runs
+      repeat (300) @(posedge clk);
+      u_apb.read(IRQ_STATUS_ADDR, value);
+      err_check((value & IRQ_MAINT) == 0, $sformatf("%s: second completion", what));
+      err_check(maint_down.num() == 0, $sformatf("%s: downstream request on an empty SLC", what));
+      maint_start(MAINT_CLEAN, 41, 2);
+      maint_wait_done(MAINT_CLEAN, 41, 2, $sformatf("%s, next command", what));
+      wait_first_credit();
+      run_wait(2, CMD_READ_SHARED, x);
+      $display("%s: %s: BUSY clear by cycle %0d after reset", test_name, what, cycle - start);
+    end
+    read_back_all();
+    maint_watch = 1'b0;
+    err_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Selection
+  // ---------------------------------------------------------------------------
+
+  task automatic run_maint_test(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "maint_clean":            test_maint_op(MAINT_CLEAN);
+      "maint_invalidate":       test_maint_op(MAINT_INVALIDATE);
+      "maint_clean_invalidate": test_maint_op(MAINT_CLEAN_INVALIDATE);
+      "maint_sweep":            test_maint_sweep();
+      default:                  found = 1'b0;
+    endcase
+  endtask
