@@ -32,6 +32,7 @@
   localparam logic [2:0] SOURCE_SLC = 3'd2;
   localparam logic [2:0] SOURCE_MEM = 3'd3;
   localparam logic [2:0] SOURCE_TRACKER = 3'd4;
+  localparam logic [2:0] SOURCE_DBUF = 3'd6;
 
   localparam int unsigned POOL_WORD_W = WORD_BITS + 1 + 8;
 
@@ -746,6 +747,179 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // err_dbuf_parity: a flipped bit in a line buffer macro
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned DBUF_FLIP_WORD = 3;
+  localparam int unsigned DBUF_FLIP_BIT  = DBUF_FLIP_WORD * WORD_BITS + 10;
+
+  int     dbuf_rows = NUM_TRACKERS;
+  longint err_down_write_at[line_addr_t];
+  longint err_cluster_data_at[NUM_CLUSTERS];
+  longint err_sub_data_at;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      req_flit_t r;
+      dat_flit_t d;
+      r = req_flit_t'(tx_req_flit);
+      if (tx_req_flitv && r.opcode inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL})
+        err_down_write_at[r.addr[PA_W-1:LINE_OFFSET_W]] = cycle;
+      d = dat_flit_t'(rx_dat_flit);
+      if (rx_dat_flitv && is_cluster(d.src_id)) err_cluster_data_at[d.src_id] = cycle;
+      d = dat_flit_t'(tx_dat_flit);
+      if (tx_dat_flitv && is_subordinate(d.tgt_id)) err_sub_data_at = cycle;
+    end
+  end
+
+  // The tracker that holds the line is not visible at the ports, so the bit
+  // is flipped in every row of the receive plane, in both copies. Rows of
+  // idle trackers are rewritten byte by byte before any of their bytes is
+  // valid again.
+  function automatic void dbuf_flip_receive_plane(int position);
+    for (int row = 0; row < dbuf_rows; row++) begin
+      u_dut.u_dbuf.g_copy[0].g_plane[0].u_ram.mem[row][position] =
+          !u_dut.u_dbuf.g_copy[0].g_plane[0].u_ram.mem[row][position];
+      u_dut.u_dbuf.g_copy[1].g_plane[0].u_ram.mem[row][position] =
+          !u_dut.u_dbuf.g_copy[1].g_plane[0].u_ram.mem[row][position];
+    end
+  endfunction
+
+  // A WriteUniqueFull through the slice (DWT off, no copies) is written down
+  // from its line buffer only after the subordinate's DBIDResp, which is
+  // held back. The flip lands between the requester's data and that read,
+  // so the word leaves poisoned and the parity error is logged once.
+  task automatic test_err_dbuf_parity();
+    line_addr_t   x;
+    int           writer;
+    int           txn;
+    int           found;
+    longint       since;
+    longint       start;
+    line_t        written;
+    line_t        image;
+    logic [31:0]  value;
+    x      = BASE + 42'h7300;
+    writer = 3;
+    wait_first_credit();
+    err_write(IRQ_ENABLE_ADDR, 32'h2);
+    err_write(CTRL_REG_ADDR, 32'h3);
+
+    since           = cycle;
+    err_sub_data_at = -1;
+    u_sub.hold_line(x, 600);
+    run(writer, CMD_WRITE_UNIQUE_FULL, x);
+    start = cycle;
+    while (!(err_down_write_at.exists(x) && err_down_write_at[x] >= since &&
+             err_cluster_data_at[writer] >= since)) begin
+      @(posedge clk);
+      if (cycle - start > 3000)
+        $fatal(1, "%s: no write down or no requester data within 3000 cycles", test_name);
+    end
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    err_check(err_sub_data_at < 0, "data sent down before the flip, so the flip missed the read");
+    dbuf_flip_receive_plane(DBUF_FLIP_BIT);
+    wait_quiet(20000);
+
+    // Log, count and interrupt
+    err_expect(CODE_DATA_UE, SOURCE_DBUF, x, 1'b0, "line buffer parity", 0);
+    err_expect_counts(0, 1, "line buffer parity");
+    u_apb.read(IRQ_STATUS_ADDR, value);
+    err_check(value[1], $sformatf("line buffer parity: IRQ_STATUS %h without UE", value));
+    err_check(irq == 1'b1, "line buffer parity: no interrupt");
+
+    // Memory holds the written line with the flipped word poisoned
+    written = current_data(x);
+    image   = u_sub.peek(x);
+    err_check(u_sub.poison_mem.exists(x) && u_sub.poison_mem[x] == line_poison_t'(1 << DBUF_FLIP_WORD),
+              "line buffer parity: memory poison is not the flipped word alone");
+    for (int w = 0; w < int'(WORDS_PER_LINE); w++)
+    if (w != int'(DBUF_FLIP_WORD))
+      err_check(image[w*WORD_BITS+:WORD_BITS] == written[w*WORD_BITS+:WORD_BITS],
+                $sformatf("line buffer parity: memory word %0d is not the written data", w));
+
+    // A read returns the same poison and the written bytes
+    err_write(CTRL_REG_ADDR, 32'h7);
+    since = cycle;
+    err_raw(5, REQ_READ_SHARED, x, txn);
+    found = err_data_for(5, txn, since);
+    err_check(found >= 0, "no read data after the line buffer flip");
+    if (found >= 0) begin
+      err_check(err_dat_log[found].flit.poison == line_poison_t'(1 << DBUF_FLIP_WORD),
+                $sformatf("read after the line buffer flip: poison %b",
+                          err_dat_log[found].flit.poison));
+      for (int w = 0; w < int'(WORDS_PER_LINE); w++)
+      if (w != int'(DBUF_FLIP_WORD))
+        err_check(err_dat_log[found].flit.data[w*WORD_BITS+:WORD_BITS] ==
+                  written[w*WORD_BITS+:WORD_BITS],
+                  $sformatf("read after the line buffer flip: word %0d differs", w));
+    end
+    err_expect_clear("after reading the poisoned line");
+    err_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // err_fallback_data: flipped SLC data read for a DCT fallback
+  // ---------------------------------------------------------------------------
+
+  // The owner dropped its clean copy silently, so the forwarding snoop finds
+  // nothing and the tracker's scheduler reads the SLC copy.
+  task automatic fallback_setup(line_addr_t x, int owner);
+    make_slc_clean(1, x);
+    run_wait(owner, CMD_READ_SHARED, x);
+    expect_state(owner, x, CS_UC);
+    run_wait(owner, CMD_EVICT, x);
+    repeat (50) @(posedge clk);
+  endtask
+
+  task automatic test_err_fallback_data();
+    line_addr_t   y;
+    line_addr_t   z;
+    int           txn;
+    int           found;
+    longint       since;
+    line_t        image;
+    y = BASE + 42'h7310;
+    z = BASE + 42'h7311;
+    wait_first_credit();
+    err_write(IRQ_ENABLE_ADDR, 32'h3);
+
+    // Single bit: corrected, so the model checks the data
+    fallback_setup(y, 4);
+    inject_ok(u_check.flip_data_bit(y, 2, 9), "data bit");
+    u_seq.expect_next(5, "owner, DCT fallback, SLC", clusters(4), 1'b1);
+    run_wait(5, CMD_READ_SHARED, y);
+    expect_source(5, HOME, "fallback from the SLC after a single flip");
+    err_expect(CODE_DATA_CE, SOURCE_SLC, y, 1'b0, "fallback single bit", 0);
+
+    // Double bit: word 5 poisoned, the rest of the clean line intact
+    fallback_setup(z, 6);
+    inject_ok(u_check.flip_data_bit(z, 5, 1), "data bit");
+    inject_ok(u_check.flip_data_bit(z, 5, 50), "data bit");
+    u_seq.expect_next(7, "owner, DCT fallback, SLC", clusters(6), 1'b1);
+    since = cycle;
+    err_raw(7, REQ_READ_SHARED, z, txn);
+    found = err_data_for(7, txn, since);
+    err_check(found >= 0, "no read data for the fallback after a double flip");
+    if (found >= 0) begin
+      image = u_sub.peek(z);
+      err_check(err_dat_log[found].flit.src_id == HOME, "fallback data not from the slice");
+      err_check(err_dat_log[found].flit.poison == line_poison_t'(1 << 5),
+                $sformatf("fallback double flip: poison %b, expected word 5 only",
+                          err_dat_log[found].flit.poison));
+      for (int w = 0; w < int'(WORDS_PER_LINE); w++)
+      if (w != 5)
+        err_check(err_dat_log[found].flit.data[w*WORD_BITS+:WORD_BITS] ==
+                  image[w*WORD_BITS+:WORD_BITS],
+                  $sformatf("fallback double flip: word %0d differs", w));
+    end
+    err_expect(CODE_DATA_UE, SOURCE_SLC, z, 1'b0, "fallback double bit", 0);
+    err_expect_counts(1, 1, "fallback flips");
+    err_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
 
@@ -759,6 +933,8 @@
       "err_stuck_tag": test_err_stuck_tag();
       "err_partition": test_err_partition();
       "err_reset_mid": test_err_reset_mid();
+      "err_dbuf_parity": test_err_dbuf_parity();
+      "err_fallback_data": test_err_fallback_data();
       default:         found = 1'b0;
     endcase
   endtask
