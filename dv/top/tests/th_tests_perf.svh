@@ -316,6 +316,7 @@
   line_addr_t perf_base;
   int         perf_span;
   int         perf_classes;
+  bit         perf_top_always;
   bit         perf_atomics;
   line_addr_t perf_hit_lines[$];
 
@@ -327,12 +328,15 @@
   endfunction
 
   // QoS classes 0 to 3 with weights 40, 30, 20 and 10, at most one class-3
-  // request open per cluster
+  // request open per cluster. With perf_top_always every cluster keeps its
+  // class-3 request open, so 32 of them compete for the 16 reserved trackers
+  // while classes 0 to 2 fill the shared ones.
   function automatic qos_t perf_qos(int c);
     int roll;
     int cls;
     if (!perf_classes) return '0;
-    roll = $urandom_range(99, 0);
+    if (perf_top_always && perf_open_class(c, 3) == 0) return qos_t'(3 << 2);
+    roll = perf_top_always ? $urandom_range(89, 0) : $urandom_range(99, 0);
     cls  = roll < 40 ? 0 : roll < 70 ? 1 : roll < 90 ? 2 : 3;
     if (cls == 3 && perf_open_class(c, 3) > 0) cls = 2;
     return qos_t'(cls << 2);
@@ -633,16 +637,18 @@
     finish();
   endtask
 
-  task automatic test_perf_retry(perf_mix_e mix, logic hot, string workload);
+  task automatic test_perf_retry(perf_mix_e mix, logic hot, string workload,
+                                 logic top_always = 1'b0);
     real per_cycle;
     perf_plan_waits(workload);
     perf_plan_common(workload);
     perf_setup(workload);
     if (hot && $test$plusargs("HOT_WARM")) perf_warm_hot();
-    perf_mix     = mix;
-    perf_base    = hot ? PERF_HOT_BASE : '0;
-    perf_span    = hot ? PERF_HOT_LINES : PERF_WIDE_LINES;
-    perf_classes = 1;
+    perf_mix        = mix;
+    perf_base       = hot ? PERF_HOT_BASE : '0;
+    perf_span       = hot ? PERF_HOT_LINES : PERF_WIDE_LINES;
+    perf_classes    = 1;
+    perf_top_always = top_always;
     perf_measure(per_cycle);
     perf_report_waits(workload);
     perf_report_common(workload);
@@ -714,6 +720,7 @@
       "perf_retry_hot":    test_perf_retry(PERF_RETRY_MIX, 1'b1, "hot set");
       "perf_retry_wide":   test_perf_retry(PERF_RETRY_MIX, 1'b0, "wide set");
       "perf_retry_convoy": test_perf_retry(PERF_CONVOY_MIX, 1'b0, "convoy");
+      "perf_retry_top":    test_perf_retry(PERF_RETRY_MIX, 1'b0, "class 3 held", 1'b1);
       "perf_mem_hit":      test_perf_mem_hit();
       "perf_copy_back":    test_perf_copy_back();
       default:             found = 1'b0;
