@@ -2268,10 +2268,26 @@ module th_tb_cluster
     build_mix();
   endfunction
 
+  // Persist CMOs and combined write-plus-CMO requests join the random mix
+  // only with +PERSIST_WEIGHT, so that a line can turn them on once the
+  // slice runs their flows.
+  function automatic void persist_weights(int weight);
+    opcode_weight[REQ_CLEAN_SHARED_PERSIST]     = weight;
+    opcode_weight[REQ_CLEAN_SHARED_PERSIST_SEP] = weight;
+    for (int i = int'(REQ_WRITE_NO_SNP_FULL_CLEAN_SH); i <= int'(REQ_WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP);
+         i++)
+      opcode_weight[i] = weight;
+    build_mix();
+  endfunction
+
+  int persist_weight;
+
   initial begin
     if (!$value$plusargs("FEATURE_WEIGHT=%d", feature_weight)) feature_weight = 0;
+    if (!$value$plusargs("PERSIST_WEIGHT=%d", persist_weight)) persist_weight = 0;
     @(posedge i_clk);
     if (feature_weight > 0) feature_weights(feature_weight);
+    if (persist_weight > 0) persist_weights(persist_weight);
   end
 
   // Size, offset and operand of a random atomic
