@@ -1258,6 +1258,14 @@
   // The owner's copy-back clears the entry only when its data is passed
   // dirty, so the exclusive store after it passes exactly when the owner
   // wrote nothing. With race set the store is issued with the copy-back.
+  function automatic logic ex_request_seen(int c, line_addr_t x, longint since);
+    foreach (log_rx_req[i])
+    if (log_rx_req[i].cycle >= since && log_rx_req[i].flit.src_id == node_id_t'(c) &&
+        log_rx_req[i].flit.addr[PA_W-1:LINE_OFFSET_W] == x)
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic ex_cb_case(line_addr_t x, cmd_t copy_back, logic store, logic race, string what);
     longint      since;
     int          err;
@@ -1280,6 +1288,14 @@
     since                  = cycle;
     u_cluster.push_cmd(1, copy_back);
     if (race) begin
+      // The store is sent once the copy-back request has reached the slice,
+      // so it races the copy-back data only. A store passed first would be a
+      // non-snoopable write under the clean copy being written back, which
+      // leaves the stale copy-back data in the SLC.
+      while (!ex_request_seen(1, x, since)) begin
+        @(posedge clk);
+        if (cycle - since > 2000) $fatal(1, "%s: %s: copy-back never reached the slice", test_name, what);
+      end
       u_cluster.push_cmd(6, excl_store);
     end else begin
       wait_quiet(5000);
