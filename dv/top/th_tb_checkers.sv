@@ -507,12 +507,18 @@ module th_tb_checkers
         image_slc_lines++;
         held = slc_line(addr, way, poison);
         if (poison != '0) $fatal(1, "final memory image: SLC line %h poisoned (%b)", addr, poison);
-        if (held != current_data(addr))
+        if (held != current_data(addr)) begin
+          $display("final memory image: SLC line %h holds  %h", addr, held);
+          $display("final memory image: model line %h is   %h", addr, current_data(addr));
           $fatal(1, "final memory image: SLC %s line %h differs from the model",
                  slc_dirty ? "dirty" : "clean", addr);
+        end
       end
-      if ((way < 0 || !slc_dirty) && tb_th_home.u_sub.peek(addr) != current_data(addr))
+      if ((way < 0 || !slc_dirty) && tb_th_home.u_sub.peek(addr) != current_data(addr)) begin
+        $display("final memory image: memory line %h holds %h", addr, tb_th_home.u_sub.peek(addr));
+        $display("final memory image: model line %h is     %h", addr, current_data(addr));
         $fatal(1, "final memory image: memory line %h differs from the model", addr);
+      end
     end
   endfunction
 
