@@ -119,6 +119,24 @@ case ${1:-} in
     rm -rf "$tree/out"
     printf '%s\t%s\t%s\n' "$test" "$result" $(($(date +%s) - start))
     exit 0 ;;
+  # Top-level tests of one variant share one unmutated build
+  --baseline-top)
+    variant=$2
+    shift 2
+    tree=$build/base/top_$variant
+    new_tree "$tree"
+    if ! BUILD_DIR=$tree/out "$tree/dv/run_tests.sh" --build-top "$variant" >"$tree/build.out" 2>&1 ||
+       [[ ! -x $tree/out/top_$variant/sim ]]; then
+      printf '%s\tno-build\t0\n' "$@"
+      exit 0
+    fi
+    for test in "$@"; do
+      start=$(date +%s)
+      result=$(run_tree "$tree" "$test" 1200)
+      printf '%s\t%s\t%s\n' "$test" "$result" $(($(date +%s) - start))
+    done
+    rm -rf "$tree/out"
+    exit 0 ;;
   --mutant)
     id=$2
     IFS=$'\t' read -r _ unit file line old new class test _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
@@ -207,13 +225,21 @@ export BUILD_DIR=$build MUTANT_TABLE=$table
 
 cut -f8 "$rows" | sort -u >"$build/tests.txt"
 : >"$build/baseline.tsv"
+: >"$build/top_tests.txt"
 while read -r test; do
-  if ! unit_line "$test" >/dev/null && ! top_line "$test" >/dev/null; then
-    printf '%s\tnot-listed\t0\n' "$test" >>"$build/baseline.tsv"
+  if unit_line "$test" >/dev/null; then
+    echo "--baseline $test"
+  elif line=$(top_line "$test"); then
+    read -r _ _ variant _ <<<"$line"
+    printf '%s %s\n' "$variant" "$test" >>"$build/top_tests.txt"
   else
-    echo "$test"
+    printf '%s\tnot-listed\t0\n' "$test" >>"$build/baseline.tsv"
   fi
-done <"$build/tests.txt" | xargs -P "$jobs" -I{} "$0" --baseline {} >>"$build/baseline.tsv"
+done <"$build/tests.txt" >"$build/baseline_jobs.txt"
+awk '{ tests[$1] = tests[$1] " " $2 } END { for (v in tests) print "--baseline-top " v tests[v] }' \
+  "$build/top_tests.txt" >>"$build/baseline_jobs.txt"
+# Top-level builds are the long ones, so they start first
+LC_ALL=C sort -r "$build/baseline_jobs.txt" | xargs -P "$jobs" -L 1 "$0" >>"$build/baseline.tsv"
 
 while IFS=$'\t' read -r test result seconds; do
   echo "baseline $test: $result (${seconds}s)"

@@ -1509,6 +1509,7 @@ module tb_th_home
 `include "th_tests_model.svh"
 `include "th_tests_feature.svh"
 `include "th_tests_err.svh"
+`include "th_tests_mutant.svh"
 
   task automatic run_group_test(string name);
     bit found;
@@ -1516,6 +1517,7 @@ module tb_th_home
     if (!found) run_model_test(name, found);
     if (!found) run_feature_test(name, found);
     if (!found) run_err_test(name, found);
+    if (!found) run_mutant_test(name, found);
     if (!found) $fatal(1, "unknown test %s", name);
   endtask
 

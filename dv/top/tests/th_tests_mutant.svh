@@ -1,0 +1,154 @@
+// =============================================================================
+// th_tests_mutant.svh : directed tests for surviving mutant rows
+// =============================================================================
+
+  localparam line_addr_t MUTANT_BASE = 42'h0060_0000;
+
+  int mutant_errors = 0;
+
+  function automatic void mutant_check(logic ok, string msg);
+    if (!ok) begin
+      mutant_errors++;
+      $display("ERROR %s at cycle %0d: %s", test_name, cycle, msg);
+    end
+  endfunction
+
+  task automatic mutant_finish();
+    if (mutant_errors != 0) $fatal(1, "%s: %0d check(s) failed", test_name, mutant_errors);
+    finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Zero writes over clean SLC copies
+  // ---------------------------------------------------------------------------
+
+  // A zero write never uses DWT, so it takes the slice's own write path. The
+  // clean SLC copy must be invalidated and the zero line written down.
+  task automatic mutant_zero_case(int c, req_opcode_e opcode, line_addr_t x, string what);
+    longint since;
+    int     way;
+    int     dwt;
+    logic   dirty;
+    make_slc_clean(c, x);
+    way = u_check.slc_way(x, dirty);
+    mutant_check(way >= 0 && !dirty, $sformatf("%s: no clean SLC copy to start from", what));
+
+    since = cycle;
+    u_cluster.push_cmd(c + 1, request_command(opcode, x));
+    wait_quiet(10000);
+    mutant_check(u_check.slc_way(x, dirty) < 0,
+                 $sformatf("%s: SLC still holds the line (dirty %0b)", what, dirty));
+    mutant_check(downstream_count(x, REQ_WRITE_NO_SNP_FULL, since, dwt) == 1,
+                 $sformatf("%s: zero line not written down as one WriteNoSnpFull", what));
+    mutant_check(dwt == 0, $sformatf("%s: DWT used for a zero write", what));
+    mutant_check(u_sub.peek(x) == '0, $sformatf("%s: memory holds %h", what, u_sub.peek(x)));
+    read_back(c + 2, x, zero_line(), what);
+  endtask
+
+  task automatic test_mt_zero_clean_slc();
+    feature_start();
+    mutant_zero_case(1, REQ_WRITE_UNIQUE_ZERO, MUTANT_BASE + 42'h10, "WriteUniqueZero");
+    mutant_zero_case(4, REQ_WRITE_NO_SNP_ZERO, MUTANT_BASE + 42'h11, "WriteNoSnpZero");
+    if (feature_errors != 0) mutant_errors += feature_errors;
+    mutant_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // WriteNoSnp keeps the SF entry
+  // ---------------------------------------------------------------------------
+
+  // Clusters 1 and 2 share the line while cluster 3 writes it with
+  // WriteNoSnpFull. The SF entry must be unchanged, so a later WriteUnique
+  // still snoops both sharers.
+  task automatic test_mt_no_snp_sf();
+    line_addr_t x;
+    presence_t  listed;
+    presence_t  now_listed;
+    longint     since;
+    x = MUTANT_BASE + 42'h20;
+    feature_start();
+    run_wait(1, CMD_READ_SHARED, x);
+    run_wait(2, CMD_READ_SHARED, x);
+    listed = sf_presence(x);
+    mutant_check(listed[1] && listed[2],
+                 $sformatf("sharers not listed before the write:%s", mask_text(listed)));
+
+    since = cycle;
+    u_cluster.push_cmd(3, write_full_cmd(REQ_WRITE_NO_SNP_FULL, x, random_line_value()));
+    wait_quiet(10000);
+    now_listed = sf_presence(x);
+    mutant_check(now_listed == listed,
+                 $sformatf("SF lists%s after WriteNoSnpFull, expected%s", mask_text(now_listed),
+                           mask_text(listed)));
+    mutant_check(snoop_count(x, since) == 0, "WriteNoSnpFull sent a snoop");
+
+    since = cycle;
+    run_wait(4, CMD_WRITE_UNIQUE_FULL, x);
+    mutant_check(snooped(SNP_CLEAN_INVALID, x, since) == listed,
+                 $sformatf("SnpCleanInvalid to%s, expected%s",
+                           mask_text(snooped(SNP_CLEAN_INVALID, x, since)), mask_text(listed)));
+    mutant_check(u_cluster.peek_state(1, x) == CS_I && u_cluster.peek_state(2, x) == CS_I,
+                 "sharer copies left after WriteUniqueFull");
+    if (feature_errors != 0) mutant_errors += feature_errors;
+    mutant_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tag scrub on a pass that misses the flipped way
+  // ---------------------------------------------------------------------------
+
+  // A flipped tag bit of line z is seen by a read of another line in the same
+  // SLC set. That pass must write the corrected row back, so a later hit on z
+  // finds nothing to correct and CE_COUNT counts the flip once.
+  task automatic test_mt_tag_scrub_miss();
+    line_addr_t   z;
+    line_addr_t   other;
+    int           way;
+    int           slc_set;
+    logic         dirty;
+    logic [127:0] tag_before;
+    logic [127:0] tag_after;
+    logic [31:0]  count;
+    z     = slc_line(30, 6001);
+    other = slc_line(30, 6002);
+    feature_start();
+    make_slc_clean(1, z);
+    way = u_check.slc_way(z, dirty);
+    slc_set = u_check.slc_set_of(z);
+    mutant_check(way >= 0, "no SLC copy to flip");
+    if (way >= 0) begin
+      tag_before = u_check.slc_entry(slc_set, way);
+      inject_ok(u_check.flip_slc_tag_bit(z, u_check.SLC_TAG_LSB + 4), "SLC tag bit");
+
+      run_wait(2, CMD_READ_SHARED, other);
+      repeat (20) @(posedge clk);
+      tag_after = u_check.slc_entry(slc_set, way);
+      mutant_check(tag_after[u_check.SLC_TAG_LSB+4] == tag_before[u_check.SLC_TAG_LSB+4],
+                   "flipped tag bit not scrubbed by the pass to the same set");
+      u_apb.read(CE_COUNT_ADDR, count);
+      mutant_check(count[15:0] == 16'd1,
+                   $sformatf("CE_COUNT %0d after the first pass, expected 1", count[15:0]));
+
+      run_wait(3, CMD_READ_SHARED, z);
+      expect_source(3, HOME, "SLC hit after the scrub");
+      u_apb.read(CE_COUNT_ADDR, count);
+      mutant_check(count[15:0] == 16'd1,
+                   $sformatf("CE_COUNT %0d after the hit, expected 1", count[15:0]));
+    end
+    if (feature_errors != 0) mutant_errors += feature_errors;
+    mutant_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Selection
+  // ---------------------------------------------------------------------------
+
+  task automatic run_mutant_test(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "mt_zero_clean_slc":  test_mt_zero_clean_slc();
+      "mt_no_snp_sf":       test_mt_no_snp_sf();
+      "mt_tag_scrub_miss":  test_mt_tag_scrub_miss();
+      default:              found = 1'b0;
+    endcase
+  endtask
