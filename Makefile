@@ -8,7 +8,7 @@ FULL_TOP    := th_home
 REDUCED_TOP := th_home_reduced
 export TMPDIR := /tmp
 
-.PHONY: ci lint lint-verilator lint-slang test elab elab-full elab-reduced mutants mutants-all coverage acceptance perf perf-report model formal synth clean
+.PHONY: ci lint lint-verilator lint-slang test elab elab-full elab-reduced mutants mutants-all mutants-prove coverage acceptance perf perf-report model formal synth clean
 
 # Lint, elaboration and the test lists share the machine; mutants follow so
 # that their builds do not compete with the test builds.
@@ -136,6 +136,9 @@ mutants:
 
 mutants-all:
 	BUILD_DIR=$(CURDIR)/$(BUILD)/mutants dv/mutants/run.sh
+
+mutants-prove:
+	BUILD_DIR=$(CURDIR)/$(BUILD)/mutants dv/mutants/prove.sh
 
 # -----------------------------------------------------------------------------
 # Coverage: line and branch points per unit against 90% (outside CI)
