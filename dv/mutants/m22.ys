@@ -6,6 +6,8 @@
 # The wrapper drops a response whose opcode the interface never sends to the
 # slice, so equal netlists mean th_mem is unchanged for every legal input.
 # Memories are mapped to flops because the SAT passes cannot model them.
+# The decoded response bits differ on illegal opcodes even while the
+# wrapper holds i_rsp_valid low, so they are left unmatched.
 
 read_slang gold/th_pkg.sv gold/th_secded_pkg.sv gold/th_secded_enc.sv gold/th_secded_dec.sv gold/th_ram_sp.sv gold/th_fifo.sv gold/th_rr_arb.sv gold/th_link_tx.sv gold/th_mem.sv gold/m22_legal.sv --top th_mem_legal -GNUM_TRACKERS=8 -GWB_ENTRIES=2 -DSYNTHESIS
 prep -flatten -top th_mem_legal
@@ -21,7 +23,7 @@ rename th_mem_legal gate
 design -stash gate
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
-equiv_make gold gate equiv
+equiv_make -blacklist m22_unmatched.txt gold gate equiv
 hierarchy -top equiv
 equiv_simple -seq 2
 equiv_induct

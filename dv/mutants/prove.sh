@@ -47,6 +47,7 @@ for id in "${ids[@]}"; do
   OLD=$old NEW=$new awk '$0 == ENVIRON["OLD"] { print ENVIRON["NEW"]; next } { print }' \
     "$root/$file" >"$work/gate/$(basename "$file")"
   cp "$script" "$work/"
+  cp "$here/$id"_*.txt "$work/" 2>/dev/null
 
   start=$(date +%s)
   if [[ $script == *.eqy ]]; then
