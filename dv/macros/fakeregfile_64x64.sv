@@ -1,11 +1,7 @@
 // =============================================================================
-// fakeregfile_64x64.sv : simulation model of the ASAP7 register file
+// fakeregfile_64x64.sv : ASAP7 fakeregfile_64x64 simulation model
 // =============================================================================
 
-// Pin names follow the platform LEF. A read of the row written in the same
-// cycle returns random bits wherever the write mask is set, and the output
-// is random in any cycle after no read, so a design that depends on either
-// fails its checks.
 module fakeregfile_64x64 (
     input  logic        rclk,
     input  logic        ren_in,
@@ -18,38 +14,28 @@ module fakeregfile_64x64 (
     input  logic [63:0] wmask_in
 );
 
-  localparam int unsigned DEPTH = 64;
-  localparam int unsigned WIDTH = 64;
+  int unsigned collisions;
 
-  logic        [WIDTH-1:0] mem            [DEPTH];
-  int unsigned             collisions = 0;
-
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    word = '0;
-    for (int unsigned i = 0; i < WIDTH; i += 32) word = (word << 32) | WIDTH'($urandom());
-    return word;
-  endfunction
+  th_regfile_model #(
+      .DEPTH(64),
+      .WIDTH(64)
+  ) u_model (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
 
   // Testbench access
+  assign collisions = u_model.collisions;
+
   function automatic void flip(int unsigned row, int unsigned position);
-    mem[row][position] = ~mem[row][position];
+    u_model.flip(row, position);
   endfunction
-
-  always_ff @(posedge rclk) begin
-    if (!ren_in) rdata_out <= random_word();
-    else if (wen_in && (waddr_in == raddr_in)) begin
-      rdata_out  <= (mem[raddr_in] & ~wmask_in) | (random_word() & wmask_in);
-      collisions <= collisions + 1;
-    end else rdata_out <= mem[raddr_in];
-  end
-
-  always @(posedge rclk) begin
-    if (ren_in && wen_in && (waddr_in == raddr_in)) collisions++;
-  end
-
-  always_ff @(posedge wclk) begin
-    if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-  end
 
 endmodule

@@ -8,6 +8,7 @@ rtl/th_age_arb.sv
 rtl/th_link_rx.sv
 rtl/th_link_tx.sv
 rtl/th_ram_1r1w.sv
+dv/macros/th_regfile_model.sv
 dv/macros/fakeregfile_128x64.sv
 dv/macros/fakeregfile_64x64.sv
 dv/macros/fakeregfile_32x46.sv

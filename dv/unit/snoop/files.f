@@ -4,6 +4,7 @@ rtl/th_rr_arb.sv
 rtl/th_link_tx.sv
 rtl/th_ram_1r1w.sv
 rtl/th_snoop.sv
+dv/macros/th_regfile_model.sv
 dv/macros/fakeregfile_128x64.sv
 dv/macros/fakeregfile_64x64.sv
 dv/macros/fakeregfile_32x46.sv
