@@ -10,10 +10,10 @@ export TMPDIR := /tmp
 
 .PHONY: ci lint lint-verilator lint-slang test elab elab-full elab-reduced mutants mutants-all coverage acceptance perf perf-report model formal synth clean
 
-# Lint, elaboration and the test lists share the machine; mutants follow so
-# that their builds do not compete with the test builds.
+# Lint, elaboration, formal and the test lists share the machine; mutants
+# follow so that their builds do not compete with the test builds.
 ci:
-	$(MAKE) --no-print-directory -j5 lint-verilator lint-slang elab-full elab-reduced test
+	$(MAKE) --no-print-directory -j6 lint-verilator lint-slang elab-full elab-reduced test formal
 	$(MAKE) --no-print-directory mutants
 
 # -----------------------------------------------------------------------------
@@ -154,7 +154,7 @@ synth:
 	syn/synth.sh $(FULL_TOP) rtl/th_home.f $(BUILD)/syn/full
 
 # -----------------------------------------------------------------------------
-# Formal: SymbiYosys proofs and their Verilator mirrors (outside CI)
+# Formal: SymbiYosys proofs and their Verilator mirrors
 # -----------------------------------------------------------------------------
 
 formal:

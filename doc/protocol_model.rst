@@ -89,24 +89,34 @@ whenever the interlock allows, and the choice between them is free.
 
 The sizes of the pipeline model are listed in the following table.
 
-==============================  ===============  ===================
-Parameter                       Main             One-set
-==============================  ===============  ===================
-Lines                           4                3
-SF sets, ways per set           2, 2             1, 2
-SLC sets, ways per set          2, 1             1, 1
-Tag banks                       1                1
-Trackers (internal)             3 (1)            3 (1)
-Write-back entries               1      1
-Requests to set 0               ReadAlloc,       Read, ReadAlloc,
-                                WriteUnique,     WriteUnique,
-                                CopyBack         CopyBack
-Requests to set 1               Read             none
-==============================  ===============  ===================
+==============================  ====================  ======================
+Parameter                       Main                  One-set
+==============================  ====================  ======================
+Lines                           3                     3
+Lines in set 0                  2                     3
+SF sets, ways per set           2, 2                  1, 2
+SLC sets, ways per set          2, 1                  1, 1
+Tag banks                       1                     1
+Trackers (internal)             3 (1)                 3 (1)
+Write-back entries              1                     1
+Requests to lines 0 and 1       ReadAlloc,            ReadAlloc,
+                                WriteUnique,          WriteUnique,
+                                CopyBack              CopyBack
+Requests to line 2              Read                  Read, ReadAlloc
+==============================  ====================  ======================
 
-Lines 0 to 2 share set 0, so three lines compete for two SF ways. Line 3 is
-alone in set 1 on the same bank, so passes of both sets overlap and the write
-buffer fills while the bank is read.
+In the main configuration lines 0 and 1 share set 0, and line 2 is alone in
+set 1 on the same bank, so passes of both sets overlap and the write buffer
+fills while the bank is read. In the one-set configuration all three lines
+compete for the two SF ways of set 0, so SF victims, parking on locked ways
+and victims behind a write-back entry occur there. Line 2 issues the plain
+reads that take an SF way while the victim line keeps its SLC copy.
+
+Fields that no later step reads are left undefined: the wait reason of a
+tracker once it is woken, the lock masks of a pass that does not allocate
+or that links, and the tags, tail and decision fields that P3 does not use
+for the pass's action. rumur reports a read of an undefined field as an
+error, so a field left undefined too early cannot go unnoticed.
 
 2. Results
 ==========
@@ -211,6 +221,12 @@ The models do not cover the following:
 * More than one tag bank, and SF sets whose SLC set is shared.
 * A victim tracker that must wait for a second SF victim of its own, which
   cannot occur with three lines per set.
+* SF victims in the pipeline model's main configuration, where two lines
+  share two SF ways. They are covered by the one-set configuration, which in
+  turn has no second set.
+* WriteUnique and CopyBack of line 2, and plain reads of lines 0 and 1, in
+  the one-set configuration. Line 2 differs from the other lines only in the
+  requests it issues.
 
 5. Rules for the Specification
 ==============================

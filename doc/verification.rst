@@ -904,8 +904,11 @@ its main property.
 
 ``make formal`` runs every proof of ``dv/formal/proofs.txt`` and then its
 mirror, prints one line per proof with its method and result, and fails when
-a proof fails, errors or is undecided, or when a mirror fails. It is not part
-of ``make ci``. An unbounded proof uses ABC's PDR engine. A bounded check
+a proof fails, errors or is undecided, or when a mirror fails. A proof that
+runs past ``PROOF_TIME_LIMIT`` (900 s) counts as undecided, and a missing
+tool (sby, Yosys, ABC, yosys-smtbmc, Yices or Verilator) fails the run before
+any proof starts. ``make ci`` runs ``make formal`` beside lint, elaboration
+and the tests. An unbounded proof uses ABC's PDR engine. A bounded check
 states its depth in cycles from reset, with reset held in the first cycle.
 
 11.2 Properties
@@ -946,6 +949,18 @@ th_fv_excl          Passes flow through P1 to P3 one per cycle, never two to
                     exactly when its LPID's entry holds its line, judged after
                     the update of the pass in P3. Between two exclusive loads
                     to a line at most one exclusive store to it passes
+th_fv_hazard        Passes flow through P1 to P3 under the same-set interlock,
+                    with releases, SF victims and write-back entries in any
+                    cycle. The reference keeps each line's entries as a queue
+                    in arrival order. Match, own and tail at P2 agree with the
+                    queue at P1, so a line never has two owners and a waiter
+                    links behind the last entry. Only the head of a queue that
+                    was handed its line is woken, never twice and within 4
+                    cycles, so no entry is lost or duplicated. The own record
+                    and the lock masks follow the queue's records, including
+                    the SF way that a write-back entry takes from its first
+                    waiter and passes to it. A victim tracker waits exactly
+                    when its line has a chain
 ==================  ===========================================================
 
 The progress bounds follow from the units' specifications. A round-robin
@@ -1006,7 +1021,9 @@ rr_arb_n20    221    excl          FAIL
 
 The following are not covered by a proof yet:
 
-* th_hazard (one owner per line, arrival order and release of waiters).
+* th_hazard beyond 11 cycles from reset, with more than two trackers or
+  one write-back entry, and with ways other than the fixed ones of the
+  harness. Its mirror runs three trackers.
 * The snoopable exclusives of th_excl, which pass on the SF presence vector,
   and the copy-back path that marks monitor entries until its data arrives.
   The harness ties ``i_p2_snoopable``, ``i_p3_copy_back`` and ``i_cb_valid``

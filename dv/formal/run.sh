@@ -14,7 +14,17 @@ BUILD_DIR=$(mkdir -p "${1:-$ROOT/build/formal}" && cd "${1:-$ROOT/build/formal}"
 FILTER=${2:-}
 MIRROR_SEED=${MIRROR_SEED:-1}
 MIRROR_CYCLES=${MIRROR_CYCLES:-200000}
+PROOF_TIME_LIMIT=${PROOF_TIME_LIMIT:-900}
 failed=0
+proofs=0
+
+# A missing tool fails the run rather than skipping proofs
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 verilator timeout; do
+  if ! command -v "$tool" >/dev/null; then
+    echo "run.sh: missing tool $tool" >&2
+    exit 1
+  fi
+done
 
 # Method column: an unbounded proof, or a bounded check with its depth
 method_of() {
@@ -25,6 +35,7 @@ method_of() {
     head -1 | awk '{print $1 "-" $2}')
   case $mode in
     prove) if [ -n "$depth" ]; then echo "prove k=$depth"; else echo "prove $engine"; fi ;;
+    cover) echo "cover depth ${depth:-20}" ;;
     *) echo "bmc depth ${depth:-20}" ;;
   esac
 }
@@ -50,15 +61,20 @@ while read -r name folder task; do
 
   # Proof
   start=$(date +%s)
-  (cd "$FORMAL_DIR/$folder" && sby -f -d "$BUILD_DIR/$name" "$(basename "$sby_file")" $task \
-    >"$BUILD_DIR/$name.sby.log" 2>&1)
+  rm -rf "$BUILD_DIR/$name"
+  (cd "$FORMAL_DIR/$folder" && timeout "$PROOF_TIME_LIMIT" \
+    sby -f -d "$BUILD_DIR/$name" "$(basename "$sby_file")" $task >"$BUILD_DIR/$name.sby.log" 2>&1)
   seconds=$(($(date +%s) - start))
   result=$(awk '{print $1}' "$BUILD_DIR/$name/status" 2>/dev/null)
   result=${result:-ERROR}
+  proofs=$((proofs + 1))
   detail=$(grep -o 'failed assertion [^ ]* .*' "$BUILD_DIR/$name.sby.log" | head -1)
 
+  # A cover task shows how deep its proof must go, and has no mirror of its own
   mirror=FAIL
-  if [ $mirror_built = 1 ] &&
+  if [ "$task" = cover ]; then
+    mirror=-
+  elif [ $mirror_built = 1 ] &&
     "$sim_dir/sim" +verilator+seed+"$MIRROR_SEED" +verilator+rand+reset+2 +HARNESS="$name" \
       +CYCLES="$MIRROR_CYCLES" >"$BUILD_DIR/$name.mirror.log" 2>&1 &&
     grep -q "^PASS $name" "$BUILD_DIR/$name.mirror.log"; then
@@ -69,7 +85,12 @@ while read -r name folder task; do
 
   printf '%-14s %-22s %-8s %6ss   %-8s %s\n' "$name" "$(method_of "$sby_file" "${task:-none}")" "$result" \
     "$seconds" "$mirror" "$detail"
-  if [ "$result" != PASS ] || [ "$mirror" != PASS ]; then failed=1; fi
+  if [ "$result" != PASS ] || { [ "$mirror" != PASS ] && [ "$mirror" != - ]; }; then failed=1; fi
 done <"$FORMAL_DIR/proofs.txt"
 
+# An undecided proof (UNKNOWN, TIMEOUT or ERROR) counts as a failure above
+if [ $proofs = 0 ]; then
+  echo "run.sh: no proof selected" >&2
+  failed=1
+fi
 exit $failed

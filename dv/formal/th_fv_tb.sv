@@ -4,7 +4,7 @@
 
 module th_fv_tb;
 
-  localparam int unsigned HARNESSES = 8;
+  localparam int unsigned HARNESSES = 9;
 
   logic        clk;
   logic        rst_n;
@@ -85,9 +85,16 @@ module th_fv_tb;
       .o_hits (hits[7])
   );
 
+  th_fv_hazard u_hazard (
+      .i_clk  (clk),
+      .i_rst_n(harness_rst_n[8]),
+      .i_stim (stim[8]),
+      .o_hits (hits[8])
+  );
+
   initial begin
     names = '{"fifo", "link", "rr_arb_n4", "rr_arb_n20", "age_arb_n4", "age_arb_n20",
-              "ingress_pool", "excl"};
+              "ingress_pool", "excl", "hazard"};
   end
 
   // Only the harness named by +HARNESS leaves reset, so a failure in one

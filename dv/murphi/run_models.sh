@@ -21,9 +21,10 @@ if cmp -s "$here/th_protocol.m" "$out/th_protocol_retry.m"; then
   exit 1
 fi
 
-# Second configuration of the pipeline model: set 0 alone, with plain reads
-# that leave an SLC copy in place when its SF way is taken.
-sed -e 's/^\(  NUM_LINES *: *\)4;/\13;/' \
+# Second configuration of the pipeline model: set 0 alone with three lines
+# on two SF ways, so SF victims occur, and with plain reads that leave an SLC
+# copy in place when its SF way is taken.
+sed -e 's/^\(  SET0_LINES *: *\)2;/\13;/' \
     -e 's/^\(  NUM_SETS *: *\)2;/\11;/' \
     -e 's/^\(  SET0_PLAIN_READS *: *\)false;/\1true;/' \
     "$here/th_pipeline.m" > "$out/th_pipeline_one_set.m"

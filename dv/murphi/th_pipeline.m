@@ -6,11 +6,13 @@
 -- Sizes
 -- =============================================================================
 
--- Lines 0 to 2 share set 0 and its two SF ways. Line 3 sits alone in set 1,
--- which shares the tag bank, so passes of both sets overlap in the pipeline.
--- Set 0 sees plain (non-allocating) reads only in the one-set configuration.
+-- The first SET0_LINES lines share set 0 and its two SF ways, and the rest
+-- sit in set 1 on the same tag bank, so passes of both sets overlap in the
+-- pipeline. In the one-set configuration the last line of set 0 sees only
+-- reads, plain (non-allocating) or allocating, and only it sees plain reads.
 const
-  NUM_LINES         : 4;
+  NUM_LINES         : 3;
+  SET0_LINES        : 2;
   NUM_SETS          : 2;
   NUM_TRACKERS      : 3;
   INTERNAL_TRACKERS : 1;
@@ -133,7 +135,8 @@ var
 
 function SetOf(l : Line) : Set;
 begin
-  return l / 3;
+  if l < SET0_LINES then return 0; end;
+  return 1;
 end;
 
 function IngressUsed() : Depth;
@@ -256,6 +259,7 @@ begin
     RemoveParked(idx);
     if r = OnTracker then trk[t].has_trk := reserve; end;
     if r = OnWriteBack then trk[t].has_wb := reserve; end;
+    undefine trk[t].waits;
     PushReplay(t);
   end;
 end;
@@ -357,13 +361,47 @@ begin
       if haz[x].valid & haz[x].line = l & !haz[x].has_next then p.tail := x; end;
     end;
   end;
-  for w : Way do p.sf_lock[w] := SfLocked(p.set, w, l); end;
-  p.slc_lock := SlcLocked(p.set, l);
+  -- Fields that P2 will not read stay undefined, to keep the state count down
+  if !p.busy & (trk[t].kind = Read | trk[t].kind = ReadAlloc) then
+    for w : Way do p.sf_lock[w] := SfLocked(p.set, w, l); end;
+  end;
+  if !p.busy & (trk[t].kind = ReadAlloc | trk[t].kind = CopyBack) then
+    p.slc_lock := SlcLocked(p.set, l);
+  end;
+  if p.busy & !p.tail_wb then undefine p.row; end;
 end;
 
 -- =============================================================================
 -- P2: decision
 -- =============================================================================
+
+-- P3 reads the row only to give a write-back entry its record, and the
+-- decision fields only of its own action
+procedure TrimP2(var p : Stage);
+begin
+  undefine p.busy;
+  undefine p.sf_lock;
+  undefine p.slc_lock;
+  if p.action != Link then
+    undefine p.tail_wb;
+    undefine p.tail;
+  end;
+  if !(p.action = Link & p.tail_wb) then undefine p.row; end;
+  if p.action != Commit then
+    undefine p.new_row;
+    undefine p.sf_rec;
+    undefine p.sf_way;
+    undefine p.slc_rec;
+    undefine p.sf_victim;
+    undefine p.sf_vline;
+    undefine p.slc_victim;
+    undefine p.slc_vline;
+  else
+    if !p.sf_rec then undefine p.sf_way; end;
+    if !p.sf_victim then undefine p.sf_vline; end;
+    if !p.slc_victim then undefine p.slc_vline; end;
+  end;
+end;
 
 procedure StageP2(var p : Stage; pick : Way);
 var
@@ -378,7 +416,6 @@ var
 begin
   t := p.trk;
   l := trk[t].line;
-  p.new_row    := p.row;
   p.sf_victim  := false;
   p.slc_victim := false;
   p.sf_rec     := false;
@@ -389,6 +426,7 @@ begin
     p.action := Link;
     return;
   end;
+  p.new_row := p.row;
 
   hit := false;
   for w : Way do
@@ -716,6 +754,7 @@ begin
   if p2.valid then
     n3 := p2;
     StageP2(n3, pick);
+    TrimP2(n3);
   end;
 
   -- P1
@@ -811,7 +850,8 @@ ruleset t : Tracker; l : Line; k : Kind do
     !stopped & k != Victim & trk[t].state = TFree
     & IngressUsed() < NUM_TRACKERS - INTERNAL_TRACKERS
     & (SetOf(l) = 1 -> k = Read)
-    & ((SetOf(l) = 0 & k = Read) -> SET0_PLAIN_READS)
+    & ((SetOf(l) = 0 & k = Read) -> (SET0_PLAIN_READS & l = SET0_LINES - 1))
+    & ((SET0_PLAIN_READS & l = SET0_LINES - 1) -> (k = Read | k = ReadAlloc))
   ==>
   begin
     undefine trk[t];

@@ -1,0 +1,22 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 11
+cover: mode cover
+cover: depth 11
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -DFORMAL -DSYNTHESIS th_pkg.sv th_hazard.sv th_fv_hazard.sv --top th_fv_hazard -G NUM_TRACKERS=2
+prep -top th_fv_hazard
+
+[files]
+../../../rtl/th_pkg.sv
+../../../rtl/th_hazard.sv
+th_fv_hazard.sv
