@@ -196,6 +196,52 @@ before. In one cycle at most one of an acceptance, a RetryAck and a grant
 happens, and a grant lowers both the free count and the retry count, so a
 margin of two trackers at the flag leaves at least one at its use.
 
+Each class queue is a 32-entry FIFO of a cluster and the cycle it joined.
+Only the head is ever granted and at most one entry joins any queue in a
+cycle, so the join cycles rise from head to tail and the aged entries are
+the first ones of each queue. A count per class marks them, and only the
+entry after the last aged one is compared with the age limit. The pending
+and granted counts, 8 bits for each of the 128 class and cluster pairs,
+change at one pair per event. Each event has one adder, reached through a
+one-hot AND-OR read, and the pairs have write enables only.
+
+The retry state holds 4,592 bits in flip-flops: 2,048 count bits, 256 count
+flags and 2,176 queue bits. No array is over 4,096 bits, so none is placed
+in a RAM macro. Most of the cells are the count write enables and reads and
+the queue read ports. th_ingress was synthesized alone with
+``syn/synth.sh``, at the reduced size with
+``SYN_PARAMS="-G NUM_TRACKERS=32 -G INTERNAL_TRACKERS=4"`` and at the full
+size with no override. The results are given in the following table, where
+the slack is a pre-placement estimate at the slow corner.
+
+==================================  =============  =============
+Result                              Reduced build  Full build
+==================================  =============  =============
+Cells                               42,122         46,509
+Cells in th_ingress_retry           32,485         31,962
+Flip-flops                          6,371          6,857
+Worst setup slack before placement  +62 ps         +149 ps
+==================================  =============  =============
+
+The per-unit limit in make synth is 50,000 cells. The receive buffer (8
+flits of 127 bits) takes 4,518 cells and the tracker pool 3,063 (reduced) or
+7,969 (full).
+
+2.6 Set/way maintenance
+-----------------------
+
+th_tracker takes the command from th_regs into its own register when it has
+none and answers with a one-cycle ready, so the command is taken exactly
+once. th_regs presents a command only after the tag sweep, and P0 launches
+nothing before it either. The command is launched as a pass whose line
+address holds SET in its SLC set bits and zero above, under the same-set
+interlock like any pass. The pass needs no tracker. At P1 th_hazard leaves
+out the line compare for this pass, so the SLC locked-way mask covers every
+line of the set with a transaction in flight. At P2 th_slc returns the valid
+bit, dirty bit and line address of way WAY from the corrected row, and the
+decision takes the outcome given in the following table.
+
+======================================  ========================================
 Condition at P2                         Outcome
 ======================================  ========================================
 Tag error in a row read, first pass     Corrected rows written back, launched
@@ -229,31 +275,7 @@ that passes after the command therefore sees the new SLC state and waits
 for the write-back like behind any SLC victim. The entry made by a clean has
 no SLC way record, so the clean copy in WAY can be chosen as a victim while
 the write is in flight, which loses nothing because the copy is clean.
-=======
-Each class queue is a 32-entry FIFO of a cluster and the cycle it joined.
-Only the head is ever granted and at most one entry joins any queue in a
-cycle, so the join cycles rise from head to tail and the aged entries are
-the first ones of each queue. A count per class marks them, and only the
-entry after the last aged one is compared with the age limit. The pending
-and granted counts, 8 bits for each of the 128 class and cluster pairs,
-change at one pair per event. Each event has one adder, reached through a
-one-hot AND-OR read, and the pairs have write enables only.
 
-2.6 Set/way maintenance
------------------------
-
-th_tracker takes the command from th_regs into its own register when it has
-none and answers with a one-cycle ready, so the command is taken exactly
-once. th_regs presents a command only after the tag sweep, and P0 launches
-nothing before it either. The command is launched as a pass whose line
-address holds SET in its SLC set bits and zero above, under the same-set
-interlock like any pass. The pass needs no tracker. At P1 th_hazard leaves
-out the line compare for this pass, so the SLC locked-way mask covers every
-line of the set with a transaction in flight. At P2 th_slc returns the valid
-bit, dirty bit and line address of way WAY from the corrected row, and the
-decision takes the outcome given in the following table.
-
-======================================  =================================
 3. Plans and Data Path
 ======================
 
