@@ -870,7 +870,7 @@ module th_trk_table
 
         // A cancelled write still writes the dirty snoop data it gathered, but
         // with none there is nothing to write and the copy stays as it is.
-        if (cancel_nxt && !fill_r[index] && !snp_dirty_nxt && !steps_nxt[STEP_SNP_WAIT]) begin
+        if (cancel_nxt && !fill_r[index] && !plan_r[index].keep_write && !snp_dirty_nxt && !steps_nxt[STEP_SNP_WAIT]) begin
           steps_nxt &= ~WRITE_STEPS;
         end
 
