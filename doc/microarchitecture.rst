@@ -205,6 +205,28 @@ and granted counts, 8 bits for each of the 128 class and cluster pairs,
 change at one pair per event. Each event has one adder, reached through a
 one-hot AND-OR read, and the pairs have write enables only.
 
+The retry state holds 4,592 bits in flip-flops: 2,048 count bits, 256 count
+flags and 2,176 queue bits. No array is over 4,096 bits, so none is placed
+in a RAM macro. Most of the cells are the count write enables and reads and
+the queue read ports. th_ingress was synthesized alone with
+``syn/synth.sh``, at the reduced size with
+``SYN_PARAMS="-G NUM_TRACKERS=32 -G INTERNAL_TRACKERS=4"`` and at the full
+size with no override. The results are given in the following table, where
+the slack is a pre-placement estimate at the slow corner.
+
+==================================  =============  =============
+Result                              Reduced build  Full build
+==================================  =============  =============
+Cells                               42,122         46,509
+Cells in th_ingress_retry           32,485         31,962
+Flip-flops                          6,371          6,857
+Worst setup slack before placement  +62 ps         +149 ps
+==================================  =============  =============
+
+The per-unit limit in make synth is 50,000 cells. The receive buffer (8
+flits of 127 bits) takes 4,518 cells and the tracker pool 3,063 (reduced) or
+7,969 (full).
+
 3. Plans and Data Path
 ======================
 

@@ -268,7 +268,7 @@ module th_ingress_retry
     always_comb begin
       queued = '0;
       for (int unsigned i = 0; i < NUM_CLUSTERS; i++) begin
-        if (fill_t'(i) < fill_r) queued[slot_cluster_r[slot_t'(head_slot_r+slot_t'(i))]] = 1'b1;
+        if (fill_t'(i) < fill_r) queued[slot_cluster_r[head_slot_r+slot_t'(i)]] = 1'b1;
       end
     end
 
