@@ -38,13 +38,13 @@ module th_ingress_retry
   localparam int unsigned ENTRY_W = CLASS_W + CLUSTER_W;
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned STAMP_W = 12;
-  localparam int unsigned SLOT_W = CLUSTER_W;
+  localparam int unsigned QUEUE_PTR_W = CLUSTER_W;
   localparam int unsigned FILL_W = CLUSTER_W + 1;
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [STAMP_W-1:0] stamp_t;
   typedef logic [ENTRY_W-1:0] entry_t;
-  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [QUEUE_PTR_W-1:0] slot_t;
   typedef logic [FILL_W-1:0] fill_t;
 
   // ---------------------------------------------------------------------------
