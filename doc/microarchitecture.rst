@@ -176,7 +176,7 @@ r        RetryAck loaded. The cluster's pending count is raised and it joins
          its class queue as youngest
 r+1      Choice: the head of each class queue, then of the classes that may
          take a tracker the oldest aged head, else the highest class. Class
-         and cluster are registered
+         and cluster of both choices are registered
 r+2      Grant: the chosen class is checked again for room, a fresh tracker
          is held for it and PCrdGrant is loaded. The counts and the class
          queue are updated at the end of the cycle
@@ -205,9 +205,9 @@ and granted counts, 8 bits for each of the 128 class and cluster pairs,
 change at one pair per event. Each event has one adder, reached through a
 one-hot AND-OR read, and the pairs have write enables only.
 
-The retry state holds 4,592 bits in flip-flops: 2,048 count bits, 256 count
-flags and 2,176 queue bits. No array is over 4,096 bits, so none is placed
-in a RAM macro. Most of the cells are the count write enables and reads and
+The retry state takes 4,592 flip-flops, most of them 2,048 count bits, 256
+count flags and 2,176 queue bits. No array is over 4,096 bits, so none is
+placed in a RAM macro. Most of the cells are the count write enables and reads and
 the queue read ports. th_ingress was synthesized alone with
 ``syn/synth.sh``, at the reduced size with
 ``SYN_PARAMS="-G NUM_TRACKERS=32 -G INTERNAL_TRACKERS=4"`` and at the full
