@@ -121,41 +121,42 @@ error, so a field left undefined too early cannot go unnoticed.
 2. Results
 ==========
 
-The results in the following table were measured with
-``dv/murphi/run_models.sh build/murphi/model``, which is the command that
-``make model`` runs with its own output folder. rumur is the Debian package
-``rumur`` (version 2025.02.02), and deadlock detection is set to ``stuck``.
-The machine has 8 cores and carried a load average of 12 to 17 from other
-builds during the run, so the times are upper figures. The whole run,
-generation and compilation included, took 14 minutes 48 seconds.
+rumur is the Debian package ``rumur`` (version 2025.02.02), deadlock
+detection is set to ``stuck``, and each verifier runs on the 8 hardware
+threads of the shared 8-core machine. The load average from other builds is
+given with each result, because the time grows with it.
 
-=========================  ===========  ===========  ========  ======
-Model                      States       Rules fired  Time (s)  Result
-=========================  ===========  ===========  ========  ======
-th_protocol                10,908,084   47,297,400   268       pass
-th_protocol_retry          10,230,628   39,076,006   161       pass
-=========================  ===========  ===========  ========  ======
+The pipeline model was cut down from the sizes of its first version, which
+had a fourth line in set 0 of the main configuration and all four request
+types on every line of the one-set configuration. At those sizes it reached
+9,739,840 and 5,585,711 states and took 605 s and 415 s under a load average
+of 17 to 19, and 1,396 s and 584 s under 25 to 33. The results at the present
+sizes are given in the following table. Each verifier was built and run with
+the commands of ``dv/murphi/run_models.sh`` and timed with ``time``.
 
-The pipeline model was run again after rule 12 took its present form
-(section 5.1). ``make model`` (``dv/murphi/run_models.sh build/model``) built
-all four verifiers, and under a load average of 25 to 33 on the same 8 cores
-none of them finished within the 300 s limit, so that run failed and took 27
-minutes. The two pipeline verifiers it had built were then run to completion
-without a limit under the same load, with the results in the following
-table. The message model was not changed, so its figures above stand.
+=========================  ===========  ===========  ========  ========  ======
+Model                      States       Rules fired  Time (s)  Load      Result
+=========================  ===========  ===========  ========  ========  ======
+th_pipeline                    300,546    1,066,447  26        21 to 24  pass
+th_pipeline_one_set            631,582    2,401,526  64        17 to 23  pass
+=========================  ===========  ===========  ========  ========  ======
 
-=========================  ===========  ===========  ========  ======
-Model                      States       Rules fired  Time (s)  Result
-=========================  ===========  ===========  ========  ======
-th_pipeline                 9,739,840   37,603,897   1,396     pass
-th_pipeline_one_set         5,585,711   21,971,669   584       pass
-=========================  ===========  ===========  ========  ======
+The message model was rerun unchanged with ``dv/murphi/run_models.sh``, the
+command of ``make model``, with ``MODEL_TIME_LIMIT`` raised to 900 s. The
+results are given in the following table. Its state count does not depend on rule 12, which
+concerns way records that the message model does not hold.
 
-Both pipeline configurations are smaller than with the record taken at the
-entry's creation (12,004,268 and 7,809,299 states), because the entry's way
-stays undefined until a waiter links. The main configuration
-took longer than the five-minute aim in this run, which shared the machine
-with other builds, and neither has been timed on an idle machine.
+=========================  ===========  ===========  ========  ========  ======
+Model                      States       Rules fired  Time (s)  Load      Result
+=========================  ===========  ===========  ========  ========  ======
+th_protocol                 10,908,084   47,297,400  318       13 to 14  pass
+th_protocol_retry           10,230,628   39,076,006  290       14 to 18  pass
+=========================  ===========  ===========  ========  ========  ======
+
+A second run under a load average of 30 to 33 stopped th_protocol at the
+300 s limit after 2,060,000 states, so ``make model`` failed. The message
+model has not been cut down, and it finishes within the limit only on a
+machine that is less loaded.
 
 A model that does not finish within the limit is reported as a failure.
 

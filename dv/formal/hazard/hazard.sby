@@ -1,15 +1,14 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 11
+prove: mode prove
 cover: mode cover
 cover: depth 11
 
 [engines]
-bmc: abc bmc3
+prove: abc pdr
 cover: smtbmc yices
 
 [script]
