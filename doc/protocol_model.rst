@@ -325,7 +325,12 @@ behind a write-back entry finds no SLC copy.
 ==================
 
 Each counterexample below was found by the models with the named rule
-removed. The final models contain every rule and pass.
+removed, at the sizes that the models had before the cut described in
+section 2. The final models contain every rule and pass. At the present
+sizes, rule 12 removed makes the one-set configuration fail with "SF victim
+is a line in use" after 120,038 states, and rule 9 removed makes the main
+configuration fail "every chain has an owner". The other counterexamples
+have not been rerun at these sizes.
 
 6.1 Write-back entry overtaken by a victim
 ------------------------------------------

@@ -995,10 +995,27 @@ age_arb_n20           th_age_arb, N = 20 (two-level       Oldest first,   BMC, 5
 ingress_pool          th_ingress_pool, 6 trackers, 1      Ownership,      BMC, 8       PASS    5 s
                       internal, floors 1, 1, 1, 1         floors
 excl                  th_excl, 3 LPIDs, 2 lines           Monitor, race   BMC, 12      PASS    71 s
+hazard                th_hazard, 2 trackers, 1 write-     Owner, order,   Prove (PDR)  PASS    456 s
+                      back entry, 4 SF sets, 2 SLC sets,  wake, records,
+                      4 lines                             victim
+hazard_cover          th_hazard as above                  Hand-off        Cover, 11    PASS    66 s
+                                                          reached
 ====================  ==================================  ==============  ===========  ======  ======
 
 PDR at 20 age-matrix entries and at 6 trackers did not finish in eight
-minutes, so both are bounded. A depth counts cycles from the reset cycle, so
+minutes, so both are bounded. k-induction with Yices (``mode prove`` with
+``smtbmc``) was tried on the three bounded proofs. At k = 12 for
+ingress_pool and k = 16 for excl the induction step had not finished after
+6 and 10 minutes, and age_arb_n20 at k = 8 AGE_RESULT. The three remain
+bounded.
+
+The hazard rows were run with ``sby`` on their own, under a load average of
+20 to 30. The cover task reaches the first waiter inheriting the SF way that
+a write-back entry took from it at step 10, so the proof cannot hold merely
+because the hand-off is never reached. With that way withheld from
+th_hazard in a copy of the harness, a bounded check failed in frame 9. At
+three trackers a bounded check took 143 s to reach depth 8, so the proof
+runs at two, one for the pass and one for its victim or waiter. A depth counts cycles from the reset cycle, so
 a depth of 5 covers four cycles of traffic.
 
 The mirrors ran 200,000 cycles each on seed 1 with 12 resets. Every mirror
