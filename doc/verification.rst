@@ -1004,10 +1004,11 @@ hazard_cover          th_hazard as above                  Hand-off        Cover,
 
 PDR at 20 age-matrix entries and at 6 trackers did not finish in eight
 minutes, so both are bounded. k-induction with Yices (``mode prove`` with
-``smtbmc``) was tried on the three bounded proofs. At k = 12 for
-ingress_pool and k = 16 for excl the induction step had not finished after
-6 and 10 minutes, and age_arb_n20 at k = 8 AGE_RESULT. The three remain
-bounded.
+``smtbmc``) was tried on the three bounded proofs, at k = 12 for
+ingress_pool, k = 16 for excl and k = 8 for age_arb_n20. None finished, the
+first after 6 minutes and the others after 10, so the three remain bounded.
+Strengthening the harnesses with invariants for induction was not
+attempted.
 
 The hazard rows were run with ``sby`` on their own, under a load average of
 20 to 30. The cover task reaches the first waiter inheriting the SF way that
