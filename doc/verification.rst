@@ -1039,9 +1039,9 @@ rr_arb_n20    221    excl          FAIL
 
 The following are not covered by a proof yet:
 
-* th_hazard beyond 11 cycles from reset, with more than two trackers or
-  one write-back entry, and with ways other than the fixed ones of the
-  harness. Its mirror runs three trackers.
+* th_hazard with more than two trackers or one write-back entry, and with
+  ways other than the fixed ones of the harness. Its mirror runs the size of
+  the proof.
 * The snoopable exclusives of th_excl, which pass on the SF presence vector,
   and the copy-back path that marks monitor entries until its data arrives.
   The harness ties ``i_p2_snoopable``, ``i_p3_copy_back`` and ``i_cb_valid``

@@ -85,7 +85,9 @@ module th_fv_tb;
       .o_hits (hits[7])
   );
 
-  th_fv_hazard u_hazard (
+  th_fv_hazard #(
+      .NUM_TRACKERS(2)
+  ) u_hazard (
       .i_clk  (clk),
       .i_rst_n(harness_rst_n[8]),
       .i_stim (stim[8]),
