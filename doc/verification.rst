@@ -907,8 +907,9 @@ mirror, prints one line per proof with its method and result, and fails when
 a proof fails, errors or is undecided, or when a mirror fails. A proof that
 runs past ``PROOF_TIME_LIMIT`` (900 s) counts as undecided, and a missing
 tool (sby, Yosys, ABC, yosys-smtbmc, Yices or Verilator) fails the run before
-any proof starts. ``make ci`` runs ``make formal`` beside lint, elaboration
-and the tests. An unbounded proof uses ABC's PDR engine. A bounded check
+any proof starts. A row of ``proofs.txt`` marked ``xfail`` is a listed
+known issue, and its failure is printed but does not fail the run. ``make
+ci`` runs ``make formal`` beside lint, elaboration and the tests. An unbounded proof uses ABC's PDR engine. A bounded check
 states its depth in cycles from reset, with reset held in the first cycle.
 
 11.2 Properties

@@ -53,7 +53,7 @@ if verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
 fi
 
 printf '%-14s %-22s %-8s %7s   %-8s %s\n' Proof Method Result Time Mirror Detail
-while read -r name folder task; do
+while read -r name folder task expect; do
   case $name in '#'* | '') continue ;; esac
   if [ -n "$FILTER" ] && [[ $name != *$FILTER* ]]; then continue; fi
   sby_file=$(ls "$FORMAL_DIR/$folder"/*.sby)
@@ -85,7 +85,16 @@ while read -r name folder task; do
 
   printf '%-14s %-22s %-8s %6ss   %-8s %s\n' "$name" "$(method_of "$sby_file" "${task:-none}")" "$result" \
     "$seconds" "$mirror" "$detail"
-  if [ "$result" != PASS ] || { [ "$mirror" != PASS ] && [ "$mirror" != - ]; }; then failed=1; fi
+  # A row marked xfail is a listed known issue and does not fail the run
+  if [ "$result" != PASS ] || { [ "$mirror" != PASS ] && [ "$mirror" != - ]; }; then
+    if [ "${expect:-}" = xfail ]; then
+      echo "               XFAIL $name is a listed known issue"
+    else
+      failed=1
+    fi
+  elif [ "${expect:-}" = xfail ]; then
+    echo "               XPASS $name is listed as failing but passed"
+  fi
 done <"$FORMAL_DIR/proofs.txt"
 
 # An undecided proof (UNKNOWN, TIMEOUT or ERROR) counts as a failure above
