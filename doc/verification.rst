@@ -1020,19 +1020,21 @@ three trackers a bounded check took 143 s to reach depth 8, so the proof
 runs at two, one for the pass and one for its victim or waiter. A depth counts cycles from the reset cycle, so
 a depth of 5 covers four cycles of traffic.
 
-The mirrors ran 200,000 cycles each on seed 1 with 12 resets. Every mirror
-passed except excl, in which th_excl's own assertion ``a_no_cross_clear``
-fails in cycle 21 while the harness's monitor check still holds. The row
-fails ``make formal`` until the case is resolved. The watched events counted
-after the last reset are given in the following table.
+The mirrors ran 200,000 cycles each on seed 1 with 13 resets, from one
+Verilator build of ``th_fv_tb``. Every mirror passed except ingress_pool, in
+which th_ingress_pool's own assertion ``a_free_busy`` fires about 13 cycles
+after reset while the harness's checks still hold. The row is marked
+``xfail`` until the cause is found. The watched events counted after the
+last reset are given in the following table.
 
 ============  =====  ============  =====
 Mirror        Hits   Mirror        Hits
 ============  =====  ============  =====
-fifo          1,882  age_arb_n4    65
-link          1,320  age_arb_n20   40
-rr_arb_n4     730    ingress_pool  75
-rr_arb_n20    221    excl          FAIL
+fifo          246    age_arb_n4    10
+link          136    age_arb_n20   3
+rr_arb_n4     85     ingress_pool  FAIL
+rr_arb_n20    23     excl          27
+hazard        1
 ============  =====  ============  =====
 
 11.4 Not Covered
