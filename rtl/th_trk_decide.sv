@@ -188,7 +188,7 @@ module th_trk_decide
   always_comb begin
     alloc_class = 1'b0;
     case (1'b1)
-      is_combined:                      alloc_class = i_cfg.alloc_en[ALLOC_CMO] && !is_combined_persist;
+      is_combined: alloc_class = i_cfg.alloc_en[ALLOC_CMO] && !is_combined_persist;
       is_shared_read || is_unique_read: alloc_class = i_cfg.alloc_en[ALLOC_READ];
       is_once_read || is_no_snp_read:   alloc_class = i_cfg.alloc_en[ALLOC_READ_ONCE];
       is_write:                         alloc_class = i_cfg.alloc_en[ALLOC_WRITE];

@@ -94,7 +94,8 @@ package th_trk_pkg;
 
   function automatic steps_t cmo_rsp_clears(steps_t pending);
     if (!pending[STEP_RSP_CMO]) return steps_t'(1) << STEP_RSP_PERSIST;
-    if (cmo_rsp_folds(pending)) return (steps_t'(1) << STEP_RSP_CMO) | (steps_t'(1) << STEP_RSP_PERSIST);
+    if (cmo_rsp_folds(pending))
+      return (steps_t'(1) << STEP_RSP_CMO) | (steps_t'(1) << STEP_RSP_PERSIST);
     return steps_t'(1) << STEP_RSP_CMO;
   endfunction
 
@@ -181,7 +182,9 @@ package th_trk_pkg;
     logic        late_after_read;
     logic        mem_rd_sep;
     logic        internal;
-    logic        keep_write;  // the write carries a dropped dirty SLC copy, even after a cancel
+    // A WriteDataCancel must not drop a write that carries an invalidated
+    // dirty SLC copy.
+    logic        keep_write;
   } plan_t;
 
   // ---------------------------------------------------------------------------
