@@ -303,21 +303,18 @@ select the requester as ReturnNID, and ReadNoSnpSep always names the
 requester.
 
 =======================================  ======================================
-Command opcode                           Downstream requests
+Command opcode                           Downstream request
 =======================================  ======================================
 ReadNoSnp, ReadNoSnpSep                  The same read
 WriteNoSnpFull, WriteNoSnpPtl            The same write
-WriteNoSnp{Full,Ptl}CleanSh or CleanInv  The plain write
-WriteNoSnp{Full,Ptl}CleanShPerSep        The plain write, then
-                                         CleanSharedPersistSep on its own entry
 CleanSharedPersist,                      CleanSharedPersistSep
 CleanSharedPersistSep
 =======================================  ======================================
 
-The follow-up CleanSharedPersistSep is sent once the write is accepted: the
-subordinate's DBIDResp has arrived and the data has been sent, or for DWT the
-subordinate's Comp has arrived. The write's entry stays until the follow-up
-has left. Both entries report to the same tracker.
+Every command takes its own downstream entry, so the persist CMO of a
+combined write never shares the write's entry. Both report to the same
+tracker, which issues the persist CMO only after the write has been
+accepted.
 
 th_mem reports progress to the owning tracker on three event ports: one for
 subordinate responses and CompAck, one for read data written to the line

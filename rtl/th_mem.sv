@@ -103,8 +103,7 @@ module th_mem
   localparam int unsigned B_DATA = 5;
   localparam int unsigned B_RECEIPT = 6;
   localparam int unsigned B_COMP_ACK = 7;
-  localparam int unsigned B_CMO_SENT = 8;
-  localparam int unsigned WAIT_BITS = 9;
+  localparam int unsigned WAIT_BITS = 8;
   typedef logic [WAIT_BITS-1:0] rsp_mask_t;
 
   typedef struct packed {
@@ -157,33 +156,22 @@ module th_mem
     return target;
   endfunction
 
-  // Command opcodes map onto the five downstream opcodes. A combined write
-  // goes down as a plain WriteNoSnp, and a persist form is followed by its own
-  // CleanSharedPersistSep once the write has been accepted.
+  // Command opcodes map onto the five downstream opcodes. Both persist CMOs
+  // go down as CleanSharedPersistSep.
   function automatic req_opcode_e down_opcode(req_opcode_e opcode);
     case (opcode)
       REQ_READ_NO_SNP:     return REQ_READ_NO_SNP;
       REQ_READ_NO_SNP_SEP: return REQ_READ_NO_SNP_SEP;
       REQ_CLEAN_SHARED_PERSIST, REQ_CLEAN_SHARED_PERSIST_SEP: return REQ_CLEAN_SHARED_PERSIST_SEP;
-      REQ_WRITE_NO_SNP_PTL, REQ_WRITE_NO_SNP_PTL_CLEAN_SH, REQ_WRITE_NO_SNP_PTL_CLEAN_INV,
-      REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP:
-      return REQ_WRITE_NO_SNP_PTL;
+      REQ_WRITE_NO_SNP_PTL: return REQ_WRITE_NO_SNP_PTL;
       default:             return REQ_WRITE_NO_SNP_FULL;
     endcase
-  endfunction
-
-  function automatic logic persist_after(req_opcode_e opcode);
-    return opcode inside {REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP,
-                          REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP};
   endfunction
 
   function automatic logic known_command(req_opcode_e opcode);
     return opcode inside {REQ_READ_NO_SNP, REQ_READ_NO_SNP_SEP, REQ_CLEAN_SHARED_PERSIST,
                           REQ_CLEAN_SHARED_PERSIST_SEP, REQ_WRITE_NO_SNP_FULL,
-                          REQ_WRITE_NO_SNP_PTL, REQ_WRITE_NO_SNP_FULL_CLEAN_SH,
-                          REQ_WRITE_NO_SNP_FULL_CLEAN_INV, REQ_WRITE_NO_SNP_PTL_CLEAN_SH,
-                          REQ_WRITE_NO_SNP_PTL_CLEAN_INV, REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP,
-                          REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP};
+                          REQ_WRITE_NO_SNP_PTL};
   endfunction
 
   // What an entry waits for before it frees
@@ -203,10 +191,9 @@ module th_mem
         mask[B_PERSIST]  = 1'b1;
       end
       default: begin
-        mask[B_COMP]     = 1'b1;
-        mask[B_DBID]     = !cmd.dwt;
-        mask[B_SENT]     = !cmd.dwt;
-        mask[B_CMO_SENT] = persist_after(cmd.opcode);
+        mask[B_COMP] = 1'b1;
+        mask[B_DBID] = !cmd.dwt;
+        mask[B_SENT] = !cmd.dwt;
       end
     endcase
     return mask;
@@ -223,7 +210,6 @@ module th_mem
     mask[B_DBID] = 1'b0;
     mask[B_SENT] = 1'b0;
     mask[B_DATA] = 1'b0;
-    mask[B_CMO_SENT] = 1'b0;
     if (wanted[B_DBID]) mask[B_COMP] = 1'b0;
     if (wanted[B_DATA]) mask[B_RECEIPT] = 1'b0;
     return mask;
@@ -268,26 +254,21 @@ module th_mem
   assign o_wb_idx   = wb_free_idx;
 
   // ---------------------------------------------------------------------------
-  // Request issue: tracker commands, write-back writes and persist follow-ups
+  // Request issue: tracker commands and write-back writes
   // ---------------------------------------------------------------------------
 
   localparam int unsigned SRC_CMD = 0;
   localparam int unsigned SRC_WB = 1;
-  localparam int unsigned SRC_CMO = 2;
-  localparam int unsigned SOURCES = 3;
+  localparam int unsigned SOURCES = 2;
 
   logic      [               WB_ENTRIES-1:0] wb_ready;
   /* verilator lint_off UNUSEDSIGNAL */
   // the one-hot grants duplicate the indices
   logic      [               WB_ENTRIES-1:0] wb_pick_gnt;
-  logic      [                  ENTRIES-1:0] cmo_pick_gnt;
   /* verilator lint_on UNUSEDSIGNAL */
   wb_idx_t                                   wb_pick_idx;
   logic      [$clog2(WB_ENTRIES)-1:0]        wb_pick_local;
   logic                                      wb_pick_valid;
-  logic      [                  ENTRIES-1:0] cmo_due;
-  logic      [                MEM_IDX_W-1:0] cmo_pick_idx;
-  logic                                      cmo_pick_valid;
   logic      [                  SOURCES-1:0] issue_req;
   logic      [                  SOURCES-1:0] issue_gnt;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -298,10 +279,8 @@ module th_mem
   logic                                      issue_fire;
   logic                                      issue_cmd;
   logic                                      issue_wb;
-  logic                                      issue_cmo;
   req_flit_t                                 issue_flit;
   mem_cmd_t                                  wb_cmd;
-  mem_cmd_t                                  cmo_cmd;
   mem_cmd_t                                  new_cmd;
   req_opcode_e                               new_opcode;
   logic      [$clog2(LINK_TX_CREDITS+1)-1:0] link_credits;
@@ -326,31 +305,7 @@ module th_mem
 
   assign wb_pick_idx = wb_idx_t'(wb_pick_local);
 
-  // A write followed by a persist CMO is accepted at DBIDResp with its data
-  // sent, or at the subordinate's Comp for DWT.
-  always_comb begin
-    for (int index = 0; index < ENTRIES; index++) begin
-      cmo_due[index] = valid_r[index] && entry_r[index].wanted[B_CMO_SENT]
-                       && !entry_r[index].got[B_CMO_SENT]
-                       && (entry_r[index].dwt ? entry_r[index].got[B_COMP]
-                                              : (entry_r[index].got[B_DBID]
-                                                 && entry_r[index].got[B_SENT]));
-    end
-  end
-
-  th_rr_arb #(
-      .N(ENTRIES)
-  ) u_cmo_pick (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (cmo_due),
-      .i_advance(issue_cmo),
-      .o_gnt    (cmo_pick_gnt),
-      .o_gnt_idx(cmo_pick_idx),
-      .o_valid  (cmo_pick_valid)
-  );
-
-  assign issue_req = {cmo_pick_valid, wb_pick_valid, i_cmd_valid}
+  assign issue_req = {wb_pick_valid, i_cmd_valid}
                      & {SOURCES{entry_free_avail && link_ready}};
 
   th_rr_arb #(
@@ -368,25 +323,16 @@ module th_mem
   assign issue_fire  = issue_valid;
   assign issue_cmd   = issue_valid && issue_gnt[SRC_CMD];
   assign issue_wb    = issue_valid && issue_gnt[SRC_WB];
-  assign issue_cmo   = issue_valid && issue_gnt[SRC_CMO];
   assign o_cmd_ready = issue_cmd;
 
   always_comb begin
-    wb_cmd         = '0;
-    wb_cmd.opcode  = REQ_WRITE_NO_SNP_FULL;
-    wb_cmd.addr    = wb_addr_r[wb_pick_idx];
-    wb_cmd.qos     = '1;
+    wb_cmd        = '0;
+    wb_cmd.opcode = REQ_WRITE_NO_SNP_FULL;
+    wb_cmd.addr   = wb_addr_r[wb_pick_idx];
+    wb_cmd.qos    = '1;
 
-    cmo_cmd        = '0;
-    cmo_cmd.opcode = REQ_CLEAN_SHARED_PERSIST_SEP;
-    cmo_cmd.trk    = entry_r[cmo_pick_idx].trk;
-    cmo_cmd.addr   = entry_r[cmo_pick_idx].addr;
-    cmo_cmd.qos    = entry_r[cmo_pick_idx].qos;
-
-    new_cmd        = i_cmd;
-    if (issue_gnt[SRC_WB]) new_cmd = wb_cmd;
-    if (issue_gnt[SRC_CMO]) new_cmd = cmo_cmd;
-    new_opcode = down_opcode(new_cmd.opcode);
+    new_cmd       = issue_gnt[SRC_WB] ? wb_cmd : i_cmd;
+    new_opcode    = down_opcode(new_cmd.opcode);
   end
 
   // DMT, DWT and ReadNoSnpSep answer the requester directly
@@ -543,7 +489,6 @@ module th_mem
   logic [ENTRIES-1:0] got_rsp;
   logic [ENTRIES-1:0] got_dat;
   logic [ENTRIES-1:0] got_sent;
-  logic [ENTRIES-1:0] got_cmo_sent;
   logic [ENTRIES-1:0] done;
   rsp_mask_t [ENTRIES-1:0] got_nxt;
 
@@ -552,12 +497,10 @@ module th_mem
       got_rsp[index] = rsp_hit && (rsp_idx == MEM_IDX_W'(index));
       got_dat[index] = dat_hit && (dat_idx == MEM_IDX_W'(index));
       got_sent[index] = offer_fire && (offer_idx == MEM_IDX_W'(index));
-      got_cmo_sent[index] = issue_cmo && (cmo_pick_idx == MEM_IDX_W'(index));
       got_nxt[index]  = entry_r[index].got
                         | (got_rsp[index] ? rsp_bits : '0)
                         | (got_dat[index] ? rsp_mask_t'(1 << B_DATA) : '0)
-                        | (got_sent[index] ? rsp_mask_t'(1 << B_SENT) : '0)
-                        | (got_cmo_sent[index] ? rsp_mask_t'(1 << B_CMO_SENT) : '0);
+                        | (got_sent[index] ? rsp_mask_t'(1 << B_SENT) : '0);
       done[index]     = valid_r[index] && ((got_nxt[index] & entry_r[index].wanted)
                                            == entry_r[index].wanted);
     end

@@ -132,8 +132,7 @@ module tb_th_mem #(
 
   typedef enum int {
     SRC_CMD,
-    SRC_WB,
-    SRC_CMO
+    SRC_WB
   } source_e;
 
   // One downstream transaction, named by its TxnID
@@ -148,8 +147,6 @@ module tb_th_mem #(
     logic        need_dbid;
     logic        got_dbid;
     logic        data_sent;
-    logic        need_follow;
-    logic        follow_seen;
     logic        comp_sent;
     int          rsp_left;
     logic        ack_left;
@@ -189,9 +186,9 @@ module tb_th_mem #(
   int         flits_seen = 0;
   int         checks = 0;
   int         errors_seen = 0;
-  int         follow_ups = 0;
   int         persist_split = 0;
   int         persist_joined = 0;
+  int         persist_cmos = 0;
   int         wb_drains = 0;
   int         pool_checks = 0;
   int         cmds_taken = 0;
@@ -225,23 +222,12 @@ module tb_th_mem #(
   endfunction
 
   // Only ReadNoSnp, ReadNoSnpSep, WriteNoSnpFull, WriteNoSnpPtl and
-  // CleanSharedPersistSep go downstream, and a combined write goes as a plain
-  // WriteNoSnp.
+  // CleanSharedPersistSep go downstream.
   function automatic req_opcode_e expected_opcode(req_opcode_e opcode);
     case (opcode)
-      REQ_READ_NO_SNP, REQ_READ_NO_SNP_SEP, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL:
-      return opcode;
       REQ_CLEAN_SHARED_PERSIST, REQ_CLEAN_SHARED_PERSIST_SEP: return REQ_CLEAN_SHARED_PERSIST_SEP;
-      REQ_WRITE_NO_SNP_PTL_CLEAN_SH, REQ_WRITE_NO_SNP_PTL_CLEAN_INV,
-      REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP:
-      return REQ_WRITE_NO_SNP_PTL;
-      default: return REQ_WRITE_NO_SNP_FULL;
+      default: return opcode;
     endcase
-  endfunction
-
-  function automatic logic is_persist_form(req_opcode_e opcode);
-    return opcode inside {REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP,
-                          REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP};
   endfunction
 
   function automatic logic is_write_op(req_opcode_e opcode);
@@ -402,8 +388,7 @@ module tb_th_mem #(
   // ---------------------------------------------------------------------------
 
   function automatic logic finished(txn_t t);
-    return (t.rsp_left == 0) && !(t.need_dbid && !t.data_sent) && !(t.need_follow && !t.follow_seen)
-        && !t.ack_left;
+    return (t.rsp_left == 0) && !(t.need_dbid && !t.data_sent) && !t.ack_left;
   endfunction
 
   function automatic void retire(int txn);
@@ -436,30 +421,9 @@ module tb_th_mem #(
       t.cmd    = cmd_taken_value;
       t.opcode = expected_opcode(t.cmd.opcode);
       if (t.cmd.addr != t.addr) fail("command sent with another address");
-      t.need_follow = is_persist_form(t.cmd.opcode);
       if (f.exp_comp_ack != (t.opcode == REQ_READ_NO_SNP && t.cmd.dmt && t.cmd.exp_comp_ack))
         fail($sformatf("downstream %s for %h has ExpCompAck %0b", t.opcode.name(), t.addr,
                        f.exp_comp_ack));
-    end else if (f.opcode == REQ_CLEAN_SHARED_PERSIST_SEP) begin
-      // persist CMO after a combined write, which must have been accepted
-      int parent;
-      parent = -1;
-      foreach (txns[i]) begin
-        if (parent < 0 && txns[i].need_follow && !txns[i].follow_seen && txns[i].addr == t.addr
-            && (txns[i].cmd.dwt ? txns[i].comp_sent : (txns[i].got_dbid && txns[i].data_sent)))
-          parent = i;
-      end
-      if (parent < 0) fail($sformatf("CleanSharedPersistSep for %h before its write was accepted",
-                                     t.addr));
-      txns[parent].follow_seen = 1'b1;
-      t.source   = SRC_CMO;
-      t.cmd      = txns[parent].cmd;
-      t.cmd.dmt  = 1'b0;
-      t.cmd.dwt  = 1'b0;
-      t.opcode   = REQ_CLEAN_SHARED_PERSIST_SEP;
-      if (f.exp_comp_ack) fail("CleanSharedPersistSep with ExpCompAck");
-      follow_ups++;
-      retire(parent);
     end else begin
       int found;
       found = -1;
@@ -488,6 +452,7 @@ module tb_th_mem #(
         fail("ReturnNID and ReturnTxnID do not name the slice");
     end
     if (t.opcode == REQ_READ_NO_SNP || t.opcode == REQ_READ_NO_SNP_SEP) exp_reads++;
+    if (t.opcode == REQ_CLEAN_SHARED_PERSIST_SEP) persist_cmos++;
     if (is_write_op(t.opcode) && !t.cmd.dwt) exp_writes++;
 
     t.need_dbid = is_write_op(t.opcode) && !t.cmd.dwt;
@@ -792,9 +757,8 @@ module tb_th_mem #(
       waited++;
       if (waited > limit) begin
         foreach (txns[i])
-        $display("open %0h: opcode %0h rsp_left %0d ack %b dbid %b sent %b follow %b/%b", i,
-                 txns[i].opcode, txns[i].rsp_left, txns[i].ack_left, txns[i].got_dbid,
-                 txns[i].data_sent, txns[i].need_follow, txns[i].follow_seen);
+        $display("open %0h: opcode %0h rsp_left %0d ack %b dbid %b sent %b", i, txns[i].opcode,
+                 txns[i].rsp_left, txns[i].ack_left, txns[i].got_dbid, txns[i].data_sent);
         fail($sformatf("not settled: %0d commands, %0d transactions, %0d flits, %0d errors due",
                        cmd_queue.size(), txns.size(), timed.size(), err_expect.size()));
       end
@@ -871,26 +835,25 @@ module tb_th_mem #(
     cancel_pct = 0;
   endtask
 
+  // Both persist CMOs to each region and to DDR, two at once to one line,
+  // and a CMO behind a write of its line. Each takes its own entry.
   task automatic test_persist();
     int split_before;
     int joined_before;
-    // persist CMO alone, then combined writes with and without DWT
+    int cmos_before;
     split_before  = persist_split;
     joined_before = persist_joined;
+    cmos_before   = persist_cmos;
     for (int i = 0; i < 8; i++) begin
       send(make_cmd(REQ_CLEAN_SHARED_PERSIST_SEP, pmem_line(i % 2, 100 + i), 1'b0, 1'b0, 1'b0));
-      send(make_cmd(REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP, pmem_line(0, 120 + i), 1'b0, 1'b0,
-                    1'b0));
-      send(make_cmd(REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP, pmem_line(1, 140 + i), 1'b0, 1'b0, 1'b0));
-      send(make_cmd(REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP, pmem_line(1, 160 + i), 1'b0, 1'b1,
-                    1'b0));
+      send(make_cmd(REQ_CLEAN_SHARED_PERSIST, pmem_line(i % 2, 100 + i), 1'b0, 1'b0, 1'b0));
+      send(make_cmd(REQ_WRITE_NO_SNP_FULL, pmem_line(0, 120 + i), 1'b0, i % 2 == 1, 1'b0));
+      send(make_cmd(REQ_CLEAN_SHARED_PERSIST, pmem_line(0, 120 + i), 1'b0, 1'b0, 1'b0));
+      send(make_cmd(REQ_CLEAN_SHARED_PERSIST_SEP, ddr_line(140 + i), 1'b0, 1'b0, 1'b0));
     end
-    // combined forms without persist go down as plain writes
-    send(make_cmd(REQ_WRITE_NO_SNP_FULL_CLEAN_SH, ddr_line(200), 1'b0, 1'b0, 1'b0));
-    send(make_cmd(REQ_WRITE_NO_SNP_PTL_CLEAN_INV, ddr_line(201), 1'b0, 1'b1, 1'b0));
-    send(make_cmd(REQ_CLEAN_SHARED_PERSIST, pmem_line(0, 202), 1'b0, 1'b0, 1'b0));
     settle(6000);
-    if (follow_ups < 24) fail($sformatf("only %0d persist CMOs followed their writes", follow_ups));
+    if (persist_cmos - cmos_before != 32)
+      fail($sformatf("%0d CleanSharedPersistSep sent down, expected 32", persist_cmos - cmos_before));
     if (persist_split == split_before || persist_joined == joined_before)
       fail("persist responses were not seen both separate and combined");
   endtask
@@ -909,8 +872,7 @@ module tb_th_mem #(
     for (int i = 0; i < 6; i++) begin
       send(make_cmd(REQ_READ_NO_SNP, ddr_line(400 + i), 1'b0, 1'b0, 1'b0));
       send(make_cmd(REQ_WRITE_NO_SNP_FULL, ddr_line(420 + i), 1'b0, 1'b0, 1'b0));
-      send(make_cmd(REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP, pmem_line(0, 440 + i), 1'b0, 1'b0,
-                    1'b0));
+      send(make_cmd(REQ_CLEAN_SHARED_PERSIST_SEP, pmem_line(0, 440 + i), 1'b0, 1'b0, 1'b0));
     end
     settle(4000);
     err_pct = 0;
@@ -988,10 +950,11 @@ module tb_th_mem #(
         3: send(make_cmd(REQ_WRITE_NO_SNP_FULL, addr, 1'b0, $urandom_range(1), 1'b0));
         4: send(make_cmd(REQ_WRITE_NO_SNP_PTL, addr, 1'b0, $urandom_range(1), 1'b0));
         5: send(make_cmd(REQ_CLEAN_SHARED_PERSIST_SEP, addr, 1'b0, 1'b0, 1'b0));
-        6: send(make_cmd(REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP, addr, 1'b0, $urandom_range(1),
-                         1'b0));
-        7: send(make_cmd(REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP, addr, 1'b0, $urandom_range(1),
-                         1'b0));
+        6: send(make_cmd(REQ_CLEAN_SHARED_PERSIST, addr, 1'b0, 1'b0, 1'b0));
+        7: begin
+          send(make_cmd(REQ_WRITE_NO_SNP_PTL, addr, 1'b0, $urandom_range(1), 1'b0));
+          send(make_cmd(REQ_CLEAN_SHARED_PERSIST_SEP, addr, 1'b0, 1'b0, 1'b0));
+        end
         8: victim(addr, '0);
         default: repeat ($urandom_range(3)) @(posedge clk);
       endcase
@@ -1037,7 +1000,7 @@ module tb_th_mem #(
 
     // the last line of the address space is in region 1
     send(make_cmd(REQ_CLEAN_SHARED_PERSIST_SEP, 42'h3FF_FFFF_FFFF, 1'b0, 1'b0, 1'b0));
-    send(make_cmd(REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP, 42'h3FF_FFFF_FFFE, 1'b0, 1'b1, 1'b0));
+    send(make_cmd(REQ_CLEAN_SHARED_PERSIST, 42'h3FF_FFFF_FFFE, 1'b0, 1'b0, 1'b0));
     send(make_cmd(REQ_READ_NO_SNP, 42'h003_DFFF_FFFF, 1'b0, 1'b0, 1'b0));
     settle(2000);
 
@@ -1047,8 +1010,8 @@ module tb_th_mem #(
       fail($sformatf("counted %0d reads and %0d writes, expected %0d and %0d", cnt_reads,
                      cnt_writes, exp_reads, exp_writes));
     if (pool_checks == 0 || wb_drains == 0) fail("no write-back drained");
-    $display("tb_th_mem: %0d requests, %0d commands, %0d persist follow-ups (%0d split, %0d joined)",
-             flits_seen, cmds_taken, follow_ups, persist_split, persist_joined);
+    $display("tb_th_mem: %0d requests, %0d commands, %0d persist CMOs (%0d split, %0d joined)",
+             flits_seen, cmds_taken, persist_cmos, persist_split, persist_joined);
     $display("tb_th_mem: %0d write-backs drained, %0d errors logged, %0d cycles checked", wb_drains,
              errors_seen, checks);
     $display("PASS tb_th_mem");
