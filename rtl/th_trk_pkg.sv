@@ -67,6 +67,8 @@ package th_trk_pkg;
   // Maintenance responses
   // ---------------------------------------------------------------------------
 
+  // Each rule reads only some of the step bits.
+  /* verilator lint_off UNUSEDSIGNAL */
   // The CMO response follows the write's own responses and the committed
   // write. Without a Persist step of its own (CleanSharedPersist) it also
   // waits for the subordinate's Persist.
@@ -102,6 +104,7 @@ package th_trk_pkg;
   function automatic logic cmo_send_ready(steps_t pending);
     return pending[STEP_CMO_SEND] && ((pending & CMO_SEND_AFTER) == '0);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Combined write-plus-CMO forms
