@@ -67,6 +67,8 @@ package th_trk_pkg;
   // Maintenance responses
   // ---------------------------------------------------------------------------
 
+  // Each rule reads only some of the step bits.
+  /* verilator lint_off UNUSEDSIGNAL */
   // The CMO response follows the write's own responses and the committed
   // write. Without a Persist step of its own (CleanSharedPersist) it also
   // waits for the subordinate's Persist.
@@ -94,13 +96,15 @@ package th_trk_pkg;
 
   function automatic steps_t cmo_rsp_clears(steps_t pending);
     if (!pending[STEP_RSP_CMO]) return steps_t'(1) << STEP_RSP_PERSIST;
-    if (cmo_rsp_folds(pending)) return (steps_t'(1) << STEP_RSP_CMO) | (steps_t'(1) << STEP_RSP_PERSIST);
+    if (cmo_rsp_folds(pending))
+      return (steps_t'(1) << STEP_RSP_CMO) | (steps_t'(1) << STEP_RSP_PERSIST);
     return steps_t'(1) << STEP_RSP_CMO;
   endfunction
 
   function automatic logic cmo_send_ready(steps_t pending);
     return pending[STEP_CMO_SEND] && ((pending & CMO_SEND_AFTER) == '0);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Combined write-plus-CMO forms
@@ -181,7 +185,9 @@ package th_trk_pkg;
     logic        late_after_read;
     logic        mem_rd_sep;
     logic        internal;
-    logic        keep_write;  // the write carries a dropped dirty SLC copy, even after a cancel
+    // A WriteDataCancel must not drop a write that carries an invalidated
+    // dirty SLC copy.
+    logic        keep_write;
   } plan_t;
 
   // ---------------------------------------------------------------------------
