@@ -178,7 +178,7 @@ module th_trk_decide
   assign sfv_same_as_slcv = need_victim && i_slc_victim_valid
                             && (i_slc_victim_addr == i_sf_victim_addr);
 
-  // class enable, combined forms by the opcode as received
+  // class enable, combined forms first
   always_comb begin
     alloc_class = 1'b0;
     case (1'b1)
