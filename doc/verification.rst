@@ -29,7 +29,8 @@ Module                   Contents
                          per-address ordering, error injection and a volatile
                          write buffer that a power failure drops
 ``th_tb_link_mesh``      One credit link per channel between the slice and
-                         every node, with random credit stalls
+                         every node, with a transit time of 2 to 4 cycles
+                         drawn per flit and random credit stalls
 ``th_tb_apb``            APB4 requester tasks
 ``th_tb_checkers``       Model assertions, SF superset, final image, array
                          access and fault injection
@@ -100,6 +101,13 @@ without sending Evict. With ``+CB_RACE_PCT=n``, each request of the random
 stream makes every other holder of its line start a copy-back (WriteBackFull
 or WriteEvictFull) at once with probability n percent, so the copy-back and
 the snoop the request causes meet in both orders.
+
+The random stream draws every request opcode of the cluster model except
+the persist CMOs and the combined write-plus-CMO requests. Atomics, the zero
+writes and WriteUniqueFullStash join it with ``+FEATURE_WEIGHT=n``, and
+CleanSharedPersist, CleanSharedPersistSep and the fifteen combined forms
+with ``+PERSIST_WEIGHT=n``, each at weight n. The model prints the requests
+it sent per opcode at the end of every test.
 
 The MAINT register is checked with OP, SET and WAY read as RW fields that keep
 their last written values after the command finishes.
@@ -359,6 +367,17 @@ err_reset_mid           Reset in mid-traffic while errors are logged, APB    red
 err_resp_pass           Subordinate DERR passed in the slice's CompData      reduced   306
 err_write_cancel        WriteDataCancel to the slice, logged, line           reduced   307
                         unchanged
+err_dbuf_parity         A line buffer bit flipped between a write's data     reduced   308
+                        and its write down: poison in memory and on a
+                        later read, SOURCE 6 in the log, UE_COUNT
+err_fallback_data       Single and double flips in the SLC data read for a   reduced   309
+                        DCT fallback: corrected or poisoned data, log and
+                        counts
+maint_clean,            One set/way command on a clean line, a dirty line,   reduced   310 to
+maint_invalidate,       a line with a read in flight and an empty set, and             312
+maint_clean_invalidate  refused commands (section 5.1)
+maint_sweep             A command of each kind written halfway through the   both      313, 314
+                        tag sweep after reset
 ======================  ===================================================  ========  =====
 
 A test that fails because of the design stays in the list marked ``xfail``
@@ -492,6 +511,47 @@ image must hold the version that the request persisted or a later one. A
 persist CMO persists the last version serialized before it reached the
 slice, a combined write its own data.
 
+5.1 Set/Way Maintenance Tests
+-----------------------------
+
+The maintenance tests find the set and way of a line in the SLC tag array
+and write MAINT with GO. A command must clear BUSY within 5,000 cycles with
+ERROR clear and OP, SET and WAY still readable, and it must set
+IRQ_STATUS.MAINT and ``o_irq`` once. The state that each command must leave
+is given in the following table, where a write is a downstream WriteNoSnpFull
+of the line with QoS 0xF.
+
+=====================  ==========================  ==========================
+Command                Clean line                  Dirty line
+=====================  ==========================  ==========================
+Clean                  No write, line kept         One write, line kept clean
+                                                   in its way
+Invalidate             No write, line dropped      No write, line dropped,
+                                                   memory unchanged
+Clean and invalidate   No write, line dropped      One write, line dropped
+=====================  ==========================  ==========================
+
+An invalidate of a dirty line loses the dirty data, so the test rebases the
+reference model on the memory image. A read from another cluster then
+checks the data and must be served by the SLC after a clean and by the
+subordinate (DMT) after the other two commands.
+
+For the in-flight case a cluster reads the line with ReadShared and holds
+its CompAck for 800 cycles. The command written meanwhile must wait behind
+the read, with BUSY set, and finish only after the CompAck. While it waits,
+a second GO must set ERROR and change no field, and a W1C of ERROR must
+clear ERROR alone. The invalidate is raced against a clean line only,
+because dropping dirty data under a cluster's copy would leave that copy
+newer than memory. A GO with OP 3, and on the reduced build a GO with SET
+equal to the set count, must set ERROR, start nothing and leave the line in
+the named way as it was.
+
+In maint_sweep a dirty line is made before each reset and the command is
+written halfway through the sweep. BUSY must stay set until the first
+receive credit has been issued, no downstream request may follow, the
+command must complete exactly once, and a second command and a read must
+work afterwards.
+
 6. Acceptance Run
 =================
 
@@ -604,58 +664,70 @@ perf_mem_hit        Clusters 24 to 31 read 512 SLC-resident lines while 0 to
                     23 run the memory-bound mix
 perf_copy_back      ReadUnique and a store over four times the SLC, so that
                     cluster evictions write back and evict dirty SLC lines
+perf_retry_top      The wide-set mix, in which every cluster keeps one
+                    class-3 request open and draws the rest from classes 0
+                    to 2 with weights 40, 30 and 20. 32 class-3 requests then
+                    compete for the 16 trackers of their reservation while
+                    the other classes fill the shared ones, so class-3
+                    requests are retried. ``+SEQ_REPORT_ONLY=OnceRead`` as
+                    for perf_retry_wide
 ==================  ===========================================================
 
 Every run uses the subordinate latency of section 9.2 for reads and writes
 (``+SUB_WRITE_LATENCY``), 32 clusters with at most 8 requests open and one per
 line, and no credit stalls. DWT is left enabled in every run. The mesh model
-delivers a flit to the slice one cycle after it is sent rather than two to
-four, which shortens the measured retry waits by up to three cycles and does
-not change the throughput, because requests queue in the mesh in every
-saturated run.
+delivers every flit 2 to 4 cycles after it is sent, as section 9.2 requires.
 
-The report was run once with ``make perf``. Its figures are given in the
-following table, where a wait is the longest over every retried request of
-the class in the run.
+The workloads of ``dv/tests/cases/perf_tests.txt`` were run once on the full
+build with the mesh model delivering in 2 to 4 cycles, with the plusargs of
+that list, two at a time. Their figures are given in the following table,
+where a wait is the longest over every retried request of the class in the
+run.
 
 ==================  ====  ================================  =================  ==========  ==========
 Workload            Seed  Figure                            Target             Measured    Result
 ==================  ====  ================================  =================  ==========  ==========
-perf_mix            61    50/50 mix, lines per cycle        at least 0.85      0.834       miss
-perf_retry_hot      63    Longest retry wait, classes 0     1,500 and 200      143, 147,   met for
-                          to 2 and class 3                  cycles             147, none   0 to 2
-perf_retry_wide     64    Longest retry wait, classes 0     1,500 and 200      160, 147,   met for
-                          to 2 and class 3                  cycles             151, none   0 to 2
-perf_retry_convoy   65    Longest retry wait, classes 0     1,500 and 200      874, 240,   met for
-                          to 2 and class 3                  cycles             195, none   0 to 2
-perf_mem_hit        66    SLC hit not retried, longest      at most 160        30 (47      met
+perf_mix            61    50/50 mix, lines per cycle        at least 0.85      0.838       miss
+perf_retry_hot      63    Longest retry wait, classes 0     1,500 and 200      139, 138,   met for
+                          to 2 and class 3                  cycles             137, none   0 to 2
+perf_retry_wide     64    Longest retry wait, classes 0     1,500 and 200      173, 165,   met for
+                          to 2 and class 3                  cycles             168, none   0 to 2
+perf_retry_convoy   65    Longest retry wait, classes 0     1,500 and 200      815, 226,   met for
+                          to 2 and class 3                  cycles             202, none   0 to 2
+perf_retry_top      68    Longest retry wait, classes 0     1,500 and 200      169, 147,   met
+                          to 2 and class 3                  cycles             141, 133
+perf_mem_hit        66    SLC hit not retried, longest      at most 160        30 (46      met
                                                             cycles             hits)
 perf_mem_bound      62    50/50 mix, lines per cycle        none (bound 0.71)  0.296       none
-perf_copy_back      67    Copy-back data flits per cycle    none               0.283       none
+perf_copy_back      67    Copy-back data flits per cycle    none               0.275       none
 ==================  ====  ================================  =================  ==========  ==========
 
-No class-3 request was retried in any run, so the 200-cycle target is not
-shown. The retries per class were 870, 664 and 508 on the hot set, 1,026, 757
-and 557 on the wide set and 3,097, 2,229 and 1,609 in the convoy. In
-perf_mem_hit only 47 hits of the reading clusters were not retried, and the
-1,771 retried hits waited up to 728 cycles, for the reason given at the end
-of this section.
+Class-3 requests were retried only in perf_retry_top, where 304 of them
+waited at most 133 cycles, inside the 200-cycle target. The workloads of
+section 9.3 never retry class 3, because one class-3 request per cluster and
+a 10% share seldom fill the class-3 reservation. The retries per class
+(0 to 2) were 916, 598 and 497 on the hot set, 1,146, 746 and 560 on the wide
+set, 3,271, 2,034 and 1,406 in the convoy and 980, 675 and 442 in
+perf_retry_top. In perf_mem_hit only 46 hits of the reading clusters were
+not retried, and the 1,763 retried hits waited up to 824 cycles, for the
+reason given at the end of this section.
 
 The 50/50 mix on the hot set is limited by the rate at which the main
 pipeline launches requests, not by trackers, retries, memory or link
 credits. In the run of ``perf_mix`` (seed 61) requests wait in the mesh for
-an rx_req credit in every cycle of the window, no RetryAck is sent, 13.6 of
+an rx_req credit in every cycle of the window, no RetryAck is sent, 15.5 of
 128 trackers are busy on average and no downstream entry is used. P0
-launches 0.834 requests per cycle, and the request in the ingress stage is
-held in 16.6% of cycles. In 10.1% of cycles th_slc_data holds it, because
+launches 0.838 requests per cycle, and the request in the ingress stage is
+held in 16.2% of cycles. In 9.6% of cycles th_slc_data holds it, because
 its command queue has no room for the passes in flight, and in 6.3% a full
 tag write buffer in the bank that the P3 pass is writing holds it.
 
 The data queue fills because a WriteUniqueFull into its dirty SLC copy reads
-the SLC line before writing it, so the data banks issue 0.834 reads and
-0.417 writes per cycle, and they issue at most one read per cycle. A scratch
-copy with a 16-entry queue reached only 0.847 lines per cycle with the queue
-almost full. A scratch copy that skips the read for a full-line write that
+the SLC line before writing it, so the data banks issue 0.838 reads and
+0.421 writes per cycle, and they issue at most one read per cycle. In earlier
+runs, with the mesh delivering to the slice in one cycle, a scratch copy with
+a 16-entry queue reached only 0.847 lines per cycle with the queue almost
+full, and a scratch copy that skips the read for a full-line write that
 sends no snoops reached 0.909 lines per cycle, with the queue 0.35 deep and
 every check passing. The tag write buffer holds one row per bank and drains
 only in a cycle its bank is not read. Two commits in a row to one bank
@@ -669,7 +741,7 @@ class until no retry waits. Grants and RetryAcks share one response
 register, so a retry is still waiting when the next request arrives and the
 state does not end. In the run of ``perf_mem_bound`` (seed 62) every new
 request is retried once (0.296 RetryAck and 0.296 accepted requests per
-cycle) while only 33.1 of 128 trackers and 31.0 of 64 downstream entries are
+cycle) while only 34.0 of 128 trackers and 31.6 of 64 downstream entries are
 busy.
 
 8. Not Yet Covered
@@ -681,11 +753,8 @@ The following are not covered by a test yet:
   allocate yet, and errors on persist CMOs, which the tracker does not issue.
   The error tests read poisoned lines with unchecked requests, because the
   cluster model fails on poisoned CompData.
-* A flip in a line buffer macro at the top level. Its error is logged under
-  SOURCE 6, which only the th_dbuf unit tests exercise, and they check the
-  error output of th_dbuf, not the log.
-* A class-3 retry in any workload of section 9.3, so the 200-cycle target is
-  not shown (section 7).
+* A class-3 retry in the workloads of section 9.3 themselves. The 200-cycle
+  target is shown by perf_retry_top only (section 7).
 * Persistence, combined writes and the READ, READ_ONCE, WRITE, STASH and
   CMO allocation classes run only as failing feature tests, because the
   flows are not built.
