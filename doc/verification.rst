@@ -303,6 +303,8 @@ SLC tag       valid, dirty                   1, 0
 SLC tag       tag                            2 and up
 SLC data      data, poison, check            0 to 63, 64, 65 to 72
 Pool data     data, poison, check            0 to 63, 64, 65 to 72
+Line buffer   word w, byte poison, parity    w*64 to w*64+63, 512 to 575,
+                                             576 to 639
 ============  =============================  ================================
 
 The write-back pool is ``u_mem.u_pool.mem``, one 584-bit row per entry with
@@ -310,6 +312,14 @@ word ``w`` at bits ``[w*73 +: 73]``. A pool row lives only from its fill to its
 read, so a test flips it in the cycle after the fill lands. A stuck bit is
 modelled by forcing the bit into the RAM copy of its row on every falling
 clock edge.
+
+A line buffer row is ``u_dbuf.g_copy[c].g_plane[p].u_ram.mem[row]``, with the
+row equal to the tracker index. The receive plane (p = 0) has one copy per
+read port. Because the tracker of a request is not visible at the ports,
+err_dbuf_parity flips the bit in every row of both receive-plane copies,
+after the requester's data has been written and before the subordinate's
+DBIDResp lets the slice read the line. Rows of idle trackers hold no valid
+byte, so their flipped bits are never checked.
 
 A flip is applied after the slice has been idle long enough for the bank
 write buffers to drain, because a flip into the RAM copy of a buffered row
@@ -755,6 +765,8 @@ The following are not covered by a test yet:
   cluster model fails on poisoned CompData.
 * A class-3 retry in the workloads of section 9.3 themselves. The 200-cycle
   target is shown by perf_retry_top only (section 7).
+* Set/way maintenance runs only as failing tests (section 5.1), because the
+  maintenance flow is not built.
 * Persistence, combined writes and the READ, READ_ONCE, WRITE, STASH and
   CMO allocation classes run only as failing feature tests, because the
   flows are not built.
