@@ -388,6 +388,7 @@ maint_invalidate,       a line with a read in flight and an empty set, and      
 maint_clean_invalidate  refused commands (section 5.1)
 maint_sweep             A command of each kind written halfway through the   both      313, 314
                         tag sweep after reset
+maint_first_cycle       The same, written in the first cycle after reset     reduced   315
 ======================  ===================================================  ========  =====
 
 A test that fails because of the design stays in the list marked ``xfail``
@@ -557,7 +558,8 @@ equal to the set count, must set ERROR, start nothing and leave the line in
 the named way as it was.
 
 In maint_sweep a dirty line is made before each reset and the command is
-written halfway through the sweep. BUSY must stay set until the first
+written halfway through the sweep, and in maint_first_cycle in the first
+cycle after reset. BUSY must stay set until the first
 receive credit has been issued, no downstream request may follow, the
 command must complete exactly once, and a second command and a read must
 work afterwards.

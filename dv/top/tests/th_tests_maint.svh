@@ -322,10 +322,11 @@
   // maint_sweep: commands written during the tag sweep after reset
   // ---------------------------------------------------------------------------
 
-  // Each command is written halfway through the sweep, after a line was made
-  // dirty before the reset. It waits behind BUSY until the sweep ends, runs
-  // once on the empty array and leaves traffic working.
-  task automatic test_maint_sweep();
+  // Each command is written halfway through the sweep, or in the first cycle
+  // after reset, after a line was made dirty before the reset. It waits
+  // behind BUSY until the sweep ends, runs once on the empty array and leaves
+  // traffic working.
+  task automatic test_maint_sweep(logic first_cycle);
     line_addr_t  x;
     logic [31:0] value;
     logic        dirty;
@@ -336,7 +337,8 @@
     wait_first_credit();
     for (int op = 0; op < 3; op++) begin
       string what;
-      what = $sformatf("%s during the sweep", maint_name(2'(op)));
+      what = $sformatf("%s %s", maint_name(2'(op)),
+                       first_cycle ? "in the first cycle after reset" : "during the sweep");
       make_slc_dirty(1, x);
 
       rst_n <= 1'b0;
@@ -347,10 +349,10 @@
       rst_n <= 1'b1;
       @(posedge clk);
       start = cycle;
-      repeat (SWEEP_CYCLES / 2) @(posedge clk);
+      if (!first_cycle) repeat (SWEEP_CYCLES / 2) @(posedge clk);
       err_check(u_mesh_req.first_rx_credit < 0, $sformatf("%s: credit before the sweep ended", what));
-      err_write(IRQ_ENABLE_ADDR, IRQ_MAINT);
       maint_start(2'(op), 40, 5);
+      err_write(IRQ_ENABLE_ADDR, IRQ_MAINT);
       maint_busy_checks(2'(op), 40, 5, what);
       maint_wait_done(2'(op), 40, 5, what);
       released = u_mesh_req.first_rx_credit;
@@ -384,7 +386,8 @@
       "maint_clean":            test_maint_op(MAINT_CLEAN);
       "maint_invalidate":       test_maint_op(MAINT_INVALIDATE);
       "maint_clean_invalidate": test_maint_op(MAINT_CLEAN_INVALIDATE);
-      "maint_sweep":            test_maint_sweep();
+      "maint_sweep":            test_maint_sweep(1'b0);
+      "maint_first_cycle":      test_maint_sweep(1'b1);
       default:                  found = 1'b0;
     endcase
   endtask

@@ -650,6 +650,7 @@
     perf_classes    = 1;
     perf_top_always = top_always;
     perf_measure(per_cycle);
+    if (top_always && perf_resent[3] == 0) case_fail("no class-3 request was retried");
     perf_report_waits(workload);
     perf_report_common(workload);
     finish();
