@@ -84,11 +84,26 @@ is allocated.
 2.2 Same-set interlock
 ----------------------
 
-No pass is launched at P0 while a pass in P1 to P3, or a bank write buffer,
-holds the same SF set or the same SLC set. A pass therefore always reads tags
-that contain every earlier decision, and the hazard CAM always sees every
-earlier owner of the line, so there is no forwarding path. Each bank write
-buffer holds one row and drains on the first cycle its bank is not read.
+No pass is launched at P0 while a pass in P1 to P3, or a row in a tag write
+buffer, holds the same SF set or the same SLC set. A pass therefore always
+reads tags that contain every earlier decision, and the hazard CAM always sees
+every earlier owner of the line, so there is no forwarding path.
+
+A P3 commit is written into the tag write buffer of its bank, and a buffered
+row is written to the RAM on the first cycle its bank is not read. Each SF
+bank buffers one row. Each SLC bank buffers one row of its own, and one spare
+row is shared by the four SLC banks. A commit takes its bank's own row when
+that row is empty or is being written, and otherwise the spare. The spare is
+written ahead of the bank's own row. Only one bank is read per cycle, so only
+one SLC bank can hold two rows at a time, and the spare acts as a second row
+in every SLC bank.
+
+P0 does not launch into a bank while the pass in P3 writes that bank and the
+rows that could take its commit are full. For the SF this is the bank's row.
+For the SLC it is the bank's own row together with a spare that holds a row
+of the same bank. The interlock compares the P0 set with the set of every
+buffered row, which th_sf and th_slc present on ``o_wbuf_addr`` and th_slc
+also on ``o_wbuf_spare_addr``.
 
 2.3 Victims and locked ways
 ---------------------------
@@ -742,15 +757,25 @@ Write-back pool   32 rows of 584 bits, whole    16 rows
 ================  ============================  ===============================
 
 The PLRU bits carry no ECC, because a flipped bit only changes a victim
-choice. The data banks serve their commands in issue order, and at most one
-data read and one data write per cycle cross all four banks.
+choice.
+
+The SLC data array is split into 16 banks by the low four set-index bits. A
+bank holds 256 rows in the reduced build and 2,048 in the full build, which
+is one macro deep in both (fakeram7_256x256 and fakeram7_2048x39), so the
+bank read needs no row select inside the RAM wrapper. The read data of the
+16 banks is selected by a one-hot AND-OR. Every data command, from P3 or
+from the tracker's scheduler, is written into the data command queue before
+it can issue, so no tracker path reaches a bank macro, th_dbuf or th_atomic
+in the cycle of the command. The queue issues in order, at most one read and
+one write per cycle, in different banks.
 
 4.1 Array layout for testbench access
 -------------------------------------
 
 Testbenches read and flip the arrays through the behavioural array ``mem``
-of each ``th_ram_sp`` instance. A set is held in bank ``set[1:0]`` at row
-``set >> 2``. Every packed structure below lists its fields from the most
+of each ``th_ram_sp`` instance. A tag set is held in bank ``set[1:0]`` at
+row ``set >> 2``, and a data set in bank ``set[3:0]`` at row ``set >> 4``.
+Every packed structure below lists its fields from the most
 significant end, and way ``w`` of a row occupies bits
 ``[w*W +: W]`` for an entry of ``W`` bits. The arrays are given in the
 following table.
@@ -769,11 +794,14 @@ SLC data               ``u_slc.u_data.g_bank[b].u_ram.mem[{row,way}]``  8 words 
 =====================  ===============================================  ===================================
 
 An SF entry is valid when its presence vector is nonzero. The tag is the line
-address above the set index. A row written at P3 waits in the bank's
-one-entry write buffer (``u_array.wbuf_valid_r[b]``, ``wbuf_row_r[b]`` and
-``wbuf_data_r[b]``) until the bank is idle, so a check that reads a row must
-take the buffered copy when the buffer holds that row. Once the slice has
-been idle for a few cycles every buffer has drained.
+address above the set index. A row written at P3 waits in its bank's row of
+the write buffer (``u_array.wbuf_valid_r[b]``, ``wbuf_row_r[b]`` and
+``wbuf_data_r[b]``) or, in the SLC only, in the spare row
+(``u_slc.u_array.wbuf_spare_valid_r``, ``wbuf_spare_bank_r``,
+``wbuf_spare_row_r`` and ``wbuf_spare_data_r``) until its bank is idle. A
+check that reads a row must take the buffered copy when either holds that
+row. The two never hold the same set. Once the slice has been idle for a few
+cycles every buffer has drained.
 
 4.2 Snoop command table
 -----------------------
@@ -850,20 +878,24 @@ Cycle    SLC read hit                        DCT forwarding snoop
 0        Flit captured in the receive        Same
          buffer
 1        Decode, tracker allocation          Same
-2 to 5   P0 to P3                            P0 to P3, snoop handed to
-                                             th_snoop's priority slot
-6        Data bank read, SECDED correction   Snoop flit formed and registered
-7        Line buffer rank merge (W0)         Snoop flit valid (target 8)
-8        Line buffer macro write (W1),
+2 to 5   P0 to P3, data command queued   P0 to P3, snoop handed to
+         at P3                               th_snoop's priority slot
+6        Data bank read issued from the      Snoop flit formed and registered
+         queue
+7        Data bank output, SECDED            Snoop flit valid (target 8)
+         correction
+8        Line buffer rank merge (W0)
+9        Line buffer macro write (W1),
          tx_dat grant, read presented
-9        Line buffer macro read
-10       Byte select, tx_dat payload stage
-11       Flit valid (target 14)
+10       Line buffer macro read
+11       Byte select, tx_dat payload stage
+12       Flit valid (target 14)
 =======  ==================================  =================================
 
 Throughput is one pass per cycle. Each pass needs at most one tag read and
-one tag write in its bank, and the write buffers absorb the writes unless two
-fall on cycles that bank is read. The data channels carry one line per cycle
+one tag write in its bank, and the write buffers absorb the writes unless P3
+commits to an SLC bank that already holds two rows while P0 reads it, or to
+an SF bank that holds a row while P0 reads it. The data channels carry one line per cycle
 each way. With 64 downstream entries and a mean subordinate latency of 90
 cycles, traffic that reaches memory is held to about 0.71 lines per cycle by
 Little's law, so the 0.85 target is met by SLC-served traffic. 128 trackers
@@ -894,7 +926,7 @@ SF_SETS              4,096      512      16 ways, 65,536 or 8,192 entries
 SLC_SETS             2,048      256      16 ways, 2 MiB or 256 KiB
 MEM_OUTSTANDING      64         64       Downstream table
 TAG_BANKS            4          4
-DATA_BANKS           4          4
+DATA_BANKS           16         16
 Receive buffers      8          8        Per channel
 Transmit credits     15         15       Per channel
 Atomic slots         16         16

@@ -38,7 +38,7 @@ package th_pkg;
   localparam int unsigned SF_WAYS = 16;
   localparam int unsigned MEM_OUTSTANDING = 64;
   localparam int unsigned TAG_BANKS = 4;
-  localparam int unsigned DATA_BANKS = 4;
+  localparam int unsigned DATA_BANKS = 16;
   localparam int unsigned LINK_RX_DEPTH = 8;
   localparam int unsigned LINK_TX_CREDITS = 15;
   localparam int unsigned ATOMIC_SLOTS = 16;

@@ -125,6 +125,11 @@ module th_sf
   row_t                            commit_row;
   row_t                            p1_row_raw;
   logic [TAG_BANKS-1:0][SET_W-1:0] wbuf_set;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the SF array is built without the spare row
+  logic                            wbuf_spare_valid;
+  logic [    SET_W-1:0]            wbuf_spare_set;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar b = 0; b < TAG_BANKS; b++) begin : g_busy
     assign p3_busy[b]     = p3_valid_r && (p3_addr_r[BANK_W-1:0] == BANK_W'(b));
@@ -132,22 +137,25 @@ module th_sf
   end
 
   th_tag_array #(
-      .SETS (SF_SETS),
-      .ROW_W(ROW_W)
+      .SETS     (SF_SETS),
+      .ROW_W    (ROW_W),
+      .SPARE_ROW(1'b0)
   ) u_array (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .o_init_done (o_init_done),
-      .i_rd_valid  (i_p0_valid),
-      .i_rd_set    (i_p0_addr[SET_W-1:0]),
-      .o_rd_row    (p1_row_raw),
-      .i_p3_busy   (p3_busy),
-      .o_bank_block(o_p0_bank_block),
-      .i_wr_valid  (commit),
-      .i_wr_set    (p3_addr_r[SET_W-1:0]),
-      .i_wr_row    (commit_row),
-      .o_wbuf_valid(o_wbuf_valid),
-      .o_wbuf_set  (wbuf_set)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .o_init_done       (o_init_done),
+      .i_rd_valid        (i_p0_valid),
+      .i_rd_set          (i_p0_addr[SET_W-1:0]),
+      .o_rd_row          (p1_row_raw),
+      .i_p3_busy         (p3_busy),
+      .o_bank_block      (o_p0_bank_block),
+      .i_wr_valid        (commit),
+      .i_wr_set          (p3_addr_r[SET_W-1:0]),
+      .i_wr_row          (commit_row),
+      .o_wbuf_valid      (o_wbuf_valid),
+      .o_wbuf_set        (wbuf_set),
+      .o_wbuf_spare_valid(wbuf_spare_valid),
+      .o_wbuf_spare_set  (wbuf_spare_set)
   );
 
   // ---------------------------------------------------------------------------

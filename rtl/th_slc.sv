@@ -24,6 +24,8 @@ module th_slc
     output logic [TAG_BANKS-1:0] o_p0_bank_block,
     output logic [TAG_BANKS-1:0] o_wbuf_valid,
     output line_addr_t [TAG_BANKS-1:0] o_wbuf_addr,
+    output logic o_wbuf_spare_valid,
+    output line_addr_t o_wbuf_spare_addr,
     output logic o_p0_data_block,  // data command queue cannot take one more P3 read
 
     // P2: lookup result (corrected words)
@@ -200,29 +202,37 @@ module th_slc
   row_t                            commit_row;
   row_t                            p1_row_raw;
   logic [TAG_BANKS-1:0][SET_W-1:0] wbuf_set;
+  logic [    SET_W-1:0]            wbuf_spare_set;
 
   for (genvar b = 0; b < TAG_BANKS; b++) begin : g_busy
     assign p3_busy[b]     = p3_valid_r && (p3_addr_r[BANK_W-1:0] == BANK_W'(b));
     assign o_wbuf_addr[b] = line_addr_t'(wbuf_set[b]);
   end
 
+  assign o_wbuf_spare_addr = line_addr_t'(wbuf_spare_set);
+
+  // Every hit commits its PLRU touch, so back-to-back passes to one bank
+  // need a second buffered row to avoid blocking P0.
   th_tag_array #(
-      .SETS (SLC_SETS),
-      .ROW_W(ROW_W)
+      .SETS     (SLC_SETS),
+      .ROW_W    (ROW_W),
+      .SPARE_ROW(1'b1)
   ) u_array (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .o_init_done (o_init_done),
-      .i_rd_valid  (i_p0_valid),
-      .i_rd_set    (i_p0_addr[SET_W-1:0]),
-      .o_rd_row    (p1_row_raw),
-      .i_p3_busy   (p3_busy),
-      .o_bank_block(o_p0_bank_block),
-      .i_wr_valid  (commit),
-      .i_wr_set    (p3_addr_r[SET_W-1:0]),
-      .i_wr_row    (commit_row),
-      .o_wbuf_valid(o_wbuf_valid),
-      .o_wbuf_set  (wbuf_set)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .o_init_done       (o_init_done),
+      .i_rd_valid        (i_p0_valid),
+      .i_rd_set          (i_p0_addr[SET_W-1:0]),
+      .o_rd_row          (p1_row_raw),
+      .i_p3_busy         (p3_busy),
+      .o_bank_block      (o_p0_bank_block),
+      .i_wr_valid        (commit),
+      .i_wr_set          (p3_addr_r[SET_W-1:0]),
+      .i_wr_row          (commit_row),
+      .o_wbuf_valid      (o_wbuf_valid),
+      .o_wbuf_set        (wbuf_set),
+      .o_wbuf_spare_valid(o_wbuf_spare_valid),
+      .o_wbuf_spare_set  (wbuf_spare_set)
   );
 
   // ---------------------------------------------------------------------------
@@ -305,8 +315,11 @@ module th_slc
 
   way_mask_t allowed;
   way_mask_t allowed_free;
+  way_mask_t free_pick;
   way_mask_t plru_pick;
+  way_mask_t alloc_pick;
   way_t      alloc_way;
+  tag_t      victim_tag;
 
   assign allowed      = i_cfg.part_mask[i_p2_pgroup] & ~i_p2_lock;
   assign allowed_free = allowed & ~p2_way_valid_r;
@@ -330,7 +343,23 @@ module th_slc
     end
   end
 
-  assign alloc_way = |allowed_free ? first_way(allowed_free) : first_way(plru_pick);
+  // Lowest free way, each bit from its own OR of the lower ways
+  always_comb begin
+    for (int w = 0; w < SLC_WAYS; w++) begin
+      free_pick[w] = allowed_free[w] && ((allowed_free & way_mask_t'((1 << w) - 1)) == '0);
+    end
+  end
+
+  assign alloc_pick = |allowed_free ? free_pick : plru_pick;
+  assign alloc_way  = first_way(alloc_pick);
+
+  // One-hot AND-OR of the victim tag, to keep the way encoder off this path
+  always_comb begin
+    victim_tag = '0;
+    for (int w = 0; w < SLC_WAYS; w++) begin
+      victim_tag |= p2_row_r.ways[w].data.tag & {TAG_W{alloc_pick[w]}};
+    end
+  end
 
 `ifndef SYNTHESIS
   way_mask_t p3_allowed_r;
@@ -342,9 +371,9 @@ module th_slc
 
   assign o_p2_alloc_avail  = |allowed;
   assign o_p2_alloc_way    = alloc_way;
-  assign o_p2_victim_valid = o_p2_alloc_avail && !p2_hit_r && p2_way_valid_r[alloc_way];
-  assign o_p2_victim_dirty = p2_way_dirty_r[alloc_way];
-  assign o_p2_victim_addr  = {p2_row_r.ways[alloc_way].data.tag, p2_addr_r[SET_W-1:0]};
+  assign o_p2_victim_valid = o_p2_alloc_avail && !p2_hit_r && (allowed_free == '0);
+  assign o_p2_victim_dirty = |(alloc_pick & p2_way_dirty_r);
+  assign o_p2_victim_addr  = {victim_tag, p2_addr_r[SET_W-1:0]};
 
   // ---------------------------------------------------------------------------
   // P2: SF victim copy

@@ -56,6 +56,10 @@ module th_slc_data
     $error("th_slc_data QUEUE_DEPTH must be a power of two of at least 4");
   end
 
+  if (SLC_SETS < DATA_BANKS) begin : g_bad_sets
+    $error("th_slc_data SLC_SETS must be at least DATA_BANKS");
+  end
+
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [ROW_IDX_W-1:0] row_idx_t;
 
@@ -74,8 +78,8 @@ module th_slc_data
   // Command queue and issue window
   // ---------------------------------------------------------------------------
 
-  slc_data_cmd_t               queue_r           [QUEUE_DEPTH];
-  line_addr_t                  queue_addr_r      [QUEUE_DEPTH];
+  slc_data_cmd_t               queue_r      [QUEUE_DEPTH];
+  line_addr_t                  queue_addr_r [QUEUE_DEPTH];
   logic          [  PTR_W-1:0] head_r;
   logic          [  PTR_W-1:0] head_nxt;
   logic          [COUNT_W-1:0] count_r;
@@ -91,9 +95,6 @@ module th_slc_data
   line_addr_t    [        1:0] window_addr;
   logic          [        1:0] window_issue;
   logic          [        1:0] issued;
-  logic          [        1:0] issued_from_queue;
-  logic          [        1:0] issued_from_input;
-  logic          [        1:0] pushes;
 
   logic                        wr0_valid_r;
   bank_t                       wr0_bank_r;
@@ -114,6 +115,7 @@ module th_slc_data
   assign o_sched_data_ready = space;
   assign o_p0_data_block    = !space;
 
+  // Arrivals, P3 first
   assign sched_take         = i_sched_data_valid && space;
   assign in_count           = 2'(i_p3_data_valid) + 2'(sched_take);
   assign in_cmd[0]          = i_p3_data_valid ? i_p3_data_cmd : i_sched_data_cmd;
@@ -122,31 +124,16 @@ module th_slc_data
   assign in_addr[1]         = i_sched_data_addr;
   assign tail               = head_r + PTR_W'(count_r);
 
-  // The first two commands in issue order: queued ones, then P3, then the
-  // scheduler. Same-cycle arrivals are ordered P3 first.
+  // Every command is queued before it can issue. A command from the tracker
+  // is only written into a flop in its arrival cycle, so no tracker path
+  // reaches a bank macro, th_dbuf or th_atomic in the same cycle.
   always_comb begin
-    window_valid = '0;
-    window_cmd   = '0;
-    window_addr  = '0;
-    if (count_r >= COUNT_W'(2)) begin
-      window_valid   = 2'b11;
-      window_cmd[0]  = queue_r[head_r];
-      window_cmd[1]  = queue_r[head_r+PTR_W'(1)];
-      window_addr[0] = queue_addr_r[head_r];
-      window_addr[1] = queue_addr_r[head_r+PTR_W'(1)];
-    end else if (count_r == COUNT_W'(1)) begin
-      window_valid   = {in_count != '0, 1'b1};
-      window_cmd[0]  = queue_r[head_r];
-      window_cmd[1]  = in_cmd[0];
-      window_addr[0] = queue_addr_r[head_r];
-      window_addr[1] = in_addr[0];
-    end else begin
-      window_valid   = {in_count == 2'd2, in_count != '0};
-      window_cmd[0]  = in_cmd[0];
-      window_cmd[1]  = in_cmd[1];
-      window_addr[0] = in_addr[0];
-      window_addr[1] = in_addr[1];
-    end
+    window_valid[0] = count_r >= COUNT_W'(1);
+    window_valid[1] = count_r >= COUNT_W'(2);
+    window_cmd[0]   = queue_r[head_r];
+    window_cmd[1]   = queue_r[head_r+PTR_W'(1)];
+    window_addr[0]  = queue_addr_r[head_r];
+    window_addr[1]  = queue_addr_r[head_r+PTR_W'(1)];
   end
 
   // Writes reach the RAM three cycles after issue and always issue in order.
@@ -170,12 +157,8 @@ module th_slc_data
       (window_cmd[1].write != window_cmd[0].write) && (window_bank[1] != window_bank[0]);
 
   assign issued = 2'(window_issue[0]) + 2'(window_issue[1]);
-  assign issued_from_queue = (COUNT_W'(issued) > count_r) ? 2'(count_r) : issued;
-  assign issued_from_input = issued - issued_from_queue;
-  assign pushes = in_count - issued_from_input;
-
-  assign head_nxt = head_r + PTR_W'(issued_from_queue);
-  assign count_nxt = count_r + COUNT_W'(pushes) - COUNT_W'(issued_from_queue);
+  assign head_nxt = head_r + PTR_W'(issued);
+  assign count_nxt = count_r + COUNT_W'(in_count) - COUNT_W'(issued);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -188,10 +171,10 @@ module th_slc_data
   end
 
   always_ff @(posedge i_clk) begin
-    if (pushes >= 2'd1) queue_r[tail] <= in_cmd[issued_from_input[0]];
-    if (pushes == 2'd2) queue_r[tail+PTR_W'(1)] <= in_cmd[1];
-    if (pushes >= 2'd1) queue_addr_r[tail] <= in_addr[issued_from_input[0]];
-    if (pushes == 2'd2) queue_addr_r[tail+PTR_W'(1)] <= in_addr[1];
+    if (in_count != 2'd0) queue_r[tail] <= in_cmd[0];
+    if (in_count == 2'd2) queue_r[tail+PTR_W'(1)] <= in_cmd[1];
+    if (in_count != 2'd0) queue_addr_r[tail] <= in_addr[0];
+    if (in_count == 2'd2) queue_addr_r[tail+PTR_W'(1)] <= in_addr[1];
   end
 
   // ---------------------------------------------------------------------------
@@ -290,24 +273,24 @@ module th_slc_data
   // Banks
   // ---------------------------------------------------------------------------
 
-  row_t  [DATA_BANKS-1:0] bank_rdata;
-  bank_t                  rd1_bank_r;
+  row_t [DATA_BANKS-1:0] bank_rdata;
+  logic [DATA_BANKS-1:0] bank_read;
+  logic [DATA_BANKS-1:0] rd1_bank_r;
 
   for (genvar b = 0; b < DATA_BANKS; b++) begin : g_bank
-    logic     bank_read;
     logic     bank_write;
     row_idx_t ram_addr;
 
-    assign bank_read  = read_issue && (read_cmd.set[BANK_W-1:0] == BANK_W'(b));
-    assign bank_write = wr2_valid_r && (wr2_bank_r == BANK_W'(b));
-    assign ram_addr   = bank_read ? {read_cmd.set[SET_W-1:BANK_W], read_cmd.way} : wr2_row_r;
+    assign bank_read[b] = read_issue && (read_cmd.set[BANK_W-1:0] == BANK_W'(b));
+    assign bank_write   = wr2_valid_r && (wr2_bank_r == BANK_W'(b));
+    assign ram_addr     = bank_read[b] ? {read_cmd.set[SET_W-1:BANK_W], read_cmd.way} : wr2_row_r;
 
     th_ram_sp #(
         .DEPTH(ROWS),
         .WIDTH(ROW_W)
     ) u_ram (
         .i_clk  (i_clk),
-        .i_en   (bank_read || bank_write),
+        .i_en   (bank_read[b] || bank_write),
         .i_we   (bank_write),
         .i_addr (ram_addr),
         .i_wdata(wr2_data_r),
@@ -337,7 +320,7 @@ module th_slc_data
 
   always_ff @(posedge i_clk) begin
     if (read_issue) begin
-      rd1_bank_r  <= read_cmd.set[BANK_W-1:0];
+      rd1_bank_r  <= bank_read;
       rd1_to_wb_r <= read_cmd.to_wb;
       rd1_trk_r   <= read_cmd.trk;
       rd1_wb_r    <= read_cmd.wb;
@@ -345,7 +328,13 @@ module th_slc_data
     end
   end
 
-  assign rd1_row = bank_rdata[rd1_bank_r];
+  // One-hot AND-OR select, since a macro holds its last read on its output
+  always_comb begin
+    rd1_row = '0;
+    for (int b = 0; b < DATA_BANKS; b++) begin
+      rd1_row |= bank_rdata[b] & {ROW_W{rd1_bank_r[b]}};
+    end
+  end
 
   for (genvar w = 0; w < WORDS_PER_LINE; w++) begin : g_decode
     logic [WORD_DATA_W-1:0] corrected;

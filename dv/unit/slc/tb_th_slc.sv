@@ -66,6 +66,8 @@ module tb_th_slc;
   logic          [TAG_BANKS-1:0] p0_bank_block;
   logic          [TAG_BANKS-1:0] wbuf_valid;
   line_addr_t    [TAG_BANKS-1:0] wbuf_addr;
+  logic                          wbuf_spare_valid;
+  line_addr_t                    wbuf_spare_addr;
   logic                          p0_data_block;
   logic                          p2_hit;
   way_t                          p2_hit_way;
@@ -128,6 +130,8 @@ module tb_th_slc;
       .o_p0_bank_block   (p0_bank_block),
       .o_wbuf_valid      (wbuf_valid),
       .o_wbuf_addr       (wbuf_addr),
+      .o_wbuf_spare_valid(wbuf_spare_valid),
+      .o_wbuf_spare_addr (wbuf_spare_addr),
       .o_p0_data_block   (p0_data_block),
       .o_p2_hit          (p2_hit),
       .o_p2_hit_way      (p2_hit_way),
@@ -192,6 +196,8 @@ module tb_th_slc;
   plru_t       plru_model      [     SETS];
   logic        wbuf_model_valid[TAG_BANKS];
   set_t        wbuf_model_set  [TAG_BANKS];
+  logic        spare_model_valid;
+  set_t        spare_model_set;
 
   function automatic logic way_valid(set_t set, int way);
     return (flips[set][way] < 2) && model[set][way].valid;
@@ -319,17 +325,41 @@ module tb_th_slc;
   task automatic flip_data_bit(set_t set, int way, int word, int bit_index);
     int unsigned row;
     int unsigned position;
-    row      = ((int'(set) >> 2) << 4) | way;
+    row      = ((int'(set) / DATA_BANKS) * SLC_WAYS) | way;
     position = word * DWORD_W + bit_index;
-    case (set[1:0])
-      2'd0:
+    case (int'(set) % DATA_BANKS)
+      0:
       u_dut.u_data.g_bank[0].u_ram.mem[row][position] = ~u_dut.u_data.g_bank[0].u_ram.mem[row][position];
-      2'd1:
+      1:
       u_dut.u_data.g_bank[1].u_ram.mem[row][position] = ~u_dut.u_data.g_bank[1].u_ram.mem[row][position];
-      2'd2:
+      2:
       u_dut.u_data.g_bank[2].u_ram.mem[row][position] = ~u_dut.u_data.g_bank[2].u_ram.mem[row][position];
-      default:
+      3:
       u_dut.u_data.g_bank[3].u_ram.mem[row][position] = ~u_dut.u_data.g_bank[3].u_ram.mem[row][position];
+      4:
+      u_dut.u_data.g_bank[4].u_ram.mem[row][position] = ~u_dut.u_data.g_bank[4].u_ram.mem[row][position];
+      5:
+      u_dut.u_data.g_bank[5].u_ram.mem[row][position] = ~u_dut.u_data.g_bank[5].u_ram.mem[row][position];
+      6:
+      u_dut.u_data.g_bank[6].u_ram.mem[row][position] = ~u_dut.u_data.g_bank[6].u_ram.mem[row][position];
+      7:
+      u_dut.u_data.g_bank[7].u_ram.mem[row][position] = ~u_dut.u_data.g_bank[7].u_ram.mem[row][position];
+      8:
+      u_dut.u_data.g_bank[8].u_ram.mem[row][position] = ~u_dut.u_data.g_bank[8].u_ram.mem[row][position];
+      9:
+      u_dut.u_data.g_bank[9].u_ram.mem[row][position] = ~u_dut.u_data.g_bank[9].u_ram.mem[row][position];
+      10:
+      u_dut.u_data.g_bank[10].u_ram.mem[row][position] = ~u_dut.u_data.g_bank[10].u_ram.mem[row][position];
+      11:
+      u_dut.u_data.g_bank[11].u_ram.mem[row][position] = ~u_dut.u_data.g_bank[11].u_ram.mem[row][position];
+      12:
+      u_dut.u_data.g_bank[12].u_ram.mem[row][position] = ~u_dut.u_data.g_bank[12].u_ram.mem[row][position];
+      13:
+      u_dut.u_data.g_bank[13].u_ram.mem[row][position] = ~u_dut.u_data.g_bank[13].u_ram.mem[row][position];
+      14:
+      u_dut.u_data.g_bank[14].u_ram.mem[row][position] = ~u_dut.u_data.g_bank[14].u_ram.mem[row][position];
+      default:
+      u_dut.u_data.g_bank[15].u_ram.mem[row][position] = ~u_dut.u_data.g_bank[15].u_ram.mem[row][position];
     endcase
   endtask
 
@@ -419,6 +449,7 @@ module tb_th_slc;
     if (stage2.valid && stage2.addr[SET_W-1:0] == set) busy = 1'b1;
     if (stage3.valid && stage3.addr[SET_W-1:0] == set) busy = 1'b1;
     if (wbuf_model_valid[set[1:0]] && wbuf_model_set[set[1:0]] == set) busy = 1'b1;
+    if (spare_model_valid && spare_model_set == set) busy = 1'b1;
     return busy;
   endfunction
 
@@ -790,8 +821,12 @@ module tb_th_slc;
             wbuf_valid[b],
             wbuf_model_valid[b]
         );
-      exp_block[b] = wbuf_model_valid[b] && stage3.valid && (stage3.addr[1:0] == 2'(b));
+      exp_block[b] = wbuf_model_valid[b] && spare_model_valid && (spare_model_set[1:0] == 2'(b)) &&
+          stage3.valid && (stage3.addr[1:0] == 2'(b));
     end
+    if (wbuf_spare_valid !== spare_model_valid ||
+        (spare_model_valid && wbuf_spare_addr !== line_addr_t'(spare_model_set)))
+      $fatal(1, "tb_th_slc: spare row %b, model %b", wbuf_spare_valid, spare_model_valid);
     if (p0_bank_block !== exp_block)
       $fatal(1, "tb_th_slc: bank block %b, model %b", p0_bank_block, exp_block);
     if (sched_data_ready !== !p0_data_block)
@@ -940,14 +975,23 @@ module tb_th_slc;
     // Write buffer model at the coming edge
     bank_read = '0;
     if (p0_valid) bank_read[p0_addr[1:0]] = 1'b1;
+    // Each bank writes one buffered row when it is not read. A bank holds
+    // at most two rows, the second in the shared spare.
     for (int b = 0; b < TAG_BANKS; b++) begin
-      if (wbuf_model_valid[b] && !bank_read[b]) wbuf_model_valid[b] = 1'b0;
+      if (bank_read[b]) continue;
+      if (spare_model_valid && spare_model_set[1:0] == 2'(b)) spare_model_valid = 1'b0;
+      else if (wbuf_model_valid[b]) wbuf_model_valid[b] = 1'b0;
     end
     if (stage3.valid && pass_writes(stage3)) begin
-      if (wbuf_model_valid[stage3.addr[1:0]])
+      if (!wbuf_model_valid[stage3.addr[1:0]]) begin
+        wbuf_model_valid[stage3.addr[1:0]] = 1'b1;
+        wbuf_model_set[stage3.addr[1:0]]   = stage3.addr[SET_W-1:0];
+      end else if (!spare_model_valid) begin
+        spare_model_valid = 1'b1;
+        spare_model_set   = stage3.addr[SET_W-1:0];
+      end else begin
         $fatal(1, "tb_th_slc: commit to bank %0d with a full write buffer", stage3.addr[1:0]);
-      wbuf_model_valid[stage3.addr[1:0]] = 1'b1;
-      wbuf_model_set[stage3.addr[1:0]]   = stage3.addr[SET_W-1:0];
+      end
     end
   endtask
 
@@ -985,7 +1029,7 @@ module tb_th_slc;
     guard        = 0;
     while (stage1.valid || stage2.valid || stage3.valid || launch.valid ||
            wbuf_model_valid[0] || wbuf_model_valid[1] || wbuf_model_valid[2] ||
-           wbuf_model_valid[3] || read_queue.size() != 0 || done_queue.size() != 0) begin
+           wbuf_model_valid[3] || spare_model_valid || read_queue.size() != 0 || done_queue.size() != 0) begin
       step(1'b0);
       guard++;
       if (guard > 200) $fatal(1, "tb_th_slc: pipeline did not drain");
@@ -1028,6 +1072,7 @@ module tb_th_slc;
       end
     end
     for (int b = 0; b < TAG_BANKS; b++) wbuf_model_valid[b] = 1'b0;
+    spare_model_valid = 1'b0;
     trk_busy = new[TRACKERS];
     wb_busy  = new[WB_SLOTS];
     for (int t = 0; t < TRACKERS; t++) trk_busy[t] = 1'b0;
@@ -1154,19 +1199,20 @@ module tb_th_slc;
     sched_data_cmd   = cmd;
     #1;
     dbuf_advance();
-    if (dbuf_rd_valid) $fatal(1, "tb_th_slc: write issued beside a read of its own bank");
     @(negedge clk);
     p3_data_valid    = 1'b0;
     sched_data_valid = 1'b0;
 
-    // read latency from an idle queue is two cycles
+    // read latency from an idle queue is three cycles
     guard = 0;
     while (read_queue.size() != 0 || done_queue.size() != 0) begin
       dbuf_drive();
-      if (guard == 1 && !rd_valid) $fatal(1, "tb_th_slc: P3 read took more than two cycles");
+      if (guard == 2 && !rd_valid) $fatal(1, "tb_th_slc: P3 read took more than three cycles");
       check_data_outputs();
       #1;
       dbuf_advance();
+      if (guard == 0 && dbuf_pending)
+        $fatal(1, "tb_th_slc: write issued beside a read of its own bank");
       @(negedge clk);
       guard++;
       if (guard > 20) $fatal(1, "tb_th_slc: ordering case did not finish");
