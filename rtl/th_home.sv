@@ -147,6 +147,8 @@ module th_home
   logic [TAG_BANKS-1:0] slc_p0_bank_block;
   logic [TAG_BANKS-1:0] slc_wbuf_valid;
   line_addr_t [TAG_BANKS-1:0] slc_wbuf_addr;
+  logic slc_wbuf_spare_valid;
+  line_addr_t slc_wbuf_spare_addr;
   logic slc_p0_data_block;
   logic trk_p0_data_block;
   logic slc_p2_hit;
@@ -540,6 +542,8 @@ module th_home
       .i_slc_p0_bank_block         (slc_p0_bank_block),
       .i_slc_wbuf_valid            (slc_wbuf_valid),
       .i_slc_wbuf_addr             (slc_wbuf_addr),
+      .i_slc_wbuf_spare_valid      (slc_wbuf_spare_valid),
+      .i_slc_wbuf_spare_addr       (slc_wbuf_spare_addr),
       .i_slc_p0_data_block         (trk_p0_data_block),
       .i_slc_p2_hit                (slc_p2_hit),
       .i_slc_p2_hit_way            (slc_p2_hit_way),
@@ -773,6 +777,8 @@ module th_home
       .o_p0_bank_block   (slc_p0_bank_block),
       .o_wbuf_valid      (slc_wbuf_valid),
       .o_wbuf_addr       (slc_wbuf_addr),
+      .o_wbuf_spare_valid(slc_wbuf_spare_valid),
+      .o_wbuf_spare_addr (slc_wbuf_spare_addr),
       .o_p0_data_block   (slc_p0_data_block),
       .o_p2_hit          (slc_p2_hit),
       .o_p2_hit_way      (slc_p2_hit_way),

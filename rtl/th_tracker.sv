@@ -74,6 +74,8 @@ module th_tracker
     input  logic       [TAG_BANKS-1:0] i_slc_p0_bank_block,
     input  logic       [TAG_BANKS-1:0] i_slc_wbuf_valid,
     input  line_addr_t [TAG_BANKS-1:0] i_slc_wbuf_addr,
+    input  logic                       i_slc_wbuf_spare_valid,
+    input  line_addr_t                 i_slc_wbuf_spare_addr,
     input  logic                       i_slc_p0_data_block,
     input  logic                       i_slc_p2_hit,
     input  way_t                       i_slc_p2_hit_way,
@@ -319,6 +321,7 @@ module th_tracker
       if (i_slc_wbuf_valid[bank_index] && slc_set_of(i_slc_wbuf_addr[bank_index]) == set)
         hit = 1'b1;
     end
+    if (i_slc_wbuf_spare_valid && slc_set_of(i_slc_wbuf_spare_addr) == set) hit = 1'b1;
     return hit;
   endfunction
 
