@@ -878,7 +878,7 @@ Cycle    SLC read hit                        DCT forwarding snoop
 0        Flit captured in the receive        Same
          buffer
 1        Decode, tracker allocation          Same
-2 to 5   P0 to P3, data command queued   P0 to P3, snoop handed to
+2 to 5   P0 to P3, data command queued       P0 to P3, snoop handed to
          at P3                               th_snoop's priority slot
 6        Data bank read issued from the      Snoop flit formed and registered
          queue
