@@ -113,6 +113,9 @@ module th_tb_checkers
     lsb  = way * SLC_ENTRY_W;
     if (`TB_SLC_ARRAY.wbuf_valid_r[bank] && int'(`TB_SLC_ARRAY.wbuf_row_r[bank]) == row)
       return `TB_SLC_ARRAY.wbuf_data_r[bank][lsb+:SLC_ENTRY_W];
+    if (`TB_SLC_ARRAY.wbuf_spare_valid_r && int'(`TB_SLC_ARRAY.wbuf_spare_bank_r) == bank &&
+        int'(`TB_SLC_ARRAY.wbuf_spare_row_r) == row)
+      return `TB_SLC_ARRAY.wbuf_spare_data_r[lsb+:SLC_ENTRY_W];
     case (bank)
       0:       return `TB_SLC_RAM(0).mem[row][lsb+:SLC_ENTRY_W];
       1:       return `TB_SLC_RAM(1).mem[row][lsb+:SLC_ENTRY_W];
@@ -144,10 +147,22 @@ module th_tb_checkers
     index = (set / DATA_BANKS) * SLC_WAYS + way;
     lsb   = word * DATA_WORD_W;
     case (bank)
-      0:       return `TB_DATA_RAM(0).mem[index][lsb+:DATA_WORD_W];
-      1:       return `TB_DATA_RAM(1).mem[index][lsb+:DATA_WORD_W];
-      2:       return `TB_DATA_RAM(2).mem[index][lsb+:DATA_WORD_W];
-      default: return `TB_DATA_RAM(3).mem[index][lsb+:DATA_WORD_W];
+      0:      return `TB_DATA_RAM(0).mem[index][lsb+:DATA_WORD_W];
+      1:      return `TB_DATA_RAM(1).mem[index][lsb+:DATA_WORD_W];
+      2:      return `TB_DATA_RAM(2).mem[index][lsb+:DATA_WORD_W];
+      3:      return `TB_DATA_RAM(3).mem[index][lsb+:DATA_WORD_W];
+      4:      return `TB_DATA_RAM(4).mem[index][lsb+:DATA_WORD_W];
+      5:      return `TB_DATA_RAM(5).mem[index][lsb+:DATA_WORD_W];
+      6:      return `TB_DATA_RAM(6).mem[index][lsb+:DATA_WORD_W];
+      7:      return `TB_DATA_RAM(7).mem[index][lsb+:DATA_WORD_W];
+      8:      return `TB_DATA_RAM(8).mem[index][lsb+:DATA_WORD_W];
+      9:      return `TB_DATA_RAM(9).mem[index][lsb+:DATA_WORD_W];
+      10:     return `TB_DATA_RAM(10).mem[index][lsb+:DATA_WORD_W];
+      11:     return `TB_DATA_RAM(11).mem[index][lsb+:DATA_WORD_W];
+      12:     return `TB_DATA_RAM(12).mem[index][lsb+:DATA_WORD_W];
+      13:     return `TB_DATA_RAM(13).mem[index][lsb+:DATA_WORD_W];
+      14:     return `TB_DATA_RAM(14).mem[index][lsb+:DATA_WORD_W];
+      default:return `TB_DATA_RAM(15).mem[index][lsb+:DATA_WORD_W];
     endcase
   endfunction
 
@@ -159,10 +174,22 @@ module th_tb_checkers
     index = (set / DATA_BANKS) * SLC_WAYS + way;
     lsb   = word * DATA_WORD_W;
     case (bank)
-      0:       `TB_DATA_RAM(0).mem[index][lsb+:DATA_WORD_W] = value;
-      1:       `TB_DATA_RAM(1).mem[index][lsb+:DATA_WORD_W] = value;
-      2:       `TB_DATA_RAM(2).mem[index][lsb+:DATA_WORD_W] = value;
-      default: `TB_DATA_RAM(3).mem[index][lsb+:DATA_WORD_W] = value;
+      0:      `TB_DATA_RAM(0).mem[index][lsb+:DATA_WORD_W] = value;
+      1:      `TB_DATA_RAM(1).mem[index][lsb+:DATA_WORD_W] = value;
+      2:      `TB_DATA_RAM(2).mem[index][lsb+:DATA_WORD_W] = value;
+      3:      `TB_DATA_RAM(3).mem[index][lsb+:DATA_WORD_W] = value;
+      4:      `TB_DATA_RAM(4).mem[index][lsb+:DATA_WORD_W] = value;
+      5:      `TB_DATA_RAM(5).mem[index][lsb+:DATA_WORD_W] = value;
+      6:      `TB_DATA_RAM(6).mem[index][lsb+:DATA_WORD_W] = value;
+      7:      `TB_DATA_RAM(7).mem[index][lsb+:DATA_WORD_W] = value;
+      8:      `TB_DATA_RAM(8).mem[index][lsb+:DATA_WORD_W] = value;
+      9:      `TB_DATA_RAM(9).mem[index][lsb+:DATA_WORD_W] = value;
+      10:     `TB_DATA_RAM(10).mem[index][lsb+:DATA_WORD_W] = value;
+      11:     `TB_DATA_RAM(11).mem[index][lsb+:DATA_WORD_W] = value;
+      12:     `TB_DATA_RAM(12).mem[index][lsb+:DATA_WORD_W] = value;
+      13:     `TB_DATA_RAM(13).mem[index][lsb+:DATA_WORD_W] = value;
+      14:     `TB_DATA_RAM(14).mem[index][lsb+:DATA_WORD_W] = value;
+      default:`TB_DATA_RAM(15).mem[index][lsb+:DATA_WORD_W] = value;
     endcase
   endfunction
 `undef TB_SF_RAM
