@@ -121,8 +121,8 @@ SF and SLC ways it found into the entry's record. From then on the line's SF
 way is locked, and the record passes down the chain like any other. An SF
 victim therefore never falls on a line that has a waiter, and one that falls
 on a line held only by a write-back entry waits behind it. The SLC part of
-such a record is always empty, because the line left the SLC when the entry
-was made.
+such a record is empty, because the line left the SLC when the entry was
+made, except for the entry of a set/way clean (section 2.6).
 
 2.4 Parking, scrub and replay
 -----------------------------
@@ -240,9 +240,10 @@ write-back entry then holds the line address in th_hazard until the
 subordinate has accepted the write and the data has been sent, and its data
 is read from the data bank ahead of any later write to the way. A request
 that passes after the command therefore sees the new SLC state and waits
-for the write-back like behind any SLC victim. The entry made by a clean has
-no SLC way record, so the clean copy in WAY can be chosen as a victim while
-the write is in flight, which loses nothing because the copy is clean.
+for the write-back like behind any SLC victim. The entry made by a clean
+records WAY, because its line stays there. The way is then locked until the
+write has left, so no other line can take it, and an SF victim tracker of the
+line, which marks the copy dirty at P3, waits behind the entry.
 
 3. Plans and Data Path
 ======================

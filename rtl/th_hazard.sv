@@ -60,6 +60,8 @@ module th_hazard
     input logic       i_p3_wb_valid,
     input wb_idx_t    i_p3_wb,
     input line_addr_t i_p3_wb_addr,
+    input logic       i_p3_wb_slc_way_valid,  // line stays in the SLC (set/way clean)
+    input way_t       i_p3_wb_slc_way,
 
     // releases, at most one of each per cycle
     input logic     i_trk_release_valid,
@@ -506,6 +508,10 @@ module th_hazard
         entry_sf_way_nxt[e]    = i_p3_sf_way;
         entry_slc_valid_nxt[e] = i_p3_slc_way_valid;
         entry_slc_way_nxt[e]   = i_p3_slc_way;
+      end else if (at_wb) begin
+        entry_sf_valid_nxt[e]  = 1'b0;
+        entry_slc_valid_nxt[e] = i_p3_wb_slc_way_valid;
+        entry_slc_way_nxt[e]   = i_p3_wb_slc_way;
       end else if (owner_insert || waiter_insert) begin
         entry_sf_valid_nxt[e]  = 1'b0;
         entry_slc_valid_nxt[e] = 1'b0;
@@ -647,9 +653,14 @@ module th_hazard
   assert property (@(posedge i_clk) disable iff (!i_rst_n) table_record_owner)
   else $error("th_hazard: waiter holds a way record");
 
-  // The line of a write-back entry left the SLC when the entry was made
+  // The line of a write-back entry left the SLC when the entry was made,
+  // unless a set/way clean kept it in the way that the entry records
   a_wb_record_no_slc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_first_waiter |-> !i_p3_slc_way_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wb_first_waiter && i_p3_slc_way_valid |->
+      entry_bit(
+      entry_slc_valid_r, p3_tail_r
+  ) && (entry_slc_way_r[p3_tail_r] == i_p3_slc_way))
   else $error("th_hazard: waiter behind a write-back entry found its line in the SLC");
 
   // A record written at P3 names a way that no other line had locked at P1.

@@ -230,6 +230,8 @@ module th_home
   logic hz_p3_wb_valid;
   wb_idx_t hz_p3_wb;
   line_addr_t hz_p3_wb_addr;
+  logic hz_p3_wb_slc_way_valid;
+  way_t hz_p3_wb_slc_way;
   logic hz_trk_release_valid;
   trk_idx_t hz_trk_release;
   logic hz_wb_release_valid;
@@ -618,6 +620,8 @@ module th_home
       .o_hz_p3_wb_valid            (hz_p3_wb_valid),
       .o_hz_p3_wb                  (hz_p3_wb),
       .o_hz_p3_wb_addr             (hz_p3_wb_addr),
+      .o_hz_p3_wb_slc_way_valid    (hz_p3_wb_slc_way_valid),
+      .o_hz_p3_wb_slc_way          (hz_p3_wb_slc_way),
       .o_hz_trk_release_valid      (hz_trk_release_valid),
       .o_hz_trk_release            (hz_trk_release),
       .i_hz_wake_valid             (hz_wake_valid),
@@ -729,6 +733,8 @@ module th_home
       .i_p3_wb_valid            (hz_p3_wb_valid),
       .i_p3_wb                  (hz_p3_wb),
       .i_p3_wb_addr             (hz_p3_wb_addr),
+      .i_p3_wb_slc_way_valid    (hz_p3_wb_slc_way_valid),
+      .i_p3_wb_slc_way          (hz_p3_wb_slc_way),
       .i_trk_release_valid      (hz_trk_release_valid),
       .i_trk_release            (hz_trk_release),
       .i_wb_release_valid       (hz_wb_release_valid),

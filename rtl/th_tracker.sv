@@ -150,6 +150,8 @@ module th_tracker
     output logic             o_hz_p3_wb_valid,
     output wb_idx_t          o_hz_p3_wb,
     output line_addr_t       o_hz_p3_wb_addr,
+    output logic             o_hz_p3_wb_slc_way_valid,
+    output way_t             o_hz_p3_wb_slc_way,
     output logic             o_hz_trk_release_valid,
     output trk_idx_t         o_hz_trk_release,
     input  logic       [1:0] i_hz_wake_valid,
@@ -676,6 +678,10 @@ module th_tracker
   assign o_hz_p3_wb_valid             = p3_commit && dec_p3_r.wb_take;
   assign o_hz_p3_wb                   = i_mem_wb_idx;
   assign o_hz_p3_wb_addr              = dec_p3_r.wb_addr;
+  // A set/way clean keeps its line in the way, so its write-back entry locks
+  // the way like any owner until the write has left.
+  assign o_hz_p3_wb_slc_way_valid     = p3_r.maint && !dec_p3_r.slc_invalidate;
+  assign o_hz_p3_wb_slc_way           = dec_p3_r.wb_way;
   assign o_hz_trk_release_valid       = release_valid;
   assign o_hz_trk_release             = release_trk;
 

@@ -125,6 +125,8 @@ module tb_th_hazard
       .i_p3_wb_valid            (p3_wb_valid),
       .i_p3_wb                  (p3_wb),
       .i_p3_wb_addr             (p3_wb_addr),
+      .i_p3_wb_slc_way_valid    (1'b0),
+      .i_p3_wb_slc_way          ('0),
       .i_trk_release_valid      (trk_release_valid),
       .i_trk_release            (trk_release),
       .i_wb_release_valid       (wb_release_valid),
