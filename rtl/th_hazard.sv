@@ -655,12 +655,21 @@ module th_hazard
 
   // The line of a write-back entry left the SLC when the entry was made,
   // unless a set/way clean kept it in the way that the entry records
+  function automatic way_t slc_way_at(hz_idx_t index);
+    way_t way;
+    way = '0;
+    for (int unsigned e = 0; e < ENTRIES; e++) if (hz_idx_t'(e) == index) way = entry_slc_way_r[e];
+    return way;
+  endfunction
+
   a_wb_record_no_slc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wb_first_waiter && i_p3_slc_way_valid |->
       entry_bit(
       entry_slc_valid_r, p3_tail_r
-  ) && (entry_slc_way_r[p3_tail_r] == i_p3_slc_way))
+  ) && (slc_way_at(
+      p3_tail_r
+  ) == i_p3_slc_way))
   else $error("th_hazard: waiter behind a write-back entry found its line in the SLC");
 
   // A record written at P3 names a way that no other line had locked at P1.

@@ -433,12 +433,24 @@ module th_tracker
   // A maintenance command goes first. It launches at most once per pass
   // result, so it cannot hold the pipeline. The ingress head gets at least
   // every other launch of the rest while it waits.
+  logic      maint_first;
+  req_flit_t maint_req;
+
+  assign maint_first = (maint_state_r == MAINT_READY) && !maint_blocked;
+
+  always_comb begin
+    maint_req        = '0;
+    maint_req.addr   = {maint_addr, LINE_OFFSET_W'(0)};
+    maint_req.src_id = i_home_nid;
+    maint_req.qos    = SLICE_FLOW_QOS;
+  end
+
   always_comb begin
     launch_ing   = 1'b0;
     launch_rpl   = 1'b0;
     launch_maint = 1'b0;
     if (i_init_done) begin
-      if (maint_state_r == MAINT_READY && !maint_blocked) begin
+      if (maint_first) begin
         launch_maint = 1'b1;
       end else if (rpl_valid && !rpl_blocked && (last_ing_r || !i_req_valid || ing_blocked)) begin
         launch_rpl = 1'b1;
@@ -457,19 +469,13 @@ module th_tracker
     p0             = '0;
     p0.valid       = launch_ing || launch_rpl || launch_maint;
     p0.maint       = launch_maint;
-    p0.trk         = launch_ing ? i_req_trk : rpl_trk;
-    p0.req         = launch_ing ? i_req : rpl_req;
-    p0.replay_flag = launch_rpl && rpl_replay_flag;
+    // The maintenance choice is made from flops, so it sits before the late
+    // ingress select and adds no stage to the replay address path.
+    p0.trk         = launch_ing ? i_req_trk : (maint_first ? '0 : rpl_trk);
+    p0.req         = launch_ing ? i_req : (maint_first ? maint_req : rpl_req);
+    p0.replay_flag = launch_rpl ? rpl_replay_flag : (launch_maint && maint_replay_r);
     p0.rsv_valid   = launch_rpl && rpl_rsv_valid;
     p0.rsv_trk     = rpl_rsv_trk;
-    if (launch_maint) begin
-      p0.trk         = '0;
-      p0.req         = '0;
-      p0.req.addr    = {maint_addr, LINE_OFFSET_W'(0)};
-      p0.req.src_id  = i_home_nid;
-      p0.req.qos     = SLICE_FLOW_QOS;
-      p0.replay_flag = maint_replay_r;
-    end
   end
 
   assign o_req_ready    = launch_ing;
