@@ -193,8 +193,9 @@ rows=$build/rows.tsv
 mkdir -p "$build"
 awk -F'\t' '!/^#/ && $1 != "id"' "$table" >"$build/table.tsv"
 if [[ ${#ids[@]} -gt 0 ]]; then
-  printf '%s\n' "${ids[@]}" | awk -F'\t' 'NR == FNR { want[$1] = 1; next } $1 in want' \
-    - "$build/table.tsv" >"$rows"
+  # Rows run in the order given
+  printf '%s\n' "${ids[@]}" | awk -F'\t' 'NR == FNR { row[$1] = $0; next } $1 in row { print row[$1] }' \
+    "$build/table.tsv" - >"$rows"
   missing=$(printf '%s\n' "${ids[@]}" | awk 'NR == FNR { have[$1] = 1; next } !($1 in have)' \
     "$rows" -)
   if [[ -n $missing ]]; then
@@ -216,30 +217,37 @@ mv "$rows.live" "$rows"
 # Unmutated tests first
 # ---------------------------------------------------------------------------
 
-# RTL and testbenches are copied once, so every tree sees the same ones
-rm -rf "$build/snapshot" "$build/base"
-mkdir -p "$build/snapshot"
-cp -r "$root/rtl" "$root/dv" "$build/snapshot/"
-
 export BUILD_DIR=$build MUTANT_TABLE=$table
 
-cut -f8 "$rows" | sort -u >"$build/tests.txt"
-: >"$build/baseline.tsv"
-: >"$build/top_tests.txt"
-while read -r test; do
-  if unit_line "$test" >/dev/null; then
-    echo "--baseline $test"
-  elif line=$(top_line "$test"); then
-    read -r _ _ variant _ <<<"$line"
-    printf '%s %s\n' "$variant" "$test" >>"$build/top_tests.txt"
-  else
-    printf '%s\tnot-listed\t0\n' "$test" >>"$build/baseline.tsv"
-  fi
-done <"$build/tests.txt" >"$build/baseline_jobs.txt"
-awk '{ tests[$1] = tests[$1] " " $2 } END { for (v in tests) print "--baseline-top " v tests[v] }' \
-  "$build/top_tests.txt" >>"$build/baseline_jobs.txt"
-# Top-level builds are the long ones, so they start first
-LC_ALL=C sort -r "$build/baseline_jobs.txt" | xargs -P "$jobs" -L 1 "$0" >>"$build/baseline.tsv"
+# KEEP_BASELINE=1 reuses the snapshot and unmutated results of the last run
+# in this build folder, for rows whose tests it covered.
+if [[ ${KEEP_BASELINE:-0} -eq 1 && -s $build/baseline.tsv && -d $build/snapshot ]]; then
+  echo "run.sh: reusing the unmutated results in $build"
+else
+  # RTL and testbenches are copied once, so every tree sees the same ones
+  rm -rf "$build/snapshot" "$build/base"
+  mkdir -p "$build/snapshot"
+  cp -r "$root/rtl" "$root/dv" "$build/snapshot/"
+
+  cut -f8 "$rows" | sort -u >"$build/tests.txt"
+  : >"$build/baseline.tsv"
+  : >"$build/top_tests.txt"
+  while read -r test; do
+    if unit_line "$test" >/dev/null; then
+      echo "--baseline $test"
+    elif line=$(top_line "$test"); then
+      read -r _ _ variant _ <<<"$line"
+      printf '%s %s\n' "$variant" "$test" >>"$build/top_tests.txt"
+    else
+      printf '%s\tnot-listed\t0\n' "$test" >>"$build/baseline.tsv"
+    fi
+  done <"$build/tests.txt" >"$build/baseline_jobs.txt"
+  awk '{ tests[$1] = tests[$1] " " $2 } END { for (v in tests) print "--baseline-top " v tests[v] }' \
+    "$build/top_tests.txt" >>"$build/baseline_jobs.txt"
+  # Top-level builds are the long ones, so they start first
+  LC_ALL=C sort -r "$build/baseline_jobs.txt" | xargs -P "$jobs" -L 1 "$0" >>"$build/baseline.tsv"
+
+fi
 
 while IFS=$'\t' read -r test result seconds; do
   echo "baseline $test: $result (${seconds}s)"
