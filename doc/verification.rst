@@ -704,100 +704,177 @@ The mutant table ``dv/mutants/mutants.tsv`` holds one-line RTL faults, each
 with its old text, new text and the test that must catch it.
 ``dv/mutants/draw.sh`` drew 30 lines with shuf on seed 1297, half in control
 logic, in proportion to each unit's candidate lines, and picked each fault
-from a fixed list of operators. Two rows (m07 and m17) were dropped when their
-lines left the RTL, and a second draw on seed 3119 added m31 and m32. A unit
-without a testbench of its own names the top-level test ``smoke``.
+from a fixed list of operators. Later draws only add rows. Seed 3119 added
+m31 and m32 after m07 and m17 were dropped, and seed 4721 added the control
+rows m33 to m35 after m05, m08 and m09 were dropped, so the table again holds
+30 live rows, 15 of them in control logic. A unit without a testbench of its
+own names the top-level test ``smoke``, and a row that ``smoke`` does not
+kill names the test that does.
 
-``dv/mutants/run.sh`` copies ``rtl/`` and ``dv/`` into the build folder,
-builds the named test unmutated, then applies each row to its own copy and
-runs the test on the listed seeds. A row is killed when the test fails on a
-checker, an assertion or the testbench's cycle watchdog. A build error or a
-wall-clock time-out (ten times the unmutated run, at least 60 s) is no kill.
-``make mutants`` runs the rows of ``dv/mutants/ci_set.txt`` and
-``make mutants-all`` runs every row.
+``dv/mutants/run.sh`` copies ``rtl/`` and ``dv/`` into the build folder and
+runs every named test unmutated first, with one build per unit test and one
+per top-level variant. It then applies each row to its own copy, builds it
+and runs the row's test on its listed seeds. A row is killed when the test
+fails on a checker, an assertion or the testbench's cycle watchdog. A build
+error or a wall-clock time-out (ten times the unmutated run, at least 60 s)
+is no kill. Each mutant build is deleted once its row is scored, because a
+slice testbench build takes several gigabytes. Rows run in the order they
+are named, and ``KEEP_BASELINE=1`` reuses the unmutated results of the last
+run in the same build folder. The targets are given in the following table.
 
-9.1 Results
+=======================  ====================================================
+Target                   Rows
+=======================  ====================================================
+``make mutants``         The rows of ``dv/mutants/ci_set.txt`` (CI)
+``make mutants-all``     Every live row that is not waived or equivalent
+``make mutants-prove``   Every equivalent row, through ``dv/mutants/prove.sh``
+=======================  ====================================================
+
+9.1 Equivalent and waived rows
+------------------------------
+
+A surviving row is closed by a test that kills it, by an equivalence proof,
+or by a waiver with its reason, and at most two rows may be waived.
+``prove.sh`` copies ``rtl/`` into ``gold/`` and ``gate/``, applies the row to
+``gate/`` and runs the row's eqy file or Yosys script. eqy stopped in its
+partition step on th_mem and th_tracker, so those proofs call the Yosys
+equivalence passes (``equiv_make``, ``equiv_simple``, ``equiv_induct``)
+directly. With every register matched by name, a passing ``equiv_status``
+holds from reset on, not only to a depth. All three proofs pass on the RTL
+of this table. They are given in the following table.
+
+=====  ====================  ===============================================
+Row    Proof                 Scope
+=====  ====================  ===============================================
+m03    ``m03.eqy``           th_hazard at NUM_TRACKERS=4, WB_ENTRIES=2,
+                             SF_SETS=8, SLC_SETS=4, with the two changed
+                             registers unmatched, bounded at 4 cycles
+m22    ``m22.ys``            th_mem at NUM_TRACKERS=8, WB_ENTRIES=2, for
+                             responses whose opcode the interface lets a
+                             subordinate or requester send (interface
+                             section 2.3). The wrapper ``m22_legal.sv``
+                             drops any other response in both copies
+m28    ``m28.ys``            th_tracker at NUM_TRACKERS=8,
+                             INTERNAL_TRACKERS=2, WB_ENTRIES=2, SF_SETS=8,
+                             SLC_SETS=4
+=====  ====================  ===============================================
+
+Two rows are waived. m18 sets th_hazard's P2 own flag at reset, and the
+tracker reads that flag only while a pass is in P2, so the changed value
+never reaches the slice's ports. m04 makes an atomic result wait for line
+buffer port 2 while SLC read data goes to the write-back pool, which does not
+use that port. th_atomic holds the result until it is granted, so only the
+cycle of the write moves.
+
+m12 still survives. Its fault changes the tracker's decision only when
+th_hazard asserts ``o_p2_match`` and ``o_p2_own`` together, which needs two
+owners of one line. The assertion ``a_one_owner_per_line`` in th_hazard
+forbids that and holds in every simulation, but it has no formal proof, so
+the row is not counted as equivalent.
+
+9.2 Results
 -----------
 
-Rows m04 to m06, m11 to m15, m19 to m22, m26 and m28 to m32 were last run
-on the RTL of the main branch as it stood when this table was written, while
-th_tracker, th_ingress and th_mem were being changed on other branches. The
-other rows keep the results of their earlier runs. Unit rows ran against their unit tests. A top-level row
-ran first against ``smoke`` on the full build, and where ``smoke`` passed,
-every other top-level test of the full build that is not listed as failing
-was run on the same mutant binary. A row killed that way names the first
-test that failed. Some surviving rows were also run on a reduced build, as
-their notes say. The results are given in the following table.
+Unit rows run against their unit tests. A top-level row runs first against
+``smoke`` on the full build, and where ``smoke`` passes, against the other
+top-level tests, and a row killed that way names the first test that failed.
+m13, m15 and m30 passed every existing top-level test, so each now names a
+directed test in ``dv/top/tests/th_tests_mutant.svh``. Each test checks the
+behaviour that its row breaks, with expected values from the specification,
+as given in the following table. All three pass on the unmutated RTL.
 
-=====  ===========  ====================  ==========  ====================================================
-Row    Unit         Test                  Result      Note
-=====  ===========  ====================  ==========  ====================================================
+=====================  =====  ===============================================
+Test                   Row    Check
+=====================  =====  ===============================================
+``mt_zero_clean_slc``  m15    WriteUniqueZero and WriteNoSnpZero over a clean
+                              SLC copy invalidate the copy and write the zero
+                              line down as one WriteNoSnpFull (interface
+                              sections 4.5 and 4.6)
+``mt_no_snp_sf``       m30    WriteNoSnpFull leaves the SF entry of a shared
+                              line unchanged, so a later WriteUniqueFull
+                              snoops both sharers (interface section 4.5)
+``mt_tag_scrub_miss``  m13    A flipped SLC tag bit seen by a pass to another
+                              line of the set is written back corrected, and
+                              CE_COUNT counts it once (microarchitecture
+                              section 2.4)
+=====================  =====  ===============================================
+
+m35 changes the atomic execute handshake in th_trk_table, so it names
+``at_ops``, which shares the reduced build with the directed tests.
+
+The directed tests and the unmutated baselines of m13, m15, m30 and m33 to
+m35 were run on the RTL of the main branch as it stood for this table. The
+mutant builds of those rows were still waiting for one of the shared
+machine's five build slots when the table was last written, so their
+results are pending. The other rows keep the results of their earlier runs
+on older RTL. The results are given in the following table.
+
+=====  ===========  ====================  ===========  ==================================================
+Row    Unit         Test                  Result       Note
+=====  ===========  ====================  ===========  ==================================================
 m01    th_atomic    atomic                killed
 m02    th_hazard    tb_th_hazard          killed
-m03    th_hazard    tb_th_hazard          equivalent  eqy proof, dv/mutants/m03.eqy
-m04    th_home      smoke                 survived    Atomic grant, no full-build test has atomics
-m05    th_ingress   tb_th_ingress         killed      Accepted counter check in the testbench
-m06    th_ingress   tb_th_ingress         killed      Assertion a_pending_flag in th_ingress_retry
-m08    th_regs      regs                  killed
-m09    th_slc       tb_th_slc             killed
+m03    th_hazard    tb_th_hazard          equivalent   eqy proof, m03.eqy
+m04    th_home      smoke                 waived       Atomic write waits longer for port 2
+m06    th_ingress   tb_th_ingress         killed       Assertion a_pending_flag in th_ingress_retry
 m10    th_snoop     snoop                 killed
-m11    th_tracker   wb_race               killed      smoke passes, wb_race drain check fails
-m12    th_tracker   smoke                 survived    Passes every full-build test
-m13    th_tracker   smoke                 survived    Passes every full- and reduced-build test
-m14    th_tracker   random_hot            killed      smoke passes, random_hot sequence check fails
-m15    th_tracker   smoke                 survived    Passes every full-build test
+m11    th_tracker   wb_race               killed       smoke passes, wb_race drain check fails
+m12    th_tracker   smoke                 survived     Needs two owners of one line
+m13    th_tracker   mt_tag_scrub_miss     survived     Directed test not yet run on it
+m14    th_tracker   random_hot            killed       smoke passes, random_hot sequence check fails
+m15    th_tracker   mt_zero_clean_slc     survived     Directed test not yet run on it
 m16    th_atomic    atomic                killed
-m18    th_hazard    tb_th_hazard          waived      Value read only while a pass is in P2
-m19    th_ingress   tb_th_ingress         killed      Good request sent to the error responder
-m20    th_ingress   tb_th_ingress         killed      PCrdGrant class check
-m21    th_mem       mem                   killed      Assertion a_rsp_has_entry in th_mem
-m22    th_mem       mem                   survived    Default response decode, no test or proof yet
+m18    th_hazard    tb_th_hazard          waived       Value read only while a pass is in P2
+m19    th_ingress   tb_th_ingress         killed       Good request sent to the error responder
+m20    th_ingress   tb_th_ingress         killed       PCrdGrant class check
+m21    th_mem       mem                   killed       Assertion a_rsp_has_entry in th_mem
+m22    th_mem       mem                   equivalent   Yosys proof on legal responses, m22.ys
 m23    th_regs      regs                  killed
 m24    th_regs      regs                  killed
 m25    th_sf        tb_th_sf              killed
-m26    th_slc       tb_th_slc             killed      Queue press phase, assertion a_p3_always_fits
+m26    th_slc       tb_th_slc             killed       Queue press phase, assertion a_p3_always_fits
 m27    th_snoop     snoop                 killed
-m28    th_tracker   smoke                 survived    Passes every full- and reduced-build test
-m29    th_tracker   flow_bi_dct           killed      smoke passes, flow_bi_dct fails (SF superset check)
-m30    th_tracker   smoke                 survived    Passes every full-build test
-m31    th_tracker   smoke                 killed      Assertion a_advance_needs_grant in th_rr_arb
-m32    th_tracker   rs_sharers_slc_dirty  killed      smoke passes, rs_sharers_slc_dirty drain check fails
-=====  ===========  ====================  ==========  ====================================================
+m28    th_tracker   smoke                 equivalent   Yosys proof, m28.ys
+m29    th_tracker   flow_bi_dct           killed       smoke passes, flow_bi_dct SF superset check fails
+m30    th_tracker   mt_no_snp_sf          survived     Directed test not yet run on it
+m31    th_tracker   smoke                 killed       Assertion a_advance_needs_grant in th_rr_arb
+m32    th_tracker   rs_sharers_slc_dirty  killed       smoke passes, rs_sharers_slc_dirty drain check fails
+m33    th_hazard    hazard                pending      Drawn on seed 4721, not yet run
+m34    th_ingress   ingress               pending      Drawn on seed 4721, not yet run
+m35    th_tracker   at_ops                pending      Drawn on seed 4721, not yet run
+=====  ===========  ====================  ===========  ==================================================
 
-Of the 30 rows, 21 are killed, one is equivalent, one is waived and seven
-survive: m22 of th_mem, m04 of th_home and m12, m13, m15, m28 and m30 of
-th_tracker. The th_home and th_tracker survivors pass every test that was run
-on them. Each keeps its reason in the status column of the table until a
-test kills it or it is proved equivalent.
+Of the 30 live rows (15 in control logic), 18 are killed, 3 are equivalent,
+2 are waived, 4 survive and 3 are pending. m13, m15 and m30 have directed
+tests that have not been run on them yet, and m12 survives for the reason
+given in section 9.1. Rows m05, m07, m08, m09 and m17 were dropped because
+their lines were reworked.
 
-9.2 CI set
+9.3 CI set
 ----------
 
-The CI set holds the killed rows whose unit tests pass, and the waived and
-equivalent rows, which ``run.sh --ci`` lists as skipped. It is given in the
-following table.
+The CI set holds the unit rows whose tests kill them in seconds, and the
+waived and equivalent unit rows, which ``run.sh --ci`` lists as skipped. It is
+given in the following table.
 
-==========  ============================================  ==================
-Unit        Rows                                          Test
-==========  ============================================  ==================
-th_atomic   m01, m16                                      atomic
-th_hazard   m02, m03 (equivalent), m18 (waived)           tb_th_hazard
-th_ingress  m06, m19, m20                                 tb_th_ingress
-th_mem      m21                                           mem
-th_regs     m23, m24                                      regs
-th_sf       m25                                           tb_th_sf
-th_slc      m26                                           tb_th_slc
-th_snoop    m10, m27                                      snoop
-==========  ============================================  ==================
+==========  ==============================================  ==============
+Unit        Rows                                            Test
+==========  ==============================================  ==============
+th_atomic   m01, m16                                        atomic
+th_hazard   m02, m03 (equivalent), m18 (waived)             hazard
+th_ingress  m06, m19, m20                                   ingress
+th_mem      m21, m22 (equivalent)                           mem
+th_regs     m23, m24                                        regs
+th_sf       m25                                             sf
+th_slc      m26                                             slc
+th_snoop    m10, m27                                        snoop
+==========  ==============================================  ==============
 
 Each unit row costs one unit build. The ingress and th_mem rows took 45 to
 86 s each to build on the shared machine, and their tests run in under 6 s.
-The killed top-level rows (m11, m14, m29, m31 and m32) stay out of the CI
-set, because each needs its own build of the slice testbench, which took
-well over ten minutes in a ``make mutants`` run on the shared machine.
-Rows m05, m08 and m09 were dropped when the lines they changed were
-reworked in th_ingress, th_regs and th_slc, and a later draw is to add rows
-in their place.
+Top-level rows stay out of the CI set, because each needs its own build of
+the slice testbench, which took well over ten minutes in a ``make mutants``
+run on the shared machine and longer while other builds were running.
 
 10. Coverage
 ============
