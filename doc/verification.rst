@@ -803,11 +803,12 @@ m35 changes the atomic execute handshake in th_trk_table, so it names
 ``at_ops``, which shares the reduced build with the directed tests.
 
 The directed tests and the unmutated baselines of m13, m15, m30 and m33 to
-m35 were run on the RTL of the main branch as it stood for this table. The
-mutant builds of those rows were still waiting for one of the shared
-machine's five build slots when the table was last written, so their
-results are pending. The other rows keep the results of their earlier runs
-on older RTL. The results are given in the following table.
+m35 were run on the RTL of the main branch as it stood for this table, and
+so were the mutant runs of m33 and m34. The mutant builds of m13, m15, m30
+and m35 were still waiting for one of the shared machine's five build slots
+when the table was last written, so their results are pending. The other
+rows keep the results of their earlier runs on older RTL. The results are
+given in the following table.
 
 =====  ===========  ====================  ===========  ==================================================
 Row    Unit         Test                  Result       Note
@@ -839,13 +840,13 @@ m29    th_tracker   flow_bi_dct           killed       smoke passes, flow_bi_dct
 m30    th_tracker   mt_no_snp_sf          survived     Directed test not yet run on it
 m31    th_tracker   smoke                 killed       Assertion a_advance_needs_grant in th_rr_arb
 m32    th_tracker   rs_sharers_slc_dirty  killed       smoke passes, rs_sharers_slc_dirty drain check fails
-m33    th_hazard    hazard                pending      Drawn on seed 4721, not yet run
-m34    th_ingress   ingress               pending      Drawn on seed 4721, not yet run
+m33    th_hazard    hazard                killed       Wake order check in the testbench
+m34    th_ingress   ingress               killed       Retry counter check in the testbench model
 m35    th_tracker   at_ops                pending      Drawn on seed 4721, not yet run
 =====  ===========  ====================  ===========  ==================================================
 
-Of the 30 live rows (15 in control logic), 18 are killed, 3 are equivalent,
-2 are waived, 4 survive and 3 are pending. m13, m15 and m30 have directed
+Of the 30 live rows (15 in control logic), 20 are killed, 3 are equivalent,
+2 are waived, 4 survive and 1 is pending. m13, m15 and m30 have directed
 tests that have not been run on them yet, and m12 survives for the reason
 given in section 9.1. Rows m05, m07, m08, m09 and m17 were dropped because
 their lines were reworked.
@@ -861,8 +862,8 @@ given in the following table.
 Unit        Rows                                            Test
 ==========  ==============================================  ==============
 th_atomic   m01, m16                                        atomic
-th_hazard   m02, m03 (equivalent), m18 (waived)             hazard
-th_ingress  m06, m19, m20                                   ingress
+th_hazard   m02, m33, m03 (equivalent), m18 (waived)        hazard
+th_ingress  m06, m19, m20, m34                              ingress
 th_mem      m21, m22 (equivalent)                           mem
 th_regs     m23, m24                                        regs
 th_sf       m25                                             sf
