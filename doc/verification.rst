@@ -781,7 +781,8 @@ top-level tests, and a row killed that way names the first test that failed.
 m13, m15 and m30 passed every existing top-level test, so each now names a
 directed test in ``dv/top/tests/th_tests_mutant.svh``. Each test checks the
 behaviour that its row breaks, with expected values from the specification,
-as given in the following table. All three pass on the unmutated RTL.
+as given in the following table. All three pass on the unmutated RTL, and
+``mt_tag_scrub_miss`` kills m13.
 
 =====================  =====  ===============================================
 Test                   Row    Check
@@ -804,7 +805,7 @@ m35 changes the atomic execute handshake in th_trk_table, so it names
 
 The directed tests and the unmutated baselines of m13, m15, m30 and m33 to
 m35 were run on the RTL of the main branch as it stood for this table, and
-so were the mutant runs of m33 and m34. The mutant builds of m13, m15, m30
+so were the mutant runs of m13, m33 and m34. The mutant builds of m15, m30
 and m35 were still waiting for one of the shared machine's five build slots
 when the table was last written, so their results are pending. The other
 rows keep the results of their earlier runs on older RTL. The results are
@@ -821,7 +822,7 @@ m06    th_ingress   tb_th_ingress         killed       Assertion a_pending_flag 
 m10    th_snoop     snoop                 killed
 m11    th_tracker   wb_race               killed       smoke passes, wb_race drain check fails
 m12    th_tracker   smoke                 survived     Needs two owners of one line
-m13    th_tracker   mt_tag_scrub_miss     survived     Directed test not yet run on it
+m13    th_tracker   mt_tag_scrub_miss     killed       Tag bit not scrubbed, CE counted twice
 m14    th_tracker   random_hot            killed       smoke passes, random_hot sequence check fails
 m15    th_tracker   mt_zero_clean_slc     survived     Directed test not yet run on it
 m16    th_atomic    atomic                killed
@@ -845,11 +846,11 @@ m34    th_ingress   ingress               killed       Retry counter check in th
 m35    th_tracker   at_ops                pending      Drawn on seed 4721, not yet run
 =====  ===========  ====================  ===========  ==================================================
 
-Of the 30 live rows (15 in control logic), 20 are killed, 3 are equivalent,
-2 are waived, 4 survive and 1 is pending. m13, m15 and m30 have directed
-tests that have not been run on them yet, and m12 survives for the reason
-given in section 9.1. Rows m05, m07, m08, m09 and m17 were dropped because
-their lines were reworked.
+Of the 30 live rows (15 in control logic), 21 are killed, 3 are equivalent,
+2 are waived, 3 survive and 1 is pending. m15 and m30 have directed tests
+that have not been run on them yet, and m12 survives for the reason given in
+section 9.1. Rows m05, m07, m08, m09 and m17 were dropped because their
+lines were reworked.
 
 9.3 CI set
 ----------
