@@ -250,6 +250,11 @@ module th_trk_decide
   assign dmt_ok = i_cfg.dmt_en && i_req.exp_comp_ack && !no_direct;
   assign sep_ok = i_cfg.dmt_en && !i_req.exp_comp_ack && !no_direct;
 
+  // A dirty way is written down unless the command only invalidates.
+  logic maint_write_back;
+  assign maint_write_back = i_maint_way_valid && i_maint_way_dirty
+                            && (i_maint_op != MAINT_INVALIDATE);
+
   // ---------------------------------------------------------------------------
   // Decision
   // ---------------------------------------------------------------------------
@@ -791,10 +796,6 @@ module th_trk_decide
     // The pass address names only the SLC set, so none of the request
     // decision above applies to it.
     if (i_maint) begin
-      // a dirty way is written down unless the command only invalidates
-      logic maint_write_back;
-      maint_write_back = i_maint_way_valid && i_maint_way_dirty
-                         && (i_maint_op != MAINT_INVALIDATE);
       o_dec         = '0;
       o_dec.slc_way = i_maint_way;
       if ((i_sf_err || i_slc_err) && !i_replay_flag) begin
