@@ -782,7 +782,7 @@ m13, m15 and m30 passed every existing top-level test, so each now names a
 directed test in ``dv/top/tests/th_tests_mutant.svh``. Each test checks the
 behaviour that its row breaks, with expected values from the specification,
 as given in the following table. All three pass on the unmutated RTL, and
-``mt_tag_scrub_miss`` kills m13.
+each kills its row.
 
 =====================  =====  ===============================================
 Test                   Row    Check
@@ -805,10 +805,10 @@ m35 changes the atomic execute handshake in th_trk_table, so it names
 
 The directed tests and the unmutated baselines of m13, m15, m30 and m33 to
 m35 were run on the RTL of the main branch as it stood for this table, and
-so were the mutant runs of m13, m33 and m34. The mutant builds of m15, m30
-and m35 were still waiting for one of the shared machine's five build slots
-when the table was last written, so their results are pending. The other
-rows keep the results of their earlier runs on older RTL. The results are
+so were the mutant runs of m13, m15, m30, m33 and m34. The mutant build of
+m35 was still waiting for one of the shared machine's five build slots when
+the table was last written, so its result is pending. The other rows keep
+the results of their earlier runs on older RTL. The results are
 given in the following table.
 
 =====  ===========  ====================  ===========  ==================================================
@@ -824,7 +824,7 @@ m11    th_tracker   wb_race               killed       smoke passes, wb_race dra
 m12    th_tracker   smoke                 survived     Needs two owners of one line
 m13    th_tracker   mt_tag_scrub_miss     killed       Tag bit not scrubbed, CE counted twice
 m14    th_tracker   random_hot            killed       smoke passes, random_hot sequence check fails
-m15    th_tracker   mt_zero_clean_slc     survived     Directed test not yet run on it
+m15    th_tracker   mt_zero_clean_slc     killed       Clean SLC copy kept, no write down
 m16    th_atomic    atomic                killed
 m18    th_hazard    tb_th_hazard          waived       Value read only while a pass is in P2
 m19    th_ingress   tb_th_ingress         killed       Good request sent to the error responder
@@ -838,7 +838,7 @@ m26    th_slc       tb_th_slc             killed       Queue press phase, assert
 m27    th_snoop     snoop                 killed
 m28    th_tracker   smoke                 equivalent   Yosys proof, m28.ys
 m29    th_tracker   flow_bi_dct           killed       smoke passes, flow_bi_dct SF superset check fails
-m30    th_tracker   mt_no_snp_sf          survived     Directed test not yet run on it
+m30    th_tracker   mt_no_snp_sf          killed       SF entry removed by WriteNoSnpFull
 m31    th_tracker   smoke                 killed       Assertion a_advance_needs_grant in th_rr_arb
 m32    th_tracker   rs_sharers_slc_dirty  killed       smoke passes, rs_sharers_slc_dirty drain check fails
 m33    th_hazard    hazard                killed       Wake order check in the testbench
@@ -846,10 +846,9 @@ m34    th_ingress   ingress               killed       Retry counter check in th
 m35    th_tracker   at_ops                pending      Drawn on seed 4721, not yet run
 =====  ===========  ====================  ===========  ==================================================
 
-Of the 30 live rows (15 in control logic), 21 are killed, 3 are equivalent,
-2 are waived, 3 survive and 1 is pending. m15 and m30 have directed tests
-that have not been run on them yet, and m12 survives for the reason given in
-section 9.1. Rows m05, m07, m08, m09 and m17 were dropped because their
+Of the 30 live rows (15 in control logic), 23 are killed, 3 are equivalent,
+2 are waived, 1 survives and 1 is pending. m12 survives for the reason given
+in section 9.1. Rows m05, m07, m08, m09 and m17 were dropped because their
 lines were reworked.
 
 9.3 CI set
