@@ -854,8 +854,9 @@ module th_trk_table
           // clean data is written only into a newly allocated way.
           if (plan_r[index].cb_mode != CB_MODE_NONE) begin
             if (i_wdat.resp == RESP_I || i_wdat.be_empty) begin
+              // A WriteBackPtl read memory at the pass already.
               if (plan_r[index].cb_mode == CB_MODE_SLC_NEW) begin
-                steps_nxt |= step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA);
+                if (fill_read_r[index]) steps_nxt |= step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA);
               end else begin
                 steps_nxt &= ~(step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE) |
                                step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC));
