@@ -842,8 +842,9 @@ module th_tracker
     end
   end
 
-  assign o_cnt_slc_hit   = p3_request && (dec_p3_r.slc_read || dec_p3_r.slc_touch);
-  assign o_cnt_slc_miss  = p3_request && !(dec_p3_r.slc_read || dec_p3_r.slc_touch);
+  // A hit is the line valid in the SLC at the pass, whatever the flow does with it.
+  assign o_cnt_slc_hit   = p3_request && dec_p3_r.slc_hit;
+  assign o_cnt_slc_miss  = p3_request && !dec_p3_r.slc_hit;
   assign o_cnt_sf_victim = p3_request && dec_p3_r.victim;
 
   logic unused_inputs;

@@ -315,6 +315,7 @@ module th_trk_decide
     end else begin
       o_dec.outcome            = OUT_COMMIT;
       o_dec.hard_error         = (i_sf_err || i_slc_err) && i_replay_flag;
+      o_dec.slc_hit            = i_slc_hit;
 
       // way record of the line
       o_dec.rec_sf_valid       = i_sf_hit || sf_alloc;

@@ -223,6 +223,7 @@ package th_trk_pkg;
     cluster_t  sf_owner;
 
     // SLC tags
+    logic slc_hit;
     logic slc_fill;
     logic slc_set_dirty;
     logic slc_invalidate;

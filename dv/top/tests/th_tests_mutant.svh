@@ -3,6 +3,8 @@
 // =============================================================================
 
   localparam line_addr_t MUTANT_BASE = 42'h0060_0000;
+  localparam logic [11:0] PERF_SLC_HIT_ADDR = 12'h108;
+  localparam logic [11:0] PERF_SLC_MISS_ADDR = 12'h10C;
 
   int mutant_errors = 0;
 
@@ -140,6 +142,49 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // SLC hit and miss counters
+  // ---------------------------------------------------------------------------
+
+  // PERF2 counts requests whose line is valid in the SLC at their pass and
+  // PERF3 the others (interface 5 and registers 8), whatever the flow then
+  // does with the line. One uncontended request moves exactly one of them.
+  task automatic mutant_count_case(int c, line_addr_t x, logic hit, string what);
+    logic [31:0] hits_before;
+    logic [31:0] misses_before;
+    logic [31:0] hits_after;
+    logic [31:0] misses_after;
+    u_apb.read(PERF_SLC_HIT_ADDR, hits_before);
+    u_apb.read(PERF_SLC_MISS_ADDR, misses_before);
+    run_wait(c, CMD_READ_SHARED, x);
+    repeat (10) @(posedge clk);
+    u_apb.read(PERF_SLC_HIT_ADDR, hits_after);
+    u_apb.read(PERF_SLC_MISS_ADDR, misses_after);
+    mutant_check(hits_after - hits_before == 32'(hit),
+                 $sformatf("%s: PERF2 moved by %0d, expected %0d", what,
+                           hits_after - hits_before, hit));
+    mutant_check(misses_after - misses_before == 32'(!hit),
+                 $sformatf("%s: PERF3 moved by %0d, expected %0d", what,
+                           misses_after - misses_before, !hit));
+  endtask
+
+  task automatic test_mt_slc_counts();
+    line_addr_t fresh;
+    line_addr_t cached;
+    int         way;
+    logic       dirty;
+    fresh  = MUTANT_BASE + 42'h30;
+    cached = MUTANT_BASE + 42'h31;
+    feature_start();
+    mutant_count_case(1, fresh, 1'b0, "ReadShared of a line in no cache");
+    make_slc_clean(2, cached);
+    way = u_check.slc_way(cached, dirty);
+    mutant_check(way >= 0, "no SLC copy to hit");
+    mutant_count_case(3, cached, 1'b1, "ReadShared of a clean SLC line");
+    if (feature_errors != 0) mutant_errors += feature_errors;
+    mutant_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
 
@@ -149,6 +194,7 @@
       "mt_zero_clean_slc":  test_mt_zero_clean_slc();
       "mt_no_snp_sf":       test_mt_no_snp_sf();
       "mt_tag_scrub_miss":  test_mt_tag_scrub_miss();
+      "mt_slc_counts":      test_mt_slc_counts();
       default:              found = 1'b0;
     endcase
   endtask
