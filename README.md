@@ -30,12 +30,12 @@ here is in the known-issues list below.
 | Area | State |
 |---|---|
 | Channels | Seven credit-flow-controlled mesh ports (8-deep receive buffers, 15-credit transmitters), APB4 registers, error interrupt |
-| Front end | Request checks, error responder for malformed and non-cluster requests with a 1,024-cycle write-data time-out, QoS reservations with hardware floors, RetryAck and oldest-first PCrdGrant with an age limit, the grant chosen a cycle ahead, a two-entry queue in front of P0 |
-| Pipeline | P0 to P3 with the same-set interlock, bank write buffers, locked-way masks, SF back-invalidation, dirty SLC victims through the write-back pool, write-back entries that take their line's way record from their first waiter, parking on internal trackers, write-back entries, SF ways and atomic slots, tag scrub and replay |
-| Flows | Shared, unique and once reads with DCT and its fallback, DMT and ReadNoSnpSep; WriteUnique and WriteNoSnp, full and partial, with DWT, ordered writes and WriteDataCancel; WriteNoSnpZero and WriteUniqueZero; WriteUniqueFullStash; WriteBackFull, WriteBackPtl, WriteCleanFull, WriteEvictFull and WriteEvictOrEvict; MakeUnique, Evict, StashOnceUnique and StashOnceShared; CleanUnique, CleanShared and CleanInvalid, with Comp sent once dirty data written down has left; MakeInvalid; AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare with the eight operations at every size, the old line built from snooped dirty data, the SLC or memory in either arrival order of snoop data and operand; snoopable exclusives decided on the SF and non-snoopable exclusives on the 64-LPID monitor |
-| Storage | SF and SLC tags with SECDED and scrub, SLC data with SECDED over data and poison, PLRU and partition masks, line buffers in masked register-file macros with byte parity and a write-to-read bypass, the snoop command table in a register-file macro |
-| Errors | Every error source of the register map logged with its line address on a lane of its own (SF and SLC tags, SLC data, write-back pool, subordinate responses including DMT reads by ReadReceipt and DWT writes, WriteDataCancel, malformed and non-cluster requests, line-buffer parity on both read ports), with counts, first-error record, overflow and interrupt; way partitioning in four groups |
-| Downstream | 64-entry table, DMT, DWT, ReadNoSnpSep, write-back pool, and the subordinate side of persist CMOs and combined write-plus-CMO (the tracker does not issue them yet) |
+| Front end | Request checks, error responder for malformed and non-cluster requests with a 1,024-cycle write-data time-out, QoS reservations with hardware floors, RetryAck and PCrdGrant from one FIFO per class with the oldest aged head of any class first, the grant chosen a cycle ahead, a two-entry queue in front of P0 |
+| Pipeline | P0 to P3 with the same-set interlock, bank write buffers with a shared spare row, locked-way masks, SF back-invalidation, dirty SLC victims through the write-back pool, write-back entries that take their line's way record from their first waiter, parking on internal trackers, write-back entries, SF ways and atomic slots, tag scrub and replay, set/way maintenance (clean, invalidate, clean and invalidate) as a pipeline pass that needs no tracker |
+| Flows | Shared, unique and once reads with DCT and its fallback, DMT and ReadNoSnpSep; WriteUnique and WriteNoSnp, full and partial, with DWT, ordered writes and WriteDataCancel; WriteNoSnpZero and WriteUniqueZero; WriteUniqueFullStash; WriteBackFull, WriteBackPtl, WriteCleanFull, WriteEvictFull and WriteEvictOrEvict; MakeUnique, Evict, StashOnceUnique and StashOnceShared; CleanUnique, CleanShared and CleanInvalid, with Comp sent once dirty data written down has left; MakeInvalid; CleanSharedPersist and CleanSharedPersistSep; every combined write-plus-CMO form with CompCMO, Persist or CompPersist as the specification fixes; AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare with the eight operations at every size, the old line built from snooped dirty data, the SLC or memory in either arrival order of snoop data and operand; snoopable exclusives decided on the SF and non-snoopable exclusives on the 64-LPID monitor |
+| Storage | SF and SLC tags with SECDED and scrub, SLC data in 16 banks with SECDED over data and poison, PLRU and partition masks, allocation per request class (READ, READ_ONCE, WRITE, COPY_BACK, WRITE_EVICT, ATOMIC, STASH, CMO), line buffers in masked register-file macros with byte parity and a write-to-read bypass, the snoop command table in a register-file macro |
+| Errors | Every error source of the register map logged with its line address on a lane of its own (SF and SLC tags, SLC data, write-back pool, subordinate responses including DMT reads by ReadReceipt and DWT writes, WriteDataCancel, malformed and non-cluster requests, line-buffer parity on both read ports), with counts, first-error record, overflow and interrupt; a subordinate RespErr passed in the requester's CompData or last response; WriteDataCancel leaves the line as it was; way partitioning in four groups |
+| Downstream | 64-entry table, DMT, DWT, ReadNoSnpSep, write-back pool, CleanSharedPersistSep with the subordinate's CompCMO and Persist separate or combined |
 
 The testbench checks every transaction's messages against the
 specification's flow tables (`dv/top/th_tb_seq_check.sv`), beside the
@@ -66,12 +66,13 @@ builds use it to share compiled objects.
 | `make test` | Every unit and top-level test in `dv/tests/cases/unit_tests.txt` and `top_tests.txt`, on fixed seeds, through `dv/run_tests.sh` |
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make mutants` | The mutants of `dv/mutants/ci_set.txt` (one-line faults applied to a copy of the RTL) against their tests |
-| `make ci` | The four targets above, lint, elaboration and tests side by side |
+| `make formal` | SymbiYosys proofs of the FIFO, link, arbiters, ingress pool, LPID monitor and th_hazard, each with its property mirrored as SVA in a Verilator run |
+| `make ci` | The targets above, lint, elaboration, tests and formal side by side, then mutants |
 | `make mutants-all` | Every row of `dv/mutants/mutants.tsv` (outside CI) |
 | `make acceptance` | 100,000 random requests on the hot set (full build) and on the wide set (reduced build), outside CI |
 | `make perf` | The performance workloads of the specification (`dv/tests/cases/perf_tests.txt`) and their report table, outside CI (`make perf-report` prints the table again) |
 | `make coverage` | Line and branch points per unit from the unit and top-level tests against 90%, outside CI (`COV_UNITS` and `COV_TOP` pick the tests) |
-| `make formal` | SymbiYosys proofs of the FIFO, link, arbiters, ingress pool and LPID monitor, each with its property mirrored as SVA in a Verilator run, outside CI |
+| `make mutants-prove` | The equivalence proofs of the mutant rows listed as equivalent (outside CI) |
 | `make model` | The Murphi models (outside CI, needs the Debian package `rumur`) |
 | `make synth` | Both builds synthesized for ASAP7 with the platform's fake SRAM and register-file macros and a pre-placement timing estimate (outside CI, about 80 minutes) |
 
