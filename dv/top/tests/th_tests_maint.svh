@@ -333,10 +333,12 @@
     longint      start;
     longint      released;
     maint_watch = 1'b1;
-    x = slc_line(40, 900);
     wait_first_credit();
     for (int op = 0; op < 3; op++) begin
       string what;
+      // A line of its own per command, because the last command's read
+      // leaves a sharer that would keep the next store from dirtying it
+      x = slc_line(40, 900 + op);
       what = $sformatf("%s %s", maint_name(2'(op)),
                        first_cycle ? "in the first cycle after reset" : "during the sweep");
       make_slc_dirty(1, x);
