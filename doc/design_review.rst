@@ -184,16 +184,18 @@ R3    rs_owner_evicted, wb_race, random_hot  Pass. The random runs drew silent
       evictions, copy-backs started to race  copy-back and copy-backs sent in I
       snoops)                                (``+EXPECT_RACES``)
 R4    wu_slc                                 Passes
-R5    al_fill_error_read,                    The way is written with every
-      al_fill_error_atomic                   poison bit set and the next read
-                                             hits it and returns poison. Both
-                                             fail (listed) because the
-                                             CompData of the errored fill
-                                             carries RespErr OK
-R6    reset_maint                            The request on the first credit and
-                                             the APB access pass. The
-                                             maintenance command fails because
-                                             maintenance is not built (listed)
+R5    al_fill_error_read,                    Pass. The way is written with
+      al_fill_error_atomic                   every poison bit set, the CompData
+                                             of the errored fill carries DERR
+                                             and the next read hits the way and
+                                             returns poison
+R6    reset_maint, maint_sweep,              reset_maint passes: the request on
+      maint_first_cycle                      the first credit, the APB access
+                                             and the maintenance command
+                                             written during the sweep all
+                                             complete. maint_sweep and
+                                             maint_first_cycle are listed in
+                                             the README
 R7    err_stuck_tag                          Passes. A stuck SLC and a stuck SF
                                              tag bit each end in ERR_TAG_HARD
                                              while traffic to other sets

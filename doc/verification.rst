@@ -470,8 +470,8 @@ flow_<write>_<form>         WriteNoSnpFull, WriteNoSnpPtl, WriteUniqueFull and  
 The feature tests check each request at the ports against section 4 of the
 interface specification, besides the sequence checker and the model, and
 read every line they wrote back through the slice. Their table is given
-below. Tests whose flows are not built yet were written from the
-specification and are listed as failing.
+below. A test among them that fails is listed with its reason in
+``top_tests.txt``.
 
 ============================  ==================================================  ========  ========
 Test                          Covers                                              Build     Seed
