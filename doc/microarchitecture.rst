@@ -809,14 +809,14 @@ port owns its macros.
 =======  ================================================================
 Cycle    Step
 =======  ================================================================
-0 to 6   Receive buffer, decode and allocation, P0 to P3, data bank read
-         and SECDED, as in section 6
-7        SLC data on port 2, W0. Codes become 1, the line is full
-8        W1, both SLC plane copies written. th_dat_tx grants CompData and
+0 to 7   Receive buffer, decode and allocation, P0 to P3, the data
+         command queue, data bank read and SECDED, as in section 6
+8        SLC data on port 2, W0. Codes become 1, the line is full
+9        W1, both SLC plane copies written. th_dat_tx grants CompData and
          presents read A (R0)
-9        R1, macro read of row k in both planes' A copies
-10       R2, bytes selected, flit formed in the payload stage
-11       CompData valid on tx_dat (target 14)
+10       R1, macro read of row k in both planes' A copies
+11       R2, bytes selected, flit formed in the payload stage
+12       CompData valid on tx_dat (target 14)
 =======  ================================================================
 
 A WriteUniquePtl on tracker k with SnpRespDataPtl from the owner is given in

@@ -703,47 +703,47 @@ run.
 ==================  ====  ================================  =================  ==========  ==========
 Workload            Seed  Figure                            Target             Measured    Result
 ==================  ====  ================================  =================  ==========  ==========
-perf_mix            61    50/50 mix, lines per cycle        at least 0.85      0.907       met
-perf_retry_hot      63    Longest retry wait, classes 0     1,500 and 200      139, 138,   met for
-                          to 2 and class 3                  cycles             137, none   0 to 2
+perf_mix            61    50/50 mix, lines per cycle        at least 0.85      0.971       met
+perf_retry_hot      63    Longest retry wait, classes 0     1,500 and 200      139, 140,   met for
+                          to 2 and class 3                  cycles             138, none   0 to 2
 perf_retry_wide     64    Longest retry wait, classes 0     1,500 and 200      173, 165,   met for
                           to 2 and class 3                  cycles             168, none   0 to 2
 perf_retry_convoy   65    Longest retry wait, classes 0     1,500 and 200      815, 226,   met for
                           to 2 and class 3                  cycles             202, none   0 to 2
-perf_retry_top      68    Longest retry wait, classes 0     1,500 and 200      169, 147,   met
-                          to 2 and class 3                  cycles             141, 133
+perf_retry_top      68    Longest retry wait, classes 0     1,500 and 200      142, 133,   met
+                          to 2 and class 3                  cycles             138, 121
 perf_mem_hit        66    SLC hit not retried, longest      at most 160        30 (46      met
                                                             cycles             hits)
 perf_mem_bound      62    50/50 mix, lines per cycle        none (bound 0.71)  0.296       none
 perf_copy_back      67    Copy-back data flits per cycle    none               0.275       none
 ==================  ====  ================================  =================  ==========  ==========
 
-Class-3 requests were retried only in perf_retry_top, where 304 of them
-waited at most 133 cycles, inside the 200-cycle target. The workloads of
+Class-3 requests were retried only in perf_retry_top, where 301 of them
+waited at most 121 cycles, inside the 200-cycle target. The workloads of
 section 9.3 never retry class 3, because one class-3 request per cluster and
 a 10% share seldom fill the class-3 reservation. The retries per class
-(0 to 2) were 916, 598 and 497 on the hot set, 1,146, 746 and 560 on the wide
-set, 3,271, 2,034 and 1,406 in the convoy and 980, 675 and 442 in
+(0 to 2) were 996, 624 and 481 on the hot set, 1,146, 746 and 560 on the wide
+set, 3,271, 2,034 and 1,406 in the convoy and 1,005, 738 and 427 in
 perf_retry_top. In perf_mem_hit only 46 hits of the reading clusters were
 not retried, and the 1,763 retried hits waited up to 824 cycles, for the
 reason given at the end of this section.
 
-The perf_mix and perf_mem_bound rows were run again on their own command
-lines after a full-line write with no snoops stopped reading the dirty SLC
-copy it replaces. The other rows are from the earlier run.
+The perf_mix, perf_retry_hot, perf_retry_top and perf_mem_bound rows were
+run again on the release RTL, with the allocation classes, the SLC data
+command queue and the spare tag write-buffer row, by hand on the full build
+of ``make test`` with the plusargs of ``perf_tests.txt``. The other rows are
+from the run on the RTL before those changes.
 
 The 50/50 mix on the hot set is limited by the rate at which the main
 pipeline launches requests, not by trackers, retries, memory or link
 credits. In the run of ``perf_mix`` (seed 61) requests wait in the mesh for
-an rx_req credit in every cycle of the window, no RetryAck is sent, 14.5 of
-128 trackers are busy on average and no downstream entry is used. P0
-launches 0.907 requests per cycle. The data banks issue 0.458 reads and
-0.450 writes per cycle, the SLC data queue is 0.34 deep on average and holds
-the ingress stage in 0.3% of cycles. The main remaining hold is a full tag
-write buffer in the bank that the P3 pass is writing (8.5% of cycles). The
-buffer holds one row per bank and drains only in a cycle its bank is not
-read, so two commits in a row to one bank followed by a launch into that
-bank, about one launch in 16, lose a cycle.
+an rx_req credit in almost every cycle of the window, no RetryAck is sent,
+18.4 of 128 trackers are busy on average and no downstream entry is used. P0
+launches 0.971 requests per cycle. The ingress stage is held in 2.0% of
+cycles by a full tag write buffer, 0.5% by a pass to the same set in flight
+and 0.3% by the SLC data queue. A full-line write with no snoops no longer
+reads the dirty SLC copy it replaces, and the spare tag write-buffer row
+removed most of the holds of the one-row buffer.
 
 The memory-bound mix is held far below its Little's-law bound by retries.
 Once a retry of class 0 waits, th_ingress retries every new request of that
