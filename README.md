@@ -105,9 +105,9 @@ by hand on the full-build binary of `make test` with the plusargs of
 | Copy-backs that evict dirty SLC lines | none | 0.275 data flits per cycle, earlier RTL | `make perf` (perf_copy_back) |
 | Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 | hot set: 100,004 requests, 46,394 reads checked, 199,765 transactions sequence-checked, no error; wide set: 100,555 requests, 58,282 reads checked, 191,022 transactions sequence-checked, no error (both earlier RTL) | `make acceptance` commands, run by hand on the `make test` binaries |
 | Worst slack at 2.22 ns, reduced build | 0 ps | -318.9 ps (inside th_mem, into its link transmitter) | `make synth` |
-| Worst slack at 2.22 ns, full build | 0 ps | not measured on this release; -2,226.5 ps on earlier RTL, through th_slc_data to the data macro address, a path now cut by the data command queue | `make synth` |
+| Worst slack at 2.22 ns, full build | 0 ps | -1,022.6 ps (tracker replay pick through the P0 launch to the SF tag macro; -2,226.5 ps on earlier RTL through th_slc_data) | `make synth` |
 | Reduced build size | 50,000 cells per unit | 456,698 cells, 76,781 flops, 139 macros; over the limit: th_tracker 77,900, th_mem 50,384 | `make synth` |
-| Full build size | | not measured on this release; 916,039 cells, 139,115 flops, 393 macros on earlier RTL | `make synth` |
+| Full build size | | 910,569 cells, 140,214 flops, 389 macros (th_tracker 306,469, th_dbuf 108,802, th_hazard 92,432, th_snoop 87,595 cells) | `make synth` |
 | `make formal` | every proof and mirror passes | 9 of 10 rows pass: th_hazard proved by PDR at two trackers and its cover reached, three proofs bounded (depth 5, 8 and 12); the ingress pool mirror fails and is listed | `make formal` |
 | Line and branch coverage per unit | 90% | met by 11 units on a subset of tests, earlier RTL; missed by th_tracker (85.2% line, 70.5% branch), th_home (75.0% branch), th_dbuf (88.2% branch) and the library modules (75.6% line) | `make coverage` on the subset in `doc/verification.rst` section 10 |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 live rows: 22 killed, 3 proved equivalent, 2 waived, 1 surviving (m12), 2 not run (m35, m37); 7 dropped because their lines were reworked | `make mutants-all` rows run one by one, `make mutants-prove` |
@@ -123,7 +123,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 2. With persist and combined write-plus-CMO requests drawn in the random mix (`+PERSIST_WEIGHT`), the sequence checker finds no row for a WriteBackFull or WriteCleanFull CleanShPerSep form that sends its persist CMO with no downstream write, nor for a WriteUniquePtlCleanSh written by DWT. Reads and the final image check pass, and whether the slice or the checker's table is wrong has not been decided from the specification (random_hot 253 and random_wide 254 fail). The hot and wide lines that must pass therefore do not draw these opcodes.
 3. On the RTL before this release's merge, random_wide 216 with the 2 to 4 cycle mesh ended with an SLC way, filled for an atomic from a memory read, that held only the atomic's window and zeros. The same line passes on this release and the cause was not found, so it is listed as possible data corruption.
 4. A set/way maintenance command holds no place in its line's queue. It is launched again after each tracker or write-back release, so under unbroken traffic to the line in its way BUSY can stay set as long as that traffic lasts. The th_hazard proof ties the maintenance input off, so the maintenance pass is covered by simulation only.
-5. The block misses 450 MHz before placement. The tracker's 128-way step schedulers still pick and read the chosen entry in one cycle, th_mem's downstream picks act in the cycle they choose, and th_slc's victim choice runs from the tracker's partition group to the victim address within P2.
+5. The block misses 450 MHz before placement. The tracker's replay pick drives the P0 launch and the SF tag macro address in one cycle, its 128-way step schedulers still pick and read the chosen entry in one cycle, th_mem's downstream picks act in the cycle they choose, and th_slc's victim choice runs from the tracker's partition group to the victim address within P2.
 6. th_tracker (77,900 cells) and th_mem (50,384 cells) are over 50,000 cells in the reduced build, so `make pnr` has not been run.
 7. The workloads of interface section 9.3 never retry a class-3 request. The 200-cycle class-3 bound is shown only by perf_retry_top, which keeps one class-3 request per cluster open.
 8. A cluster's second and later retries of one class are aged from the previous grant to that cluster rather than from their own RetryAck, so they are outside the 1,500-cycle bound of interface section 7.3 (review finding R29).
