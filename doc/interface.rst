@@ -1052,7 +1052,14 @@ Step  From    To        Message                 Key fields
 ====  ======  ========  ======================  ==============================
 
 For the copy-back persist forms, steps 2 to 6 are replaced by CompDBIDResp,
-CopyBackWrData and the slice's own write down.
+CopyBackWrData and the slice's own write down. When a copy-back persist form
+has nothing dirty to write (data with Resp I or clean, or a requester the SF
+does not list, and no dirty SLC copy), nothing is written down and step 7
+follows once the data has been handled.
+
+The other combined forms choose DWT under the same rule of section 4.5 as
+their plain writes, WriteUniquePtl forms included. CompCMO then follows the
+slice's Comp, which is sent after S's Comp.
 
 4.10 Atomics
 ------------
