@@ -341,9 +341,10 @@ Value   Opcode               Sent by       Meaning
 
 The snoop opcodes are listed in the following table with the responses that
 a cluster may give. "PD" marks dirty data handed to the slice. A cluster
-with a copy-back in flight answers any snoop as if it held the line in I,
-returning its dirty copy-back data as SnpRespData with Resp I_PD when it has
-some (section 5).
+with a copy-back in flight answers every snoop other than a stash snoop as if
+it held the line in I, returning its dirty copy-back data as SnpRespData with
+Resp I_PD when it has some (section 5). The table lists that answer only
+where a cluster without a copy-back in flight can also give it.
 
 ======  ======================  =============================================
 Value   Opcode                  Allowed responses and final snoopee state
@@ -353,7 +354,8 @@ Value   Opcode                  Allowed responses and final snoopee state
 0x02    SnpClean                As SnpShared
 0x03    SnpOnce                 Snoopee keeps its state. SnpResp with its
                                 state, or SnpRespData UC, SC, SD or I without
-                                PD, or SnpResp I
+                                PD, or SnpResp I. With a copy-back in flight
+                                also SnpRespData I_PD
 0x04    SnpNotSharedDirty       As SnpShared
 0x05    SnpUnique               SnpResp I, SnpRespData I or I_PD,
                                 SnpRespDataPtl I_PD
