@@ -341,9 +341,9 @@ Value   Opcode               Sent by       Meaning
 
 The snoop opcodes are listed in the following table with the responses that
 a cluster may give. "PD" marks dirty data handed to the slice. A cluster
-with a copy-back in flight answers every snoop other than a stash snoop as if
-it held the line in I, returning its dirty copy-back data as SnpRespData with
-Resp I_PD when it has some (section 5).
+with a copy-back in flight answers every snoop other than SnpMakeInvalid and
+the stash snoops as if it held the line in I, returning its dirty copy-back
+data as SnpRespData with Resp I_PD when it has some (section 5).
 
 ======  ======================  =============================================
 Value   Opcode                  Allowed responses and final snoopee state
