@@ -261,9 +261,11 @@ Condition at P2                         Outcome
 ======================================  ========================================
 Tag error in a row read, first pass     Corrected rows written back, launched
                                         again with the replay flag
-WAY locked                              No change. Launched again after the
-                                        next tracker or write-back release
 WAY invalid, or clean with OP clean     No change, finished
+WAY locked                              No change. The line in WAY is held at
+                                        the ingress, and the command is
+                                        launched again after the next tracker
+                                        or write-back release
 WAY clean, OP invalidate or clean and   WAY invalidated, finished
 invalidate
 WAY dirty, OP invalidate                WAY invalidated and its data dropped,
@@ -276,11 +278,33 @@ invalidate                              SLC victim. WAY marked clean (clean) or
                                         finished
 ======================================  ========================================
 
-A release that falls between the launch and P3 is remembered, so a command
-that meets it is launched again at once. The command never waits for a
-tracker, so it cannot deadlock with traffic, but its place behind a busy
-line is not held. Under unbroken traffic to the line in WAY it waits until
-that traffic pauses.
+An invalid way is finished before the lock is looked at, because tags change
+only at P3 and an invalid way holds nothing that a flow in flight could still
+make valid. A release that falls between the launch and P3 is remembered, so
+a command that meets it is launched again at once. The command never waits
+for a tracker, so it cannot deadlock with traffic.
+
+A pass that finds WAY locked keeps the line address that th_slc returned for
+WAY, and from its P3 until the command finishes P0 does not launch an
+ingress request to that line. The request waits at the ingress head, and
+the requests behind it wait too. Replays, woken waiters and unparked passes
+still launch, so the transactions already on the line run to the end and no
+new one joins them. None of them needs a request that is held, because a
+held request could only join the line behind them. A later pass that finds
+WAY locked again replaces the address, and the hold is cleared by the finish
+and by reset.
+
+The wait is bounded as follows. Each transaction on the line holds it for at
+most 160 cycles (H in interface section 7.3), and the next one is woken and
+launched within 40 more. When C clusters keep at most one request each to
+the line, at most C requests, one SF victim tracker and one write-back entry
+are on it when the hold is set. After they drain, one more SF victim tracker
+can lock WAY, since the SF entry it removes cannot return while the line is
+held, and a dirty line can wait for one write-back entry. BUSY therefore
+clears within 200 (C + 4) cycles of the write that starts the command. The
+maint_busy_line test checks this bound. A freed write-back entry is taken
+first only by a pass already in P1 to P3, so the wait for one is a single
+hold unless dirty SLC victims are made in nearly every cycle.
 
 The finish is reported to th_regs at P3 of the pass that commits. The
 write-back entry then holds the line address in th_hazard until the

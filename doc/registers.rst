@@ -436,7 +436,9 @@ and is taken exactly once.
 The flow is finished at the pipeline pass that changes the way or finds
 nothing to change. A pass that finds the line in the way held by a
 transaction in flight changes nothing and is repeated after that
-transaction, so BUSY can stay set for as long as traffic to that line lasts.
+transaction. From then on, new requests to that line are not started until
+the command finishes, so BUSY clears within the bound given in section 2.6
+of the microarchitecture specification even under unbroken traffic.
 A dirty line that is cleaned is written down with QoS 0xF. Its write is
 still in flight when BUSY clears, and every later request to the line waits
 until the subordinate has accepted it.

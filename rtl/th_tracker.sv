@@ -397,10 +397,39 @@ module th_tracker
     end
   end
 
+  // Line hold
+  // A pass that finds WAY locked keeps the line held in WAY, and new requests
+  // to that line wait at the ingress head until the command finishes. Replays
+  // and woken waiters still launch, so the chain on the line drains and the
+  // way unlocks even under unbroken traffic.
+  logic       maint_hold_r;
+  line_addr_t maint_hold_addr_r;
+  line_addr_t maint_way_addr_p3_r;
+  logic       maint_locked_p3;
+
+  assign maint_locked_p3 = maint_p3 && (dec_p3_r.outcome == OUT_WAIT);
+
+  always_ff @(posedge i_clk) begin
+    maint_way_addr_p3_r <= i_slc_p2_read_addr;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      maint_hold_r      <= 1'b0;
+      maint_hold_addr_r <= '0;
+    end else if (o_maint_done) begin
+      maint_hold_r <= 1'b0;
+    end else if (maint_locked_p3) begin
+      maint_hold_r      <= 1'b1;
+      maint_hold_addr_r <= maint_way_addr_p3_r;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // P0: candidate choice and same-set interlock
   // ---------------------------------------------------------------------------
 
+  logic       ing_held;
   logic       ing_blocked;
   logic       rpl_blocked;
   logic       maint_blocked;
@@ -429,7 +458,8 @@ module th_tracker
   endfunction
 
   assign maint_addr    = line_addr_t'(maint_set_r);
-  assign ing_blocked   = blocked(line_of(i_req));
+  assign ing_held      = maint_hold_r && (line_of(i_req) == maint_hold_addr_r);
+  assign ing_blocked   = blocked(line_of(i_req)) || ing_held;
   assign rpl_blocked   = blocked(line_of(rpl_req));
   assign maint_blocked = blocked(maint_addr);
 
@@ -883,6 +913,18 @@ module th_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     maint_p3 |-> maint_state_r == MAINT_PIPE);
 
+  a_maint_hold_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    maint_hold_r |-> maint_state_r != MAINT_IDLE);
+
+  a_maint_hold_gate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    launch_ing && maint_hold_r |-> line_of(i_req) != maint_hold_addr_r);
+
+  a_maint_hold_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_maint_done |=> !maint_hold_r);
+
   a_victim_tracker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_int_take |-> i_int_avail);
 
@@ -915,17 +957,11 @@ module th_tracker
     p3_commit && dec_p3_r.victim |-> !line_held(victim_addr_p3_r))
   else $error("th_tracker: SF victim %h is a line held by a tracker", victim_addr_p3_r);
 
-  line_addr_t maint_addr_p3_r;
-
-  always_ff @(posedge i_clk) begin
-    maint_addr_p3_r <= i_slc_p2_read_addr;
-  end
-
   a_maint_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     maint_p3 && (dec_p3_r.outcome == OUT_COMMIT) && (dec_p3_r.slc_invalidate || dec_p3_r.wb_take)
-    |-> !line_held(maint_addr_p3_r))
-  else $error("th_tracker: maintenance changed line %h held by a tracker", maint_addr_p3_r);
+    |-> !line_held(maint_way_addr_p3_r))
+  else $error("th_tracker: maintenance changed line %h held by a tracker", maint_way_addr_p3_r);
 
   a_slc_victim_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -799,8 +799,12 @@ module th_trk_decide
     if (i_maint) begin
       o_dec         = '0;
       o_dec.slc_way = i_maint_way;
+      // An invalid way finishes even when locked. Tags change only at P3, so
+      // there is nothing in it that a flow in flight could still make valid.
       if ((i_sf_err || i_slc_err) && !i_replay_flag) begin
         o_dec.outcome = OUT_SCRUB;
+      end else if (!i_maint_way_valid) begin
+        o_dec.outcome = OUT_COMMIT;
       end else if (i_maint_way_locked) begin
         o_dec.outcome = OUT_WAIT;
       end else if (maint_write_back && !wb_ok) begin
