@@ -46,13 +46,14 @@ module th_fv_hazard
 
   // Lines 0 and 1 share SF set 0. Line 2 is in SF set 2, which shares SLC set
   // 0 with them. Line 3 is alone in SLC set 1, so its passes overlap the
-  // others in the pipeline.
+  // others in the pipeline. Lines 0 and 3 sit at the maintenance addresses of
+  // their SLC sets, so a line compare on a maintenance pass would hit them.
   function automatic line_addr_t addr_of(line_t line);
     case (line)
-      2'd0:    return (line_addr_t'(1) << SF_SET_W) | line_addr_t'(0);
+      2'd0:    return line_addr_t'(0);
       2'd1:    return (line_addr_t'(2) << SF_SET_W) | line_addr_t'(0);
       2'd2:    return (line_addr_t'(1) << SF_SET_W) | line_addr_t'(2);
-      default: return (line_addr_t'(1) << SF_SET_W) | line_addr_t'(1);
+      default: return line_addr_t'(1);
     endcase
   endfunction
 
@@ -166,6 +167,8 @@ module th_fv_hazard
   logic [SF_WAYS-1:0] p2_sf_lock_r;
   logic [SLC_WAYS-1:0] p2_slc_lock_r;
   logic p2_wb_heir_r;
+  logic p2_maint_r;
+  logic p2_kept_lock_r;
 
   logic p3_valid_r;
   entry_t p3_trk_r;
@@ -180,6 +183,11 @@ module th_fv_hazard
   entry_t p3_victim_trk_r;
   logic p3_victim_slc_valid_r;
   logic p3_victim_chain_r;
+  logic p3_maint_r;
+
+  // A maintenance pass commits nothing of a tracker at P3
+  logic p3_pass;
+  assign p3_pass = p3_valid_r && !p3_maint_r;
 
   // Wakes seen this cycle
   logic wake_now[NUM_TRACKERS];
@@ -202,9 +210,12 @@ module th_fv_hazard
     wake_distinct = !(hz_wake_valid[0] && hz_wake_valid[1] && (hz_wake_trk[0] == hz_wake_trk[1]));
   end
 
-  // P1 launch: a new pass of an idle tracker, or the replay of a woken owner.
-  // No pass enters while one of the same SF or SLC set is in P2 or P3.
+  // P1 launch: a new pass of an idle tracker, the replay of a woken owner, or
+  // a set/way maintenance pass. No pass enters while one of the same SF or SLC
+  // set is in P2 or P3.
   logic  launch;
+  logic  launch_pass;
+  logic  launch_maint;
   entry_t launch_trk;
   line_t launch_line;
   logic  launch_replay;
@@ -212,9 +223,17 @@ module th_fv_hazard
   always_comb begin
     launch_trk    = i_stim[4:3];
     launch_replay = i_stim[5];
+    launch_maint  = i_stim[21];
     launch        = 1'b0;
     launch_line   = i_stim[2:1];
-    if (i_stim[0] && (int'(launch_trk) < NUM_TRACKERS)) begin
+
+    // A maintenance pass names its SLC set through line 0 (set 0) or line 3
+    // (set 1). It needs no tracker, so its tracker index is left free.
+    if (launch_maint) begin
+      launch        = i_stim[0];
+      launch_line   = i_stim[22] ? 2'd3 : 2'd0;
+      launch_replay = 1'b0;
+    end else if (i_stim[0] && (int'(launch_trk) < NUM_TRACKERS)) begin
       if (launch_replay) begin
         launch = (m_state[launch_trk] == TRK_WOKEN) && (m_seen[launch_trk] || wake_now[launch_trk]);
         launch_line = m_line[launch_trk];
@@ -226,7 +245,13 @@ module th_fv_hazard
         (p3_valid_r && same_slc_set(launch_line, p3_line_r))) begin
       launch = 1'b0;
     end
+    launch_pass = launch && !launch_maint;
   end
+
+  // Maintenance address: SET in the SLC set bits, zero above
+  function automatic line_addr_t maint_addr_of(line_t line);
+    return (line == 2'd3) ? line_addr_t'(1) : line_addr_t'(0);
+  endfunction
 
   // View of the launched pass at P1, expected at P2
   logic               view_match;
@@ -238,6 +263,7 @@ module th_fv_hazard
   way_t               view_own_slc_way;
   logic [SF_WAYS-1:0] view_sf_lock;
   logic [SLC_WAYS-1:0] view_slc_lock;
+  logic               view_kept_lock;
 
   always_comb begin
     view_match         = 1'b0;
@@ -247,7 +273,7 @@ module th_fv_hazard
     view_own_sf_way    = '0;
     view_own_slc_valid = 1'b0;
     view_own_slc_way   = '0;
-    if (head_valid[launch_line]) begin
+    if (head_valid[launch_line] && !launch_maint) begin
       if (head[launch_line] == launch_trk) begin
         view_own           = 1'b1;
         view_own_sf_valid  = m_sf_valid[launch_trk];
@@ -258,15 +284,19 @@ module th_fv_hazard
         view_match = 1'b1;
       end
     end
-    view_sf_lock  = '0;
-    view_slc_lock = '0;
+    view_sf_lock   = '0;
+    view_slc_lock  = '0;
+    view_kept_lock = 1'b0;
+    // A maintenance pass has no line of its own, so every record of its SLC
+    // set locks
     for (int l = 0; l < LINES; l++) begin
-      if ((line_t'(l) != launch_line) && head_valid[l]) begin
+      if (((line_t'(l) != launch_line) || launch_maint) && head_valid[l]) begin
         if (same_sf_set(line_t'(l), launch_line) && m_sf_valid[head[l]]) begin
           view_sf_lock[m_sf_way[head[l]]] = 1'b1;
         end
         if (same_slc_set(line_t'(l), launch_line) && m_slc_valid[head[l]]) begin
           view_slc_lock[m_slc_way[head[l]]] = 1'b1;
+          if (head[l] == WB_ENTRY) view_kept_lock = 1'b1;
         end
       end
     end
@@ -283,7 +313,7 @@ module th_fv_hazard
     victim_trk  = i_stim[12:11];
     victim = p2_valid_r && (p2_insert_r || p2_replay_r) && i_stim[10] && (p2_line_r <= 2'd1) &&
         (int'(victim_trk) < NUM_TRACKERS) && (m_state[victim_trk] == TRK_IDLE) &&
-        !(launch && (launch_trk == victim_trk)) &&
+        !(launch_pass && (launch_trk == victim_trk)) &&
         ((members[victim_line] == 0) ||
          ((members[victim_line] == 1) && !m_sf_valid[head[victim_line]]));
   end
@@ -310,12 +340,29 @@ module th_fv_hazard
         wb_line  = line_t'(l);
       end
     end
-    wb = p3_valid_r && (p3_insert_r || p3_replay_r) && i_stim[14] && !m_valid[WB_ENTRY] && wb_found;
+    wb = p3_pass && (p3_insert_r || p3_replay_r) && i_stim[14] && !m_valid[WB_ENTRY] && wb_found;
 
-    // A pass waiting behind a write-back entry finds its line gone from the SLC
+    // A pass waiting behind a lone write-back entry finds the line in the SLC
+    // exactly when the entry kept its SLC way (set/way clean)
     p3_waiter    = p3_insert_r && p3_match_r;
-    p3_slc_valid = p3_slc_valid_r &&
-        !(p3_waiter && (members[p3_line_r] == 1) && (head[p3_line_r] == WB_ENTRY));
+    p3_slc_valid = p3_slc_valid_r;
+    if (p3_waiter && (members[p3_line_r] == 1) && (head[p3_line_r] == WB_ENTRY)) begin
+      p3_slc_valid = m_slc_valid[WB_ENTRY];
+    end
+  end
+
+  // P3 maintenance write-back: WAY holds a dirty line of the pass's SLC set
+  // with no chain, and the command cleans it. A clean keeps the line in WAY
+  // and records the way; a clean and invalidate records none.
+  logic  maint_wb;
+  line_t maint_wb_line;
+  logic  maint_wb_keep;
+
+  always_comb begin
+    maint_wb_line = i_stim[26:25];
+    maint_wb_keep = i_stim[24];
+    maint_wb = p3_valid_r && p3_maint_r && i_stim[23] && !m_valid[WB_ENTRY] &&
+        same_slc_set(maint_wb_line, p3_line_r) && (members[maint_wb_line] == 0);
   end
 
   // Releases of an owner outside the pipeline and of the write-back entry
@@ -327,9 +374,9 @@ module th_fv_hazard
     trk_release_idx = i_stim[19:18];
     trk_release = i_stim[17] && (int'(trk_release_idx) < NUM_TRACKERS) &&
         (m_state[trk_release_idx] == TRK_OWNER) &&
-        !(launch && (launch_trk == trk_release_idx)) &&
-        !(p2_valid_r && (p2_trk_r == trk_release_idx)) &&
-        !(p3_valid_r && (p3_trk_r == trk_release_idx));
+        !(launch_pass && (launch_trk == trk_release_idx)) &&
+        !(p2_valid_r && !p2_maint_r && (p2_trk_r == trk_release_idx)) &&
+        !(p3_pass && (p3_trk_r == trk_release_idx));
     wb_release = i_stim[20] && m_valid[WB_ENTRY];
   end
 
@@ -346,9 +393,9 @@ module th_fv_hazard
       .i_clk                    (i_clk),
       .i_rst_n                  (i_rst_n),
       .i_p1_valid               (launch),
-      .i_p1_addr                (addr_of(launch_line)),
+      .i_p1_addr                (launch_maint ? maint_addr_of(launch_line) : addr_of(launch_line)),
       .i_p1_trk                 (trk_idx_t'(launch_trk)),
-      .i_p1_maint               (1'b0),
+      .i_p1_maint               (launch_maint),
       .o_p2_match               (hz_p2_match),
       .o_p2_tail                (hz_p2_tail),
       .o_p2_own                 (hz_p2_own),
@@ -360,7 +407,7 @@ module th_fv_hazard
       .o_p2_slc_lock            (hz_p2_slc_lock),
       .i_p2_victim_valid        (victim),
       .i_p2_victim_addr         (addr_of(victim_line)),
-      .i_p3_valid               (p3_valid_r),
+      .i_p3_valid               (p3_pass),
       .i_p3_insert              (p3_insert_r),
       .i_p3_waiter              (p3_waiter),
       .i_p3_trk                 (trk_idx_t'(p3_trk_r)),
@@ -374,11 +421,11 @@ module th_fv_hazard
       .i_p3_victim_slc_way_valid(p3_victim_slc_valid_r),
       .i_p3_victim_slc_way      (slc_home[p3_victim_line_r]),
       .o_p3_victim_waits        (hz_victim_waits),
-      .i_p3_wb_valid            (wb),
+      .i_p3_wb_valid            (wb || maint_wb),
       .i_p3_wb                  (wb_idx_t'(0)),
-      .i_p3_wb_addr             (addr_of(wb_line)),
-      .i_p3_wb_slc_way_valid    (1'b0),
-      .i_p3_wb_slc_way          ('0),
+      .i_p3_wb_addr             (addr_of(maint_wb ? maint_wb_line : wb_line)),
+      .i_p3_wb_slc_way_valid    (maint_wb && maint_wb_keep),
+      .i_p3_wb_slc_way          (slc_home[maint_wb_line]),
       .i_trk_release_valid      (trk_release),
       .i_trk_release            (trk_idx_t'(trk_release_idx)),
       .i_wb_release_valid       (wb_release),
@@ -430,7 +477,7 @@ module th_fv_hazard
     end
 
     // Launches
-    if (launch) n_state[launch_trk] = TRK_PIPE;
+    if (launch_pass) n_state[launch_trk] = TRK_PIPE;
     if (victim) n_state[victim_trk] = TRK_PIPE;
 
     // Releases, the oldest waiter inherits the record
@@ -478,7 +525,7 @@ module th_fv_hazard
     end
 
     // P3 pass
-    if (p3_valid_r) begin
+    if (p3_pass) begin
       if (p3_insert_r) begin
         if (p3_waiter && !chain_empty(p3_line_r)) begin
           if ((members[p3_line_r] == 1) && (head[p3_line_r] == WB_ENTRY) && n_valid[WB_ENTRY]) begin
@@ -523,14 +570,15 @@ module th_fv_hazard
       end
     end
 
-    // Write-back entry, owner without a record
-    if (wb) begin
+    // Write-back entry, owner without a record unless a clean kept its way
+    if (wb || maint_wb) begin
       for (int f = 0; f < ENTRIES; f++) n_older[f][WB_ENTRY] = 1'b1;
       n_older[WB_ENTRY]     = '0;
       n_valid[WB_ENTRY]     = 1'b1;
-      n_line[WB_ENTRY]      = wb_line;
+      n_line[WB_ENTRY]      = maint_wb ? maint_wb_line : wb_line;
       n_sf_valid[WB_ENTRY]  = 1'b0;
-      n_slc_valid[WB_ENTRY] = 1'b0;
+      n_slc_valid[WB_ENTRY] = maint_wb && maint_wb_keep;
+      n_slc_way[WB_ENTRY]   = slc_home[maint_wb_line];
     end
 
     // Victim tracker, behind a write-back entry still holding its line
@@ -605,7 +653,11 @@ module th_fv_hazard
       p2_valid_r            <= 1'b0;
       p3_valid_r            <= 1'b0;
       p3_victim_r           <= 1'b0;
+      p2_maint_r            <= 1'b0;
+      p3_maint_r            <= 1'b0;
     end else begin
+      p2_maint_r            <= launch && launch_maint;
+      p3_maint_r            <= p2_maint_r;
       p2_valid_r            <= launch;
       p3_valid_r            <= p2_valid_r;
       p3_victim_r           <= victim;
@@ -613,7 +665,7 @@ module th_fv_hazard
     p2_trk_r              <= launch_trk;
     p2_line_r             <= launch_line;
     p2_replay_r           <= launch_replay;
-    p2_insert_r           <= !launch_replay && (i_stim[6] || i_stim[7]);
+    p2_insert_r           <= !launch_maint && !launch_replay && (i_stim[6] || i_stim[7]);
     p2_sf_valid_r         <= i_stim[8];
     p2_slc_valid_r        <= i_stim[9];
     p2_match_r            <= view_match;
@@ -625,7 +677,8 @@ module th_fv_hazard
     p2_own_slc_way_r      <= view_own_slc_way;
     p2_sf_lock_r          <= view_sf_lock;
     p2_slc_lock_r         <= view_slc_lock;
-    p2_wb_heir_r          <= launch_replay && m_wb_heir[launch_trk];
+    p2_kept_lock_r        <= view_kept_lock;
+    p2_wb_heir_r          <= !launch_maint && launch_replay && m_wb_heir[launch_trk];
     p3_trk_r              <= p2_trk_r;
     p3_line_r             <= p2_line_r;
     p3_replay_r           <= p2_replay_r;
@@ -653,7 +706,11 @@ module th_fv_hazard
   //              including the way a write-back entry takes from its first
   //              waiter and passes on
   // p_victim     a victim tracker waits exactly when its line has a chain
+  // p_maint      a maintenance pass sees no match, no own record, and an SLC
+  //              lock mask of every record in its set, the way kept by a
+  //              set/way clean included
   logic owner_ok;
+  logic maint_ok;
   logic tail_ok;
   logic record_ok;
   logic wake_bound_ok;
@@ -662,12 +719,15 @@ module th_fv_hazard
 
   assign owner_ok = !p2_valid_r || ((hz_p2_match == p2_match_r) && (hz_p2_own == p2_own_r));
   assign tail_ok = !p2_valid_r || !(p2_match_r || p2_own_r) || (hz_p2_tail == hz_idx_t'(p2_tail_r));
-  assign record_ok = !p2_valid_r || (
+  assign record_ok = !p2_valid_r || p2_maint_r || (
       (hz_p2_own_sf_way_valid == p2_own_sf_valid_r) &&
       (hz_p2_own_slc_way_valid == p2_own_slc_valid_r) &&
       (!p2_own_sf_valid_r || (hz_p2_own_sf_way == p2_own_sf_way_r)) &&
       (!p2_own_slc_valid_r || (hz_p2_own_slc_way == p2_own_slc_way_r)) &&
       (hz_p2_sf_lock == p2_sf_lock_r) && (hz_p2_slc_lock == p2_slc_lock_r));
+  assign maint_ok = !p2_valid_r || !p2_maint_r || (
+      !hz_p2_match && !hz_p2_own && !hz_p2_own_sf_way_valid && !hz_p2_own_slc_way_valid &&
+      (hz_p2_slc_lock == p2_slc_lock_r));
   assign victim_ok = !p3_victim_r ||
       (hz_victim_waits == (p3_victim_chain_r || (wb && (wb_line == p3_victim_line_r))));
 
@@ -680,11 +740,15 @@ module th_fv_hazard
 
   assign wb_handoff = p2_valid_r && p2_wb_heir_r && p2_own_sf_valid_r;
 
+  // A pass of another line locked out of the way that a set/way clean kept
+  logic kept_lock;
+  assign kept_lock = p2_valid_r && !p2_maint_r && p2_kept_lock_r;
+
   logic [31:0] hits_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) hits_r <= '0;
-    else if (wb_handoff) hits_r <= hits_r + 32'd1;
+    else if (wb_handoff || kept_lock) hits_r <= hits_r + 32'd1;
   end
 
   assign o_hits = hits_r;
@@ -703,7 +767,9 @@ module th_fv_hazard
       p_wake_bound : assert (wake_bound_ok);
       p_record : assert (record_ok);
       p_victim : assert (victim_ok);
+      p_maint : assert (maint_ok);
       c_wb_handoff : cover (wb_handoff);
+      c_kept_lock : cover (kept_lock);
     end
   end
 `else
@@ -724,6 +790,10 @@ module th_fv_hazard
   a_victim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       p3_victim_r |-> hz_victim_waits == (p3_victim_chain_r || (wb && (wb_line == p3_victim_line_r))));
+  a_maint :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (p2_valid_r && p2_maint_r) |-> !hz_p2_match && !hz_p2_own && !hz_p2_own_sf_way_valid &&
+      !hz_p2_own_slc_way_valid && (hz_p2_slc_lock == p2_slc_lock_r));
 `endif
 
 endmodule

@@ -99,6 +99,7 @@ module th_fv_ingress_pool
   // Legal stimulus: takes only of offered trackers, frees only of busy ones. A
   // fresh take with hold set keeps the tracker for a granted retry.
   logic fresh_use;
+  logic int_taken_r[NUM_TRACKERS];
   assign fresh_class = i_stim[1:0];
   assign fresh_use   = i_stim[2] && fresh_avail && may_take[fresh_class];
   assign fresh_take  = fresh_use;
@@ -108,17 +109,27 @@ module th_fv_ingress_pool
   assign held_drop   = i_stim[7] && held_avail && !i_stim[6];
   assign int_take    = i_stim[8] && int_avail;
   assign free_trk    = TRK_W'(i_stim[16+:IDX_W]);
+
+  // An internal tracker is never freed in the cycle after its take. It is
+  // taken at P2 and commits at P3, and th_ingress registers every free at its
+  // boundary, so the pool sees the free two cycles after the take at the
+  // earliest.
   assign free_valid  = i_stim[9] && (int'(free_trk) < NUM_TRACKERS) &&
       ((state_r[free_trk[IDX_W-1:0]] == TRACKER_BUSY) ||
-       (state_r[free_trk[IDX_W-1:0]] == TRACKER_INTERNAL));
+       (state_r[free_trk[IDX_W-1:0]] == TRACKER_INTERNAL)) &&
+      !int_taken_r[free_trk[IDX_W-1:0]];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int unsigned t = 0; t < NUM_TRACKERS; t++) begin
-        state_r[t] <= TRACKER_FREE;
-        class_r[t] <= '0;
+        state_r[t]     <= TRACKER_FREE;
+        class_r[t]     <= '0;
+        int_taken_r[t] <= 1'b0;
       end
     end else begin
+      for (int unsigned t = 0; t < NUM_TRACKERS; t++) begin
+        int_taken_r[t] <= int_take && (int'(int_trk) == t);
+      end
       for (int unsigned t = 0; t < NUM_TRACKERS; t++) begin
         if (fresh_use && (int'(fresh_trk) == t)) begin
           state_r[t] <= fresh_hold ? TRACKER_HELD : TRACKER_BUSY;
