@@ -813,8 +813,9 @@ or by a waiver with its reason, and at most two rows may be waived.
 partition step on th_mem and th_tracker, so those proofs call the Yosys
 equivalence passes (``equiv_make``, ``equiv_simple``, ``equiv_induct``)
 directly. With every register matched by name, a passing ``equiv_status``
-holds from reset on, not only to a depth. All three proofs pass on the RTL
-of this table. They are given in the following table.
+holds from reset on, not only to a depth. A purely combinational unit is
+compared by a miter and Yosys's ``sat`` pass. All four proofs pass on the
+RTL of this table. They are given in the following table.
 
 =====  ====================  ===============================================
 Row    Proof                 Scope
@@ -830,6 +831,10 @@ m22    ``m22.ys``            th_mem at NUM_TRACKERS=8, WB_ENTRIES=2, for
 m28    ``m28.ys``            th_tracker at NUM_TRACKERS=8,
                              INTERNAL_TRACKERS=2, WB_ENTRIES=2, SF_SETS=8,
                              SLC_SETS=4
+m12    ``m12.ys``            th_trk_decide at SF_SETS=8, SLC_SETS=4, once
+                             with i_hz_own clear and once with i_hz_match
+                             clear, together with the th_hazard proof of
+                             section 11
 =====  ====================  ===============================================
 
 Two rows are waived. m18 sets th_hazard's P2 own flag at reset, and the
@@ -839,11 +844,17 @@ buffer port 2 while SLC read data goes to the write-back pool, which does not
 use that port. th_atomic holds the result until it is granted, so only the
 cycle of the write moves.
 
-m12 still survives. Its fault changes the tracker's decision only when
-th_hazard asserts ``o_p2_match`` and ``o_p2_own`` together, which needs two
-owners of one line. The assertion ``a_one_owner_per_line`` in th_hazard
-forbids that and holds in every simulation, but it has no formal proof, so
-the row is not counted as equivalent.
+No test kills m12 because the row is equivalent. It changes the tracker's
+decision only when th_hazard asserts ``o_p2_match`` and ``o_p2_own``
+together, and th_hazard never does. Its proof in section 11 (property
+``p_owner``) shows that both outputs follow the reference queue, in which a
+pass is either the head of its line's queue or behind it, at two trackers
+and one write-back entry with the maintenance input driven. ``m12.ys`` then
+proves th_trk_decide unchanged for every input but that pair. With the
+constraint removed, the same miter fails on ``i_hz_match`` and ``i_hz_own``
+both set, so the proof does not pass by construction. The equivalence holds
+at the proof's sizes and under its input rules, which are those of
+microarchitecture sections 2.2, 2.3 and 2.6.
 
 9.2 Results
 -----------
@@ -1095,7 +1106,10 @@ th_fv_ingress_pool  Fresh and internal offers name free trackers and never the
                     asked. Requests hold no more than the pool, and the
                     classes together, each counted at no less than its floor,
                     claim no more than the pool. From the third cycle after
-                    reset a class below its floor may always take
+                    reset a class below its floor may always take. An internal
+                    tracker is freed no earlier than the second cycle after
+                    its take, because it commits at P3 and th_ingress
+                    registers every free
 th_fv_excl          Passes flow through P1 to P3 one per cycle, never two to
                     one line at once. A non-snoopable exclusive store passes
                     exactly when its LPID's entry holds its line, judged after
@@ -1112,7 +1126,14 @@ th_fv_hazard        Passes flow through P1 to P3 under the same-set interlock,
                     and the lock masks follow the queue's records, including
                     the SF way that a write-back entry takes from its first
                     waiter and passes to it. A victim tracker waits exactly
-                    when its line has a chain
+                    when its line has a chain. Set/way maintenance passes
+                    enter with any tracker index, at the address of their
+                    SLC set, which two of the four lines share. Such a pass
+                    sees no match and no own record, and its SLC lock mask
+                    holds every record of the set. A maintenance pass that
+                    cleans a dirty line with no chain makes a write-back
+                    entry, which keeps the line's SLC way for a clean and
+                    locks it for other lines
 ==================  ===========================================================
 
 The progress bounds follow from the units' specifications. A round-robin
