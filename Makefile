@@ -11,9 +11,10 @@ export TMPDIR := /tmp
 .PHONY: ci lint lint-verilator lint-slang test elab elab-full elab-reduced mutants mutants-all mutants-prove coverage acceptance perf perf-report model formal synth clean
 
 # Lint, elaboration, formal and the test lists share the machine; mutants
-# follow so that their builds do not compete with the test builds.
+# follow so that their builds do not compete with the test builds. The test
+# lists run once, with coverage points, so coverage stands for test here.
 ci:
-	$(MAKE) --no-print-directory -j6 lint-verilator lint-slang elab-full elab-reduced test formal
+	$(MAKE) --no-print-directory -j6 lint-verilator lint-slang elab-full elab-reduced coverage formal
 	$(MAKE) --no-print-directory mutants
 
 # -----------------------------------------------------------------------------
@@ -141,12 +142,11 @@ mutants-prove:
 	BUILD_DIR=$(CURDIR)/$(BUILD)/mutants dv/mutants/prove.sh
 
 # -----------------------------------------------------------------------------
-# Coverage: line and branch points per unit against 90% (outside CI)
+# Coverage: the test lists with line and branch points, per unit against 90%
 # -----------------------------------------------------------------------------
 
-# COV_UNITS and COV_TOP pick tests by name part, "none" skips a list
 coverage:
-	BUILD_DIR=$(CURDIR)/$(BUILD)/coverage dv/coverage/run.sh
+	BUILD_DIR=$(CURDIR)/$(BUILD)/test dv/coverage/run.sh
 
 # -----------------------------------------------------------------------------
 # Synthesis: both builds mapped to ASAP7 with a timing estimate (outside CI)

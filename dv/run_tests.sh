@@ -23,6 +23,10 @@ fi
 reduced=(-GNUM_TRACKERS=32 -GINTERNAL_TRACKERS=4 -GWB_ENTRIES=16
          -GSF_SETS=512 -GSLC_SETS=256)
 
+# COVERAGE=1 adds line and branch points, and every run writes its data
+coverage=${COVERAGE:-0}
+[[ $coverage == 1 ]] && vflags+=(--coverage-line)
+
 # ---------------------------------------------------------------------------
 # Sub-commands used through xargs
 # ---------------------------------------------------------------------------
@@ -59,11 +63,19 @@ case ${1:-} in
     shift 6
     log=$build/logs/$kind-$name-$seed.log
     mkdir -p "$build/logs"
+    cov_args=()
+    if [[ $coverage == 1 ]]; then
+      dat=$build/dat/$kind-$name-$seed-$(basename "$(dirname "$bin")").dat
+      mkdir -p "$build/dat"
+      cov_args=(+verilator+coverage+file+"$dat")
+    fi
     if [[ -x $bin ]] && timeout 1200 "$bin" +verilator+rand+reset+2 \
-         +verilator+seed+"$seed" "$@" >"$log" 2>&1 && grep -q "^PASS" "$log"; then
+         +verilator+seed+"$seed" "${cov_args[@]}" "$@" >"$log" 2>&1 && grep -q "^PASS" "$log"; then
       status=PASS
     else
       status=FAIL
+      # Only a passing run adds its points
+      [[ $coverage == 1 ]] && rm -f "$dat"
     fi
     if [[ $expect == xfail ]]; then
       [[ $status == PASS ]] && status=XPASS || status=XFAIL
@@ -77,6 +89,7 @@ esac
 # ---------------------------------------------------------------------------
 
 mkdir -p "$build"
+[[ $coverage == 1 ]] && rm -rf "$build/dat"
 rm -f "$build/top_builds.txt.new"
 runs=$build/run_list.txt
 : >"$runs"

@@ -6,130 +6,19 @@ set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 here=$root/dv/coverage
-build=${BUILD_DIR:-$root/build/coverage}
-jobs=${JOBS:-2}
-unit_filter=${COV_UNITS-}
-top_filter=${COV_TOP-}
+build=${BUILD_DIR:-$root/build/test}
 target=90
 cd "$root"
 
-# Same flags as dv/run_tests.sh, with line and branch points added
-vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
-        --x-assign unique --x-initial unique -Irtl -j 2 --coverage-line)
-reduced=(-GNUM_TRACKERS=32 -GINTERNAL_TRACKERS=4 -GWB_ENTRIES=16
-         -GSF_SETS=512 -GSLC_SETS=256)
-
 # -----------------------------------------------------------------------------
-# Sub-commands used through xargs
+# Tests with coverage points
 # -----------------------------------------------------------------------------
 
-# A build newer than every RTL and testbench file is kept
-fresh() {
-  [[ -x $1/sim && -z $(find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \) \
-                         -newer "$1/sim" -print -quit) ]]
-}
-
-case ${1:-} in
-  --build-unit)
-    out=$build/unit/$2
-    fresh "$out" && exit 0
-    rtl_list=rtl/th_home.f
-    [[ -f dv/unit/$3/files.f ]] && rtl_list=dv/unit/$3/files.f
-    mkdir -p "$out"
-    verilator "${vflags[@]}" "${@:5}" -f "$rtl_list" dv/unit/"$3"/*.sv \
-      --top-module "$4" -Mdir "$out" -o sim >"$out/build.log" 2>&1 ||
-      echo "BUILD-FAIL unit $2 (see $out/build.log)"
-    exit 0 ;;
-  --build-top)
-    out=$build/top_$2
-    fresh "$out" && exit 0
-    params=()
-    [[ $2 == reduced ]] && params=("${reduced[@]}")
-    mkdir -p "$out"
-    verilator "${vflags[@]}" "${params[@]}" -MAKEFLAGS "OPT_FAST=${TOP_OPT:--O0}" \
-      -f rtl/th_home.f -f dv/tb_top.f \
-      --top-module tb_th_home -Mdir "$out" -o sim >"$out/build.log" 2>&1 ||
-      echo "BUILD-FAIL top $2 (see $out/build.log)"
-    exit 0 ;;
-  --run)
-    # Only a passing run adds its points
-    kind=$2 name=$3 bin=$4 seed=$5 expect=$6
-    shift 6
-    dat=$build/dat/$kind-$name-$seed.dat
-    log=$build/logs/$kind-$name-$seed.log
-    if [[ -x $bin ]] && timeout 1800 "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-         +verilator+coverage+file+"$dat" "$@" >"$log" 2>&1 && grep -q "^PASS" "$log" &&
-       [[ -s $dat ]]; then
-      status=PASS
-    else
-      status=FAIL
-      rm -f "$dat"
-    fi
-    [[ $expect == xfail ]] && status=X$status
-    echo "$status $kind $name seed=$seed"
-    exit 0 ;;
-esac
-
-# -----------------------------------------------------------------------------
-# Test selection
-# -----------------------------------------------------------------------------
-
-runs=$build/run_list.txt
-builds=$build/build_list.txt
-
-# COV_UNITS and COV_TOP name the tests to run, all when empty, none for "none"
-wanted() {
-  local name=$1 part
-  shift
-  [[ $# -eq 0 ]] && return 0
-  for part in "$@"; do [[ $name == "$part" ]] && return 0; done
-  return 1
-}
-
-select_tests() {
-  : >"$runs"
-  : >"$builds"
-  if [[ $unit_filter != none ]]; then
-    grep -v '^\s*\(#\|$\)' dv/tests/cases/unit_tests.txt |
-      while read -r name dir top seeds rest; do
-        # shellcheck disable=SC2086
-        wanted "$name" $unit_filter || continue
-        expect=pass
-        if [[ $rest == xfail* ]]; then expect=xfail; rest=${rest#xfail}; fi
-        echo "--build-unit $name $dir $top $rest" | sed 's/ *$//' >>"$builds"
-        for seed in ${seeds//,/ }; do
-          echo "--run unit $name $build/unit/$name/sim $seed $expect" | sed 's/ *$//' >>"$runs"
-        done
-      done
-  fi
-  if [[ $top_filter != none ]]; then
-    grep -v '^\s*\(#\|$\)' dv/tests/cases/top_tests.txt |
-      while read -r name seed variant rest; do
-        # shellcheck disable=SC2086
-        wanted "$name" $top_filter || continue
-        expect=pass
-        if [[ $rest == xfail* ]]; then expect=xfail; rest=${rest#xfail}; fi
-        echo "--build-top $variant" | sed 's/ *$//' >>"$builds"
-        for one_seed in ${seed//,/ }; do
-          echo "--run top $name $build/top_$variant/sim $one_seed $expect +TEST=$name $rest" |
-            sed 's/ *$//' >>"$runs"
-        done
-      done
-  fi
-  sort -u -o "$builds" "$builds"
-}
-
-# -----------------------------------------------------------------------------
-# Build and run
-# -----------------------------------------------------------------------------
-
-# --report merges and reports the data of the last run again
+# --report merges and reports the data of the last coverage run again
+tests_ok=0
 if [[ ${1:-} != --report ]]; then
-  rm -rf "$build/dat" "$build/logs"
-  mkdir -p "$build/dat" "$build/logs"
-  select_tests
-  xargs -P "$jobs" -L 1 "$0" <"$builds" | tee "$build/build_results.txt"
-  xargs -P "$jobs" -L 1 "$0" <"$runs" | sort | tee "$build/results.txt"
+  BUILD_DIR=$build COVERAGE=1 dv/run_tests.sh
+  tests_ok=$?
 fi
 
 shopt -s nullglob
@@ -138,9 +27,10 @@ if [[ ${#dats[@]} -eq 0 ]]; then
   echo "coverage: no passing run, nothing to merge"
   exit 1
 fi
-verilator_coverage --write "$build/merged.dat" "${dats[@]}"
+verilator_coverage --write "$build/merged.dat" "${dats[@]}" || exit 1
 for type in line branch; do
-  verilator_coverage --filter-type "$type" --write-info "$build/$type.info" "$build/merged.dat"
+  verilator_coverage --filter-type "$type" --write-info "$build/$type.info" "$build/merged.dat" ||
+    exit 1
 done
 verilator_coverage --annotate "$build/annotated" --annotate-min 1 "$build/merged.dat" \
   >"$build/annotate.log" 2>&1
@@ -150,7 +40,7 @@ verilator_coverage --annotate "$build/annotated" --annotate-min 1 "$build/merged
 # -----------------------------------------------------------------------------
 
 # Excluded lines are named by file and line, each file with its reason
-perl "$here/exclude.pl" "$here/exclusions.txt" >"$build/excluded.txt"
+perl "$here/exclude.pl" "$here/exclusions.txt" >"$build/excluded.txt" || exit 1
 
 report() {
   awk -v target="$target" -v excluded="$build/excluded.txt" '
@@ -196,18 +86,27 @@ report() {
           hit[u, "branch"], total[u, "branch"], pct(u, "branch"), verdict
       }
       printf "excluded points: %d line, %d branch (see %s)\n", dropped["line"], dropped["branch"], excluded >notes
-      exit missed > 0
     }' notes="$build/report_notes.txt" "$build/line.info" "$build/branch.info"
 }
 
 report >"$build/report_rows.txt"
-met=$?
+[[ -s $build/report_rows.txt ]] || { echo "coverage: no RTL point in the data"; exit 1; }
+
+# A unit below target passes only when known_misses.txt lists it with its
+# reason. A listed unit that meets the target is reported, like a listed test
+# that passes.
+verdicts=$(awk '
+  NR == FNR { if ($0 !~ /^[[:space:]]*(#|$)/) { listed[$1] = 1; if (NF < 2) bad = 1 } next }
+  { unit = $1; seen[unit] = 1
+    if ($NF == "missed" && !(unit in listed)) print "FAIL unlisted miss: " unit
+    if ($NF == "met" && (unit in listed)) print "note: listed but met: " unit }
+  END { for (u in listed) if (!(u in seen)) print "FAIL listed unit not found: " u
+        if (bad) print "FAIL known_misses.txt: entry without a reason" }' \
+  "$here/known_misses.txt" "$build/report_rows.txt")
 {
   printf "%-12s %18s %8s %18s %8s  %s\n" Unit Lines % Branches % "Target 90%"
   sort "$build/report_rows.txt"
   cat "$build/report_notes.txt"
+  [[ -n $verdicts ]] && echo "$verdicts"
 } | tee "$build/report.txt"
-failed=$(grep -c "^FAIL" "$build/results.txt")
-echo "runs: $(grep -c "^PASS" "$build/results.txt") passed, $failed failed," \
-  "$(grep -c "^XFAIL" "$build/results.txt") listed as failing (their points are not counted)"
-[[ $met -eq 0 && $failed -eq 0 && ! -s $build/build_results.txt ]]
+! grep -q '^FAIL' <<<"$verdicts" && [[ $tests_ok -eq 0 ]]
