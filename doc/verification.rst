@@ -412,6 +412,33 @@ bfm_opcodes               Every cluster opcode from every pair of requester    r
                           and other-holder states
 ========================  ===================================================  ========  ======
 
+Seeds 400 to 460 of random_hot and random_wide were run on the reduced build
+with ``+STALL_PCT=20 +REQUESTS=3000 +SF_CHECK +IMAGE_CHECK +FEATURE_WEIGHT=2``,
+once as they are and once with ``+CB_RACE_PCT=30 +EXPECT_RACES``. Of the 244
+runs, 228 passed. The seeds that failed are kept as xfail lines with the same
+options, and are given in the following table.
+
+===========  ================  ===================================  ============================
+Test         Copy-back races   Seeds                                First error
+===========  ================  ===================================  ============================
+random_wide  No                406, 437, 438, 440, 452, 457, 459    Final image: the way of the
+                                                                    last atomic's line is stale
+                                                                    or poisoned
+random_wide  Yes               409, 410, 439                        As above
+random_hot   No                405, 415, 452                        Model: a write ordered
+                                                                    before a version ordered
+                                                                    after it
+random_hot   Yes               415, 426, 452                        As above
+===========  ================  ===================================  ============================
+
+The image failures all follow an AtomicLoad or AtomicSwap whose old line came
+from a memory read and which was the last request to its line. The check
+runs 11 cycles after that atomic's CompData, while the result can still be on
+its way to the SLC, and the same seeds pass without ``+IMAGE_CHECK``, when
+the line is read back through the slice and matches the model. The model
+failures come from two completions for one line sent 7 cycles apart to two
+clusters and received in the opposite order.
+
 The flow tests are listed under their own heading. Each one names the
 condition that every request it issues must take (section 3.2), and reads
 every line it wrote back through a cluster that holds nothing, so the data
@@ -613,13 +640,20 @@ With the Comp fix           random_hot   16       PASS: 100,004 requests in 1,44
                                                   46,394 reads checked, 199,765 transactions
                                                   checked with no sequence error, SF (722
                                                   checks) and final image clean
+This release                random_wide  17       PASS: 100,553 requests in 299,575 cycles,
+                                                  58,180 reads checked, 191,772 transactions
+                                                  checked with no sequence error, SF (149
+                                                  checks) and final image clean
 ==========================  ===========  =======  ================================================
 
 The rows marked "with the Comp fix" ran on the RTL in which a slice-issued
 write first counted as accepted only once its data flit had left, so the Comp
 of a CMO with dirty data written down no longer overtakes the data. That RTL
 had no persist CMOs, combined writes, allocating reads and writes or set/way
-maintenance. The hot-set run took 4,918 s on the full build.
+maintenance. The hot-set run took 4,918 s on the full build. The row marked
+"this release" ran on binaries built by ``dv/run_tests.sh --build-top``
+under ``build/accept``, with the command lines of ``make acceptance``. The
+wide-set run took 786 s on the reduced build.
 
 7. Performance Report
 =====================
