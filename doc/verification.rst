@@ -640,6 +640,10 @@ With the Comp fix           random_hot   16       PASS: 100,004 requests in 1,44
                                                   46,394 reads checked, 199,765 transactions
                                                   checked with no sequence error, SF (722
                                                   checks) and final image clean
+This release                random_hot   16       PASS: 100,004 requests in 1,515,841 cycles,
+                                                  46,133 reads checked, 199,818 transactions
+                                                  checked with no sequence error, SF (758
+                                                  checks) and final image clean
 This release                random_wide  17       PASS: 100,553 requests in 299,575 cycles,
                                                   58,180 reads checked, 191,772 transactions
                                                   checked with no sequence error, SF (149
@@ -653,7 +657,8 @@ had no persist CMOs, combined writes, allocating reads and writes or set/way
 maintenance. The hot-set run took 4,918 s on the full build. The row marked
 "this release" ran on binaries built by ``dv/run_tests.sh --build-top``
 under ``build/accept``, with the command lines of ``make acceptance``. The
-wide-set run took 786 s on the reduced build.
+hot-set run took 4,988 s on the full build and the wide-set run 786 s on the
+reduced build, both on a shared machine.
 
 7. Performance Report
 =====================
