@@ -654,7 +654,7 @@ The rows marked "with the Comp fix" ran on the RTL in which a slice-issued
 write first counted as accepted only once its data flit had left, so the Comp
 of a CMO with dirty data written down no longer overtakes the data. That RTL
 had no persist CMOs, combined writes, allocating reads and writes or set/way
-maintenance. The hot-set run took 4,918 s on the full build. The row marked
+maintenance. The hot-set run took 4,918 s on the full build. The rows marked
 "this release" ran on binaries built by ``dv/run_tests.sh --build-top``
 under ``build/accept``, with the command lines of ``make acceptance``. The
 hot-set run took 4,988 s on the full build and the wide-set run 786 s on the
