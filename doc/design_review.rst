@@ -153,11 +153,11 @@ R28   Aged retries served highest     high      Of the aged queue heads that    
       are not limited to older
       retries and the 1,500-cycle
       bound cannot be argued
-R29   A cluster's later retries of    high      None yet. Exact order needs a   Listed in the README's known
-      one class are aged from the               stamp per retry, not per        issues. perf_retry_* print
-      grant of the earlier one, so              queue entry. Interface section  the longest wait per class
-      a cluster with three class-0              7.3 states that such retries
-      retries waiting can wait                  are not covered by the bound
+R29   A cluster's later retries of    high      Every retry is its own queue    ingress and ingress_full check
+      one class are aged from the               entry with its own stamp, and   the grant order per retry and
+      grant of the earlier one, so              each class queue is granted in  grant later retries as aged.
+      a cluster with three class-0              RetryAck order (interface 7.2,  perf_retry_* print the longest
+      retries waiting can wait                  microarchitecture 2.5)          wait per class
       about 3 x 600 cycles, past
       the 1,500-cycle bound
 ====  ==============================  ========  ==============================  ==============================

@@ -187,14 +187,14 @@ into the response register.
 =======  =====================================================================
 Cycle    Grant path
 =======  =====================================================================
-r        RetryAck loaded. The cluster's pending count is raised and it joins
-         its class queue as youngest
+r        RetryAck loaded. The retry joins its class queue as youngest, with
+         the cycle as its stamp
 r+1      Choice: the head of each class queue, then of the classes that may
          take a tracker the oldest aged head, else the highest class. Class
          and cluster of both choices are registered
 r+2      Grant: the chosen class is checked again for room, a fresh tracker
-         is held for it and PCrdGrant is loaded. The counts and the class
-         queue are updated at the end of the cycle
+         is held for it and PCrdGrant is loaded. The granted count and the
+         class queue are updated at the end of the cycle
 =======  =====================================================================
 
 The choice is made twice in every cycle, once on the queues as they stand
@@ -211,19 +211,31 @@ before. In one cycle at most one of an acceptance, a RetryAck and a grant
 happens, and a grant lowers both the free count and the retry count, so a
 margin of two trackers at the flag leaves at least one at its use.
 
-Each class queue is a 32-entry FIFO of a cluster and the cycle it joined.
-Only the head is ever granted and at most one entry joins any queue in a
-cycle, so the join cycles rise from head to tail and the aged entries are
-the first ones of each queue. A count per class marks them, and only the
-entry after the last aged one is compared with the age limit. The pending
-and granted counts, 8 bits for each of the 128 class and cluster pairs,
-change at one pair per event. Each event has one adder, reached through a
-one-hot AND-OR read, and the pairs have write enables only.
+Each retry is kept as its own entry of cluster and 16-bit stamp. The first
+three entries of each class are held in flip-flops, and the choice reads the
+first two. Their stamps rise from head to tail, so only these two are
+compared with the age limit. The entries behind them are placed in a linked
+list per class in a 256-row two-port RAM (th_ram_1r1w) that the four
+classes share. A row holds an entry and the row of the next one. Each class
+keeps one empty row at the tail of its list, so a RetryAck writes a single
+row, its entry and the free row taken as the new tail. Free rows are found
+by a priority pick over a 256-bit free mask.
 
-The retry state takes 4,592 flip-flops, most of them 2,048 count bits, 256
-count flags and 2,176 queue bits. No array is over 4,096 bits, so none is
-placed in a RAM macro. Most of the cells are the count write enables and reads and
-the queue read ports. th_ingress was synthesized alone with
+A grant shifts the flip-flops of its class. When the class has stored
+entries, the row at the head of its list is read in the same cycle and
+lands in the flip-flops in the next. The read is made for the class chosen
+in the previous cycle whether or not the grant fires, so the late grant
+reaches only flops. When the same class is granted twice in a row, the row
+to read is taken from the read data of the cycle. A RetryAck row is written
+one cycle after the RetryAck, and a read of that row in the same cycle
+takes the write register instead. With three entries in flip-flops and one
+cycle of read latency, the first two entries of a class are always in
+flip-flops, so grants of one class can be sent in consecutive cycles.
+
+The granted counts, 8 bits for each of the 128 class and cluster pairs,
+change at one pair per event. Each event has one adder, reached through a
+one-hot AND-OR read, and the pairs have write enables only. th_ingress was
+synthesized alone with
 ``syn/synth.sh``, at the reduced size with
 ``SYN_PARAMS="-G NUM_TRACKERS=32 -G INTERNAL_TRACKERS=4"`` and at the full
 size with no override. The results are given in the following table, where
@@ -232,15 +244,16 @@ the slack is a pre-placement estimate at the slow corner.
 ==================================  =============  =============
 Result                              Reduced build  Full build
 ==================================  =============  =============
-Cells                               42,122         46,509
-Cells in th_ingress_retry           32,485         31,962
-Flip-flops                          6,371          6,857
-Worst setup slack before placement  +62 ps         +149 ps
+Cells                               23,861         29,058
+Cells in th_ingress_retry           14,269         14,487
+Flip-flops                          3,667          4,153
+RAM macros (fakeregfile_128x64)     2              2
+Worst setup slack before placement  +126 ps        +90 ps
 ==================================  =============  =============
 
 The per-unit limit in make synth is 50,000 cells. The receive buffer (8
-flits of 127 bits) takes 4,518 cells and the tracker pool 3,063 (reduced) or
-7,969 (full).
+flits of 127 bits) takes 4,518 cells and the tracker pool 3,050 (reduced) or
+8,008 (full).
 
 2.6 Set/way maintenance
 -----------------------

@@ -187,6 +187,7 @@ module th_ingress
   logic             [NUM_QOS_CLASSES-1:0] class_open_r;
   logic             [NUM_QOS_CLASSES-1:0][TRK_W:0] room;
   logic             [               14:0] pending_total;
+  logic                                   retry_room;
 
   logic                                   granted;
   logic                                   malformed;
@@ -238,7 +239,7 @@ module th_ingress
   assign resend_fire = head_valid && !to_error && resend && stage_free;
   assign accept_fire = head_valid && !to_error && !resend && new_ok && stage_free;
   assign retry_fire  = head_valid && !to_error && !resend && !new_ok && rsp_free &&
-      !grant_fire && !responder_send;
+      !grant_fire && !responder_send && retry_room;
 
   assign head_pop = error_fire || resend_fire || accept_fire || retry_fire;
 
@@ -307,7 +308,8 @@ module th_ingress
       .o_query_granted(query_granted),
       .i_consume      (resend_fire || (error_fire && drop_grant)),
       .o_class_waiting(class_waiting),
-      .o_pending_total(pending_total)
+      .o_pending_total(pending_total),
+      .o_retry_room   (retry_room)
   );
 
   // ---------------------------------------------------------------------------

@@ -4,7 +4,9 @@
 
 module th_ingress_retry
   import th_pkg::*;
-(
+#(
+    parameter int unsigned SLOTS = 256
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -29,7 +31,8 @@ module th_ingress_retry
     input  logic                                   i_consume,
 
     output logic [NUM_QOS_CLASSES-1:0] o_class_waiting,
-    output logic [             15-1:0] o_pending_total
+    output logic [             15-1:0] o_pending_total,
+    output logic                       o_retry_room
 );
 
   localparam int unsigned CLASSES = NUM_QOS_CLASSES;
@@ -37,57 +40,65 @@ module th_ingress_retry
   localparam int unsigned ENTRIES = CLASSES * NUM_CLUSTERS;
   localparam int unsigned ENTRY_W = CLASS_W + CLUSTER_W;
   localparam int unsigned COUNT_W = 8;
-  localparam int unsigned STAMP_W = 12;
-  localparam int unsigned QUEUE_PTR_W = CLUSTER_W;
-  localparam int unsigned FILL_W = CLUSTER_W + 1;
+  localparam int unsigned STAMP_W = 16;
+  localparam int unsigned STORE_W = $clog2(SLOTS);
+  localparam int unsigned AHEAD = 3;
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [STAMP_W-1:0] stamp_t;
   typedef logic [ENTRY_W-1:0] entry_t;
-  typedef logic [QUEUE_PTR_W-1:0] slot_t;
-  typedef logic [FILL_W-1:0] fill_t;
+  typedef logic [STORE_W-1:0] store_slot_t;
+  typedef logic [1:0] ahead_n_t;
+  typedef logic [STORE_W:0] stored_n_t;
+
+  typedef struct packed {
+    cluster_t cluster;
+    stamp_t   stamp;
+  } retry_t;
+
+  typedef struct packed {
+    retry_t retry;
+    store_slot_t next;
+  } stored_t;
+
+  localparam int unsigned STORED_W = $bits(stored_t);
+
+  localparam int unsigned GROUP = 16;
+  localparam int unsigned GROUP_W = $clog2(GROUP);
+  localparam int unsigned GROUPS = SLOTS / GROUP;
+  localparam int unsigned GROUPS_W = $clog2(GROUPS);
+
+  if ((SLOTS % GROUP != 0) || (GROUPS < 2) || (GROUPS > GROUP)) begin : g_bad_slots
+    $error("th_ingress_retry SLOTS must be 32 to 256 in steps of 16");
+  end
 
   // ---------------------------------------------------------------------------
-  // Counts per class and cluster
+  // Granted counts per class and cluster
   // ---------------------------------------------------------------------------
 
-  // pending: RetryAck sent, no PCrdGrant yet. granted: PCrdGrant sent, the
-  // re-sent request not yet taken. Each count changes at one entry per event,
-  // so one adder per event serves all of them.
-  count_t [ENTRIES-1:0] pending_r;
+  // PCrdGrant sent, the re-sent request not yet taken. Each count changes at
+  // one entry per event, so one adder per event serves all of them.
   count_t [ENTRIES-1:0] granted_r;
-  logic   [ENTRIES-1:0] pending_nz_r;
   logic   [ENTRIES-1:0] granted_nz_r;
 
-  entry_t               retry_entry;
   entry_t               grant_entry;
   entry_t               query_entry;
-  logic   [ENTRIES-1:0] retry_onehot;
   logic   [ENTRIES-1:0] grant_onehot;
   logic   [ENTRIES-1:0] query_onehot;
-  count_t               retry_count;
-  count_t               grant_count;
   count_t               granted_count;
   count_t               query_count;
-  logic                 grant_leaves;
   logic                 granted_hold;
 
-  assign retry_entry = {i_retry_class, i_retry_cluster};
   assign grant_entry = {o_grant_class, o_grant_cluster};
   assign query_entry = {i_query_class, i_query_cluster};
 
-  // One-hot AND-OR reads of the three entries an event can touch
+  // One-hot AND-OR reads of the two entries an event can touch
   always_comb begin
-    retry_count   = '0;
-    grant_count   = '0;
     granted_count = '0;
     query_count   = '0;
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      retry_onehot[e] = retry_entry == entry_t'(e);
       grant_onehot[e] = grant_entry == entry_t'(e);
       query_onehot[e] = query_entry == entry_t'(e);
-      retry_count     = retry_count | (retry_onehot[e] ? pending_r[e] : '0);
-      grant_count     = grant_count | (grant_onehot[e] ? pending_r[e] : '0);
       granted_count   = granted_count | (grant_onehot[e] ? granted_r[e] : '0);
       query_count     = query_count | (query_onehot[e] ? granted_r[e] : '0);
     end
@@ -95,37 +106,14 @@ module th_ingress_retry
 
   // The sums are formed before the late grant decision, which only enables
   // the write.
-  count_t retry_sum;
-  count_t grant_sum;
   count_t granted_up;
   count_t granted_down;
 
-  assign retry_sum    = retry_count + count_t'(1);
-  assign grant_sum    = grant_count - count_t'(1);
   assign granted_up   = granted_count + count_t'(1);
   assign granted_down = query_count - count_t'(1);
-  assign grant_leaves = grant_count == count_t'(1);
 
   // A grant and a re-send of one entry in one cycle cancel
   assign granted_hold = i_grant_fire && i_consume && (grant_entry == query_entry);
-
-  // RetryAck and PCrdGrant never share a cycle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pending_r    <= '0;
-      pending_nz_r <= '0;
-    end else begin
-      for (int unsigned e = 0; e < ENTRIES; e++) begin
-        if (i_grant_fire && grant_onehot[e]) begin
-          pending_r[e]    <= grant_sum;
-          pending_nz_r[e] <= !grant_leaves;
-        end else if (i_retry_valid && retry_onehot[e]) begin
-          pending_r[e]    <= retry_sum;
-          pending_nz_r[e] <= 1'b1;
-        end
-      end
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -161,29 +149,200 @@ module th_ingress_retry
   assign o_pending_total = pending_total_r;
 
   // ---------------------------------------------------------------------------
-  // Class queues
+  // Retry store
   // ---------------------------------------------------------------------------
 
-  // A cluster joins its class queue as youngest on its first pending retry,
-  // and goes to the back again after each grant while more wait. Only the head
-  // is ever granted, so each class queue is a FIFO of clusters, and the stamps
-  // rise from head to tail because at most one entry joins any queue per cycle.
-  // The entries past the age limit are therefore the first aged_count_r of each
-  // queue, and only the entry after them is compared with the limit.
-  stamp_t now_r;
+  // Each RetryAck is its own entry. The first AHEAD entries of a class sit in
+  // flops and the rest in a linked list in a RAM that all classes share. Each
+  // class keeps one empty row at its tail, so a push writes a single row.
+  stamp_t                 now_r;
+  logic                   pick_valid;
+  logic     [CLASS_W-1:0] pick_class;
+  cluster_t               pick_cluster;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) now_r <= '0;
     else now_r <= now_r + stamp_t'(1);
   end
 
-  logic     retry_joins;
-  logic     grant_requeues;
-  cluster_t join_cluster;
+  retry_t                               push_entry;
+  logic                                 free_any;
+  store_slot_t                          free_slot;
+  logic        [  SLOTS-1:0]            free_r;
+  logic        [  SLOTS-1:0]            free_nxt;
 
-  assign retry_joins    = i_retry_valid && ((pending_nz_r & retry_onehot) == '0);
-  assign grant_requeues = i_grant_fire && !grant_leaves;
-  assign join_cluster   = i_grant_fire ? o_grant_cluster : i_retry_cluster;
+  retry_t      [CLASSES-1:0][AHEAD-1:0] ahead_r;
+  retry_t      [CLASSES-1:0][AHEAD-1:0] ahead_nxt;
+  ahead_n_t    [CLASSES-1:0]            ahead_count_r;
+  ahead_n_t    [CLASSES-1:0]            ahead_count_nxt;
+  stored_n_t   [CLASSES-1:0]            stored_count_r;
+  stored_n_t   [CLASSES-1:0]            stored_count_nxt;
+  store_slot_t [CLASSES-1:0]            stored_head_r;
+  store_slot_t [CLASSES-1:0]            stored_head_nxt;
+  store_slot_t [CLASSES-1:0]            stored_tail_r;
+  store_slot_t [CLASSES-1:0]            stored_tail_nxt;
+
+  logic                                 refill_r;
+  logic        [CLASS_W-1:0]            refill_class_r;
+  logic                                 refill_issue;
+  stored_t                              refill_data;
+  stored_t                              read_data;
+  store_slot_t                          read_slot;
+  logic                                 bypass_r;
+  stored_t                              bypass_data_r;
+
+  logic                                 write_r;
+  logic                                 write_nxt;
+  store_slot_t                          write_slot_r;
+  store_slot_t                          write_slot_nxt;
+  stored_t                              write_data_r;
+  stored_t                              write_data_nxt;
+
+  assign push_entry = '{cluster: i_retry_cluster, stamp: now_r};
+
+  // Lowest free slot, picked in groups of 16 so that no carry runs across
+  // the whole mask
+  typedef logic [GROUP-1:0] group_mask_t;
+  typedef logic [GROUP_W-1:0] group_idx_t;
+
+  function automatic group_idx_t lowest_set(group_mask_t mask);
+    group_mask_t lowest;
+    group_idx_t  index;
+    lowest = mask & (~mask + group_mask_t'(1));
+    index  = '0;
+    for (int b = 0; b < GROUP_W; b++) begin
+      for (int i = 0; i < GROUP; i++) if (((i >> b) & 1) == 1) index[b] = index[b] | lowest[i];
+    end
+    return index;
+  endfunction
+
+  group_mask_t              group_any;
+  group_idx_t  [GROUPS-1:0] group_low;
+  group_idx_t               group_pick;
+
+  always_comb begin
+    group_any = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_any[g] = |free_r[g*GROUP+:GROUP];
+      group_low[g] = lowest_set(free_r[g*GROUP+:GROUP]);
+    end
+    group_pick = lowest_set(group_any);
+  end
+
+  assign free_any = group_any != '0;
+  assign free_slot = {group_pick[GROUPS_W-1:0], group_low[group_pick[GROUPS_W-1:0]]};
+
+  // A row read in the cycle it is written comes from the write register
+  assign refill_data = bypass_r ? bypass_data_r : read_data;
+
+  // The read is made for the class chosen last cycle before it is known
+  // whether the grant fires, because the late grant may only reach flops.
+  assign read_slot = (refill_r && (refill_class_r == pick_class)) ? refill_data.next
+                                                                  : stored_head_r[pick_class];
+  assign refill_issue = i_grant_fire && (stored_count_r[o_grant_class] != '0);
+
+  always_comb begin
+    ahead_nxt        = ahead_r;
+    ahead_count_nxt  = ahead_count_r;
+    stored_count_nxt = stored_count_r;
+    stored_head_nxt  = stored_head_r;
+    stored_tail_nxt  = stored_tail_r;
+    free_nxt         = free_r;
+    write_nxt        = 1'b0;
+    write_slot_nxt   = write_slot_r;
+    write_data_nxt   = write_data_r;
+
+    for (int c = 0; c < CLASSES; c++) begin
+      logic     pop;
+      logic     push;
+      ahead_n_t count;
+
+      pop   = i_grant_fire && (o_grant_class == CLASS_W'(c));
+      push  = i_retry_valid && (i_retry_class == CLASS_W'(c));
+      count = ahead_count_r[c];
+
+      // grant
+      if (pop) begin
+        for (int a = 0; a < AHEAD - 1; a++) ahead_nxt[c][a] = ahead_r[c][a+1];
+        count = count - ahead_n_t'(1);
+        if (stored_count_r[c] != '0) stored_count_nxt[c] = stored_count_r[c] - stored_n_t'(1);
+      end
+
+      // refill from the store
+      if (refill_r && (refill_class_r == CLASS_W'(c))) begin
+        ahead_nxt[c][count] = refill_data.retry;
+        count               = count + ahead_n_t'(1);
+        stored_head_nxt[c]  = refill_data.next;
+      end
+
+      // RetryAck
+      if (push) begin
+        if ((stored_count_r[c] == '0) && (count < ahead_n_t'(AHEAD))) begin
+          ahead_nxt[c][count] = push_entry;
+          count               = count + ahead_n_t'(1);
+        end else begin
+          write_nxt           = 1'b1;
+          write_slot_nxt      = stored_tail_r[c];
+          write_data_nxt      = '{retry: push_entry, next: free_slot};
+          stored_tail_nxt[c]  = free_slot;
+          free_nxt[free_slot] = 1'b0;
+          stored_count_nxt[c] = stored_count_nxt[c] + stored_n_t'(1);
+        end
+      end
+
+      ahead_count_nxt[c] = count;
+    end
+
+    if (refill_issue) free_nxt[read_slot] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_count_r  <= '0;
+      stored_count_r <= '0;
+      refill_r       <= 1'b0;
+      refill_class_r <= '0;
+      bypass_r       <= 1'b0;
+      write_r        <= 1'b0;
+      free_r         <= '1;
+      for (int c = 0; c < CLASSES; c++) begin
+        stored_head_r[c] <= store_slot_t'(c);
+        stored_tail_r[c] <= store_slot_t'(c);
+        free_r[c]        <= 1'b0;
+      end
+    end else begin
+      ahead_count_r  <= ahead_count_nxt;
+      stored_count_r <= stored_count_nxt;
+      stored_head_r  <= stored_head_nxt;
+      stored_tail_r  <= stored_tail_nxt;
+      free_r         <= free_nxt;
+      refill_r       <= refill_issue;
+      refill_class_r <= o_grant_class;
+      bypass_r       <= write_r && (write_slot_r == read_slot);
+      write_r        <= write_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ahead_r       <= ahead_nxt;
+    write_slot_r  <= write_slot_nxt;
+    write_data_r  <= write_data_nxt;
+    bypass_data_r <= write_data_r;
+  end
+
+  th_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(STORED_W)
+  ) u_store (
+      .i_clk    (i_clk),
+      .i_wr_en  (write_r),
+      .i_wr_addr(write_slot_r),
+      .i_wr_mask('1),
+      .i_wr_data(write_data_r),
+      .i_rd_en  (1'b1),
+      .i_rd_addr(read_slot),
+      .o_rd_data(read_data)
+  );
 
   logic     [CLASSES-1:0] head_valid;
   cluster_t [CLASSES-1:0] head_cluster;
@@ -194,93 +353,20 @@ module th_ingress_retry
   stamp_t   [CLASSES-1:0] next_age;
   logic     [CLASSES-1:0] next_aged;
 
-  for (genvar c = 0; c < CLASSES; c++) begin : g_queue
-    cluster_t slot_cluster_r   [NUM_CLUSTERS];
-    stamp_t   slot_stamp_r     [NUM_CLUSTERS];
-    slot_t    head_slot_r;
-    fill_t    fill_r;
-    fill_t    aged_count_r;
-    fill_t    aged_count_nxt;
-
-    logic     push;
-    logic     pop;
-    slot_t    tail_slot;
-    slot_t    next_slot;
-    slot_t    boundary_slot;
-    logic     boundary_valid;
-    logic     boundary_crosses;
-
-    assign pop = i_grant_fire && (o_grant_class == CLASS_W'(c));
-    assign push = (retry_joins && (i_retry_class == CLASS_W'(c))) || (grant_requeues && pop);
-
-    assign tail_slot = head_slot_r + slot_t'(fill_r);
-    assign next_slot = head_slot_r + slot_t'(1);
-    assign boundary_slot = head_slot_r + slot_t'(aged_count_r);
-    assign boundary_valid = aged_count_r != fill_r;
-    assign boundary_crosses = boundary_valid &&
-        ((now_r - slot_stamp_r[boundary_slot]) >= i_age_limit);
-
-    // A popped head takes its aged mark with it. With no aged entry the
-    // boundary is the head itself, so its crossing is dropped too.
-    always_comb begin
-      aged_count_nxt = aged_count_r + fill_t'(boundary_crosses);
-      if (pop) aged_count_nxt = (aged_count_r == '0) ? '0 : aged_count_nxt - fill_t'(1);
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      head_valid[c]   = ahead_count_r[c] != '0;
+      head_cluster[c] = ahead_r[c][0].cluster;
+      head_age[c]     = now_r - ahead_r[c][0].stamp;
+      head_aged[c]    = head_age[c] >= stamp_t'(i_age_limit);
+      next_valid[c]   = ahead_count_r[c] > ahead_n_t'(1);
+      next_cluster[c] = ahead_r[c][1].cluster;
+      next_age[c]     = now_r - ahead_r[c][1].stamp;
+      next_aged[c]    = next_age[c] >= stamp_t'(i_age_limit);
     end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        head_slot_r  <= '0;
-        fill_r       <= '0;
-        aged_count_r <= '0;
-      end else begin
-        head_slot_r  <= head_slot_r + slot_t'(pop);
-        fill_r       <= fill_r + fill_t'(push) - fill_t'(pop);
-        aged_count_r <= aged_count_nxt;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (push) begin
-        slot_cluster_r[tail_slot] <= join_cluster;
-        slot_stamp_r[tail_slot]   <= now_r;
-      end
-    end
-
-    assign head_valid[c]   = fill_r != '0;
-    assign head_cluster[c] = slot_cluster_r[head_slot_r];
-    assign head_age[c]     = now_r - slot_stamp_r[head_slot_r];
-    assign head_aged[c]    = aged_count_r != '0;
-    assign next_valid[c]   = fill_r > fill_t'(1);
-    assign next_cluster[c] = slot_cluster_r[next_slot];
-    assign next_age[c]     = now_r - slot_stamp_r[next_slot];
-    assign next_aged[c]    = aged_count_r > fill_t'(1);
-
-`ifndef SYNTHESIS
-    a_queue_bounds :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (int'(fill_r) <= int'(NUM_CLUSTERS)) && (aged_count_r <= fill_r) &&
-        !(push && !pop && (int'(fill_r) == int'(NUM_CLUSTERS))))
-    else $error("th_ingress_retry: class %0d queue overflow", c);
-
-    // Each cluster is in its class queue exactly while it has pending retries
-    logic [NUM_CLUSTERS-1:0] queued;
-
-    always_comb begin
-      queued = '0;
-      for (int unsigned i = 0; i < NUM_CLUSTERS; i++) begin
-        if (fill_t'(i) < fill_r) queued[slot_cluster_r[head_slot_r+slot_t'(i)]] = 1'b1;
-      end
-    end
-
-    a_queue_matches_pending :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (queued == pending_nz_r[c*NUM_CLUSTERS+:NUM_CLUSTERS]) &&
-        ($countones(
-        queued
-    ) == int'(fill_r)))
-    else $error("th_ingress_retry: class %0d queue disagrees with pending counts", c);
-`endif
   end
+
+  assign o_retry_room = free_any;
 
   // ---------------------------------------------------------------------------
   // Grant choice
@@ -289,11 +375,11 @@ module th_ingress_retry
   // The choice is made one cycle and acted on the next. It is made twice, once
   // on the queues as they stand and once as they will stand if the choice of
   // the previous cycle is granted now, in which case that class offers its
-  // next cluster.
+  // next entry.
   //
   // Of the classes that may use a tracker, the oldest aged head goes first,
-  // whatever its class, and otherwise the highest class. Ages past 4,095
-  // cycles alias, which can reorder aged heads only among themselves.
+  // whatever its class, and otherwise the highest class. An age past 65,535
+  // cycles wraps, and such an entry counts as young again.
   function automatic logic [CLASS_W:0] choose(logic [CLASSES-1:0] valid, logic [CLASSES-1:0] aged,
                                               stamp_t [CLASSES-1:0] age,
                                               logic [CLASSES-1:0] may_take);
@@ -317,10 +403,6 @@ module th_ingress_retry
     end
     return {eligible != '0, chosen};
   endfunction
-
-  logic                   pick_valid;
-  logic     [CLASS_W-1:0] pick_class;
-  cluster_t               pick_cluster;
 
   logic     [CLASSES-1:0] taken_class;
   logic     [CLASSES-1:0] after_valid;
@@ -408,15 +490,40 @@ module th_ingress_retry
 
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_retry_valid && (pending_r[retry_entry] == '1)) &&
-      !(i_grant_fire && ((pending_r[grant_entry] == '0) || (granted_r[grant_entry] == '1))))
-  else $error("th_ingress_retry: count overflow");
+      !(i_grant_fire && (granted_r[grant_entry] == '1)))
+  else $error("th_ingress_retry: granted count overflow");
+
+  a_store_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_nxt |-> free_any)
+  else $error("th_ingress_retry: retry pushed with the store full");
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_check_entry
     a_count_flag :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (pending_nz_r[e] == (pending_r[e] != '0)) && (granted_nz_r[e] == (granted_r[e] != '0)))
+        granted_nz_r[e] == (granted_r[e] != '0))
     else $error("th_ingress_retry: count flag out of step");
+  end
+
+  // Stored entries only lie behind full flops, and nothing is read past the
+  // end of a list
+  for (genvar c = 0; c < CLASSES; c++) begin : g_check_class
+    logic arriving;
+    assign arriving = refill_r && (refill_class_r == CLASS_W'(c));
+
+    a_ahead_full :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (stored_count_r[c] != '0) |-> (int'(ahead_count_r[c]) + int'(arriving) == AHEAD))
+    else $error("th_ingress_retry: class %0d stores an entry with room ahead", c);
+
+    a_ahead_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        int'(ahead_count_r[c]) + int'(arriving) <= AHEAD)
+    else $error("th_ingress_retry: class %0d ahead overflow", c);
+
+    a_empty_list :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (stored_count_r[c] == '0) && !arriving |-> stored_head_r[c] == stored_tail_r[c])
+    else $error("th_ingress_retry: class %0d empty list with head apart from tail", c);
   end
 
   // Every RetryAck is matched by at most one PCrdGrant
@@ -436,7 +543,10 @@ module th_ingress_retry
 
   always_comb begin
     pending_sum_check = 0;
-    for (int e = 0; e < int'(ENTRIES); e++) pending_sum_check += longint'(pending_r[e]);
+    for (int c = 0; c < int'(CLASSES); c++) begin
+      pending_sum_check += longint'(ahead_count_r[c]) + longint'(stored_count_r[c]);
+      if (refill_r && (int'(refill_class_r) == c)) pending_sum_check += 1;
+    end
   end
 
   a_credits_balance :

@@ -218,7 +218,8 @@ module tb_th_ingress
   int    pending[CLASSES][CLUSTERS];
   int    granted[CLASSES][CLUSTERS];
   int    queue[CLASSES][$];
-  int    stamp[CLASSES][CLUSTERS];
+  int    queue_stamp[CLASSES][$];
+  bit    queue_later[CLASSES][$];  // cluster had an earlier retry of the class waiting
   int    age_limit;
 
   // trackers: 0 free, 1 request of class trk_class, 2 internal
@@ -248,6 +249,7 @@ module tb_th_ingress
   int         stat_grants;
   int         stat_errors;
   int         stat_aged_grants;
+  int         stat_later_aged;
   int         stat_oldest_picks;
   int         stat_resends;
   int         stat_reserve_hits;
@@ -313,10 +315,8 @@ module tb_th_ingress
     return result;
   endfunction
 
-  function automatic bit aged(int c, int k, int now);
-    int limit;
-    limit = (age_limit + 1 > 2) ? age_limit + 1 : 2;
-    return now - stamp[c][k] >= limit;
+  function automatic bit aged(int stamp, int now);
+    return now - stamp >= age_limit;
   endfunction
 
   function automatic void set_config(int reserve_0, int reserve_1, int reserve_2, int reserve_3,
@@ -511,6 +511,7 @@ module tb_th_ingress
     int expect_class;
     int expect_cluster;
     int offered[CLASSES];
+    int offered_stamp[CLASSES];
     bit open_now[CLASSES];
     int actions;
     responder_e responder_before;
@@ -590,8 +591,9 @@ module tb_th_ingress
       int position;
       position = (is_grant && cc == expect_class) ? 1 : 0;
       offered[cc] = queue[cc].size() > position ? queue[cc][position] : -1;
+      offered_stamp[cc] = queue[cc].size() > position ? queue_stamp[cc][position] : 0;
       eligible[cc] = offered[cc] >= 0 && may_take(cc);
-      eligible_aged[cc] = eligible[cc] && aged(cc, offered[cc], t);
+      eligible_aged[cc] = eligible[cc] && aged(offered_stamp[cc], t);
       any_eligible |= eligible[cc];
       any_aged |= eligible_aged[cc];
     end
@@ -602,9 +604,9 @@ module tb_th_ingress
     oldest_stamp = 0;
     for (int cc = 0; cc < CLASSES; cc++) begin
       if (any_aged) begin
-        if (eligible_aged[cc] && (!found_aged || stamp[cc][offered[cc]] < oldest_stamp)) begin
+        if (eligible_aged[cc] && (!found_aged || offered_stamp[cc] < oldest_stamp)) begin
           pick_class   = cc;
-          oldest_stamp = stamp[cc][offered[cc]];
+          oldest_stamp = offered_stamp[cc];
           found_aged   = 1;
         end
       end else if (eligible[cc]) begin
@@ -705,10 +707,9 @@ module tb_th_ingress
           rsp.qos != head.flit.qos || rsp.pcrd_type != 1'b0) begin
         $fatal(1, "tb_th_ingress: cycle %0d RetryAck fields wrong", t);
       end
-      if (pending[c][k] == 0) begin
-        queue[c].push_back(k);
-        stamp[c][k] = t;
-      end
+      queue[c].push_back(k);
+      queue_stamp[c].push_back(t);
+      queue_later[c].push_back(pending[c][k] != 0);
       pending[c][k]++;
       retries_sent[c][k]++;
       retried[k][c].push_back(head.flit);
@@ -737,16 +738,15 @@ module tb_th_ingress
       int gk;
       gc = expect_class;
       gk = expect_cluster;
+      if (pick_aged && queue_later[gc][0]) stat_later_aged++;
       void'(queue[gc].pop_front());
+      void'(queue_stamp[gc].pop_front());
+      void'(queue_later[gc].pop_front());
       if (used[gc] < reserve[gc] && shared_used() >= shared_cap) stat_reserve_hits++;
       pending[gc][gk]--;
       granted[gc][gk]++;
       used[gc]++;
       grants_sent[gc][gk]++;
-      if (pending[gc][gk] != 0) begin
-        queue[gc].push_back(gk);
-        stamp[gc][gk] = t;
-      end
       stat_grants++;
     end
 
@@ -905,6 +905,8 @@ module tb_th_ingress
     for (int c = 0; c < CLASSES; c++) begin
       used[c] = 0;
       queue[c].delete();
+      queue_stamp[c].delete();
+      queue_later[c].delete();
       for (int k = 0; k < CLUSTERS; k++) begin
         pending[c][k] = 0;
         granted[c][k] = 0;
@@ -1124,6 +1126,9 @@ module tb_th_ingress
     wait_cycles(PHASE_CYCLES * 2);
     drain("age limit");
     if (stat_oldest_picks == 0) $fatal(1, "tb_th_ingress: no aged grant passed a higher class");
+    if (stat_later_aged == 0) begin
+      $fatal(1, "tb_th_ingress: no later retry of a cluster was granted as aged");
+    end
 
     // a slow response channel holds grants back while trackers free, so new
     // requests pass waiting retries of their class
