@@ -1445,10 +1445,10 @@ accepted within 160 + 20 = 180 cycles, inside the 200-cycle target.
 
 Any class. Take any retry. It becomes aged 600 cycles after its RetryAck.
 Once it is aged, only older aged retries are granted ahead of it out of the
-trackers it could use, because a class-3 retry that is not aged goes ahead
-only while the retry's own class cannot take a tracker, and then takes one
-of the class-3 reservation. At most 143 other retries wait, so at most 143
-grants are made ahead of it. A class-0 retry may use the 72 shared trackers
+trackers it could use. A younger retry of another class goes ahead only
+while the retry's own class cannot take a tracker, and then takes one from
+its own reservation. At most 143 other retries wait, so at most 143 grants
+are made ahead of it. A class-0 retry may use the 72 shared trackers
 and its own 8. Under the convoy at most 33 trackers wait behind the hot
 line, so at least 80 - 33 = 47 of them free in every window of H. The 143
 grants ahead take at most ceil(143 / 47) = 4 windows, 640 cycles. The wait
