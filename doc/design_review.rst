@@ -247,7 +247,11 @@ R27   ingress, ingress_full (unit tests)     Pass
 R28   ingress, ingress_full (unit tests)     Pass, with older aged heads of a
                                              lower class granted first in every
                                              phase from saturation on
-R29   None                                   Not fixed
+R29   ingress, ingress_full (unit tests)     Pass. The model queues every retry
+                                             with its own stamp and checks each
+                                             grant against it, and the age-limit
+                                             phase grants later retries of a
+                                             cluster as aged
 ====  =====================================  ====================================
 
 3. Protocol Model Findings
