@@ -1511,6 +1511,7 @@ module tb_th_home
 `include "th_tests_err.svh"
 `include "th_tests_maint.svh"
 `include "th_tests_mutant.svh"
+`include "th_tests_regs.svh"
 
   task automatic run_group_test(string name);
     bit found;
@@ -1520,6 +1521,7 @@ module tb_th_home
     if (!found) run_err_test(name, found);
     if (!found) run_maint_test(name, found);
     if (!found) run_mutant_test(name, found);
+    if (!found) run_reg_test(name, found);
     if (!found) $fatal(1, "unknown test %s", name);
   endtask
 
