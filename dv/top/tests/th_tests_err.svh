@@ -920,6 +920,95 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // err_persist_resp: subordinate errors on persist CMOs
+  // ---------------------------------------------------------------------------
+
+  // A CleanSharedPersist on a line in no cache sends its CMO downstream at
+  // once. The subordinate's CompCMO or CompPersist carries DERR, which the
+  // slice passes in its Comp and logs with the line and the subordinate.
+  localparam logic [3:0] CODE_DATA_TIMEOUT = 4'hF;
+
+  task automatic err_persist_case(int c, line_addr_t x, string what);
+    int txn;
+    int sub;
+    sub = u_sub.sub_of(x);
+    u_sub.inject(sub, 1, RESP_ERR_DERR);
+    err_raw(c, REQ_CLEAN_SHARED_PERSIST, x, txn);
+    err_check(raw_count(c, txn, 1'b0, RESP_ERR_DERR) == 1,
+              $sformatf("%s: Comp without DERR", what));
+    err_expect(CODE_SUB_RESP, SOURCE_MEM, x, 1'b0, what, int'(NODE_DDR_BASE) + sub);
+  endtask
+
+  task automatic test_err_persist_resp();
+    wait_first_credit();
+    err_write(IRQ_ENABLE_ADDR, 32'h4);
+    err_persist_case(3, 42'h3_C000_2000, "persist CMO DERR, region 0");
+    err_check(irq == 1'b1, "no interrupt after a persist CMO error");
+    err_persist_case(4, 42'h3_E000_2000, "persist CMO DERR, region 1");
+    err_persist_case(5, BASE + 42'h7200, "persist CMO DERR, DDR");
+    err_expect_counts(0, 0, "subordinate errors are not counted");
+    err_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // err_data_timeout: write data owed to the error responder never sent
+  // ---------------------------------------------------------------------------
+
+  // A write from a node that is not a cluster gets CompDBIDResp from the
+  // error responder, and its data is never sent. The responder gives up
+  // 1,024 cycles later, logs the write, and a cluster read queued behind it
+  // then completes.
+  task automatic test_err_data_timeout();
+    line_addr_t  x;
+    line_addr_t  y;
+    req_flit_t   r;
+    logic [31:0] value;
+    longint      answered_at;
+    longint      logged_at;
+    x = BASE + 42'h7210;
+    y = BASE + 42'h7211;
+    wait_first_credit();
+    err_write(IRQ_ENABLE_ADDR, 32'h4);
+
+    r              = err_req(REQ_WRITE_NO_SNP_FULL, x);
+    r.tgt_id       = HOME;
+    r.src_id       = node_id_t'(DEVICE_NODE);
+    r.txn_id       = 8'h71;
+    r.exp_comp_ack = 1'b0;
+    dev_req_q.push_back(r);
+    answered_at = cycle;
+    while (dev_rsp_seen.size() < 1) begin
+      @(posedge clk);
+      if (cycle - answered_at > 2000) $fatal(1, "%s: the write was not answered", test_name);
+    end
+    answered_at = cycle;
+    err_check(dev_rsp_seen[0].opcode == RSP_COMP_DBID_RESP && dev_rsp_seen[0].dbid == ERR_DBID,
+              $sformatf("write answered with opcode %0h DBID %h", dev_rsp_seen[0].opcode,
+                        dev_rsp_seen[0].dbid));
+    run(3, CMD_READ_SHARED, y);
+    err_expect(CODE_BAD_SOURCE, SOURCE_INGRESS, x, 1'b0, "write from a non-cluster",
+               int'(DEVICE_NODE));
+
+    logged_at = -1;
+    while (logged_at < 0) begin
+      u_apb.read(ERR_STATUS_ADDR, value);
+      if (value[0]) logged_at = cycle;
+      if (cycle - answered_at > 3000) $fatal(1, "%s: no error logged for the missing data", test_name);
+    end
+    $display("%s: timeout logged %0d cycles after the CompDBIDResp reached the node", test_name,
+             logged_at - answered_at);
+    err_check(logged_at - answered_at >= 1000,
+              $sformatf("timeout logged after %0d cycles", logged_at - answered_at));
+    err_expect(CODE_DATA_TIMEOUT, SOURCE_INGRESS, x, 1'b0, "write data timeout", int'(DEVICE_NODE));
+    err_check(irq == 1'b1, "no interrupt after the timeout");
+
+    wait_quiet(5000);
+    err_check(u_cluster.peek_state(3, y) != CS_I, "read queued behind the write never completed");
+    err_check(dev_dat_seen == 0 && dev_rsp_seen.size() == 1, "more answers to the non-cluster node");
+    err_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
 
@@ -935,6 +1024,8 @@
       "err_reset_mid": test_err_reset_mid();
       "err_dbuf_parity": test_err_dbuf_parity();
       "err_fallback_data": test_err_fallback_data();
+      "err_persist_resp": test_err_persist_resp();
+      "err_data_timeout": test_err_data_timeout();
       default:         found = 1'b0;
     endcase
   endtask
