@@ -379,6 +379,201 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // maint_busy_line: a command on a line under unbroken traffic
+  // ---------------------------------------------------------------------------
+
+  // BUSY must clear within 200 cycles per cluster on the line plus 800,
+  // while the traffic keeps running. New requests to the line are held at
+  // the ingress head meanwhile, so the feed stays ahead of the slice.
+  localparam int     BUSY_LINE_CLUSTERS    = 6;
+  localparam longint MAINT_BUSY_LINE_BOUND = 200 * (BUSY_LINE_CLUSTERS + 4);
+
+  bit         busy_line_traffic = 1'b0;
+  line_addr_t maint_busy_x;
+
+  // Each cluster repeats its own pattern on the line: owners write it back
+  // dirty, readers share and drop it, one writer writes it whole.
+  task automatic busy_line_feed();
+    while (busy_line_traffic) begin
+      for (int c = 2; c < 2 + BUSY_LINE_CLUSTERS; c++)
+      if (u_cluster.cmd_q[c].size() < 3) begin
+        case (c % 3)
+          0: begin
+            run(c, CMD_READ_UNIQUE, maint_busy_x);
+            run(c, CMD_STORE, maint_busy_x);
+            run(c, CMD_WRITE_BACK_FULL, maint_busy_x);
+          end
+          1: begin
+            run(c, CMD_READ_SHARED, maint_busy_x);
+            run(c, CMD_EVICT, maint_busy_x);
+          end
+          default: run(c, CMD_WRITE_UNIQUE_FULL, maint_busy_x);
+        endcase
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic test_maint_busy_line();
+    logic        dirty;
+    int          way;
+    int          set;
+    logic [31:0] value;
+    longint      go_at;
+    longint      done_at;
+    int          open_at_done;
+    maint_busy_x = slc_line(36, 700);
+    wait_first_credit();
+    err_write(IRQ_ENABLE_ADDR, IRQ_MAINT);
+    make_slc_dirty(1, maint_busy_x);
+    way = u_check.slc_way(maint_busy_x, dirty);
+    if (way < 0) $fatal(1, "%s: line %h not in the SLC", test_name, maint_busy_x);
+    set = u_check.slc_set_of(maint_busy_x);
+
+    busy_line_traffic = 1'b1;
+    fork
+      busy_line_feed();
+    join_none
+    repeat (500) @(posedge clk);
+    go_at = cycle;
+    maint_start(MAINT_CLEAN_INVALIDATE, set, way);
+    done_at = -1;
+    open_at_done = 0;
+    while (done_at < 0 && cycle - go_at < 3 * MAINT_BUSY_LINE_BOUND) begin
+      u_apb.read(MAINT_REG_ADDR, value);
+      if ((value & MAINT_BUSY) == 0) begin
+        done_at      = cycle;
+        open_at_done = u_cluster.open_requests();
+      end
+    end
+    busy_line_traffic = 1'b0;
+
+    $display("%s: BUSY %s %0d cycles after GO (bound %0d), %0d requests open", test_name,
+             done_at < 0 ? "still set" : "cleared", (done_at < 0 ? cycle : done_at) - go_at,
+             MAINT_BUSY_LINE_BOUND, open_at_done);
+    err_check(done_at >= 0 && done_at - go_at <= MAINT_BUSY_LINE_BOUND,
+              $sformatf("BUSY set for more than %0d cycles under traffic", MAINT_BUSY_LINE_BOUND));
+    if (done_at >= 0)
+      err_check(open_at_done > 0, "traffic to the line had stopped before BUSY cleared");
+    err_check((value & MAINT_ERROR) == 0, $sformatf("ERROR set, MAINT %h", value));
+    err_check((value & MAINT_FIELDS) == maint_word(MAINT_CLEAN_INVALIDATE, set, way),
+              $sformatf("MAINT reads %h after the command", value));
+
+    wait_quiet(40000);
+    u_apb.read(IRQ_STATUS_ADDR, value);
+    err_check((value & IRQ_MAINT) != 0, $sformatf("IRQ_STATUS %h without MAINT", value));
+    read_back_all();
+    err_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // reset_maint_err: reset with a command under way and errors held
+  // ---------------------------------------------------------------------------
+
+  // A command waits behind a read whose CompAck is held, and the error log
+  // holds a record with OVERFLOW, when reset is asserted under random
+  // traffic. In the first cycle after reset the APB reads the reset values
+  // and a request is queued. The dropped command never finishes, and a new
+  // command and a new error work once the sweep is over.
+  task automatic test_reset_maint_err();
+    line_addr_t  pool [$];
+    line_addr_t  x;
+    line_addr_t  y;
+    req_flit_t   r;
+    logic [31:0] value;
+    logic        dirty;
+    int          way;
+    int          set;
+    longint      start;
+    x = slc_line(38, 800);
+    y = BASE + 42'h9100;
+    for (int i = 0; i < pool_size; i++) pool.push_back(BASE + 42'h9000 + line_addr_t'(i));
+    maint_watch = 1'b1;
+    wait_first_credit();
+    err_write(IRQ_ENABLE_ADDR, 32'hF);
+
+    // Command held behind a read of its line
+    make_slc_clean(1, x);
+    way = u_check.slc_way(x, dirty);
+    if (way < 0) $fatal(1, "%s: line %h not in the SLC", test_name, x);
+    set = u_check.slc_set_of(x);
+    u_cluster.hold_comp_ack(4, x, 4000);
+    run(4, CMD_READ_SHARED, x);
+    start = cycle;
+    while (u_cluster.peek_state(4, x) == CS_I) begin
+      @(posedge clk);
+      if (cycle - start > 2000) $fatal(1, "%s: no CompData for the held read", test_name);
+    end
+    maint_start(MAINT_CLEAN_INVALIDATE, set, way);
+
+    // Errors logged under random traffic
+    u_cluster.set_pool(pool);
+    u_cluster.start_random(2000, 20, 0, 40, 20, 10);
+    r = err_req(REQ_READ_SHARED, BASE + 42'h9200);
+    r.tgt_id = HOME;
+    r.src_id = node_id_t'(DEVICE_NODE);
+    for (int i = 0; i < 3; i++) begin
+      r.txn_id = txn_id_t'(8'h60 + i);
+      dev_req_q.push_back(r);
+      repeat (80 + $urandom_range(80, 0)) @(posedge clk);
+    end
+    u_apb.read(MAINT_REG_ADDR, value);
+    err_check((value & MAINT_BUSY) != 0, $sformatf("before reset: MAINT %h without BUSY", value));
+    u_apb.read(ERR_STATUS_ADDR, value);
+    err_check(value[1:0] == 2'b11, $sformatf("before reset: ERR_STATUS %h", value));
+    err_check(irq == 1'b1, "before reset: no interrupt");
+
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    foreach (line_order[addr]) rebase(addr, u_sub.peek(addr), cycle);
+    reset_states();
+    maint_down.delete();
+    rst_n <= 1'b1;
+    fork
+      begin
+        @(posedge clk);
+        u_apb.read(MAINT_REG_ADDR, value);
+        err_check(value == 32'h0, $sformatf("first cycle after reset: MAINT %h", value));
+        u_apb.read(ERR_STATUS_ADDR, value);
+        err_check(value == 32'h0, $sformatf("after reset: ERR_STATUS %h", value));
+        u_apb.read(IRQ_STATUS_ADDR, value);
+        err_check(value == 32'h0, $sformatf("after reset: IRQ_STATUS %h", value));
+        u_apb.read(IRQ_ENABLE_ADDR, value);
+        err_check(value == 32'h0, $sformatf("after reset: IRQ_ENABLE %h", value));
+        err_check(irq == 1'b0, "interrupt after reset");
+      end
+      begin
+        @(posedge clk);
+        run(0, CMD_READ_SHARED, y);
+        wait_first_credit();
+      end
+    join
+    err_expect_counts(0, 0, "after reset");
+
+    // The dropped command never reports, and nothing is written for it
+    err_write(IRQ_ENABLE_ADDR, 32'hF);
+    wait_quiet(20000);
+    repeat (500) @(posedge clk);
+    u_apb.read(IRQ_STATUS_ADDR, value);
+    err_check(value == 32'h0, $sformatf("after reset and traffic: IRQ_STATUS %h", value));
+    err_check(irq == 1'b0, "interrupt after reset and traffic");
+    err_check(maint_writes(x, 0, "dropped command") == 0, "write of the dropped command's line");
+
+    // A new command and a new error
+    maint_start(MAINT_CLEAN, set, way);
+    maint_wait_done(MAINT_CLEAN, set, way, "command after reset");
+    r.txn_id = 8'h6F;
+    r.addr   = {BASE + 42'h9201, 6'b0};
+    dev_req_q.push_back(r);
+    wait_quiet(20000);
+    err_expect(CODE_BAD_SOURCE, SOURCE_INGRESS, BASE + 42'h9201, 1'b0, "after reset",
+               int'(DEVICE_NODE));
+    maint_watch = 1'b0;
+    read_back_all();
+    err_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
 
@@ -390,6 +585,8 @@
       "maint_clean_invalidate": test_maint_op(MAINT_CLEAN_INVALIDATE);
       "maint_sweep":            test_maint_sweep(1'b0);
       "maint_first_cycle":      test_maint_sweep(1'b1);
+      "maint_busy_line":        test_maint_busy_line();
+      "reset_maint_err":        test_reset_maint_err();
       default:                  found = 1'b0;
     endcase
   endtask
