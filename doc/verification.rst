@@ -349,46 +349,72 @@ wb_race                 WriteBackFull racing snoops, credit stalls           ful
 bi_conflict             SF back-invalidation under set conflicts             reduced   12
 retry                   Saturation, RetryAck and PCrdGrant accounting        reduced   13
 nonclust                Request from a non-cluster node                      reduced   14
-reset_mid               Reset in mid-traffic, access after reset             full      15
+reset_mid               Reset in mid-traffic, access after reset             both      15, 512
 random_hot              Random traffic on a hot set, SF and image checks     full      16
 random_wide             Random traffic on a wide set, SF and image checks    reduced   17
 slc_hit_latency         SLC hit latency against 14 cycles                    full      18
-reset_maint             Maintenance written in the first cycle after reset   full      19
+reset_maint             Maintenance written in the first cycle after reset   both      19, 513
 rs_owner_no_dct         DCT disabled, dirty write-back after the snoop       full      20
-err_single              Single-bit flips in SLC data, poison, SLC tag and    reduced   21
+err_single              Single-bit flips in SLC data, poison, SLC tag and    both      21, 501
                         SF tag, corrected data and the error log
 dct_latency             DCT snoop latency alone and during a 31-target       reduced   22
                         invalidation, against 8 cycles
 ru_sharers              ReadUnique from one of 32 sharers                    reduced   23
-err_flip                Single and double flips in SLC data, poison, check   reduced   301
+err_flip                Single and double flips in SLC data, poison, check   both      301, 503
                         bits, SLC and SF tags and the write-back pool, with
                         the data returned, the log, the counts, the scrub
                         and the interrupt
-err_sub_resp            Subordinate DERR on DMT and slice reads, slice and   reduced   302
+err_sub_resp            Subordinate DERR on DMT and slice reads, slice and   both      302, 504
                         DWT writes, DWT cancel, malformed and non-cluster
                         requests, each logged with its line and node
-err_stuck_tag           Stuck SLC and SF tag bits under traffic to other     reduced   303
+err_stuck_tag           Stuck SLC and SF tag bits under traffic to other     both      303, 505
                         sets, ending in ERR_TAG_HARD
-err_partition           Four partition groups with distinct masks, masks     reduced   304
+err_partition           Four partition groups with distinct masks, masks     both      304, 506
                         rotated in mid-traffic and an empty mask, checked
                         in the SLC tag RAM
-err_reset_mid           Reset in mid-traffic while errors are logged, APB    reduced   305
+err_reset_mid           Reset in mid-traffic while errors are logged, APB    both      305, 507
                         access in the first cycle after reset
-err_resp_pass           Subordinate DERR passed in the slice's CompData      reduced   306
-err_write_cancel        WriteDataCancel to the slice, logged, line           reduced   307
+err_resp_pass           Subordinate DERR passed in the slice's CompData      both      306, 508
+err_write_cancel        WriteDataCancel to the slice, logged, line           both      307, 509
                         unchanged
-err_dbuf_parity         A line buffer bit flipped between a write's data     reduced   308
+err_dbuf_parity         A line buffer bit flipped between a write's data     both      308, 510
                         and its write down: poison in memory and on a
                         later read, SOURCE 6 in the log, UE_COUNT
-err_fallback_data       Single and double flips in the SLC data read for a   reduced   309
+err_fallback_data       Single and double flips in the SLC data read for a   both      309, 511
                         DCT fallback: corrected or poisoned data, log and
                         counts
-maint_clean,            One set/way command on a clean line, a dirty line,   reduced   310 to
-maint_invalidate,       a line with a read in flight and an empty set, and             312
-maint_clean_invalidate  refused commands (section 5.1)
+err_write_reuse         Writes answered with an error, then more flows than  both      58, 502
+                        trackers, every read checked
+err_persist_resp        Subordinate DERR in the CompCMO or CompPersist of a  both      522, 523
+                        CleanSharedPersist to each persistent region and to
+                        DDR, passed in the Comp and logged with the line and
+                        the subordinate
+err_data_timeout        Write from a non-cluster node whose data never       both      524, 525
+                        comes: ERR_DATA_TIMEOUT after 1,024 cycles, and a
+                        cluster read queued behind it completes
+reset_maint_err         Reset while a set/way command waits and the error    both      534, 535
+                        log holds a record, under traffic. Reset values in
+                        the first cycle after reset, a request queued in
+                        that cycle, the dropped command never reported
+maint_clean,            One set/way command on a clean line, a dirty line,   both      310 to
+maint_invalidate,       a line with a read in flight and an empty set, and             312, 518
+maint_clean_invalidate  refused commands (section 5.1)                                 to 520
 maint_sweep             A command of each kind written halfway through the   both      313, 314
                         tag sweep after reset
-maint_first_cycle       The same, written in the first cycle after reset     reduced   315
+maint_first_cycle       The same, written in the first cycle after reset     both      315, 521
+maint_busy_line         A clean-and-invalidate on a line that six clusters   both      532, 533
+                        keep busy, against the bound of section 5.1
+reg_fields_effect       ID, BUILD, APB rules, the error record, CE_COUNT,    both      526, 527
+                        UE_COUNT, IRQ_ENABLE, IRQ_STATUS and PERF0 to 7
+                        (section 5.2)
+reg_qos_reserve         Each QOS_RESERVE class field, seen in the retries    both      528, 529
+                        of a burst of another class
+reg_retry_age           RETRY_AGE above and below the wait of a retry,       both      530, 531
+                        seen in the grant order
+mt_zero_clean_slc,      Directed tests for mutant rows (section 9)           both      401 to
+mt_no_snp_sf,                                                                          404, 514
+mt_tag_scrub_miss,                                                                     to 517
+mt_slc_counts
 ======================  ===================================================  ========  =====
 
 A test that fails because of the design stays in the list marked ``xfail``
@@ -563,6 +589,97 @@ cycle after reset. BUSY must stay set until the first
 receive credit has been issued, no downstream request may follow, the
 command must complete exactly once, and a second command and a read must
 work afterwards.
+
+In maint_busy_line six clusters keep one request each open to a dirty line
+of the SLC (ReadUnique with a store and WriteBackFull, ReadShared with
+Evict, and WriteUniqueFull), and their command queues are topped up every
+cycle until BUSY clears. A clean-and-invalidate of the line's way is
+written 500 cycles into the traffic. BUSY must clear within
+200 x (C + 4) cycles of the write, where C is the number of clusters on the
+line (2,000 cycles here), while requests are still open. The test is
+marked xfail until the maintenance command holds new requests to its line
+at the ingress head.
+
+In reset_maint_err a clean-and-invalidate waits behind a ReadShared whose
+CompAck is held for 4,000 cycles, the error log holds a bad-source record
+with OVERFLOW, and random traffic runs when reset is asserted. In the first
+cycle after reset MAINT, ERR_STATUS, IRQ_STATUS and IRQ_ENABLE must read
+zero, ``o_irq`` must be low and a ReadShared is queued. After the sweep the
+dropped command must never set IRQ_STATUS.MAINT or write its line, and a new
+command and a new logged error must work.
+
+5.2 Register Field Tests
+------------------------
+
+Every field of the register specification is shown to act at the ports by
+the tests in the following table. A writable field is written and the
+change it makes is checked, a read-only field is seen to change or to match
+the build, and a W1C or enable bit is seen set, masked and cleared.
+
+=========================  ===================  =============================================
+Register                   Fields               Tests
+=========================  ===================  =============================================
+ID                         SLICE, DEVICE        smoke, reg_fields_effect (value, refused
+                                                write)
+BUILD                      TRACKERS, SLC_SETS   reg_fields_effect (value of each build,
+                                                refused write)
+CTRL                       DCT_EN               rs_owner_no_dct, flow_rs_no_dct_dirty
+CTRL                       DMT_EN               flow_rs_memory, err_resp_pass
+CTRL                       DWT_EN               flow_wuf_no_dwt, flow_wns_full_no_dwt,
+                                                err_write_cancel
+ALLOC                      READ to CMO          al_read, al_read_once, al_write,
+                                                al_copy_back, al_write_evict, al_atomic,
+                                                al_stash, al_cmo (xfail)
+PART_MASK0 to 3            WAYS                 err_partition
+QOS_RESERVE                CLASS0 to 3          reg_qos_reserve
+RETRY_AGE                  LIMIT                reg_retry_age
+DDR_INTERLEAVE             SHIFT                None (section 8)
+PMEM0, PMEM1 BASE, LIMIT   ADDR_LO, ADDR_HI     Reset values only, through every ps_ and cw_
+                                                test (section 8)
+MAINT                      OP, GO, SET, WAY     maint_clean, maint_invalidate,
+                                                maint_clean_invalidate, maint_sweep
+MAINT                      BUSY                 maint_clean (read in flight), maint_sweep,
+                                                maint_busy_line, reset_maint_err
+MAINT                      ERROR                maint_clean (OP 3, SET out of range, GO
+                                                while BUSY, W1C)
+ERR_STATUS                 VALID, OVERFLOW      reg_fields_effect, err_stuck_tag
+ERR_STATUS                 CODE, SOURCE         err_flip, err_sub_resp, err_stuck_tag,
+                                                err_write_cancel, err_dbuf_parity,
+                                                err_data_timeout
+ERR_ADDR_LO, ERR_ADDR_HI   ADDR_LO, ADDR_HI     Every error test, reg_fields_effect (a line
+                                                above bit 31)
+ERR_SRC_NODE               NODE                 err_sub_resp, err_write_cancel,
+                                                err_persist_resp, reg_fields_effect
+CE_COUNT, UE_COUNT         COUNT                err_flip, reg_fields_effect (write,
+                                                saturation)
+IRQ_ENABLE, IRQ_STATUS     CE, UE, OTHER,       reg_fields_effect (each set, masked by its
+                           MAINT                enable, cleared), err_flip, maint_clean
+PERF0 to PERF7             COUNT                reg_fields_effect, mt_slc_counts
+=========================  ===================  =============================================
+
+reg_fields_effect compares PERF0, 1, 4, 6 and 7 with the request flits
+accepted, the RetryAcks, the snoops and the downstream reads and writes
+counted at the ports over each step (a DMT read miss, a DCT read, a DWT
+write, an SLC hit, one SF set filled past its ways, and saturation), and
+PERF2, 3 and 5 with the hits, misses and victims that the step fixes. It
+also writes every counter near 2\ :sup:`32` and checks the wrap. The APB
+rules of the register specification are checked in the same test: a
+failed access to an unlisted or misaligned address returns zero, a write
+to a register of RO fields is refused, unstrobed bytes keep their value and
+reserved bits read zero.
+
+In reg_qos_reserve one class is written the pool less the floors of the
+other three and the other fields zero, so the shared part is empty. A burst
+of the next class, four requests over its floor, held 1,500 cycles at the
+subordinate, must then see exactly four RetryAcks. The same burst with the
+reset values fits in the shared part and must see none. Because the zero
+fields are raised to their floors, the count also shows the floor.
+
+In reg_retry_age the pool is filled at the floors (QOS_RESERVE zero), with
+class 2 over the shared part on lines that finish first. A class-0 request
+is retried and a class-1 request 300 cycles later. With the limit at 4,095
+the class-1 retry must be granted first, and with the limit at 100 the
+older class-0 retry.
 
 6. Acceptance Run
 =================
@@ -759,7 +876,12 @@ busy.
 
 The following are not covered by a test yet:
 
-* A subordinate error on a persist CMO.
+* A written DDR_INTERLEAVE or persistent-memory window. The subordinate
+  model checks every downstream target against the reset values of these
+  registers, so a test that moves a line to another subordinate stops in
+  the model.
+* Two errors reported in one cycle, and a W1C of VALID in the cycle of a new
+  error.
 * A read of a poisoned line with a checked request. The error tests read
   poisoned lines with unchecked requests, because the cluster model fails on
   poisoned CompData.
