@@ -116,6 +116,7 @@
   task automatic reg_corrected_event(int reader, output line_addr_t x);
     x = reg_fresh_line();
     make_slc_clean(1, x);
+    repeat (50) @(posedge clk);
     inject_ok(u_check.flip_data_bit(x, 4, 21), "data bit");
     run_wait(reader, CMD_READ_SHARED, x);
     expect_source(reader, HOME, "SLC hit after a single data flip");
@@ -126,6 +127,7 @@
     int txn;
     x = reg_fresh_line();
     make_slc_clean(1, x);
+    repeat (50) @(posedge clk);
     inject_ok(u_check.flip_data_bit(x, 1, 5), "data bit");
     inject_ok(u_check.flip_data_bit(x, 1, 33), "data bit");
     err_raw(reader, REQ_READ_SHARED, x, txn);
@@ -558,6 +560,7 @@
     int     older;
     int     younger;
     longint start;
+    longint retries_before;
     pool    = int'(INGRESS_POOL);
     older   = 30;
     younger = 31;
@@ -566,6 +569,7 @@
     reg_clear_grants();
 
     // Fill: every class to its floor, then class 2 over the shared part
+    retries_before = u_cluster.retries_seen;
     index = 0;
     for (int k = 0; k < 4; k++) begin
       int count;
@@ -580,6 +584,8 @@
       end
     end
     repeat (200) @(posedge clk);
+    err_check(u_cluster.retries_seen == retries_before,
+              $sformatf("%s: %0d fill requests retried", what, u_cluster.retries_seen - retries_before));
     start = cycle;
     run(older, CMD_READ_SHARED, REG_BASE + 42'h2000 + line_addr_t'(tag_base + index), 4'h0);
     repeat (AGE_GAP) @(posedge clk);
