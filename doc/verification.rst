@@ -387,8 +387,8 @@ err_write_reuse         Writes answered with an error, then more flows than  bot
                         trackers, every read checked
 err_persist_resp        Subordinate DERR in the CompCMO or CompPersist of a  both      522, 523
                         CleanSharedPersist to each persistent region and to
-                        DDR, passed in the Comp and logged with the line and
-                        the subordinate
+                        DDR, passed in the Comp and logged with the line
+                        and the subordinate
 err_data_timeout        Write from a non-cluster node whose data never       both      524, 525
                         comes: ERR_DATA_TIMEOUT after 1,024 cycles, and a
                         cluster read queued behind it completes
