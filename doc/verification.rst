@@ -634,8 +634,8 @@ PART_MASK0 to 3            WAYS                 err_partition
 QOS_RESERVE                CLASS0 to 3          reg_qos_reserve
 RETRY_AGE                  LIMIT                reg_retry_age
 DDR_INTERLEAVE             SHIFT                None (section 8)
-PMEM0, PMEM1 BASE, LIMIT   ADDR_LO, ADDR_HI     Reset values only, through every ps_ and cw_
-                                                test (section 8)
+PMEM0, PMEM1 BASE, LIMIT   ADDR_LO, ADDR_HI     Reset values only, through the persistence
+                                                and combined-write tests (section 8)
 MAINT                      OP, GO, SET, WAY     maint_clean, maint_invalidate,
                                                 maint_clean_invalidate, maint_sweep
 MAINT                      BUSY                 maint_clean (read in flight), maint_sweep,
