@@ -426,12 +426,14 @@
     err_check(later.snoops_out - earlier.snoops_out >= 1, "read of an owned line: no snoop");
     reg_perf_compare(earlier, later, 0, 1, 0, "read of an owned line");
 
-    // Full write to a line in no cache, then an SLC hit
-    earlier = later;
+    // Full write through the slice to a line in no cache, then an SLC hit
+    err_write(CTRL_REG_ADDR, 32'h3);
+    reg_perf_snap(earlier);
     run_wait(12, CMD_WRITE_UNIQUE_FULL, write_line);
     reg_perf_snap(later);
     err_check(later.writes_down - earlier.writes_down == 1, "write: no downstream write");
     reg_perf_compare(earlier, later, 0, 1, 0, "write to an uncached line");
+    err_write(CTRL_REG_ADDR, CTRL_RESET);
     make_slc_clean(13, hit_line);
     reg_perf_snap(earlier);
     run_wait(14, CMD_READ_SHARED, hit_line);
@@ -482,6 +484,25 @@
     reg_irq_case(IRQ_OTHER, "IRQ OTHER");
     reg_irq_case(IRQ_MAINT_BIT, "IRQ MAINT");
     reg_perf_counters();
+    err_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // reg_perf_dwt: a DWT write is a downstream write
+  // ---------------------------------------------------------------------------
+
+  task automatic test_reg_perf_dwt();
+    reg_perf_snap_t earlier;
+    reg_perf_snap_t later;
+    longint         dwt_before;
+    wait_first_credit();
+    reg_perf_snap(earlier);
+    dwt_before = u_sub.dwt_writes;
+    run_wait(12, CMD_WRITE_UNIQUE_FULL, reg_fresh_line());
+    reg_perf_snap(later);
+    err_check(u_sub.dwt_writes == dwt_before + 1, "the write did not use DWT");
+    err_check(later.writes_down - earlier.writes_down == 1, "DWT write: no downstream write");
+    reg_perf_compare(earlier, later, 0, 1, 0, "DWT write to an uncached line");
     err_finish();
   endtask
 
@@ -626,6 +647,7 @@
     found = 1'b1;
     case (name)
       "reg_fields_effect": test_reg_fields_effect();
+      "reg_perf_dwt":      test_reg_perf_dwt();
       "reg_qos_reserve":   test_reg_qos_reserve();
       "reg_retry_age":     test_reg_retry_age();
       default:             found = 1'b0;
