@@ -448,9 +448,12 @@
     end
     busy_line_traffic = 1'b0;
 
-    $display("%s: BUSY %s %0d cycles after GO (bound %0d), %0d requests open", test_name,
-             done_at < 0 ? "still set" : "cleared", (done_at < 0 ? cycle : done_at) - go_at,
-             MAINT_BUSY_LINE_BOUND, open_at_done);
+    if (done_at < 0)
+      $display("%s: BUSY still set %0d cycles after GO (bound %0d)", test_name, cycle - go_at,
+               MAINT_BUSY_LINE_BOUND);
+    else
+      $display("%s: BUSY cleared %0d cycles after GO (bound %0d), %0d requests open", test_name,
+               done_at - go_at, MAINT_BUSY_LINE_BOUND, open_at_done);
     err_check(done_at >= 0 && done_at - go_at <= MAINT_BUSY_LINE_BOUND,
               $sformatf("BUSY set for more than %0d cycles under traffic", MAINT_BUSY_LINE_BOUND));
     if (done_at >= 0)
