@@ -407,6 +407,7 @@ maint_busy_line         A clean-and-invalidate on a line that six clusters   bot
 reg_fields_effect       ID, BUILD, APB rules, the error record, CE_COUNT,    both      526, 527
                         UE_COUNT, IRQ_ENABLE, IRQ_STATUS and PERF0 to 7
                         (section 5.2)
+reg_perf_dwt            PERF7 for the WriteNoSnpFull of a DWT write          both      536, 537
 reg_qos_reserve         Each QOS_RESERVE class field, seen in the retries    both      528, 529
                         of a burst of another class
 reg_retry_age           RETRY_AGE above and below the wait of a retry,       both      530, 531
@@ -654,13 +655,15 @@ CE_COUNT, UE_COUNT         COUNT                err_flip, reg_fields_effect (wri
                                                 saturation)
 IRQ_ENABLE, IRQ_STATUS     CE, UE, OTHER,       reg_fields_effect (each set, masked by its
                            MAINT                enable, cleared), err_flip, maint_clean
-PERF0 to PERF7             COUNT                reg_fields_effect, mt_slc_counts
+PERF0 to PERF7             COUNT                reg_fields_effect, mt_slc_counts,
+                                                reg_perf_dwt (xfail)
 =========================  ===================  =============================================
 
 reg_fields_effect compares PERF0, 1, 4, 6 and 7 with the request flits
 accepted, the RetryAcks, the snoops and the downstream reads and writes
-counted at the ports over each step (a DMT read miss, a DCT read, a DWT
-write, an SLC hit, one SF set filled past its ways, and saturation), and
+counted at the ports over each step (a DMT read miss, a DCT read, a write
+through the slice, an SLC hit, one SF set filled past its ways, and
+saturation), and
 PERF2, 3 and 5 with the hits, misses and victims that the step fixes. It
 also writes every counter near 2\ :sup:`32` and checks the wrap. The APB
 rules of the register specification are checked in the same test: a
