@@ -520,10 +520,16 @@
       dev_req_q.push_back(r);
       repeat (80 + $urandom_range(80, 0)) @(posedge clk);
     end
+
+    // Requests wait behind the random traffic on rx_req, so the log is
+    // polled until the third one has set OVERFLOW.
+    start = cycle;
+    do begin
+      u_apb.read(ERR_STATUS_ADDR, value);
+    end while (value[1:0] != 2'b11 && cycle - start < 2000);
+    err_check(value[1:0] == 2'b11, $sformatf("before reset: ERR_STATUS %h", value));
     u_apb.read(MAINT_REG_ADDR, value);
     err_check((value & MAINT_BUSY) != 0, $sformatf("before reset: MAINT %h without BUSY", value));
-    u_apb.read(ERR_STATUS_ADDR, value);
-    err_check(value[1:0] == 2'b11, $sformatf("before reset: ERR_STATUS %h", value));
     err_check(irq == 1'b1, "before reset: no interrupt");
 
     rst_n <= 1'b0;

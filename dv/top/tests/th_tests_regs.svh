@@ -447,9 +447,17 @@
     reg_perf_snap(later);
     reg_perf_compare(earlier, later, -1, -1, 1, "SF set filled past its ways");
 
-    // Saturation, so that requests are retried
+    // Saturation, so that requests are retried. The lines are held at the
+    // subordinate, because on the full build the pool would otherwise free
+    // trackers as fast as rx_req brings requests.
     earlier = later;
-    saturate(8, 8192);
+    for (int c = 0; c < num_clusters; c++)
+      for (int i = 0; i < 8; i++) begin
+        line_addr_t y;
+        y = REG_BASE + 42'h3000 + line_addr_t'(c * 64 + i);
+        u_sub.hold_line(y, 600);
+        run(c, CMD_READ_SHARED, y, qos_t'((i % 4) << 2));
+      end
     wait_quiet(60000);
     reg_perf_snap(later);
     err_check(later.retry_acks > earlier.retry_acks, "saturation: no RetryAck");
