@@ -886,6 +886,14 @@ module th_tracker
   a_victim_tracker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_int_take |-> i_int_avail);
 
+  // Every SLC data write carries a whole line, an allocated way included.
+  a_slc_write_whole_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_slc_sched_data_valid && i_slc_sched_data_ready && o_slc_sched_data_cmd.write
+    |-> i_dbuf_full[o_slc_sched_data_cmd.trk[$clog2(NUM_TRACKERS)-1:0]])
+  else $error("th_tracker: SLC write of tracker %0d with its line buffer not full",
+              o_slc_sched_data_cmd.trk);
+
   a_snoop_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p3_snoop && table_snp_valid |-> !table_snp_ready);
