@@ -578,8 +578,10 @@ Double-bit data error        The word is returned with its poison bit set and
 Poisoned write data          Poison is kept with the word in the SLC and sent
                              downstream with it. Not an error of the slice
 Subordinate RespErr DERR or  Passed in the CompData or Comp of the requester
-NDERR (Comp, CompData,       where one is still to be sent, logged. An
-ReadReceipt)                 allocating fill that returns an error is written
+NDERR (Comp, CompData,       where one is still to be sent, logged. A persist
+ReadReceipt, CompCMO,        CMO passes it in every CMO response still to be
+Persist, CompPersist)        sent (Comp, CompCMO, CompPersist or Persist). An
+                             allocating fill that returns an error is written
                              to the SLC with every poison bit set
 WriteDataCancel from the     The requester's bytes have no effect, the flow
 requester                    completes normally, logged

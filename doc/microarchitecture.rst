@@ -336,9 +336,10 @@ drops its SLC and downstream write steps once every snoop is answered,
 unless a snoop returned dirty data, which is then written as planned. A way
 filled at the pass is still written whole, and a memory read is added for it
 when the plan has none. A RespErr of DERR or NDERR in a subordinate's
-CompData, Comp or ReadReceipt is kept per tracker and replaces the planned
-RespErr of the CompData and of the last response. The first response of a
-write is sent before any downstream result and keeps its planned value.
+CompData, Comp, ReadReceipt, CompCMO, Persist or CompPersist is kept per
+tracker and replaces the planned RespErr of the CompData, the last response
+and the CMO and Persist responses. The first response of a write is sent
+before any downstream result and keeps its planned value.
 
 A combined write-plus-CMO runs the plan of its plain write (WriteNoSnp,
 WriteUnique, WriteBackFull or WriteCleanFull) with maintenance steps added

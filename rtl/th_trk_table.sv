@@ -819,7 +819,9 @@ module th_trk_table
               end
               default:          ;
             endcase
-            if (i_mem_evt[port].kind inside {MEM_EVT_DATA, MEM_EVT_COMP, MEM_EVT_RECEIPT}
+            if (i_mem_evt[port].kind inside {MEM_EVT_DATA, MEM_EVT_COMP, MEM_EVT_RECEIPT,
+                                             MEM_EVT_COMP_CMO, MEM_EVT_PERSIST,
+                                             MEM_EVT_COMP_PERSIST}
                 && i_mem_evt[port].resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR}) begin
               sub_err_nxt = i_mem_evt[port].resp_err;
             end
