@@ -184,6 +184,9 @@ module th_tb_seq_check
     bit         got_cmo;
     bit         got_persist;
     int         dbid;
+    txn_c       alt;
+    int         tracker_before;
+    event_t     events      [$];
   endclass
 
   // ---------------------------------------------------------------------------
@@ -521,6 +524,7 @@ module th_tb_seq_check
       add("WriteNoSnp", "no DWT, written down",           "-", {"REQ; CDBID<REQ; WDATA<CDBID; ACK~<CDBID; ", down("WDATA")});
       add("WriteNoSnp", "no DWT, allocated",              "-", {"REQ; CDBID<REQ; WDATA<CDBID; ACK~<CDBID; ", MEM});
       add("WriteNoSnp", "no DWT, cancelled",              "-", "REQ; CDBID<REQ; WCANCEL<CDBID; ACK~<CDBID");
+      add("WriteNoSnp", "no DWT, cancelled, allocated",   "-", {"REQ; CDBID<REQ; WCANCEL<CDBID; ACK~<CDBID; ", MEM});
       add("WriteNoSnp", "ordered, SLC",                   "1", "REQ; DBIDORD<REQ; WDATA|WCANCEL<DBIDORD; COMP<DBIDORD; ACK<COMP");
       add("WriteNoSnp", "ordered, written down",          "1", {"REQ; DBIDORD<REQ; WDATA<DBIDORD; COMP<DBIDORD; ACK<COMP; ", down("WDATA")});
 
@@ -531,6 +535,7 @@ module th_tb_seq_check
       add("WriteUnique", "no snoops, written down",       "-", {"REQ; CDBID<REQ; WDATA<CDBID; ACK~<CDBID; ", down("WDATA")});
       add("WriteUnique", "no snoops, allocated",          "-", {"REQ; CDBID<REQ; WDATA<CDBID; ACK~<CDBID; ", MEM});
       add("WriteUnique", "no snoops, cancelled",          "-", "REQ; CDBID<REQ; WCANCEL<CDBID; ACK~<CDBID");
+      add("WriteUnique", "no snoops, cancelled, allocated", "-", {"REQ; CDBID<REQ; WCANCEL<CDBID; ACK~<CDBID; ", MEM});
       add("WriteUnique", "snoops, SLC",                   "-", "REQ; DBID<REQ; SNPCI+<REQ; WDATA|WCANCEL<DBID; SRESP|SRDATA|SRDPD+<SNPCI; COMP<SRESP; ACK~<COMP");
       add("WriteUnique", "snoops, written down",          "-", {"REQ; DBID<REQ; SNPCI+<REQ; WDATA|WCANCEL<DBID; SRESP|SRDATA|SRDPD+<SNPCI; COMP<SRESP; ACK~<COMP; ", down("WDATA,SRESP")});
       add("WriteUnique", "ordered, no snoops, SLC",       "1", "REQ; DBIDORD<REQ; WDATA|WCANCEL<DBIDORD; COMP<DBIDORD; ACK<COMP");
@@ -564,11 +569,15 @@ module th_tb_seq_check
       // Combined write and CMO (4.9)
       add("WriteCmo", "no snoops",                        "-", {"REQ; CDBID<REQ; WDATA|WCANCEL|CBDATA<CDBID; ACK~<CDBID; ", down_opt("WDATA"), "; HCMO<CDBID,WDATA,SDBID,HDATAS"});
       add("WriteCmo", "snoops",                           "-", {"REQ; DBID|CDBID<REQ; SNPCI+<REQ; WDATA|WCANCEL|CBDATA<DBID; SRESP|SRDATA|SRDPD+<SNPCI; COMP?<SRESP; ACK~<COMP; ", down_opt("WDATA,SRESP"), "; HCMO<COMP,WDATA,SDBID,HDATAS"});
-      add("WriteCmo", "DWT",                              "-", "REQ; DSDWT<REQ; SDBIDR<DSDWT; RDATAS|RCANCELS<SDBIDR; SCOMP<RDATAS; COMP<SCOMP; ACK~<COMP; HCMO<COMP");
+      add("WriteCmo", "DWT",                              "-", "REQ; SNPCI*<REQ; SRESP|SRDATA=I*<SNPCI; DSDWT<REQ,SRESP; SDBIDR<DSDWT; RDATAS|RCANCELS<SDBIDR; SCOMP<RDATAS; COMP<SCOMP; ACK~<COMP; HCMO<COMP");
       add("WritePersistCmo", "no DWT, CompCMO and Persist", "-", {"REQ; DBID|CDBID<REQ; SNPCI*<REQ; WDATA|WCANCEL|CBDATA<DBID; SRESP|SRDATA|SRDPD*<SNPCI; COMP?<SRESP; ACK~<COMP; ", down("WDATA"), "; DSCSPS<SDBID,HDATAS; SCMO<DSCSPS; SPERSIST<DSCSPS; HCMO<SCMO,DBID; HPERSIST<SPERSIST,HCMO"});
       add("WritePersistCmo", "no DWT, CompPersist",       "-", {"REQ; DBID|CDBID<REQ; SNPCI*<REQ; WDATA|WCANCEL|CBDATA<DBID; SRESP|SRDATA|SRDPD*<SNPCI; COMP?<SRESP; ACK~<COMP; ", down("WDATA"), "; DSCSPS<SDBID,HDATAS; SCMO<DSCSPS; SPERSIST<DSCSPS; HCPERSIST<SCMO,SPERSIST,DBID"});
-      add("WritePersistCmo", "DWT, CompCMO and Persist",  "-", "REQ; DSDWT<REQ; SDBIDR<DSDWT; RDATAS|RCANCELS<SDBIDR; SCOMP<RDATAS; COMP<SCOMP; ACK~<COMP; DSCSPS<SCOMP; SCMO<DSCSPS; SPERSIST<DSCSPS; HCMO<SCMO,COMP; HPERSIST<SPERSIST,HCMO");
-      add("WritePersistCmo", "DWT, CompPersist",          "-", "REQ; DSDWT<REQ; SDBIDR<DSDWT; RDATAS|RCANCELS<SDBIDR; SCOMP<RDATAS; COMP<SCOMP; ACK~<COMP; DSCSPS<SCOMP; SCMO<DSCSPS; SPERSIST<DSCSPS; HCPERSIST<SCMO,SPERSIST,COMP");
+      add("WritePersistCmo", "DWT, CompCMO and Persist",  "-", "REQ; SNPCI*<REQ; SRESP|SRDATA=I*<SNPCI; DSDWT<REQ,SRESP; SDBIDR<DSDWT; RDATAS|RCANCELS<SDBIDR; SCOMP<RDATAS; COMP<SCOMP; ACK~<COMP; DSCSPS<SCOMP; SCMO<DSCSPS; SPERSIST<DSCSPS; HCMO<SCMO,COMP; HPERSIST<SPERSIST,HCMO");
+      add("WritePersistCmo", "DWT, CompPersist",          "-", "REQ; SNPCI*<REQ; SRESP|SRDATA=I*<SNPCI; DSDWT<REQ,SRESP; SDBIDR<DSDWT; RDATAS|RCANCELS<SDBIDR; SCOMP<RDATAS; COMP<SCOMP; ACK~<COMP; DSCSPS<SCOMP; SCMO<DSCSPS; SPERSIST<DSCSPS; HCPERSIST<SCMO,SPERSIST,COMP");
+      // A copy-back persist form with nothing dirty to write goes straight on
+      // to the persist CMO once its data is handled.
+      add("WritePersistCmo", "copy-back, nothing written, CompCMO and Persist", "-", "REQ; CDBID<REQ; CBDATA=I,UC,SC<CDBID; DSCSPS<CBDATA; SCMO<DSCSPS; SPERSIST<DSCSPS; HCMO<SCMO; HPERSIST<SPERSIST,HCMO");
+      add("WritePersistCmo", "copy-back, nothing written, CompPersist", "-", "REQ; CDBID<REQ; CBDATA=I,UC,SC<CDBID; DSCSPS<CBDATA; SCMO<DSCSPS; SPERSIST<DSCSPS; HCPERSIST<SCMO,SPERSIST");
 
       // Atomics (4.10)
       add("AtomicLoad",  "SLC or snoop data",             "0", {"REQ; DBID<REQ; WDATA<DBID; SNPCI*<REQ; SRESP|SRDATA|SRDPD*<SNPCI; HDATA=I<WDATA,SRESP; ", down_opt("WDATA,SRESP")});
@@ -853,6 +862,7 @@ module th_tb_seq_check
       int expected;
       if (t.closed) return;
       t.closed = 1'b1;
+      if (matching_row(t) < 0) repair(t);
       foreach (t.snoop_open[c])
       if (t.snoop_open[c] > 0) fail(t, $sformatf("snoop to cluster %0d never answered", c));
       foreach (t.ops[i]) if (t.ops[i].owner == t) check_mem_done(t.ops[i]);
@@ -920,6 +930,7 @@ module th_tb_seq_check
         break;
       end
       if (by_line[t.line].size() == 0) by_line.delete(t.line);
+      prune_ambiguous(t.line);
     endfunction
 
     // ---------------------------------------------------------------------------
@@ -1077,6 +1088,109 @@ module th_tb_seq_check
       return text;
     endfunction
 
+    // -------------------------------------------------------------------------
+    // Ambiguous downstream requests
+    // -------------------------------------------------------------------------
+
+    // A copy-back whose data has been handled matches a complete row, but a
+    // way it allocated still takes a fill read, and a request queued behind
+    // it has room for that read as well. Such a read is filed under the
+    // usual pick and the other candidate is kept, so that the read can move
+    // once the first owner is shown wrong: by a RetryAck, since a retried
+    // request never held a tracker (4.13), or by no legal row at its close.
+    mem_op_c ambiguous[line_addr_t][$];
+
+    function txn_c line_alternative(line_addr_t line, msg_e kind, qos_t qos, txn_c chosen);
+      if (!by_line.exists(line)) return null;
+      foreach (by_line[line][i]) begin
+        txn_c t;
+        t = by_line[line][i];
+        if (t == chosen || t.closed || !flow_allows(t.flow, kind)) continue;
+        if (!t.internal && t.req.qos != qos) continue;
+        if (t.internal && qos != 4'hF) continue;
+        if (can_take(t, kind)) return t;
+      end
+      return null;
+    endfunction
+
+    function void record_op(mem_op_c op, msg_e kind, int resp);
+      event_t ev;
+      if (!op.owner.closed) begin
+        ev.kind  = kind;
+        ev.resp  = resp;
+        ev.cycle = now;
+        op.events.push_back(ev);
+      end
+      record(op.owner, kind, resp);
+    endfunction
+
+    // Move a downstream request and its messages to its other candidate.
+    function void move_op(mem_op_c op);
+      txn_c from;
+      txn_c to;
+      from = op.owner;
+      to   = op.alt;
+      foreach (op.events[e]) begin
+        for (int i = 0; i < from.events.size(); i++)
+        if (from.events[i].kind == op.events[e].kind && from.events[i].cycle == op.events[e].cycle &&
+            from.events[i].resp == op.events[e].resp) begin
+          from.events.delete(i);
+          break;
+        end
+        to.events.push_back(op.events[e]);
+        if (op.events[e].cycle > to.last_cycle) to.last_cycle = op.events[e].cycle;
+      end
+      for (int i = 0; i < from.ops.size(); i++)
+      if (from.ops[i] == op) begin
+        from.ops.delete(i);
+        break;
+      end
+      for (int i = 0; i < from.mem_ids.size(); i++)
+      if (from.mem_ids[i] == op.m) begin
+        from.mem_ids.delete(i);
+        break;
+      end
+      if (from.tracker == -2 && op.tracker_before == -1 && from.ops.size() == 0) from.tracker = -1;
+      to.ops.push_back(op);
+      to.mem_ids.push_back(op.m);
+      op.tracker_before = to.tracker;
+      if (!to.internal && to.tracker == -1) to.tracker = -2;
+      op.owner = to;
+      op.alt   = from;
+      from.done = from.open_snoops == 0 && matching_row(from) >= 0;
+      to.done   = to.open_snoops == 0 && matching_row(to) >= 0;
+      if (trace_on && from.line == trace_line)
+        $display("TRACE seq at cycle %0d: downstream TxnID %0h moved from %s to %s", now, op.m,
+                 describe(from), describe(to));
+    endfunction
+
+    // Try each ambiguous read of the line that t owns or could own. A move
+    // stays only when t then matches a row and a closed other side still
+    // does.
+    function void repair(txn_c t);
+      if (!ambiguous.exists(t.line)) return;
+      foreach (ambiguous[t.line][i]) begin
+        mem_op_c op;
+        txn_c    other;
+        op = ambiguous[t.line][i];
+        if (op.alt == null || !(op.owner == t || op.alt == t)) continue;
+        if (matching_row(t) >= 0) break;
+        other = op.owner == t ? op.alt : op.owner;
+        move_op(op);
+        if (matching_row(t) < 0 || (other.closed && matching_row(other) < 0)) move_op(op);
+      end
+    endfunction
+
+    function void prune_ambiguous(line_addr_t line);
+      mem_op_c keep[$];
+      if (!ambiguous.exists(line)) return;
+      foreach (ambiguous[line][i])
+      if (!ambiguous[line][i].owner.closed || !ambiguous[line][i].alt.closed)
+        keep.push_back(ambiguous[line][i]);
+      if (keep.size() == 0) ambiguous.delete(line);
+      else ambiguous[line] = keep;
+    endfunction
+
     function void on_tx_req(req_flit_t r);
       mem_op_c    op;
       txn_c       t;
@@ -1142,11 +1256,16 @@ module th_tb_seq_check
       op.m        = int'(r.txn_id);
       op.full     = r.opcode == REQ_WRITE_NO_SNP_FULL;
       op.dbid     = -1;
+      op.tracker_before = t.tracker;
       by_mem[op.m] = op;
       t.mem_ids.push_back(op.m);
       t.ops.push_back(op);
       if (!t.internal && t.tracker < 0) t.tracker = -2;
-      record(t, kind, 0);
+      if (!(kind inside {M_DSDMT, M_DSSEP, M_DSDWT})) begin
+        op.alt = line_alternative(line, kind, r.qos, t);
+        if (op.alt != null) ambiguous[line].push_back(op);
+      end
+      record_op(op, kind, 0);
     endfunction
 
     // ---------------------------------------------------------------------------
@@ -1424,6 +1543,8 @@ module th_tb_seq_check
       if (kind == M_RETRY) begin
         int key;
         if (!t.req.allow_retry) fail(t, "RetryAck to a re-sent request");
+        for (int i = t.ops.size() - 1; i >= 0; i--)
+        if (t.ops[i].alt != null && !t.ops[i].alt.closed) move_op(t.ops[i]);
         if (t.events.size() != 1) fail(t, "RetryAck after other messages");
         key = (int'(t.requester) << 2) | int'(t.req.qos[3:2]);
         if (!grants_open.exists(key)) grants_open[key] = 0;
@@ -1473,7 +1594,7 @@ module th_tb_seq_check
         if (!op.full && (f.be == '1 || f.be == '0))
           fail(op.owner, "WriteNoSnpPtl data with all or no bytes enabled");
         op.sent_data = 1'b1;
-        record(op.owner, M_HDATAS, 0);
+        record_op(op, M_HDATAS, 0);
         return;
       end
       t = requester_txn(f.tgt_id, f.txn_id, f.opcode.name());
@@ -1505,7 +1626,7 @@ module th_tb_seq_check
             if (!(op.kind inside {M_DSREAD, M_DSDMT, M_DSSEP}) || op.got_receipt)
               fail(op.owner, "ReadReceipt not expected");
             op.got_receipt = 1'b1;
-            record(op.owner, M_SRR, 0);
+            record_op(op, M_SRR, 0);
           end
           RSP_DBID_RESP, RSP_COMP_DBID_RESP, RSP_COMP: begin
             if (op.kind == M_DSDWT && f.opcode != RSP_COMP)
@@ -1516,14 +1637,14 @@ module th_tb_seq_check
               op.got_dbid = 1'b1;
               op.dbid     = int'(f.dbid);
               by_sub_dbid[(int'(op.sub) << 8) | int'(f.dbid)] = op;
-              record(op.owner, M_SDBID, 0);
+              record_op(op, M_SDBID, 0);
             end
             if (f.opcode != RSP_DBID_RESP) begin
               if (op.got_comp) fail(op.owner, "second Comp");
               if (op.kind == M_DSDWT && !op.sent_data) fail(op.owner, "DWT Comp before the data");
               if (op.kind == M_DSWR && f.resp != RESP_I) fail(op.owner, "write Comp with Resp");
               op.got_comp = 1'b1;
-              record(op.owner, M_SCOMP, int'(f.resp));
+              record_op(op, M_SCOMP, int'(f.resp));
             end
           end
           RSP_COMP_CMO, RSP_PERSIST, RSP_COMP_PERSIST: begin
@@ -1531,12 +1652,12 @@ module th_tb_seq_check
             if (f.opcode != RSP_PERSIST) begin
               if (op.got_cmo) fail(op.owner, "second CompCMO");
               op.got_cmo = 1'b1;
-              record(op.owner, M_SCMO, 0);
+              record_op(op, M_SCMO, 0);
             end
             if (f.opcode != RSP_COMP_CMO) begin
               if (op.got_persist) fail(op.owner, "second Persist");
               op.got_persist = 1'b1;
-              record(op.owner, M_SPERSIST, 0);
+              record_op(op, M_SPERSIST, 0);
             end
           end
           default: fail(op.owner, $sformatf("subordinate response %s", f.opcode.name()));
@@ -1589,7 +1710,7 @@ module th_tb_seq_check
           fail(op.owner, $sformatf("subordinate data %s not expected", f.opcode.name()));
         if (f.resp_err != RESP_ERR_OK || f.poison != '0) op.owner.error_seen = 1'b1;
         op.got_data = 1'b1;
-        record(op.owner, M_SDATAH, int'(f.resp));
+        record_op(op, M_SDATAH, int'(f.resp));
         return;
       end
 
@@ -1757,6 +1878,7 @@ module th_tb_seq_check
       expect_mask_q.delete();
       expect_has_mask_q.delete();
       retry_expect.delete();
+      ambiguous.delete();
     endfunction
 
     // ---------------------------------------------------------------------------
