@@ -1863,10 +1863,14 @@
     if (u_cluster.peek_state(c, x) != CS_I) u_cluster.push_cmd(c, cmd(CMD_EVICT, x));
   endfunction
 
+  // Either state of the SLC dirty bit is accepted. An X would not do here,
+  // because the simulator turns it into 0 or 1 at random.
+  localparam int DIRTY_EITHER = -1;
+
   // After a request on a miss: an allocation leaves an SLC way holding the
-  // latest line (dirty when dirty is 1, either when dirty is X), and a
+  // latest line (dirty when dirty is 1, either when DIRTY_EITHER), and a
   // later read from another cluster is an SLC hit with no downstream read.
-  task automatic alloc_check(line_addr_t x, logic allocates, logic dirty, longint since,
+  task automatic alloc_check(line_addr_t x, logic allocates, int dirty, longint since,
                              string what);
     int           way;
     logic         held_dirty;
@@ -1880,13 +1884,13 @@
                   $sformatf("%s: SLC way %0d, %0s", what, way,
                             allocates ? "allocation expected" : "no allocation expected"));
     if (way >= 0) begin
-      if (allocates && dirty !== 1'bx)
-        feature_check(held_dirty == dirty, $sformatf("%s: SLC copy dirty %0b, expected %0b", what,
-                                                     held_dirty, dirty));
+      if (allocates && dirty != DIRTY_EITHER)
+        feature_check(int'(held_dirty) == dirty, $sformatf("%s: SLC copy dirty %0b, expected %0d",
+                                                           what, held_dirty, dirty));
       feature_check(u_check.slc_line(x, way, poison) == current_data(x),
                     $sformatf("%s: SLC copy does not hold the latest line", what));
     end
-    if (allocates && dirty === 1'b1)
+    if (allocates && dirty == 1)
       feature_check(downstream_at(x, REQ_WRITE_NO_SNP_FULL, since, last) +
                     downstream_at(x, REQ_WRITE_NO_SNP_PTL, since, last) == 0,
                     $sformatf("%s: allocated dirty line also written down", what));
@@ -1898,7 +1902,7 @@
   endtask
 
   // One class, off then on, each on a fresh line
-  task automatic alloc_case(int class_bit, cmd_t k, int requester, logic dirty, string what);
+  task automatic alloc_case(int class_bit, cmd_t k, int requester, int dirty, string what);
     longint since;
     for (int enable = 0; enable < 2; enable++) begin
       cmd_t one;
@@ -1987,15 +1991,15 @@
     x = PMEM1_LINE + 42'h7400;
     feature_start();
     alloc_case(ALLOC_CMO, write_full_cmd(REQ_WRITE_NO_SNP_FULL_CLEAN_SH, x, random_line_value()), 1,
-               1'bx, "WriteNoSnpFullCleanSh");
+               DIRTY_EITHER, "WriteNoSnpFullCleanSh");
     alloc_case(ALLOC_CMO, write_full_cmd(REQ_WRITE_UNIQUE_FULL_CLEAN_SH, x + 42'h10,
-                                         random_line_value()), 2, 1'bx, "WriteUniqueFullCleanSh");
+                                         random_line_value()), 2, DIRTY_EITHER, "WriteUniqueFullCleanSh");
     u_apb.write(ALLOC_REG_ADDR, 32'hFF);
     k     = write_full_cmd(REQ_WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP, x + 42'h20, random_line_value());
     since = cycle;
     u_cluster.push_cmd(3, k);
     wait_quiet(20000);
-    alloc_check(k.addr, 1'b0, 1'bx, since, "WriteUniqueFullCleanShPerSep, every class on");
+    alloc_check(k.addr, 1'b0, DIRTY_EITHER, since, "WriteUniqueFullCleanShPerSep, every class on");
     u_apb.write(ALLOC_REG_ADDR, ALLOC_RESET);
     feature_finish();
   endtask
@@ -2154,6 +2158,122 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // WriteDataCancel
+  // ---------------------------------------------------------------------------
+
+  localparam logic [3:0] LOG_WRITE_CANCEL  = 4'hA;
+  localparam logic [2:0] LOG_FROM_TRACKER  = 3'd4;
+
+  // The cancel must be the record held for line x. The log is cleared after.
+  task automatic cancel_logged(line_addr_t x, string what);
+    logic [31:0] status;
+    logic [31:0] logged_addr;
+    u_apb.read(ERR_STATUS_ADDR, status);
+    u_apb.read(ERR_ADDR_LO_ADDR, logged_addr);
+    feature_check(status[0] && status[7:4] == LOG_WRITE_CANCEL &&
+                  status[10:8] == LOG_FROM_TRACKER && logged_addr == x[31:0],
+                  $sformatf("%s: log holds status %h address %h, expected code %h for %h", what,
+                            status, logged_addr, LOG_WRITE_CANCEL, x[31:0]));
+    u_apb.write(ERR_STATUS_ADDR, 32'h1);
+  endtask
+
+  // After the cancelled write the line must sit in the SLC with the value
+  // it had before, nothing may have been written down, and a read from a
+  // cluster that holds nothing must hit the SLC and return that value.
+  task automatic cancel_after(line_addr_t x, line_t before, int dirty_expected, longint since,
+                              string what);
+    int           way;
+    logic         dirty;
+    line_poison_t poison;
+    longint       read_at;
+    longint       last;
+    way = u_check.slc_way(x, dirty);
+    feature_check(way >= 0, $sformatf("%s: line not in the SLC after the cancel", what));
+    if (way >= 0) begin
+      if (dirty_expected != DIRTY_EITHER)
+        feature_check(int'(dirty) == dirty_expected, $sformatf("%s: SLC copy dirty %0b, expected %0d",
+                                                               what, dirty, dirty_expected));
+      feature_check(u_check.slc_line(x, way, poison) == before && poison == '0,
+                    $sformatf("%s: SLC copy holds %h poison %h, expected %h", what,
+                              u_check.slc_line(x, way, poison), poison, before));
+    end
+    feature_check(downstream_at(x, REQ_WRITE_NO_SNP_FULL, since, last) +
+                  downstream_at(x, REQ_WRITE_NO_SNP_PTL, since, last) == 0,
+                  $sformatf("%s: cancelled write reached memory", what));
+    feature_check(current_data(x) == before, $sformatf("%s: model moved on after the cancel", what));
+
+    read_at = cycle;
+    read_back(21, x, before, what);
+    feature_check(downstream_at(x, REQ_READ_NO_SNP, read_at, last) +
+                  downstream_at(x, REQ_READ_NO_SNP_SEP, read_at, last) == 0,
+                  $sformatf("%s: read after the cancel missed the SLC", what));
+  endtask
+
+  // A dirty SLC copy with no cluster copy takes a WriteUniqueFull through
+  // the slice, with no snoops. Its data is replaced by WriteDataCancel.
+  task automatic test_cancel_slc_dirty();
+    line_addr_t x;
+    line_t      before;
+    longint     since;
+    int         way;
+    logic       dirty;
+    string      what;
+    x    = FEATURE_BASE + 42'h7700;
+    what = "WriteUniqueFull cancelled over a dirty SLC copy";
+    feature_start();
+    make_slc_dirty(1, x);
+    before = current_data(x);
+    way    = u_check.slc_way(x, dirty);
+    feature_check(way >= 0 && dirty, $sformatf("%s: line not dirty in the SLC before", what));
+    feature_check(sf_presence(x) == '0, $sformatf("%s: SF lists%s before", what,
+                                                  mask_text(sf_presence(x))));
+
+    since = cycle;
+    u_cluster.cancel_writes(2, 1);
+    u_seq.expect_next(2, "no snoops, cancelled");
+    u_cluster.push_cmd(2, write_full_cmd(REQ_WRITE_UNIQUE_FULL, x, random_line_value()));
+    wait_quiet(10000);
+    feature_check(find_request(2, REQ_WRITE_UNIQUE_FULL, x, since) >= 0,
+                  $sformatf("%s: request not seen", what));
+    cancel_logged(x, what);
+    cancel_after(x, before, 1, since, what);
+    feature_finish();
+  endtask
+
+  // With ALLOC.WRITE on, a WriteNoSnpFull that misses the SLC takes a way.
+  // Its data is replaced by WriteDataCancel, so the way must be filled with
+  // the memory line alone.
+  task automatic test_cancel_alloc_write();
+    line_addr_t x;
+    line_t      before;
+    longint     since;
+    int         way;
+    logic       dirty;
+    string      what;
+    x    = FEATURE_BASE + 42'h7710;
+    what = "allocating WriteNoSnpFull cancelled";
+    feature_start();
+    before = current_data(x);
+    way    = u_check.slc_way(x, dirty);
+    feature_check(way < 0, $sformatf("%s: line in SLC way %0d before", what, way));
+    set_alloc(ALLOC_WRITE, 1'b1);
+
+    since = cycle;
+    u_cluster.cancel_writes(2, 1);
+    u_seq.expect_next(2, "no DWT, cancelled, allocated");
+    u_cluster.push_cmd(2, write_full_cmd(REQ_WRITE_NO_SNP_FULL, x, random_line_value()));
+    wait_quiet(10000);
+    feature_check(find_request(2, REQ_WRITE_NO_SNP_FULL, x, since) >= 0,
+                  $sformatf("%s: request not seen", what));
+    cancel_logged(x, what);
+    cancel_after(x, before, DIRTY_EITHER, since, what);
+    feature_check(u_sub.peek(x) == before, $sformatf("%s: memory holds %h, expected %h", what,
+                                                     u_sub.peek(x), before));
+    set_alloc(ALLOC_WRITE, alloc_class_reset(ALLOC_WRITE));
+    feature_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatcher
   // ---------------------------------------------------------------------------
 
@@ -2208,6 +2328,8 @@
       "al_victim_copy_back":         alloc_victim_test(ALLOC_COPY_BACK);
       "al_fill_error_read":          test_al_fill_error_read();
       "al_fill_error_atomic":        test_al_fill_error_atomic();
+      "cancel_slc_dirty":            test_cancel_slc_dirty();
+      "cancel_alloc_write":          test_cancel_alloc_write();
       default:        found = 1'b0;
     endcase
   endtask
