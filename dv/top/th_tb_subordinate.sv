@@ -125,17 +125,48 @@ module th_tb_subordinate
     return node_id_t'(int'(NODE_DDR_BASE) + sub);
   endfunction
 
-  // Memory targets under the reset values of the window and interleave
-  // registers
-  localparam line_addr_t PMEM0_BASE = 42'h3_C000_0000;
-  localparam line_addr_t PMEM0_LIMIT = 42'h3_E000_0000;
-  localparam line_addr_t PMEM1_BASE = 42'h3_E000_0000;
-  localparam line_addr_t PMEM1_LIMIT = 42'h3_FFFF_FFFF;
+  // ---------------------------------------------------------------------------
+  // Memory map
+  // ---------------------------------------------------------------------------
 
+  // Register reset values of the persistent windows, as line addresses
+  localparam line_addr_t PMEM0_BASE_RESET  = 42'h003_C000_0000;
+  localparam line_addr_t PMEM0_LIMIT_RESET = 42'h003_DFFF_FFFF;
+  localparam line_addr_t PMEM1_BASE_RESET  = 42'h003_E000_0000;
+  localparam line_addr_t PMEM1_LIMIT_RESET = 42'h3FF_FFFF_FFFF;
+
+  int         map_shift;
+  line_addr_t map_base [2];
+  line_addr_t map_limit[2];
+
+  function automatic void reset_memory_map();
+    map_shift    = 0;
+    map_base[0]  = PMEM0_BASE_RESET;
+    map_limit[0] = PMEM0_LIMIT_RESET;
+    map_base[1]  = PMEM1_BASE_RESET;
+    map_limit[1] = PMEM1_LIMIT_RESET;
+  endfunction
+
+  // Follow new DDR_INTERLEAVE.SHIFT and PMEM window values. Limits are
+  // inclusive. Lines already placed are forgotten, since their target may
+  // have changed.
+  function automatic void set_memory_map(int shift, line_addr_t base0, line_addr_t limit0,
+                                         line_addr_t base1, line_addr_t limit1);
+    map_shift    = shift;
+    map_base[0]  = base0;
+    map_limit[0] = limit0;
+    map_base[1]  = base1;
+    map_limit[1] = limit1;
+    line_sub.delete();
+  endfunction
+
+  // Region 0 is checked first, and a region whose limit is below its base
+  // is empty.
   function automatic node_id_t expected_node(line_addr_t addr);
-    if (addr >= PMEM0_BASE && addr < PMEM0_LIMIT) return NODE_PMEM_BASE;
-    if (addr >= PMEM1_BASE && addr < PMEM1_LIMIT) return NODE_PMEM_BASE + 7'd1;
-    return NODE_DDR_BASE + node_id_t'(addr[2:0]);
+    for (int r = 0; r < 2; r++)
+    if (map_base[r] <= map_limit[r] && addr >= map_base[r] && addr <= map_limit[r])
+      return NODE_PMEM_BASE + node_id_t'(r);
+    return NODE_DDR_BASE + node_id_t'((addr >> (2 * map_shift)) & line_addr_t'(7));
   endfunction
 
   function automatic logic is_pmem(int sub);
@@ -404,6 +435,7 @@ module th_tb_subordinate
   // ---------------------------------------------------------------------------
 
   function automatic void clear_transactions();
+    reset_memory_map();
     ops.delete();
     line_ops.delete();
     line_hold.delete();
