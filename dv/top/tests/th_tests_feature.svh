@@ -2180,7 +2180,7 @@
   // After the cancelled write the line must sit in the SLC with the value
   // it had before, nothing may have been written down, and a read from a
   // cluster that holds nothing must hit the SLC and return that value.
-  task automatic cancel_after(line_addr_t x, line_t before, int dirty_expected, longint since,
+  task automatic cancel_after(line_addr_t x, line_t old_line, int dirty_expected, longint since,
                               string what);
     int           way;
     logic         dirty;
@@ -2193,17 +2193,17 @@
       if (dirty_expected != DIRTY_EITHER)
         feature_check(int'(dirty) == dirty_expected, $sformatf("%s: SLC copy dirty %0b, expected %0d",
                                                                what, dirty, dirty_expected));
-      feature_check(u_check.slc_line(x, way, poison) == before && poison == '0,
+      feature_check(u_check.slc_line(x, way, poison) == old_line && poison == '0,
                     $sformatf("%s: SLC copy holds %h poison %h, expected %h", what,
-                              u_check.slc_line(x, way, poison), poison, before));
+                              u_check.slc_line(x, way, poison), poison, old_line));
     end
     feature_check(downstream_at(x, REQ_WRITE_NO_SNP_FULL, since, last) +
                   downstream_at(x, REQ_WRITE_NO_SNP_PTL, since, last) == 0,
                   $sformatf("%s: cancelled write reached memory", what));
-    feature_check(current_data(x) == before, $sformatf("%s: model moved on after the cancel", what));
+    feature_check(current_data(x) == old_line, $sformatf("%s: model moved on after the cancel", what));
 
     read_at = cycle;
-    read_back(21, x, before, what);
+    read_back(21, x, old_line, what);
     feature_check(downstream_at(x, REQ_READ_NO_SNP, read_at, last) +
                   downstream_at(x, REQ_READ_NO_SNP_SEP, read_at, last) == 0,
                   $sformatf("%s: read after the cancel missed the SLC", what));
@@ -2213,7 +2213,7 @@
   // the slice, with no snoops. Its data is replaced by WriteDataCancel.
   task automatic test_cancel_slc_dirty();
     line_addr_t x;
-    line_t      before;
+    line_t      old_line;
     longint     since;
     int         way;
     logic       dirty;
@@ -2222,7 +2222,7 @@
     what = "WriteUniqueFull cancelled over a dirty SLC copy";
     feature_start();
     make_slc_dirty(1, x);
-    before = current_data(x);
+    old_line = current_data(x);
     way    = u_check.slc_way(x, dirty);
     feature_check(way >= 0 && dirty, $sformatf("%s: line not dirty in the SLC before", what));
     feature_check(sf_presence(x) == '0, $sformatf("%s: SF lists%s before", what,
@@ -2236,7 +2236,7 @@
     feature_check(find_request(2, REQ_WRITE_UNIQUE_FULL, x, since) >= 0,
                   $sformatf("%s: request not seen", what));
     cancel_logged(x, what);
-    cancel_after(x, before, 1, since, what);
+    cancel_after(x, old_line, 1, since, what);
     feature_finish();
   endtask
 
@@ -2245,7 +2245,7 @@
   // the memory line alone.
   task automatic test_cancel_alloc_write();
     line_addr_t x;
-    line_t      before;
+    line_t      old_line;
     longint     since;
     int         way;
     logic       dirty;
@@ -2253,7 +2253,7 @@
     x    = FEATURE_BASE + 42'h7710;
     what = "allocating WriteNoSnpFull cancelled";
     feature_start();
-    before = current_data(x);
+    old_line = current_data(x);
     way    = u_check.slc_way(x, dirty);
     feature_check(way < 0, $sformatf("%s: line in SLC way %0d before", what, way));
     set_alloc(ALLOC_WRITE, 1'b1);
@@ -2266,9 +2266,9 @@
     feature_check(find_request(2, REQ_WRITE_NO_SNP_FULL, x, since) >= 0,
                   $sformatf("%s: request not seen", what));
     cancel_logged(x, what);
-    cancel_after(x, before, DIRTY_EITHER, since, what);
-    feature_check(u_sub.peek(x) == before, $sformatf("%s: memory holds %h, expected %h", what,
-                                                     u_sub.peek(x), before));
+    cancel_after(x, old_line, DIRTY_EITHER, since, what);
+    feature_check(u_sub.peek(x) == old_line, $sformatf("%s: memory holds %h, expected %h", what,
+                                                     u_sub.peek(x), old_line));
     set_alloc(ALLOC_WRITE, alloc_class_reset(ALLOC_WRITE));
     feature_finish();
   endtask
