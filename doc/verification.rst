@@ -150,7 +150,14 @@ A transaction has room for a message when some row of its flow still
 allows one more of that kind and every step that the message must follow
 has been seen. A downstream request that no transaction has room for is
 charged to the one picked by the same order without that test, so that the
-error names the likely flow. A message that no open transaction expects is
+error names the likely flow. A copy-back whose data arrived in state I
+matches a complete row, but a way that it allocated still takes a fill read
+(section 4.8 of the interface specification), and a request queued behind
+it has room for the same read. Such a read is filed under the usual pick and
+the other candidate is kept. The read and its answers move to the other
+candidate when the first owner receives RetryAck, because a retried request
+never held a tracker, or when the first owner matches no row at its close
+and the move makes it match. A message that no open transaction expects is
 an error at once. A record is
 checked when the test ends, or earlier once it matches a legal sequence and
 has been quiet for 5,000 cycles.
@@ -191,7 +198,8 @@ CleanInvalid, MakeInvalid   down), invalidate
 CleanSharedPersist(Sep)     Comp after CompCMO and Persist, Comp then
                             Persist, CompPersist
 WriteNoSnp, WriteUnique     DWT, DWT cancelled, no snoops or snoops (SLC,
-                            written down, allocated, cancelled), ordered
+                            written down, allocated, cancelled, cancelled
+                            and allocated), ordered
 WriteZero,                  As the immediate writes without data, and with
 WriteUniqueFullStash        the stash snoop after Comp
 CopyBack                    Kept or dropped, written down, allocated and
@@ -200,7 +208,10 @@ CopyBackPtl                 WriteBackPtl: the CopyBack rows, and allocated
                             with one memory read from the pass on
 WriteEvictOrEvict           Comp and CompAck
 WriteCmo, WritePersistCmo   Write, then CompCMO, or CompCMO and Persist, or
-                            CompPersist, with and without DWT
+                            CompPersist, with and without DWT. A DWT write
+                            may follow snoops of clean sharers. A copy-back
+                            persist form with nothing dirty sends its
+                            CleanSharedPersistSep with no write down
 AtomicLoad, AtomicStore     SLC or snoop data, memory
 BackInvalidation,           The slice's own flows: snoops with or without
 SlcWriteBack                dirty data, and a write down
@@ -405,6 +416,10 @@ random_wide               Full opcode mix on the wide set                      r
 random_hot, random_wide   Copy-backs started to race snoops                    reduced   60, 61
                           (``+CB_RACE_PCT=30``), silent evictions,
                           ``+EXPECT_RACES``
+random_wide               Every request races copy-backs                       reduced   62
+                          (``+CB_RACE_PCT=100``), 6,000 requests, so that
+                          fill reads of allocated copy-backs in state I meet
+                          requests queued on the line
 copy_back_conflicts       Every copy-back kind and Evict in three full SF      reduced   57
                           sets and one full SLC set, SF checked at random
                           cycles
@@ -510,7 +525,29 @@ al_victim_read,               A full SLC set of dirty lines, and one victim     
 al_victim_copy_back           written down on the next allocation
 al_fill_error_read,           An allocating fill answered DERR, poison on the     reduced   250, 251
 al_fill_error_atomic          next hit
+cancel_slc_dirty              WriteUniqueFull without snoops over a dirty SLC     both      255, 637
+                              copy, its data cancelled: the copy keeps its
+                              value and stays dirty, nothing is written down,
+                              and the next read hits it
+cancel_alloc_write            WriteNoSnpFull allocated by ALLOC.WRITE on a miss,  both      256, 638
+                              its data cancelled: the way holds the memory
+                              line, and the next read hits it
 ============================  ==================================================  ========  ========
+
+Every ps_, cw_ and al_ test also has a line on the full build, with seeds
+601 to 632 and, for ps_random, 634 to 636. The random lines that draw the persist CMOs and the combined
+forms are given in the following table. They run 3,000 requests with
+``+STALL_PCT=20``, the SF and image checks, ``+FEATURE_WEIGHT=2`` and
+``+PERSIST_WEIGHT=2``.
+
+======================  ========  ========
+Test                    Build     Seed
+======================  ========  ========
+random_hot              reduced   253
+random_wide             reduced   254
+random_hot              full      639
+random_wide             full      640
+======================  ========  ========
 
 In ps_random each of 24 clusters owns one line in each persistent region and
 one in DDR, so that one request is open per line and the model's order of a
