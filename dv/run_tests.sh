@@ -61,7 +61,7 @@ case ${1:-} in
     # Tests marked xfail are listed known issues and do not fail the run.
     kind=$2 name=$3 bin=$4 seed=$5 expect=$6
     shift 6
-    log=$build/logs/$kind-$name-$seed.log
+    log=$build/logs/$kind-$name-$seed-$(basename "$(dirname "$bin")").log
     mkdir -p "$build/logs"
     cov_args=()
     if [[ $coverage == 1 ]]; then
