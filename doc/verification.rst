@@ -439,6 +439,15 @@ the line is read back through the slice and matches the model. The model
 failures come from two completions for one line sent 7 cycles apart to two
 clusters and received in the opposite order.
 
+Seeds 500 to 530 were also run with ``+PERSIST_WEIGHT=2`` added, on the
+reduced build. With the sequence checker of this release, every random_hot
+run and 9 of the 31 random_wide runs fail, nearly all on the missing rows of
+the CleanShPerSep copy-back forms. With the sequence checker that adds those
+rows, 59 of the 62 runs pass. random_wide 500 and 525 fail on the final image
+as above, and random_wide 514 fails because the checker files an SLC
+write-back under the WriteUniqueFullCleanSh that allocated the line. These
+three seeds are kept as xfail lines.
+
 The flow tests are listed under their own heading. Each one names the
 condition that every request it issues must take (section 3.2), and reads
 every line it wrote back through a cluster that holds nothing, so the data
