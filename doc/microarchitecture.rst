@@ -455,9 +455,9 @@ CleanUnique or AtomicStore) therefore never reaches the link before the data
 flit does.
 
 Errors from the write-back pool, from subordinate responses and from
-subordinate data each wait in a two-entry queue and leave one per cycle, pool
-first, so errors that fall in one cycle are all logged unless a queue is
-full.
+subordinate data leave th_mem on three lanes, so errors that fall in one
+cycle are all logged. A response or data error leaves one cycle after its
+flit, with the line address read from the entry rows (section 3.11).
 
 3.1 Line buffer storage
 -----------------------
@@ -880,6 +880,79 @@ errors on both reads in one cycle) and reads in the cycle of a write. It runs on
 mapping with the collision models, at 32 lines (32x46) and 128 lines
 (128x64).
 
+3.11 Downstream table and write-back pool
+-----------------------------------------
+
+th_mem holds the 64 downstream entries and the write-back pool. Every choice
+among its entries is registered and acted on in a later cycle, and every
+input of its tx_req link transmitter comes from a flip-flop. The picks are
+given in the following table.
+
+==================  ===================================  ==============================
+Pick                Chooses among                        Used in a later cycle by
+==================  ===================================  ==============================
+Free entry          Entries not valid                    The request issue, as TxnID
+                                                         and row address
+Free pool entry     Pool entries in FREE                 The P3 take (``o_wb_idx``)
+Write-back write    Pool entries in READY                The request issue, with the
+                                                         entry's line address
+Write data offer    Entries with their DBID and data     ``o_dat_valid`` and
+                    not yet offered                      ``o_dat_hdr`` to th_dat_tx
+==================  ===================================  ==============================
+
+A registered pick is held until it is used, and the next pick passes over
+the held entry, so no pick depends on a grant of its own cycle. An entry
+freed in a cycle joins the picks one cycle later. ``o_wb_avail`` is asserted
+only when a pool entry is left for a take in the next cycle, counting the
+take of the present cycle, so two P3 takes in a row never meet an empty
+pool.
+
+The request issue takes a tracker command or a write-back write, one per
+cycle, in round-robin order. It writes the entry and loads the request
+register that feeds th_link_tx. A new request enters the register only when
+it is empty or when its request leaves on a link credit, so requests leave
+in the order they were issued. A command accepted in cycle N reaches tx_req
+in cycle N + 2 at the earliest.
+
+The entry fields that are written once at issue and read only by the write
+data offer and the error lanes form a 67-bit row: line address, target,
+QoS, tracker, pool entry, write-back flag and partial flag. The row is kept
+in two copies behind ``th_ram_1r1w`` (two fakeregfile_64x64 each). Copy A is
+read for a response error and copy B for a data error, each in the cycle of
+its flit, and the offer pick reads whichever copy is idle. Only an error on
+both lanes in one cycle holds the offer pick for that cycle. The offer
+presents its row from the RAM output in the next cycle and copies it into
+the offer register if th_dat_tx does not take it, because an error lookup
+can read the same copy while the offer waits. Everything that an inbound
+flit or a pick needs in its own cycle stays in flip-flops: valid, responses
+wanted and received, tracker, write-back and DWT flags, the subordinate's
+DBID and the offered and error flags.
+
+The write-back pool is a ``th_ram_1r1w`` of WB_ENTRIES rows of 584 bits
+(13 fakeregfile_32x46). The SLC victim data is encoded and written in the
+cycle it arrives, and th_dat_tx reads the pool on the other port at its
+grant, so a fill never waits. A row is never read while it fills.
+
+A read whose data comes to the slice is logged once, at the data. A
+ReadReceipt error that arrives before the data or in the same cycle is held
+with the entry and logged with the data, and a ReadReceipt error after good
+data is logged at the receipt.
+
+th_mem was synthesized alone with ``syn/synth.sh``, at the reduced size
+with ``SYN_PARAMS="-G WB_ENTRIES=16 -G NUM_TRACKERS=32"`` and at the full
+size with no override. The results are given in the following table. The
+slack is a pre-placement estimate at the slow corner between flip-flops,
+RAM ports included.
+
+==================================  =============  =============
+Result                              Reduced build  Full build
+==================================  =============  =============
+Cells, without macros               @RC            @FC
+Flip-flops                          @RF            @FF
+Register-file macros                @RM            @FM
+Worst setup slack before placement  @RS            @FS
+==================================  =============  =============
+
 4. Storage
 ==========
 
@@ -923,7 +996,7 @@ one write per cycle, in different banks.
 -------------------------------------
 
 Testbenches read and flip the arrays through the behavioural array ``mem``
-of each ``th_ram_sp`` instance. A tag set is held in bank ``set[1:0]`` at
+of each ``th_ram_sp`` or ``th_ram_1r1w`` instance. A tag set is held in bank ``set[1:0]`` at
 row ``set >> 2``, and a data set in bank ``set[3:0]`` at row ``set >> 4``.
 Every packed structure below lists its fields from the most
 significant end, and way ``w`` of a row occupies bits
@@ -941,6 +1014,10 @@ SLC tags               ``u_slc.u_array.g_bank[b].u_ram.mem[row]``       {PLRU[14
 SLC data               ``u_slc.u_data.g_bank[b].u_ram.mem[{row,way}]``  8 words of {check[7:0], poison,
                                                                         data[63:0]}, word 0 at the least
                                                                         significant end
+Write-back pool        ``u_mem.u_pool.mem[row]``                        As SLC data. Written at the clock
+                                                                        edge that ends a cycle with
+                                                                        ``u_mem.fill_pop`` set, at row
+                                                                        ``u_mem.fill_wb``
 =====================  ===============================================  ===================================
 
 An SF entry is valid when its presence vector is nonzero. The tag is the line

@@ -588,7 +588,9 @@ corrected words. The tracker then adds ERR_TAG_HARD, so a stuck tag bit met
 by one request counts twice in CE_COUNT and once in UE_COUNT.
 
 A subordinate read whose data came to the slice with an error is logged at
-the data, and its ReadReceipt is not logged again. A DMT read is logged at its
+the data, and its ReadReceipt is not logged again. A ReadReceipt error that
+reaches the slice before the data of its read, or in the same cycle, is
+logged with the data as one error. A DMT read is logged at its
 ReadReceipt, because its data goes straight to the requester. A Comp of a DWT
 write that carries both a cancel and an error response is logged as
 ERR_SUB_RESP.

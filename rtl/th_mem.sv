@@ -87,12 +87,11 @@ module th_mem
   // ---------------------------------------------------------------------------
 
   localparam int unsigned ENTRIES = MEM_OUTSTANDING;
+  localparam int unsigned WB_SLOT_W = $clog2(WB_ENTRIES);
   localparam int unsigned WORD_DATA_W = WORD_BITS + 1;
   localparam int unsigned WORD_CHECK_W = th_secded_pkg::check_width(WORD_DATA_W);
   localparam int unsigned WORD_CODE_W = WORD_DATA_W + WORD_CHECK_W;
   localparam int unsigned ROW_W = WORDS_PER_LINE * WORD_CODE_W;
-  localparam int unsigned FILL_DEPTH = 4;
-  localparam int unsigned FILL_W = WB_IDX_W + LINE_BITS + WORDS_PER_LINE;
 
   // Responses and steps an entry waits for
   localparam int unsigned B_DBID = 0;
@@ -106,20 +105,20 @@ module th_mem
   localparam int unsigned WAIT_BITS = 8;
   typedef logic [WAIT_BITS-1:0] rsp_mask_t;
 
+  // Entry fields written once at issue and read only by the write data offer
+  // and the error lanes. The row is kept in two RAM copies so that a response
+  // error and a data error can look up their addresses in one cycle.
   typedef struct packed {
-    logic       is_wb;
-    trk_idx_t   trk;
-    wb_idx_t    wb;
     line_addr_t addr;
     node_id_t   tgt;
     qos_t       qos;
-    txn_id_t    sub_dbid;
+    trk_idx_t   trk;
+    wb_idx_t    wb;
+    logic       is_wb;
     logic       partial;
-    logic       dwt;
-    logic       offered;
-    rsp_mask_t  wanted;
-    rsp_mask_t  got;
-  } entry_t;
+  } entry_row_t;
+
+  localparam int unsigned ENTRY_ROW_W = $bits(entry_row_t);
 
   typedef enum logic [1:0] {
     WB_FREE   = 2'd0,
@@ -133,7 +132,14 @@ module th_mem
   // ---------------------------------------------------------------------------
 
   logic       [   ENTRIES-1:0] valid_r;
-  entry_t     [   ENTRIES-1:0] entry_r;
+  rsp_mask_t  [   ENTRIES-1:0] wanted_r;
+  rsp_mask_t  [   ENTRIES-1:0] got_r;
+  trk_idx_t   [   ENTRIES-1:0] trk_r;
+  logic       [   ENTRIES-1:0] is_wb_r;
+  logic       [   ENTRIES-1:0] dwt_r;
+  logic       [   ENTRIES-1:0] offered_r;
+  logic       [   ENTRIES-1:0] err_seen_r;
+  txn_id_t    [   ENTRIES-1:0] sub_dbid_r;
   wb_state_e  [WB_ENTRIES-1:0] wb_state_r;
   line_addr_t [WB_ENTRIES-1:0] wb_addr_r;
 
@@ -160,11 +166,11 @@ module th_mem
   // go down as CleanSharedPersistSep.
   function automatic req_opcode_e down_opcode(req_opcode_e opcode);
     case (opcode)
-      REQ_READ_NO_SNP:     return REQ_READ_NO_SNP;
-      REQ_READ_NO_SNP_SEP: return REQ_READ_NO_SNP_SEP;
+      REQ_READ_NO_SNP:                                        return REQ_READ_NO_SNP;
+      REQ_READ_NO_SNP_SEP:                                    return REQ_READ_NO_SNP_SEP;
       REQ_CLEAN_SHARED_PERSIST, REQ_CLEAN_SHARED_PERSIST_SEP: return REQ_CLEAN_SHARED_PERSIST_SEP;
-      REQ_WRITE_NO_SNP_PTL: return REQ_WRITE_NO_SNP_PTL;
-      default:             return REQ_WRITE_NO_SNP_FULL;
+      REQ_WRITE_NO_SNP_PTL:                                   return REQ_WRITE_NO_SNP_PTL;
+      default:                                                return REQ_WRITE_NO_SNP_FULL;
     endcase
   endfunction
 
@@ -179,7 +185,9 @@ module th_mem
   function automatic rsp_mask_t wanted_of(mem_cmd_t cmd);
     rsp_mask_t mask;
     mask = '0;
-    case (down_opcode(cmd.opcode))
+    case (down_opcode(
+        cmd.opcode
+    ))
       REQ_READ_NO_SNP: begin
         mask[B_RECEIPT] = 1'b1;
         if (cmd.dmt) mask[B_COMP_ACK] = cmd.exp_comp_ack;
@@ -220,118 +228,195 @@ module th_mem
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Free entries
+  // Free entry pick
   // ---------------------------------------------------------------------------
 
-  logic                    entry_free_avail;
-  logic    [MEM_IDX_W-1:0] entry_free_idx;
-  logic                    wb_free_avail;
-  wb_idx_t                 wb_free_idx;
+  // A registered pick is held until it is used, and the next pick passes
+  // over it. An entry freed in this cycle joins the pick one cycle later.
+  logic                 issue_fire;
+  logic                 free_load;
+  logic [  ENTRIES-1:0] free_req;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  ENTRIES-1:0] free_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MEM_IDX_W-1:0] free_pick_idx;
+  logic                 free_pick_valid;
+  logic                 free_valid_r;
+  logic [MEM_IDX_W-1:0] free_idx_r;
 
   always_comb begin
-    entry_free_avail = 1'b0;
-    entry_free_idx   = '0;
-    for (int index = ENTRIES - 1; index >= 0; index--) begin
-      if (!valid_r[index]) begin
-        entry_free_avail = 1'b1;
-        entry_free_idx   = MEM_IDX_W'(index);
-      end
-    end
+    free_req = ~valid_r;
+    if (free_valid_r) free_req[free_idx_r] = 1'b0;
   end
 
-  always_comb begin
-    wb_free_avail = 1'b0;
-    wb_free_idx   = '0;
-    for (int index = WB_ENTRIES - 1; index >= 0; index--) begin
-      if (wb_state_r[index] == WB_FREE) begin
-        wb_free_avail = 1'b1;
-        wb_free_idx   = wb_idx_t'(index);
-      end
-    end
+  assign free_load = !free_valid_r || issue_fire;
+
+  th_rr_arb #(
+      .N(ENTRIES)
+  ) u_free_pick (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (free_req),
+      .i_advance(free_load && free_pick_valid),
+      .o_gnt    (free_gnt),
+      .o_gnt_idx(free_pick_idx),
+      .o_valid  (free_pick_valid)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) free_valid_r <= 1'b0;
+    else if (free_load) free_valid_r <= free_pick_valid;
   end
 
-  assign o_wb_avail = wb_free_avail;
-  assign o_wb_idx   = wb_free_idx;
+  always_ff @(posedge i_clk) begin
+    if (free_load) free_idx_r <= free_pick_idx;
+  end
 
   // ---------------------------------------------------------------------------
-  // Request issue: tracker commands and write-back writes
+  // Write-back entry picks
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned SRC_CMD = 0;
-  localparam int unsigned SRC_WB = 1;
-  localparam int unsigned SOURCES = 2;
-
-  logic      [               WB_ENTRIES-1:0] wb_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the one-hot grants duplicate the indices
-  logic      [               WB_ENTRIES-1:0] wb_pick_gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wb_idx_t                                   wb_pick_idx;
-  logic      [$clog2(WB_ENTRIES)-1:0]        wb_pick_local;
-  logic                                      wb_pick_valid;
-  logic      [                  SOURCES-1:0] issue_req;
-  logic      [                  SOURCES-1:0] issue_gnt;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      [        $clog2(SOURCES)-1:0] issue_gnt_idx;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                      issue_valid;
-  logic                                      link_ready;
-  logic                                      issue_fire;
-  logic                                      issue_cmd;
-  logic                                      issue_wb;
-  req_flit_t                                 issue_flit;
-  mem_cmd_t                                  wb_cmd;
-  mem_cmd_t                                  new_cmd;
-  req_opcode_e                               new_opcode;
-  logic      [$clog2(LINK_TX_CREDITS+1)-1:0] link_credits;
+  // Free entry for the next P3 take. A P2 decision sees the pool available
+  // only if an entry is left after a take in this cycle.
+  logic    [WB_ENTRIES-1:0] wb_free_req;
+  logic    [WB_ENTRIES-1:0] wb_free_gnt;
+  logic    [ WB_SLOT_W-1:0] wb_free_local;
+  logic                     wb_free_pick_valid;
+  logic                     wb_free_load;
+  logic                     wb_free_valid_r;
+  logic                     wb_free_more_r;
+  wb_idx_t                  wb_free_idx_r;
 
   always_comb begin
     for (int index = 0; index < WB_ENTRIES; index++) begin
-      wb_ready[index] = wb_state_r[index] == WB_READY;
+      wb_free_req[index] = wb_state_r[index] == WB_FREE;
+    end
+    if (wb_free_valid_r) wb_free_req[wb_free_idx_r] = 1'b0;
+  end
+
+  assign wb_free_load = !wb_free_valid_r || i_wb_take;
+
+  th_rr_arb #(
+      .N(WB_ENTRIES)
+  ) u_wb_free_pick (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (wb_free_req),
+      .i_advance(wb_free_load && wb_free_pick_valid),
+      .o_gnt    (wb_free_gnt),
+      .o_gnt_idx(wb_free_local),
+      .o_valid  (wb_free_pick_valid)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_free_valid_r <= 1'b0;
+      wb_free_more_r  <= 1'b0;
+    end else if (wb_free_load) begin
+      wb_free_valid_r <= wb_free_pick_valid;
+      wb_free_more_r  <= (wb_free_req & ~wb_free_gnt) != '0;
+    end else begin
+      wb_free_more_r <= wb_free_req != '0;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (wb_free_load) wb_free_idx_r <= wb_idx_t'(wb_free_local);
+  end
+
+  assign o_wb_avail = wb_free_more_r || (wb_free_valid_r && !i_wb_take);
+  assign o_wb_idx   = wb_free_idx_r;
+
+  // Filled entry for the next write-back write, with its address
+  logic                        issue_wb;
+  logic       [WB_ENTRIES-1:0] wb_ready_req;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [WB_ENTRIES-1:0] wb_ready_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [ WB_SLOT_W-1:0] wb_ready_local;
+  logic                        wb_ready_pick_valid;
+  logic                        wb_pick_load;
+  logic                        wb_pick_valid_r;
+  wb_idx_t                     wb_pick_idx_r;
+  line_addr_t                  wb_pick_addr_r;
+
+  always_comb begin
+    for (int index = 0; index < WB_ENTRIES; index++) begin
+      wb_ready_req[index] = wb_state_r[index] == WB_READY;
+    end
+    if (wb_pick_valid_r) wb_ready_req[wb_pick_idx_r] = 1'b0;
+  end
+
+  assign wb_pick_load = !wb_pick_valid_r || issue_wb;
 
   th_rr_arb #(
       .N(WB_ENTRIES)
   ) u_wb_pick (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_req    (wb_ready),
-      .i_advance(issue_wb),
-      .o_gnt    (wb_pick_gnt),
-      .o_gnt_idx(wb_pick_local),
-      .o_valid  (wb_pick_valid)
+      .i_req    (wb_ready_req),
+      .i_advance(wb_pick_load && wb_ready_pick_valid),
+      .o_gnt    (wb_ready_gnt),
+      .o_gnt_idx(wb_ready_local),
+      .o_valid  (wb_ready_pick_valid)
   );
 
-  assign wb_pick_idx = wb_idx_t'(wb_pick_local);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) wb_pick_valid_r <= 1'b0;
+    else if (wb_pick_load) wb_pick_valid_r <= wb_ready_pick_valid;
+  end
 
-  assign issue_req = {wb_pick_valid, i_cmd_valid}
-                     & {SOURCES{entry_free_avail && link_ready}};
+  always_ff @(posedge i_clk) begin
+    if (wb_pick_load) begin
+      wb_pick_idx_r  <= wb_idx_t'(wb_ready_local);
+      wb_pick_addr_r <= wb_addr_r[wb_ready_local];
+    end
+  end
 
-  th_rr_arb #(
-      .N(SOURCES)
-  ) u_issue_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (issue_req),
-      .i_advance(issue_fire),
-      .o_gnt    (issue_gnt),
-      .o_gnt_idx(issue_gnt_idx),
-      .o_valid  (issue_valid)
-  );
+  // ---------------------------------------------------------------------------
+  // Request issue: tracker commands and write-back writes
+  // ---------------------------------------------------------------------------
 
-  assign issue_fire  = issue_valid;
-  assign issue_cmd   = issue_valid && issue_gnt[SRC_CMD];
-  assign issue_wb    = issue_valid && issue_gnt[SRC_WB];
-  assign o_cmd_ready = issue_cmd;
+  logic                                        issue_cmd;
+  logic                                        can_issue;
+  logic                                        prefer_wb_r;
+  logic                                        stage_open;
+  logic                                        link_ready;
+  req_flit_t                                   issue_flit;
+  mem_cmd_t                                    wb_cmd;
+  mem_cmd_t                                    new_cmd;
+  req_opcode_e                                 new_opcode;
+  entry_row_t                                  new_row;
+  logic                                        req_valid_r;
+  req_flit_t                                   req_flit_r;
+  logic                                        cnt_read_r;
+  logic                                        cnt_write_r;
+  logic        [$clog2(LINK_TX_CREDITS+1)-1:0] link_credits;
+
+  // The request register feeds the link transmitter, and a new request
+  // enters it only as the last one leaves.
+  assign stage_open = !req_valid_r || link_ready;
+  assign can_issue  = free_valid_r && stage_open;
+
+  // Commands and write-back writes take turns when both wait. The ready is
+  // built from flip-flops only, so it does not wait on the command valid.
+  assign o_cmd_ready = can_issue && !(wb_pick_valid_r && prefer_wb_r);
+  assign issue_cmd   = i_cmd_valid && o_cmd_ready;
+  assign issue_wb    = can_issue && wb_pick_valid_r && !issue_cmd;
+  assign issue_fire  = issue_cmd || issue_wb;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) prefer_wb_r <= 1'b0;
+    else if (issue_fire) prefer_wb_r <= issue_cmd;
+  end
 
   always_comb begin
     wb_cmd        = '0;
     wb_cmd.opcode = REQ_WRITE_NO_SNP_FULL;
-    wb_cmd.addr   = wb_addr_r[wb_pick_idx];
+    wb_cmd.addr   = wb_pick_addr_r;
     wb_cmd.qos    = '1;
 
-    new_cmd       = issue_gnt[SRC_WB] ? wb_cmd : i_cmd;
+    new_cmd       = issue_wb ? wb_cmd : i_cmd;
     new_opcode    = down_opcode(new_cmd.opcode);
   end
 
@@ -344,10 +429,10 @@ module th_mem
     issue_flit = '0;
     issue_flit.tgt_id = target_of(new_cmd.addr);
     issue_flit.src_id = i_home_nid;
-    issue_flit.txn_id = MEM_TXN_BASE | TXN_W'(entry_free_idx);
+    issue_flit.txn_id = MEM_TXN_BASE | TXN_W'(free_idx_r);
     issue_flit.return_nid = to_requester ? new_cmd.return_nid : i_home_nid;
     issue_flit.return_txn_id = to_requester ? new_cmd.return_txn_id
-                                            : MEM_TXN_BASE | TXN_W'(entry_free_idx);
+                                            : MEM_TXN_BASE | TXN_W'(free_idx_r);
     issue_flit.opcode = new_opcode;
     issue_flit.size = SIZE_64;
     issue_flit.addr = {new_cmd.addr, LINE_OFFSET_W'(0)};
@@ -359,14 +444,41 @@ module th_mem
     issue_flit.qos = new_cmd.qos;
   end
 
+  always_comb begin
+    new_row         = '0;
+    new_row.addr    = new_cmd.addr;
+    new_row.tgt     = issue_flit.tgt_id;
+    new_row.qos     = new_cmd.qos;
+    new_row.trk     = new_cmd.trk;
+    new_row.wb      = wb_pick_idx_r;
+    new_row.is_wb   = issue_wb;
+    new_row.partial = new_opcode == REQ_WRITE_NO_SNP_PTL;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+      cnt_read_r  <= 1'b0;
+      cnt_write_r <= 1'b0;
+    end else begin
+      req_valid_r <= issue_fire || (req_valid_r && !link_ready);
+      cnt_read_r  <= issue_fire && (new_opcode inside {REQ_READ_NO_SNP, REQ_READ_NO_SNP_SEP});
+      cnt_write_r <= issue_fire && is_write(new_opcode) && !new_cmd.dwt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue_fire) req_flit_r <= issue_flit;
+  end
+
   th_link_tx #(
       .WIDTH      (REQ_FLIT_W),
       .MAX_CREDITS(LINK_TX_CREDITS)
   ) u_link (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_valid  (issue_fire),
-      .i_flit   (issue_flit),
+      .i_valid  (req_valid_r),
+      .i_flit   (req_flit_r),
       .o_ready  (link_ready),
       .o_flitv  (o_tx_req_flitv),
       .o_flit   (o_tx_req_flit),
@@ -374,8 +486,8 @@ module th_mem
       .o_credits(link_credits)
   );
 
-  assign o_cnt_read  = issue_fire && (new_opcode inside {REQ_READ_NO_SNP, REQ_READ_NO_SNP_SEP});
-  assign o_cnt_write = issue_fire && is_write(new_opcode) && !new_cmd.dwt;
+  assign o_cnt_read  = cnt_read_r;
+  assign o_cnt_write = cnt_write_r;
 
   // ---------------------------------------------------------------------------
   // Inbound response and data decode
@@ -419,9 +531,9 @@ module th_mem
   // Subordinate data with an error response is written poisoned, so an
   // allocating fill never leaves good check bits over bad bytes.
   always_comb begin
-    o_dbuf_wr_valid  = dat_hit && !entry_r[dat_idx].is_wb;
+    o_dbuf_wr_valid  = dat_hit && !is_wb_r[dat_idx];
     o_dbuf_wr        = '0;
-    o_dbuf_wr.trk    = entry_r[dat_idx].trk;
+    o_dbuf_wr.trk    = trk_r[dat_idx];
     o_dbuf_wr.rank   = RANK_MEM;
     o_dbuf_wr.be     = i_dat.be;
     o_dbuf_wr.poison = (i_dat.resp_err != RESP_ERR_OK) ? '1 : i_dat.poison;
@@ -429,23 +541,68 @@ module th_mem
   end
 
   // ---------------------------------------------------------------------------
-  // Write data offers
+  // Error detection
   // ---------------------------------------------------------------------------
 
-  logic [  ENTRIES-1:0] data_due;
-  logic [  ENTRIES-1:0] offer_gnt;
-  logic [MEM_IDX_W-1:0] offer_idx;
-  logic                 offer_valid;
-  logic                 offer_fire;
-  logic                 fill_pending;
+  // A read whose data comes to the slice is logged once, at the data. A
+  // ReadReceipt error that arrives before the data, or with it, is held in
+  // rcpt_err_r and logged with the data, so that the read is never logged
+  // twice. A receipt error after good data is logged at the receipt. An
+  // error response wins over a cancel reported in the same Comp.
+  logic               rsp_bad;
+  logic               rcpt_early;
+  logic               rcpt_held;
+  logic               rsp_error;
+  logic               dwt_cancel;
+  logic               dat_error;
+  logic               rsp_lookup;
+  logic               dat_lookup;
+  logic [ENTRIES-1:0] rcpt_err_r;
 
-  // A pool-sourced offer waits while a victim fill is queued, so the pool
-  // RAM is never read and written in one cycle.
+  assign rsp_bad = rsp_hit && (i_rsp.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR});
+  assign rcpt_early = rsp_bits[B_RECEIPT] && wanted_r[rsp_idx][B_DATA] && !got_r[rsp_idx][B_DATA];
+  assign rcpt_held = rsp_bad && rcpt_early;
+  assign rsp_error = rsp_bad && !rcpt_early && !(rsp_bits[B_RECEIPT] && err_seen_r[rsp_idx]);
+  assign dat_error  = dat_hit && ((i_dat.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR})
+                                  || rcpt_err_r[dat_idx] || (rcpt_held && (rsp_idx == dat_idx)));
+
+  // A subordinate reports a cancelled DWT write with Resp 1 in its Comp.
+  assign dwt_cancel = rsp_hit && dwt_r[rsp_idx] && rsp_bits[B_COMP] && (i_rsp.resp == RESP_SC);
+
+  assign rsp_lookup = rsp_error || dwt_cancel;
+  assign dat_lookup = dat_error;
+
+  // ---------------------------------------------------------------------------
+  // Write data offer
+  // ---------------------------------------------------------------------------
+
+  // The offer pick reads its row from whichever RAM copy no error lookup
+  // uses in this cycle, and the row is presented from the RAM output in the
+  // next. An offer that waits keeps its row in slot_row_r, because an error
+  // lookup can change the RAM output under it.
+  logic       [  ENTRIES-1:0] data_due;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [  ENTRIES-1:0] offer_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [MEM_IDX_W-1:0] offer_pick_idx;
+  logic                       offer_pick_valid;
+  logic                       offer_load;
+  logic                       offer_fire;
+  logic                       load_from_b;
+  logic                       slot_valid_r;
+  logic       [MEM_IDX_W-1:0] slot_idx_r;
+  txn_id_t                    slot_dbid_r;
+  logic                       slot_fresh_r;
+  logic                       slot_from_b_r;
+  entry_row_t                 slot_row_r;
+  entry_row_t                 slot_row;
+  entry_row_t                 row_a;
+  entry_row_t                 row_b;
+
   always_comb begin
     for (int index = 0; index < ENTRIES; index++) begin
-      data_due[index] = valid_r[index] && entry_r[index].got[B_DBID]
-                        && entry_r[index].wanted[B_SENT] && !entry_r[index].offered
-                        && !(entry_r[index].is_wb && fill_pending);
+      data_due[index] = valid_r[index] && got_r[index][B_DBID] && wanted_r[index][B_SENT]
+                        && !offered_r[index];
     end
   end
 
@@ -455,86 +612,158 @@ module th_mem
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_req    (data_due),
-      .i_advance(offer_fire),
+      .i_advance(offer_load),
       .o_gnt    (offer_gnt),
-      .o_gnt_idx(offer_idx),
-      .o_valid  (offer_valid)
+      .o_gnt_idx(offer_pick_idx),
+      .o_valid  (offer_pick_valid)
   );
+
+  assign load_from_b = rsp_lookup;
+  assign offer_load  = offer_pick_valid && (!slot_valid_r || offer_fire)
+                       && !(rsp_lookup && dat_lookup);
+  assign slot_row = slot_fresh_r ? (slot_from_b_r ? row_b : row_a) : slot_row_r;
+
+  // th_dat_tx grants only with a link credit in hand, so a granted flit
+  // always leaves and the grant counts as sent.
+  assign offer_fire = slot_valid_r && i_dat_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r <= 1'b0;
+      slot_fresh_r <= 1'b0;
+    end else begin
+      slot_valid_r <= offer_load || (slot_valid_r && !offer_fire);
+      slot_fresh_r <= offer_load;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (offer_load) begin
+      slot_idx_r    <= offer_pick_idx;
+      slot_dbid_r   <= sub_dbid_r[offer_pick_idx];
+      slot_from_b_r <= load_from_b;
+    end
+    if (slot_fresh_r) slot_row_r <= slot_row;
+  end
 
   always_comb begin
     o_dat_hdr               = '0;
-    o_dat_hdr.tgt_id        = entry_r[offer_idx].tgt;
-    o_dat_hdr.txn_id        = entry_r[offer_idx].sub_dbid;
+    o_dat_hdr.tgt_id        = slot_row.tgt;
+    o_dat_hdr.txn_id        = slot_dbid_r;
     o_dat_hdr.opcode        = DAT_NON_COPY_BACK_WR_DATA;
     o_dat_hdr.resp_err      = RESP_ERR_OK;
     o_dat_hdr.resp          = RESP_I;
     o_dat_hdr.dbid          = '0;
     o_dat_hdr.home_nid      = i_home_nid;
-    o_dat_hdr.qos           = entry_r[offer_idx].qos;
-    o_dat_hdr.from_wb       = entry_r[offer_idx].is_wb;
-    o_dat_hdr.trk           = entry_r[offer_idx].trk;
-    o_dat_hdr.wb            = entry_r[offer_idx].wb;
-    o_dat_hdr.use_buffer_be = entry_r[offer_idx].partial;
+    o_dat_hdr.qos           = slot_row.qos;
+    o_dat_hdr.from_wb       = slot_row.is_wb;
+    o_dat_hdr.trk           = slot_row.trk;
+    o_dat_hdr.wb            = slot_row.wb;
+    o_dat_hdr.use_buffer_be = slot_row.partial;
   end
 
-  // th_dat_tx grants only with a link credit in hand, so a granted flit
-  // always leaves and the grant counts as sent.
-  assign o_dat_valid = offer_valid;
-  assign offer_fire  = offer_valid && i_dat_ready;
+  assign o_dat_valid = slot_valid_r;
+
+  // ---------------------------------------------------------------------------
+  // Entry rows
+  // ---------------------------------------------------------------------------
+
+  // Copy A serves response error lookups and copy B data error lookups.
+  // Either serves the offer when its own lookup is idle.
+  logic                 row_a_rd_en;
+  logic [MEM_IDX_W-1:0] row_a_rd_addr;
+  logic                 row_b_rd_en;
+  logic [MEM_IDX_W-1:0] row_b_rd_addr;
+
+  assign row_a_rd_en   = rsp_lookup || offer_load;
+  assign row_a_rd_addr = rsp_lookup ? rsp_idx : offer_pick_idx;
+  assign row_b_rd_en   = dat_lookup || (offer_load && load_from_b);
+  assign row_b_rd_addr = dat_lookup ? dat_idx : offer_pick_idx;
+
+  th_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(ENTRY_ROW_W)
+  ) u_row_a (
+      .i_clk    (i_clk),
+      .i_wr_en  (issue_fire),
+      .i_wr_addr(free_idx_r),
+      .i_wr_mask('1),
+      .i_wr_data(new_row),
+      .i_rd_en  (row_a_rd_en),
+      .i_rd_addr(row_a_rd_addr),
+      .o_rd_data(row_a)
+  );
+
+  th_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(ENTRY_ROW_W)
+  ) u_row_b (
+      .i_clk    (i_clk),
+      .i_wr_en  (issue_fire),
+      .i_wr_addr(free_idx_r),
+      .i_wr_mask('1),
+      .i_wr_data(new_row),
+      .i_rd_en  (row_b_rd_en),
+      .i_rd_addr(row_b_rd_addr),
+      .o_rd_data(row_b)
+  );
 
   // ---------------------------------------------------------------------------
   // Table update
   // ---------------------------------------------------------------------------
 
-  logic [ENTRIES-1:0] got_rsp;
-  logic [ENTRIES-1:0] got_dat;
-  logic [ENTRIES-1:0] got_sent;
-  logic [ENTRIES-1:0] done;
+  logic      [ENTRIES-1:0] got_rsp;
+  logic      [ENTRIES-1:0] got_dat;
+  logic      [ENTRIES-1:0] got_sent;
+  logic      [ENTRIES-1:0] done;
   rsp_mask_t [ENTRIES-1:0] got_nxt;
 
   always_comb begin
     for (int index = 0; index < ENTRIES; index++) begin
       got_rsp[index] = rsp_hit && (rsp_idx == MEM_IDX_W'(index));
       got_dat[index] = dat_hit && (dat_idx == MEM_IDX_W'(index));
-      got_sent[index] = offer_fire && (offer_idx == MEM_IDX_W'(index));
-      got_nxt[index]  = entry_r[index].got
+      got_sent[index] = offer_fire && (slot_idx_r == MEM_IDX_W'(index));
+      got_nxt[index]  = got_r[index]
                         | (got_rsp[index] ? rsp_bits : '0)
                         | (got_dat[index] ? rsp_mask_t'(1 << B_DATA) : '0)
                         | (got_sent[index] ? rsp_mask_t'(1 << B_SENT) : '0);
-      done[index]     = valid_r[index] && ((got_nxt[index] & entry_r[index].wanted)
-                                           == entry_r[index].wanted);
+      done[index] = valid_r[index] && ((got_nxt[index] & wanted_r[index]) == wanted_r[index]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= '0;
+      valid_r    <= '0;
+      offered_r  <= '0;
+      err_seen_r <= '0;
+      rcpt_err_r <= '0;
     end else begin
       for (int index = 0; index < ENTRIES; index++) begin
         if (done[index]) valid_r[index] <= 1'b0;
       end
-      if (issue_fire) valid_r[entry_free_idx] <= 1'b1;
+      if (offer_load) offered_r[offer_pick_idx] <= 1'b1;
+      if (dat_error) err_seen_r[dat_idx] <= 1'b1;
+      if (rcpt_held) rcpt_err_r[rsp_idx] <= 1'b1;
+      if (issue_fire) begin
+        valid_r[free_idx_r]    <= 1'b1;
+        offered_r[free_idx_r]  <= 1'b0;
+        err_seen_r[free_idx_r] <= 1'b0;
+        rcpt_err_r[free_idx_r] <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int index = 0; index < ENTRIES; index++) begin
-      entry_r[index].got <= got_nxt[index];
-      if (got_rsp[index] && rsp_bits[B_DBID]) entry_r[index].sub_dbid <= i_rsp.dbid;
-      if (got_sent[index]) entry_r[index].offered <= 1'b1;
+      got_r[index] <= got_nxt[index];
+      if (got_rsp[index] && rsp_bits[B_DBID]) sub_dbid_r[index] <= i_rsp.dbid;
     end
     if (issue_fire) begin
-      entry_r[entry_free_idx].is_wb   <= issue_wb;
-      entry_r[entry_free_idx].trk     <= new_cmd.trk;
-      entry_r[entry_free_idx].wb      <= wb_pick_idx;
-      entry_r[entry_free_idx].addr    <= new_cmd.addr;
-      entry_r[entry_free_idx].tgt     <= issue_flit.tgt_id;
-      entry_r[entry_free_idx].qos     <= new_cmd.qos;
-      entry_r[entry_free_idx].partial <= new_opcode == REQ_WRITE_NO_SNP_PTL;
-      entry_r[entry_free_idx].dwt     <= new_cmd.dwt;
-      entry_r[entry_free_idx].offered <= 1'b0;
-      entry_r[entry_free_idx].wanted  <= wanted_of(new_cmd);
-      entry_r[entry_free_idx].got     <= '0;
+      got_r[free_idx_r]    <= '0;
+      wanted_r[free_idx_r] <= wanted_of(new_cmd);
+      trk_r[free_idx_r]    <= new_cmd.trk;
+      is_wb_r[free_idx_r]  <= issue_wb;
+      dwt_r[free_idx_r]    <= new_cmd.dwt;
     end
   end
 
@@ -546,9 +775,9 @@ module th_mem
     o_evt_valid = '0;
     o_evt = '0;
 
-    o_evt_valid[0]    = rsp_hit && !entry_r[rsp_idx].is_wb
-                        && ((rsp_bits & notify_of(entry_r[rsp_idx].wanted)) != '0);
-    o_evt[0].trk = entry_r[rsp_idx].trk;
+    o_evt_valid[0] = rsp_hit && !is_wb_r[rsp_idx] &&
+        ((rsp_bits & notify_of(wanted_r[rsp_idx])) != '0);
+    o_evt[0].trk = trk_r[rsp_idx];
     o_evt[0].resp_err = i_rsp.resp_err;
     case (i_rsp.opcode)
       RSP_READ_RECEIPT: o_evt[0].kind = MEM_EVT_RECEIPT;
@@ -560,12 +789,12 @@ module th_mem
     endcase
 
     o_evt_valid[1]    = o_dbuf_wr_valid;
-    o_evt[1].trk      = entry_r[dat_idx].trk;
+    o_evt[1].trk      = trk_r[dat_idx];
     o_evt[1].kind     = MEM_EVT_DATA;
     o_evt[1].resp_err = i_dat.resp_err;
 
-    o_evt_valid[2]    = offer_fire && !entry_r[offer_idx].is_wb;
-    o_evt[2].trk      = entry_r[offer_idx].trk;
+    o_evt_valid[2]    = offer_fire && !slot_row.is_wb;
+    o_evt[2].trk      = slot_row.trk;
     o_evt[2].kind     = MEM_EVT_ACCEPTED;
     o_evt[2].resp_err = RESP_ERR_OK;
   end
@@ -574,43 +803,18 @@ module th_mem
   // Write-back pool
   // ---------------------------------------------------------------------------
 
-  logic                                    fill_push;
-  logic                                    fill_pop;
-  logic                                    fill_full;
-  logic                                    fill_empty;
-  logic         [              FILL_W-1:0] fill_head;
-  logic         [$clog2(FILL_DEPTH+1)-1:0] fill_count;
-  wb_idx_t                                 fill_wb;
-  line_data_t                              fill_data;
-  line_poison_t                            fill_poison;
-  logic         [               ROW_W-1:0] fill_row;
-  logic         [               ROW_W-1:0] pool_row;
-  logic                                    pool_en;
-  logic                                    pool_we;
-  logic      [$clog2(WB_ENTRIES)-1:0]      pool_addr;
-  logic         [      WORDS_PER_LINE-1:0] pool_double;
-  logic         [      WORDS_PER_LINE-1:0] pool_single;
+  // Victim data is written straight from the SLC read, which cannot wait.
+  // The pool has its own read port for th_dat_tx, and a row is never read
+  // while it fills.
+  logic                         fill_pop;
+  wb_idx_t                      fill_wb;
+  logic    [         ROW_W-1:0] fill_row;
+  logic    [         ROW_W-1:0] pool_row;
+  logic    [WORDS_PER_LINE-1:0] pool_double;
+  logic    [WORDS_PER_LINE-1:0] pool_single;
 
-  assign fill_push    = i_wb_fill_valid;
-  assign fill_pending = !fill_empty;
-  assign fill_pop     = !fill_empty && !i_wb_rd_valid;
-
-  th_fifo #(
-      .WIDTH(FILL_W),
-      .DEPTH(FILL_DEPTH)
-  ) u_fill (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (fill_push),
-      .i_data ({i_wb_fill, i_wb_fill_poison, i_wb_fill_data}),
-      .o_full (fill_full),
-      .i_pop  (fill_pop),
-      .o_data (fill_head),
-      .o_empty(fill_empty),
-      .o_count(fill_count)
-  );
-
-  assign {fill_wb, fill_poison, fill_data} = fill_head;
+  assign fill_pop = i_wb_fill_valid;
+  assign fill_wb  = i_wb_fill;
 
   // Each word's poison bit is coded with its data.
   for (genvar word = 0; word < WORDS_PER_LINE; word++) begin : g_word
@@ -626,7 +830,7 @@ module th_mem
     logic                    dec_single;
     logic                    dec_double;
 
-    assign enc_data = {fill_poison[word], fill_data[word*WORD_BITS+:WORD_BITS]};
+    assign enc_data = {i_wb_fill_poison[word], i_wb_fill_data[word*WORD_BITS+:WORD_BITS]};
 
     th_secded_enc #(
         .DATA_W (WORD_DATA_W),
@@ -658,20 +862,18 @@ module th_mem
     assign pool_single[word]    = dec_single;
   end
 
-  assign pool_en   = i_wb_rd_valid || fill_pop;
-  assign pool_we   = !i_wb_rd_valid;
-  assign pool_addr = $clog2(WB_ENTRIES)'(i_wb_rd_valid ? i_wb_rd : fill_wb);
-
-  th_ram_sp #(
+  th_ram_1r1w #(
       .DEPTH(WB_ENTRIES),
       .WIDTH(ROW_W)
   ) u_pool (
-      .i_clk  (i_clk),
-      .i_en   (pool_en),
-      .i_we   (pool_we),
-      .i_addr (pool_addr),
-      .i_wdata(fill_row),
-      .o_rdata(pool_row)
+      .i_clk    (i_clk),
+      .i_wr_en  (fill_pop),
+      .i_wr_addr(WB_SLOT_W'(fill_wb)),
+      .i_wr_mask('1),
+      .i_wr_data(fill_row),
+      .i_rd_en  (i_wb_rd_valid),
+      .i_rd_addr(WB_SLOT_W'(i_wb_rd)),
+      .o_rd_data(pool_row)
   );
 
   // write-back entry life: taken at P3, filled, issued, released once the
@@ -680,8 +882,8 @@ module th_mem
   wb_idx_t wb_release_idx;
   logic    pool_read_r;
 
-  assign wb_release         = offer_fire && entry_r[offer_idx].is_wb;
-  assign wb_release_idx     = entry_r[offer_idx].wb;
+  assign wb_release         = offer_fire && slot_row.is_wb;
+  assign wb_release_idx     = slot_row.wb;
   assign o_wb_release_valid = wb_release;
   assign o_wb_release       = wb_release_idx;
 
@@ -690,14 +892,14 @@ module th_mem
       wb_state_r <= '{default: WB_FREE};
     end else begin
       if (fill_pop) wb_state_r[fill_wb] <= WB_READY;
-      if (issue_wb) wb_state_r[wb_pick_idx] <= WB_ISSUED;
+      if (issue_wb) wb_state_r[wb_pick_idx_r] <= WB_ISSUED;
       if (wb_release) wb_state_r[wb_release_idx] <= WB_FREE;
-      if (i_wb_take) wb_state_r[wb_free_idx] <= WB_FILL;
+      if (i_wb_take) wb_state_r[wb_free_idx_r] <= WB_FILL;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_wb_take) wb_addr_r[wb_free_idx] <= i_wb_addr;
+    if (i_wb_take) wb_addr_r[wb_free_idx_r] <= i_wb_addr;
   end
 
   always_ff @(posedge i_clk) begin
@@ -709,38 +911,23 @@ module th_mem
   end
 
   // ---------------------------------------------------------------------------
-  // Error log
+  // Error lanes
   // ---------------------------------------------------------------------------
 
   // Pool, response and data errors can fall in one cycle, so each has its own
-  // lane into th_regs. A read whose data came to the slice with an error has
-  // it logged at the data, and its ReadReceipt is not logged again.
-  logic               rsp_error;
-  logic               dwt_cancel;
-  logic               dat_error;
-  logic               pool_error;
-  logic               pool_corrected;
-  line_addr_t         pool_read_addr_r;
-  logic [ENTRIES-1:0] err_seen_r;
+  // lane into th_regs. Response and data errors leave one cycle after their
+  // flit, with the address read from the entry rows.
+  logic       pool_error;
+  logic       pool_corrected;
+  line_addr_t pool_read_addr_r;
+  logic       err_rsp_valid_r;
+  err_code_e  err_rsp_code_r;
+  node_id_t   err_rsp_src_r;
+  logic       err_dat_valid_r;
+  node_id_t   err_dat_src_r;
 
-  assign rsp_error = rsp_hit && (i_rsp.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR})
-                     && !(rsp_bits[B_RECEIPT] && err_seen_r[rsp_idx]);
-  assign dat_error = dat_hit && (i_dat.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR});
-
-  // A subordinate reports a cancelled DWT write with Resp 1 in its Comp.
-  assign dwt_cancel = rsp_hit && entry_r[rsp_idx].dwt && rsp_bits[B_COMP]
-                      && (i_rsp.resp == RESP_SC);
-  assign pool_error = pool_read_r && (pool_double != '0);
+  assign pool_error     = pool_read_r && (pool_double != '0);
   assign pool_corrected = pool_read_r && (pool_single != '0);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_seen_r <= '0;
-    end else begin
-      if (dat_error) err_seen_r[dat_idx] <= 1'b1;
-      if (issue_fire) err_seen_r[entry_free_idx] <= 1'b0;
-    end
-  end
 
   // The entry may be taken again in the cycle after its read, so the address
   // is captured with the read.
@@ -748,7 +935,24 @@ module th_mem
     if (i_wb_rd_valid) pool_read_addr_r <= wb_addr_r[i_wb_rd];
   end
 
-  // An error response wins over a cancel reported in the same Comp.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_rsp_valid_r <= 1'b0;
+      err_dat_valid_r <= 1'b0;
+    end else begin
+      err_rsp_valid_r <= rsp_lookup;
+      err_dat_valid_r <= dat_lookup;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rsp_lookup) begin
+      err_rsp_code_r <= rsp_error ? ERR_SUB_RESP : ERR_DWT_CANCEL;
+      err_rsp_src_r  <= i_rsp.src_id;
+    end
+    if (dat_lookup) err_dat_src_r <= i_dat.src_id;
+  end
+
   always_comb begin
     o_err            = '0;
     o_err.valid      = pool_error || pool_corrected;
@@ -757,22 +961,21 @@ module th_mem
     o_err.src_id     = i_home_nid;
 
     o_err_rsp        = '0;
-    o_err_rsp.valid  = rsp_error || dwt_cancel;
-    o_err_rsp.code   = rsp_error ? ERR_SUB_RESP : ERR_DWT_CANCEL;
-    o_err_rsp.addr   = entry_r[rsp_idx].addr;
-    o_err_rsp.src_id = i_rsp.src_id;
+    o_err_rsp.valid  = err_rsp_valid_r;
+    o_err_rsp.code   = err_rsp_code_r;
+    o_err_rsp.addr   = row_a.addr;
+    o_err_rsp.src_id = err_rsp_src_r;
 
     o_err_dat        = '0;
-    o_err_dat.valid  = dat_error;
+    o_err_dat.valid  = err_dat_valid_r;
     o_err_dat.code   = ERR_SUB_RESP;
-    o_err_dat.addr   = entry_r[dat_idx].addr;
-    o_err_dat.src_id = i_dat.src_id;
+    o_err_dat.addr   = row_b.addr;
+    o_err_dat.src_id = err_dat_src_r;
   end
 
   // Sent reports are covered by the grant, and the credit count by th_dat_tx.
   logic unused_inputs;
-  assign unused_inputs = ^{i_dat_sent_valid, i_dat_sent_hdr, link_credits, fill_count, offer_gnt,
-                           NUM_TRACKERS};
+  assign unused_inputs = ^{i_dat_sent_valid, i_dat_sent_hdr, link_credits, NUM_TRACKERS};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -785,28 +988,27 @@ module th_mem
 
   a_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rsp_valid || !i_rst_n)
-    rsp_hit |-> ((rsp_bits & ~entry_r[rsp_idx].wanted) == '0)
-                && ((rsp_bits & entry_r[rsp_idx].got) == '0))
+    rsp_hit |-> ((rsp_bits & ~wanted_r[rsp_idx]) == '0)
+                && ((rsp_bits & got_r[rsp_idx]) == '0))
   else $error("unexpected or repeated response %0d for entry %0d", i_rsp.opcode, rsp_idx);
 
   a_dat_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dat_valid |-> dat_hit && entry_r[dat_idx].wanted[B_DATA] && !entry_r[dat_idx].got[B_DATA])
+    i_dat_valid |-> dat_hit && wanted_r[dat_idx][B_DATA] && !got_r[dat_idx][B_DATA])
   else $error("downstream data with no entry: txn %0h", i_dat.txn_id);
-
-  a_fill_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_push |-> !fill_full);
 
   a_fill_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fill_push |-> wb_state_r[i_wb_fill] == WB_FILL);
+    fill_pop |-> wb_state_r[fill_wb] == WB_FILL);
 
   a_wb_take_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_take |-> wb_free_avail);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wb_take |-> wb_free_valid_r && (wb_state_r[wb_free_idx_r] == WB_FREE));
 
   a_cmd_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cmd_valid |-> known_command(i_cmd.opcode) && !(i_cmd.dmt && i_cmd.dwt))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> known_command(
+      i_cmd.opcode
+  ) && !(i_cmd.dmt && i_cmd.dwt))
   else $error("th_mem: command opcode %0h is not a downstream command", i_cmd.opcode);
 
   a_dmt_read_only :
@@ -815,18 +1017,51 @@ module th_mem
   else $error("th_mem: DMT on a command that is not ReadNoSnp");
 
   a_dwt_write_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cmd_valid && i_cmd.dwt |-> is_write(down_opcode(i_cmd.opcode)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid && i_cmd.dwt |-> is_write(
+      down_opcode(i_cmd.opcode)
+  ))
   else $error("th_mem: DWT on a command that is not a write");
-
-  a_issue_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(issue_gnt))
-  else $error("th_mem: two request sources granted in one cycle");
 
   a_pool_read_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wb_rd_valid |-> wb_state_r[i_wb_rd] == WB_ISSUED);
 
+  // Registered picks still name what they chose
+  a_free_pick_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_valid_r |-> !valid_r[free_idx_r]);
+
+  a_wb_pick_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wb_pick_valid_r |-> wb_state_r[wb_pick_idx_r] == WB_READY);
+
+  a_slot_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_valid_r |-> valid_r[slot_idx_r] && offered_r[slot_idx_r]
+                     && !got_r[slot_idx_r][B_SENT])
+  else $error("th_mem: write data offer for entry %0d that is not due", slot_idx_r);
+
+  a_slot_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_valid_r |-> (slot_row.is_wb == is_wb_r[slot_idx_r])
+                     && (slot_row.is_wb || (slot_row.trk == trk_r[slot_idx_r])))
+  else $error("th_mem: write data offer row differs from entry %0d", slot_idx_r);
+
+  // The request register holds until the link takes it
+  a_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    req_valid_r && !link_ready |=> req_valid_r && $stable(
+      req_flit_r
+  ));
+
+  // No row is read in the cycle it is written
+  a_row_no_collide :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue_fire |-> !(row_a_rd_en && row_a_rd_addr == free_idx_r)
+                   && !(row_b_rd_en && row_b_rd_addr == free_idx_r));
+
+  a_pool_no_collide :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_pop && i_wb_rd_valid |-> fill_wb != i_wb_rd);
 `endif
 
 endmodule

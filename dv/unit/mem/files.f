@@ -2,8 +2,7 @@ rtl/th_pkg.sv
 rtl/th_secded_pkg.sv
 rtl/th_secded_enc.sv
 rtl/th_secded_dec.sv
-rtl/th_ram_sp.sv
-rtl/th_fifo.sv
+rtl/th_ram_1r1w.sv
 rtl/th_rr_arb.sv
 rtl/th_link_tx.sv
 rtl/th_mem.sv

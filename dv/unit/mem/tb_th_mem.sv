@@ -151,6 +151,8 @@ module tb_th_mem #(
     int          rsp_left;
     logic        ack_left;
     logic        data_err;
+    logic        data_seen;
+    logic        rcpt_err;
     longint      issued_at;
   } txn_t;
 
@@ -198,8 +200,7 @@ module tb_th_mem #(
   int         exp_writes = 0;
   int         credits_out = 0;
   int         next_dbid = 0;
-  logic       cmd_taken_prev = 1'b0;
-  mem_cmd_t   cmd_taken_value;
+  mem_cmd_t   taken_cmds [$];
   logic       rd_pending = 1'b0;
   int         rd_pending_wb;
   longint     credit_due [$];
@@ -324,8 +325,9 @@ module tb_th_mem #(
           item.dat.data = pattern(t.addr, txn);
           timed.push_back(item);
         end
-        push_rsp(at + longint'($urandom_range(4, 1)), t.tgt, txn_id_t'(txn), RSP_READ_RECEIPT, '0,
-                 pick_err(), RESP_I);
+        // the mesh can deliver the receipt ahead of the data or with it
+        push_rsp(at + longint'($urandom_range(7, 0)) - 3, t.tgt, txn_id_t'(txn), RSP_READ_RECEIPT,
+                 '0, pick_err(), RESP_I);
       end
       REQ_READ_NO_SNP_SEP: begin
         push_rsp(at + longint'($urandom_range(4, 1)), t.tgt, txn_id_t'(txn), RSP_READ_RECEIPT, '0,
@@ -416,9 +418,11 @@ module tb_th_mem #(
     if (f.tgt_id != t.tgt) fail($sformatf("line %h sent to node %0d, expected %0d", t.addr,
                                           f.tgt_id, t.tgt));
 
-    if (cmd_taken_prev) begin
+    // Requests leave in the order they were taken, with write-backs between
+    // them. A write-back line is never also a command line here.
+    if (taken_cmds.size() > 0 && taken_cmds[0].addr == t.addr) begin
       t.source = SRC_CMD;
-      t.cmd    = cmd_taken_value;
+      t.cmd    = taken_cmds.pop_front();
       t.opcode = expected_opcode(t.cmd.opcode);
       if (t.cmd.addr != t.addr) fail("command sent with another address");
       if (f.exp_comp_ack != (t.opcode == REQ_READ_NO_SNP && t.cmd.dmt && t.cmd.exp_comp_ack))
@@ -482,7 +486,6 @@ module tb_th_mem #(
       credit_due.push_back(cycle + longint'($urandom_range(6, 1)));
       credits_out--;
     end
-    cmd_taken_prev = 1'b0;
 
     // a poisoned word's data is not defined
     if (rd_pending) begin
@@ -553,7 +556,7 @@ module tb_th_mem #(
     wb_rd_valid = dat_ready && dat_req_valid && dat_hdr.from_wb;
     wb_rd       = dat_hdr.wb;
 
-    // write-back fills, one at a time and never with a pool read
+    // write-back fills, one at a time, with or without a pool read
     wb_fill_valid = 1'b0;
     fill_now = fill_queue.size() > 0 && $urandom_range(3) == 0;
     if (fill_now) begin
@@ -614,8 +617,13 @@ module tb_th_mem #(
       end
       if (rsp.opcode inside {RSP_DBID_RESP, RSP_COMP_DBID_RESP}) txns[rsp_txn].got_dbid = 1'b1;
       if (rsp.opcode inside {RSP_COMP, RSP_COMP_DBID_RESP}) txns[rsp_txn].comp_sent = 1'b1;
+      // A read with data to the slice is logged once, at its data, when its
+      // receipt comes first or with the data.
       if (rsp.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR}) begin
-        if (!(rsp.opcode == RSP_READ_RECEIPT && t.data_err))
+        if (rsp.opcode == RSP_READ_RECEIPT && t.opcode == REQ_READ_NO_SNP && !t.cmd.dmt
+            && !t.data_seen)
+          txns[rsp_txn].rcpt_err = 1'b1;
+        else if (!(rsp.opcode == RSP_READ_RECEIPT && t.data_err))
           err_expect.push_back('{valid: 1'b1, code: ERR_SUB_RESP, addr: t.addr,
                                  src_id: rsp.src_id});
       end else if (t.cmd.dwt && rsp.opcode == RSP_COMP && rsp.resp == RESP_SC) begin
@@ -640,7 +648,8 @@ module tb_th_mem #(
       exp_evt.kind = MEM_EVT_DATA;
       exp_evt.resp_err = dat.resp_err;
       txns[dat_txn].rsp_left--;
-      if (dat.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR}) begin
+      txns[dat_txn].data_seen = 1'b1;
+      if (dat.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR} || t.rcpt_err) begin
         err_expect.push_back('{valid: 1'b1, code: ERR_SUB_RESP, addr: t.addr, src_id: dat.src_id});
         txns[dat_txn].data_err = 1'b1;
       end
@@ -691,11 +700,8 @@ module tb_th_mem #(
 
     // commands taken
     if (cmd_valid && cmd_ready) begin
-      cmd_taken_prev  = 1'b1;
-      cmd_taken_value = cmd_queue.pop_front();
+      taken_cmds.push_back(cmd_queue.pop_front());
       cmds_taken++;
-    end else if (cmd_ready) begin
-      fail("command ready with no command");
     end
 
     if (cnt_read) cnt_reads++;
@@ -751,8 +757,8 @@ module tb_th_mem #(
   task automatic settle(int limit);
     int waited;
     waited = 0;
-    while (cmd_queue.size() > 0 || txns.size() > 0 || timed.size() > 0 || fill_queue.size() > 0
-           || err_expect.size() > 0 || rd_pending) begin
+    while (cmd_queue.size() > 0 || taken_cmds.size() > 0 || txns.size() > 0 || timed.size() > 0
+           || fill_queue.size() > 0 || wb_model.size() > 0 || err_expect.size() > 0 || rd_pending) begin
       @(posedge clk);
       waited++;
       if (waited > limit) begin
