@@ -941,17 +941,26 @@ data is logged at the receipt.
 th_mem was synthesized alone with ``syn/synth.sh``, at the reduced size
 with ``SYN_PARAMS="-G WB_ENTRIES=16 -G NUM_TRACKERS=32"`` and at the full
 size with no override. The results are given in the following table. The
-slack is a pre-placement estimate at the slow corner between flip-flops,
-RAM ports included.
+slacks are pre-placement estimates at the slow corner with the port budgets
+of ``syn/constraints.sdc``.
 
-==================================  =============  =============
-Result                              Reduced build  Full build
-==================================  =============  =============
-Cells, without macros               @RC            @FC
-Flip-flops                          @RF            @FF
-Register-file macros                @RM            @FM
-Worst setup slack before placement  @RS            @FS
-==================================  =============  =============
+========================================  =============  =============
+Result                                    Reduced build  Full build
+========================================  =============  =============
+Cells, macros included                    24,581         29,882
+Flip-flops                                3,402          4,112
+Register-file macros                      17             17
+Worst slack, flip-flop to flip-flop       +891 ps        +822 ps
+Worst slack, input port to flip-flop      +390 ps        +424 ps
+Worst slack, flip-flop to output port     +225 ps        +238 ps
+Worst slack, input port to output port    -232 ps        -274 ps
+========================================  =============  =============
+
+The input to output paths run from a response or data flit (``i_rsp``,
+``i_dat``) to the tracker events and the line buffer write, which act in the
+cycle of the flit. Both ends are flip-flops of th_home (the link receive head
+and the tracker table), so these paths are timed with the slice and not
+against the sum of two port budgets.
 
 4. Storage
 ==========

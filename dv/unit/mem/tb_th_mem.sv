@@ -873,6 +873,44 @@ module tb_th_mem #(
     settle(6000);
   endtask
 
+  // Takes on back-to-back cycles, each decided from o_wb_avail in the cycle
+  // before as P2 and P3 do. With the write-backs held, exactly every free
+  // entry is taken and none twice.
+  task automatic test_take_burst();
+    logic      avail_seen;
+    int        takes;
+    wb_model_t m;
+    hold_rsp   = 1'b1;
+    avail_seen = 1'b0;
+    takes      = 0;
+    for (int c = 0; c < int'(WB_ENTRIES) + 4; c++) begin
+      @(posedge clk);
+      #2;
+      wb_take = avail_seen;
+      if (avail_seen) begin
+        if (wb_model.exists(int'(wb_idx))) fail("write-back index handed out twice");
+        m.addr   = ddr_line(900 + c);
+        m.filled = 1'b0;
+        m.issued = 1'b0;
+        m.data   = pattern(m.addr, 78);
+        m.poison = '0;
+        wb_model[int'(wb_idx)] = m;
+        fill_queue.push_back(int'(wb_idx));
+        wb_addr = m.addr;
+        takes++;
+      end
+      #1;
+      avail_seen = wb_avail;
+    end
+    @(posedge clk);
+    #2;
+    wb_take = 1'b0;
+    if (takes != int'(WB_ENTRIES))
+      fail($sformatf("%0d back-to-back takes from an empty pool, expected %0d", takes, WB_ENTRIES));
+    hold_rsp = 1'b0;
+    settle(6000);
+  endtask
+
   task automatic test_errors();
     err_pct = 40;
     for (int i = 0; i < 6; i++) begin
@@ -1000,6 +1038,7 @@ module tb_th_mem #(
     test_dwt_cancel();
     test_persist();
     test_write_backs();
+    test_take_burst();
     test_errors();
     test_pool_flips();
     test_full_table();
