@@ -634,6 +634,6 @@ counted. The events are given in the following table.
    * - PERF5
      - Snoop filter victim
    * - PERF6
-     - Downstream read
+     - Downstream read (ReadNoSnp or ReadNoSnpSep sent, DMT included)
    * - PERF7
-     - Downstream write
+     - Downstream write (every write request sent, DWT included)

@@ -463,7 +463,7 @@ module th_mem
     end else begin
       req_valid_r <= issue_fire || (req_valid_r && !link_ready);
       cnt_read_r  <= issue_fire && (new_opcode inside {REQ_READ_NO_SNP, REQ_READ_NO_SNP_SEP});
-      cnt_write_r <= issue_fire && is_write(new_opcode) && !new_cmd.dwt;
+      cnt_write_r <= issue_fire && is_write(new_opcode);
     end
   end
 
