@@ -158,6 +158,17 @@ A second run under a load average of 30 to 33 stopped th_protocol at the
 model has not been cut down, and it finishes within the limit only on a
 machine that is less loaded.
 
+Two cuts were tried on th_protocol under a load average of 9 to 14, on
+fewer threads than ``make model`` uses, and were stopped before they
+finished. Allowing only one outstanding request to line 1 still reached
+8,090,000 states, with its queue nearly empty. Dropping CleanUnique from
+the main configuration as well passed 6,440,000 states, and the retry
+configuration with the first cut passed 8,420,000. Neither comes near the
+size needed, so neither was kept. Two rumur options were also tried on the
+unchanged model with four threads. With an unpacked state and a larger hash
+table it checked the same 10,908,084 states in 534 s. Exhaustive symmetry
+reduction was stopped at 4,080,000 states after 494 s.
+
 A model that does not finish within the limit is reported as a failure.
 
 3. Checks
