@@ -779,8 +779,10 @@ with its old text, new text and the test that must catch it.
 logic, in proportion to each unit's candidate lines, and picked each fault
 from a fixed list of operators. Later draws only add rows. Seed 3119 added
 m31 and m32 after m07 and m17 were dropped, and seed 4721 added the control
-rows m33 to m35 after m05, m08 and m09 were dropped, so the table again holds
-30 live rows, 15 of them in control logic. A unit without a testbench of its
+rows m33 to m35 after m05, m08 and m09 were dropped. Seeds 5303 and 5309
+added the control rows m36 and m37 after m06 was dropped, and m36 was
+dropped in turn before it was run. The table again holds 30 live rows, 15
+of them in control logic. A unit without a testbench of its
 own names the top-level test ``smoke``, and a row that ``smoke`` does not
 kill names the test that does.
 
@@ -902,10 +904,9 @@ m01    th_atomic    atomic                killed
 m02    th_hazard    tb_th_hazard          killed
 m03    th_hazard    tb_th_hazard          equivalent   eqy proof, m03.eqy
 m04    th_home      smoke                 waived       Atomic write waits longer for port 2
-m06    th_ingress   tb_th_ingress         killed       Assertion a_pending_flag in th_ingress_retry
 m10    th_snoop     snoop                 killed
 m11    th_tracker   wb_race               killed       smoke passes, wb_race drain check fails
-m12    th_tracker   smoke                 survived     Needs two owners of one line
+m12    th_tracker   smoke                 equivalent   Yosys proof, m12.ys, with the th_hazard proof
 m13    th_tracker   mt_tag_scrub_miss     killed       Tag bit not scrubbed, CE counted twice
 m14    th_tracker   random_hot            killed       smoke passes, random_hot sequence check fails
 m15    th_tracker   mt_zero_clean_slc     killed       Clean SLC copy kept, no write down
@@ -1147,31 +1148,34 @@ the consumer leaves in place does not move the arbiter on.
 11.3 Results
 ------------
 
-The results of one run of ``make formal`` are given in the following table.
-The time is the SymbiYosys run alone, on one core of the shared machine.
+The results of one run of ``make formal`` (``dv/formal/run.sh``) are given
+in the following table. The time is the SymbiYosys run alone, on one core of
+the shared machine under a load average of 9 to 14.
 
 ====================  ==================================  ==============  ===========  ======  ======
 Proof                 Unit and size                       Property        Method       Result  Time
 ====================  ==================================  ==============  ===========  ======  ======
-fifo                  th_fifo, depth 3, width 4           Order, count    Prove (PDR)  PASS    1 s
-link                  th_link_tx with 3 credits and       Order,          Prove (PDR)  PASS    1 s
+fifo                  th_fifo, depth 3, width 4           Order, count    Prove (PDR)  PASS    2 s
+link                  th_link_tx with 3 credits and       Order,          Prove (PDR)  PASS    2 s
                       th_link_rx with depth 2, width 4    credits,
                                                           return
 rr_arb_n4             th_rr_arb, N = 4                    Grant order,    Prove (PDR)  PASS    1 s
                                                           progress
-rr_arb_n20            th_rr_arb, N = 20 (two-level pick)  Grant order,    Prove (PDR)  PASS    82 s
+rr_arb_n20            th_rr_arb, N = 20 (two-level pick)  Grant order,    Prove (PDR)  PASS    104 s
                                                           progress
 age_arb_n4            th_age_arb, N = 4                   Oldest first,   Prove (PDR)  PASS    1 s
                                                           progress
 age_arb_n20           th_age_arb, N = 20 (two-level       Oldest first,   BMC, 5       PASS    25 s
                       pick)                               progress
-ingress_pool          th_ingress_pool, 6 trackers, 1      Ownership,      BMC, 8       PASS    5 s
+ingress_pool          th_ingress_pool, 6 trackers, 1      Ownership,      BMC, 8       PASS    6 s
                       internal, floors 1, 1, 1, 1         floors
-excl                  th_excl, 3 LPIDs, 2 lines           Monitor, race   BMC, 12      PASS    71 s
-hazard                th_hazard, 2 trackers, 1 write-     Owner, order,   Prove (PDR)  PASS    456 s
+excl                  th_excl, 3 LPIDs, 2 lines           Monitor, race   BMC, 12      PASS    63 s
+hazard                th_hazard, 2 trackers, 1 write-     Owner, order,   Prove (PDR)  PASS    115 s
                       back entry, 4 SF sets, 2 SLC sets,  wake, records,
-                      4 lines                             victim
-hazard_cover          th_hazard as above                  Hand-off        Cover, 11    PASS    66 s
+                      4 lines, maintenance passes         victim,
+                                                          maintenance
+hazard_cover          th_hazard as above                  Hand-off and    Cover, 11    PASS    25 s
+                                                          kept way
                                                           reached
 ====================  ==================================  ==============  ===========  ======  ======
 
@@ -1181,33 +1185,27 @@ minutes, so both are bounded. k-induction with Yices (``mode prove`` with
 ingress_pool, k = 16 for excl and k = 8 for age_arb_n20. None finished, the
 first after 6 minutes and the others after 10, so the three remain bounded.
 Strengthening the harnesses with invariants for induction was not
-attempted.
+attempted. A depth counts cycles from the reset cycle, so a depth of 5
+covers four cycles of traffic.
 
-The hazard rows were run with ``sby`` on their own, under a load average of
-20 to 30. The cover task reaches the first waiter inheriting the SF way that
-a write-back entry took from it at step 10, so the proof cannot hold merely
-because the hand-off is never reached. With that way withheld from
-th_hazard in a copy of the harness, a bounded check failed in frame 9. At
-three trackers a bounded check took 143 s to reach depth 8, so the proof
-runs at two, one for the pass and one for its victim or waiter. A depth counts cycles from the reset cycle, so
-a depth of 5 covers four cycles of traffic.
+The cover task reaches the first waiter inheriting the SF way that a
+write-back entry took from it at step 10, and a pass locked out of the SLC
+way that a set/way clean kept at step 6, so the proof cannot hold merely
+because either is never reached. Two faults were put into copies of
+th_hazard to check that the maintenance properties can fail. Keeping the
+line compare on a maintenance pass failed ``p_owner`` at step 6, and
+dropping the way that a set/way clean keeps failed ``p_maint`` at step 6.
+At three trackers a bounded check took 143 s to reach depth 8, so the proof
+runs at two, one for the pass and one for its victim or waiter.
 
-The mirrors ran 200,000 cycles each on seed 1 with 13 resets, from one
-Verilator build of ``th_fv_tb``. Every mirror passed except ingress_pool, in
-which th_ingress_pool's own assertion ``a_free_busy`` fires about 13 cycles
-after reset while the harness's checks still hold. The row is marked
-``xfail`` until the cause is found. The watched events counted after the
-last reset are given in the following table.
-
-============  =====  ============  =====
-Mirror        Hits   Mirror        Hits
-============  =====  ============  =====
-fifo          246    age_arb_n4    10
-link          136    age_arb_n20   3
-rr_arb_n4     85     ingress_pool  FAIL
-rr_arb_n20    23     excl          27
-hazard        1
-============  =====  ============  =====
+The ingress pool's mirror used to fire th_ingress_pool's own assertion
+``a_free_busy`` about 13 cycles after reset. A bounded check with that
+assertion added to the proof traced it to the harness, which freed an
+internal tracker in the cycle after its take, while the pool marks a taken
+tracker busy only in the next cycle (microarchitecture section 2.5). The
+slice cannot do this, because the tracker commits at P3 and th_ingress
+registers every free, so the harness now holds such a free off for one
+cycle. The same check then passed to depth 9.
 
 11.4 Not Covered
 ----------------

@@ -85,8 +85,19 @@ while read -r name folder task expect; do
 
   printf '%-14s %-22s %-8s %6ss   %-8s %s\n' "$name" "$(method_of "$sby_file" "${task:-none}")" "$result" \
     "$seconds" "$mirror" "$detail"
-  # A row marked xfail is a listed known issue and does not fail the run
-  if [ "$result" != PASS ] || { [ "$mirror" != PASS ] && [ "$mirror" != - ]; }; then
+  # A row marked xfail is a listed known issue and does not fail the run.
+  # mirror-xfail lists the mirror alone, so the proof must still pass.
+  mirror_bad=0
+  { [ "$mirror" != PASS ] && [ "$mirror" != - ]; } && mirror_bad=1
+  if [ "${expect:-}" = mirror-xfail ]; then
+    if [ "$result" != PASS ]; then
+      failed=1
+    elif [ $mirror_bad = 1 ]; then
+      echo "               XFAIL $name mirror is a listed known issue"
+    else
+      echo "               XPASS $name mirror is listed as failing but passed"
+    fi
+  elif [ "$result" != PASS ] || [ $mirror_bad = 1 ]; then
     if [ "${expect:-}" = xfail ]; then
       echo "               XFAIL $name is a listed known issue"
     else

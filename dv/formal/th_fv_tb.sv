@@ -12,6 +12,7 @@ module th_fv_tb;
   string       selected;
   logic [63:0] stim    [HARNESSES];
   logic [31:0] hits    [HARNESSES];
+  longint      total   [HARNESSES];
   string       names   [HARNESSES];
   int unsigned cycles;
   int unsigned resets;
@@ -128,23 +129,30 @@ module th_fv_tb;
     end
     resets = 0;
     rst_n  = 1'b0;
-    for (int h = 0; h < HARNESSES; h++) stim[h] = '0;
+    for (int h = 0; h < HARNESSES; h++) begin
+      stim[h]  = '0;
+      total[h] = 0;
+    end
     repeat (4) drive_cycle(1'b1);
     for (int unsigned c = 0; c < cycles; c++) begin
       if ($urandom_range(19999, 0) == 0) begin
         resets++;
+
+        // A reset clears the harness counters, so keep what they reached
+        for (int h = 0; h < HARNESSES; h++) total[h] += longint'(hits[h]);
         repeat ($urandom_range(5, 2)) drive_cycle(1'b1);
       end
       drive_cycle(1'b0);
     end
     @(negedge clk);
+    for (int h = 0; h < HARNESSES; h++) total[h] += longint'(hits[h]);
 
     // The harness must have completed watched events
     idle = 1;
     for (int h = 0; h < HARNESSES; h++) begin
       if (names[h] == selected) begin
-        $display("MIRROR %s %0d", names[h], hits[h]);
-        if (hits[h] != 0) idle = 0;
+        $display("MIRROR %s %0d", names[h], total[h]);
+        if (total[h] != 0) idle = 0;
       end
     end
     if (idle != 0) begin
