@@ -889,13 +889,21 @@ Test                   Row    Check
 m35 changes the atomic execute handshake in th_trk_table, so it names
 ``at_ops``, which shares the reduced build with the directed tests.
 
-The directed tests and the unmutated baselines of m13, m15, m30 and m33 to
-m35 were run on the RTL of the main branch as it stood for this table, and
-so were the mutant runs of m13, m15, m30, m33 and m34. The mutant build of
-m35 was still waiting for one of the shared machine's five build slots when
-the table was last written, so its result is pending. The other rows keep
-the results of their earlier runs on older RTL. The results are
-given in the following table.
+m37 makes the write-back wait list look busy whenever any tracker is parked,
+or whenever a tracker's park reason still reads PARK_WB. The park reasons are
+not reset, so from random initial state the list looks busy from the start,
+and a pass that needs a write-back entry parks until a write-back entry is
+released. smoke evicts no dirty SLC line, so it passes.
+
+The unit rows of the CI set were run by ``make mutants`` on the RTL of this
+table. m35 and m37 were run with ``dv/mutants/run.sh m35 m37`` on the same
+RTL, together with the unmutated baselines of at_ops, flow_bi_dct,
+random_hot, rs_sharers_slc_dirty, smoke and wb_race, which all pass. The
+directed tests and the mutant runs of m13, m15, m30, m33 and m34 come from
+the RTL just before it. m11, m14, m29, m31 and m32 keep the results of their
+runs on older RTL, because their mutant builds did not get one of the shared
+machine's build slots in time. The results are given in the following
+table.
 
 =====  ===========  ====================  ===========  ==================================================
 Row    Unit         Test                  Result       Note
@@ -928,13 +936,13 @@ m31    th_tracker   smoke                 killed       Assertion a_advance_needs
 m32    th_tracker   rs_sharers_slc_dirty  killed       smoke passes, rs_sharers_slc_dirty drain check fails
 m33    th_hazard    hazard                killed       Wake order check in the testbench
 m34    th_ingress   ingress               killed       Retry counter check in the testbench model
-m35    th_tracker   at_ops                pending      Drawn on seed 4721, not yet run
+m35    th_tracker   at_ops                killed       Assertion a_advance_needs_grant in th_rr_arb
+m37    th_tracker   smoke                 survived     No dirty SLC victim in smoke
 =====  ===========  ====================  ===========  ==================================================
 
-Of the 30 live rows (15 in control logic), 23 are killed, 3 are equivalent,
-2 are waived, 1 survives and 1 is pending. m12 survives for the reason given
-in section 9.1. Rows m05, m07, m08, m09 and m17 were dropped because their
-lines were reworked.
+Of the 30 live rows (15 in control logic), 23 are killed, 4 are equivalent,
+2 are waived and 1 survives. Rows m05, m06, m07, m08, m09, m17 and m36 were
+dropped because their lines were reworked.
 
 9.3 CI set
 ----------
@@ -1061,9 +1069,9 @@ SVA assertion with ``disable iff (!i_rst_n)``. The second form is run by
 ``$urandom`` on seed 1 for 200,000 cycles and resets it for two to five
 cycles about every 20,000 cycles. One build holds every harness, and
 ``+HARNESS=name`` takes only the named one out of reset. The testbench fails when the harness
-reports no completed watched event (a watched item delivered, or a watched
-request granted after waiting), so a mirror cannot pass without exercising
-its main property.
+reports no completed watched event over the whole run (a watched item
+delivered, or a watched request granted after waiting), so a mirror cannot
+pass without exercising its main property.
 
 ``make formal`` runs every proof of ``dv/formal/proofs.txt`` and then its
 mirror, prints one line per proof with its method and result, and fails when
@@ -1071,7 +1079,9 @@ a proof fails, errors or is undecided, or when a mirror fails. A proof that
 runs past ``PROOF_TIME_LIMIT`` (900 s) counts as undecided, and a missing
 tool (sby, Yosys, ABC, yosys-smtbmc, Yices or Verilator) fails the run before
 any proof starts. A row of ``proofs.txt`` marked ``xfail`` is a listed
-known issue, and its failure is printed but does not fail the run. ``make
+known issue, and its failure is printed but does not fail the run. A row
+marked ``mirror-xfail`` lists its mirror alone, so its proof must still
+pass. ``make
 ci`` runs ``make formal`` beside lint, elaboration and the tests. An unbounded proof uses ABC's PDR engine. A bounded check
 states its depth in cycles from reset, with reset held in the first cycle.
 
