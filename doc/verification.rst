@@ -1225,6 +1225,8 @@ The following are not covered by a proof yet:
 * th_hazard with more than two trackers or one write-back entry, and with
   ways other than the fixed ones of the harness. Its mirror runs the size of
   the proof.
+* The SF lock mask of a maintenance pass, which the specification leaves
+  open because the pass reads no SF way.
 * The snoopable exclusives of th_excl, which pass on the SF presence vector,
   and the copy-back path that marks monitor entries until its data arrives.
   The harness ties ``i_p2_snoopable``, ``i_p3_copy_back`` and ``i_cb_valid``
