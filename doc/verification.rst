@@ -893,7 +893,10 @@ m37 makes the write-back wait list look busy whenever any tracker is parked,
 or whenever a tracker's park reason still reads PARK_WB. The park reasons are
 not reset, so from random initial state the list looks busy from the start,
 and a pass that needs a write-back entry parks until a write-back entry is
-released. smoke evicts no dirty SLC line, so it passes.
+released. smoke evicts no dirty SLC line, so it passes. model_wb_victim
+(reduced build, seed 41) evicts a dirty SLC line while no write-back entry
+is in use, and it passes on the unmutated RTL, but its run against m37 did
+not get a build slot in time, so the row still survives.
 
 The unit rows of the CI set were run by ``make mutants`` on the RTL of this
 table. m35 and m37 were run with ``dv/mutants/run.sh m35 m37`` on the same
