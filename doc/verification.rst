@@ -1168,26 +1168,26 @@ the shared machine under a load average of 9 to 14.
 ====================  ==================================  ==============  ===========  ======  ======
 Proof                 Unit and size                       Property        Method       Result  Time
 ====================  ==================================  ==============  ===========  ======  ======
-fifo                  th_fifo, depth 3, width 4           Order, count    Prove (PDR)  PASS    2 s
-link                  th_link_tx with 3 credits and       Order,          Prove (PDR)  PASS    2 s
+fifo                  th_fifo, depth 3, width 4           Order, count    Prove (PDR)  PASS    1 s
+link                  th_link_tx with 3 credits and       Order,          Prove (PDR)  PASS    1 s
                       th_link_rx with depth 2, width 4    credits,
                                                           return
 rr_arb_n4             th_rr_arb, N = 4                    Grant order,    Prove (PDR)  PASS    1 s
                                                           progress
-rr_arb_n20            th_rr_arb, N = 20 (two-level pick)  Grant order,    Prove (PDR)  PASS    104 s
+rr_arb_n20            th_rr_arb, N = 20 (two-level pick)  Grant order,    Prove (PDR)  PASS    109 s
                                                           progress
 age_arb_n4            th_age_arb, N = 4                   Oldest first,   Prove (PDR)  PASS    1 s
                                                           progress
-age_arb_n20           th_age_arb, N = 20 (two-level       Oldest first,   BMC, 5       PASS    25 s
+age_arb_n20           th_age_arb, N = 20 (two-level       Oldest first,   BMC, 5       PASS    29 s
                       pick)                               progress
 ingress_pool          th_ingress_pool, 6 trackers, 1      Ownership,      BMC, 8       PASS    6 s
                       internal, floors 1, 1, 1, 1         floors
 excl                  th_excl, 3 LPIDs, 2 lines           Monitor, race   BMC, 12      PASS    63 s
-hazard                th_hazard, 2 trackers, 1 write-     Owner, order,   Prove (PDR)  PASS    115 s
+hazard                th_hazard, 2 trackers, 1 write-     Owner, order,   Prove (PDR)  PASS    103 s
                       back entry, 4 SF sets, 2 SLC sets,  wake, records,
                       4 lines, maintenance passes         victim,
                                                           maintenance
-hazard_cover          th_hazard as above                  Hand-off and    Cover, 11    PASS    25 s
+hazard_cover          th_hazard as above                  Hand-off and    Cover, 11    PASS    23 s
                                                           kept way
                                                           reached
 ====================  ==================================  ==============  ===========  ======  ======
@@ -1219,6 +1219,24 @@ tracker busy only in the next cycle (microarchitecture section 2.5). The
 slice cannot do this, because the tracker commits at P3 and th_ingress
 registers every free, so the harness now holds such a free off for one
 cycle. The same check then passed to depth 9.
+
+The mirrors ran 200,000 cycles each on seed 1 with 13 resets, from one
+Verilator build of ``th_fv_tb``. Every mirror passed except hazard, in which
+th_hazard's own assertion ``a_p1_not_waiter`` fires at about cycle 4,450 on
+a maintenance pass whose tracker index names a waiting tracker. The pass
+needs no tracker (microarchitecture section 2.6), so the assertion is at
+fault, and the row is marked ``mirror-xfail`` until it is fixed. The
+watched events counted over each run are given in the following table.
+
+============  ======  ============  =====
+Mirror        Hits    Mirror        Hits
+============  ======  ============  =====
+fifo          26,468  age_arb_n4    953
+link          17,981  age_arb_n20   563
+rr_arb_n4     10,113  ingress_pool  154
+rr_arb_n20    2,962   excl          3,082
+hazard        FAIL
+============  ======  ============  =====
 
 11.4 Not Covered
 ----------------
