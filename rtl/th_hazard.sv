@@ -803,8 +803,9 @@ module th_hazard
       !(victim_behind_wb && p3_victim_match_r && !victim_gone))
   else $error("th_hazard: write-back entry for a line that already has a chain");
 
+  // A set/way pass carries no tracker, so its index is not checked
   a_p1_not_waiter :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p1_valid |-> !(entry_bit(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p1_valid && !i_p1_maint |-> !(entry_bit(
       entry_valid_r, hz_idx_t'(i_p1_trk)
   ) && !entry_bit(
       entry_owner_r, hz_idx_t'(i_p1_trk)
