@@ -1324,6 +1324,9 @@ module tb_th_home
       if (sf_check_enabled) u_check.check_sf_superset(1'b0);
     end
     wait_quiet(100000);
+    // The ports fall quiet before the slice's own last steps, such as the SLC
+    // write of an atomic's result after its CompData, so the array checks wait.
+    repeat (1000) @(posedge clk);
     if ($test$plusargs("CORRUPT_SF")) u_check.corrupt_sf();
     if (sf_check_enabled) u_check.check_sf_superset();
     if ($test$plusargs("CORRUPT_IMAGE")) u_check.corrupt_image();
