@@ -1431,12 +1431,13 @@ registers every free, so the harness now holds such a free off for one
 cycle. The same check then passed to depth 9.
 
 The mirrors ran 200,000 cycles each on seed 1 with 13 resets, from one
-Verilator build of ``th_fv_tb``. Every mirror passed except hazard, in which
-th_hazard's own assertion ``a_p1_not_waiter`` fires at about cycle 4,450 on
-a maintenance pass whose tracker index names a waiting tracker. The pass
-needs no tracker (microarchitecture section 2.6), so the assertion is at
-fault, and the row is marked ``mirror-xfail`` until it is fixed. The
-watched events counted over each run are given in the following table.
+Verilator build of ``th_fv_tb``. The hazard mirror first stopped on
+th_hazard's own assertion ``a_p1_not_waiter`` at about cycle 4,450, on a
+maintenance pass whose tracker index named a waiting tracker. The pass needs
+no tracker (microarchitecture section 2.6), so the assertion now leaves
+maintenance passes out, and the hazard mirror then passed its 200,000 cycles
+with 13 resets. The watched events counted over each run are given in the
+following table.
 
 ============  ======  ============  =====
 Mirror        Hits    Mirror        Hits
@@ -1445,7 +1446,7 @@ fifo          26,468  age_arb_n4    953
 link          17,981  age_arb_n20   563
 rr_arb_n4     10,113  ingress_pool  154
 rr_arb_n20    2,962   excl          3,082
-hazard        FAIL
+hazard        PASS
 ============  ======  ============  =====
 
 11.4 Not Covered
