@@ -291,7 +291,7 @@ module th_mem
     for (int index = 0; index < WB_ENTRIES; index++) begin
       wb_free_req[index] = wb_state_r[index] == WB_FREE;
     end
-    if (wb_free_valid_r) wb_free_req[wb_free_idx_r] = 1'b0;
+    if (wb_free_valid_r) wb_free_req[wb_free_idx_r[WB_SLOT_W-1:0]] = 1'b0;
   end
 
   assign wb_free_load = !wb_free_valid_r || i_wb_take;
@@ -344,7 +344,7 @@ module th_mem
     for (int index = 0; index < WB_ENTRIES; index++) begin
       wb_ready_req[index] = wb_state_r[index] == WB_READY;
     end
-    if (wb_pick_valid_r) wb_ready_req[wb_pick_idx_r] = 1'b0;
+    if (wb_pick_valid_r) wb_ready_req[wb_pick_idx_r[WB_SLOT_W-1:0]] = 1'b0;
   end
 
   assign wb_pick_load = !wb_pick_valid_r || issue_wb;
