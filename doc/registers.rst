@@ -559,7 +559,7 @@ replaces its value, and events in the cycle of that write are not counted.
      - ERR_MALFORMED
      - other
      - none
-     - Malformed request (0, or 4 for a check made at P3)
+     - Malformed request (0)
    * - 0xD
      - ERR_BAD_SOURCE
      - other

@@ -653,7 +653,6 @@ module th_tracker
 
   logic p3_scrub;
   logic p3_wait;
-  logic p3_error;
   logic p3_request;
   logic [10:0] p3_slc_set;
 
@@ -661,7 +660,6 @@ module th_tracker
   assign p3_scrub               = p3_r.valid && (dec_p3_r.outcome == OUT_SCRUB);
   assign p3_wait                = p3_r.valid && !p3_r.maint && (dec_p3_r.outcome == OUT_WAIT);
   assign p3_request             = p3_commit && !p3_r.maint;
-  assign p3_error               = p3_r.valid && (dec_p3_r.outcome == OUT_ERROR);
   assign p3_slc_set             = slc_set_field(line_of(p3_r.req));
 
   // snoop filter
@@ -851,22 +849,16 @@ module th_tracker
   // Errors and counters
   // ---------------------------------------------------------------------------
 
-  // A WriteDataCancel error that meets a P3 error leaves on the second port,
-  // so no report is lost and none is counted twice.
+  // A WriteDataCancel error that meets a hard tag error leaves on the second
+  // port, so no report is lost and none is counted twice.
   always_comb begin
     o_err        = table_err;
     o_err_cancel = '0;
-    if (p3_r.valid && (dec_p3_r.hard_error || p3_error)) o_err_cancel = table_err;
     if (p3_r.valid && dec_p3_r.hard_error) begin
+      o_err_cancel = table_err;
       o_err        = '0;
       o_err.valid  = 1'b1;
       o_err.code   = ERR_TAG_HARD;
-      o_err.addr   = line_of(p3_r.req);
-      o_err.src_id = p3_r.req.src_id;
-    end else if (p3_error) begin
-      o_err        = '0;
-      o_err.valid  = 1'b1;
-      o_err.code   = ERR_MALFORMED;
       o_err.addr   = line_of(p3_r.req);
       o_err.src_id = p3_r.req.src_id;
     end

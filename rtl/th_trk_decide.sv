@@ -109,7 +109,6 @@ module th_trk_decide
   logic        is_combined;
   logic        is_combined_persist;
   logic        is_clean_inv_back;
-  logic        supported;
 
   // A failing exclusive MakeReadUnique runs as a ReadShared, and a combined
   // write-plus-CMO runs the flow of its plain write.
@@ -165,10 +164,6 @@ module th_trk_decide
   assign is_combined = is_combined_form(i_req.opcode);
   assign is_combined_persist = is_combined_persist_form(i_req.opcode);
   assign is_clean_inv_back = i_req.opcode == REQ_WRITE_BACK_FULL_CLEAN_INV;
-
-  assign supported = any_read || is_write || any_copy_back
-                     || is_clean_unique || is_make_unique || is_evict || is_stash_once || is_cmo
-                     || is_persist_cmo || is_atomic_op;
 
   // ---------------------------------------------------------------------------
   // Allocation needs
@@ -283,18 +278,6 @@ module th_trk_decide
 
     end else if ((i_sf_err || i_slc_err) && !i_replay_flag) begin
       o_dec.outcome = OUT_SCRUB;
-
-    end else if (!supported) begin
-      // Flows outside this set are answered with NDERR and change nothing.
-      o_dec.outcome      = OUT_ERROR;
-      o_dec.plan.rsp_err = RESP_ERR_NDERR;
-      if (has_write_data(op)) begin
-        o_dec.plan.rsp_early_op = RSP_COMP_DBID_RESP;
-        o_dec.steps             = step_bit(STEP_RSP_EARLY) | step_bit(STEP_WDATA);
-      end else begin
-        o_dec.plan.rsp_late_op = RSP_COMP;
-        o_dec.steps            = step_bit(STEP_RSP_LATE);
-      end
 
     end else if (sf_alloc && !i_sf_alloc_avail) begin
       o_dec.outcome = OUT_PARK;

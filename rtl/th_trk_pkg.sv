@@ -198,8 +198,7 @@ package th_trk_pkg;
     OUT_COMMIT = 3'd0,
     OUT_WAIT   = 3'd1,
     OUT_SCRUB  = 3'd2,
-    OUT_PARK   = 3'd3,
-    OUT_ERROR  = 3'd4
+    OUT_PARK   = 3'd3
   } outcome_e;
 
   typedef enum logic [1:0] {

@@ -709,7 +709,7 @@ module th_trk_table
         is_victim = i_p3_valid && (i_p3_dec.outcome == OUT_COMMIT) && i_p3_dec.victim
                     && (i_p3_victim_trk == trk_idx_t'(index));
         // a tracker held for a pass that no longer needs a victim goes back
-        is_unused_rsv = i_p3_valid && (i_p3_dec.outcome inside {OUT_COMMIT, OUT_ERROR})
+        is_unused_rsv = i_p3_valid && (i_p3_dec.outcome == OUT_COMMIT)
                         && i_p3_rsv_valid && !i_p3_dec.victim
                         && (i_p3_rsv_trk == trk_idx_t'(index));
 
@@ -724,12 +724,12 @@ module th_trk_table
         // pass outcome
         if (is_p3) begin
           case (i_p3_dec.outcome)
-            OUT_COMMIT, OUT_ERROR: begin
+            OUT_COMMIT: begin
               state_nxt = ST_ACTIVE;
               steps_nxt = i_p3_dec.steps;
               replay_flag_r[index] <= 1'b0;
               rsv_valid_r[index]   <= 1'b0;
-              owns_r[index]        <= i_p3_dec.outcome == OUT_COMMIT;
+              owns_r[index]        <= 1'b1;
               sub_err_nxt = RESP_ERR_OK;
               cancel_nxt    = 1'b0;
               snp_dirty_nxt = 1'b0;
@@ -934,10 +934,10 @@ module th_trk_table
       plan_r[i_snp_done.trk].mem_rd_dmt <= 1'b1;
     end
     if (i_p3_valid) begin
-      if (i_p3_dec.outcome inside {OUT_COMMIT, OUT_ERROR}) begin
+      if (i_p3_dec.outcome == OUT_COMMIT) begin
         plan_r[i_p3_trk] <= i_p3_dec.plan;
       end
-      if (i_p3_dec.outcome inside {OUT_COMMIT, OUT_ERROR} && i_p3_rsv_valid && !i_p3_dec.victim) begin
+      if (i_p3_dec.outcome == OUT_COMMIT && i_p3_rsv_valid && !i_p3_dec.victim) begin
         plan_r[i_p3_rsv_trk] <= '0;
       end
       if (i_p3_dec.outcome == OUT_PARK) park_r[i_p3_trk] <= i_p3_dec.park;
