@@ -16,6 +16,7 @@ while (my $rule = <$rules>) {
     open(my $fh, '<', $file) or die "$file: $!";
     my $n     = 0;
     my $depth = 0;
+    my $inside = 0;
     while (my $line = <$fh>) {
       $n++;
       my $take = 0;
@@ -27,6 +28,15 @@ while (my $rule = <$rules>) {
         } elsif ($line =~ /^\s*`ifndef\s+SYNTHESIS\b/) {
           $take  = 1;
           $depth = 1;
+        }
+      } elsif ($region =~ /^function-(\w+)$/) {
+        my $name = $1;
+        if ($inside) {
+          $take   = 1;
+          $inside = 0 if $line =~ /^\s*endfunction\b/;
+        } elsif ($line =~ /^\s*function\b.*\b\Q$name\E\s*\(/) {
+          $take   = 1;
+          $inside = 1;
         }
       } elsif ($region =~ /^(\d+)-(\d+)$/) {
         $take = $n >= $1 && $n <= $2;
