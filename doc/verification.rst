@@ -1039,7 +1039,9 @@ m22    ``m22.ys``            th_mem at NUM_TRACKERS=8, WB_ENTRIES=2, for
                              responses whose opcode the interface lets a
                              subordinate or requester send (interface
                              section 2.3). The wrapper ``m22_legal.sv``
-                             drops any other response in both copies
+                             drops any other response in both copies, and
+                             the decoded response bits and the early
+                             receipt flag are unmatched
 m28    ``m28.ys``            th_tracker at NUM_TRACKERS=8,
                              INTERNAL_TRACKERS=2, WB_ENTRIES=2, SF_SETS=8,
                              SLC_SETS=4
@@ -1105,8 +1107,13 @@ not reset, so from random initial state the list looks busy from the start,
 and a pass that needs a write-back entry parks until a write-back entry is
 released. smoke evicts no dirty SLC line, so it passes. model_wb_victim
 (reduced build, seed 41) evicts a dirty SLC line while no write-back entry
-is in use, and it passes on the unmutated RTL, but its run against m37 did
-not get a build slot in time, so the row still survives.
+is in use. It passes on the unmutated RTL and fails m37 on its drain check
+with one request left open, so the row names it. Note that the kill rests
+on the random initial park reasons of the seed. The other reduced-build
+tests of dirty SLC victims (model_wb_waiter, r15_bi_wb_inflight,
+wb_way_record, al_victim_read and al_victim_copy_back) were run against the
+same m37 build on their listed seeds, and each fails with a request left
+open. Their unmutated runs were not repeated for this.
 
 The unit rows of the CI set were run by ``make mutants`` on the RTL of this
 table. m35 and m37 were run with ``dv/mutants/run.sh m35 m37`` on the same
@@ -1143,14 +1150,14 @@ m25    th_sf        tb_th_sf              killed
 m26    th_slc       tb_th_slc             killed       Queue press phase, assertion a_p3_always_fits
 m27    th_snoop     snoop                 killed
 m28    th_tracker   smoke                 equivalent   Yosys proof, m28.ys
-m29    th_tracker   flow_bi_dct           killed       smoke passes, flow_bi_dct SF superset check fails
+m29    th_tracker   flow_bi_dct           killed       smoke passes, flow_bi_dct drain check fails
 m30    th_tracker   mt_no_snp_sf          killed       SF entry removed by WriteNoSnpFull
 m31    th_tracker   smoke                 killed       Assertion a_advance_needs_grant in th_rr_arb
 m32    th_tracker   rs_sharers_slc_dirty  killed       smoke passes, rs_sharers_slc_dirty drain check fails
 m33    th_hazard    hazard                killed       Wake order check in the testbench
 m34    th_ingress   ingress               killed       Retry counter check in the testbench model
 m35    th_tracker   at_ops                killed       Assertion a_advance_needs_grant in th_rr_arb
-m37    th_tracker   smoke                 survived     No dirty SLC victim in smoke
+m37    th_tracker   model_wb_victim       killed       smoke passes, model_wb_victim drain check fails
 =====  ===========  ====================  ===========  ==================================================
 
 Of the 30 live rows (15 in control logic), 23 are killed, 4 are equivalent,
@@ -1169,7 +1176,7 @@ Unit        Rows                                            Test
 ==========  ==============================================  ==============
 th_atomic   m01, m16                                        atomic
 th_hazard   m02, m33, m03 (equivalent), m18 (waived)        hazard
-th_ingress  m06, m19, m20, m34                              ingress
+th_ingress  m19, m20, m34                                   ingress
 th_mem      m21, m22 (equivalent)                           mem
 th_regs     m23, m24                                        regs
 th_sf       m25                                             sf
