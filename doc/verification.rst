@@ -1115,15 +1115,16 @@ wb_way_record, al_victim_read and al_victim_copy_back) were run against the
 same m37 build on their listed seeds, and each fails with a request left
 open. Their unmutated runs were not repeated for this.
 
-The unit rows of the CI set were run by ``make mutants`` on the RTL of this
-table. m35 and m37 were run with ``dv/mutants/run.sh m35 m37`` on the same
-RTL, together with the unmutated baselines of at_ops, flow_bi_dct,
-random_hot, rs_sharers_slc_dirty, smoke and wb_race, which all pass. The
-directed tests and the mutant runs of m13, m15, m30, m33 and m34 come from
-the RTL just before it. m11, m14, m29, m31 and m32 keep the results of their
-runs on older RTL, because their mutant builds did not get one of the shared
-machine's build slots in time. The results are given in the following
-table.
+m29 and m37 were run with ``dv/mutants/run.sh`` on the RTL of this table,
+together with the unmutated baselines of flow_bi_dct and model_wb_victim,
+which pass. The unmutated baselines of random_hot, rs_sharers_slc_dirty,
+smoke and wb_race on the full build pass on the same RTL (random_hot in 175
+s, the others in under 5 s), and the four proofs of section 9.1 pass on it
+through ``dv/mutants/prove.sh``. m11, m14, m31 and m32 keep the results of
+their runs on older RTL, because their mutant builds of the full testbench
+did not get a build slot in time. The other rows keep the results of their
+last runs, which were not repeated on this RTL. The results are given in the
+following table.
 
 =====  ===========  ====================  ===========  ==================================================
 Row    Unit         Test                  Result       Note
@@ -1160,8 +1161,8 @@ m35    th_tracker   at_ops                killed       Assertion a_advance_needs
 m37    th_tracker   model_wb_victim       killed       smoke passes, model_wb_victim drain check fails
 =====  ===========  ====================  ===========  ==================================================
 
-Of the 30 live rows (15 in control logic), 23 are killed, 4 are equivalent,
-2 are waived and 1 survives. Rows m05, m06, m07, m08, m09, m17 and m36 were
+Of the 30 live rows (15 in control logic), 24 are killed, 4 are equivalent
+and 2 are waived. Rows m05, m06, m07, m08, m09, m17 and m36 were
 dropped because their lines were reworked.
 
 9.3 CI set
