@@ -1118,9 +1118,9 @@ open. Their unmutated runs were not repeated for this.
 m29 and m37 were run with ``dv/mutants/run.sh`` on the RTL of this table,
 together with the unmutated baselines of flow_bi_dct and model_wb_victim,
 which pass. The unmutated baselines of random_hot, rs_sharers_slc_dirty,
-smoke and wb_race on the full build pass on the same RTL (random_hot in 175
-s, the others in under 5 s), and the four proofs of section 9.1 pass on it
-through ``dv/mutants/prove.sh``. m11, m14, m31 and m32 keep the results of
+smoke and wb_race on the full build pass on the same RTL (random_hot in
+175 s, the others in under 5 s), and the four proofs of section 9.1 pass on
+it through ``dv/mutants/prove.sh``. m11, m14, m31 and m32 keep the results of
 their runs on older RTL, because their mutant builds of the full testbench
 did not get a build slot in time. The other rows keep the results of their
 last runs, which were not repeated on this RTL. The results are given in the
