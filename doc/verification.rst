@@ -1194,13 +1194,16 @@ run on the shared machine and longer while other builds were running.
 10. Coverage
 ============
 
-``make coverage`` builds the unit and top-level tests with Verilator's
-``--coverage-line``, runs them on their listed seeds, merges the data of the
-passing runs with ``verilator_coverage --write`` and reports line and branch
-points per unit against the 90% target. It runs outside CI. ``COV_UNITS``
-and ``COV_TOP`` name the unit and top-level tests to run (all when empty,
-none for ``none``), and ``dv/coverage/run.sh --report`` reports the last
-data again. The target fails while any unit misses 90% or any run fails.
+``make coverage`` runs ``dv/run_tests.sh`` with ``COVERAGE=1``, which builds
+every unit and top-level test with Verilator's ``--coverage-line`` and has
+each run write its own data file. The data of the passing runs is merged with
+``verilator_coverage --write`` and reported as line and branch points per
+unit against the 90% target. ``make ci`` runs the tests this way, so the test
+lists run once and give both their results and the coverage. The target
+fails when a test fails, when no data was written, or when a unit misses 90%
+and ``dv/coverage/known_misses.txt`` does not list it with its reason. A
+listed unit that meets the target is reported. ``dv/coverage/run.sh
+--report`` reports the last data again.
 
 Verilator counts a line point for each statement block, over the source
 lines of the block, and a branch point for each arm of an ``if`` or
@@ -1216,55 +1219,51 @@ as the library.
 Each exclusion is listed with its reason in ``dv/coverage/exclusions.txt``.
 They are given in the following table.
 
-==========  ========================  ========================================
-Files       Region                    Reason
-==========  ========================  ========================================
-rtl/\*.sv   Every block from ifndef   Assertion and checker code, which
-            SYNTHESIS to its endif    synthesis never sees
-==========  ========================  ========================================
+==================  ========================  ================================
+Files               Region                    Reason
+==================  ========================  ================================
+rtl/\*.sv           Every block from ifndef   Assertion and checker code, which
+                    SYNTHESIS to its endif    synthesis never sees
+rtl/th_age_arb.sv   Functions above_mask and  Constant functions, called only
+                    index_bit_mask            for localparams at elaboration
+rtl/th_rr_arb.sv    Function index_bit_mask   Constant function, called only
+                                              for localparams at elaboration
+rtl/th_ram_1r1w.sv  Functions tile_count and  Constant functions, called only
+                    pick_kind                 for localparams at elaboration
+==================  ========================  ================================
 
 10.2 Results
 ------------
 
-``make coverage`` has been run once, on a subset that fitted the time: the
-unit tests slc, ingress, mem, hazard, regs, atomic and sf (15 runs) and the
-top-level tests retry, err_single, flow_rs_slc, bi_conflict, wz_slc,
-at_sd_sharers and flow_wuf_dwt on the reduced build (7 runs), all passing.
-The command was:
-
-.. code-block:: sh
-
-   COV_UNITS="slc ingress mem hazard regs atomic sf" \
-   COV_TOP="retry err_single flow_rs_slc bi_conflict wz_slc at_sd_sharers flow_wuf_dwt" \
-   JOBS=1 make coverage
-
-The figures per unit are given in the following table. They hold for this
-subset only. Units without a unit test in it (th_snoop, th_dbuf, th_excl,
-th_dat_tx, the library) are measured from the top-level tests alone, and the
-full build, the other unit tests and the remaining top-level tests were not
-run with coverage.
+The figures below come from the coverage run inside ``.ci/run`` on a clean
+clone of the release before its last test and document changes (324 runs
+of the unit and top-level lists on both builds). The four th_mem unit runs
+failed there on the testbench's own count of downstream writes, which left
+out DWT writes that the register specification counts, so their data is not
+merged. The library figures were reported again with
+``dv/coverage/run.sh --report`` after its constant functions were excluded.
 
 ============  ================  ======  ================  ======  ======
 Unit          Line points       %       Branch points     %       90%
 ============  ================  ======  ================  ======  ======
-library       59 / 78           75.6%   76 / 77           98.7%   missed
+library       74 / 74           100.0%  80 / 80           100.0%  met
 th_atomic     77 / 77           100.0%  91 / 91           100.0%  met
-th_dat_tx     16 / 16           100.0%  15 / 15           100.0%  met
-th_dbuf       57 / 57           100.0%  30 / 34           88.2%   missed
-th_excl       17 / 17           100.0%  20 / 22           90.9%   met
-th_hazard     144 / 144         100.0%  102 / 102         100.0%  met
-th_home       25 / 25           100.0%  15 / 20           75.0%   missed
-th_ingress    152 / 152         100.0%  143 / 143         100.0%  met
-th_mem        182 / 188         96.8%   87 / 87           100.0%  met
-th_regs       136 / 136         100.0%  156 / 157         99.4%   met
+th_dat_tx     16 / 16           100.0%  27 / 27           100.0%  met
+th_dbuf       69 / 69           100.0%  46 / 46           100.0%  met
+th_excl       17 / 17           100.0%  34 / 34           100.0%  met
+th_hazard     148 / 148         100.0%  102 / 102         100.0%  met
+th_home       25 / 25           100.0%  18 / 20           90.0%   met
+th_ingress    239 / 239         100.0%  244 / 244         100.0%  met
+th_mem        196 / 201         97.5%   138 / 139         99.3%   met
+th_regs       140 / 140         100.0%  161 / 161         100.0%  met
 th_sf         37 / 37           100.0%  27 / 27           100.0%  met
-th_slc        122 / 122         100.0%  100 / 100         100.0%  met
-th_snoop      83 / 83           100.0%  27 / 27           100.0%  met
-th_tag_array  7 / 7             100.0%  26 / 26           100.0%  met
-th_tracker    305 / 358         85.2%   201 / 285         70.5%   missed
+th_slc        115 / 115         100.0%  98 / 98           100.0%  met
+th_snoop      89 / 89           100.0%  76 / 76           100.0%  met
+th_tag_array  17 / 17           100.0%  37 / 37           100.0%  met
+th_tracker    465 / 471         98.7%   647 / 671         96.4%   met
 ============  ================  ======  ================  ======  ======
 
-59 line and 136 branch records fell in excluded regions.
+95 line and 301 branch records fell in excluded regions.
 
 11. Formal Proofs
 =================
