@@ -148,9 +148,30 @@ Data to a subordinate          The DBID that the subordinate gave
 
 A transaction has room for a message when some row of its flow still
 allows one more of that kind and every step that the message must follow
-has been seen. A downstream request that no transaction has room for is
-charged to the one picked by the same order without that test, so that the
-error names the likely flow. A copy-back whose data arrived in state I
+has been seen. A downstream request is counted together with the
+subordinate answers it is owed, so a transaction that has already sent a
+step those answers must precede (CompCMO of a combined write, the persist
+CMO, the Comp of a CMO that wrote dirty data down) has no room for another
+write or read.
+
+A write down or persist CMO is never charged to a transaction that has
+released its line. The ports do not show the release, so the checker takes
+it from two later events. The first is another transaction of the line
+receiving its first response from the slice, or its first DMT, Sep or DWT
+request, after this one did, because the next pass on the line follows the
+release (section 6.1 of the interface specification). The second is this
+transaction's tracker index appearing in the DBID of a response to another
+request. A transaction sends its own write down before either event, and an
+SLC victim write-back of the line is made only after the release. A write
+down with QoS 0xF that no transaction takes is checked as an SLC write-back
+of its own. Until one of the two events, a write down with QoS 0xF can
+still be charged to a finished request of QoS 0xF whose flow allows a write
+down after its last response, although it may be an SLC write-back of the
+line. Both readings are legal sequences of that flow.
+
+A downstream request that no transaction has room for is charged to the
+one picked by the same order without that test, so that the error names
+the likely flow. A copy-back whose data arrived in state I
 matches a complete row, but a way that it allocated still takes a fill read
 (section 4.8 of the interface specification), and a request queued behind
 it has room for the same read. Such a read is filed under the usual pick and

@@ -155,6 +155,7 @@ module th_tb_seq_check
     bit          nderr;
     bit          error_seen;
     bit          snooped;
+    bit          released;
     int          open_snoops;
     longint      last_cycle;
     event_t      events      [$];
@@ -254,6 +255,7 @@ module th_tb_seq_check
 
     row_t   rows     [$];
     longint flow_kinds[string];
+    msg_e   answers  [int][$];
     int     table_errors = 0;
     int     kind_count = M_COUNT;
     int     line_bytes = LINE_BYTES;
@@ -423,6 +425,13 @@ module th_tb_seq_check
         (longint'(1) << M_DSREAD) | (longint'(1) << M_DSDMT) | (longint'(1) << M_DSSEP) |
         (longint'(1) << M_DSWR) | (longint'(1) << M_DSDWT) | (longint'(1) << M_DSCSPS) |
         (longint'(1) << M_HDATAS);
+    // Messages that show a transaction has had its pass: the slice's own
+    // answers to the requester and the downstream requests named after it
+    localparam longint PASS_KINDS = (longint'(1) << M_COMP) | (longint'(1) << M_CDBID) |
+        (longint'(1) << M_DBID) | (longint'(1) << M_DBIDORD) | (longint'(1) << M_RSEP) |
+        (longint'(1) << M_HDATA) | (longint'(1) << M_HCMO) | (longint'(1) << M_HPERSIST) |
+        (longint'(1) << M_HCPERSIST) | (longint'(1) << M_DSDMT) | (longint'(1) << M_DSSEP) |
+        (longint'(1) << M_DSDWT);
     localparam longint ANSWER_KINDS = (longint'(1) << M_SRESP) | (longint'(1) << M_SRDATA) |
         (longint'(1) << M_SRDPD) | (longint'(1) << M_SFWDED) | (longint'(1) << M_SSTASHR);
 
@@ -967,11 +976,15 @@ module th_tb_seq_check
     // The line's transaction that may own a downstream request or a snoop.
     // Only a transaction that some row of its flow still allows to take the
     // message, in its count and after the steps it must follow, is a
-    // candidate. Of those, a downstream request goes to the newest that has
-    // started and is not complete, else to the oldest that has not started,
-    // else to the newest complete one (a write down may follow the last
-    // response). A snoop whose tracker is unknown goes to a transaction that
-    // started without a tracker, else to the oldest that has not started.
+    // candidate. A downstream request also brings the subordinate answers it
+    // is owed, so a transaction that has sent a step those answers must
+    // precede (CompCMO, the persist CMO, a CMO's Comp) has no room for it. A
+    // transaction that has let its line go is no candidate for a write down or
+    // persist CMO either. Of the rest, a downstream request goes to the newest
+    // that has started and is not complete, else to the oldest that has not
+    // started, else to the newest complete one (a write down may follow the
+    // last response). A snoop whose tracker is unknown goes to a transaction
+    // that started without a tracker, else to the oldest that has not started.
     // Flows of the slice carry QoS 0xF, so a QoS that differs from the
     // request's rules a transaction out. When no transaction has room for a
     // downstream request, it is charged to the one the same order picks
@@ -1003,6 +1016,7 @@ module th_tb_seq_check
         if (t.closed || !flow_allows(t.flow, kind)) continue;
         if (!t.internal && t.req.qos != qos) continue;
         if (t.internal && qos != 4'hF) continue;
+        if (room && kind inside {M_DSWR, M_DSCSPS} && has_released(t)) continue;
         if (room && !can_take(t, kind)) continue;
         if (t.tracker == -1 && !t.internal) begin
           if (waiting == null) waiting = t;
@@ -1016,6 +1030,44 @@ module th_tb_seq_check
       if (waiting != null) return waiting;
       if (finished != null && kind inside {M_DSWR, M_DSREAD}) return finished;
       return null;
+    endfunction
+
+    // Cycle of the pass of a transaction as its first message shows it, or
+    // -1 before that. An SLC write-back is made by a pass on another line,
+    // and the error responder and retries make none.
+    function longint pass_cycle(txn_c t);
+      longint first;
+      if (t.flow inside {"SlcWriteBack", "Unknown", "ErrorResponder", "Retry"}) return -1;
+      first = -1;
+      foreach (t.events[e])
+      if ((t.internal || ((longint'(1) << t.events[e].kind) & PASS_KINDS) != 0) &&
+          (first < 0 || t.events[e].cycle < first))
+        first = t.events[e].cycle;
+      return first;
+    endfunction
+
+    // A transaction lets its line go before the next pass on the line
+    // (6.1), and its tracker before the tracker is given out again. Its own
+    // write down and persist CMO are sent before that, and an SLC victim
+    // write-back of the line only after it.
+    function logic has_released(txn_c t);
+      longint mine;
+      if (t.released) return 1'b1;
+      mine = pass_cycle(t);
+      if (mine < 0 || !by_line.exists(t.line)) return 1'b0;
+      foreach (by_line[t.line][i])
+      if (by_line[t.line][i] != t && pass_cycle(by_line[t.line][i]) > mine) begin
+        t.released = 1'b1;
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // A tracker index given in the DBID of a response belongs to that
+    // request from now on.
+    function void take_tracker(txn_c t, int k);
+      if (by_tracker.exists(k) && by_tracker[k] != t) by_tracker[k].released = 1'b1;
+      set_tracker(t, k);
     endfunction
 
     // Whether the events of a transaction, with one more message of the
@@ -1051,6 +1103,20 @@ module th_tb_seq_check
       if (count[s] == 0) first[s] = now;
       last[s] = now;
       count[s]++;
+
+      // answers still owed to a downstream request
+      if (answers.exists(kind))
+      foreach (answers[kind][a]) begin
+        int     step;
+        longint due;
+        step = rows[r].step_of[answers[kind][a]];
+        due  = now + longint'(a) + 1;
+        if (step < 0) return 1'b0;
+        if (count[step] == 0 || due < first[step]) first[step] = due;
+        if (count[step] == 0 || due > last[step]) last[step] = due;
+        count[step]++;
+      end
+
       for (int k = 0; k < rows[r].nsteps; k++) begin
         case (rows[r].steps[k].mult)
           "1", "?": if (count[k] > 1) return 1'b0;
@@ -1567,7 +1633,7 @@ module th_tb_seq_check
         if (f.dbid != ERR_DBID && kind == M_CDBID) fail(t, "error responder DBID is not 0xFF");
         if (kind == M_CDBID) error_txn[int'(t.requester)] = t;
       end else begin
-        set_tracker(t, int'(f.dbid));
+        take_tracker(t, int'(f.dbid));
       end
       check_exclusive_err(t, kind, f.resp_err, int'(f.resp));
       record(t, kind, int'(f.resp));
@@ -1605,7 +1671,7 @@ module th_tb_seq_check
       if (f.qos != t.req.qos) fail(t, "CompData QoS differs from the request");
       check_resp_err(t, f.resp_err, "CompData");
       check_exclusive_err(t, M_HDATA, f.resp_err, int'(f.resp));
-      set_tracker(t, int'(f.dbid));
+      take_tracker(t, int'(f.dbid));
       record(t, M_HDATA, int'(f.resp));
     endfunction
 
@@ -1927,6 +1993,9 @@ module th_tb_seq_check
       now = 0;
       trace_on = $value$plusargs("SEQ_TRACE_LINE=%h", trace_line);
       build_tables();
+      answers[M_DSREAD] = '{M_SDATAH, M_SRR};
+      answers[M_DSWR]   = '{M_SDBID, M_SCOMP, M_HDATAS};
+      answers[M_DSCSPS] = '{M_SCMO, M_SPERSIST};
       if (table_errors != 0) $fatal(1, "seq: %0d errors in the sequence tables", table_errors);
       if ($value$plusargs("SEQ_REPORT_ONLY=%s", list)) begin
         split(list, ",", parts);
