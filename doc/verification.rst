@@ -52,7 +52,15 @@ both rules are needed to keep the generated C++ small.
 in serialization order. A store by a cluster holding the line unique is
 ordered at once. An immediate write is a pending version from the cycle its
 data leaves the cluster and is ordered at the cycle the slice sends its Comp,
-CompDBIDResp, or for DWT the Comp after the subordinate's Comp. Read data must
+CompDBIDResp, or for DWT the Comp after the subordinate's Comp. The cluster
+model takes that cycle from the slice's transmit port as the flit leaves, not
+from its arrival, because the mesh can hold a completion behind a later one
+for the same line. A Comp that leaves before the write data is ordered when
+the data leaves the cluster, which is safe because the slice holds the line
+until the data has arrived. Atomics, zero writes and MakeInvalid are ordered
+at their last response in the same way. A non-snoopable exclusive store is
+still ordered when its completion arrives, because the exclusive monitor of
+the model decides there whether it writes. Read data must
 equal a version that was the latest at some cycle between the request and the
 data, or a pending version whose data had been sent. Lines that were never
 written hold a pattern derived from their address.

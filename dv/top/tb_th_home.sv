@@ -367,24 +367,28 @@ module tb_th_home
   th_tb_cluster #(
       .HOME_NODE(HOME_NODE)
   ) u_cluster (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_cycle    (cycle),
-      .o_req_valid(cl_req_valid),
-      .o_req_flit (cl_req_flit),
-      .o_rsp_valid(cl_rsp_valid),
-      .o_rsp_flit (cl_rsp_flit),
-      .o_dat_valid(cl_dat_valid),
-      .o_dat_flit (cl_dat_flit),
-      .i_snp_valid(cl_snp_valid_in),
-      .i_snp_flit (cl_snp_flit_in),
-      .i_snp_time (cl_snp_time_in),
-      .i_rsp_valid(cl_rsp_valid_in),
-      .i_rsp_flit (cl_rsp_flit_in),
-      .i_rsp_time (cl_rsp_time_in),
-      .i_dat_valid(cl_dat_valid_in),
-      .i_dat_flit (cl_dat_flit_in),
-      .i_dat_time (cl_dat_time_in)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_cycle         (cycle),
+      .o_req_valid     (cl_req_valid),
+      .o_req_flit      (cl_req_flit),
+      .o_rsp_valid     (cl_rsp_valid),
+      .o_rsp_flit      (cl_rsp_flit),
+      .o_dat_valid     (cl_dat_valid),
+      .o_dat_flit      (cl_dat_flit),
+      .i_snp_valid     (cl_snp_valid_in),
+      .i_snp_flit      (cl_snp_flit_in),
+      .i_snp_time      (cl_snp_time_in),
+      .i_rsp_valid     (cl_rsp_valid_in),
+      .i_rsp_flit      (cl_rsp_flit_in),
+      .i_rsp_time      (cl_rsp_time_in),
+      .i_dat_valid     (cl_dat_valid_in),
+      .i_dat_flit      (cl_dat_flit_in),
+      .i_dat_time      (cl_dat_time_in),
+      .i_home_rsp_valid(tx_rsp_flitv),
+      .i_home_rsp_flit (tx_rsp_flit),
+      .i_home_dat_valid(tx_dat_flitv),
+      .i_home_dat_flit (tx_dat_flit)
   );
 
   th_tb_subordinate #(

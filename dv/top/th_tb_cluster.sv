@@ -29,7 +29,13 @@ module th_tb_cluster
     input longint                  i_rsp_time [NUM_CLUSTERS],
     input logic                    i_dat_valid[NUM_CLUSTERS],
     input logic   [DAT_FLIT_W-1:0] i_dat_flit [NUM_CLUSTERS],
-    input longint                  i_dat_time [NUM_CLUSTERS]
+    input longint                  i_dat_time [NUM_CLUSTERS],
+
+    // as the slice sends them
+    input logic                  i_home_rsp_valid,
+    input logic [RSP_FLIT_W-1:0] i_home_rsp_flit,
+    input logic                  i_home_dat_valid,
+    input logic [DAT_FLIT_W-1:0] i_home_dat_flit
 );
 
   localparam int unsigned MAX_TXN = 64;
@@ -227,6 +233,7 @@ module th_tb_cluster
     txn_id_t     comp_dbid;
     longint      t_first;
     longint      t_comp;
+    longint      t_order;
     line_t       wdata;
     line_be_t    wbe;
     int          version;
@@ -524,6 +531,7 @@ module th_tb_cluster
     txn[c][idx].t_first     = i_cycle;
     txn[c][idx].version     = -1;
     txn[c][idx].t_comp      = -1;
+    txn[c][idx].t_order     = -1;
     busy[c][txn[c][idx].addr] = idx;
     active_txns[c]++;
     requests_sent++;
@@ -797,7 +805,7 @@ module th_tb_cluster
           else
             txn[c][idx].version =
                 begin_partial_write(addr, c, txn[c][idx].wdata, txn[c][idx].wbe, i_cycle);
-          if (txn[c][idx].t_comp >= 0) order_write(txn[c][idx].version, txn[c][idx].t_comp);
+          if (txn[c][idx].t_order >= 0) order_write(txn[c][idx].version, txn[c][idx].t_order);
         end
       end
       PHASE_NONE:
@@ -842,7 +850,7 @@ module th_tb_cluster
 
   // CompCMO, Persist and CompPersist to the requester (sections 4.4 and
   // 4.9). CompCMO follows Comp, and Comp or CompCMO never follows Persist.
-  function automatic void handle_cmo_rsp(int c, int idx, rsp_flit_t f, longint sent);
+  function automatic void handle_cmo_rsp(int c, int idx, rsp_flit_t f);
     cmo_e kind;
     kind = cmo_of(txn[c][idx].req.opcode);
     if (f.src_id != HOME) fail(c, $sformatf("response %0h not from the slice", f.opcode));
@@ -854,7 +862,7 @@ module th_tb_cluster
       if (f.opcode == RSP_COMP_CMO) fail(c, "CompCMO for CleanSharedPersistSep");
       if (f.opcode == RSP_PERSIST && !txn[c][idx].got_comp) fail(c, "Persist before Comp");
       if (f.opcode == RSP_COMP_PERSIST && txn[c][idx].got_comp) fail(c, "CompPersist after Comp");
-      finish_dataless(c, idx, RESP_I, sent);
+      finish_dataless(c, idx, RESP_I);
       return;
     end
     if (!txn[c][idx].got_comp) fail(c, $sformatf("response %0h before Comp", f.opcode));
@@ -875,7 +883,7 @@ module th_tb_cluster
   // ---------------------------------------------------------------------------
 
   // Final state of a dataless flow at its Comp (sections 4.3 and 4.4)
-  function automatic void finish_dataless(int c, int idx, resp_state_e resp, longint sent);
+  function automatic void finish_dataless(int c, int idx, resp_state_e resp);
     line_addr_t addr;
     cstate_e    s;
     addr = txn[c][idx].addr;
@@ -898,7 +906,6 @@ module th_tb_cluster
         apply_store(addr, c, data, i_cycle);
         clear_dirty_dropped(addr);
       end
-      FLOW_CMO: if (txn[c][idx].req.opcode == REQ_MAKE_INVALID) apply_make_invalid(addr, sent);
       default: ;
     endcase
     requester_done(addr, 1'b0);
@@ -923,6 +930,31 @@ module th_tb_cluster
     a.dbid     = dbid;
     a.src_id   = src;
     raw_answers.push_back(a);
+  endfunction
+
+  // Order points as the flit leaves the slice. A write is placed in its
+  // line's order here rather than on arrival, because the mesh may hold a
+  // completion behind a later one for the same line. A Comp that leaves
+  // before the write data is ordered when the data leaves, which is safe
+  // because the slice holds the line until the data arrives.
+  function automatic void home_sent(int c, int idx, logic is_data, int opcode, longint cycle);
+    req_flit_t req;
+    if (idx >= int'(MAX_TXN) || !txn[c][idx].active || txn[c][idx].flow == FLOW_RAW) return;
+    req = txn[c][idx].req;
+    if (is_atomic(req.opcode)) begin
+      if (txn[c][idx].t_order < 0 && ((is_data && opcode == int'(DAT_COMP_DATA)) ||
+                                      (!is_data && opcode == int'(RSP_COMP))))
+        atomic_order(c, idx, cycle);
+      return;
+    end
+    if (is_data || excl_write(req)) return;
+    if (txn[c][idx].flow == FLOW_WRITE && txn[c][idx].t_order < 0 &&
+        opcode inside {int'(RSP_COMP), int'(RSP_COMP_DBID_RESP)}) begin
+      txn[c][idx].t_order = cycle;
+      if (txn[c][idx].version >= 0) order_write(txn[c][idx].version, cycle);
+    end
+    if (req.opcode == REQ_MAKE_INVALID && opcode == int'(RSP_COMP))
+      apply_make_invalid(txn[c][idx].addr, cycle);
   endfunction
 
   function automatic void handle_rsp(int c, rsp_flit_t f, longint sent);
@@ -1019,7 +1051,6 @@ module th_tb_cluster
                                     dwt_comp_cycle[dwt_key(c, idx)] >= sent))
               fail(c, $sformatf("Comp for a DWT write sent at %0d before the subordinate's Comp",
                                 sent));
-            if (txn[c][idx].version >= 0) order_write(txn[c][idx].version, sent);
             if (flow == FLOW_RAW && !has_write_data(txn[c][idx].req.opcode))
               txn[c][idx].data_sent = 1'b1;
             try_finish_write(c, idx);
@@ -1028,13 +1059,13 @@ module th_tb_cluster
           if (txn[c][idx].req.opcode == REQ_CLEAN_SHARED_PERSIST_SEP) begin
             if (f.resp != RESP_I) fail(c, $sformatf("Comp Resp %0d for CleanSharedPersistSep", f.resp));
             txn[c][idx].got_comp = 1'b1;
-          end else finish_dataless(c, idx, f.resp, sent);
+          end else finish_dataless(c, idx, f.resp);
           FLOW_CLEAN_UNIQUE, FLOW_MAKE_UNIQUE, FLOW_EVICT, FLOW_STASH, FLOW_WRITE_EVICT_OR_EVICT:
-          finish_dataless(c, idx, f.resp, sent);
+          finish_dataless(c, idx, f.resp);
           default: fail(c, $sformatf("Comp for %s", txn[c][idx].req.opcode.name()));
         endcase
       end
-      RSP_COMP_CMO, RSP_PERSIST, RSP_COMP_PERSIST: handle_cmo_rsp(c, idx, f, sent);
+      RSP_COMP_CMO, RSP_PERSIST, RSP_COMP_PERSIST: handle_cmo_rsp(c, idx, f);
       RSP_RESP_SEP_DATA: begin
         if (f.src_id != HOME) fail(c, "RespSepData not from the slice");
         if (flow != FLOW_RAW && (flow != FLOW_READ_ONCE || txn[c][idx].req.exp_comp_ack))
@@ -1653,6 +1684,19 @@ module th_tb_cluster
         o_dat_flit[c]  <= '0;
       end
     end else begin
+      if (i_home_rsp_valid) begin
+        rsp_flit_t f;
+        f = rsp_flit_t'(i_home_rsp_flit);
+        if (is_cluster(f.tgt_id) && f.src_id == HOME)
+          home_sent(int'(f.tgt_id), int'(f.txn_id), 1'b0, int'(f.opcode), i_cycle);
+      end
+      if (i_home_dat_valid) begin
+        dat_flit_t f;
+        f = dat_flit_t'(i_home_dat_flit);
+        if (is_cluster(f.tgt_id) && f.src_id == HOME)
+          home_sent(int'(f.tgt_id), int'(f.txn_id), 1'b1, int'(f.opcode), i_cycle);
+      end
+
       for (int c = 0; c < num_clusters; c++) begin
         // inbound messages
         if (i_snp_valid[c]) handle_snoop(c, snp_flit_t'(i_snp_flit[c]));
@@ -1863,6 +1907,7 @@ module th_tb_cluster
   // reach this block from handle_rsp and handle_dat before any flow rule,
   // except RetryAck, which takes the common path.
   line_t     feature_operand      [NUM_CLUSTERS] [MAX_TXN];
+  line_t     feature_old          [NUM_CLUSTERS] [MAX_TXN];
   resp_err_e feature_err          [NUM_CLUSTERS] [MAX_TXN];
   longint    feature_data_sent_at [NUM_CLUSTERS] [MAX_TXN];
   bit        excl_store_due       [NUM_CLUSTERS] [line_addr_t];
@@ -1963,33 +2008,41 @@ module th_tb_cluster
 
   // An atomic is serialized when the slice sends its last response: the old
   // value is the latest version then, and the result becomes the next one.
-  function automatic void atomic_done(int c, int idx, longint sent, logic has_data, line_t data,
-                                      line_be_t be);
+  function automatic void atomic_order(int c, int idx, longint sent);
     line_addr_t addr;
     req_flit_t  req;
-    line_t      old_line;
     line_t      result;
-    string      error;
     int         id;
-    addr     = txn[c][idx].addr;
-    req      = txn[c][idx].req;
-    old_line = current_data(addr);
-    if (has_data) begin
-      error = check_old_value(req.opcode, req.size, req.addr[5:0], old_line, data, be);
-      if (error != "") fail(c, $sformatf("atomic %0h to %h old value: %s", req.opcode, addr, error));
-    end
-    result = atomic_result(req.opcode, req.size, req.addr[5:0], old_line, feature_operand[c][idx]);
-    requester_done(addr, 1'b0);
+    addr                = txn[c][idx].addr;
+    req                 = txn[c][idx].req;
+    feature_old[c][idx] = current_data(addr);
+    result = atomic_result(req.opcode, req.size, req.addr[5:0], feature_old[c][idx],
+                           feature_operand[c][idx]);
     id = begin_write(addr, c, result, feature_data_sent_at[c][idx]);
     order_write(id, sent);
+    txn[c][idx].t_order = sent;
+  endfunction
+
+  function automatic void atomic_done(int c, int idx, logic has_data, line_t data, line_be_t be);
+    line_addr_t addr;
+    req_flit_t  req;
+    string      error;
+    addr = txn[c][idx].addr;
+    req  = txn[c][idx].req;
+    if (txn[c][idx].t_order < 0)
+      fail(c, $sformatf("atomic %0h completed before the slice sent its response", req.opcode));
+    if (has_data) begin
+      error = check_old_value(req.opcode, req.size, req.addr[5:0], feature_old[c][idx], data, be);
+      if (error != "") fail(c, $sformatf("atomic %0h to %h old value: %s", req.opcode, addr, error));
+    end
+    requester_done(addr, 1'b0);
     monitor_write(addr, 1'b1, req.lpid);
     atomics_done++;
     finish_txn(c, idx);
   endfunction
 
-  function automatic void zero_done(int c, int idx, longint sent);
+  function automatic void zero_done(int c, int idx);
     requester_done(txn[c][idx].addr, 1'b0);
-    order_write(txn[c][idx].version, sent);
     monitor_write(txn[c][idx].addr, 1'b1, txn[c][idx].req.lpid);
     zero_writes_done++;
     if (txn[c][idx].req.exp_comp_ack)
@@ -2074,7 +2127,7 @@ module th_tb_cluster
           if (atomic_returns_data(req.opcode)) fail(c, "Comp for an atomic that returns data");
           if (!txn[c][idx].data_sent) fail(c, "AtomicStore Comp before its operand was sent");
           if (f.resp != RESP_I) fail(c, $sformatf("AtomicStore Comp Resp %0d", f.resp));
-          atomic_done(c, idx, sent, 1'b0, '0, '0);
+          atomic_done(c, idx, 1'b0, '0, '0);
         end
         default: fail(c, $sformatf("response %0h for an atomic", f.opcode));
       endcase
@@ -2090,20 +2143,20 @@ module th_tb_cluster
           txn[c][idx].got_dbid  = 1'b1;
           txn[c][idx].got_comp  = 1'b1;
           txn[c][idx].comp_dbid = f.dbid;
-          zero_done(c, idx, sent);
+          zero_done(c, idx);
         end
         RSP_DBID_RESP, RSP_DBID_RESP_ORD: begin
           if (txn[c][idx].got_dbid) fail(c, "second DBIDResp for a zero write");
           if (f.opcode == RSP_DBID_RESP_ORD) fail(c, "DBIDRespOrd for an unordered zero write");
           txn[c][idx].got_dbid = 1'b1;
-          if (txn[c][idx].got_comp) zero_done(c, idx, txn[c][idx].t_comp);
+          if (txn[c][idx].got_comp) zero_done(c, idx);
         end
         RSP_COMP: begin
           if (txn[c][idx].got_comp) fail(c, "second Comp for a zero write");
           txn[c][idx].got_comp  = 1'b1;
           txn[c][idx].t_comp    = sent;
           txn[c][idx].comp_dbid = f.dbid;
-          if (txn[c][idx].got_dbid) zero_done(c, idx, sent);
+          if (txn[c][idx].got_dbid) zero_done(c, idx);
         end
         default: fail(c, $sformatf("response %0h for a zero write", f.opcode));
       endcase
@@ -2192,7 +2245,7 @@ module th_tb_cluster
         fail(c, $sformatf("atomic CompData DBID %h, DBIDResp gave %h", f.dbid,
                           txn[c][idx].comp_dbid));
       if (f.poison != '0) fail(c, "atomic CompData poisoned");
-      atomic_done(c, idx, i_dat_time[c], 1'b1, f.data, f.be);
+      atomic_done(c, idx, 1'b1, f.data, f.be);
       return 1'b1;
     end
 
