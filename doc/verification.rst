@@ -507,8 +507,10 @@ from a memory read and which was the last request to its line. The check
 runs 11 cycles after that atomic's CompData, while the result can still be on
 its way to the SLC, and the same seeds pass without ``+IMAGE_CHECK``, when
 the line is read back through the slice and matches the model. The model
-failures come from two completions for one line sent 7 cycles apart to two
-clusters and received in the opposite order.
+failures came from two completions for one line sent 7 cycles apart to two
+clusters and received in the opposite order, while the model still ordered
+writes on arrival. With the order taken at the slice's port (section 2), the
+random_hot lines with these seeds pass on the reduced build.
 
 Seeds 500 to 530 were also run with ``+PERSIST_WEIGHT=2`` added, on the
 reduced build. With the sequence checker of this release, every random_hot
@@ -516,8 +518,10 @@ run and 9 of the 31 random_wide runs fail, nearly all on the missing rows of
 the CleanShPerSep copy-back forms. With the sequence checker that adds those
 rows, 59 of the 62 runs pass. random_wide 500 and 525 fail on the final image
 as above, and random_wide 514 fails because the checker files an SLC
-write-back under the WriteUniqueFullCleanSh that allocated the line. These
-three seeds are kept as xfail lines.
+write-back under the WriteUniqueFullCleanSh that allocated the line.
+random_wide 254 and 525 also failed when the checker charged an SLC
+write-back to a finished combined write or persist CMO of the same line.
+With the checker of section 3.1 both pass on the reduced build.
 
 The flow tests are listed under their own heading. Each one names the
 condition that every request it issues must take (section 3.2), and reads
