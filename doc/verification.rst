@@ -52,7 +52,15 @@ both rules are needed to keep the generated C++ small.
 in serialization order. A store by a cluster holding the line unique is
 ordered at once. An immediate write is a pending version from the cycle its
 data leaves the cluster and is ordered at the cycle the slice sends its Comp,
-CompDBIDResp, or for DWT the Comp after the subordinate's Comp. Read data must
+CompDBIDResp, or for DWT the Comp after the subordinate's Comp. The cluster
+model takes that cycle from the slice's transmit port as the flit leaves, not
+from its arrival, because the mesh can hold a completion behind a later one
+for the same line. A Comp that leaves before the write data is ordered when
+the data leaves the cluster, which is safe because the slice holds the line
+until the data has arrived. Atomics, zero writes and MakeInvalid are ordered
+at their last response in the same way. A non-snoopable exclusive store is
+still ordered when its completion arrives, because the exclusive monitor of
+the model decides there whether it writes. Read data must
 equal a version that was the latest at some cycle between the request and the
 data, or a pending version whose data had been sent. Lines that were never
 written hold a pattern derived from their address.
@@ -148,9 +156,30 @@ Data to a subordinate          The DBID that the subordinate gave
 
 A transaction has room for a message when some row of its flow still
 allows one more of that kind and every step that the message must follow
-has been seen. A downstream request that no transaction has room for is
-charged to the one picked by the same order without that test, so that the
-error names the likely flow. A copy-back whose data arrived in state I
+has been seen. A downstream request is counted together with the
+subordinate answers it is owed, so a transaction that has already sent a
+step those answers must precede (CompCMO of a combined write, the persist
+CMO, the Comp of a CMO that wrote dirty data down) has no room for another
+write or read.
+
+A write down or persist CMO is never charged to a transaction that has
+released its line. The ports do not show the release, so the checker takes
+it from two later events. The first is another transaction of the line
+receiving its first response from the slice, or its first DMT, Sep or DWT
+request, after this one did, because the next pass on the line follows the
+release (section 6.1 of the interface specification). The second is this
+transaction's tracker index appearing in the DBID of a response to another
+request. A transaction sends its own write down before either event, and an
+SLC victim write-back of the line is made only after the release. A write
+down with QoS 0xF that no transaction takes is checked as an SLC write-back
+of its own. Until one of the two events, a write down with QoS 0xF can
+still be charged to a finished request of QoS 0xF whose flow allows a write
+down after its last response, although it may be an SLC write-back of the
+line. Both readings are legal sequences of that flow.
+
+A downstream request that no transaction has room for is charged to the
+one picked by the same order without that test, so that the error names
+the likely flow. A copy-back whose data arrived in state I
 matches a complete row, but a way that it allocated still takes a fill read
 (section 4.8 of the interface specification), and a request queued behind
 it has room for the same read. Such a read is filed under the usual pick and
@@ -478,8 +507,10 @@ from a memory read and which was the last request to its line. The check
 runs 11 cycles after that atomic's CompData, while the result can still be on
 its way to the SLC, and the same seeds pass without ``+IMAGE_CHECK``, when
 the line is read back through the slice and matches the model. The model
-failures come from two completions for one line sent 7 cycles apart to two
-clusters and received in the opposite order.
+failures came from two completions for one line sent 7 cycles apart to two
+clusters and received in the opposite order, while the model still ordered
+writes on arrival. With the order taken at the slice's port (section 2), the
+random_hot lines with these seeds pass on the reduced build.
 
 Seeds 500 to 530 were also run with ``+PERSIST_WEIGHT=2`` added, on the
 reduced build. With the sequence checker of this release, every random_hot
@@ -487,8 +518,10 @@ run and 9 of the 31 random_wide runs fail, nearly all on the missing rows of
 the CleanShPerSep copy-back forms. With the sequence checker that adds those
 rows, 59 of the 62 runs pass. random_wide 500 and 525 fail on the final image
 as above, and random_wide 514 fails because the checker files an SLC
-write-back under the WriteUniqueFullCleanSh that allocated the line. These
-three seeds are kept as xfail lines.
+write-back under the WriteUniqueFullCleanSh that allocated the line.
+random_wide 254 and 525 also failed when the checker charged an SLC
+write-back to a finished combined write or persist CMO of the same line.
+With the checker of section 3.1 both pass on the reduced build.
 
 The flow tests are listed under their own heading. Each one names the
 condition that every request it issues must take (section 3.2), and reads
