@@ -14,6 +14,7 @@ rtl/th_ingress_retry.sv
 rtl/th_ingress.sv
 rtl/th_hazard.sv
 rtl/th_trk_decide.sv
+rtl/th_trk_pick.sv
 rtl/th_trk_table.sv
 rtl/th_tracker.sv
 rtl/th_tag_array.sv

@@ -147,33 +147,70 @@ module th_trk_table
   // Replay candidate
   // ---------------------------------------------------------------------------
 
-  logic         [        N-1:0] replay_req;
-  logic         [        N-1:0] replay_gnt;
-  logic         [$clog2(N)-1:0] replay_idx;
+  // The candidate reaches P0 from flops, so the launch choice and the SF and
+  // SLC tag addresses never see the pick. The pick registers an index, and
+  // the entry is copied into the candidate in the next cycle. An entry stays
+  // in ST_REPLAY until it is launched, so the copy cannot go stale.
+  logic     [        N-1:0] replay_req;
+  logic     [        N-1:0] replay_held;
+  logic                     replay_pick_valid;
+  logic     [$clog2(N)-1:0] replay_pick_idx;
+  logic                     replay_load;
+  logic                     rpl_valid_r;
+  trk_idx_t                 rpl_trk_r;
+  req_flit_t                rpl_req_r;
+  logic                     rpl_replay_flag_r;
+  logic                     rpl_rsv_valid_r;
+  trk_idx_t                 rpl_rsv_trk_r;
+
+  always_comb begin
+    replay_held = '0;
+    if (rpl_valid_r) replay_held[rpl_trk_r] = 1'b1;
+  end
 
   always_comb begin
     for (int index = 0; index < N; index++) begin
-      replay_req[index] = state_r[index] == ST_REPLAY;
+      replay_req[index] = (state_r[index] == ST_REPLAY) && !replay_held[index];
     end
   end
 
-  th_rr_arb #(
+  th_trk_pick #(
       .N(N)
-  ) u_replay_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (replay_req),
-      .i_advance(i_rpl_launch),
-      .o_gnt    (replay_gnt),
-      .o_gnt_idx(replay_idx),
-      .o_valid  (o_rpl_valid)
+  ) u_replay_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_ready(replay_req),
+      .i_take (replay_load && replay_pick_valid),
+      .o_valid(replay_pick_valid),
+      .o_idx  (replay_pick_idx)
   );
 
-  assign o_rpl_trk         = trk_idx_t'(replay_idx);
-  assign o_rpl_req         = req_r[replay_idx];
-  assign o_rpl_replay_flag = replay_flag_r[replay_idx];
-  assign o_rpl_rsv_valid   = rsv_valid_r[replay_idx];
-  assign o_rpl_rsv_trk     = rsv_trk_r[replay_idx];
+  assign replay_load = !rpl_valid_r || i_rpl_launch;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rpl_valid_r <= 1'b0;
+    end else if (replay_load) begin
+      rpl_valid_r <= replay_pick_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (replay_load) begin
+      rpl_trk_r         <= trk_idx_t'(replay_pick_idx);
+      rpl_req_r         <= req_r[replay_pick_idx];
+      rpl_replay_flag_r <= replay_flag_r[replay_pick_idx];
+      rpl_rsv_valid_r   <= rsv_valid_r[replay_pick_idx];
+      rpl_rsv_trk_r     <= rsv_trk_r[replay_pick_idx];
+    end
+  end
+
+  assign o_rpl_valid       = rpl_valid_r;
+  assign o_rpl_trk         = rpl_trk_r;
+  assign o_rpl_req         = rpl_req_r;
+  assign o_rpl_replay_flag = rpl_replay_flag_r;
+  assign o_rpl_rsv_valid   = rpl_rsv_valid_r;
+  assign o_rpl_rsv_trk     = rpl_rsv_trk_r;
 
   // ---------------------------------------------------------------------------
   // Resource wait lists
@@ -321,21 +358,21 @@ module th_trk_table
   // Response scheduler (tx_rsp)
   // ---------------------------------------------------------------------------
 
-  logic [        N-1:0] rsp_gnt;
+  // Every scheduler below picks in one cycle and reads the picked entry in
+  // the next, so a step leaves one cycle after it becomes ready.
   logic [$clog2(N)-1:0] rsp_idx;
   logic                 rsp_fire;
   logic                 rsp_early;
 
-  th_rr_arb #(
+  th_trk_pick #(
       .N(N)
-  ) u_rsp_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (rdy_rsp),
-      .i_advance(rsp_fire),
-      .o_gnt    (rsp_gnt),
-      .o_gnt_idx(rsp_idx),
-      .o_valid  (o_rsp_valid)
+  ) u_rsp_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_ready(rdy_rsp),
+      .i_take (rsp_fire),
+      .o_valid(o_rsp_valid),
+      .o_idx  (rsp_idx)
   );
 
   assign rsp_early = steps_r[rsp_idx][STEP_RSP_EARLY];
@@ -362,20 +399,18 @@ module th_trk_table
   // CompData scheduler (tx_dat)
   // ---------------------------------------------------------------------------
 
-  logic [        N-1:0] dat_gnt;
   logic [$clog2(N)-1:0] dat_idx;
   logic                 dat_fire;
 
-  th_rr_arb #(
+  th_trk_pick #(
       .N(N)
-  ) u_dat_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (rdy_dat),
-      .i_advance(dat_fire),
-      .o_gnt    (dat_gnt),
-      .o_gnt_idx(dat_idx),
-      .o_valid  (o_dat_valid)
+  ) u_dat_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_ready(rdy_dat),
+      .i_take (dat_fire),
+      .o_valid(o_dat_valid),
+      .o_idx  (dat_idx)
   );
 
   assign dat_fire = o_dat_valid && i_dat_ready;
@@ -397,22 +432,20 @@ module th_trk_table
   // Downstream scheduler (th_mem)
   // ---------------------------------------------------------------------------
 
-  logic [        N-1:0] mem_gnt;
   logic [$clog2(N)-1:0] mem_idx;
   logic                 mem_fire;
   logic                 mem_is_read;
   logic                 mem_is_cmo;
 
-  th_rr_arb #(
+  th_trk_pick #(
       .N(N)
-  ) u_mem_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (rdy_mem),
-      .i_advance(mem_fire),
-      .o_gnt    (mem_gnt),
-      .o_gnt_idx(mem_idx),
-      .o_valid  (o_mem_cmd_valid)
+  ) u_mem_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_ready(rdy_mem),
+      .i_take (mem_fire),
+      .o_valid(o_mem_cmd_valid),
+      .o_idx  (mem_idx)
   );
 
   assign mem_is_read = steps_r[mem_idx][STEP_MEM_RD]
@@ -450,21 +483,19 @@ module th_trk_table
   // SLC data scheduler
   // ---------------------------------------------------------------------------
 
-  logic [        N-1:0] slc_gnt;
   logic [$clog2(N)-1:0] slc_idx;
   logic                 slc_fire;
   logic                 slc_is_read;
 
-  th_rr_arb #(
+  th_trk_pick #(
       .N(N)
-  ) u_slc_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (rdy_slc),
-      .i_advance(slc_fire),
-      .o_gnt    (slc_gnt),
-      .o_gnt_idx(slc_idx),
-      .o_valid  (o_slc_cmd_valid)
+  ) u_slc_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_ready(rdy_slc),
+      .i_take (slc_fire),
+      .o_valid(o_slc_cmd_valid),
+      .o_idx  (slc_idx)
   );
 
   assign slc_is_read = steps_r[slc_idx][STEP_SLC_RD]
@@ -485,20 +516,18 @@ module th_trk_table
   // Deferred snoops
   // ---------------------------------------------------------------------------
 
-  logic [        N-1:0] snp_gnt;
   logic [$clog2(N)-1:0] snp_idx;
   logic                 snp_fire;
 
-  th_rr_arb #(
+  th_trk_pick #(
       .N(N)
-  ) u_snp_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (rdy_snp),
-      .i_advance(snp_fire),
-      .o_gnt    (snp_gnt),
-      .o_gnt_idx(snp_idx),
-      .o_valid  (o_snp_valid)
+  ) u_snp_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_ready(rdy_snp),
+      .i_take (snp_fire),
+      .o_valid(o_snp_valid),
+      .o_idx  (snp_idx)
   );
 
   assign snp_fire = o_snp_valid && i_snp_ready;
@@ -993,8 +1022,7 @@ module th_trk_table
   end
 
   logic unused_signals;
-  assign unused_signals = ^{replay_gnt, rsp_gnt, dat_gnt, mem_gnt, slc_gnt, snp_gnt, free_gnt,
-                            atomic_gnt,
+  assign unused_signals = ^{free_gnt, atomic_gnt,
                             tracker_list_full, tracker_list_count, free_internal,
                             i_slc_rd_poisoned};
 
@@ -1040,6 +1068,11 @@ module th_trk_table
   a_snoop_write_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     snp_wr_valid |-> !(i_p3_dec.victim && i_p3_dec.steps[STEP_STASH_SEND]));
+
+  a_replay_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rpl_valid_r |-> state_r[rpl_trk_r] == ST_REPLAY)
+  else $error("replay candidate %0d left ST_REPLAY before its launch", rpl_trk_r);
 
   a_tracker_list_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,0 +1,94 @@
+// =============================================================================
+// th_trk_pick.sv : registered round-robin pick over tracker entries
+// =============================================================================
+
+module th_trk_pick #(
+    parameter int unsigned N = 4
+) (
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic [        N-1:0] i_ready,
+    input  logic                 i_take,
+    output logic                 o_valid,
+    output logic [$clog2(N)-1:0] o_idx
+);
+
+  localparam int unsigned IDX_W = $clog2(N);
+
+  logic             valid_r;
+  logic [IDX_W-1:0] idx_r;
+  logic [    N-1:0] held;
+  logic [    N-1:0] request;
+  logic [    N-1:0] gnt;
+  logic [IDX_W-1:0] gnt_idx;
+  logic             gnt_valid;
+  logic             load;
+
+  // ---------------------------------------------------------------------------
+  // Pick
+  // ---------------------------------------------------------------------------
+
+  // The held entry is kept out of the pick, so the entry taken in this cycle
+  // cannot be chosen again before its step clears at the next edge.
+  always_comb begin
+    held = '0;
+    if (valid_r) held[idx_r] = 1'b1;
+  end
+
+  assign request = i_ready & ~held;
+
+  th_rr_arb #(
+      .N(N)
+  ) u_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (request),
+      .i_advance(load),
+      .o_gnt    (gnt),
+      .o_gnt_idx(gnt_idx),
+      .o_valid  (gnt_valid)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Held index
+  // ---------------------------------------------------------------------------
+
+  // An entry whose step stopped being ready while it was held (a cancelled
+  // write drops its write steps) is dropped without issue.
+  assign o_valid = valid_r && i_ready[idx_r];
+  assign o_idx   = idx_r;
+  assign load    = !o_valid || i_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= 1'b0;
+      idx_r   <= '0;
+    end else if (load) begin
+      valid_r <= gnt_valid;
+      idx_r   <= gnt_idx;
+    end
+  end
+
+  logic unused_gnt;
+  assign unused_gnt = ^gnt;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_valid)
+  else $error("th_trk_pick: take without a valid pick");
+
+  a_one_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_take |=> !(valid_r && (idx_r == $past(idx_r))))
+  else $error("th_trk_pick: entry %0d picked again after its take", $past(idx_r));
+
+  a_held_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> int'(idx_r) < int'(N))
+  else $error("th_trk_pick: held index %0d out of range", idx_r);
+`endif
+
+endmodule
