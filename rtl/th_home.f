@@ -16,6 +16,7 @@ rtl/th_hazard.sv
 rtl/th_trk_decide.sv
 rtl/th_trk_pick.sv
 rtl/th_trk_table.sv
+rtl/th_trk_store.sv
 rtl/th_tracker.sv
 rtl/th_tag_array.sv
 rtl/th_sf.sv

@@ -231,8 +231,38 @@ module th_tracker
     input  dat_hdr_t  i_dat_sent_hdr,
 
     input  logic     [1:0] i_dbuf_err_valid,
-    input  trk_idx_t [1:0] i_dbuf_err_trk,
     output err_evt_t [1:0] o_dbuf_err,
+
+    // ---- request copy store (th_trk_store)
+    output logic       o_store_victim_valid,
+    output trk_idx_t   o_store_victim_trk,
+    output line_addr_t o_store_victim_addr,
+    output logic       o_store_rpl_read,
+    output trk_idx_t   o_store_rpl_trk,
+    input  req_flit_t  i_store_rpl_req,
+    output logic       o_store_rsp_read,
+    output trk_idx_t   o_store_rsp_trk,
+    input  node_id_t   i_store_rsp_src_id,
+    input  txn_id_t    i_store_rsp_txn_id,
+    input  qos_t       i_store_rsp_qos,
+    output logic       o_store_dat_read,
+    output trk_idx_t   o_store_dat_trk,
+    input  node_id_t   i_store_dat_src_id,
+    input  txn_id_t    i_store_dat_txn_id,
+    input  qos_t       i_store_dat_qos,
+    output logic       o_store_mem_read,
+    output trk_idx_t   o_store_mem_trk,
+    input  line_addr_t i_store_mem_addr,
+    input  node_id_t   i_store_mem_src_id,
+    input  txn_id_t    i_store_mem_txn_id,
+    input  qos_t       i_store_mem_qos,
+    input  logic       i_store_mem_exp_comp_ack,
+    output logic       o_store_slc_read,
+    output trk_idx_t   o_store_slc_trk,
+    input  line_addr_t i_store_slc_addr,
+    input  line_addr_t i_store_err_addr,
+    input  node_id_t   i_store_err_src_id,
+    input  line_addr_t [1:0] i_store_dbuf_err_addr,
 
     output err_evt_t o_err,
     output err_evt_t o_err_cancel,
@@ -739,7 +769,6 @@ module th_tracker
       .i_home_nid         (i_home_nid),
       .i_alloc_valid      (launch_ing),
       .i_alloc_trk        (i_req_trk),
-      .i_alloc_req        (i_req),
       .o_rpl_valid        (rpl_valid),
       .o_rpl_trk          (rpl_trk),
       .o_rpl_req          (rpl_req),
@@ -809,7 +838,35 @@ module th_tracker
       .o_clear_valid      (o_dbuf_clear_valid),
       .o_clear_trk        (o_dbuf_clear_trk),
       .i_dbuf_err_valid   (i_dbuf_err_valid),
-      .i_dbuf_err_trk     (i_dbuf_err_trk),
+      .o_store_victim_valid(o_store_victim_valid),
+      .o_store_victim_trk (o_store_victim_trk),
+      .o_store_victim_addr(o_store_victim_addr),
+      .o_store_rpl_read   (o_store_rpl_read),
+      .o_store_rpl_trk    (o_store_rpl_trk),
+      .i_store_rpl_req    (i_store_rpl_req),
+      .o_store_rsp_read   (o_store_rsp_read),
+      .o_store_rsp_trk    (o_store_rsp_trk),
+      .i_store_rsp_src_id (i_store_rsp_src_id),
+      .i_store_rsp_txn_id (i_store_rsp_txn_id),
+      .i_store_rsp_qos    (i_store_rsp_qos),
+      .o_store_dat_read   (o_store_dat_read),
+      .o_store_dat_trk    (o_store_dat_trk),
+      .i_store_dat_src_id (i_store_dat_src_id),
+      .i_store_dat_txn_id (i_store_dat_txn_id),
+      .i_store_dat_qos    (i_store_dat_qos),
+      .o_store_mem_read   (o_store_mem_read),
+      .o_store_mem_trk    (o_store_mem_trk),
+      .i_store_mem_addr   (i_store_mem_addr),
+      .i_store_mem_src_id (i_store_mem_src_id),
+      .i_store_mem_txn_id (i_store_mem_txn_id),
+      .i_store_mem_qos    (i_store_mem_qos),
+      .i_store_mem_exp_comp_ack(i_store_mem_exp_comp_ack),
+      .o_store_slc_read   (o_store_slc_read),
+      .o_store_slc_trk    (o_store_slc_trk),
+      .i_store_slc_addr   (i_store_slc_addr),
+      .i_store_err_addr   (i_store_err_addr),
+      .i_store_err_src_id (i_store_err_src_id),
+      .i_store_dbuf_err_addr(i_store_dbuf_err_addr),
       .o_dbuf_err         (o_dbuf_err),
       .o_err              (table_err)
   );
@@ -901,11 +958,13 @@ module th_tracker
     slc_victim_addr_p3_r <= i_slc_p2_victim_addr;
   end
 
+  // The request copies sit in th_trk_store beside th_tracker in th_home, so
+  // this check names that instance upward.
   function automatic logic line_held(line_addr_t addr);
     logic held;
     held = 1'b0;
     for (int index = 0; index < int'(NUM_TRACKERS); index++) begin
-      if (u_table.owns_r[index] && (line_of(u_table.req_r[index]) == addr)) held = 1'b1;
+      if (u_table.owns_r[index] && (line_of(u_trk_store.req_r[index]) == addr)) held = 1'b1;
     end
     return held;
   endfunction

@@ -10,7 +10,9 @@ module th_trk_pick #(
     input  logic [        N-1:0] i_ready,
     input  logic                 i_take,
     output logic                 o_valid,
-    output logic [$clog2(N)-1:0] o_idx
+    output logic [$clog2(N)-1:0] o_idx,
+    output logic                 o_read,
+    output logic [$clog2(N)-1:0] o_read_idx
 );
 
   localparam int unsigned IDX_W = $clog2(N);
@@ -58,6 +60,11 @@ module th_trk_pick #(
   assign o_valid = valid_r && i_ready[idx_r];
   assign o_idx   = idx_r;
   assign load    = !o_valid || i_take;
+
+  // A store read at the new index in the load cycle has the fields ready
+  // when the index is held.
+  assign o_read     = load;
+  assign o_read_idx = gnt_idx;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -15,7 +15,6 @@ module th_trk_table
     // ---- P0: new request and replay candidate
     input  logic      i_alloc_valid,
     input  trk_idx_t  i_alloc_trk,
-    input  req_flit_t i_alloc_req,
     output logic      o_rpl_valid,
     output trk_idx_t  o_rpl_trk,
     output req_flit_t o_rpl_req,
@@ -94,6 +93,37 @@ module th_trk_table
     output trk_idx_t      o_atomic_exec_trk,
     input  logic          i_atomic_exec_ready,
 
+    // ---- request copy store (th_trk_store)
+    output logic       o_store_victim_valid,
+    output trk_idx_t   o_store_victim_trk,
+    output line_addr_t o_store_victim_addr,
+    output logic       o_store_rpl_read,
+    output trk_idx_t   o_store_rpl_trk,
+    input  req_flit_t  i_store_rpl_req,
+    output logic       o_store_rsp_read,
+    output trk_idx_t   o_store_rsp_trk,
+    input  node_id_t   i_store_rsp_src_id,
+    input  txn_id_t    i_store_rsp_txn_id,
+    input  qos_t       i_store_rsp_qos,
+    output logic       o_store_dat_read,
+    output trk_idx_t   o_store_dat_trk,
+    input  node_id_t   i_store_dat_src_id,
+    input  txn_id_t    i_store_dat_txn_id,
+    input  qos_t       i_store_dat_qos,
+    output logic       o_store_mem_read,
+    output trk_idx_t   o_store_mem_trk,
+    input  line_addr_t i_store_mem_addr,
+    input  node_id_t   i_store_mem_src_id,
+    input  txn_id_t    i_store_mem_txn_id,
+    input  qos_t       i_store_mem_qos,
+    input  logic       i_store_mem_exp_comp_ack,
+    output logic       o_store_slc_read,
+    output trk_idx_t   o_store_slc_trk,
+    input  line_addr_t i_store_slc_addr,
+    input  line_addr_t i_store_err_addr,
+    input  node_id_t   i_store_err_src_id,
+    input  line_addr_t [1:0] i_store_dbuf_err_addr,
+
     // ---- tracker release
     output logic     o_release_valid,
     output trk_idx_t o_release_trk,
@@ -104,7 +134,6 @@ module th_trk_table
 
     // ---- line buffer parity errors, reported with the tracker's line
     input  logic     [1:0] i_dbuf_err_valid,
-    input  trk_idx_t [1:0] i_dbuf_err_trk,
     output err_evt_t [1:0] o_dbuf_err,
 
     output err_evt_t o_err
@@ -130,7 +159,6 @@ module th_trk_table
   entry_state_e [        N-1:0] state_r;
   steps_t       [        N-1:0] steps_r;
   plan_t        [        N-1:0] plan_r;
-  req_flit_t    [        N-1:0] req_r;
   logic         [        N-1:0] replay_flag_r;
   logic         [        N-1:0] rsv_valid_r;
   logic         [        N-1:0] owns_r;
@@ -149,23 +177,25 @@ module th_trk_table
 
   // The candidate reaches P0 from flops, so the launch choice and the SF and
   // SLC tag addresses never see the pick. The pick registers an index, and
-  // the entry is copied into the candidate in the next cycle. An entry stays
-  // in ST_REPLAY until it is launched, so the copy cannot go stale.
+  // the entry and its request copy are read into the candidate in the next
+  // cycle. An entry stays in ST_REPLAY until it is launched, so the copy
+  // cannot go stale.
   logic     [        N-1:0] replay_req;
   logic     [        N-1:0] replay_held;
   logic                     replay_pick_valid;
   logic     [$clog2(N)-1:0] replay_pick_idx;
+  logic                     replay_read;
+  logic     [$clog2(N)-1:0] replay_read_idx;
   logic                     replay_load;
   logic                     rpl_valid_r;
-  trk_idx_t                 rpl_trk_r;
-  req_flit_t                rpl_req_r;
+  logic     [$clog2(N)-1:0] rpl_idx_r;
   logic                     rpl_replay_flag_r;
   logic                     rpl_rsv_valid_r;
   trk_idx_t                 rpl_rsv_trk_r;
 
   always_comb begin
     replay_held = '0;
-    if (rpl_valid_r) replay_held[rpl_trk_r] = 1'b1;
+    if (rpl_valid_r) replay_held[rpl_idx_r] = 1'b1;
   end
 
   always_comb begin
@@ -177,12 +207,14 @@ module th_trk_table
   th_trk_pick #(
       .N(N)
   ) u_replay_pick (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_ready(replay_req),
-      .i_take (replay_load && replay_pick_valid),
-      .o_valid(replay_pick_valid),
-      .o_idx  (replay_pick_idx)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_ready   (replay_req),
+      .i_take    (replay_load && replay_pick_valid),
+      .o_valid   (replay_pick_valid),
+      .o_idx     (replay_pick_idx),
+      .o_read    (replay_read),
+      .o_read_idx(replay_read_idx)
   );
 
   assign replay_load = !rpl_valid_r || i_rpl_launch;
@@ -197,8 +229,7 @@ module th_trk_table
 
   always_ff @(posedge i_clk) begin
     if (replay_load) begin
-      rpl_trk_r         <= trk_idx_t'(replay_pick_idx);
-      rpl_req_r         <= req_r[replay_pick_idx];
+      rpl_idx_r         <= replay_pick_idx;
       rpl_replay_flag_r <= replay_flag_r[replay_pick_idx];
       rpl_rsv_valid_r   <= rsv_valid_r[replay_pick_idx];
       rpl_rsv_trk_r     <= rsv_trk_r[replay_pick_idx];
@@ -206,8 +237,10 @@ module th_trk_table
   end
 
   assign o_rpl_valid       = rpl_valid_r;
-  assign o_rpl_trk         = rpl_trk_r;
-  assign o_rpl_req         = rpl_req_r;
+  assign o_rpl_trk         = trk_idx_t'(rpl_idx_r);
+  assign o_rpl_req         = i_store_rpl_req;
+  assign o_store_rpl_read  = replay_load;
+  assign o_store_rpl_trk   = trk_idx_t'(replay_pick_idx);
   assign o_rpl_replay_flag = rpl_replay_flag_r;
   assign o_rpl_rsv_valid   = rpl_rsv_valid_r;
   assign o_rpl_rsv_trk     = rpl_rsv_trk_r;
@@ -361,34 +394,39 @@ module th_trk_table
   // Every scheduler below picks in one cycle and reads the picked entry in
   // the next, so a step leaves one cycle after it becomes ready.
   logic [$clog2(N)-1:0] rsp_idx;
+  logic [$clog2(N)-1:0] rsp_read_idx;
   logic                 rsp_fire;
   logic                 rsp_early;
 
   th_trk_pick #(
       .N(N)
   ) u_rsp_pick (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_ready(rdy_rsp),
-      .i_take (rsp_fire),
-      .o_valid(o_rsp_valid),
-      .o_idx  (rsp_idx)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_ready   (rdy_rsp),
+      .i_take    (rsp_fire),
+      .o_valid   (o_rsp_valid),
+      .o_idx     (rsp_idx),
+      .o_read    (o_store_rsp_read),
+      .o_read_idx(rsp_read_idx)
   );
+
+  assign o_store_rsp_trk = trk_idx_t'(rsp_read_idx);
 
   assign rsp_early = steps_r[rsp_idx][STEP_RSP_EARLY];
   assign rsp_fire  = o_rsp_valid && i_rsp_ready;
 
   always_comb begin
     o_rsp          = '0;
-    o_rsp.tgt_id   = req_r[rsp_idx].src_id;
+    o_rsp.tgt_id   = i_store_rsp_src_id;
     o_rsp.src_id   = i_home_nid;
-    o_rsp.txn_id   = req_r[rsp_idx].txn_id;
+    o_rsp.txn_id   = i_store_rsp_txn_id;
     o_rsp.opcode   = rsp_early ? plan_r[rsp_idx].rsp_early_op : plan_r[rsp_idx].rsp_late_op;
     o_rsp.resp_err = rsp_early ? plan_r[rsp_idx].rsp_err :
         pass_err(plan_r[rsp_idx].rsp_err, sub_err_r[rsp_idx]);
     o_rsp.resp     = rsp_early ? RESP_I : plan_r[rsp_idx].rsp_late_resp;
     o_rsp.dbid     = txn_id_t'(rsp_idx);
-    o_rsp.qos      = req_r[rsp_idx].qos;
+    o_rsp.qos      = i_store_rsp_qos;
     if (!rsp_early && !steps_r[rsp_idx][STEP_RSP_LATE]) begin
       o_rsp.opcode = cmo_rsp_opcode(steps_r[rsp_idx], plan_r[rsp_idx].rsp_cmo_op);
       o_rsp.resp   = RESP_I;
@@ -400,31 +438,36 @@ module th_trk_table
   // ---------------------------------------------------------------------------
 
   logic [$clog2(N)-1:0] dat_idx;
+  logic [$clog2(N)-1:0] dat_read_idx;
   logic                 dat_fire;
 
   th_trk_pick #(
       .N(N)
   ) u_dat_pick (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_ready(rdy_dat),
-      .i_take (dat_fire),
-      .o_valid(o_dat_valid),
-      .o_idx  (dat_idx)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_ready   (rdy_dat),
+      .i_take    (dat_fire),
+      .o_valid   (o_dat_valid),
+      .o_idx     (dat_idx),
+      .o_read    (o_store_dat_read),
+      .o_read_idx(dat_read_idx)
   );
+
+  assign o_store_dat_trk = trk_idx_t'(dat_read_idx);
 
   assign dat_fire = o_dat_valid && i_dat_ready;
 
   always_comb begin
     o_dat_hdr          = '0;
-    o_dat_hdr.tgt_id   = req_r[dat_idx].src_id;
-    o_dat_hdr.txn_id   = req_r[dat_idx].txn_id;
+    o_dat_hdr.tgt_id   = i_store_dat_src_id;
+    o_dat_hdr.txn_id   = i_store_dat_txn_id;
     o_dat_hdr.opcode   = DAT_COMP_DATA;
     o_dat_hdr.resp_err = pass_err(plan_r[dat_idx].cd_err, sub_err_r[dat_idx]);
     o_dat_hdr.resp     = plan_r[dat_idx].cd_resp;
     o_dat_hdr.dbid     = txn_id_t'(dat_idx);
     o_dat_hdr.home_nid = i_home_nid;
-    o_dat_hdr.qos      = req_r[dat_idx].qos;
+    o_dat_hdr.qos      = i_store_dat_qos;
     o_dat_hdr.trk      = trk_idx_t'(dat_idx);
   end
 
@@ -433,6 +476,7 @@ module th_trk_table
   // ---------------------------------------------------------------------------
 
   logic [$clog2(N)-1:0] mem_idx;
+  logic [$clog2(N)-1:0] mem_read_idx;
   logic                 mem_fire;
   logic                 mem_is_read;
   logic                 mem_is_cmo;
@@ -440,13 +484,17 @@ module th_trk_table
   th_trk_pick #(
       .N(N)
   ) u_mem_pick (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_ready(rdy_mem),
-      .i_take (mem_fire),
-      .o_valid(o_mem_cmd_valid),
-      .o_idx  (mem_idx)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_ready   (rdy_mem),
+      .i_take    (mem_fire),
+      .o_valid   (o_mem_cmd_valid),
+      .o_idx     (mem_idx),
+      .o_read    (o_store_mem_read),
+      .o_read_idx(mem_read_idx)
   );
+
+  assign o_store_mem_trk = trk_idx_t'(mem_read_idx);
 
   assign mem_is_read = steps_r[mem_idx][STEP_MEM_RD]
                        && ((steps_r[mem_idx] & FETCH_AFTER) == '0);
@@ -456,14 +504,14 @@ module th_trk_table
   always_comb begin
     o_mem_cmd               = '0;
     o_mem_cmd.trk           = trk_idx_t'(mem_idx);
-    o_mem_cmd.addr          = req_r[mem_idx].addr[PA_W-1:LINE_OFFSET_W];
-    o_mem_cmd.qos           = req_r[mem_idx].qos;
-    o_mem_cmd.return_nid    = req_r[mem_idx].src_id;
-    o_mem_cmd.return_txn_id = req_r[mem_idx].txn_id;
+    o_mem_cmd.addr          = i_store_mem_addr;
+    o_mem_cmd.qos           = i_store_mem_qos;
+    o_mem_cmd.return_nid    = i_store_mem_src_id;
+    o_mem_cmd.return_txn_id = i_store_mem_txn_id;
     if (mem_is_read) begin
       o_mem_cmd.opcode       = plan_r[mem_idx].mem_rd_sep ? REQ_READ_NO_SNP_SEP : REQ_READ_NO_SNP;
       o_mem_cmd.dmt          = plan_r[mem_idx].mem_rd_dmt && !plan_r[mem_idx].mem_rd_sep;
-      o_mem_cmd.exp_comp_ack = plan_r[mem_idx].mem_rd_dmt && req_r[mem_idx].exp_comp_ack;
+      o_mem_cmd.exp_comp_ack = plan_r[mem_idx].mem_rd_dmt && i_store_mem_exp_comp_ack;
     end else begin
       o_mem_cmd.opcode = plan_r[mem_idx].mem_wr_opcode;
       o_mem_cmd.dwt    = plan_r[mem_idx].mem_wr_dwt;
@@ -484,19 +532,24 @@ module th_trk_table
   // ---------------------------------------------------------------------------
 
   logic [$clog2(N)-1:0] slc_idx;
+  logic [$clog2(N)-1:0] slc_read_idx;
   logic                 slc_fire;
   logic                 slc_is_read;
 
   th_trk_pick #(
       .N(N)
   ) u_slc_pick (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_ready(rdy_slc),
-      .i_take (slc_fire),
-      .o_valid(o_slc_cmd_valid),
-      .o_idx  (slc_idx)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_ready   (rdy_slc),
+      .i_take    (slc_fire),
+      .o_valid   (o_slc_cmd_valid),
+      .o_idx     (slc_idx),
+      .o_read    (o_store_slc_read),
+      .o_read_idx(slc_read_idx)
   );
+
+  assign o_store_slc_trk = trk_idx_t'(slc_read_idx);
 
   assign slc_is_read = steps_r[slc_idx][STEP_SLC_RD]
                        && ((steps_r[slc_idx] & FETCH_AFTER) == '0);
@@ -510,24 +563,28 @@ module th_trk_table
     o_slc_cmd.way   = plan_r[slc_idx].slc_way;
   end
 
-  assign o_slc_cmd_addr = req_r[slc_idx].addr[PA_W-1:LINE_OFFSET_W];
+  assign o_slc_cmd_addr = i_store_slc_addr;
 
   // ---------------------------------------------------------------------------
   // Deferred snoops
   // ---------------------------------------------------------------------------
 
   logic [$clog2(N)-1:0] snp_idx;
+  logic                 snp_read;
+  logic [$clog2(N)-1:0] snp_read_idx;
   logic                 snp_fire;
 
   th_trk_pick #(
       .N(N)
   ) u_snp_pick (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_ready(rdy_snp),
-      .i_take (snp_fire),
-      .o_valid(o_snp_valid),
-      .o_idx  (snp_idx)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_ready   (rdy_snp),
+      .i_take    (snp_fire),
+      .o_valid   (o_snp_valid),
+      .o_idx     (snp_idx),
+      .o_read    (snp_read),
+      .o_read_idx(snp_read_idx)
   );
 
   assign snp_fire = o_snp_valid && i_snp_ready;
@@ -948,7 +1005,6 @@ module th_trk_table
   // Plan parameters and request copies. A unique read learns its grant from
   // the snoop result: UD when dirty data came back.
   always_ff @(posedge i_clk) begin
-    if (i_alloc_valid) req_r[i_alloc_trk] <= i_alloc_req;
     if (i_snp_done_valid && plan_r[i_snp_done.trk].snp_mode == SNP_MODE_UNIQUE
         && i_snp_done.dirty_received) begin
       plan_r[i_snp_done.trk].cd_resp <= RESP_UC_PD;
@@ -970,10 +1026,6 @@ module th_trk_table
       if (i_p3_dec.outcome == OUT_PARK) park_r[i_p3_trk] <= i_p3_dec.park;
       if (snp_wr_valid) snp_r[snp_wr_trk] <= snp_wr;
       if (i_p3_dec.outcome == OUT_COMMIT && i_p3_dec.victim) begin
-        req_r[i_p3_victim_trk]                <= '0;
-        req_r[i_p3_victim_trk].src_id         <= i_home_nid;
-        req_r[i_p3_victim_trk].qos            <= SLICE_FLOW_QOS;
-        req_r[i_p3_victim_trk].addr           <= {i_p3_victim_addr, LINE_OFFSET_W'(0)};
         plan_r[i_p3_victim_trk]               <= '0;
         plan_r[i_p3_victim_trk].snp_mode      <= SNP_MODE_WRITEBACK;
         plan_r[i_p3_victim_trk].slc_way_valid <= i_p3_sfv_hit;
@@ -985,44 +1037,52 @@ module th_trk_table
     end
   end
 
+  // The request copy of a victim tracker is written in th_trk_store
+  assign o_store_victim_valid = i_p3_valid && (i_p3_dec.outcome == OUT_COMMIT) && i_p3_dec.victim;
+  assign o_store_victim_trk   = i_p3_victim_trk;
+  assign o_store_victim_addr  = i_p3_victim_addr;
+
   // ---------------------------------------------------------------------------
   // Error log
   // ---------------------------------------------------------------------------
 
+  // The request copy is read a cycle after the cancel, so the report is
+  // registered to meet it.
+  logic err_cancel_r;
+  logic [1:0] dbuf_err_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_cancel_r     <= 1'b0;
+      dbuf_err_valid_r <= '0;
+    end else begin
+      err_cancel_r     <= i_wdat_valid && (i_wdat.opcode == DAT_WRITE_DATA_CANCEL);
+      dbuf_err_valid_r <= i_dbuf_err_valid;
+    end
+  end
+
   always_comb begin
     o_err        = '0;
-    o_err.valid  = i_wdat_valid && (i_wdat.opcode == DAT_WRITE_DATA_CANCEL);
+    o_err.valid  = err_cancel_r;
     o_err.code   = ERR_WRITE_CANCEL;
-    o_err.addr   = req_r[i_wdat.trk].addr[PA_W-1:LINE_OFFSET_W];
-    o_err.src_id = req_r[i_wdat.trk].src_id;
+    o_err.addr   = i_store_err_addr;
+    o_err.src_id = i_store_err_src_id;
   end
 
   // A line buffer error is reported one cycle after the read that found it.
   // The request copy of a tracker holds its line from allocation, and that of
   // a victim tracker from P3, so it serves as the error address.
-  logic     [1:0] dbuf_err_valid_r;
-  trk_idx_t [1:0] dbuf_err_trk_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) dbuf_err_valid_r <= '0;
-    else dbuf_err_valid_r <= i_dbuf_err_valid;
-  end
-
-  always_ff @(posedge i_clk) begin
-    dbuf_err_trk_r <= i_dbuf_err_trk;
-  end
-
   always_comb begin
     for (int port = 0; port < 2; port++) begin
       o_dbuf_err[port]       = '0;
       o_dbuf_err[port].valid = dbuf_err_valid_r[port];
       o_dbuf_err[port].code  = ERR_SLC_DATA_UE;
-      o_dbuf_err[port].addr  = req_r[dbuf_err_trk_r[port]].addr[PA_W-1:LINE_OFFSET_W];
+      o_dbuf_err[port].addr  = i_store_dbuf_err_addr[port];
     end
   end
 
   logic unused_signals;
-  assign unused_signals = ^{free_gnt, atomic_gnt,
+  assign unused_signals = ^{free_gnt, atomic_gnt, replay_read, replay_read_idx, snp_read, snp_read_idx,
                             tracker_list_full, tracker_list_count, free_internal,
                             i_slc_rd_poisoned};
 
@@ -1071,8 +1131,8 @@ module th_trk_table
 
   a_replay_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rpl_valid_r |-> state_r[rpl_trk_r] == ST_REPLAY)
-  else $error("replay candidate %0d left ST_REPLAY before its launch", rpl_trk_r);
+    rpl_valid_r |-> state_r[rpl_idx_r] == ST_REPLAY)
+  else $error("replay candidate %0d left ST_REPLAY before its launch", rpl_idx_r);
 
   a_tracker_list_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
