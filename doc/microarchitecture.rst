@@ -26,7 +26,10 @@ th_hazard       Address CAM over trackers and write-back entries, owner and
                 waiter chains with way records, locked-way masks, wake-up
 th_tracker      P0 arbitration, P2 decision table, P3 commit, flow plans,
                 step schedulers, replay FIFO and parking lists, set/way
-                maintenance, line address of line buffer error reports
+                maintenance
+th_trk_store    Request copy of every tracker, read through registered
+                ports by the replay candidate, the step schedulers and the
+                error reports
 th_sf           SF tag banks with SECDED, lookup, victim choice, tag sweep
 th_slc          SLC tag banks with PLRU, partition masks, allocation, data
                 banks with SECDED and poison, in-order data command queue
@@ -80,6 +83,14 @@ maintenance command goes first when it is ready (section 2.6). The ingress
 head and the replay FIFO are served round-robin, and the ingress head gets
 at least every other slot while it has a request. An idle pipeline launches
 a request in the cycle it is allocated.
+
+The replay candidate is held in flip-flops. A tracker in the replay state is
+picked round-robin in one cycle, and in the next its flags and its request
+copy from th_trk_store are loaded into the candidate, which the P0 choice
+reads. The tag addresses therefore never depend on the 128-way pick. A
+replayed pass launches at least two cycles after its tracker enters the
+replay state, and a candidate blocked by the same-set interlock keeps its
+place until it launches.
 
 2.2 Same-set interlock
 ----------------------
@@ -302,6 +313,12 @@ data read, SLC data write, atomic compute, each response to the requester
 (first, last, CMO and Persist), wait for write data, wait for CompAck and
 the stash snoop of WriteUniqueFullStash. Each step has a
 scheduler that picks ready entries round-robin, one per resource per cycle.
+A scheduler registers the index it picks, and the entry's fields and its
+request copy are read in the next cycle, when the command is offered. The
+held entry is left out of the next pick, so an entry whose command is taken
+is not offered again before its step has cleared. An entry that stops being
+ready while it is held (a cancelled write drops its write steps) is dropped
+without issue, and a new pick is made.
 A tracker frees itself, releases its hazard entry and clears its line buffer
 when its plan is empty. The buffer is cleared on every free, not only when
 the tracker owned its line, because a flow answered with an error may still

@@ -493,29 +493,27 @@ module th_home
   logic             store_victim_valid;
   trk_idx_t         store_victim_trk;
   line_addr_t       store_victim_addr;
-  logic             store_rpl_read;
   trk_idx_t         store_rpl_trk;
   req_flit_t        store_rpl_req;
-  logic             store_rsp_read;
   trk_idx_t         store_rsp_trk;
   node_id_t         store_rsp_src_id;
   txn_id_t          store_rsp_txn_id;
   qos_t             store_rsp_qos;
-  logic             store_dat_read;
   trk_idx_t         store_dat_trk;
   node_id_t         store_dat_src_id;
   txn_id_t          store_dat_txn_id;
   qos_t             store_dat_qos;
-  logic             store_mem_read;
   trk_idx_t         store_mem_trk;
   line_addr_t       store_mem_addr;
   node_id_t         store_mem_src_id;
   txn_id_t          store_mem_txn_id;
   qos_t             store_mem_qos;
   logic             store_mem_exp_comp_ack;
-  logic             store_slc_read;
   trk_idx_t         store_slc_trk;
   line_addr_t       store_slc_addr;
+  trk_idx_t         store_snp_trk;
+  line_addr_t       store_snp_addr;
+  qos_t             store_snp_qos;
   line_addr_t       store_err_addr;
   node_id_t         store_err_src_id;
   line_addr_t [1:0] store_dbuf_err_addr;
@@ -722,29 +720,27 @@ module th_home
       .o_store_victim_valid         (store_victim_valid),
       .o_store_victim_trk           (store_victim_trk),
       .o_store_victim_addr          (store_victim_addr),
-      .o_store_rpl_read             (store_rpl_read),
       .o_store_rpl_trk              (store_rpl_trk),
       .i_store_rpl_req              (store_rpl_req),
-      .o_store_rsp_read             (store_rsp_read),
       .o_store_rsp_trk              (store_rsp_trk),
       .i_store_rsp_src_id           (store_rsp_src_id),
       .i_store_rsp_txn_id           (store_rsp_txn_id),
       .i_store_rsp_qos              (store_rsp_qos),
-      .o_store_dat_read             (store_dat_read),
       .o_store_dat_trk              (store_dat_trk),
       .i_store_dat_src_id           (store_dat_src_id),
       .i_store_dat_txn_id           (store_dat_txn_id),
       .i_store_dat_qos              (store_dat_qos),
-      .o_store_mem_read             (store_mem_read),
       .o_store_mem_trk              (store_mem_trk),
       .i_store_mem_addr             (store_mem_addr),
       .i_store_mem_src_id           (store_mem_src_id),
       .i_store_mem_txn_id           (store_mem_txn_id),
       .i_store_mem_qos              (store_mem_qos),
       .i_store_mem_exp_comp_ack     (store_mem_exp_comp_ack),
-      .o_store_slc_read             (store_slc_read),
       .o_store_slc_trk              (store_slc_trk),
       .i_store_slc_addr             (store_slc_addr),
+      .o_store_snp_trk              (store_snp_trk),
+      .i_store_snp_addr             (store_snp_addr),
+      .i_store_snp_qos              (store_snp_qos),
       .i_store_err_addr             (store_err_addr),
       .i_store_err_src_id           (store_err_src_id),
       .i_store_dbuf_err_addr        (store_dbuf_err_addr),
@@ -767,29 +763,27 @@ module th_home
       .i_victim_valid    (store_victim_valid),
       .i_victim_trk      (store_victim_trk),
       .i_victim_addr     (store_victim_addr),
-      .i_rpl_read        (store_rpl_read),
       .i_rpl_trk         (store_rpl_trk),
       .o_rpl_req         (store_rpl_req),
-      .i_rsp_read        (store_rsp_read),
       .i_rsp_trk         (store_rsp_trk),
       .o_rsp_src_id      (store_rsp_src_id),
       .o_rsp_txn_id      (store_rsp_txn_id),
       .o_rsp_qos         (store_rsp_qos),
-      .i_dat_read        (store_dat_read),
       .i_dat_trk         (store_dat_trk),
       .o_dat_src_id      (store_dat_src_id),
       .o_dat_txn_id      (store_dat_txn_id),
       .o_dat_qos         (store_dat_qos),
-      .i_mem_read        (store_mem_read),
       .i_mem_trk         (store_mem_trk),
       .o_mem_addr        (store_mem_addr),
       .o_mem_src_id      (store_mem_src_id),
       .o_mem_txn_id      (store_mem_txn_id),
       .o_mem_qos         (store_mem_qos),
       .o_mem_exp_comp_ack(store_mem_exp_comp_ack),
-      .i_slc_read        (store_slc_read),
       .i_slc_trk         (store_slc_trk),
       .o_slc_addr        (store_slc_addr),
+      .i_snp_trk         (store_snp_trk),
+      .o_snp_addr        (store_snp_addr),
+      .o_snp_qos         (store_snp_qos),
       .i_err_trk         (wdat.trk),
       .o_err_addr        (store_err_addr),
       .o_err_src_id      (store_err_src_id),

@@ -3,7 +3,8 @@
 // =============================================================================
 
 module th_trk_pick #(
-    parameter int unsigned N = 4
+    parameter int unsigned N     = 4,
+    parameter int unsigned WIDTH = 1
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
@@ -11,8 +12,9 @@ module th_trk_pick #(
     input  logic                 i_take,
     output logic                 o_valid,
     output logic [$clog2(N)-1:0] o_idx,
-    output logic                 o_read,
-    output logic [$clog2(N)-1:0] o_read_idx
+    output logic [$clog2(N)-1:0] o_read_idx,
+    input  logic [    WIDTH-1:0] i_read_data,
+    output logic [    WIDTH-1:0] o_data
 );
 
   localparam int unsigned IDX_W = $clog2(N);
@@ -25,6 +27,8 @@ module th_trk_pick #(
   logic [IDX_W-1:0] gnt_idx;
   logic             gnt_valid;
   logic             load;
+  logic             load_r;
+  logic [WIDTH-1:0] data_r;
 
   // ---------------------------------------------------------------------------
   // Pick
@@ -61,19 +65,32 @@ module th_trk_pick #(
   assign o_idx   = idx_r;
   assign load    = !o_valid || i_take;
 
-  // A store read at the new index in the load cycle has the fields ready
-  // when the index is held.
-  assign o_read     = load;
-  assign o_read_idx = gnt_idx;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= 1'b0;
       idx_r   <= '0;
-    end else if (load) begin
-      valid_r <= gnt_valid;
-      idx_r   <= gnt_idx;
+      load_r  <= 1'b0;
+    end else begin
+      load_r <= load;
+      if (load) begin
+        valid_r <= gnt_valid;
+        idx_r   <= gnt_idx;
+      end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry fields
+  // ---------------------------------------------------------------------------
+
+  // The store is read at every pick, whether or not it is loaded, so the late
+  // take reaches only flops here and never the store's address. The fields
+  // read in a load cycle are kept while the entry is held.
+  assign o_read_idx = gnt_idx;
+  assign o_data     = load_r ? i_read_data : data_r;
+
+  always_ff @(posedge i_clk) begin
+    data_r <= o_data;
   end
 
   logic unused_gnt;
@@ -89,8 +106,9 @@ module th_trk_pick #(
   else $error("th_trk_pick: take without a valid pick");
 
   a_one_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_take |=> !(valid_r && (idx_r == $past(idx_r))))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |=> !(valid_r && (idx_r == $past(
+      idx_r
+  ))))
   else $error("th_trk_pick: entry %0d picked again after its take", $past(idx_r));
 
   a_held_in_range :

@@ -19,33 +19,33 @@ module th_trk_store
     input line_addr_t i_victim_addr,
 
     // ---- replay candidate
-    input  logic      i_rpl_read,
     input  trk_idx_t  i_rpl_trk,
     output req_flit_t o_rpl_req,
 
     // ---- response and CompData schedulers
-    input  logic     i_rsp_read,
     input  trk_idx_t i_rsp_trk,
     output node_id_t o_rsp_src_id,
     output txn_id_t  o_rsp_txn_id,
     output qos_t     o_rsp_qos,
-    input  logic     i_dat_read,
     input  trk_idx_t i_dat_trk,
     output node_id_t o_dat_src_id,
     output txn_id_t  o_dat_txn_id,
     output qos_t     o_dat_qos,
 
     // ---- downstream and SLC data schedulers
-    input  logic       i_mem_read,
     input  trk_idx_t   i_mem_trk,
     output line_addr_t o_mem_addr,
     output node_id_t   o_mem_src_id,
     output txn_id_t    o_mem_txn_id,
     output qos_t       o_mem_qos,
     output logic       o_mem_exp_comp_ack,
-    input  logic       i_slc_read,
     input  trk_idx_t   i_slc_trk,
     output line_addr_t o_slc_addr,
+
+    // ---- deferred snoops
+    input  trk_idx_t   i_snp_trk,
+    output line_addr_t o_snp_addr,
+    output qos_t       o_snp_qos,
 
     // ---- error reports
     input  trk_idx_t         i_err_trk,
@@ -81,35 +81,32 @@ module th_trk_store
   // Read ports
   // ---------------------------------------------------------------------------
 
-  // Every port is registered, so its index is presented one cycle before
-  // the fields are used, and a port that is not read holds its fields.
+  // Every port is read in every cycle and registered, so its index is
+  // presented one cycle before the fields are used.
   always_ff @(posedge i_clk) begin
-    if (i_rpl_read) o_rpl_req <= req_r[i_rpl_trk];
+    o_rpl_req          <= req_r[i_rpl_trk];
 
-    if (i_rsp_read) begin
-      o_rsp_src_id <= req_r[i_rsp_trk].src_id;
-      o_rsp_txn_id <= req_r[i_rsp_trk].txn_id;
-      o_rsp_qos    <= req_r[i_rsp_trk].qos;
-    end
+    o_rsp_src_id       <= req_r[i_rsp_trk].src_id;
+    o_rsp_txn_id       <= req_r[i_rsp_trk].txn_id;
+    o_rsp_qos          <= req_r[i_rsp_trk].qos;
 
-    if (i_dat_read) begin
-      o_dat_src_id <= req_r[i_dat_trk].src_id;
-      o_dat_txn_id <= req_r[i_dat_trk].txn_id;
-      o_dat_qos    <= req_r[i_dat_trk].qos;
-    end
+    o_dat_src_id       <= req_r[i_dat_trk].src_id;
+    o_dat_txn_id       <= req_r[i_dat_trk].txn_id;
+    o_dat_qos          <= req_r[i_dat_trk].qos;
 
-    if (i_mem_read) begin
-      o_mem_addr         <= line_of(req_r[i_mem_trk]);
-      o_mem_src_id       <= req_r[i_mem_trk].src_id;
-      o_mem_txn_id       <= req_r[i_mem_trk].txn_id;
-      o_mem_qos          <= req_r[i_mem_trk].qos;
-      o_mem_exp_comp_ack <= req_r[i_mem_trk].exp_comp_ack;
-    end
+    o_mem_addr         <= line_of(req_r[i_mem_trk]);
+    o_mem_src_id       <= req_r[i_mem_trk].src_id;
+    o_mem_txn_id       <= req_r[i_mem_trk].txn_id;
+    o_mem_qos          <= req_r[i_mem_trk].qos;
+    o_mem_exp_comp_ack <= req_r[i_mem_trk].exp_comp_ack;
 
-    if (i_slc_read) o_slc_addr <= line_of(req_r[i_slc_trk]);
+    o_slc_addr         <= line_of(req_r[i_slc_trk]);
 
-    o_err_addr   <= line_of(req_r[i_err_trk]);
-    o_err_src_id <= req_r[i_err_trk].src_id;
+    o_snp_addr         <= line_of(req_r[i_snp_trk]);
+    o_snp_qos          <= req_r[i_snp_trk].qos;
+
+    o_err_addr         <= line_of(req_r[i_err_trk]);
+    o_err_src_id       <= req_r[i_err_trk].src_id;
     for (int port = 0; port < 2; port++) begin
       o_dbuf_err_addr[port] <= line_of(req_r[i_dbuf_err_trk[port]]);
     end
@@ -121,8 +118,7 @@ module th_trk_store
 
 `ifndef SYNTHESIS
   a_write_one :
-  assert property (@(posedge i_clk)
-    i_alloc_valid && i_victim_valid |-> i_alloc_trk != i_victim_trk)
+  assert property (@(posedge i_clk) i_alloc_valid && i_victim_valid |-> i_alloc_trk != i_victim_trk)
   else $error("th_trk_store: tracker %0d allocated and taken as a victim at once", i_alloc_trk);
 `endif
 

@@ -97,29 +97,27 @@ module th_trk_table
     output logic       o_store_victim_valid,
     output trk_idx_t   o_store_victim_trk,
     output line_addr_t o_store_victim_addr,
-    output logic       o_store_rpl_read,
     output trk_idx_t   o_store_rpl_trk,
     input  req_flit_t  i_store_rpl_req,
-    output logic       o_store_rsp_read,
     output trk_idx_t   o_store_rsp_trk,
     input  node_id_t   i_store_rsp_src_id,
     input  txn_id_t    i_store_rsp_txn_id,
     input  qos_t       i_store_rsp_qos,
-    output logic       o_store_dat_read,
     output trk_idx_t   o_store_dat_trk,
     input  node_id_t   i_store_dat_src_id,
     input  txn_id_t    i_store_dat_txn_id,
     input  qos_t       i_store_dat_qos,
-    output logic       o_store_mem_read,
     output trk_idx_t   o_store_mem_trk,
     input  line_addr_t i_store_mem_addr,
     input  node_id_t   i_store_mem_src_id,
     input  txn_id_t    i_store_mem_txn_id,
     input  qos_t       i_store_mem_qos,
     input  logic       i_store_mem_exp_comp_ack,
-    output logic       o_store_slc_read,
     output trk_idx_t   o_store_slc_trk,
     input  line_addr_t i_store_slc_addr,
+    output trk_idx_t   o_store_snp_trk,
+    input  line_addr_t i_store_snp_addr,
+    input  qos_t       i_store_snp_qos,
     input  line_addr_t i_store_err_addr,
     input  node_id_t   i_store_err_src_id,
     input  line_addr_t [1:0] i_store_dbuf_err_addr,
@@ -164,7 +162,10 @@ module th_trk_table
   logic         [        N-1:0] owns_r;
   trk_idx_t     [        N-1:0] rsv_trk_r;
   park_e        [        N-1:0] park_r;
-  snp_cmd_t     [        N-1:0] snp_r;
+  snp_opcode_e  [        N-1:0] snp_opcode_r;
+  presence_t    [        N-1:0] snp_targets_r;
+  logic         [        N-1:0] snp_ret_to_src_r;
+  logic         [        N-1:0] snp_do_not_goto_sd_r;
   resp_err_e    [        N-1:0] sub_err_r;
   logic         [        N-1:0] cancel_r;
   logic         [        N-1:0] snp_dirty_r;
@@ -176,74 +177,39 @@ module th_trk_table
   // ---------------------------------------------------------------------------
 
   // The candidate reaches P0 from flops, so the launch choice and the SF and
-  // SLC tag addresses never see the pick. The pick registers an index, and
-  // the entry and its request copy are read into the candidate in the next
-  // cycle. An entry stays in ST_REPLAY until it is launched, so the copy
-  // cannot go stale.
-  logic     [        N-1:0] replay_req;
-  logic     [        N-1:0] replay_held;
-  logic                     replay_pick_valid;
-  logic     [$clog2(N)-1:0] replay_pick_idx;
-  logic                     replay_read;
-  logic     [$clog2(N)-1:0] replay_read_idx;
-  logic                     replay_load;
-  logic                     rpl_valid_r;
-  logic     [$clog2(N)-1:0] rpl_idx_r;
-  logic                     rpl_replay_flag_r;
-  logic                     rpl_rsv_valid_r;
-  trk_idx_t                 rpl_rsv_trk_r;
-
-  always_comb begin
-    replay_held = '0;
-    if (rpl_valid_r) replay_held[rpl_idx_r] = 1'b1;
-  end
+  // SLC tag addresses never see the 128-way pick. The pick registers an
+  // index, and the request copy read at the pick arrives with it. An entry
+  // stays in ST_REPLAY until it is launched, so neither goes stale.
+  logic [        N-1:0] replay_req;
+  logic [$clog2(N)-1:0] replay_idx;
+  logic [$clog2(N)-1:0] replay_read_idx;
 
   always_comb begin
     for (int index = 0; index < N; index++) begin
-      replay_req[index] = (state_r[index] == ST_REPLAY) && !replay_held[index];
+      replay_req[index] = state_r[index] == ST_REPLAY;
     end
   end
 
   th_trk_pick #(
-      .N(N)
+      .N    (N),
+      .WIDTH(REQ_FLIT_W)
   ) u_replay_pick (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_ready   (replay_req),
-      .i_take    (replay_load && replay_pick_valid),
-      .o_valid   (replay_pick_valid),
-      .o_idx     (replay_pick_idx),
-      .o_read    (replay_read),
-      .o_read_idx(replay_read_idx)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_ready    (replay_req),
+      .i_take     (i_rpl_launch),
+      .o_valid    (o_rpl_valid),
+      .o_idx      (replay_idx),
+      .o_read_idx (replay_read_idx),
+      .i_read_data(i_store_rpl_req),
+      .o_data     (o_rpl_req)
   );
 
-  assign replay_load = !rpl_valid_r || i_rpl_launch;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rpl_valid_r <= 1'b0;
-    end else if (replay_load) begin
-      rpl_valid_r <= replay_pick_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (replay_load) begin
-      rpl_idx_r         <= replay_pick_idx;
-      rpl_replay_flag_r <= replay_flag_r[replay_pick_idx];
-      rpl_rsv_valid_r   <= rsv_valid_r[replay_pick_idx];
-      rpl_rsv_trk_r     <= rsv_trk_r[replay_pick_idx];
-    end
-  end
-
-  assign o_rpl_valid       = rpl_valid_r;
-  assign o_rpl_trk         = trk_idx_t'(rpl_idx_r);
-  assign o_rpl_req         = i_store_rpl_req;
-  assign o_store_rpl_read  = replay_load;
-  assign o_store_rpl_trk   = trk_idx_t'(replay_pick_idx);
-  assign o_rpl_replay_flag = rpl_replay_flag_r;
-  assign o_rpl_rsv_valid   = rpl_rsv_valid_r;
-  assign o_rpl_rsv_trk     = rpl_rsv_trk_r;
+  assign o_store_rpl_trk   = trk_idx_t'(replay_read_idx);
+  assign o_rpl_trk         = trk_idx_t'(replay_idx);
+  assign o_rpl_replay_flag = replay_flag_r[replay_idx];
+  assign o_rpl_rsv_valid   = rsv_valid_r[replay_idx];
+  assign o_rpl_rsv_trk     = rsv_trk_r[replay_idx];
 
   // ---------------------------------------------------------------------------
   // Resource wait lists
@@ -395,38 +361,45 @@ module th_trk_table
   // the next, so a step leaves one cycle after it becomes ready.
   logic [$clog2(N)-1:0] rsp_idx;
   logic [$clog2(N)-1:0] rsp_read_idx;
+  logic [NODE_W+TXN_W+QOS_W-1:0] rsp_fields;
+  node_id_t rsp_src_id;
+  txn_id_t rsp_txn_id;
+  qos_t rsp_qos;
   logic                 rsp_fire;
   logic                 rsp_early;
 
   th_trk_pick #(
-      .N(N)
+      .N    (N),
+      .WIDTH(NODE_W + TXN_W + QOS_W)
   ) u_rsp_pick (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_ready   (rdy_rsp),
-      .i_take    (rsp_fire),
-      .o_valid   (o_rsp_valid),
-      .o_idx     (rsp_idx),
-      .o_read    (o_store_rsp_read),
-      .o_read_idx(rsp_read_idx)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_ready    (rdy_rsp),
+      .i_take     (rsp_fire),
+      .o_valid    (o_rsp_valid),
+      .o_idx      (rsp_idx),
+      .o_read_idx (rsp_read_idx),
+      .i_read_data({i_store_rsp_src_id, i_store_rsp_txn_id, i_store_rsp_qos}),
+      .o_data     (rsp_fields)
   );
 
   assign o_store_rsp_trk = trk_idx_t'(rsp_read_idx);
+  assign {rsp_src_id, rsp_txn_id, rsp_qos} = rsp_fields;
 
   assign rsp_early = steps_r[rsp_idx][STEP_RSP_EARLY];
   assign rsp_fire  = o_rsp_valid && i_rsp_ready;
 
   always_comb begin
     o_rsp          = '0;
-    o_rsp.tgt_id   = i_store_rsp_src_id;
+    o_rsp.tgt_id   = rsp_src_id;
     o_rsp.src_id   = i_home_nid;
-    o_rsp.txn_id   = i_store_rsp_txn_id;
+    o_rsp.txn_id   = rsp_txn_id;
     o_rsp.opcode   = rsp_early ? plan_r[rsp_idx].rsp_early_op : plan_r[rsp_idx].rsp_late_op;
     o_rsp.resp_err = rsp_early ? plan_r[rsp_idx].rsp_err :
         pass_err(plan_r[rsp_idx].rsp_err, sub_err_r[rsp_idx]);
     o_rsp.resp     = rsp_early ? RESP_I : plan_r[rsp_idx].rsp_late_resp;
     o_rsp.dbid     = txn_id_t'(rsp_idx);
-    o_rsp.qos      = i_store_rsp_qos;
+    o_rsp.qos      = rsp_qos;
     if (!rsp_early && !steps_r[rsp_idx][STEP_RSP_LATE]) begin
       o_rsp.opcode = cmo_rsp_opcode(steps_r[rsp_idx], plan_r[rsp_idx].rsp_cmo_op);
       o_rsp.resp   = RESP_I;
@@ -439,35 +412,42 @@ module th_trk_table
 
   logic [$clog2(N)-1:0] dat_idx;
   logic [$clog2(N)-1:0] dat_read_idx;
+  logic [NODE_W+TXN_W+QOS_W-1:0] dat_fields;
+  node_id_t dat_src_id;
+  txn_id_t dat_txn_id;
+  qos_t dat_qos;
   logic                 dat_fire;
 
   th_trk_pick #(
-      .N(N)
+      .N    (N),
+      .WIDTH(NODE_W + TXN_W + QOS_W)
   ) u_dat_pick (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_ready   (rdy_dat),
-      .i_take    (dat_fire),
-      .o_valid   (o_dat_valid),
-      .o_idx     (dat_idx),
-      .o_read    (o_store_dat_read),
-      .o_read_idx(dat_read_idx)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_ready    (rdy_dat),
+      .i_take     (dat_fire),
+      .o_valid    (o_dat_valid),
+      .o_idx      (dat_idx),
+      .o_read_idx (dat_read_idx),
+      .i_read_data({i_store_dat_src_id, i_store_dat_txn_id, i_store_dat_qos}),
+      .o_data     (dat_fields)
   );
 
   assign o_store_dat_trk = trk_idx_t'(dat_read_idx);
+  assign {dat_src_id, dat_txn_id, dat_qos} = dat_fields;
 
   assign dat_fire = o_dat_valid && i_dat_ready;
 
   always_comb begin
     o_dat_hdr          = '0;
-    o_dat_hdr.tgt_id   = i_store_dat_src_id;
-    o_dat_hdr.txn_id   = i_store_dat_txn_id;
+    o_dat_hdr.tgt_id   = dat_src_id;
+    o_dat_hdr.txn_id   = dat_txn_id;
     o_dat_hdr.opcode   = DAT_COMP_DATA;
     o_dat_hdr.resp_err = pass_err(plan_r[dat_idx].cd_err, sub_err_r[dat_idx]);
     o_dat_hdr.resp     = plan_r[dat_idx].cd_resp;
     o_dat_hdr.dbid     = txn_id_t'(dat_idx);
     o_dat_hdr.home_nid = i_home_nid;
-    o_dat_hdr.qos      = i_store_dat_qos;
+    o_dat_hdr.qos      = dat_qos;
     o_dat_hdr.trk      = trk_idx_t'(dat_idx);
   end
 
@@ -477,24 +457,34 @@ module th_trk_table
 
   logic [$clog2(N)-1:0] mem_idx;
   logic [$clog2(N)-1:0] mem_read_idx;
+  logic [LINE_ADDR_W + NODE_W + TXN_W + QOS_W + 1-1:0] mem_fields;
+  line_addr_t mem_addr;
+  node_id_t mem_src_id;
+  txn_id_t mem_txn_id;
+  qos_t mem_qos;
+  logic mem_exp_comp_ack;
   logic                 mem_fire;
   logic                 mem_is_read;
   logic                 mem_is_cmo;
 
   th_trk_pick #(
-      .N(N)
+      .N    (N),
+      .WIDTH(LINE_ADDR_W + NODE_W + TXN_W + QOS_W + 1)
   ) u_mem_pick (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_ready   (rdy_mem),
-      .i_take    (mem_fire),
-      .o_valid   (o_mem_cmd_valid),
-      .o_idx     (mem_idx),
-      .o_read    (o_store_mem_read),
-      .o_read_idx(mem_read_idx)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_ready    (rdy_mem),
+      .i_take     (mem_fire),
+      .o_valid    (o_mem_cmd_valid),
+      .o_idx      (mem_idx),
+      .o_read_idx (mem_read_idx),
+      .i_read_data({i_store_mem_addr, i_store_mem_src_id, i_store_mem_txn_id, i_store_mem_qos,
+                   i_store_mem_exp_comp_ack}),
+      .o_data     (mem_fields)
   );
 
   assign o_store_mem_trk = trk_idx_t'(mem_read_idx);
+  assign {mem_addr, mem_src_id, mem_txn_id, mem_qos, mem_exp_comp_ack} = mem_fields;
 
   assign mem_is_read = steps_r[mem_idx][STEP_MEM_RD]
                        && ((steps_r[mem_idx] & FETCH_AFTER) == '0);
@@ -504,14 +494,14 @@ module th_trk_table
   always_comb begin
     o_mem_cmd               = '0;
     o_mem_cmd.trk           = trk_idx_t'(mem_idx);
-    o_mem_cmd.addr          = i_store_mem_addr;
-    o_mem_cmd.qos           = i_store_mem_qos;
-    o_mem_cmd.return_nid    = i_store_mem_src_id;
-    o_mem_cmd.return_txn_id = i_store_mem_txn_id;
+    o_mem_cmd.addr          = mem_addr;
+    o_mem_cmd.qos           = mem_qos;
+    o_mem_cmd.return_nid    = mem_src_id;
+    o_mem_cmd.return_txn_id = mem_txn_id;
     if (mem_is_read) begin
       o_mem_cmd.opcode       = plan_r[mem_idx].mem_rd_sep ? REQ_READ_NO_SNP_SEP : REQ_READ_NO_SNP;
       o_mem_cmd.dmt          = plan_r[mem_idx].mem_rd_dmt && !plan_r[mem_idx].mem_rd_sep;
-      o_mem_cmd.exp_comp_ack = plan_r[mem_idx].mem_rd_dmt && i_store_mem_exp_comp_ack;
+      o_mem_cmd.exp_comp_ack = plan_r[mem_idx].mem_rd_dmt && mem_exp_comp_ack;
     end else begin
       o_mem_cmd.opcode = plan_r[mem_idx].mem_wr_opcode;
       o_mem_cmd.dwt    = plan_r[mem_idx].mem_wr_dwt;
@@ -533,23 +523,28 @@ module th_trk_table
 
   logic [$clog2(N)-1:0] slc_idx;
   logic [$clog2(N)-1:0] slc_read_idx;
+  logic [LINE_ADDR_W-1:0] slc_fields;
+  line_addr_t slc_addr;
   logic                 slc_fire;
   logic                 slc_is_read;
 
   th_trk_pick #(
-      .N(N)
+      .N    (N),
+      .WIDTH(LINE_ADDR_W)
   ) u_slc_pick (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_ready   (rdy_slc),
-      .i_take    (slc_fire),
-      .o_valid   (o_slc_cmd_valid),
-      .o_idx     (slc_idx),
-      .o_read    (o_store_slc_read),
-      .o_read_idx(slc_read_idx)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_ready    (rdy_slc),
+      .i_take     (slc_fire),
+      .o_valid    (o_slc_cmd_valid),
+      .o_idx      (slc_idx),
+      .o_read_idx (slc_read_idx),
+      .i_read_data(i_store_slc_addr),
+      .o_data     (slc_fields)
   );
 
   assign o_store_slc_trk = trk_idx_t'(slc_read_idx);
+  assign slc_addr = slc_fields;
 
   assign slc_is_read = steps_r[slc_idx][STEP_SLC_RD]
                        && ((steps_r[slc_idx] & FETCH_AFTER) == '0);
@@ -563,32 +558,51 @@ module th_trk_table
     o_slc_cmd.way   = plan_r[slc_idx].slc_way;
   end
 
-  assign o_slc_cmd_addr = i_store_slc_addr;
+  assign o_slc_cmd_addr = slc_addr;
 
   // ---------------------------------------------------------------------------
   // Deferred snoops
   // ---------------------------------------------------------------------------
 
   logic [$clog2(N)-1:0] snp_idx;
-  logic                 snp_read;
   logic [$clog2(N)-1:0] snp_read_idx;
+  logic [LINE_ADDR_W + QOS_W-1:0] snp_fields;
+  line_addr_t snp_addr;
+  qos_t snp_qos;
   logic                 snp_fire;
 
   th_trk_pick #(
-      .N(N)
+      .N    (N),
+      .WIDTH(LINE_ADDR_W + QOS_W)
   ) u_snp_pick (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_ready   (rdy_snp),
-      .i_take    (snp_fire),
-      .o_valid   (o_snp_valid),
-      .o_idx     (snp_idx),
-      .o_read    (snp_read),
-      .o_read_idx(snp_read_idx)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_ready    (rdy_snp),
+      .i_take     (snp_fire),
+      .o_valid    (o_snp_valid),
+      .o_idx      (snp_idx),
+      .o_read_idx (snp_read_idx),
+      .i_read_data({i_store_snp_addr, i_store_snp_qos}),
+      .o_data     (snp_fields)
   );
 
+  assign o_store_snp_trk = trk_idx_t'(snp_read_idx);
+  assign {snp_addr, snp_qos} = snp_fields;
+
   assign snp_fire = o_snp_valid && i_snp_ready;
-  assign o_snp    = snp_r[snp_idx];
+
+  // A deferred snoop never forwards, and its line and QoS are those of the
+  // tracker's request copy, so only the rest of the command is kept here.
+  always_comb begin
+    o_snp                = '0;
+    o_snp.trk            = trk_idx_t'(snp_idx);
+    o_snp.opcode         = snp_opcode_r[snp_idx];
+    o_snp.targets        = snp_targets_r[snp_idx];
+    o_snp.ret_to_src     = snp_ret_to_src_r[snp_idx];
+    o_snp.do_not_goto_sd = snp_do_not_goto_sd_r[snp_idx];
+    o_snp.addr           = snp_addr;
+    o_snp.qos            = snp_qos;
+  end
 
   // ---------------------------------------------------------------------------
   // Atomic execute scheduler
@@ -1024,7 +1038,12 @@ module th_trk_table
         plan_r[i_p3_rsv_trk] <= '0;
       end
       if (i_p3_dec.outcome == OUT_PARK) park_r[i_p3_trk] <= i_p3_dec.park;
-      if (snp_wr_valid) snp_r[snp_wr_trk] <= snp_wr;
+      if (snp_wr_valid) begin
+        snp_opcode_r[snp_wr_trk]         <= snp_wr.opcode;
+        snp_targets_r[snp_wr_trk]        <= snp_wr.targets;
+        snp_ret_to_src_r[snp_wr_trk]     <= snp_wr.ret_to_src;
+        snp_do_not_goto_sd_r[snp_wr_trk] <= snp_wr.do_not_goto_sd;
+      end
       if (i_p3_dec.outcome == OUT_COMMIT && i_p3_dec.victim) begin
         plan_r[i_p3_victim_trk]               <= '0;
         plan_r[i_p3_victim_trk].snp_mode      <= SNP_MODE_WRITEBACK;
@@ -1082,7 +1101,7 @@ module th_trk_table
   end
 
   logic unused_signals;
-  assign unused_signals = ^{free_gnt, atomic_gnt, replay_read, replay_read_idx, snp_read, snp_read_idx,
+  assign unused_signals = ^{free_gnt, atomic_gnt,
                             tracker_list_full, tracker_list_count, free_internal,
                             i_slc_rd_poisoned};
 
@@ -1129,10 +1148,12 @@ module th_trk_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     snp_wr_valid |-> !(i_p3_dec.victim && i_p3_dec.steps[STEP_STASH_SEND]));
 
-  a_replay_held :
+  a_snoop_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rpl_valid_r |-> state_r[rpl_idx_r] == ST_REPLAY)
-  else $error("replay candidate %0d left ST_REPLAY before its launch", rpl_idx_r);
+    snp_wr_valid |-> !snp_wr.forward && (snp_wr.trk == snp_wr_trk)
+                     && (!i_p3_dec.victim || ((snp_wr.addr == i_p3_victim_addr)
+                                              && (snp_wr.qos == SLICE_FLOW_QOS))))
+  else $error("deferred snoop of tracker %0d differs from its request copy", snp_wr_trk);
 
   a_tracker_list_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
