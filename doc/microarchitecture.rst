@@ -84,13 +84,13 @@ head and the replay FIFO are served round-robin, and the ingress head gets
 at least every other slot while it has a request. An idle pipeline launches
 a request in the cycle it is allocated.
 
-The replay candidate is held in flip-flops. A tracker in the replay state is
-picked round-robin in one cycle, and in the next its flags and its request
-copy from th_trk_store are loaded into the candidate, which the P0 choice
-reads. The tag addresses therefore never depend on the 128-way pick. A
-replayed pass launches at least two cycles after its tracker enters the
-replay state, and a candidate blocked by the same-set interlock keeps its
-place until it launches.
+The replay candidate comes from flip-flops. A tracker in the replay state
+is picked round-robin and its index registered, and the request copy that
+th_trk_store reads at the pick is registered beside it. The P0 choice and the
+tag addresses therefore never depend on the 128-way pick. A replayed pass
+can launch in the second cycle after its tracker enters the replay state,
+and a candidate blocked by the same-set interlock keeps its place until it
+launches.
 
 2.2 Same-set interlock
 ----------------------
@@ -313,12 +313,16 @@ data read, SLC data write, atomic compute, each response to the requester
 (first, last, CMO and Persist), wait for write data, wait for CompAck and
 the stash snoop of WriteUniqueFullStash. Each step has a
 scheduler that picks ready entries round-robin, one per resource per cycle.
-A scheduler registers the index it picks, and the entry's fields and its
-request copy are read in the next cycle, when the command is offered. The
-held entry is left out of the next pick, so an entry whose command is taken
-is not offered again before its step has cleared. An entry that stops being
-ready while it is held (a cancelled write drops its write steps) is dropped
-without issue, and a new pick is made.
+A scheduler registers the index it picks, and th_trk_store reads the
+entry's request copy at the pick, so the copy is registered beside the index.
+The entry's own fields are read from the index in the next cycle, when the
+command is offered. The held entry is left out of the next pick, so an entry
+whose command is taken is not offered again before its step has cleared. An
+entry that stops being ready while it is held (a cancelled write drops its
+write steps) is dropped without issue, and a new pick is made. A deferred
+snoop keeps its opcode, targets, RetToSrc and DoNotGoToSD in the tracker and
+takes its line and QoS from the request copy, because it never forwards.
+
 A tracker frees itself, releases its hazard entry and clears its line buffer
 when its plan is empty. The buffer is cleared on every free, not only when
 the tracker owned its line, because a flow answered with an error may still

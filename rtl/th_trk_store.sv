@@ -59,10 +59,6 @@ module th_trk_store
 
   req_flit_t [N-1:0] req_r;
 
-  function automatic line_addr_t line_of(req_flit_t req);
-    return req.addr[PA_W-1:LINE_OFFSET_W];
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Writes
   // ---------------------------------------------------------------------------
@@ -94,21 +90,21 @@ module th_trk_store
     o_dat_txn_id       <= req_r[i_dat_trk].txn_id;
     o_dat_qos          <= req_r[i_dat_trk].qos;
 
-    o_mem_addr         <= line_of(req_r[i_mem_trk]);
+    o_mem_addr         <= req_r[i_mem_trk].addr[PA_W-1:LINE_OFFSET_W];
     o_mem_src_id       <= req_r[i_mem_trk].src_id;
     o_mem_txn_id       <= req_r[i_mem_trk].txn_id;
     o_mem_qos          <= req_r[i_mem_trk].qos;
     o_mem_exp_comp_ack <= req_r[i_mem_trk].exp_comp_ack;
 
-    o_slc_addr         <= line_of(req_r[i_slc_trk]);
+    o_slc_addr         <= req_r[i_slc_trk].addr[PA_W-1:LINE_OFFSET_W];
 
-    o_snp_addr         <= line_of(req_r[i_snp_trk]);
+    o_snp_addr         <= req_r[i_snp_trk].addr[PA_W-1:LINE_OFFSET_W];
     o_snp_qos          <= req_r[i_snp_trk].qos;
 
-    o_err_addr         <= line_of(req_r[i_err_trk]);
+    o_err_addr         <= req_r[i_err_trk].addr[PA_W-1:LINE_OFFSET_W];
     o_err_src_id       <= req_r[i_err_trk].src_id;
     for (int port = 0; port < 2; port++) begin
-      o_dbuf_err_addr[port] <= line_of(req_r[i_dbuf_err_trk[port]]);
+      o_dbuf_err_addr[port] <= req_r[i_dbuf_err_trk[port]].addr[PA_W-1:LINE_OFFSET_W];
     end
   end
 

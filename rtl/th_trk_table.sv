@@ -1101,7 +1101,7 @@ module th_trk_table
   end
 
   logic unused_signals;
-  assign unused_signals = ^{free_gnt, atomic_gnt,
+  assign unused_signals = ^{free_gnt, atomic_gnt, snp_wr.fwd_nid, snp_wr.fwd_txn_id,
                             tracker_list_full, tracker_list_count, free_internal,
                             i_slc_rd_poisoned};
 
