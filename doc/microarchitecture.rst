@@ -901,6 +901,40 @@ errors on both reads in one cycle) and reads in the cycle of a write. It runs on
 mapping with the collision models, at 32 lines (32x46) and 128 lines
 (128x64).
 
+3.11 Tracker size
+-----------------
+
+The request copies of the trackers sit in th_trk_store, a unit of its own
+beside th_tracker, because the copies and their read ports alone would take
+th_tracker past the per-unit limit of 50,000 cells. Each copy is written at
+allocation, or at P3 for a victim tracker, and is read through eight
+registered ports: the replay candidate, the response, CompData, downstream,
+SLC data and deferred snoop schedulers, and the WriteDataCancel and line
+buffer error reports. A WriteDataCancel is therefore logged one cycle after
+its flit.
+
+th_tracker and th_trk_store were synthesized alone with ``syn/synth.sh`` at
+the reduced size, with ``SYN_PARAMS="-G NUM_TRACKERS=32 -G
+INTERNAL_TRACKERS=4 -G WB_ENTRIES=16 -G SF_SETS=512 -G SLC_SETS=256"`` for
+th_tracker and ``SYN_PARAMS="-G NUM_TRACKERS=32"`` for th_trk_store. The
+results are given in the following table. The slack is a pre-placement
+estimate at the slow corner with the unit port budgets of
+``syn/constraints.sdc``.
+
+==================================  ==========  ============
+Result                              th_tracker  th_trk_store
+==================================  ==========  ============
+Cells                               38,979      41,539
+Flip-flops                          6,169       4,512
+Worst setup slack before placement  -375.1 ps   +892.9 ps
+==================================  ==========  ============
+
+Before the split th_tracker took 77,624 cells and 12,093 flip-flops in the
+same run, with a worst slack of -481.8 ps from the replay pick to the SF tag
+address. Its worst path is now the internal tracker take of P2
+(``o_int_take``). In the full build the copies hold 16,256 bits in
+flip-flops, over the 4,096-bit limit for flip-flop arrays.
+
 4. Storage
 ==========
 

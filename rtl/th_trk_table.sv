@@ -359,14 +359,14 @@ module th_trk_table
 
   // Every scheduler below picks in one cycle and reads the picked entry in
   // the next, so a step leaves one cycle after it becomes ready.
-  logic [$clog2(N)-1:0] rsp_idx;
-  logic [$clog2(N)-1:0] rsp_read_idx;
-  logic [NODE_W+TXN_W+QOS_W-1:0] rsp_fields;
-  node_id_t rsp_src_id;
-  txn_id_t rsp_txn_id;
-  qos_t rsp_qos;
-  logic                 rsp_fire;
-  logic                 rsp_early;
+  logic              [$clog2(N)-1:0] rsp_idx;
+  logic              [$clog2(N)-1:0] rsp_read_idx;
+  logic     [NODE_W+TXN_W+QOS_W-1:0] rsp_fields;
+  node_id_t                          rsp_src_id;
+  txn_id_t                           rsp_txn_id;
+  qos_t                              rsp_qos;
+  logic                              rsp_fire;
+  logic                              rsp_early;
 
   th_trk_pick #(
       .N    (N),
@@ -410,13 +410,13 @@ module th_trk_table
   // CompData scheduler (tx_dat)
   // ---------------------------------------------------------------------------
 
-  logic [$clog2(N)-1:0] dat_idx;
-  logic [$clog2(N)-1:0] dat_read_idx;
-  logic [NODE_W+TXN_W+QOS_W-1:0] dat_fields;
-  node_id_t dat_src_id;
-  txn_id_t dat_txn_id;
-  qos_t dat_qos;
-  logic                 dat_fire;
+  logic              [$clog2(N)-1:0] dat_idx;
+  logic              [$clog2(N)-1:0] dat_read_idx;
+  logic     [NODE_W+TXN_W+QOS_W-1:0] dat_fields;
+  node_id_t                          dat_src_id;
+  txn_id_t                           dat_txn_id;
+  qos_t                              dat_qos;
+  logic                              dat_fire;
 
   th_trk_pick #(
       .N    (N),
@@ -455,17 +455,17 @@ module th_trk_table
   // Downstream scheduler (th_mem)
   // ---------------------------------------------------------------------------
 
-  logic [$clog2(N)-1:0] mem_idx;
-  logic [$clog2(N)-1:0] mem_read_idx;
-  logic [LINE_ADDR_W + NODE_W + TXN_W + QOS_W + 1-1:0] mem_fields;
-  line_addr_t mem_addr;
-  node_id_t mem_src_id;
-  txn_id_t mem_txn_id;
-  qos_t mem_qos;
-  logic mem_exp_comp_ack;
-  logic                 mem_fire;
-  logic                 mem_is_read;
-  logic                 mem_is_cmo;
+  logic                                      [$clog2(N)-1:0] mem_idx;
+  logic                                      [$clog2(N)-1:0] mem_read_idx;
+  logic       [LINE_ADDR_W + NODE_W + TXN_W + QOS_W + 1-1:0] mem_fields;
+  line_addr_t                                                mem_addr;
+  node_id_t                                                  mem_src_id;
+  txn_id_t                                                   mem_txn_id;
+  qos_t                                                      mem_qos;
+  logic                                                      mem_exp_comp_ack;
+  logic                                                      mem_fire;
+  logic                                                      mem_is_read;
+  logic                                                      mem_is_cmo;
 
   th_trk_pick #(
       .N    (N),
@@ -521,12 +521,12 @@ module th_trk_table
   // SLC data scheduler
   // ---------------------------------------------------------------------------
 
-  logic [$clog2(N)-1:0] slc_idx;
-  logic [$clog2(N)-1:0] slc_read_idx;
-  logic [LINE_ADDR_W-1:0] slc_fields;
-  line_addr_t slc_addr;
-  logic                 slc_fire;
-  logic                 slc_is_read;
+  logic         [$clog2(N)-1:0] slc_idx;
+  logic         [$clog2(N)-1:0] slc_read_idx;
+  logic       [LINE_ADDR_W-1:0] slc_fields;
+  line_addr_t                   slc_addr;
+  logic                         slc_fire;
+  logic                         slc_is_read;
 
   th_trk_pick #(
       .N    (N),
@@ -564,12 +564,12 @@ module th_trk_table
   // Deferred snoops
   // ---------------------------------------------------------------------------
 
-  logic [$clog2(N)-1:0] snp_idx;
-  logic [$clog2(N)-1:0] snp_read_idx;
-  logic [LINE_ADDR_W + QOS_W-1:0] snp_fields;
-  line_addr_t snp_addr;
-  qos_t snp_qos;
-  logic                 snp_fire;
+  logic                 [$clog2(N)-1:0] snp_idx;
+  logic                 [$clog2(N)-1:0] snp_read_idx;
+  logic       [LINE_ADDR_W + QOS_W-1:0] snp_fields;
+  line_addr_t                           snp_addr;
+  qos_t                                 snp_qos;
+  logic                                 snp_fire;
 
   th_trk_pick #(
       .N    (N),
