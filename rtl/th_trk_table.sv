@@ -455,21 +455,23 @@ module th_trk_table
   // Downstream scheduler (th_mem)
   // ---------------------------------------------------------------------------
 
-  logic                                      [$clog2(N)-1:0] mem_idx;
-  logic                                      [$clog2(N)-1:0] mem_read_idx;
-  logic       [LINE_ADDR_W + NODE_W + TXN_W + QOS_W + 1-1:0] mem_fields;
-  line_addr_t                                                mem_addr;
-  node_id_t                                                  mem_src_id;
-  txn_id_t                                                   mem_txn_id;
-  qos_t                                                      mem_qos;
-  logic                                                      mem_exp_comp_ack;
-  logic                                                      mem_fire;
-  logic                                                      mem_is_read;
-  logic                                                      mem_is_cmo;
+  localparam int unsigned MEM_FIELDS_W = LINE_ADDR_W + NODE_W + TXN_W + QOS_W + 1;
+
+  logic       [   $clog2(N)-1:0] mem_idx;
+  logic       [   $clog2(N)-1:0] mem_read_idx;
+  logic       [MEM_FIELDS_W-1:0] mem_fields;
+  line_addr_t                    mem_addr;
+  node_id_t                      mem_src_id;
+  txn_id_t                       mem_txn_id;
+  qos_t                          mem_qos;
+  logic                          mem_exp_comp_ack;
+  logic                          mem_fire;
+  logic                          mem_is_read;
+  logic                          mem_is_cmo;
 
   th_trk_pick #(
       .N    (N),
-      .WIDTH(LINE_ADDR_W + NODE_W + TXN_W + QOS_W + 1)
+      .WIDTH(MEM_FIELDS_W)
   ) u_mem_pick (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
