@@ -913,26 +913,28 @@ SLC data and deferred snoop schedulers, and the WriteDataCancel and line
 buffer error reports. A WriteDataCancel is therefore logged one cycle after
 its flit.
 
-th_tracker and th_trk_store were synthesized alone with ``syn/synth.sh`` at
-the reduced size, with ``SYN_PARAMS="-G NUM_TRACKERS=32 -G
-INTERNAL_TRACKERS=4 -G WB_ENTRIES=16 -G SF_SETS=512 -G SLC_SETS=256"`` for
-th_tracker and ``SYN_PARAMS="-G NUM_TRACKERS=32"`` for th_trk_store. The
+th_tracker and th_trk_store were synthesized alone with ``syn/synth.sh``, at
+the reduced size with ``SYN_PARAMS="-G NUM_TRACKERS=32 -G
+INTERNAL_TRACKERS=4 -G WB_ENTRIES=16 -G SF_SETS=512 -G SLC_SETS=256"`` (only
+``NUM_TRACKERS`` for th_trk_store) and at the full size with no override. The
 results are given in the following table. The slack is a pre-placement
 estimate at the slow corner with the unit port budgets of
 ``syn/constraints.sdc``.
 
-==================================  ==========  ============
-Result                              th_tracker  th_trk_store
-==================================  ==========  ============
-Cells                               38,979      41,539
-Flip-flops                          6,169       4,512
-Worst setup slack before placement  -375.1 ps   +892.9 ps
-==================================  ==========  ============
+==================================  ==========  ==========  ============  ============
+Result                              th_tracker  th_tracker  th_trk_store  th_trk_store
+                                    reduced     full        reduced       full
+==================================  ==========  ==========  ============  ============
+Cells                               38,979      135,400     41,539        164,580
+Flip-flops                          6,169       20,850      4,512         16,704
+Worst setup slack before placement  -375.1 ps   -350.6 ps   +892.9 ps     +781.3 ps
+==================================  ==========  ==========  ============  ============
 
-Before the split th_tracker took 77,624 cells and 12,093 flip-flops in the
-same run, with a worst slack of -481.8 ps from the replay pick to the SF tag
-address. Its worst path is now the internal tracker take of P2
-(``o_int_take``). In the full build the copies hold 16,256 bits in
+Before the split th_tracker took 77,624 cells and 12,093 flip-flops at the
+reduced size, with a worst slack of -481.8 ps from the replay pick to the SF
+tag address. Its worst path is now the internal tracker take of P2
+(``o_int_take``), and the P0 addresses start at flip-flops when the replay
+candidate launches. In the full build the copies hold 16,256 bits in
 flip-flops, over the 4,096-bit limit for flip-flop arrays.
 
 4. Storage
