@@ -954,13 +954,20 @@ module th_tracker
     slc_victim_addr_p3_r <= i_slc_p2_victim_addr;
   end
 
-  // The request copies sit in th_trk_store beside th_tracker in th_home, so
-  // this check names that instance upward.
+  // The request copies sit in th_trk_store, outside this unit, so the checks
+  // keep their own copy of each tracker's line.
+  line_addr_t [NUM_TRACKERS-1:0] trk_line_r;
+
+  always_ff @(posedge i_clk) begin
+    if (launch_ing) trk_line_r[i_req_trk] <= line_of(i_req);
+    if (p3_commit && !p3_r.maint && dec_p3_r.victim) trk_line_r[victim_trk_p3_r] <= victim_addr_p3_r;
+  end
+
   function automatic logic line_held(line_addr_t addr);
     logic held;
     held = 1'b0;
     for (int index = 0; index < int'(NUM_TRACKERS); index++) begin
-      if (u_table.owns_r[index] && (line_of(u_trk_store.req_r[index]) == addr)) held = 1'b1;
+      if (u_table.owns_r[index] && (trk_line_r[index] == addr)) held = 1'b1;
     end
     return held;
   endfunction
