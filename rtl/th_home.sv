@@ -756,6 +756,7 @@ module th_home
       .NUM_TRACKERS(NUM_TRACKERS)
   ) u_trk_store (
       .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
       .i_home_nid        (home_nid),
       .i_alloc_valid     (ing_req_ready),
       .i_alloc_trk       (ing_req_trk),

@@ -8,6 +8,7 @@ module th_trk_store
     parameter int unsigned NUM_TRACKERS = FULL_NUM_TRACKERS
 ) (
     input logic     i_clk,
+    input logic     i_rst_n,
     input node_id_t i_home_nid,
 
     // ---- writes
@@ -114,7 +115,8 @@ module th_trk_store
 
 `ifndef SYNTHESIS
   a_write_one :
-  assert property (@(posedge i_clk) i_alloc_valid && i_victim_valid |-> i_alloc_trk != i_victim_trk)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_valid && i_victim_valid |-> i_alloc_trk != i_victim_trk)
   else $error("th_trk_store: tracker %0d allocated and taken as a victim at once", i_alloc_trk);
 `endif
 
