@@ -1041,10 +1041,10 @@ module th_trk_table
       end
       if (i_p3_dec.outcome == OUT_PARK) park_r[i_p3_trk] <= i_p3_dec.park;
       if (snp_wr_valid) begin
-        snp_opcode_r[snp_wr_trk]         <= snp_wr.opcode;
-        snp_targets_r[snp_wr_trk]        <= snp_wr.targets;
-        snp_ret_to_src_r[snp_wr_trk]     <= snp_wr.ret_to_src;
-        snp_do_not_goto_sd_r[snp_wr_trk] <= snp_wr.do_not_goto_sd;
+        snp_opcode_r[snp_wr_trk]                     <= snp_wr.opcode;
+        snp_targets_r[snp_wr_trk]                    <= snp_wr.targets;
+        snp_ret_to_src_r[$clog2(N)'(snp_wr_trk)]     <= snp_wr.ret_to_src;
+        snp_do_not_goto_sd_r[$clog2(N)'(snp_wr_trk)] <= snp_wr.do_not_goto_sd;
       end
       if (i_p3_dec.outcome == OUT_COMMIT && i_p3_dec.victim) begin
         plan_r[i_p3_victim_trk]               <= '0;
