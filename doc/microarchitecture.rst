@@ -833,11 +833,12 @@ Cycle    Step
 0 to 7   Receive buffer, decode and allocation, P0 to P3, the data
          command queue, data bank read and SECDED, as in section 6
 8        SLC data on port 2, W0. Codes become 1, the line is full
-9        W1, both SLC plane copies written. th_dat_tx grants CompData and
-         presents read A (R0)
-10       R1, macro read of row k in both planes' A copies
-11       R2, bytes selected, flit formed in the payload stage
-12       CompData valid on tx_dat (target 14)
+9        W1, both SLC plane copies written. The CompData scheduler picks
+         the tracker
+10       th_dat_tx grants CompData and presents read A (R0)
+11       R1, macro read of row k in both planes' A copies
+12       R2, bytes selected, flit formed in the payload stage
+13       CompData valid on tx_dat (target 14)
 =======  ================================================================
 
 A WriteUniquePtl on tracker k with SnpRespDataPtl from the owner is given in
@@ -1093,10 +1094,11 @@ Cycle    SLC read hit                        DCT forwarding snoop
          correction
 8        Line buffer rank merge (W0)
 9        Line buffer macro write (W1),
-         tx_dat grant, read presented
-10       Line buffer macro read
-11       Byte select, tx_dat payload stage
-12       Flit valid (target 14)
+         CompData pick registered
+10       tx_dat grant, read presented
+11       Line buffer macro read
+12       Byte select, tx_dat payload stage
+13       Flit valid (target 14)
 =======  ==================================  =================================
 
 Throughput is one pass per cycle. Each pass needs at most one tag read and
