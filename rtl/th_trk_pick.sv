@@ -28,6 +28,7 @@ module th_trk_pick #(
   logic             gnt_valid;
   logic             load;
   logic             load_r;
+  logic             advance;
   logic [WIDTH-1:0] data_r;
 
   // ---------------------------------------------------------------------------
@@ -49,7 +50,7 @@ module th_trk_pick #(
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_req    (request),
-      .i_advance(load),
+      .i_advance(advance),
       .o_gnt    (gnt),
       .o_gnt_idx(gnt_idx),
       .o_valid  (gnt_valid)
@@ -64,6 +65,10 @@ module th_trk_pick #(
   assign o_valid = valid_r && i_ready[idx_r];
   assign o_idx   = idx_r;
   assign load    = !o_valid || i_take;
+
+  // The pick loads in every idle cycle, but the pointer moves only past an
+  // entry it actually granted.
+  assign advance = load && gnt_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
