@@ -26,7 +26,10 @@ th_hazard       Address CAM over trackers and write-back entries, owner and
                 waiter chains with way records, locked-way masks, wake-up
 th_tracker      P0 arbitration, P2 decision table, P3 commit, flow plans,
                 step schedulers, replay FIFO and parking lists, set/way
-                maintenance, line address of line buffer error reports
+                maintenance
+th_trk_store    Request copy of every tracker, read through registered
+                ports by the replay candidate, the step schedulers and the
+                error reports
 th_sf           SF tag banks with SECDED, lookup, victim choice, tag sweep
 th_slc          SLC tag banks with PLRU, partition masks, allocation, data
                 banks with SECDED and poison, in-order data command queue
@@ -80,6 +83,14 @@ maintenance command goes first when it is ready (section 2.6). The ingress
 head and the replay FIFO are served round-robin, and the ingress head gets
 at least every other slot while it has a request. An idle pipeline launches
 a request in the cycle it is allocated.
+
+The replay candidate comes from flip-flops. A tracker in the replay state
+is picked round-robin and its index registered, and the request copy that
+th_trk_store reads at the pick is registered beside it. The P0 choice and the
+tag addresses therefore never depend on the 128-way pick. A replayed pass
+can launch in the second cycle after its tracker enters the replay state,
+and a candidate blocked by the same-set interlock keeps its place until it
+launches.
 
 2.2 Same-set interlock
 ----------------------
@@ -339,6 +350,16 @@ data read, SLC data write, atomic compute, each response to the requester
 (first, last, CMO and Persist), wait for write data, wait for CompAck and
 the stash snoop of WriteUniqueFullStash. Each step has a
 scheduler that picks ready entries round-robin, one per resource per cycle.
+A scheduler registers the index it picks, and th_trk_store reads the
+entry's request copy at the pick, so the copy is registered beside the index.
+The entry's own fields are read from the index in the next cycle, when the
+command is offered. The held entry is left out of the next pick, so an entry
+whose command is taken is not offered again before its step has cleared. An
+entry that stops being ready while it is held (a cancelled write drops its
+write steps) is dropped without issue, and a new pick is made. A deferred
+snoop keeps its opcode, targets, RetToSrc and DoNotGoToSD in the tracker and
+takes its line and QoS from the request copy, because it never forwards.
+
 A tracker frees itself, releases its hazard entry and clears its line buffer
 when its plan is empty. The buffer is cleared on every free, not only when
 the tracker owned its line, because a flow answered with an error may still
@@ -850,11 +871,12 @@ Cycle    Step
 0 to 7   Receive buffer, decode and allocation, P0 to P3, the data
          command queue, data bank read and SECDED, as in section 6
 8        SLC data on port 2, W0. Codes become 1, the line is full
-9        W1, both SLC plane copies written. th_dat_tx grants CompData and
-         presents read A (R0)
-10       R1, macro read of row k in both planes' A copies
-11       R2, bytes selected, flit formed in the payload stage
-12       CompData valid on tx_dat (target 14)
+9        W1, both SLC plane copies written. The CompData scheduler picks
+         the tracker
+10       th_dat_tx grants CompData and presents read A (R0)
+11       R1, macro read of row k in both planes' A copies
+12       R2, bytes selected, flit formed in the payload stage
+13       CompData valid on tx_dat (target 14)
 =======  ================================================================
 
 A WriteUniquePtl on tracker k with SnpRespDataPtl from the owner is given in
@@ -999,6 +1021,42 @@ The input to output paths run from a response or data flit (``i_rsp``,
 cycle of the flit. Both ends are flip-flops of th_home (the link receive head
 and the tracker table), so these paths are timed with the slice and not
 against the sum of two port budgets.
+
+3.12 Tracker size
+-----------------
+
+The request copies of the trackers sit in th_trk_store, a unit of its own
+beside th_tracker, because the copies and their read ports alone would take
+th_tracker past the per-unit limit of 50,000 cells. Each copy is written at
+allocation, or at P3 for a victim tracker, and is read through eight
+registered ports: the replay candidate, the response, CompData, downstream,
+SLC data and deferred snoop schedulers, and the WriteDataCancel and line
+buffer error reports. A WriteDataCancel is therefore logged one cycle after
+its flit.
+
+th_tracker and th_trk_store were synthesized alone with ``syn/synth.sh``, at
+the reduced size with ``SYN_PARAMS="-G NUM_TRACKERS=32 -G
+INTERNAL_TRACKERS=4 -G WB_ENTRIES=16 -G SF_SETS=512 -G SLC_SETS=256"`` (only
+``NUM_TRACKERS`` for th_trk_store) and at the full size with no override. The
+results are given in the following table. The slack is a pre-placement
+estimate at the slow corner with the unit port budgets of
+``syn/constraints.sdc``.
+
+==================================  ==========  ==========  ============  ============
+Result                              th_tracker  th_tracker  th_trk_store  th_trk_store
+                                    reduced     full        reduced       full
+==================================  ==========  ==========  ============  ============
+Cells                               38,979      135,400     41,539        164,580
+Flip-flops                          6,169       20,850      4,512         16,704
+Worst setup slack before placement  -375.1 ps   -350.6 ps   +892.9 ps     +781.3 ps
+==================================  ==========  ==========  ============  ============
+
+Before the split th_tracker took 77,624 cells and 12,093 flip-flops at the
+reduced size, with a worst slack of -481.8 ps from the replay pick to the SF
+tag address. Its worst path is now the internal tracker take of P2
+(``o_int_take``), and the P0 addresses start at flip-flops when the replay
+candidate launches. In the full build the copies hold 16,256 bits in
+flip-flops, over the 4,096-bit limit for flip-flop arrays.
 
 4. Storage
 ==========
@@ -1160,10 +1218,11 @@ Cycle    SLC read hit                        DCT forwarding snoop
          correction
 8        Line buffer rank merge (W0)
 9        Line buffer macro write (W1),
-         tx_dat grant, read presented
-10       Line buffer macro read
-11       Byte select, tx_dat payload stage
-12       Flit valid (target 14)
+         CompData pick registered
+10       tx_dat grant, read presented
+11       Line buffer macro read
+12       Byte select, tx_dat payload stage
+13       Flit valid (target 14)
 =======  ==================================  =================================
 
 Throughput is one pass per cycle. Each pass needs at most one tag read and

@@ -36,6 +36,7 @@ here is in the known-issues list below.
 | Storage | SF and SLC tags with SECDED and scrub, SLC data in 16 banks with SECDED over data and poison, PLRU and partition masks, allocation per request class (READ, READ_ONCE, WRITE, COPY_BACK, WRITE_EVICT, ATOMIC, STASH, CMO), line buffers in masked register-file macros with byte parity and a write-to-read bypass, the snoop command table in a register-file macro |
 | Errors | Every error source of the register map logged with its line address on a lane of its own (SF and SLC tags, SLC data, write-back pool, subordinate responses including DMT reads by ReadReceipt and DWT writes, WriteDataCancel, malformed and non-cluster requests, line-buffer parity on both read ports), with counts, first-error record, overflow and interrupt; a subordinate RespErr passed in the requester's CompData or last response; after WriteDataCancel the requester's bytes have no effect and only dirty snoop data is written; way partitioning in four groups |
 | Downstream | 64-entry table with registered picks and its entry rows and write-back pool in register-file macros, DMT, DWT, ReadNoSnpSep, CleanSharedPersistSep with the subordinate's CompCMO and Persist separate or combined |
+| Tracker | Step schedulers and the replay candidate pick in one cycle and read the chosen entry in the next, and the request copies sit in th_trk_store beside th_tracker |
 
 The testbench checks every transaction's messages against the
 specification's flow tables (`dv/top/th_tb_seq_check.sv`), beside the
