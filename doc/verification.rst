@@ -1189,10 +1189,11 @@ run on the shared machine and longer while other builds were running.
 ``make coverage`` builds the unit and top-level tests with Verilator's
 ``--coverage-line``, runs them on their listed seeds, merges the data of the
 passing runs with ``verilator_coverage --write`` and reports line and branch
-points per unit against the 90% target. It runs outside CI. ``COV_UNITS``
-and ``COV_TOP`` name the unit and top-level tests to run (all when empty,
-none for ``none``), and ``dv/coverage/run.sh --report`` reports the last
-data again. The target fails while any unit misses 90% or any run fails.
+points per unit against the 90% target. ``make ci`` runs it beside the other
+targets, and ``dv/coverage/run.sh --report`` reports the data under
+``$BUILD_DIR/dat`` again without running anything. The target fails when a
+run fails, or when a unit misses 90% and is not listed with its reason in
+``dv/coverage/known_misses.txt``.
 
 Verilator counts a line point for each statement block, over the source
 lines of the block, and a branch point for each arm of an ``if`` or
@@ -1218,45 +1219,90 @@ rtl/\*.sv   Every block from ifndef   Assertion and checker code, which
 10.2 Results
 ------------
 
-``make coverage`` has been run once, on a subset that fitted the time: the
-unit tests slc, ingress, mem, hazard, regs, atomic and sf (15 runs) and the
-top-level tests retry, err_single, flow_rs_slc, bi_conflict, wz_slc,
-at_sd_sharers and flow_wuf_dwt on the reduced build (7 runs), all passing.
-The command was:
+The full coverage run built both slice builds and every unit testbench with
+``--coverage-line`` and ran every line of ``unit_tests.txt`` and
+``top_tests.txt`` on its listed seeds (52 unit runs and 274 top-level runs).
+All top-level runs passed, including random_wide 254 and 525, which are
+listed as known failures. The four runs of the th_mem testbench (mem on
+seeds 1 and 2, mem_full on seeds 1 and 3) failed on the testbench's count of
+downstream writes, so their points are not in the data and th_mem is
+measured from the top-level tests alone. The run was made on the RTL before
+the tracker's malformed-request outcome was removed. Its tracker points were
+moved to the line numbers of the current RTL, and the 28 points on lines that
+no longer exist were dropped, which is why the tracker has fewer points in
+the table below than in the run's own report.
 
-.. code-block:: sh
-
-   COV_UNITS="slc ingress mem hazard regs atomic sf" \
-   COV_TOP="retry err_single flow_rs_slc bi_conflict wz_slc at_sd_sharers flow_wuf_dwt" \
-   JOBS=1 make coverage
-
-The figures per unit are given in the following table. They hold for this
-subset only. Units without a unit test in it (th_snoop, th_dbuf, th_excl,
-th_dat_tx, the library) are measured from the top-level tests alone, and the
-full build, the other unit tests and the remaining top-level tests were not
-run with coverage.
+The figures per unit are given in the following table.
 
 ============  ================  ======  ================  ======  ======
 Unit          Line points       %       Branch points     %       90%
 ============  ================  ======  ================  ======  ======
-library       59 / 78           75.6%   76 / 77           98.7%   missed
+library       74 / 97           76.3%   80 / 85           94.1%   listed
 th_atomic     77 / 77           100.0%  91 / 91           100.0%  met
-th_dat_tx     16 / 16           100.0%  15 / 15           100.0%  met
-th_dbuf       57 / 57           100.0%  30 / 34           88.2%   missed
-th_excl       17 / 17           100.0%  20 / 22           90.9%   met
-th_hazard     144 / 144         100.0%  102 / 102         100.0%  met
-th_home       25 / 25           100.0%  15 / 20           75.0%   missed
-th_ingress    152 / 152         100.0%  143 / 143         100.0%  met
-th_mem        182 / 188         96.8%   87 / 87           100.0%  met
-th_regs       136 / 136         100.0%  156 / 157         99.4%   met
+th_dat_tx     16 / 16           100.0%  27 / 27           100.0%  met
+th_dbuf       69 / 69           100.0%  46 / 46           100.0%  met
+th_excl       17 / 17           100.0%  34 / 34           100.0%  met
+th_hazard     148 / 148         100.0%  102 / 102         100.0%  met
+th_home       25 / 25           100.0%  18 / 20           90.0%   met
+th_ingress    239 / 239         100.0%  244 / 244         100.0%  met
+th_mem        196 / 201         97.5%   138 / 139         99.3%   met
+th_regs       140 / 140         100.0%  161 / 161         100.0%  met
 th_sf         37 / 37           100.0%  27 / 27           100.0%  met
-th_slc        122 / 122         100.0%  100 / 100         100.0%  met
-th_snoop      83 / 83           100.0%  27 / 27           100.0%  met
-th_tag_array  7 / 7             100.0%  26 / 26           100.0%  met
-th_tracker    305 / 358         85.2%   201 / 285         70.5%   missed
+th_slc        115 / 115         100.0%  98 / 98           100.0%  met
+th_snoop      89 / 89           100.0%  76 / 76           100.0%  met
+th_tag_array  17 / 17           100.0%  37 / 37           100.0%  met
+th_tracker    421 / 427         98.6%   628 / 649         96.8%   met
 ============  ================  ======  ================  ======  ======
 
-59 line and 136 branch records fell in excluded regions.
+72 line and 271 branch records fell in excluded regions. The library misses
+the target only on its constant functions (the mask helpers of th_age_arb
+and th_rr_arb and the macro pick of th_ram_1r1w). They are evaluated when
+parameters are elaborated and never run in simulation, so the unit is listed
+in ``known_misses.txt``.
+
+The points that no run reached are grouped by cause in the following table.
+Line numbers are those of the current RTL.
+
+==========  ==========================  ==========  ==========================================
+Unit        Lines                       Points      Cause
+==========  ==========================  ==========  ==========================================
+library     th_age_arb.sv 35 to 46,     23 line,    Constant functions, elaboration only
+            th_rr_arb.sv 34 to 38,      5 branch
+            th_ram_1r1w.sv 66 to 89
+th_mem      th_mem.sv 169 to 173        5 line      Return arms of ``down_opcode``. They are
+                                                    run (the arms of ``wanted_of`` that
+                                                    depend on them are hit), but Verilator
+                                                    counts none of them
+th_mem      th_mem.sv 366               1 branch    A picked write-back held because the
+                                                    issue slot is taken, which needs the
+                                                    downstream table full while a
+                                                    write-back waits. No test drives it
+th_home     th_home.sv 442, 444         2 branch    Atomic wait counters held at their
+                                                    maximum. The guard stops new SLC data
+                                                    commands after 4 cycles of waiting, and
+                                                    no atomic waited 63 cycles
+th_tracker  th_trk_decide.sv 286 to     3 line,     A pass that needs a victim tracker
+            288, th_trk_table.sv 762    11 branch   while no internal tracker is free, its
+            to 765, 780 to 783, 913 to              park, the hand-over of the freed
+            915                                     tracker and its wake
+th_tracker  th_trk_decide.sv 290 to     3 line      A pass parked for lack of a write-back
+            292                                     entry. No test drives it
+th_tracker  th_trk_decide.sv 357, 359   2 branch    ReadClean and ReadNotSharedDirty that
+                                                    snoop an owner with DCT off
+th_tracker  th_trk_decide.sv 746 to     3 branch    Persist form of a copy-back over a
+            748                                     clean SLC copy
+th_tracker  th_trk_table.sv 810, 813    2 branch    A Comp for a write without DWT, and a
+                                                    ReadReceipt for a read without DMT or
+                                                    Sep. th_mem reports neither to the
+                                                    tracker, so both arms are unreachable
+th_tracker  th_trk_table.sv 861         1 branch    A WriteBackPtl that misses the SLC and
+                                                    allocates, then sends its data with
+                                                    Resp I after losing the line to a snoop.
+                                                    No test drives it
+th_tracker  th_trk_table.sv 756, 771    2 branch    A victim entry with no presence bit, and
+                                                    a hazard wake of a tracker in another
+                                                    state. Not analysed
+==========  ==========================  ==========  ==========================================
 
 11. Formal Proofs
 =================
