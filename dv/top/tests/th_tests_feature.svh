@@ -2274,6 +2274,172 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Fallback snoops, parked victims and persist over a clean SLC copy
+  // ---------------------------------------------------------------------------
+
+  // ReadClean and ReadNotSharedDirty to a line owned UD elsewhere, with DCT
+  // off. The owner gets the plain snoop and the slice returns the data.
+  task automatic test_rs_fallback_no_dct();
+    req_opcode_e opcodes [2];
+    snp_opcode_e snoops  [2];
+    line_addr_t  x;
+    presence_t   owner;
+    presence_t   listed;
+    longint      since;
+    string       what;
+    opcodes = '{REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY};
+    snoops  = '{SNP_CLEAN, SNP_NOT_SHARED_DIRTY};
+    owner    = '0;
+    owner[1] = 1'b1;
+    feature_start();
+    u_apb.write(CTRL_REG_ADDR, 32'h6);
+    u_apb.read_check(CTRL_REG_ADDR, 32'h6);
+
+    foreach (opcodes[i]) begin
+      x    = FEATURE_BASE + 42'h7800 + line_addr_t'(i);
+      what = $sformatf("%s with DCT off", opcodes[i].name());
+      run(1, CMD_READ_UNIQUE, x);
+      run(1, CMD_STORE, x);
+      wait_quiet(5000);
+      feature_check(u_cluster.peek_state(1, x) == CS_UD,
+                    $sformatf("%s: owner holds %s, not UD", what,
+                              cs_name(u_cluster.peek_state(1, x))));
+
+      since = cycle;
+      u_cluster.push_cmd(2, request_command(opcodes[i], x));
+      wait_quiet(10000);
+      feature_check(find_request(2, opcodes[i], x, since) >= 0,
+                    $sformatf("%s: request not seen", what));
+      feature_check(snooped(snoops[i], x, since) == owner && snoop_count(x, since) == 1,
+                    $sformatf("%s: %0d snoops, %s to%s, expected one to cluster 1", what,
+                              snoop_count(x, since), snoops[i].name(),
+                              mask_text(snooped(snoops[i], x, since))));
+      feature_check(u_cluster.last_data_src[2] == HOME,
+                    $sformatf("%s: CompData from node %0d, not the slice", what,
+                              u_cluster.last_data_src[2]));
+      feature_check(u_cluster.peek_state(2, x) == CS_SC,
+                    $sformatf("%s: requester holds %s, expected SC", what,
+                              cs_name(u_cluster.peek_state(2, x))));
+      feature_check(u_cluster.peek_image(2, x) == current_data(x),
+                    $sformatf("%s: requester reads %h, expected %h", what,
+                              u_cluster.peek_image(2, x), current_data(x)));
+      listed = sf_presence(x);
+      feature_check(listed[2], $sformatf("%s: SF lists%s without the requester", what,
+                                         mask_text(listed)));
+      read_back(20 + i, x, current_data(x), what);
+    end
+    feature_check(u_cluster.forwards_sent == 0, "a forwarding snoop was answered with DCT off");
+
+    u_apb.write(CTRL_REG_ADDR, 32'h7);
+    repeat (1000) @(posedge clk);
+    u_check.check_memory_image();
+    feature_finish();
+  endtask
+
+  // Reads that each push a dirty owner out of a full SF set while snoops
+  // take 300 to 400 cycles to arrive. There are more back-invalidations
+  // than internal trackers, so later passes wait for a free one.
+  task automatic test_bi_victim_park(int readers);
+    int         set;
+    int         held;
+    int         back_invalidations;
+    longint     since;
+    line_addr_t line;
+    set = 11;
+    feature_start();
+    for (int t = 0; t < sf_ways; t++) begin
+      run(t, CMD_READ_UNIQUE, sf_line(set, 1 + t));
+      run(t, CMD_STORE, sf_line(set, 1 + t));
+    end
+    wait_quiet(10000);
+
+    since                = cycle;
+    u_mesh_snp.delay_min = 300;
+    u_mesh_snp.delay_max = 400;
+    for (int t = 0; t < readers; t++) run(16 + t, CMD_READ_SHARED, sf_line(set, 100 + t));
+    wait_quiet(60000);
+    u_mesh_snp.delay_min = 2;
+    u_mesh_snp.delay_max = 4;
+
+    // results
+    for (int t = 0; t < readers; t++) begin
+      line = sf_line(set, 100 + t);
+      feature_check(u_cluster.peek_state(16 + t, line) != CS_I,
+                    $sformatf("reader %0d holds no copy of %h", 16 + t, line));
+    end
+    held               = 0;
+    back_invalidations = 0;
+    for (int t = 0; t < sf_ways; t++) begin
+      line = sf_line(set, 1 + t);
+      if (u_cluster.peek_state(t, line) != CS_I) held++;
+      back_invalidations += snoop_count(line, since);
+    end
+    $display("%s: %0d of %0d owners kept their line, %0d back-invalidation snoops", test_name,
+             held, sf_ways, back_invalidations);
+    feature_check(held <= sf_ways - readers,
+                  $sformatf("%0d owners still hold a line, at most %0d fit the set", held,
+                            sf_ways - readers));
+    feature_check(back_invalidations >= readers,
+                  $sformatf("%0d back-invalidation snoops for %0d new lines", back_invalidations,
+                            readers));
+    // The ports fall quiet before the slice's last internal steps
+    repeat (1000) @(posedge clk);
+    u_check.check_sf_superset();
+    u_check.check_memory_image();
+    read_back_all();
+    feature_finish();
+  endtask
+
+  // WriteBackFullCleanShPerSep from a UD owner over a clean SLC copy. The
+  // copy is invalidated at the pass and the written line goes down ahead of
+  // CleanSharedPersistSep.
+  task automatic test_cw_persist_slc_clean();
+    line_addr_t x;
+    line_t      expected;
+    longint     since;
+    longint     last;
+    int         index;
+    int         way;
+    logic       dirty;
+    string      what;
+    x    = PMEM0_LINE + 42'h300;
+    what = "WriteBackFullCleanShPerSep over a clean SLC copy";
+    feature_start();
+    make_slc_clean(1, x);
+    run(3, CMD_READ_SHARED, x);
+    run(3, CMD_STORE, x);
+    wait_quiet(5000);
+    way = u_check.slc_way(x, dirty);
+    feature_check(way >= 0 && !dirty, $sformatf("%s: line not clean in the SLC before", what));
+    feature_check(u_cluster.peek_state(3, x) == CS_UD,
+                  $sformatf("%s: requester holds %s, not UD", what,
+                            cs_name(u_cluster.peek_state(3, x))));
+    expected = u_cluster.peek_image(3, x);
+
+    since = cycle;
+    u_cluster.push_cmd(3, request_command(REQ_WRITE_BACK_FULL_CLEAN_SH_PER_SEP, x));
+    wait_quiet(20000);
+    index = find_request(3, REQ_WRITE_BACK_FULL_CLEAN_SH_PER_SEP, x, since);
+    if (index < 0) begin
+      feature_check(1'b0, $sformatf("%s: request not seen", what));
+      feature_finish();
+      return;
+    end
+    void'(check_ending(index, what));
+    feature_check(downstream_at(x, REQ_CLEAN_SHARED_PERSIST_SEP, since, last) == 1,
+                  $sformatf("%s: %0d CleanSharedPersistSep down", what,
+                            downstream_at(x, REQ_CLEAN_SHARED_PERSIST_SEP, since, last)));
+    way = u_check.slc_way(x, dirty);
+    feature_check(way < 0, $sformatf("%s: SLC copy left in way %0d", what, way));
+    feature_check(u_sub.persisted(x) == expected,
+                  $sformatf("%s: persistent array holds %h, expected %h", what,
+                            u_sub.persisted(x), expected));
+    if (u_cluster.peek_state(3, x) != CS_I) run_wait(3, CMD_EVICT, x);
+    read_back(20, x, expected, what);
+    feature_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatcher
   // ---------------------------------------------------------------------------
 
@@ -2330,6 +2496,9 @@
       "al_fill_error_atomic":        test_al_fill_error_atomic();
       "cancel_slc_dirty":            test_cancel_slc_dirty();
       "cancel_alloc_write":          test_cancel_alloc_write();
+      "rs_fallback_no_dct":          test_rs_fallback_no_dct();
+      "bi_victim_park":              test_bi_victim_park(12);
+      "cw_persist_slc_clean":        test_cw_persist_slc_clean();
       default:        found = 1'b0;
     endcase
   endtask
