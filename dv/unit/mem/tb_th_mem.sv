@@ -457,7 +457,7 @@ module tb_th_mem #(
     end
     if (t.opcode == REQ_READ_NO_SNP || t.opcode == REQ_READ_NO_SNP_SEP) exp_reads++;
     if (t.opcode == REQ_CLEAN_SHARED_PERSIST_SEP) persist_cmos++;
-    if (is_write_op(t.opcode) && !t.cmd.dwt) exp_writes++;
+    if (is_write_op(t.opcode)) exp_writes++;
 
     t.need_dbid = is_write_op(t.opcode) && !t.cmd.dwt;
     t.ack_left  = t.opcode == REQ_READ_NO_SNP && t.cmd.dmt && t.cmd.exp_comp_ack;
