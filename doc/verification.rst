@@ -1304,6 +1304,33 @@ th_tracker  th_trk_table.sv 756, 771    2 branch    A victim entry with no prese
                                                     state. Not analysed
 ==========  ==========================  ==========  ==========================================
 
+Three top-level tests aim at the reachable tracker groups of this table.
+They are given in the following table.
+
+====================  ========  ===================================================
+Test                  Builds    Stimulus and checks
+====================  ========  ===================================================
+rs_fallback_no_dct    reduced,  With DCT off, ReadClean and ReadNotSharedDirty to a
+                      full      line held UD by cluster 1. Exactly one SnpClean or
+                                SnpNotSharedDirty to the owner, CompData from the
+                                slice, grant SC with the model's data, requester in
+                                the SF, read-back and memory image
+bi_victim_park        reduced   Twelve reads push UD owners out of a full SF set
+                                while snoops take 300 to 400 cycles to arrive, which
+                                is more back-invalidations than the four internal
+                                trackers. Every reader holds its line, at most four
+                                owners keep theirs, one back-invalidation per new
+                                line, SF superset, memory image and read-back
+cw_persist_slc_clean  reduced,  WriteBackFullCleanShPerSep from a UD owner over a
+                      full      clean SLC copy. Endings of sections 4.4 and 4.9,
+                                one CleanSharedPersistSep down, no SLC copy left, the
+                                persistent array holds the owner's line, read-back
+====================  ========  ===================================================
+
+These tests have not been run yet, so the figures above do not include them.
+The write count that tb_th_mem expects now includes DWT writes, as PERF7
+counts them, and its four runs have not been repeated either.
+
 11. Formal Proofs
 =================
 
