@@ -2287,8 +2287,8 @@
     presence_t   listed;
     longint      since;
     string       what;
-    opcodes = '{REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY};
-    snoops  = '{SNP_CLEAN, SNP_NOT_SHARED_DIRTY};
+    opcodes  = '{REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY};
+    snoops   = '{SNP_CLEAN, SNP_NOT_SHARED_DIRTY};
     owner    = '0;
     owner[1] = 1'b1;
     feature_start();
