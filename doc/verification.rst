@@ -1298,6 +1298,84 @@ th_tracker    465 / 471         98.7%   647 / 671         96.4%   met
 
 95 line and 301 branch records fell in excluded regions.
 
+The points that no run reached are grouped by cause in the following table.
+Line numbers are those of the RTL after the malformed outcome was removed.
+
+==========  ==========================  ==========  ==========================================
+Unit        Lines                       Points      Cause
+==========  ==========================  ==========  ==========================================
+th_mem      th_mem.sv 169 to 173        5 line      Return arms of ``down_opcode``. They are
+                                                    run (the arms of ``wanted_of`` that
+                                                    depend on them are hit), but Verilator
+                                                    counts none of them
+th_mem      th_mem.sv 366               1 branch    A picked write-back held because the
+                                                    issue slot is taken. Only the th_mem
+                                                    unit tests reach it, and their runs
+                                                    failed
+th_home     th_home.sv 442, 444         2 branch    Atomic wait counters held at their
+                                                    maximum. The guard stops new SLC data
+                                                    commands after 4 cycles of waiting, and
+                                                    no atomic waited 63 cycles
+th_tracker  th_trk_decide.sv 286 to     3 line,     A pass that needs a victim tracker
+            288, th_trk_table.sv 762    11 branch   while no internal tracker is free, its
+            to 765, 780 to 783, 913 to              park, the hand-over of the freed
+            915                                     tracker and its wake
+th_tracker  th_trk_decide.sv 290 to     3 line      A pass parked for lack of a write-back
+            292                                     entry. No test drives it
+th_tracker  th_trk_decide.sv 357, 359   2 branch    ReadClean and ReadNotSharedDirty that
+                                                    snoop an owner with DCT off
+th_tracker  th_trk_decide.sv 746 to     3 branch    Persist form of a copy-back over a
+            748                                     clean SLC copy
+th_tracker  th_trk_table.sv 810, 813    2 branch    A Comp for a write without DWT, and a
+                                                    ReadReceipt for a read without DMT or
+                                                    Sep. th_mem reports neither to the
+                                                    tracker, so both arms are unreachable
+th_tracker  th_trk_table.sv 861         1 branch    A WriteBackPtl that misses the SLC and
+                                                    allocates, then sends its data with
+                                                    Resp I after losing the line to a snoop.
+                                                    No test drives it
+th_tracker  th_trk_table.sv 756, 771    2 branch    A victim entry with no presence bit, and
+                                                    a hazard wake of a tracker in another
+                                                    state. Not analysed
+==========  ==========================  ==========  ==========================================
+
+Three top-level tests aim at the reachable tracker groups of this table.
+They are given in the following table.
+
+====================  ========  ===================================================
+Test                  Builds    Stimulus and checks
+====================  ========  ===================================================
+rs_fallback_no_dct    reduced,  With DCT off, ReadClean and ReadNotSharedDirty to a
+                      full      line held UD by cluster 1. Exactly one SnpClean or
+                                SnpNotSharedDirty to the owner, CompData from the
+                                slice, grant SC with the model's data, requester in
+                                the SF, read-back and memory image
+bi_victim_park        reduced   Twelve reads push UD owners out of a full SF set
+                                while snoops take 300 to 400 cycles to arrive, which
+                                is more back-invalidations than the four internal
+                                trackers. Every reader holds its line, at most four
+                                owners keep theirs, one back-invalidation per new
+                                line, SF superset, memory image and read-back
+cw_persist_slc_clean  reduced,  WriteBackFullCleanShPerSep from a UD owner over a
+                      full      clean SLC copy. Endings of sections 4.4 and 4.9,
+                                one CleanSharedPersistSep down, no SLC copy left, the
+                                persistent array holds the owner's line, read-back
+====================  ========  ===================================================
+
+These tests have not been run yet, so the figures above do not include them.
+
+The write count that tb_th_mem expects now includes DWT writes, because PERF7
+counts them. The four runs of that testbench (mem on seeds 1 and 2, mem_full
+on seeds 1 and 3) were then repeated alone with coverage, and all passed.
+Their data merged with that of the full run gives th_mem the figures in the
+following table. No other unit changed.
+
+============  ================  ======  ================  ======  ======
+Unit          Line points       %       Branch points     %       90%
+============  ================  ======  ================  ======  ======
+th_mem        196 / 201         97.5%   139 / 139         100.0%  met
+============  ================  ======  ================  ======  ======
+
 11. Formal Proofs
 =================
 
