@@ -1342,6 +1342,11 @@ Set/way maintenance racing       The maintenance command is serialized with
 traffic                          the requests to the line held in that way,
                                  like a request. Traffic before it sees the
                                  old state, traffic after it the new state
+SLC victim and a line with a     Never meet. A line with a transaction in
+transaction in flight            flight is never chosen as an SLC victim, so a
+                                 write-back of an SLC victim follows the last
+                                 response of every earlier transaction on the
+                                 line
 Write-back of an SLC victim and  The later request waits until S has accepted
 a later request to that line     the write-back and its data has been sent
 SF victim line with an SLC       The back-invalidation waits until S has
