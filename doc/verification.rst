@@ -486,8 +486,9 @@ bfm_opcodes               Every cluster opcode from every pair of requester    r
 Seeds 400 to 460 of random_hot and random_wide were run on the reduced build
 with ``+STALL_PCT=20 +REQUESTS=3000 +SF_CHECK +IMAGE_CHECK +FEATURE_WEIGHT=2``,
 once as they are and once with ``+CB_RACE_PCT=30 +EXPECT_RACES``. Of the 244
-runs, 228 passed. The seeds that failed are kept as xfail lines with the same
-options, and are given in the following table.
+runs, 228 passed. The seeds that failed are kept as lines of the test list
+with the same options, and pass on this release. Their first errors on the
+earlier RTL are given in the following table.
 
 ===========  ================  ===================================  ============================
 Test         Copy-back races   Seeds                                First error
