@@ -418,6 +418,64 @@ module tb_th_home
       .i_pslverr(pslverr)
   );
 
+  // ---------------------------------------------------------------------------
+  // Memory map mirror
+  // ---------------------------------------------------------------------------
+
+  // Accepted APB writes to DDR_INTERLEAVE and the PMEM windows are copied to
+  // the subordinate model, which checks the target of every request against
+  // them. A test must let traffic drain before it moves a line, because a
+  // request sent under the old map would arrive after the copy.
+  localparam logic [11:0] MAP_FIRST_ADDR = 12'h038;
+  localparam logic [11:0] MAP_LAST_ADDR  = 12'h05C;
+
+  logic [31:0] map_shadow[10];
+
+  function automatic logic [31:0] map_reset_value(int index);
+    case (index)
+      0:       return 32'h0000_0000;
+      2:       return 32'hC000_0000;
+      3:       return 32'h0000_0003;
+      4:       return 32'hDFFF_FFFF;
+      5:       return 32'h0000_0003;
+      6:       return 32'hE000_0000;
+      7:       return 32'h0000_0003;
+      8:       return 32'hFFFF_FFFF;
+      9:       return 32'h0000_03FF;
+      default: return 32'h0000_0000;
+    endcase
+  endfunction
+
+  // Word index from 0x038. Index 1 (0x03C) is not a register and keeps zero.
+  function automatic logic [31:0] map_field_mask(int index);
+    case (index)
+      0:             return 32'h0000_0003;
+      3, 5, 7, 9:    return 32'h0000_03FF;
+      2, 4, 6, 8:    return 32'hFFFF_FFFF;
+      default:       return 32'h0000_0000;
+    endcase
+  endfunction
+
+  function automatic line_addr_t map_line(int index);
+    return line_addr_t'({map_shadow[index+1][9:0], map_shadow[index]});
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 10; i++) map_shadow[i] = map_reset_value(i);
+    end else if (psel && penable && pready && pwrite && !pslverr && paddr >= MAP_FIRST_ADDR &&
+                 paddr <= MAP_LAST_ADDR && paddr[1:0] == 2'b00) begin
+      int          index;
+      logic [31:0] mask;
+      index = int'(paddr - MAP_FIRST_ADDR) / 4;
+      mask  = map_field_mask(index);
+      for (int b = 0; b < 4; b++)
+      if (pstrb[b]) map_shadow[index][8*b+:8] = pwdata[8*b+:8] & mask[8*b+:8];
+      u_sub.set_memory_map(int'(map_shadow[0][1:0]), map_line(2), map_line(4), map_line(6),
+                           map_line(8));
+    end
+  end
+
   th_tb_checkers #(
       .SF_SETS (SF_SETS),
       .SLC_SETS(SLC_SETS)
@@ -1515,6 +1573,7 @@ module tb_th_home
 `include "th_tests_maint.svh"
 `include "th_tests_mutant.svh"
 `include "th_tests_regs.svh"
+`include "th_tests_memmap.svh"
 
   task automatic run_group_test(string name);
     bit found;
@@ -1525,6 +1584,7 @@ module tb_th_home
     if (!found) run_maint_test(name, found);
     if (!found) run_mutant_test(name, found);
     if (!found) run_reg_test(name, found);
+    if (!found) run_memmap_test(name, found);
     if (!found) $fatal(1, "unknown test %s", name);
   endtask
 

@@ -113,6 +113,18 @@ module th_tb_subordinate
 
   initial if (!$value$plusargs("PMEM_DROP_AT=%d", drop_cycle)) drop_cycle = -1;
 
+  // requests as they arrive, kept while a test asks for them
+  typedef struct {
+    longint      cycle;
+    node_id_t    node;
+    req_opcode_e opcode;
+    line_addr_t  addr;
+    txn_id_t     txn_id;
+  } arrival_t;
+
+  bit         log_arrivals = 1'b0;
+  arrival_t   arrivals    [$];
+
   // statistics
   longint     reads_done;
   longint     writes_done;
@@ -227,6 +239,7 @@ module th_tb_subordinate
     if (line_sub.exists(addr) && line_sub[addr] != sub)
       fail(sub, $sformatf("line %h was sent to node %0d before", addr, node_of(line_sub[addr])));
     line_sub[addr] = sub;
+    if (log_arrivals) arrivals.push_back('{i_cycle, node_of(sub), req.opcode, addr, req.txn_id});
 
     op.dbid        = '0;
     op.data_in     = 1'b0;
@@ -572,9 +585,42 @@ module th_tb_subordinate
     else line_hold[addr] = cycles;
   endfunction
 
-  // Subordinate index of a line under the reset register values
+  // Subordinate index of a line under the memory map in force
   function automatic int sub_of(line_addr_t addr);
     return int'(expected_node(addr)) - int'(NODE_DDR_BASE);
+  endfunction
+
+  function automatic void record_arrivals(bit on);
+    log_arrivals = on;
+    arrivals.delete();
+  endfunction
+
+  // Requests of one opcode for a line that arrived since a cycle, at one
+  // node or, with node -1, at any
+  function automatic int arrivals_of(line_addr_t addr, req_opcode_e opcode, longint since,
+                                     int node);
+    int count;
+    count = 0;
+    foreach (arrivals[i])
+    if (arrivals[i].cycle >= since && arrivals[i].addr == addr && arrivals[i].opcode == opcode &&
+        (node < 0 || int'(arrivals[i].node) == node))
+      count++;
+    return count;
+  endfunction
+
+  // TxnID and cycle of the latest request of one opcode for a line
+  function automatic logic last_arrival(line_addr_t addr, req_opcode_e opcode, output txn_id_t txn_id,
+                                        output longint at, output node_id_t node);
+    txn_id = '0;
+    at     = -1;
+    node   = '0;
+    foreach (arrivals[i])
+    if (arrivals[i].addr == addr && arrivals[i].opcode == opcode) begin
+      txn_id = arrivals[i].txn_id;
+      at     = arrivals[i].cycle;
+      node   = arrivals[i].node;
+    end
+    return at >= 0;
   endfunction
 
   function automatic line_t peek(line_addr_t addr);
