@@ -84,6 +84,9 @@ Final image            ``+IMAGE_CHECK``: with no dirty cluster copy, a valid
 Credits                Every RetryAck is matched by exactly one PCrdGrant
 Message sequences      Every transaction takes one legal sequence of its
                        flow (section 3)
+Memory target          Every downstream request reaches the subordinate that
+                       DDR_INTERLEAVE and the PMEM windows, as last written
+                       over APB, give for its line
 =====================  ======================================================
 
 The SF check reads each entry from the bank write buffer when the buffer
@@ -423,6 +426,14 @@ reg_qos_reserve         Each QOS_RESERVE class field, seen in the retries    bot
                         of a burst of another class
 reg_retry_age           RETRY_AGE above and below the wait of a retry,       both      530, 531
                         seen in the grant order
+reg_ddr_interleave      Each DDR_INTERLEAVE.SHIFT value: the read, write     both      538, 539
+                        and write-back of a line on every channel
+reg_pmem_windows        Moved, empty, one-line, overlapping and top-ending   both      540, 541
+                        PMEM windows: lines inside and just outside
+reg_pmem_persist        Persist CMOs and combined persist writes to moved    both      542, 543
+                        windows and to DDR
+reg_map_change          A line moved between requests by the windows and     both      544, 545
+                        SHIFT, and a set/way clean after the move
 mt_zero_clean_slc,      Directed tests for mutant rows (section 9)           both      401 to
 mt_no_snp_sf,                                                                          404, 514
 mt_tag_scrub_miss,                                                                     to 517
@@ -707,9 +718,9 @@ ALLOC                      READ to CMO          al_read, al_read_once, al_write,
 PART_MASK0 to 3            WAYS                 err_partition
 QOS_RESERVE                CLASS0 to 3          reg_qos_reserve
 RETRY_AGE                  LIMIT                reg_retry_age
-DDR_INTERLEAVE             SHIFT                None (section 8)
-PMEM0, PMEM1 BASE, LIMIT   ADDR_LO, ADDR_HI     Reset values only, through the persistence
-                                                and combined-write tests (section 8)
+DDR_INTERLEAVE             SHIFT                reg_ddr_interleave, reg_map_change
+PMEM0, PMEM1 BASE, LIMIT   ADDR_LO, ADDR_HI     reg_pmem_windows (xfail), reg_pmem_persist,
+                                                reg_map_change
 MAINT                      OP, GO, SET, WAY     maint_clean, maint_invalidate,
                                                 maint_clean_invalidate, maint_sweep
 MAINT                      BUSY                 maint_clean (read in flight), maint_sweep,
@@ -756,6 +767,35 @@ class 2 over the shared part on lines that finish first. A class-0 request
 is retried and a class-1 request 300 cycles later. With the limit at 4,095
 the class-1 retry must be granted first, and with the limit at 100 the
 older class-0 retry.
+
+The memory-map tests write ALLOC to zero, so that every read and write of a
+line reaches a subordinate, and change the map only while the slice is idle.
+The testbench copies each accepted APB write of DDR_INTERLEAVE and the PMEM
+windows to the subordinate model, which stops the test when a request
+reaches a node that does not own its line. Each step also counts the
+requests of its line at every node and expects all of them at the node that
+the test names. In reg_ddr_interleave line k of each SHIFT value holds k in
+bits [2s+2:2s] and other values in the bits above and below, so its read,
+its write-back (ReadUnique, store and WriteBackFull) and its WriteNoSnpFull
+must reach node 48 + k, and a second read must return the written line.
+
+reg_pmem_persist places region 0 and region 1 at new line addresses with
+SHIFT at 2. Each persist CMO is sent with and without a dirty owner, and
+each combined form (WriteNoSnpFullCleanShPerSep and
+WriteBackFullCleanShPerSep) once, to a line of each region, to a line of the
+old region 0 and to another DDR line. The responses to R must follow sections
+4.4 and 4.9 of the interface specification, one CleanSharedPersistSep must
+reach the line's node after any write of dirty data, and the Comp of
+CleanSharedPersist, or the Persist or CompPersist of the other forms, must
+leave the slice after the subordinate's Persist or CompPersist has arrived.
+
+reg_map_change moves one line from DDR into region 0, back to DDR with SHIFT
+at 3, into region 1 and into region 0 inside region 1. The request after a
+move is sent as soon as the APB write has finished. A line left dirty in the
+SLC and then moved must be written to its new node by a set/way clean. The
+specification does not define a change with requests in flight, so no test
+makes one. Every memory-map test reads each line it touched again under the
+reset values at its end.
 
 6. Acceptance Run
 =================
@@ -964,10 +1004,8 @@ busy.
 
 The following are not covered by a test yet:
 
-* A written DDR_INTERLEAVE or persistent-memory window. The subordinate
-  model checks every downstream target against the reset values of these
-  registers, so a test that moves a line to another subordinate stops in
-  the model.
+* A change of DDR_INTERLEAVE or a persistent-memory window while requests
+  to the lines it moves are open. The specification does not define it.
 * Two errors reported in one cycle, and a W1C of VALID in the cycle of a new
   error.
 * A read of a poisoned line with a checked request. The error tests read

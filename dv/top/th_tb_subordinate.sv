@@ -401,8 +401,14 @@ module th_tb_subordinate
         if (!op.cancelled) begin
           image = read_image(addr);
           for (int b = 0; b < line_bytes; b++) if (op.be[b]) image[8*b+:8] = op.data[8*b+:8];
-          if (is_pmem(sub)) volatile_buf[addr] = image;
-          else memory[addr] = image;
+          // A line moved out of a persistent window can still hold an
+          // unpersisted write there, which must not hide the new data.
+          if (is_pmem(sub)) begin
+            volatile_buf[addr] = image;
+          end else begin
+            memory[addr] = image;
+            volatile_buf.delete(addr);
+          end
           poison_mem[addr] = op.poison;
         end
         // with +SUB_WRITE_LATENCY a write's Comp follows its data by the

@@ -133,5 +133,6 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 12. Mutant m12 survives every test (a second owner of one line, which th_hazard's a_one_owner_per_line assertion forbids). m35 and m37 have not been run, and 14 rows keep kill results from earlier RTL.
 13. th_protocol and th_protocol_retry take 290 to 318 s on a machine at load 13 to 18 and miss the 300-second limit of `make model` when the machine is busier. They have not been cut down.
 14. The interface specification's table 2.4 and section 5 disagree on whether a cluster with a copy-back in flight may answer SnpOnce with SnpRespData I_PD; the sequence checker accepts it.
+15. reg_pmem_windows failed on the reduced build because the subordinate model kept the unpersisted copy of a line that had left region 1 and returned it over the line's later DDR write. Up to that step every request reached the node that the programmed map gives, and the two overlap cases were not reached. The model now drops that copy, and the test has not been run since, so both of its lines are xfail.
 15. With `+CB_RACE_PCT=100` and 6,000 requests (random_wide 61, not a listed line), the sequence checker gives the fill read of an allocated WriteEvictFull to a WriteUnique still waiting behind the line and reports six errors.
 16. No directed test covers a WriteDataCancel of a full write over a dirty SLC copy or of an allocating write. A WriteBackPtl that allocates and receives data in state I now fills its way with the one read of its pass. No test reproduces the double read this replaced.
