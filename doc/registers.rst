@@ -408,12 +408,18 @@ only, reads as zero).
 =================
 
 A line that is not in a persistent region goes to DDR subordinate node
-48 + channel, where the channel is bits [2:0] of the line address shifted
-right by twice DDR_INTERLEAVE.SHIFT. Region ``r`` covers the line addresses
+48 + channel, where the channel is bits [2:0] of (line address >> 2 x
+DDR_INTERLEAVE.SHIFT). Region ``r`` covers the line addresses
 ``a`` with base <= ``a`` <= limit, so the limit names the last line of the
 region and any region can end at the last line of the address space. A line
 in region ``r`` goes to node 56 + ``r``. Region 0 is checked before region 1,
 and a region whose limit is below its base is empty.
+
+The node of a downstream request is decoded when the slice builds that
+request, so a change of DDR_INTERLEAVE or of a window applies to every
+downstream request built after the write. This includes the write-back of a
+line that was cached before the change, which goes to the line's new node.
+A request built before the change keeps its old node.
 
 The reset values place region 0 at PA 0xF0_0000_0000 up to and including the
 line at PA 0xF7_FFFF_FFC0, and region 1 from PA 0xF8_0000_0000 up to and
