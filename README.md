@@ -105,9 +105,9 @@ by hand on the full-build binary of `make test` with the plusargs of
 | Copy-backs that evict dirty SLC lines | none | 0.275 data flits per cycle, earlier RTL | `make perf` (perf_copy_back) |
 | Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,000 cycles (microarchitecture 2.6) | 145 cycles | `make test` (maint_busy_line) |
 | Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 | hot set: 100,004 requests, 46,133 reads checked, 199,818 transactions sequence-checked, no error; wide set: 100,553 requests, 58,180 reads checked, 191,772 transactions sequence-checked, no error (both on the RTL before this release's th_mem, retry store and maintenance changes) | `make acceptance` commands, run by hand on their own builds |
-| Worst slack at 2.22 ns, reduced build | 0 ps | -255.3 ps (tracker replay pick through the P0 launch to an SLC tag macro) | `make synth` (reduced build only) |
+| Worst slack at 2.22 ns, reduced build | 0 ps | -114.8 ps (th_dat_route's link buffer into th_dbuf's line write) | `make synth` (reduced build only) |
 | Worst slack at 2.22 ns, full build | 0 ps | -1,022.6 ps, earlier RTL | `make synth` |
-| Reduced build size | 50,000 cells per unit | 413,338 cells, 68,838 flops, 155 macros; over the limit: th_tracker 78,185 (th_mem 24,536, th_ingress 23,961) | `make synth` (reduced build only) |
+| Reduced build size | 50,000 cells per unit | 417,113 cells, 67,426 flops, 155 macros; every unit under the limit, largest th_slc 48,144, th_trk_store 41,374, th_tracker 39,177 | `make synth` (reduced build only) |
 | Full build size | | 910,569 cells, 140,214 flops, 389 macros, earlier RTL | `make synth` |
 | `make formal` | every proof and mirror passes | 10 of 10 rows pass: th_hazard proved by PDR at two trackers with the maintenance input driven and its cover reached, three proofs bounded (depth 5, 8 and 12) | `make formal` |
 | Line and branch coverage per unit | 90% | met by every unit; lowest th_home at 90.0% of branches and th_tracker at 96.4%, with the th_mem unit runs left out (see `doc/verification.rst` 10.2) | `make coverage` in `make ci` |
@@ -120,16 +120,16 @@ by hand on the full-build binary of `make test` with the plusargs of
 Each line gives the issue and its reason. Each failing test is listed as
 xfail in `dv/tests/cases/top_tests.txt` with its reason.
 
-1. The block misses 450 MHz before placement. In the reduced build the tracker's replay pick drives the P0 launch and the tag macro addresses in one cycle, its step schedulers pick and read the chosen entry in one cycle, and th_slc's victim choice runs from the tracker's partition group to the victim address within P2. The full build was not synthesized again for this release.
-2. th_tracker (78,185 cells) is over 50,000 cells in the reduced build, so `make pnr` has not been run.
+1. The block misses 450 MHz before placement by 114.8 ps in the reduced build, on the path from th_dat_route's link buffer into th_dbuf's line write. The full build was not synthesized again for this release.
+2. `make pnr` has not been run on this release, because the reduced build still has negative slack before placement.
 3. A set/way command that finds its way locked holds new requests to that line at the ingress head until it finishes, which also delays the requests behind them on rx_req, for at most the bound of microarchitecture section 2.6. The bound is not kept when dirty SLC victims are made in nearly every cycle.
 4. The workloads of interface section 9.3 never retry a class-3 request. The 200-cycle class-3 bound is shown only by perf_retry_top, which keeps one class-3 request per cluster open.
 5. th_age_arb is no longer used by the design. It stays in the file lists with its unit test and proof.
-7. `make formal` bounds three proofs (age arbiter at 20 entries to depth 5, ingress pool to depth 8, LPID monitor to depth 12) because k-induction did not finish, and the SF locked-way mask of a set/way pass is not checked by the th_hazard proof.
-8. Mutant rows m11, m14, m31 and m32 keep kill results from earlier RTL, and so do the other rows not named as run in `doc/verification.rst` section 9.2. m37 is killed by model_wb_victim only because the park reasons it reads are not reset, so its kill rests on the random initial state of the seed.
-9. th_protocol and th_protocol_retry take 290 to 318 s on a machine at load 13 to 18 and miss the 300-second limit of `make model` when the machine is busier. Allowing one request to line 1 still reached about 8.1 million states, so no cut was kept.
-10. The sequence checker can charge a downstream write of a line, sent thousands of cycles after a combined write or persist CMO on that line has finished (an SLC victim write-back), to that finished transaction (random_wide 254 and 525 fail).
-11. The reference model orders a write when its completion reaches the cluster, so a completion held in the mesh behind a later one on the same line is reported as ordered out of turn. random_hot 405, 415, 426 and 452 failed on it on the RTL before this release and pass on this one.
-12. No test reproduces the double read of an allocating WriteBackPtl that receives data in state I, which the single read of its pass replaced.
-13. DDR_INTERLEAVE and the persistent-memory window registers are exercised at the top level only at their reset values.
-14. The acceptance runs and the full-build synthesis were made on RTL before this release's th_mem, retry store and maintenance changes.
+6. `make formal` bounds three proofs (age arbiter at 20 entries to depth 5, ingress pool to depth 8, LPID monitor to depth 12) because k-induction did not finish, and the SF locked-way mask of a set/way pass is not checked by the th_hazard proof.
+7. Mutant rows m11, m14, m31 and m32 keep kill results from earlier RTL, and so do the other rows not named as run in `doc/verification.rst` section 9.2. m37 is killed by model_wb_victim only because the park reasons it reads are not reset, so its kill rests on the random initial state of the seed.
+8. th_protocol and th_protocol_retry take 290 to 318 s on a machine at load 13 to 18 and miss the 300-second limit of `make model` when the machine is busier. Allowing one request to line 1 still reached about 8.1 million states, so no cut was kept.
+9. No test reproduces the double read of an allocating WriteBackPtl that receives data in state I, which the single read of its pass replaced.
+10. The acceptance runs were made on the RTL before the tracker's pick and read split, and the full-build synthesis on earlier RTL.
+11. reg_pmem_windows failed on the reduced build in the subordinate model, which kept the unpersisted copy of a line that had left region 1. The model was fixed and the line is listed as xfail until it has been run again.
+12. Two tracker branches cannot be reached by any input (the arms of th_trk_table for a Comp of a write without DWT and a ReadReceipt of a read without DMT or Sep), and the tracker cases of `doc/verification.rst` 10.2 that no test reached are driven only by tests added in this release.
+13. Until a later transaction on the line has its pass, the sequence checker can charge a QoS 0xF write down to a finished internal transaction whose flow allows a write after its last response, because the ports cannot tell it from an SLC victim write-back. Both readings are legal sequences, so this hides no error of its own, but the write is checked against the wrong row.
