@@ -95,15 +95,15 @@ by hand on the full-build binary of `make test` with the plusargs of
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Uncontended SLC read hit, request flit to CompData | at most 14 cycles | 12 cycles | `make test` (slc_hit_latency) |
+| Uncontended SLC read hit, request flit to CompData | at most 14 cycles | 13 cycles | `make test` (slc_hit_latency) |
 | DCT forwarding snoop, request flit to snoop flit, alone and during a 31-target invalidation | at most 8 cycles | 7 cycles | `make test` (dct_latency) |
-| 50/50 read/write mix, SLC-resident hot set, lines at the requesters | at least 0.85 lines per cycle | 0.972 lines per cycle | `make perf` (perf_mix) |
-| Longest wait from first retry, classes 0, 1 and 2, hot set, wide set and single-line convoy | 1,500 cycles | 158, 150, 146 (hot); 156, 146, 144 (wide); 504, 190, 177 (convoy) | `make perf` (perf_retry_hot, perf_retry_wide, perf_retry_convoy) |
-| Longest wait from first retry, class 3, every cluster keeping one class-3 request open | 200 cycles | 142 cycles over 276 class-3 retries (classes 0 to 2: 149, 145, 148) | `make perf` (perf_retry_top) |
+| 50/50 read/write mix, SLC-resident hot set, lines at the requesters | at least 0.85 lines per cycle | 0.975 lines per cycle | `make perf` (perf_mix) |
+| Longest wait from first retry, classes 0, 1 and 2, hot set, wide set and single-line convoy | 1,500 cycles | 158, 150, 146 (hot); 156, 146, 144 (wide); 504, 190, 177 (convoy), all on the RTL before the tracker's pick and read split | `make perf` (perf_retry_hot, perf_retry_wide, perf_retry_convoy) |
+| Longest wait from first retry, class 3, every cluster keeping one class-3 request open | 200 cycles | 131 cycles over 288 class-3 retries (classes 0 to 2: 134, 134, 124) | `make perf` (perf_retry_top) |
 | SLC hit under memory-bound load, longest, not retried | at most 160 cycles | 30 cycles over 46 hits (1,763 retried hits waited up to 824), earlier RTL | `make perf` (perf_mem_hit) |
-| 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.295 lines per cycle | `make perf` (perf_mem_bound) |
+| 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.295 lines per cycle, on the RTL before the tracker's pick and read split | `make perf` (perf_mem_bound) |
 | Copy-backs that evict dirty SLC lines | none | 0.275 data flits per cycle, earlier RTL | `make perf` (perf_copy_back) |
-| Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,000 cycles (microarchitecture 2.6) | 145 cycles | `make test` (maint_busy_line) |
+| Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,000 cycles (microarchitecture 2.6) | 145 cycles, on the RTL before the tracker's pick and read split | `make test` (maint_busy_line) |
 | Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 | hot set: 100,004 requests, 46,133 reads checked, 199,818 transactions sequence-checked, no error; wide set: 100,553 requests, 58,180 reads checked, 191,772 transactions sequence-checked, no error (both on the RTL before this release's th_mem, retry store and maintenance changes) | `make acceptance` commands, run by hand on their own builds |
 | Worst slack at 2.22 ns, reduced build | 0 ps | -114.8 ps (th_dat_route's link buffer into th_dbuf's line write) | `make synth` (reduced build only) |
 | Worst slack at 2.22 ns, full build | 0 ps | -1,022.6 ps, earlier RTL | `make synth` |
@@ -130,6 +130,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 8. th_protocol and th_protocol_retry take 290 to 318 s on a machine at load 13 to 18 and miss the 300-second limit of `make model` when the machine is busier. Allowing one request to line 1 still reached about 8.1 million states, so no cut was kept.
 9. No test reproduces the double read of an allocating WriteBackPtl that receives data in state I, which the single read of its pass replaced.
 10. The acceptance runs were made on the RTL before the tracker's pick and read split, and the full-build synthesis on earlier RTL.
-11. reg_pmem_windows failed on the reduced build in the subordinate model, which kept the unpersisted copy of a line that had left region 1. The model was fixed and the line is listed as xfail until it has been run again.
-12. Two tracker branches cannot be reached by any input (the arms of th_trk_table for a Comp of a write without DWT and a ReadReceipt of a read without DMT or Sep), and the tracker cases of `doc/verification.rst` 10.2 that no test reached are driven only by tests added in this release.
-13. Until a later transaction on the line has its pass, the sequence checker can charge a QoS 0xF write down to a finished internal transaction whose flow allows a write after its last response, because the ports cannot tell it from an SLC victim write-back. Both readings are legal sequences, so this hides no error of its own, but the write is checked against the wrong row.
+11. Two tracker branches cannot be reached by any input (the arms of th_trk_table for a Comp of a write without DWT and a ReadReceipt of a read without DMT or Sep), and the tracker cases of `doc/verification.rst` 10.2 that no test reached are driven only by tests added in this release.
+12. Until a later transaction on the line has its pass, the sequence checker can charge a QoS 0xF write down to a finished internal transaction whose flow allows a write after its last response, because the ports cannot tell it from an SLC victim write-back. Both readings are legal sequences, so this hides no error of its own, but the write is checked against the wrong row.
+13. random_hot 405 on the reduced build passed on the RTL before the tracker's pick and read split and fails since then. On a line written by many WriteNoSnpZero and WriteNoSnp requests, the sequence checker charges to one WriteNoSnpZero downstream writes of its line sent before its CompDBIDResp and after its CompAck. Whether the writes belong to an SLC victim write-back or to another transaction, and so whether the slice or the checker is wrong, has not been found.
+14. The random_wide acceptance run (seed 17, 100,000 requests, reduced build) passes on the RTL before the tracker's pick and read split. On this release's RTL its reads and final checks pass, but the sequence checker reports one error: a SnpCleanInvalid naming internal tracker 2 is charged to a CleanUnique of the same line that then completes with its own tracker 19. The snoop matches a back-invalidation of that line, which the checker cannot tell apart from the CleanUnique's own snoop, but this has not been confirmed.
