@@ -1308,12 +1308,9 @@ rtl/th_ram_1r1w.sv  Functions tile_count and  Constant functions, called only
 ------------
 
 The figures below come from the coverage run inside ``.ci/run`` on a clean
-clone of the release before its last test and document changes (324 runs
-of the unit and top-level lists on both builds). The four th_mem unit runs
-failed there on the testbench's own count of downstream writes, which left
-out DWT writes that the register specification counts, so their data is not
-merged. The library figures were reported again with
-``dv/coverage/run.sh --report`` after its constant functions were excluded.
+clone of this release before its last test-list change (341 runs of the
+unit and top-level lists on both builds, of which random_hot 405 failed and
+is now listed as a known failure, so its data is not merged).
 
 ============  ================  ======  ================  ======  ======
 Unit          Line points       %       Branch points     %       90%
@@ -1326,19 +1323,21 @@ th_excl       17 / 17           100.0%  34 / 34           100.0%  met
 th_hazard     148 / 148         100.0%  102 / 102         100.0%  met
 th_home       25 / 25           100.0%  18 / 20           90.0%   met
 th_ingress    239 / 239         100.0%  244 / 244         100.0%  met
-th_mem        196 / 201         97.5%   138 / 139         99.3%   met
+th_mem        196 / 201         97.5%   139 / 139         100.0%  met
 th_regs       140 / 140         100.0%  161 / 161         100.0%  met
 th_sf         37 / 37           100.0%  27 / 27           100.0%  met
 th_slc        115 / 115         100.0%  98 / 98           100.0%  met
 th_snoop      89 / 89           100.0%  76 / 76           100.0%  met
 th_tag_array  17 / 17           100.0%  37 / 37           100.0%  met
-th_tracker    465 / 471         98.7%   647 / 671         96.4%   met
+th_tracker    489 / 495         98.8%   668 / 688         97.1%   met
 ============  ================  ======  ================  ======  ======
 
-95 line and 301 branch records fell in excluded regions.
+96 line and 309 branch records fell in excluded regions.
 
 The points that no run reached are grouped by cause in the following table.
-Line numbers are those of the RTL after the malformed outcome was removed.
+The table was made from an earlier run of the release, on the RTL before the
+tracker's pick and read split, so its tracker line numbers are those of that
+RTL.
 
 ==========  ==========================  ==========  ==========================================
 Unit        Lines                       Points      Cause
@@ -1401,19 +1400,10 @@ cw_persist_slc_clean  reduced,  WriteBackFullCleanShPerSep from a UD owner over 
                                 persistent array holds the owner's line, read-back
 ====================  ========  ===================================================
 
-These tests have not been run yet, so the figures above do not include them.
+These tests pass on both builds and are in the figures above.
 
-The write count that tb_th_mem expects now includes DWT writes, because PERF7
-counts them. The four runs of that testbench (mem on seeds 1 and 2, mem_full
-on seeds 1 and 3) were then repeated alone with coverage, and all passed.
-Their data merged with that of the full run gives th_mem the figures in the
-following table. No other unit changed.
-
-============  ================  ======  ================  ======  ======
-Unit          Line points       %       Branch points     %       90%
-============  ================  ======  ================  ======  ======
-th_mem        196 / 201         97.5%   139 / 139         100.0%  met
-============  ================  ======  ================  ======  ======
+The write count that tb_th_mem expects includes DWT writes, as PERF7 counts
+them, so the th_mem unit runs pass and are in the figures above.
 
 11. Formal Proofs
 =================
