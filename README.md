@@ -104,7 +104,7 @@ by hand on the full-build binary of `make test` with the plusargs of
 | 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.295 lines per cycle, on the RTL before the tracker's pick and read split | `make perf` (perf_mem_bound) |
 | Copy-backs that evict dirty SLC lines | none | 0.275 data flits per cycle, earlier RTL | `make perf` (perf_copy_back) |
 | Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,000 cycles (microarchitecture 2.6) | 145 cycles, on the RTL before the tracker's pick and read split | `make test` (maint_busy_line) |
-| Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 | hot set: 100,004 requests, 46,133 reads checked, 199,818 transactions sequence-checked, no error; wide set: 100,553 requests, 58,180 reads checked, 191,772 transactions sequence-checked, no error (both on the RTL before this release's th_mem, retry store and maintenance changes) | `make acceptance` commands, run by hand on their own builds |
+| Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 | On the RTL before the tracker's pick and read split: hot set 100,004 requests, 46,193 reads checked, 199,838 transactions sequence-checked, no error; wide set 100,553 requests, 58,371 reads checked, 201,964 transactions sequence-checked, no error. On this release's RTL: wide set 100,552 requests, 58,477 reads checked, 201,967 transactions sequence-checked, one sequence error (known issue 14); hot set not finished | `make acceptance` commands, run by hand on the `make test` binaries |
 | Worst slack at 2.22 ns, reduced build | 0 ps | -114.8 ps (th_dat_route's link buffer into th_dbuf's line write) | `make synth` (reduced build only) |
 | Worst slack at 2.22 ns, full build | 0 ps | -1,022.6 ps, earlier RTL | `make synth` |
 | Reduced build size | 50,000 cells per unit | 417,113 cells, 67,426 flops, 155 macros; every unit under the limit, largest th_slc 48,144, th_trk_store 41,374, th_tracker 39,177 | `make synth` (reduced build only) |
@@ -129,7 +129,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 7. Mutant rows m11, m14, m31 and m32 keep kill results from earlier RTL, and so do the other rows not named as run in `doc/verification.rst` section 9.2. m37 is killed by model_wb_victim only because the park reasons it reads are not reset, so its kill rests on the random initial state of the seed.
 8. th_protocol and th_protocol_retry take 290 to 318 s on a machine at load 13 to 18 and miss the 300-second limit of `make model` when the machine is busier. Allowing one request to line 1 still reached about 8.1 million states, so no cut was kept.
 9. No test reproduces the double read of an allocating WriteBackPtl that receives data in state I, which the single read of its pass replaced.
-10. The acceptance runs were made on the RTL before the tracker's pick and read split, and the full-build synthesis on earlier RTL.
+10. The hot-set acceptance run has passed only on the RTL before the tracker's pick and read split, and the full build was synthesized only on earlier RTL.
 11. Two tracker branches cannot be reached by any input (the arms of th_trk_table for a Comp of a write without DWT and a ReadReceipt of a read without DMT or Sep), and the tracker cases of `doc/verification.rst` 10.2 that no test reached are driven only by tests added in this release.
 12. Until a later transaction on the line has its pass, the sequence checker can charge a QoS 0xF write down to a finished internal transaction whose flow allows a write after its last response, because the ports cannot tell it from an SLC victim write-back. Both readings are legal sequences, so this hides no error of its own, but the write is checked against the wrong row.
 13. random_hot 405 on the reduced build passed on the RTL before the tracker's pick and read split and fails since then. On a line written by many WriteNoSnpZero and WriteNoSnp requests, the sequence checker charges to one WriteNoSnpZero downstream writes of its line sent before its CompDBIDResp and after its CompAck. Whether the writes belong to an SLC victim write-back or to another transaction, and so whether the slice or the checker is wrong, has not been found.
