@@ -112,7 +112,7 @@ by hand on the full-build binary of `make test` with the plusargs of
 | `make formal` | every proof and mirror passes | 10 of 10 rows pass: th_hazard proved by PDR at two trackers with the maintenance input driven and its cover reached, three proofs bounded (depth 5, 8 and 12) | `make formal` |
 | Line and branch coverage per unit | 90% | met by every unit; lowest th_home at 90.0% of branches, th_tracker at 98.8% of lines and 97.1% of branches (`doc/verification.rst` 10.2) | `make coverage` in `make ci` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 live rows: 24 killed, 4 proved equivalent (m03, m12, m22, m28, all proved again on this release), 2 waived, none surviving; m29 and m37 run on this release, m11, m14, m31 and m32 keep kill results from earlier RTL | `make mutants-all` rows run one by one, `make mutants-prove` |
-| `.ci/run` on a clean clone, 8-core machine | half an hour | CI_FIG | `.ci/run` |
+| `.ci/run` on a clean clone, 8-core machine | half an hour | 60 minutes for lint, elaboration, formal and coverage (340 of 341 test runs passed, the failure being random_hot 405, since listed), on a machine shared with two acceptance runs, then `make mutants` in 7 minutes (14 killed, 3 equivalent or waived rows skipped) | `.ci/run` |
 | Murphi models | no error, each under 300 s | pipeline models 300,546 states in 26 s and 631,582 in 64 s; th_protocol 10,908,084 states in 318 s and th_protocol_retry 10,230,628 in 290 s, at load 13 to 18, no error | `make model` (the message models run past the limit by hand) |
 
 ## Known issues
