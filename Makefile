@@ -8,20 +8,20 @@ FULL_TOP    := th_home
 REDUCED_TOP := th_home_reduced
 export TMPDIR := /tmp
 
-.PHONY: ci lint lint-verilator lint-slang test elab elab-full elab-reduced mutants mutants-all mutants-prove coverage acceptance perf perf-report model formal synth clean
+.PHONY: ci lint lint-verilator lint-slang lint-format test elab elab-full elab-reduced mutants mutants-all mutants-prove coverage acceptance perf perf-report model formal synth clean
 
 # Lint, elaboration, formal and the test lists share the machine; mutants
 # follow so that their builds do not compete with the test builds. The test
 # lists run once, with coverage points, so coverage stands for test here.
 ci:
-	$(MAKE) --no-print-directory -j6 lint-verilator lint-slang elab-full elab-reduced coverage formal
+	$(MAKE) --no-print-directory -j6 lint-verilator lint-slang lint-format elab-full elab-reduced coverage formal
 	$(MAKE) --no-print-directory mutants
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the full and reduced builds
 # -----------------------------------------------------------------------------
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	verilator --lint-only -Wall -Irtl rtl/th_lint.vlt -f rtl/th_home.f --top-module $(FULL_TOP)
@@ -30,6 +30,13 @@ lint-verilator:
 lint-slang:
 	slang -q -Wextra -Werror -f rtl/th_home.f --top $(FULL_TOP)
 	slang -q -Wextra -Werror -f rtl/th_home_reduced.f --top $(REDUCED_TOP)
+
+# Every RTL file as verible-verilog-format writes it
+lint-format:
+	@command -v verible-verilog-format >/dev/null || { echo "missing tool: verible-verilog-format"; exit 1; }
+	@fail=0; for file in rtl/*.sv; do \
+	  verible-verilog-format --verify $$file >/dev/null 2>&1 || { echo "not in Verible format: $$file"; fail=1; }; \
+	done; exit $$fail
 
 # -----------------------------------------------------------------------------
 # Tests: unit and top-level lists on fixed seeds

@@ -121,8 +121,8 @@ module th_age_arb #(
     typedef logic [GROUP-1:0] slot_vec_t;
 
     logic      [PADDED-1:0] request;
-    logic      [PADDED-1:0] older_pad  [PADDED];
-    slot_vec_t              slot_grant [GROUPS];
+    logic      [PADDED-1:0] older_pad [PADDED];
+    slot_vec_t              slot_grant[GROUPS];
 
     if (PADDED > N) begin : g_request_pad
       assign request = {{(PADDED - N) {1'b0}}, i_req};
@@ -279,8 +279,9 @@ module th_age_arb #(
   else $error("th_age_arb: next grant equals the grant");
 
   a_next_when_two :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      NEXT |-> (o_next_valid == ($countones(i_req) > 1)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) NEXT |-> (o_next_valid == ($countones(
+      i_req
+  ) > 1)))
   else $error("th_age_arb: two requests but no next grant");
 
   a_grant_when_requested :

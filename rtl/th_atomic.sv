@@ -181,7 +181,7 @@ module th_atomic
     if (opnd_valid_r) slot_operand_nxt[opnd_slot_r] = 1'b1;
     if (exec_push) slot_exec_nxt[exec_push_entry.slot] = 1'b1;
     if (i_alloc_valid) begin
-      slot_busy_nxt[alloc_slot]   = 1'b1;
+      slot_busy_nxt[alloc_slot] = 1'b1;
       trk_atomic_nxt[i_alloc_trk[TRK_IDX_W-1:0]] = 1'b1;
     end
 
@@ -207,9 +207,9 @@ module th_atomic
   always_ff @(posedge i_clk) begin
     if (i_alloc_valid) begin
       slot_opcode_r[alloc_slot] <= i_alloc_opcode;
-      slot_size_r[alloc_slot]   <= i_alloc_size;
+      slot_size_r[alloc_slot] <= i_alloc_size;
       slot_offset_r[alloc_slot] <= i_alloc_offset;
-      trk_slot_r[i_alloc_trk[TRK_IDX_W-1:0]]   <= alloc_slot;
+      trk_slot_r[i_alloc_trk[TRK_IDX_W-1:0]] <= alloc_slot;
     end
     if (opnd_valid_r) slot_data_r[opnd_slot_r] <= opnd_data_r;
   end

@@ -121,9 +121,9 @@ module th_atomic_alu
   // otherwise, so it moves by the compared width into the compare lanes.
   always_comb begin
     case (s2_size_r)
-      SIZE_2:  s2_swap_value = s2_offset_r[0] ? (s2_value << 8) : (s2_value >> 8);
-      SIZE_4:  s2_swap_value = s2_offset_r[1] ? (s2_value << 16) : (s2_value >> 16);
-      SIZE_8:  s2_swap_value = s2_offset_r[2] ? (s2_value << 32) : (s2_value >> 32);
+      SIZE_2: s2_swap_value = s2_offset_r[0] ? (s2_value << 8) : (s2_value >> 8);
+      SIZE_4: s2_swap_value = s2_offset_r[1] ? (s2_value << 16) : (s2_value >> 16);
+      SIZE_8: s2_swap_value = s2_offset_r[2] ? (s2_value << 32) : (s2_value >> 32);
       SIZE_16: s2_swap_value = s2_offset_r[3] ? (s2_value << 64) : (s2_value >> 64);
       default:
       s2_swap_value = s2_offset_r[4] ? s2_operand_r[QUARTER_W-1:0] :

@@ -86,7 +86,7 @@ module th_excl
   // decide on a marked entry.
   lpid_mask_t pend_r;
   lpid_mask_t pend_nxt;
-  trk_idx_t   pend_trk_r    [LPIDS];
+  trk_idx_t   pend_trk_r  [LPIDS];
   lpid_mask_t p3_pend_set;
   logic       cb_valid_r;
   trk_idx_t   cb_trk_r;

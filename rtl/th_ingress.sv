@@ -168,37 +168,37 @@ module th_ingress
   // Head decision
   // ---------------------------------------------------------------------------
 
-  logic                                   stage_free;
-  logic                                   rsp_valid_r;
-  logic                                   rsp_free;
-  responder_state_e                       responder_r;
+  logic                                            stage_free;
+  logic                                            rsp_valid_r;
+  logic                                            rsp_free;
+  responder_state_e                                responder_r;
 
-  logic                                   fresh_avail;
-  trk_idx_t                               fresh_trk;
-  logic             [NUM_QOS_CLASSES-1:0] may_take;
-  logic                                   held_avail;
-  trk_idx_t                               held_trk;
-  logic                                   grant_req;
-  cluster_t                               grant_cluster;
-  class_t                                 grant_class;
-  logic                                   grant_fire;
-  logic                                   query_granted;
-  logic             [NUM_QOS_CLASSES-1:0] class_waiting;
-  logic             [NUM_QOS_CLASSES-1:0] class_open_r;
+  logic                                            fresh_avail;
+  trk_idx_t                                        fresh_trk;
+  logic             [NUM_QOS_CLASSES-1:0]          may_take;
+  logic                                            held_avail;
+  trk_idx_t                                        held_trk;
+  logic                                            grant_req;
+  cluster_t                                        grant_cluster;
+  class_t                                          grant_class;
+  logic                                            grant_fire;
+  logic                                            query_granted;
+  logic             [NUM_QOS_CLASSES-1:0]          class_waiting;
+  logic             [NUM_QOS_CLASSES-1:0]          class_open_r;
   logic             [NUM_QOS_CLASSES-1:0][TRK_W:0] room;
-  logic             [               14:0] pending_total;
-  logic                                   retry_room;
+  logic             [               14:0]          pending_total;
+  logic                                            retry_room;
 
-  logic                                   granted;
-  logic                                   malformed;
-  logic                                   to_error;
-  logic                                   drop_grant;
-  logic                                   new_ok;
-  logic                                   error_fire;
-  logic                                   resend_fire;
-  logic                                   accept_fire;
-  logic                                   retry_fire;
-  logic                                   responder_send;
+  logic                                            granted;
+  logic                                            malformed;
+  logic                                            to_error;
+  logic                                            drop_grant;
+  logic                                            new_ok;
+  logic                                            error_fire;
+  logic                                            resend_fire;
+  logic                                            accept_fire;
+  logic                                            retry_fire;
+  logic                                            responder_send;
 
   assign rsp_free = !rsp_valid_r || i_rsp_ready;
 
@@ -323,8 +323,8 @@ module th_ingress
 
   typedef logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count_t;
 
-  req_flit_t    queue_flit_r [QUEUE_DEPTH];
-  trk_idx_t     queue_trk_r  [QUEUE_DEPTH];
+  req_flit_t    queue_flit_r    [QUEUE_DEPTH];
+  trk_idx_t     queue_trk_r     [QUEUE_DEPTH];
   logic         queue_head_r;
   queue_count_t queue_count_r;
   queue_count_t queue_count_nxt;
@@ -536,8 +536,7 @@ module th_ingress
   else $error("th_ingress: tracker offered to P0 and to internal flows");
 
   a_queue_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(queue_count_r) <= int'(QUEUE_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(queue_count_r) <= int'(QUEUE_DEPTH))
   else $error("th_ingress: P0 queue overflow");
 
   a_queue_trackers_apart :

@@ -18,13 +18,13 @@ module th_ingress_pool
     input logic [NUM_QOS_CLASSES-1:0][TRK_W:0] i_reserve,
 
     // fresh tracker for a new request or a granted retry
-    output logic                                   o_fresh_avail,
-    output trk_idx_t                               o_fresh_trk,
-    input  logic                                   i_fresh_take,
-    input  logic                                   i_fresh_hold,
-    input  logic     [$clog2(NUM_QOS_CLASSES)-1:0] i_fresh_class,
-    output logic     [        NUM_QOS_CLASSES-1:0] o_may_take,
-    output logic     [NUM_QOS_CLASSES-1:0][  TRK_W:0] o_room,
+    output logic                                            o_fresh_avail,
+    output trk_idx_t                                        o_fresh_trk,
+    input  logic                                            i_fresh_take,
+    input  logic                                            i_fresh_hold,
+    input  logic     [$clog2(NUM_QOS_CLASSES)-1:0]          i_fresh_class,
+    output logic     [        NUM_QOS_CLASSES-1:0]          o_may_take,
+    output logic     [        NUM_QOS_CLASSES-1:0][TRK_W:0] o_room,
 
     // trackers held for granted retries, per class
     input  logic     [$clog2(NUM_QOS_CLASSES)-1:0] i_held_class,
@@ -247,7 +247,7 @@ module th_ingress_pool
   trk_idx_t                fresh_trk_nxt;
   logic      [        1:0] int_valid_r;
   logic      [        1:0] int_valid_nxt;
-  trk_idx_t                int_trk_r       [2];
+  trk_idx_t                int_trk_r       [           2];
   logic                    int_head_r;
   logic                    int_taken_r;
   trk_idx_t                int_taken_trk_r;
@@ -287,12 +287,12 @@ module th_ingress_pool
   // refill looks at the slots as registered and never at i_int_take.
   logic int_fill_slot;
 
-  assign int_need        = !int_valid_r[0] || !int_valid_r[1];
-  assign int_fill        = int_need && any_free;
-  assign int_fill_slot   = int_valid_r[int_head_r] ? !int_head_r : int_head_r;
-  assign fresh_need      = (!fresh_valid_r || i_fresh_take) && request_room;
-  assign fresh_fill      = fresh_need && (int_fill ? two_free : any_free);
-  assign fresh_release   = fresh_valid_r && !i_fresh_take && !request_room;
+  assign int_need      = !int_valid_r[0] || !int_valid_r[1];
+  assign int_fill      = int_need && any_free;
+  assign int_fill_slot = int_valid_r[int_head_r] ? !int_head_r : int_head_r;
+  assign fresh_need    = (!fresh_valid_r || i_fresh_take) && request_room;
+  assign fresh_fill    = fresh_need && (int_fill ? two_free : any_free);
+  assign fresh_release = fresh_valid_r && !i_fresh_take && !request_room;
 
   always_comb begin
     int_valid_nxt = int_valid_r;
@@ -401,8 +401,11 @@ module th_ingress_pool
   int        request_count;
 
   assign fresh_slot = fresh_valid_r ? fresh_onehot : '0;
-  assign int_slot = (int_valid_r[0] ? decode(1'b1, int_trk_r[0]) : '0) |
-      (int_valid_r[1] ? decode(1'b1, int_trk_r[1]) : '0);
+  assign int_slot = (int_valid_r[0] ? decode(
+      1'b1, int_trk_r[0]
+  ) : '0) | (int_valid_r[1] ? decode(
+      1'b1, int_trk_r[1]
+  ) : '0);
   assign int_taken_slot = int_onehot;
 
   always_comb begin

@@ -143,9 +143,9 @@ module th_regs
   // unit goes on into the log, counter or maintenance logic in its own cycle.
   err_evt_t [NUM_ERR_LANES-1:0] err_r;
   logic     [      NUM_CNT-1:0] cnt_r;
-  logic                       init_done_r;
-  logic                       maint_taken_r;
-  logic                       maint_done_r;
+  logic                         init_done_r;
+  logic                         maint_taken_r;
+  logic                         maint_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -210,9 +210,9 @@ module th_regs
     end
   end
 
-  assign o_pready  = i_rst_n;
+  assign o_pready = i_rst_n;
   assign o_pslverr = access && slverr_r;
-  assign write_en  = access && i_pwrite && !slverr_r;
+  assign write_en = access && i_pwrite && !slverr_r;
 
   // Written value with unstrobed bytes kept
   assign merged = merge(rdata, i_pwdata, wmask);
@@ -409,25 +409,25 @@ module th_regs
   logic       [  EVT_COUNT_W-1:0] err_events;
   logic       [   LANE_IDX_W-1:0] first_lane;
 
-  logic                         err_valid_r;
-  logic                         err_overflow_r;
-  err_code_e                    err_code_r;
-  logic       [  SRC_IDX_W-1:0] err_source_r;
-  line_addr_t                   err_addr_r;
-  node_id_t                     err_node_r;
-  logic       [    COUNT_W-1:0] ce_count_r;
-  logic       [    COUNT_W-1:0] ue_count_r;
+  logic                           err_valid_r;
+  logic                           err_overflow_r;
+  err_code_e                      err_code_r;
+  logic       [    SRC_IDX_W-1:0] err_source_r;
+  line_addr_t                     err_addr_r;
+  node_id_t                       err_node_r;
+  logic       [      COUNT_W-1:0] ce_count_r;
+  logic       [      COUNT_W-1:0] ue_count_r;
 
-  logic                         err_valid_nxt;
-  logic                         err_overflow_nxt;
-  logic                         err_capture;
-  logic       [    COUNT_W-1:0] ce_count_nxt;
-  logic       [    COUNT_W-1:0] ue_count_nxt;
+  logic                           err_valid_nxt;
+  logic                           err_overflow_nxt;
+  logic                           err_capture;
+  logic       [      COUNT_W-1:0] ce_count_nxt;
+  logic       [      COUNT_W-1:0] ue_count_nxt;
 
   always_comb begin
-    ce_events    = '0;
-    ue_events    = '0;
-    err_events   = '0;
+    ce_events  = '0;
+    ue_events  = '0;
+    err_events = '0;
     for (int lane = 0; lane < NUM_ERR_LANES; lane++) begin
       err_event[lane]   = err_r[lane].valid;
       ce_event[lane]    = err_r[lane].valid && is_ce(err_r[lane].code);

@@ -152,9 +152,9 @@ module th_rr_arb #(
     // over or searched from its first slot, so each group settles its own
     // first request while the second level runs.
     logic       [GROUPS*GROUP-1:0] request;
-    slot_vec_t                     local_first [GROUPS];
-    slot_vec_t                     local_thermo[GROUPS];
-    logic       [      SLOT_W-1:0] local_index [GROUPS];
+    slot_vec_t                     local_first  [GROUPS];
+    slot_vec_t                     local_thermo [GROUPS];
+    logic       [      SLOT_W-1:0] local_index  [GROUPS];
     group_vec_t                    group_any;
     group_vec_t                    group_masked;
 
@@ -187,13 +187,13 @@ module th_rr_arb #(
     // Second level: pointer group, groups above, then the wrap
     // -------------------------------------------------------------------------
 
-    group_vec_t                eligible;
-    group_vec_t                eligible_prefix;
-    group_vec_t                any_prefix;
-    group_vec_t                pick_prefix;
-    group_vec_t                group_pick;
-    logic       [SLOT_W-1:0]   slot_index;
-    slot_vec_t                 slot_thermo;
+    group_vec_t                      eligible;
+    group_vec_t                      eligible_prefix;
+    group_vec_t                      any_prefix;
+    group_vec_t                      pick_prefix;
+    group_vec_t                      group_pick;
+    logic       [        SLOT_W-1:0] slot_index;
+    slot_vec_t                       slot_thermo;
     logic       [GROUP_W+SLOT_W-1:0] gnt_index;
 
     assign eligible        = (ptr_group_r & group_masked) | (above_r & group_any);

@@ -59,15 +59,15 @@ module th_slc
 
     // P3: commit on the row read at P0
     input logic i_p3_valid,
-    input logic i_p3_fill,          // retag i_p3_way to the pass's line, valid, dirty = i_p3_dirty
-    input logic i_p3_set_dirty,     // set the dirty bit of the hit way (i_p3_way)
-    input logic i_p3_invalidate,    // invalidate i_p3_way
-    input logic i_p3_touch,         // PLRU update for i_p3_way
-    input logic i_p3_scrub,         // write the corrected row back, no other change
+    input logic i_p3_fill,           // retag i_p3_way to the pass's line, valid, dirty = i_p3_dirty
+    input logic i_p3_set_dirty,      // set the dirty bit of the hit way (i_p3_way)
+    input logic i_p3_invalidate,     // invalidate i_p3_way
+    input logic i_p3_touch,          // PLRU update for i_p3_way
+    input logic i_p3_scrub,          // write the corrected row back, no other change
     input way_t i_p3_way,
     input logic i_p3_dirty,
-    input logic i_p3_sfv_set_dirty, // mark the SF victim's SLC copy dirty
-    input logic i_p3_clean,         // clear the dirty bit of i_p3_way
+    input logic i_p3_sfv_set_dirty,  // mark the SF victim's SLC copy dirty
+    input logic i_p3_clean,          // clear the dirty bit of i_p3_way
 
     // data commands, served in issue order. Port 0 (P3) is always accepted; port 1 has ready.
     // A scheduler command names the line it reads, which only the error log uses.
@@ -406,8 +406,8 @@ module th_slc
     p3_sfv_dirty_r <= |(sfv_match & p2_way_dirty_r);
   end
 
-  assign o_p3_sfv_hit   = p3_sfv_hit_r;
-  assign o_p3_sfv_way   = p3_sfv_way_r;
+  assign o_p3_sfv_hit = p3_sfv_hit_r;
+  assign o_p3_sfv_way = p3_sfv_way_r;
   assign o_p3_sfv_dirty = p3_sfv_dirty_r;
 
   // ---------------------------------------------------------------------------
@@ -416,7 +416,7 @@ module th_slc
 
   assign o_p2_read_valid = p2_way_valid_r[i_p2_read_way];
   assign o_p2_read_dirty = p2_way_dirty_r[i_p2_read_way];
-  assign o_p2_read_addr  = {p2_row_r.ways[i_p2_read_way].data.tag, p2_addr_r[SET_W-1:0]};
+  assign o_p2_read_addr = {p2_row_r.ways[i_p2_read_way].data.tag, p2_addr_r[SET_W-1:0]};
 
   // ---------------------------------------------------------------------------
   // P3: commit

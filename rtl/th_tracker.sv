@@ -126,39 +126,39 @@ module th_tracker
     output trk_idx_t                  o_hz_p1_trk,
     output logic                      o_hz_p1_maint,
     input  logic       [SLC_WAYS-1:0] i_hz_p2_slc_lock,
-    input  logic             i_hz_p2_match,
-    input  hz_idx_t          i_hz_p2_tail,
-    input  logic             i_hz_p2_own,
-    input  logic             i_hz_p2_own_sf_way_valid,
-    input  way_t             i_hz_p2_own_sf_way,
-    input  logic             i_hz_p2_own_slc_way_valid,
-    input  way_t             i_hz_p2_own_slc_way,
-    output logic             o_hz_p2_victim_valid,
-    output line_addr_t       o_hz_p2_victim_addr,
-    output logic             o_hz_p3_valid,
-    output logic             o_hz_p3_insert,
-    output logic             o_hz_p3_waiter,
-    output trk_idx_t         o_hz_p3_trk,
-    output line_addr_t       o_hz_p3_addr,
-    output logic             o_hz_p3_sf_way_valid,
-    output way_t             o_hz_p3_sf_way,
-    output logic             o_hz_p3_slc_way_valid,
-    output way_t             o_hz_p3_slc_way,
-    output logic             o_hz_p3_victim_valid,
-    output trk_idx_t         o_hz_p3_victim_trk,
-    output logic             o_hz_p3_victim_slc_way_valid,
-    output way_t             o_hz_p3_victim_slc_way,
-    input  logic             i_hz_p3_victim_waits,
-    output logic             o_hz_p3_wb_valid,
-    output wb_idx_t          o_hz_p3_wb,
-    output line_addr_t       o_hz_p3_wb_addr,
-    output logic             o_hz_p3_wb_slc_way_valid,
-    output way_t             o_hz_p3_wb_slc_way,
-    output logic             o_hz_trk_release_valid,
-    output trk_idx_t         o_hz_trk_release,
-    input  logic       [1:0] i_hz_wake_valid,
-    input  trk_idx_t   [1:0] i_hz_wake_trk,
-    input  logic             i_hz_wb_release_valid,
+    input  logic                      i_hz_p2_match,
+    input  hz_idx_t                   i_hz_p2_tail,
+    input  logic                      i_hz_p2_own,
+    input  logic                      i_hz_p2_own_sf_way_valid,
+    input  way_t                      i_hz_p2_own_sf_way,
+    input  logic                      i_hz_p2_own_slc_way_valid,
+    input  way_t                      i_hz_p2_own_slc_way,
+    output logic                      o_hz_p2_victim_valid,
+    output line_addr_t                o_hz_p2_victim_addr,
+    output logic                      o_hz_p3_valid,
+    output logic                      o_hz_p3_insert,
+    output logic                      o_hz_p3_waiter,
+    output trk_idx_t                  o_hz_p3_trk,
+    output line_addr_t                o_hz_p3_addr,
+    output logic                      o_hz_p3_sf_way_valid,
+    output way_t                      o_hz_p3_sf_way,
+    output logic                      o_hz_p3_slc_way_valid,
+    output way_t                      o_hz_p3_slc_way,
+    output logic                      o_hz_p3_victim_valid,
+    output trk_idx_t                  o_hz_p3_victim_trk,
+    output logic                      o_hz_p3_victim_slc_way_valid,
+    output way_t                      o_hz_p3_victim_slc_way,
+    input  logic                      i_hz_p3_victim_waits,
+    output logic                      o_hz_p3_wb_valid,
+    output wb_idx_t                   o_hz_p3_wb,
+    output line_addr_t                o_hz_p3_wb_addr,
+    output logic                      o_hz_p3_wb_slc_way_valid,
+    output way_t                      o_hz_p3_wb_slc_way,
+    output logic                      o_hz_trk_release_valid,
+    output trk_idx_t                  o_hz_trk_release,
+    input  logic       [         1:0] i_hz_wake_valid,
+    input  trk_idx_t   [         1:0] i_hz_wake_trk,
+    input  logic                      i_hz_wb_release_valid,
 
     // ---- th_excl
     output logic       o_excl_p1_valid,
@@ -234,32 +234,32 @@ module th_tracker
     output err_evt_t [1:0] o_dbuf_err,
 
     // ---- request copy store (th_trk_store)
-    output logic       o_store_victim_valid,
-    output trk_idx_t   o_store_victim_trk,
-    output line_addr_t o_store_victim_addr,
-    output trk_idx_t   o_store_rpl_trk,
-    input  req_flit_t  i_store_rpl_req,
-    output trk_idx_t   o_store_rsp_trk,
-    input  node_id_t   i_store_rsp_src_id,
-    input  txn_id_t    i_store_rsp_txn_id,
-    input  qos_t       i_store_rsp_qos,
-    output trk_idx_t   o_store_dat_trk,
-    input  node_id_t   i_store_dat_src_id,
-    input  txn_id_t    i_store_dat_txn_id,
-    input  qos_t       i_store_dat_qos,
-    output trk_idx_t   o_store_mem_trk,
-    input  line_addr_t i_store_mem_addr,
-    input  node_id_t   i_store_mem_src_id,
-    input  txn_id_t    i_store_mem_txn_id,
-    input  qos_t       i_store_mem_qos,
-    input  logic       i_store_mem_exp_comp_ack,
-    output trk_idx_t   o_store_slc_trk,
-    input  line_addr_t i_store_slc_addr,
-    output trk_idx_t   o_store_snp_trk,
-    input  line_addr_t i_store_snp_addr,
-    input  qos_t       i_store_snp_qos,
-    input  line_addr_t i_store_err_addr,
-    input  node_id_t   i_store_err_src_id,
+    output logic             o_store_victim_valid,
+    output trk_idx_t         o_store_victim_trk,
+    output line_addr_t       o_store_victim_addr,
+    output trk_idx_t         o_store_rpl_trk,
+    input  req_flit_t        i_store_rpl_req,
+    output trk_idx_t         o_store_rsp_trk,
+    input  node_id_t         i_store_rsp_src_id,
+    input  txn_id_t          i_store_rsp_txn_id,
+    input  qos_t             i_store_rsp_qos,
+    output trk_idx_t         o_store_dat_trk,
+    input  node_id_t         i_store_dat_src_id,
+    input  txn_id_t          i_store_dat_txn_id,
+    input  qos_t             i_store_dat_qos,
+    output trk_idx_t         o_store_mem_trk,
+    input  line_addr_t       i_store_mem_addr,
+    input  node_id_t         i_store_mem_src_id,
+    input  txn_id_t          i_store_mem_txn_id,
+    input  qos_t             i_store_mem_qos,
+    input  logic             i_store_mem_exp_comp_ack,
+    output trk_idx_t         o_store_slc_trk,
+    input  line_addr_t       i_store_slc_addr,
+    output trk_idx_t         o_store_snp_trk,
+    input  line_addr_t       i_store_snp_addr,
+    input  qos_t             i_store_snp_qos,
+    input  line_addr_t       i_store_err_addr,
+    input  node_id_t         i_store_err_src_id,
     input  line_addr_t [1:0] i_store_dbuf_err_addr,
 
     output err_evt_t o_err,
@@ -585,23 +585,23 @@ module th_tracker
     p3_r.rsv_trk     <= p2_r.rsv_trk;
   end
 
-  assign o_hz_p1_valid         = p1_r.valid;
-  assign o_hz_p1_addr          = line_of(p1_r.req);
-  assign o_hz_p1_trk           = p1_r.trk;
-  assign o_hz_p1_maint         = p1_r.maint;
-  assign o_excl_p1_valid       = p1_r.valid && !p1_r.maint;
-  assign o_excl_p1_addr        = line_of(p1_r.req);
-  assign o_excl_p1_src         = p1_r.req.src_id;
-  assign o_excl_p1_lpid        = p1_r.req.lpid;
+  assign o_hz_p1_valid = p1_r.valid;
+  assign o_hz_p1_addr = line_of(p1_r.req);
+  assign o_hz_p1_trk = p1_r.trk;
+  assign o_hz_p1_maint = p1_r.maint;
+  assign o_excl_p1_valid = p1_r.valid && !p1_r.maint;
+  assign o_excl_p1_addr = line_of(p1_r.req);
+  assign o_excl_p1_src = p1_r.req.src_id;
+  assign o_excl_p1_lpid = p1_r.req.lpid;
 
   // ---------------------------------------------------------------------------
   // P2: decision
   // ---------------------------------------------------------------------------
 
   assign o_sf_p2_own_way_valid = i_hz_p2_own && i_hz_p2_own_sf_way_valid;
-  assign o_sf_p2_own_way       = i_hz_p2_own_sf_way;
-  assign o_slc_p2_pgroup       = p2_r.req.pgroup;
-  assign o_excl_p2_excl        = p2_r.valid && p2_r.req.excl;
+  assign o_sf_p2_own_way = i_hz_p2_own_sf_way;
+  assign o_slc_p2_pgroup = p2_r.req.pgroup;
+  assign o_excl_p2_excl = p2_r.valid && p2_r.req.excl;
   // SnpAttr is not used: the opcode says which monitor decides.
   assign o_excl_p2_snoopable   = !(p2_r.req.opcode inside {REQ_READ_NO_SNP, REQ_WRITE_NO_SNP_FULL,
                                                            REQ_WRITE_NO_SNP_PTL});
@@ -659,12 +659,11 @@ module th_tracker
       .o_victim_trk        (victim_trk_p2)
   );
 
-  assign int_take_p2          = p2_r.valid && !p2_r.maint && (dec_p2.outcome == OUT_COMMIT)
-                                && int_take_dec;
-  assign o_slc_p2_read_way    = maint_way_r;
-  assign o_int_take           = int_take_p2;
+  assign int_take_p2 = p2_r.valid && !p2_r.maint && (dec_p2.outcome == OUT_COMMIT) && int_take_dec;
+  assign o_slc_p2_read_way = maint_way_r;
+  assign o_int_take = int_take_p2;
   assign o_hz_p2_victim_valid = p2_r.valid && dec_p2.victim;
-  assign o_hz_p2_victim_addr  = i_sf_p2_victim_addr;
+  assign o_hz_p2_victim_addr = i_sf_p2_victim_addr;
 
   // ---------------------------------------------------------------------------
   // P3: commit
@@ -684,35 +683,34 @@ module th_tracker
   logic p3_request;
   logic [10:0] p3_slc_set;
 
-  assign p3_commit              = p3_r.valid && (dec_p3_r.outcome == OUT_COMMIT);
-  assign p3_scrub               = p3_r.valid && (dec_p3_r.outcome == OUT_SCRUB);
-  assign p3_wait                = p3_r.valid && !p3_r.maint && (dec_p3_r.outcome == OUT_WAIT);
-  assign p3_request             = p3_commit && !p3_r.maint;
-  assign p3_slc_set             = slc_set_field(line_of(p3_r.req));
+  assign p3_commit = p3_r.valid && (dec_p3_r.outcome == OUT_COMMIT);
+  assign p3_scrub = p3_r.valid && (dec_p3_r.outcome == OUT_SCRUB);
+  assign p3_wait = p3_r.valid && !p3_r.maint && (dec_p3_r.outcome == OUT_WAIT);
+  assign p3_request = p3_commit && !p3_r.maint;
+  assign p3_slc_set = slc_set_field(line_of(p3_r.req));
 
   // snoop filter
-  assign o_sf_p3_valid          = p3_commit || p3_scrub;
-  assign o_sf_p3_write          = p3_commit && dec_p3_r.sf_write;
-  assign o_sf_p3_scrub          = p3_scrub;
-  assign o_sf_p3_way            = dec_p3_r.sf_way;
-  assign o_sf_p3_entry_valid    = dec_p3_r.sf_entry_valid;
-  assign o_sf_p3_presence       = dec_p3_r.sf_presence;
-  assign o_sf_p3_owner_valid    = dec_p3_r.sf_owner_valid;
-  assign o_sf_p3_owner          = dec_p3_r.sf_owner;
+  assign o_sf_p3_valid = p3_commit || p3_scrub;
+  assign o_sf_p3_write = p3_commit && dec_p3_r.sf_write;
+  assign o_sf_p3_scrub = p3_scrub;
+  assign o_sf_p3_way = dec_p3_r.sf_way;
+  assign o_sf_p3_entry_valid = dec_p3_r.sf_entry_valid;
+  assign o_sf_p3_presence = dec_p3_r.sf_presence;
+  assign o_sf_p3_owner_valid = dec_p3_r.sf_owner_valid;
+  assign o_sf_p3_owner = dec_p3_r.sf_owner;
 
   // SLC tags
-  assign o_slc_p3_valid         = p3_commit || p3_scrub;
-  assign o_slc_p3_fill          = p3_commit && dec_p3_r.slc_fill;
-  assign o_slc_p3_set_dirty     = p3_commit && dec_p3_r.slc_set_dirty;
-  assign o_slc_p3_invalidate    = p3_commit && dec_p3_r.slc_invalidate;
-  assign o_slc_p3_touch         = p3_commit && dec_p3_r.slc_touch;
-  assign o_slc_p3_scrub         = p3_scrub;
-  assign o_slc_p3_way           = dec_p3_r.slc_way;
-  assign o_slc_p3_dirty         = dec_p3_r.slc_dirty;
+  assign o_slc_p3_valid = p3_commit || p3_scrub;
+  assign o_slc_p3_fill = p3_commit && dec_p3_r.slc_fill;
+  assign o_slc_p3_set_dirty = p3_commit && dec_p3_r.slc_set_dirty;
+  assign o_slc_p3_invalidate = p3_commit && dec_p3_r.slc_invalidate;
+  assign o_slc_p3_touch = p3_commit && dec_p3_r.slc_touch;
+  assign o_slc_p3_scrub = p3_scrub;
+  assign o_slc_p3_way = dec_p3_r.slc_way;
+  assign o_slc_p3_dirty = dec_p3_r.slc_dirty;
   assign o_slc_p3_sfv_set_dirty = p3_commit && dec_p3_r.slc_sfv_set_dirty && i_slc_p3_sfv_hit;
   // a maintenance write-back that keeps the way leaves it clean
-  assign o_slc_p3_clean         = p3_commit && p3_r.maint && dec_p3_r.wb_take
-                                  && !dec_p3_r.slc_invalidate;
+  assign o_slc_p3_clean = p3_commit && p3_r.maint && dec_p3_r.wb_take && !dec_p3_r.slc_invalidate;
 
   // SLC data read of a hit line, or of a dirty victim into the write-back pool
   always_comb begin
@@ -790,109 +788,109 @@ module th_tracker
   th_trk_table #(
       .NUM_TRACKERS(NUM_TRACKERS)
   ) u_table (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_home_nid         (i_home_nid),
-      .i_alloc_valid      (launch_ing),
-      .i_alloc_trk        (i_req_trk),
-      .o_rpl_valid        (rpl_valid),
-      .o_rpl_trk          (rpl_trk),
-      .o_rpl_req          (rpl_req),
-      .o_rpl_replay_flag  (rpl_replay_flag),
-      .o_rpl_rsv_valid    (rpl_rsv_valid),
-      .o_rpl_rsv_trk      (rpl_rsv_trk),
-      .i_rpl_launch       (launch_rpl),
-      .o_park_tracker_busy(park_tracker_busy),
-      .o_park_wb_busy     (park_wb_busy),
-      .i_p3_valid         (p3_r.valid && !p3_r.maint),
-      .i_p3_trk           (p3_r.trk),
-      .i_p3_req           (p3_r.req),
-      .i_p3_rsv_valid     (p3_r.rsv_valid),
-      .i_p3_rsv_trk       (p3_r.rsv_trk),
-      .i_p3_dec           (dec_p3_r),
-      .i_p3_victim_trk    (victim_trk_p3_r),
-      .i_p3_victim_addr   (victim_addr_p3_r),
-      .i_p3_victim_waits  (i_hz_p3_victim_waits),
-      .i_p3_sfv_hit       (i_slc_p3_sfv_hit),
-      .i_p3_sfv_way       (i_slc_p3_sfv_way),
-      .i_p3_slc_set       (p3_slc_set),
-      .o_p3_snoop_deferred(snoop_deferred),
-      .i_wake_valid       (i_hz_wake_valid),
-      .i_wake_trk         (i_hz_wake_trk),
-      .i_wb_release_valid (i_hz_wb_release_valid),
-      .i_snp_done_valid   (i_snp_done_valid),
-      .i_snp_done         (i_snp_done),
-      .i_mem_evt_valid    (i_mem_evt_valid),
-      .i_mem_evt          (i_mem_evt),
-      .i_slc_rd_valid     (i_slc_rd_valid && !i_slc_rd_to_wb),
-      .i_slc_rd_trk       (i_slc_rd_trk),
-      .i_slc_rd_poisoned  (i_slc_rd_poison != '0),
-      .i_slc_wr_done_valid(i_slc_wr_done_valid),
-      .i_slc_wr_done_trk  (i_slc_wr_done_trk),
-      .i_wdat_valid       (i_wdat_valid),
-      .i_wdat             (i_wdat),
-      .i_mem_sent_valid   (i_dat_sent_valid && i_dat_sent_mem && !i_dat_sent_hdr.from_wb),
-      .i_mem_sent_trk     (i_dat_sent_hdr.trk),
-      .i_comp_ack_valid   (i_comp_ack_valid),
-      .i_comp_ack_trk     (i_comp_ack_trk),
-      .i_dbuf_full        (i_dbuf_full),
-      .i_atomic_done_valid(i_atomic_done_valid),
-      .i_atomic_done_trk  (i_atomic_done_trk),
-      .o_rsp_valid        (o_rsp_valid),
-      .o_rsp              (o_rsp),
-      .i_rsp_ready        (i_rsp_ready),
-      .o_dat_valid        (o_dat_valid),
-      .o_dat_hdr          (o_dat_hdr),
-      .i_dat_ready        (i_dat_ready),
-      .o_mem_cmd_valid    (o_mem_cmd_valid),
-      .o_mem_cmd          (o_mem_cmd),
-      .i_mem_cmd_ready    (i_mem_cmd_ready),
-      .o_slc_cmd_valid    (o_slc_sched_data_valid),
-      .o_slc_cmd          (o_slc_sched_data_cmd),
-      .o_slc_cmd_addr     (o_slc_sched_data_addr),
-      .i_slc_cmd_ready    (i_slc_sched_data_ready),
-      .o_snp_valid        (table_snp_valid),
-      .o_snp              (table_snp),
-      .i_snp_ready        (table_snp_ready),
-      .o_atomic_exec_valid(o_atomic_exec_valid),
-      .o_atomic_exec_trk  (o_atomic_exec_trk),
-      .i_atomic_exec_ready(i_atomic_exec_ready),
-      .o_release_valid    (release_valid),
-      .o_release_trk      (release_trk),
-      .o_free_valid       (free_valid),
-      .o_free_trk         (free_trk),
-      .o_clear_valid      (o_dbuf_clear_valid),
-      .o_clear_trk        (o_dbuf_clear_trk),
-      .i_dbuf_err_valid   (i_dbuf_err_valid),
-      .o_store_victim_valid(o_store_victim_valid),
-      .o_store_victim_trk (o_store_victim_trk),
-      .o_store_victim_addr(o_store_victim_addr),
-      .o_store_rpl_trk    (o_store_rpl_trk),
-      .i_store_rpl_req    (i_store_rpl_req),
-      .o_store_rsp_trk    (o_store_rsp_trk),
-      .i_store_rsp_src_id (i_store_rsp_src_id),
-      .i_store_rsp_txn_id (i_store_rsp_txn_id),
-      .i_store_rsp_qos    (i_store_rsp_qos),
-      .o_store_dat_trk    (o_store_dat_trk),
-      .i_store_dat_src_id (i_store_dat_src_id),
-      .i_store_dat_txn_id (i_store_dat_txn_id),
-      .i_store_dat_qos    (i_store_dat_qos),
-      .o_store_mem_trk    (o_store_mem_trk),
-      .i_store_mem_addr   (i_store_mem_addr),
-      .i_store_mem_src_id (i_store_mem_src_id),
-      .i_store_mem_txn_id (i_store_mem_txn_id),
-      .i_store_mem_qos    (i_store_mem_qos),
+      .i_clk                   (i_clk),
+      .i_rst_n                 (i_rst_n),
+      .i_home_nid              (i_home_nid),
+      .i_alloc_valid           (launch_ing),
+      .i_alloc_trk             (i_req_trk),
+      .o_rpl_valid             (rpl_valid),
+      .o_rpl_trk               (rpl_trk),
+      .o_rpl_req               (rpl_req),
+      .o_rpl_replay_flag       (rpl_replay_flag),
+      .o_rpl_rsv_valid         (rpl_rsv_valid),
+      .o_rpl_rsv_trk           (rpl_rsv_trk),
+      .i_rpl_launch            (launch_rpl),
+      .o_park_tracker_busy     (park_tracker_busy),
+      .o_park_wb_busy          (park_wb_busy),
+      .i_p3_valid              (p3_r.valid && !p3_r.maint),
+      .i_p3_trk                (p3_r.trk),
+      .i_p3_req                (p3_r.req),
+      .i_p3_rsv_valid          (p3_r.rsv_valid),
+      .i_p3_rsv_trk            (p3_r.rsv_trk),
+      .i_p3_dec                (dec_p3_r),
+      .i_p3_victim_trk         (victim_trk_p3_r),
+      .i_p3_victim_addr        (victim_addr_p3_r),
+      .i_p3_victim_waits       (i_hz_p3_victim_waits),
+      .i_p3_sfv_hit            (i_slc_p3_sfv_hit),
+      .i_p3_sfv_way            (i_slc_p3_sfv_way),
+      .i_p3_slc_set            (p3_slc_set),
+      .o_p3_snoop_deferred     (snoop_deferred),
+      .i_wake_valid            (i_hz_wake_valid),
+      .i_wake_trk              (i_hz_wake_trk),
+      .i_wb_release_valid      (i_hz_wb_release_valid),
+      .i_snp_done_valid        (i_snp_done_valid),
+      .i_snp_done              (i_snp_done),
+      .i_mem_evt_valid         (i_mem_evt_valid),
+      .i_mem_evt               (i_mem_evt),
+      .i_slc_rd_valid          (i_slc_rd_valid && !i_slc_rd_to_wb),
+      .i_slc_rd_trk            (i_slc_rd_trk),
+      .i_slc_rd_poisoned       (i_slc_rd_poison != '0),
+      .i_slc_wr_done_valid     (i_slc_wr_done_valid),
+      .i_slc_wr_done_trk       (i_slc_wr_done_trk),
+      .i_wdat_valid            (i_wdat_valid),
+      .i_wdat                  (i_wdat),
+      .i_mem_sent_valid        (i_dat_sent_valid && i_dat_sent_mem && !i_dat_sent_hdr.from_wb),
+      .i_mem_sent_trk          (i_dat_sent_hdr.trk),
+      .i_comp_ack_valid        (i_comp_ack_valid),
+      .i_comp_ack_trk          (i_comp_ack_trk),
+      .i_dbuf_full             (i_dbuf_full),
+      .i_atomic_done_valid     (i_atomic_done_valid),
+      .i_atomic_done_trk       (i_atomic_done_trk),
+      .o_rsp_valid             (o_rsp_valid),
+      .o_rsp                   (o_rsp),
+      .i_rsp_ready             (i_rsp_ready),
+      .o_dat_valid             (o_dat_valid),
+      .o_dat_hdr               (o_dat_hdr),
+      .i_dat_ready             (i_dat_ready),
+      .o_mem_cmd_valid         (o_mem_cmd_valid),
+      .o_mem_cmd               (o_mem_cmd),
+      .i_mem_cmd_ready         (i_mem_cmd_ready),
+      .o_slc_cmd_valid         (o_slc_sched_data_valid),
+      .o_slc_cmd               (o_slc_sched_data_cmd),
+      .o_slc_cmd_addr          (o_slc_sched_data_addr),
+      .i_slc_cmd_ready         (i_slc_sched_data_ready),
+      .o_snp_valid             (table_snp_valid),
+      .o_snp                   (table_snp),
+      .i_snp_ready             (table_snp_ready),
+      .o_atomic_exec_valid     (o_atomic_exec_valid),
+      .o_atomic_exec_trk       (o_atomic_exec_trk),
+      .i_atomic_exec_ready     (i_atomic_exec_ready),
+      .o_release_valid         (release_valid),
+      .o_release_trk           (release_trk),
+      .o_free_valid            (free_valid),
+      .o_free_trk              (free_trk),
+      .o_clear_valid           (o_dbuf_clear_valid),
+      .o_clear_trk             (o_dbuf_clear_trk),
+      .i_dbuf_err_valid        (i_dbuf_err_valid),
+      .o_store_victim_valid    (o_store_victim_valid),
+      .o_store_victim_trk      (o_store_victim_trk),
+      .o_store_victim_addr     (o_store_victim_addr),
+      .o_store_rpl_trk         (o_store_rpl_trk),
+      .i_store_rpl_req         (i_store_rpl_req),
+      .o_store_rsp_trk         (o_store_rsp_trk),
+      .i_store_rsp_src_id      (i_store_rsp_src_id),
+      .i_store_rsp_txn_id      (i_store_rsp_txn_id),
+      .i_store_rsp_qos         (i_store_rsp_qos),
+      .o_store_dat_trk         (o_store_dat_trk),
+      .i_store_dat_src_id      (i_store_dat_src_id),
+      .i_store_dat_txn_id      (i_store_dat_txn_id),
+      .i_store_dat_qos         (i_store_dat_qos),
+      .o_store_mem_trk         (o_store_mem_trk),
+      .i_store_mem_addr        (i_store_mem_addr),
+      .i_store_mem_src_id      (i_store_mem_src_id),
+      .i_store_mem_txn_id      (i_store_mem_txn_id),
+      .i_store_mem_qos         (i_store_mem_qos),
       .i_store_mem_exp_comp_ack(i_store_mem_exp_comp_ack),
-      .o_store_slc_trk    (o_store_slc_trk),
-      .i_store_slc_addr   (i_store_slc_addr),
-      .o_store_snp_trk    (o_store_snp_trk),
-      .i_store_snp_addr   (i_store_snp_addr),
-      .i_store_snp_qos    (i_store_snp_qos),
-      .i_store_err_addr   (i_store_err_addr),
-      .i_store_err_src_id (i_store_err_src_id),
-      .i_store_dbuf_err_addr(i_store_dbuf_err_addr),
-      .o_dbuf_err         (o_dbuf_err),
-      .o_err              (table_err)
+      .o_store_slc_trk         (o_store_slc_trk),
+      .i_store_slc_addr        (i_store_slc_addr),
+      .o_store_snp_trk         (o_store_snp_trk),
+      .i_store_snp_addr        (i_store_snp_addr),
+      .i_store_snp_qos         (i_store_snp_qos),
+      .i_store_err_addr        (i_store_err_addr),
+      .i_store_err_src_id      (i_store_err_src_id),
+      .i_store_dbuf_err_addr   (i_store_dbuf_err_addr),
+      .o_dbuf_err              (o_dbuf_err),
+      .o_err                   (table_err)
   );
 
   assign o_trk_free_valid = free_valid;
@@ -963,12 +961,12 @@ module th_tracker
     maint_hold_r |-> maint_state_r != MAINT_IDLE);
 
   a_maint_hold_gate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    launch_ing && maint_hold_r |-> line_of(i_req) != maint_hold_addr_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_ing && maint_hold_r |-> line_of(
+      i_req
+  ) != maint_hold_addr_r);
 
   a_maint_hold_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_maint_done |=> !maint_hold_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_done |=> !maint_hold_r);
 
   a_victim_tracker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_int_take |-> i_int_avail);
@@ -977,9 +975,14 @@ module th_tracker
   a_slc_write_whole_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_slc_sched_data_valid && i_slc_sched_data_ready && o_slc_sched_data_cmd.write
-    |-> i_dbuf_full[o_slc_sched_data_cmd.trk[$clog2(NUM_TRACKERS)-1:0]])
-  else $error("th_tracker: SLC write of tracker %0d with its line buffer not full",
-              o_slc_sched_data_cmd.trk);
+    |-> i_dbuf_full[o_slc_sched_data_cmd.trk[$clog2(
+      NUM_TRACKERS
+  )-1:0]])
+  else
+    $error(
+        "th_tracker: SLC write of tracker %0d with its line buffer not full",
+        o_slc_sched_data_cmd.trk
+    );
 
   a_snoop_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1002,7 +1005,8 @@ module th_tracker
 
   always_ff @(posedge i_clk) begin
     if (launch_ing) trk_line_r[i_req_trk] <= line_of(i_req);
-    if (p3_commit && !p3_r.maint && dec_p3_r.victim) trk_line_r[victim_trk_p3_r] <= victim_addr_p3_r;
+    if (p3_commit && !p3_r.maint && dec_p3_r.victim)
+      trk_line_r[victim_trk_p3_r] <= victim_addr_p3_r;
   end
 
   function automatic logic line_held(line_addr_t addr);
@@ -1016,18 +1020,24 @@ module th_tracker
 
   a_sf_victim_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    p3_commit && dec_p3_r.victim |-> !line_held(victim_addr_p3_r))
+    p3_commit && dec_p3_r.victim |-> !line_held(
+      victim_addr_p3_r
+  ))
   else $error("th_tracker: SF victim %h is a line held by a tracker", victim_addr_p3_r);
 
   a_maint_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     maint_p3 && (dec_p3_r.outcome == OUT_COMMIT) && (dec_p3_r.slc_invalidate || dec_p3_r.wb_take)
-    |-> !line_held(maint_way_addr_p3_r))
+    |-> !line_held(
+      maint_way_addr_p3_r
+  ))
   else $error("th_tracker: maintenance changed line %h held by a tracker", maint_way_addr_p3_r);
 
   a_slc_victim_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    p3_commit && dec_p3_r.slc_fill && slc_victim_p3_r |-> !line_held(slc_victim_addr_p3_r))
+    p3_commit && dec_p3_r.slc_fill && slc_victim_p3_r |-> !line_held(
+      slc_victim_addr_p3_r
+  ))
   else $error("th_tracker: SLC victim %h is a line held by a tracker", slc_victim_addr_p3_r);
 `endif
 

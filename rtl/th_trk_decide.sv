@@ -197,13 +197,13 @@ module th_trk_decide
     case (1'b1)
       is_combined: alloc_class = i_cfg.alloc_en[ALLOC_CMO] && !is_combined_persist;
       is_shared_read || is_unique_read: alloc_class = i_cfg.alloc_en[ALLOC_READ];
-      is_once_read || is_no_snp_read:   alloc_class = i_cfg.alloc_en[ALLOC_READ_ONCE];
-      is_stash_write:                   alloc_class = i_cfg.alloc_en[ALLOC_STASH];
-      is_write:                         alloc_class = i_cfg.alloc_en[ALLOC_WRITE];
-      op == REQ_WRITE_EVICT_FULL:       alloc_class = i_cfg.alloc_en[ALLOC_WRITE_EVICT];
-      any_copy_back:                    alloc_class = i_cfg.alloc_en[ALLOC_COPY_BACK];
-      is_atomic_op:                     alloc_class = i_cfg.alloc_en[ALLOC_ATOMIC];
-      default:                          alloc_class = 1'b0;
+      is_once_read || is_no_snp_read: alloc_class = i_cfg.alloc_en[ALLOC_READ_ONCE];
+      is_stash_write: alloc_class = i_cfg.alloc_en[ALLOC_STASH];
+      is_write: alloc_class = i_cfg.alloc_en[ALLOC_WRITE];
+      op == REQ_WRITE_EVICT_FULL: alloc_class = i_cfg.alloc_en[ALLOC_WRITE_EVICT];
+      any_copy_back: alloc_class = i_cfg.alloc_en[ALLOC_COPY_BACK];
+      is_atomic_op: alloc_class = i_cfg.alloc_en[ALLOC_ATOMIC];
+      default: alloc_class = 1'b0;
     endcase
   end
 
@@ -255,17 +255,17 @@ module th_trk_decide
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    o_dec              = '0;
-    o_dec.plan.rsp_err = RESP_ERR_OK;
-    o_dec.plan.cd_err  = RESP_ERR_OK;
+    o_dec                                    = '0;
+    o_dec.plan.rsp_err                       = RESP_ERR_OK;
+    o_dec.plan.cd_err                        = RESP_ERR_OK;
     // a write-back chosen later by a snoop result goes down as a full or
     // partial write, by what the line buffer holds
-    o_dec.plan.mem_wr_opcode = REQ_WRITE_NO_SNP_FULL;
-    o_dec.plan.slc_set = '0;
+    o_dec.plan.mem_wr_opcode                 = REQ_WRITE_NO_SNP_FULL;
+    o_dec.plan.slc_set                       = '0;
     o_dec.plan.slc_set[$clog2(SLC_SETS)-1:0] = line[$clog2(SLC_SETS)-1:0];
-    o_dec.snp.trk      = i_trk;
-    o_dec.snp.addr     = line;
-    o_dec.snp.qos      = i_req.qos;
+    o_dec.snp.trk                            = i_trk;
+    o_dec.snp.addr                           = line;
+    o_dec.snp.qos                            = i_req.qos;
 
     if (i_hz_match && !i_hz_own) begin
       // The record goes with a waiter, because the chain may empty before
@@ -345,11 +345,11 @@ module th_trk_decide
           // One snoop to the owner. A forwarding owner keeps its dirty state, so
           // the SF owner stays. Without DCT the owner hands dirty data to the
           // slice, which writes it to the SLC copy (marked dirty now) or down.
-          o_dec.snoop              = 1'b1;
-          o_dec.snp.targets        = presence_t'(1) << i_sf_owner;
-          o_dec.snp.forward        = i_cfg.dct_en;
-          o_dec.snp.fwd_nid        = i_req.src_id;
-          o_dec.snp.fwd_txn_id     = i_req.txn_id;
+          o_dec.snoop          = 1'b1;
+          o_dec.snp.targets    = presence_t'(1) << i_sf_owner;
+          o_dec.snp.forward    = i_cfg.dct_en;
+          o_dec.snp.fwd_nid    = i_req.src_id;
+          o_dec.snp.fwd_txn_id = i_req.txn_id;
           o_dec.steps |= step_bit(STEP_SNP_WAIT);
           o_dec.plan.snp_mode = SNP_MODE_FALLBACK;
           o_dec.slc_set_dirty = i_slc_hit;
@@ -410,8 +410,17 @@ module th_trk_decide
             o_dec.slc_touch          = 1'b1;
             o_dec.plan.slc_way_valid = 1'b1;
             o_dec.plan.slc_way       = i_slc_alloc_way;
-            o_dec.steps |= step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA) | step_bit(STEP_COMPDATA)
-                           | step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE);
+            o_dec.steps |= step_bit(
+                STEP_MEM_RD
+            ) | step_bit(
+                STEP_MEM_DATA
+            ) | step_bit(
+                STEP_COMPDATA
+            ) | step_bit(
+                STEP_SLC_WR
+            ) | step_bit(
+                STEP_SLC_WR_DONE
+            );
           end else if (o_dec.plan.cd_resp != RESP_SC && dmt_ok) begin
             o_dec.plan.mem_rd_dmt = 1'b1;
             o_dec.steps |= step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA);
@@ -510,8 +519,9 @@ module th_trk_decide
         end
         // The stash snoop leaves after the last response and the line is
         // held until it is answered.
-        if (is_stash_write && i_req.stash_nid_valid && is_cluster(i_req.stash_nid)
-            && (i_req.stash_nid != i_req.src_id)) begin
+        if (is_stash_write && i_req.stash_nid_valid && is_cluster(
+                i_req.stash_nid
+            ) && (i_req.stash_nid != i_req.src_id)) begin
           o_dec.steps |= step_bit(STEP_STASH_SEND) | step_bit(STEP_STASH_WAIT);
         end
       end
@@ -521,16 +531,16 @@ module th_trk_decide
         // Every cached copy is invalidated, the requester's included, and the
         // old line is built from snoop data, the SLC copy or memory. The
         // operand goes to th_atomic, never to the line buffer.
-        o_dec.atomic_alloc       = 1'b1;
-        o_dec.excl_write         = 1'b1;
-        o_dec.sf_write           = i_sf_hit;
-        o_dec.sf_entry_valid     = 1'b0;
-        o_dec.sf_presence        = '0;
-        o_dec.sf_owner_valid     = 1'b0;
-        o_dec.plan.rsp_early_op  = RSP_DBID_RESP;
-        o_dec.plan.cd_resp       = RESP_I;
-        o_dec.steps = step_bit(STEP_RSP_EARLY) | step_bit(STEP_WDATA) | step_bit(STEP_ATOMIC)
-                      | step_bit(STEP_ATOMIC_DONE);
+        o_dec.atomic_alloc = 1'b1;
+        o_dec.excl_write = 1'b1;
+        o_dec.sf_write = i_sf_hit;
+        o_dec.sf_entry_valid = 1'b0;
+        o_dec.sf_presence = '0;
+        o_dec.sf_owner_valid = 1'b0;
+        o_dec.plan.rsp_early_op = RSP_DBID_RESP;
+        o_dec.plan.cd_resp = RESP_I;
+        o_dec.steps = step_bit(STEP_RSP_EARLY) | step_bit(STEP_WDATA) | step_bit(STEP_ATOMIC) |
+            step_bit(STEP_ATOMIC_DONE);
         if (op inside {[REQ_ATOMIC_STORE_ADD : REQ_ATOMIC_STORE_UMIN]}) begin
           o_dec.plan.rsp_late_op      = RSP_COMP;
           o_dec.plan.rsp_late_resp    = RESP_I;
@@ -550,8 +560,13 @@ module th_trk_decide
           o_dec.slc_set_dirty      = 1'b1;
           o_dec.slc_read           = 1'b1;
           o_dec.plan.slc_way_valid = 1'b1;
-          o_dec.steps |= step_bit(STEP_SLC_DATA) | step_bit(STEP_SLC_WR)
-                         | step_bit(STEP_SLC_WR_DONE);
+          o_dec.steps |= step_bit(
+              STEP_SLC_DATA
+          ) | step_bit(
+              STEP_SLC_WR
+          ) | step_bit(
+              STEP_SLC_WR_DONE
+          );
         end else begin
           // On a miss memory is read after the snoops, and only when they
           // did not return the whole line.
@@ -748,8 +763,15 @@ module th_trk_decide
           o_dec.steps |= step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC);
         end
         o_dec.plan.rsp_cmo_op = is_persist_cmo ? RSP_COMP : RSP_COMP_CMO;
-        o_dec.steps |= step_bit(STEP_CMO_SEND) | step_bit(STEP_CMO_COMP)
-                       | step_bit(STEP_CMO_PERSIST) | step_bit(STEP_RSP_CMO);
+        o_dec.steps |= step_bit(
+            STEP_CMO_SEND
+        ) | step_bit(
+            STEP_CMO_COMP
+        ) | step_bit(
+            STEP_CMO_PERSIST
+        ) | step_bit(
+            STEP_RSP_CMO
+        );
         if (op != REQ_CLEAN_SHARED_PERSIST) o_dec.steps |= step_bit(STEP_RSP_PERSIST);
       end
 
@@ -765,14 +787,14 @@ module th_trk_decide
 
       // victim snoop (a pass that allocates an SF entry never snoops itself)
       if (need_victim) begin
-        o_dec.snoop       = 1'b1;
-        o_dec.snp.trk     = o_victim_trk;
-        o_dec.snp.opcode  = SNP_CLEAN_INVALID;
-        o_dec.snp.targets = i_sf_victim_presence;
-        o_dec.snp.addr    = i_sf_victim_addr;
-        o_dec.snp.forward = 1'b0;
+        o_dec.snoop              = 1'b1;
+        o_dec.snp.trk            = o_victim_trk;
+        o_dec.snp.opcode         = SNP_CLEAN_INVALID;
+        o_dec.snp.targets        = i_sf_victim_presence;
+        o_dec.snp.addr           = i_sf_victim_addr;
+        o_dec.snp.forward        = 1'b0;
         o_dec.snp.do_not_goto_sd = 1'b1;
-        o_dec.snp.qos     = SLICE_FLOW_QOS;
+        o_dec.snp.qos            = SLICE_FLOW_QOS;
       end
     end
 

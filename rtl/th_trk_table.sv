@@ -94,32 +94,32 @@ module th_trk_table
     input  logic          i_atomic_exec_ready,
 
     // ---- request copy store (th_trk_store)
-    output logic       o_store_victim_valid,
-    output trk_idx_t   o_store_victim_trk,
-    output line_addr_t o_store_victim_addr,
-    output trk_idx_t   o_store_rpl_trk,
-    input  req_flit_t  i_store_rpl_req,
-    output trk_idx_t   o_store_rsp_trk,
-    input  node_id_t   i_store_rsp_src_id,
-    input  txn_id_t    i_store_rsp_txn_id,
-    input  qos_t       i_store_rsp_qos,
-    output trk_idx_t   o_store_dat_trk,
-    input  node_id_t   i_store_dat_src_id,
-    input  txn_id_t    i_store_dat_txn_id,
-    input  qos_t       i_store_dat_qos,
-    output trk_idx_t   o_store_mem_trk,
-    input  line_addr_t i_store_mem_addr,
-    input  node_id_t   i_store_mem_src_id,
-    input  txn_id_t    i_store_mem_txn_id,
-    input  qos_t       i_store_mem_qos,
-    input  logic       i_store_mem_exp_comp_ack,
-    output trk_idx_t   o_store_slc_trk,
-    input  line_addr_t i_store_slc_addr,
-    output trk_idx_t   o_store_snp_trk,
-    input  line_addr_t i_store_snp_addr,
-    input  qos_t       i_store_snp_qos,
-    input  line_addr_t i_store_err_addr,
-    input  node_id_t   i_store_err_src_id,
+    output logic             o_store_victim_valid,
+    output trk_idx_t         o_store_victim_trk,
+    output line_addr_t       o_store_victim_addr,
+    output trk_idx_t         o_store_rpl_trk,
+    input  req_flit_t        i_store_rpl_req,
+    output trk_idx_t         o_store_rsp_trk,
+    input  node_id_t         i_store_rsp_src_id,
+    input  txn_id_t          i_store_rsp_txn_id,
+    input  qos_t             i_store_rsp_qos,
+    output trk_idx_t         o_store_dat_trk,
+    input  node_id_t         i_store_dat_src_id,
+    input  txn_id_t          i_store_dat_txn_id,
+    input  qos_t             i_store_dat_qos,
+    output trk_idx_t         o_store_mem_trk,
+    input  line_addr_t       i_store_mem_addr,
+    input  node_id_t         i_store_mem_src_id,
+    input  txn_id_t          i_store_mem_txn_id,
+    input  qos_t             i_store_mem_qos,
+    input  logic             i_store_mem_exp_comp_ack,
+    output trk_idx_t         o_store_slc_trk,
+    input  line_addr_t       i_store_slc_addr,
+    output trk_idx_t         o_store_snp_trk,
+    input  line_addr_t       i_store_snp_addr,
+    input  qos_t             i_store_snp_qos,
+    input  line_addr_t       i_store_err_addr,
+    input  node_id_t         i_store_err_src_id,
     input  line_addr_t [1:0] i_store_dbuf_err_addr,
 
     // ---- tracker release
@@ -180,9 +180,9 @@ module th_trk_table
   // SLC tag addresses never see the 128-way pick. The pick registers an
   // index, and the request copy read at the pick arrives with it. An entry
   // stays in ST_REPLAY until it is launched, so neither goes stale.
-  logic [        N-1:0] replay_req;
-  logic [$clog2(N)-1:0] replay_idx;
-  logic [$clog2(N)-1:0] replay_read_idx;
+  logic         [        N-1:0] replay_req;
+  logic         [$clog2(N)-1:0] replay_idx;
+  logic         [$clog2(N)-1:0] replay_read_idx;
 
   always_comb begin
     for (int index = 0; index < N; index++) begin
@@ -325,8 +325,8 @@ module th_trk_table
       rdy_rsp[index]   = active[index]
                          && (pending[STEP_RSP_EARLY]
                              || (pending[STEP_RSP_LATE] && !pending[STEP_RSP_EARLY]
-                                 && ((pending & late_deps(plan_r[index])) == '0))
-                             || cmo_rsp_ready(pending) || persist_rsp_ready(pending));
+                                 && ((pending & late_deps(plan_r[index])) == '0)) ||
+          cmo_rsp_ready(pending) || persist_rsp_ready(pending));
       // An atomic's CompData carries the old line, so it leaves before the
       // result is written, and the execute waits until it has left.
       rdy_dat[index] = active[index] && pending[STEP_COMPDATA] && ((pending & OLD_LINE_STEPS) == '0);
@@ -359,8 +359,8 @@ module th_trk_table
 
   // Every scheduler below picks in one cycle and reads the picked entry in
   // the next, so a step leaves one cycle after it becomes ready.
-  logic              [$clog2(N)-1:0] rsp_idx;
-  logic              [$clog2(N)-1:0] rsp_read_idx;
+  logic     [         $clog2(N)-1:0] rsp_idx;
+  logic     [         $clog2(N)-1:0] rsp_read_idx;
   logic     [NODE_W+TXN_W+QOS_W-1:0] rsp_fields;
   node_id_t                          rsp_src_id;
   txn_id_t                           rsp_txn_id;
@@ -387,19 +387,19 @@ module th_trk_table
   assign {rsp_src_id, rsp_txn_id, rsp_qos} = rsp_fields;
 
   assign rsp_early = steps_r[rsp_idx][STEP_RSP_EARLY];
-  assign rsp_fire  = o_rsp_valid && i_rsp_ready;
+  assign rsp_fire = o_rsp_valid && i_rsp_ready;
 
   always_comb begin
-    o_rsp          = '0;
-    o_rsp.tgt_id   = rsp_src_id;
-    o_rsp.src_id   = i_home_nid;
-    o_rsp.txn_id   = rsp_txn_id;
-    o_rsp.opcode   = rsp_early ? plan_r[rsp_idx].rsp_early_op : plan_r[rsp_idx].rsp_late_op;
+    o_rsp = '0;
+    o_rsp.tgt_id = rsp_src_id;
+    o_rsp.src_id = i_home_nid;
+    o_rsp.txn_id = rsp_txn_id;
+    o_rsp.opcode = rsp_early ? plan_r[rsp_idx].rsp_early_op : plan_r[rsp_idx].rsp_late_op;
     o_rsp.resp_err = rsp_early ? plan_r[rsp_idx].rsp_err :
         pass_err(plan_r[rsp_idx].rsp_err, sub_err_r[rsp_idx]);
-    o_rsp.resp     = rsp_early ? RESP_I : plan_r[rsp_idx].rsp_late_resp;
-    o_rsp.dbid     = txn_id_t'(rsp_idx);
-    o_rsp.qos      = rsp_qos;
+    o_rsp.resp = rsp_early ? RESP_I : plan_r[rsp_idx].rsp_late_resp;
+    o_rsp.dbid = txn_id_t'(rsp_idx);
+    o_rsp.qos = rsp_qos;
     if (!rsp_early && !steps_r[rsp_idx][STEP_RSP_LATE]) begin
       o_rsp.opcode = cmo_rsp_opcode(steps_r[rsp_idx], plan_r[rsp_idx].rsp_cmo_op);
       o_rsp.resp   = RESP_I;
@@ -410,8 +410,8 @@ module th_trk_table
   // CompData scheduler (tx_dat)
   // ---------------------------------------------------------------------------
 
-  logic              [$clog2(N)-1:0] dat_idx;
-  logic              [$clog2(N)-1:0] dat_read_idx;
+  logic     [         $clog2(N)-1:0] dat_idx;
+  logic     [         $clog2(N)-1:0] dat_read_idx;
   logic     [NODE_W+TXN_W+QOS_W-1:0] dat_fields;
   node_id_t                          dat_src_id;
   txn_id_t                           dat_txn_id;
@@ -473,25 +473,29 @@ module th_trk_table
       .N    (N),
       .WIDTH(MEM_FIELDS_W)
   ) u_mem_pick (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_ready    (rdy_mem),
-      .i_take     (mem_fire),
-      .o_valid    (o_mem_cmd_valid),
-      .o_idx      (mem_idx),
-      .o_read_idx (mem_read_idx),
-      .i_read_data({i_store_mem_addr, i_store_mem_src_id, i_store_mem_txn_id, i_store_mem_qos,
-                   i_store_mem_exp_comp_ack}),
-      .o_data     (mem_fields)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_ready(rdy_mem),
+      .i_take(mem_fire),
+      .o_valid(o_mem_cmd_valid),
+      .o_idx(mem_idx),
+      .o_read_idx(mem_read_idx),
+      .i_read_data({
+        i_store_mem_addr,
+        i_store_mem_src_id,
+        i_store_mem_txn_id,
+        i_store_mem_qos,
+        i_store_mem_exp_comp_ack
+      }),
+      .o_data(mem_fields)
   );
 
   assign o_store_mem_trk = trk_idx_t'(mem_read_idx);
   assign {mem_addr, mem_src_id, mem_txn_id, mem_qos, mem_exp_comp_ack} = mem_fields;
 
-  assign mem_is_read = steps_r[mem_idx][STEP_MEM_RD]
-                       && ((steps_r[mem_idx] & FETCH_AFTER) == '0);
-  assign mem_is_cmo  = !mem_is_read && !steps_r[mem_idx][STEP_MEM_WR];
-  assign mem_fire    = o_mem_cmd_valid && i_mem_cmd_ready;
+  assign mem_is_read = steps_r[mem_idx][STEP_MEM_RD] && ((steps_r[mem_idx] & FETCH_AFTER) == '0);
+  assign mem_is_cmo = !mem_is_read && !steps_r[mem_idx][STEP_MEM_WR];
+  assign mem_fire = o_mem_cmd_valid && i_mem_cmd_ready;
 
   always_comb begin
     o_mem_cmd               = '0;
@@ -523,8 +527,8 @@ module th_trk_table
   // SLC data scheduler
   // ---------------------------------------------------------------------------
 
-  logic         [$clog2(N)-1:0] slc_idx;
-  logic         [$clog2(N)-1:0] slc_read_idx;
+  logic       [  $clog2(N)-1:0] slc_idx;
+  logic       [  $clog2(N)-1:0] slc_read_idx;
   logic       [LINE_ADDR_W-1:0] slc_fields;
   line_addr_t                   slc_addr;
   logic                         slc_fire;
@@ -548,9 +552,8 @@ module th_trk_table
   assign o_store_slc_trk = trk_idx_t'(slc_read_idx);
   assign slc_addr = slc_fields;
 
-  assign slc_is_read = steps_r[slc_idx][STEP_SLC_RD]
-                       && ((steps_r[slc_idx] & FETCH_AFTER) == '0);
-  assign slc_fire    = o_slc_cmd_valid && i_slc_cmd_ready;
+  assign slc_is_read = steps_r[slc_idx][STEP_SLC_RD] && ((steps_r[slc_idx] & FETCH_AFTER) == '0);
+  assign slc_fire = o_slc_cmd_valid && i_slc_cmd_ready;
 
   always_comb begin
     o_slc_cmd       = '0;
@@ -566,8 +569,8 @@ module th_trk_table
   // Deferred snoops
   // ---------------------------------------------------------------------------
 
-  logic                 [$clog2(N)-1:0] snp_idx;
-  logic                 [$clog2(N)-1:0] snp_read_idx;
+  logic       [          $clog2(N)-1:0] snp_idx;
+  logic       [          $clog2(N)-1:0] snp_read_idx;
   logic       [LINE_ADDR_W + QOS_W-1:0] snp_fields;
   line_addr_t                           snp_addr;
   qos_t                                 snp_qos;
@@ -612,12 +615,12 @@ module th_trk_table
 
   // The pick is registered before it reaches th_atomic, so the 128-way
   // choice and the execute queue are in separate cycles.
-  logic [        N-1:0] atomic_gnt;
-  logic [$clog2(N)-1:0] atomic_idx;
-  logic                 atomic_pick_valid;
-  logic                 atomic_fire;
-  logic                 atomic_exec_valid_r;
-  trk_idx_t             atomic_exec_trk_r;
+  logic     [        N-1:0] atomic_gnt;
+  logic     [$clog2(N)-1:0] atomic_idx;
+  logic                     atomic_pick_valid;
+  logic                     atomic_fire;
+  logic                     atomic_exec_valid_r;
+  trk_idx_t                 atomic_exec_trk_r;
 
   th_rr_arb #(
       .N(N)
@@ -765,9 +768,9 @@ module th_trk_table
   always_comb begin
     snp_wr_valid = i_p3_valid && (i_p3_dec.outcome == OUT_COMMIT)
                    && (i_p3_dec.victim || i_p3_dec.steps[STEP_STASH_SEND]);
-    snp_wr_trk   = i_p3_dec.victim ? i_p3_victim_trk : i_p3_trk;
-    snp_wr       = i_p3_dec.snp;
-    snp_wr.qos   = SLICE_FLOW_QOS;
+    snp_wr_trk = i_p3_dec.victim ? i_p3_victim_trk : i_p3_trk;
+    snp_wr = i_p3_dec.snp;
+    snp_wr.qos = SLICE_FLOW_QOS;
     if (!i_p3_dec.victim) begin
       snp_wr                = '0;
       snp_wr.trk            = i_p3_trk;
@@ -802,10 +805,10 @@ module th_trk_table
         logic         cancel_nxt;
         logic         snp_dirty_nxt;
 
-        state_nxt     = state_r[index];
-        steps_nxt     = steps_r[index];
-        sub_err_nxt   = sub_err_r[index];
-        cancel_nxt    = cancel_r[index];
+        state_nxt = state_r[index];
+        steps_nxt = steps_r[index];
+        sub_err_nxt = sub_err_r[index];
+        cancel_nxt = cancel_r[index];
         snp_dirty_nxt = snp_dirty_r[index];
         is_p3 = i_p3_valid && (i_p3_trk == trk_idx_t'(index));
         is_victim = i_p3_valid && (i_p3_dec.outcome == OUT_COMMIT) && i_p3_dec.victim
@@ -960,7 +963,8 @@ module th_trk_table
             if (i_wdat.resp == RESP_I || i_wdat.be_empty) begin
               // A WriteBackPtl read memory at the pass already.
               if (plan_r[index].cb_mode == CB_MODE_SLC_NEW) begin
-                if (fill_read_r[index]) steps_nxt |= step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA);
+                if (fill_read_r[index])
+                  steps_nxt |= step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA);
               end else begin
                 steps_nxt &= ~(step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE) |
                                step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC));
@@ -1146,7 +1150,9 @@ module th_trk_table
   a_atomic_exec_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_atomic_exec_valid && !i_atomic_exec_ready |=> o_atomic_exec_valid
-                                                    && $stable(o_atomic_exec_trk));
+                                                    && $stable(
+      o_atomic_exec_trk
+  ));
 
   a_snoop_write_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
