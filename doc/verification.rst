@@ -45,6 +45,15 @@ array accessors read one entry or one word at a time. Verilator inlines every
 task and function at its call site and unrolls loops with constant bounds, so
 both rules are needed to keep the generated C++ small.
 
+Each top-level test is started by an initial block of its own, one line per
+test, which calls ``select_test`` with the test's name and then the test's
+task. The block whose name matches ``+TEST`` runs its test, and every other
+block waits forever. A test is inlined into the process that calls it, so one
+process that selected every test would become one C++ function of over a
+million lines, which Verilator's gate optimization takes about 20 minutes to
+process and GCC over 10 GB to compile. A name that no block or more than one
+block matches stops the run.
+
 2. Reference Model and Checkers
 ===============================
 

@@ -1567,37 +1567,24 @@ module tb_th_home
   endtask
 
   // ---------------------------------------------------------------------------
-  // Test groups in their own files
-  // ---------------------------------------------------------------------------
-
-`include "th_tests_flow.svh"
-`include "th_tests_model.svh"
-`include "th_tests_feature.svh"
-`include "th_tests_err.svh"
-`include "th_tests_maint.svh"
-`include "th_tests_mutant.svh"
-`include "th_tests_regs.svh"
-`include "th_tests_memmap.svh"
-
-  task automatic run_group_test(string name);
-    bit found;
-    run_flow_test(name, found);
-    if (!found) run_model_test(name, found);
-    if (!found) run_feature_test(name, found);
-    if (!found) run_err_test(name, found);
-    if (!found) run_maint_test(name, found);
-    if (!found) run_mutant_test(name, found);
-    if (!found) run_reg_test(name, found);
-    if (!found) run_memmap_test(name, found);
-    if (!found) $fatal(1, "unknown test %s", name);
-  endtask
-
-  // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
 
-  bit sf_check_enabled;
-  bit image_check_enabled;
+  bit   sf_check_enabled;
+  bit   image_check_enabled;
+  bit   test_started;
+  int   tests_selected;
+  event never_triggered;
+
+  // Every test starts from an initial block of its own, and the blocks of the
+  // tests not named by +TEST wait forever. Verilator inlines a test into the
+  // process that calls it, and one process calling every test became a C++
+  // function too large to optimize or to compile in a few gigabytes.
+  task automatic select_test(string name);
+    wait (test_started);
+    if (name != test_name) @(never_triggered);
+    tests_selected++;
+  endtask
 
   initial begin
     sf_check_enabled    = $test$plusargs("SF_CHECK");
@@ -1612,31 +1599,46 @@ module tb_th_home
     repeat (8) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    case (test_name)
-      "smoke":                test_smoke();
-      "rs_dmt":               test_rs_dmt();
-      "rs_owner_dct":         test_rs_owner_dct();
-      "rs_owner_evicted":     test_rs_owner_evicted();
-      "rs_sharers_slc_dirty": test_rs_sharers_slc_dirty();
-      "rs_slc_hit":           test_rs_slc_hit();
-      "wu_dwt":               test_wu_dwt();
-      "wu_snoop":             test_wu_snoop();
-      "wu_slc":               test_wu_slc_clean_dirty();
-      "wb_race":              test_wb_race();
-      "bi_conflict":          test_bi_conflict();
-      "retry":                test_retry();
-      "nonclust":             test_nonclust();
-      "reset_mid":            test_reset_mid();
-      "reset_maint":          test_reset_maint();
-      "rs_owner_no_dct":      test_rs_owner_no_dct();
-      "random_hot":           test_random(1'b0);
-      "random_wide":          test_random(1'b1);
-      "slc_hit_latency":      test_slc_hit_latency();
-      "err_single":           test_err_single();
-      "dct_latency":          test_dct_latency();
-      "ru_sharers":           test_ru_sharers();
-      default:                run_group_test(test_name);
-    endcase
+    test_started = 1'b1;
+    @(posedge clk);
+    if (tests_selected == 0) $fatal(1, "unknown test %s", test_name);
+    if (tests_selected > 1) $fatal(1, "%0d tests are named %s", tests_selected, test_name);
   end
+
+  initial begin select_test("smoke");                test_smoke();                end
+  initial begin select_test("rs_dmt");               test_rs_dmt();               end
+  initial begin select_test("rs_owner_dct");         test_rs_owner_dct();         end
+  initial begin select_test("rs_owner_evicted");     test_rs_owner_evicted();     end
+  initial begin select_test("rs_sharers_slc_dirty"); test_rs_sharers_slc_dirty(); end
+  initial begin select_test("rs_slc_hit");           test_rs_slc_hit();           end
+  initial begin select_test("wu_dwt");               test_wu_dwt();               end
+  initial begin select_test("wu_snoop");             test_wu_snoop();             end
+  initial begin select_test("wu_slc");               test_wu_slc_clean_dirty();   end
+  initial begin select_test("wb_race");              test_wb_race();              end
+  initial begin select_test("bi_conflict");          test_bi_conflict();          end
+  initial begin select_test("retry");                test_retry();                end
+  initial begin select_test("nonclust");             test_nonclust();             end
+  initial begin select_test("reset_mid");            test_reset_mid();            end
+  initial begin select_test("reset_maint");          test_reset_maint();          end
+  initial begin select_test("rs_owner_no_dct");      test_rs_owner_no_dct();      end
+  initial begin select_test("random_hot");           test_random(1'b0);           end
+  initial begin select_test("random_wide");          test_random(1'b1);           end
+  initial begin select_test("slc_hit_latency");      test_slc_hit_latency();      end
+  initial begin select_test("err_single");           test_err_single();           end
+  initial begin select_test("dct_latency");          test_dct_latency();          end
+  initial begin select_test("ru_sharers");           test_ru_sharers();           end
+
+  // ---------------------------------------------------------------------------
+  // Test groups in their own files
+  // ---------------------------------------------------------------------------
+
+`include "th_tests_flow.svh"
+`include "th_tests_model.svh"
+`include "th_tests_feature.svh"
+`include "th_tests_err.svh"
+`include "th_tests_maint.svh"
+`include "th_tests_mutant.svh"
+`include "th_tests_regs.svh"
+`include "th_tests_memmap.svh"
 
 endmodule

@@ -1012,20 +1012,14 @@
   // Selection
   // ---------------------------------------------------------------------------
 
-  task automatic run_err_test(string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "err_flip":      test_err_flip();
-      "err_sub_resp":  test_err_sub_resp();
-      "err_resp_pass": test_err_resp_pass();
-      "err_write_cancel": test_err_write_cancel();
-      "err_stuck_tag": test_err_stuck_tag();
-      "err_partition": test_err_partition();
-      "err_reset_mid": test_err_reset_mid();
-      "err_dbuf_parity": test_err_dbuf_parity();
-      "err_fallback_data": test_err_fallback_data();
-      "err_persist_resp": test_err_persist_resp();
-      "err_data_timeout": test_err_data_timeout();
-      default:         found = 1'b0;
-    endcase
-  endtask
+  initial begin select_test("err_flip");          test_err_flip();          end
+  initial begin select_test("err_sub_resp");      test_err_sub_resp();      end
+  initial begin select_test("err_resp_pass");     test_err_resp_pass();     end
+  initial begin select_test("err_write_cancel");  test_err_write_cancel();  end
+  initial begin select_test("err_stuck_tag");     test_err_stuck_tag();     end
+  initial begin select_test("err_partition");     test_err_partition();     end
+  initial begin select_test("err_reset_mid");     test_err_reset_mid();     end
+  initial begin select_test("err_dbuf_parity");   test_err_dbuf_parity();   end
+  initial begin select_test("err_fallback_data"); test_err_fallback_data(); end
+  initial begin select_test("err_persist_resp");  test_err_persist_resp();  end
+  initial begin select_test("err_data_timeout");  test_err_data_timeout();  end

@@ -2443,62 +2443,56 @@
   // Dispatcher
   // ---------------------------------------------------------------------------
 
-  task automatic run_feature_test(string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "at_ops":       test_at_ops();
-      "at_compare32": test_at_compare32();
-      "at_sd_sharers": test_at_sd_sharers();
-      "at_r2_order":  test_at_r2_order();
-      "at_slots":     test_at_slots();
-      "ex_race":      test_ex_race();
-      "ex_ns_race":   test_ex_ns_race();
-      "ex_inval":     test_ex_inval();
-      "ex_ns_broken": test_ex_ns_broken();
-      "wz_owner":     test_wz_owner();
-      "wz_slc":       test_wz_slc();
-      "wz_none":      test_wz_none();
-      "stash_once":   test_stash_once();
-      "wu_stash":     test_wu_stash();
-      "ex_cb_owner":  test_ex_cb_owner();
-      "ps_clean_shared_persist":     persist_cmo_test(REQ_CLEAN_SHARED_PERSIST);
-      "ps_clean_shared_persist_sep": persist_cmo_test(REQ_CLEAN_SHARED_PERSIST_SEP);
-      "ps_race_copy_back":           test_ps_race_copy_back();
-      "ps_race_write_unique":        test_ps_race_write_unique();
-      "ps_random":                   test_ps_random();
-      "ps_drop_unpersisted":         test_ps_drop_unpersisted();
-      "cw_wns_full_clean_sh":        combined_test(REQ_WRITE_NO_SNP_FULL_CLEAN_SH);
-      "cw_wns_full_clean_inv":       combined_test(REQ_WRITE_NO_SNP_FULL_CLEAN_INV);
-      "cw_wns_full_persist":         combined_test(REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP);
-      "cw_wns_ptl_clean_sh":         combined_test(REQ_WRITE_NO_SNP_PTL_CLEAN_SH);
-      "cw_wns_ptl_clean_inv":        combined_test(REQ_WRITE_NO_SNP_PTL_CLEAN_INV);
-      "cw_wns_ptl_persist":          combined_test(REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP);
-      "cw_wu_full_clean_sh":         combined_test(REQ_WRITE_UNIQUE_FULL_CLEAN_SH);
-      "cw_wu_full_persist":          combined_test(REQ_WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP);
-      "cw_wu_ptl_clean_sh":          combined_test(REQ_WRITE_UNIQUE_PTL_CLEAN_SH);
-      "cw_wu_ptl_persist":           combined_test(REQ_WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP);
-      "cw_wb_full_clean_sh":         combined_test(REQ_WRITE_BACK_FULL_CLEAN_SH);
-      "cw_wb_full_clean_inv":        combined_test(REQ_WRITE_BACK_FULL_CLEAN_INV);
-      "cw_wb_full_persist":          combined_test(REQ_WRITE_BACK_FULL_CLEAN_SH_PER_SEP);
-      "cw_wc_full_clean_sh":         combined_test(REQ_WRITE_CLEAN_FULL_CLEAN_SH);
-      "cw_wc_full_persist":          combined_test(REQ_WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP);
-      "al_read":                     test_al_read();
-      "al_read_once":                test_al_read_once();
-      "al_write":                    test_al_write();
-      "al_stash":                    test_al_stash();
-      "al_cmo":                      test_al_cmo();
-      "al_copy_back":                test_al_copy_back();
-      "al_write_evict":              test_al_write_evict();
-      "al_atomic":                   test_al_atomic();
-      "al_victim_read":              alloc_victim_test(ALLOC_READ);
-      "al_victim_copy_back":         alloc_victim_test(ALLOC_COPY_BACK);
-      "al_fill_error_read":          test_al_fill_error_read();
-      "al_fill_error_atomic":        test_al_fill_error_atomic();
-      "cancel_slc_dirty":            test_cancel_slc_dirty();
-      "cancel_alloc_write":          test_cancel_alloc_write();
-      "rs_fallback_no_dct":          test_rs_fallback_no_dct();
-      "bi_victim_park":              test_bi_victim_park(12);
-      "cw_persist_slc_clean":        test_cw_persist_slc_clean();
-      default:        found = 1'b0;
-    endcase
-  endtask
+  initial begin select_test("at_ops");                      test_at_ops();                                         end
+  initial begin select_test("at_compare32");                test_at_compare32();                                   end
+  initial begin select_test("at_sd_sharers");               test_at_sd_sharers();                                  end
+  initial begin select_test("at_r2_order");                 test_at_r2_order();                                    end
+  initial begin select_test("at_slots");                    test_at_slots();                                       end
+  initial begin select_test("ex_race");                     test_ex_race();                                        end
+  initial begin select_test("ex_ns_race");                  test_ex_ns_race();                                     end
+  initial begin select_test("ex_inval");                    test_ex_inval();                                       end
+  initial begin select_test("ex_ns_broken");                test_ex_ns_broken();                                   end
+  initial begin select_test("wz_owner");                    test_wz_owner();                                       end
+  initial begin select_test("wz_slc");                      test_wz_slc();                                         end
+  initial begin select_test("wz_none");                     test_wz_none();                                        end
+  initial begin select_test("stash_once");                  test_stash_once();                                     end
+  initial begin select_test("wu_stash");                    test_wu_stash();                                       end
+  initial begin select_test("ex_cb_owner");                 test_ex_cb_owner();                                    end
+  initial begin select_test("ps_clean_shared_persist");     persist_cmo_test(REQ_CLEAN_SHARED_PERSIST);            end
+  initial begin select_test("ps_clean_shared_persist_sep"); persist_cmo_test(REQ_CLEAN_SHARED_PERSIST_SEP);        end
+  initial begin select_test("ps_race_copy_back");           test_ps_race_copy_back();                              end
+  initial begin select_test("ps_race_write_unique");        test_ps_race_write_unique();                           end
+  initial begin select_test("ps_random");                   test_ps_random();                                      end
+  initial begin select_test("ps_drop_unpersisted");         test_ps_drop_unpersisted();                            end
+  initial begin select_test("cw_wns_full_clean_sh");        combined_test(REQ_WRITE_NO_SNP_FULL_CLEAN_SH);         end
+  initial begin select_test("cw_wns_full_clean_inv");       combined_test(REQ_WRITE_NO_SNP_FULL_CLEAN_INV);        end
+  initial begin select_test("cw_wns_full_persist");         combined_test(REQ_WRITE_NO_SNP_FULL_CLEAN_SH_PER_SEP); end
+  initial begin select_test("cw_wns_ptl_clean_sh");         combined_test(REQ_WRITE_NO_SNP_PTL_CLEAN_SH);          end
+  initial begin select_test("cw_wns_ptl_clean_inv");        combined_test(REQ_WRITE_NO_SNP_PTL_CLEAN_INV);         end
+  initial begin select_test("cw_wns_ptl_persist");          combined_test(REQ_WRITE_NO_SNP_PTL_CLEAN_SH_PER_SEP);  end
+  initial begin select_test("cw_wu_full_clean_sh");         combined_test(REQ_WRITE_UNIQUE_FULL_CLEAN_SH);         end
+  initial begin select_test("cw_wu_full_persist");          combined_test(REQ_WRITE_UNIQUE_FULL_CLEAN_SH_PER_SEP); end
+  initial begin select_test("cw_wu_ptl_clean_sh");          combined_test(REQ_WRITE_UNIQUE_PTL_CLEAN_SH);          end
+  initial begin select_test("cw_wu_ptl_persist");           combined_test(REQ_WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP);  end
+  initial begin select_test("cw_wb_full_clean_sh");         combined_test(REQ_WRITE_BACK_FULL_CLEAN_SH);           end
+  initial begin select_test("cw_wb_full_clean_inv");        combined_test(REQ_WRITE_BACK_FULL_CLEAN_INV);          end
+  initial begin select_test("cw_wb_full_persist");          combined_test(REQ_WRITE_BACK_FULL_CLEAN_SH_PER_SEP);   end
+  initial begin select_test("cw_wc_full_clean_sh");         combined_test(REQ_WRITE_CLEAN_FULL_CLEAN_SH);          end
+  initial begin select_test("cw_wc_full_persist");          combined_test(REQ_WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP);  end
+  initial begin select_test("al_read");                     test_al_read();                                        end
+  initial begin select_test("al_read_once");                test_al_read_once();                                   end
+  initial begin select_test("al_write");                    test_al_write();                                       end
+  initial begin select_test("al_stash");                    test_al_stash();                                       end
+  initial begin select_test("al_cmo");                      test_al_cmo();                                         end
+  initial begin select_test("al_copy_back");                test_al_copy_back();                                   end
+  initial begin select_test("al_write_evict");              test_al_write_evict();                                 end
+  initial begin select_test("al_atomic");                   test_al_atomic();                                      end
+  initial begin select_test("al_victim_read");              alloc_victim_test(ALLOC_READ);                         end
+  initial begin select_test("al_victim_copy_back");         alloc_victim_test(ALLOC_COPY_BACK);                    end
+  initial begin select_test("al_fill_error_read");          test_al_fill_error_read();                             end
+  initial begin select_test("al_fill_error_atomic");        test_al_fill_error_atomic();                           end
+  initial begin select_test("cancel_slc_dirty");            test_cancel_slc_dirty();                               end
+  initial begin select_test("cancel_alloc_write");          test_cancel_alloc_write();                             end
+  initial begin select_test("rs_fallback_no_dct");          test_rs_fallback_no_dct();                             end
+  initial begin select_test("bi_victim_park");              test_bi_victim_park(12);                               end
+  initial begin select_test("cw_persist_slc_clean");        test_cw_persist_slc_clean();                           end

@@ -804,65 +804,59 @@
     finish();
   endtask
 
-  task automatic run_flow_test(string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "flow_rs_slc":             test_flow_rs_slc();
-      "flow_rs_dmt":             test_flow_rs_dmt();
-      "flow_rs_memory":          test_flow_rs_memory();
-      "flow_rs_sharers":         test_flow_rs_sharers();
-      "flow_rs_dct":             test_flow_rs_dct();
-      "flow_rs_dct_fallback":    test_flow_rs_dct_fallback();
-      "flow_rs_no_dct_dirty":    test_flow_rs_no_dct_dirty();
-      "flow_ru_dmt":             test_flow_ru_dmt();
-      "flow_ru_dct":             test_flow_ru_dct();
-      "flow_ru_others":          test_flow_ru_others();
-      "flow_bi_dct":             test_flow_bi_dct();
-      "flow_wuf_dwt":            test_flow_wuf_dwt(1'b0);
-      "flow_wuf_dwt_ack":        test_flow_wuf_dwt(1'b1);
-      "flow_wuf_no_dwt":         test_flow_wuf_no_dwt(1'b0);
-      "flow_wuf_no_dwt_ack":     test_flow_wuf_no_dwt(1'b1);
-      "flow_wuf_slc_dirty":      test_flow_wuf_slc_dirty(1'b0);
-      "flow_wuf_slc_dirty_ack":  test_flow_wuf_slc_dirty(1'b1);
-      "flow_wuf_snoops":         test_flow_wuf_snoops(1'b0);
-      "flow_wuf_snoops_ack":     test_flow_wuf_snoops(1'b1);
-      "flow_wuf_dwt_snoops":     test_flow_wuf_dwt_snoops(1'b0);
-      "flow_wuf_dwt_snoops_ack": test_flow_wuf_dwt_snoops(1'b1);
-      "flow_copy_back":          test_flow_copy_back();
-      "flow_read_once":          test_flow_read_once();
-      "flow_read_once_owner":    test_flow_read_once_owner();
-      "flow_read_no_snp":        test_flow_read_no_snp();
-      "flow_wup_merge_ptl":      test_flow_wup_merge_ptl();
-      "flow_wup_wbf_inflight":   test_flow_wup_wbf_inflight();
-      "flow_dwt_cancel_full":    test_flow_dwt_cancel(REQ_WRITE_UNIQUE_FULL);
-      "flow_dwt_cancel_ptl":     test_flow_dwt_cancel(REQ_WRITE_UNIQUE_PTL);
-      "flow_clean_unique":       test_flow_clean_unique();
-      "flow_make_unique":        test_flow_make_unique();
-      "flow_evict_stash":        test_flow_evict_stash();
-      "flow_clean_shared":       test_flow_cmo(REQ_CLEAN_SHARED);
-      "flow_clean_invalid":      test_flow_cmo(REQ_CLEAN_INVALID);
-      "flow_make_invalid":       test_flow_cmo(REQ_MAKE_INVALID);
-      "flow_wns_full_dwt":     test_flow_write(REQ_WRITE_NO_SNP_FULL, 1'b1, 1'b0, 1'b0);
-      "flow_wns_full_dwt_ack": test_flow_write(REQ_WRITE_NO_SNP_FULL, 1'b1, 1'b1, 1'b0);
-      "flow_wns_full_no_dwt":  test_flow_write(REQ_WRITE_NO_SNP_FULL, 1'b0, 1'b0, 1'b0);
-      "flow_wns_full_no_dwt_ack": test_flow_write(REQ_WRITE_NO_SNP_FULL, 1'b0, 1'b1, 1'b0);
-      "flow_wns_full_ordered": test_flow_write(REQ_WRITE_NO_SNP_FULL, 1'b1, 1'b1, 1'b1);
-      "flow_wns_ptl_dwt":      test_flow_write(REQ_WRITE_NO_SNP_PTL, 1'b1, 1'b0, 1'b0);
-      "flow_wns_ptl_dwt_ack":  test_flow_write(REQ_WRITE_NO_SNP_PTL, 1'b1, 1'b1, 1'b0);
-      "flow_wns_ptl_no_dwt":   test_flow_write(REQ_WRITE_NO_SNP_PTL, 1'b0, 1'b0, 1'b0);
-      "flow_wns_ptl_no_dwt_ack": test_flow_write(REQ_WRITE_NO_SNP_PTL, 1'b0, 1'b1, 1'b0);
-      "flow_wns_ptl_ordered":  test_flow_write(REQ_WRITE_NO_SNP_PTL, 1'b1, 1'b1, 1'b1);
-      "flow_wu_full_dwt":      test_flow_write(REQ_WRITE_UNIQUE_FULL, 1'b1, 1'b0, 1'b0);
-      "flow_wu_full_dwt_ack":  test_flow_write(REQ_WRITE_UNIQUE_FULL, 1'b1, 1'b1, 1'b0);
-      "flow_wu_full_no_dwt":   test_flow_write(REQ_WRITE_UNIQUE_FULL, 1'b0, 1'b0, 1'b0);
-      "flow_wu_full_no_dwt_ack": test_flow_write(REQ_WRITE_UNIQUE_FULL, 1'b0, 1'b1, 1'b0);
-      "flow_wu_full_ordered":  test_flow_write(REQ_WRITE_UNIQUE_FULL, 1'b1, 1'b1, 1'b1);
-      "flow_wu_ptl_dwt":       test_flow_write(REQ_WRITE_UNIQUE_PTL, 1'b1, 1'b0, 1'b0);
-      "flow_wu_ptl_dwt_ack":   test_flow_write(REQ_WRITE_UNIQUE_PTL, 1'b1, 1'b1, 1'b0);
-      "flow_wu_ptl_no_dwt":    test_flow_write(REQ_WRITE_UNIQUE_PTL, 1'b0, 1'b0, 1'b0);
-      "flow_wu_ptl_no_dwt_ack": test_flow_write(REQ_WRITE_UNIQUE_PTL, 1'b0, 1'b1, 1'b0);
-      "flow_wu_ptl_ordered":   test_flow_write(REQ_WRITE_UNIQUE_PTL, 1'b1, 1'b1, 1'b1);
-      "bfm_opcodes":             test_bfm_opcodes();
-      default:                   found = 1'b0;
-    endcase
-  endtask
+  initial begin select_test("flow_rs_slc");              test_flow_rs_slc();                                       end
+  initial begin select_test("flow_rs_dmt");              test_flow_rs_dmt();                                       end
+  initial begin select_test("flow_rs_memory");           test_flow_rs_memory();                                    end
+  initial begin select_test("flow_rs_sharers");          test_flow_rs_sharers();                                   end
+  initial begin select_test("flow_rs_dct");              test_flow_rs_dct();                                       end
+  initial begin select_test("flow_rs_dct_fallback");     test_flow_rs_dct_fallback();                              end
+  initial begin select_test("flow_rs_no_dct_dirty");     test_flow_rs_no_dct_dirty();                              end
+  initial begin select_test("flow_ru_dmt");              test_flow_ru_dmt();                                       end
+  initial begin select_test("flow_ru_dct");              test_flow_ru_dct();                                       end
+  initial begin select_test("flow_ru_others");           test_flow_ru_others();                                    end
+  initial begin select_test("flow_bi_dct");              test_flow_bi_dct();                                       end
+  initial begin select_test("flow_wuf_dwt");             test_flow_wuf_dwt(1'b0);                                  end
+  initial begin select_test("flow_wuf_dwt_ack");         test_flow_wuf_dwt(1'b1);                                  end
+  initial begin select_test("flow_wuf_no_dwt");          test_flow_wuf_no_dwt(1'b0);                               end
+  initial begin select_test("flow_wuf_no_dwt_ack");      test_flow_wuf_no_dwt(1'b1);                               end
+  initial begin select_test("flow_wuf_slc_dirty");       test_flow_wuf_slc_dirty(1'b0);                            end
+  initial begin select_test("flow_wuf_slc_dirty_ack");   test_flow_wuf_slc_dirty(1'b1);                            end
+  initial begin select_test("flow_wuf_snoops");          test_flow_wuf_snoops(1'b0);                               end
+  initial begin select_test("flow_wuf_snoops_ack");      test_flow_wuf_snoops(1'b1);                               end
+  initial begin select_test("flow_wuf_dwt_snoops");      test_flow_wuf_dwt_snoops(1'b0);                           end
+  initial begin select_test("flow_wuf_dwt_snoops_ack");  test_flow_wuf_dwt_snoops(1'b1);                           end
+  initial begin select_test("flow_copy_back");           test_flow_copy_back();                                    end
+  initial begin select_test("flow_read_once");           test_flow_read_once();                                    end
+  initial begin select_test("flow_read_once_owner");     test_flow_read_once_owner();                              end
+  initial begin select_test("flow_read_no_snp");         test_flow_read_no_snp();                                  end
+  initial begin select_test("flow_wup_merge_ptl");       test_flow_wup_merge_ptl();                                end
+  initial begin select_test("flow_wup_wbf_inflight");    test_flow_wup_wbf_inflight();                             end
+  initial begin select_test("flow_dwt_cancel_full");     test_flow_dwt_cancel(REQ_WRITE_UNIQUE_FULL);              end
+  initial begin select_test("flow_dwt_cancel_ptl");      test_flow_dwt_cancel(REQ_WRITE_UNIQUE_PTL);               end
+  initial begin select_test("flow_clean_unique");        test_flow_clean_unique();                                 end
+  initial begin select_test("flow_make_unique");         test_flow_make_unique();                                  end
+  initial begin select_test("flow_evict_stash");         test_flow_evict_stash();                                  end
+  initial begin select_test("flow_clean_shared");        test_flow_cmo(REQ_CLEAN_SHARED);                          end
+  initial begin select_test("flow_clean_invalid");       test_flow_cmo(REQ_CLEAN_INVALID);                         end
+  initial begin select_test("flow_make_invalid");        test_flow_cmo(REQ_MAKE_INVALID);                          end
+  initial begin select_test("flow_wns_full_dwt");        test_flow_write(REQ_WRITE_NO_SNP_FULL, 1'b1, 1'b0, 1'b0); end
+  initial begin select_test("flow_wns_full_dwt_ack");    test_flow_write(REQ_WRITE_NO_SNP_FULL, 1'b1, 1'b1, 1'b0); end
+  initial begin select_test("flow_wns_full_no_dwt");     test_flow_write(REQ_WRITE_NO_SNP_FULL, 1'b0, 1'b0, 1'b0); end
+  initial begin select_test("flow_wns_full_no_dwt_ack"); test_flow_write(REQ_WRITE_NO_SNP_FULL, 1'b0, 1'b1, 1'b0); end
+  initial begin select_test("flow_wns_full_ordered");    test_flow_write(REQ_WRITE_NO_SNP_FULL, 1'b1, 1'b1, 1'b1); end
+  initial begin select_test("flow_wns_ptl_dwt");         test_flow_write(REQ_WRITE_NO_SNP_PTL, 1'b1, 1'b0, 1'b0);  end
+  initial begin select_test("flow_wns_ptl_dwt_ack");     test_flow_write(REQ_WRITE_NO_SNP_PTL, 1'b1, 1'b1, 1'b0);  end
+  initial begin select_test("flow_wns_ptl_no_dwt");      test_flow_write(REQ_WRITE_NO_SNP_PTL, 1'b0, 1'b0, 1'b0);  end
+  initial begin select_test("flow_wns_ptl_no_dwt_ack");  test_flow_write(REQ_WRITE_NO_SNP_PTL, 1'b0, 1'b1, 1'b0);  end
+  initial begin select_test("flow_wns_ptl_ordered");     test_flow_write(REQ_WRITE_NO_SNP_PTL, 1'b1, 1'b1, 1'b1);  end
+  initial begin select_test("flow_wu_full_dwt");         test_flow_write(REQ_WRITE_UNIQUE_FULL, 1'b1, 1'b0, 1'b0); end
+  initial begin select_test("flow_wu_full_dwt_ack");     test_flow_write(REQ_WRITE_UNIQUE_FULL, 1'b1, 1'b1, 1'b0); end
+  initial begin select_test("flow_wu_full_no_dwt");      test_flow_write(REQ_WRITE_UNIQUE_FULL, 1'b0, 1'b0, 1'b0); end
+  initial begin select_test("flow_wu_full_no_dwt_ack");  test_flow_write(REQ_WRITE_UNIQUE_FULL, 1'b0, 1'b1, 1'b0); end
+  initial begin select_test("flow_wu_full_ordered");     test_flow_write(REQ_WRITE_UNIQUE_FULL, 1'b1, 1'b1, 1'b1); end
+  initial begin select_test("flow_wu_ptl_dwt");          test_flow_write(REQ_WRITE_UNIQUE_PTL, 1'b1, 1'b0, 1'b0);  end
+  initial begin select_test("flow_wu_ptl_dwt_ack");      test_flow_write(REQ_WRITE_UNIQUE_PTL, 1'b1, 1'b1, 1'b0);  end
+  initial begin select_test("flow_wu_ptl_no_dwt");       test_flow_write(REQ_WRITE_UNIQUE_PTL, 1'b0, 1'b0, 1'b0);  end
+  initial begin select_test("flow_wu_ptl_no_dwt_ack");   test_flow_write(REQ_WRITE_UNIQUE_PTL, 1'b0, 1'b1, 1'b0);  end
+  initial begin select_test("flow_wu_ptl_ordered");      test_flow_write(REQ_WRITE_UNIQUE_PTL, 1'b1, 1'b1, 1'b1);  end
+  initial begin select_test("bfm_opcodes");              test_bfm_opcodes();                                       end

@@ -586,16 +586,10 @@
   // Selection
   // ---------------------------------------------------------------------------
 
-  task automatic run_maint_test(string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "maint_clean":            test_maint_op(MAINT_CLEAN);
-      "maint_invalidate":       test_maint_op(MAINT_INVALIDATE);
-      "maint_clean_invalidate": test_maint_op(MAINT_CLEAN_INVALIDATE);
-      "maint_sweep":            test_maint_sweep(1'b0);
-      "maint_first_cycle":      test_maint_sweep(1'b1);
-      "maint_busy_line":        test_maint_busy_line();
-      "reset_maint_err":        test_reset_maint_err();
-      default:                  found = 1'b0;
-    endcase
-  endtask
+  initial begin select_test("maint_clean");            test_maint_op(MAINT_CLEAN);            end
+  initial begin select_test("maint_invalidate");       test_maint_op(MAINT_INVALIDATE);       end
+  initial begin select_test("maint_clean_invalidate"); test_maint_op(MAINT_CLEAN_INVALIDATE); end
+  initial begin select_test("maint_sweep");            test_maint_sweep(1'b0);                end
+  initial begin select_test("maint_first_cycle");      test_maint_sweep(1'b1);                end
+  initial begin select_test("maint_busy_line");        test_maint_busy_line();                end
+  initial begin select_test("reset_maint_err");        test_reset_maint_err();                end

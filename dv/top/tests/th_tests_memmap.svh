@@ -602,13 +602,7 @@
   // Selection
   // ---------------------------------------------------------------------------
 
-  task automatic run_memmap_test(string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "reg_ddr_interleave": test_reg_ddr_interleave();
-      "reg_pmem_windows":   test_reg_pmem_windows();
-      "reg_pmem_persist":   test_reg_pmem_persist();
-      "reg_map_change":     test_reg_map_change();
-      default:              found = 1'b0;
-    endcase
-  endtask
+  initial begin select_test("reg_ddr_interleave"); test_reg_ddr_interleave(); end
+  initial begin select_test("reg_pmem_windows");   test_reg_pmem_windows();   end
+  initial begin select_test("reg_pmem_persist");   test_reg_pmem_persist();   end
+  initial begin select_test("reg_map_change");     test_reg_map_change();     end

@@ -905,29 +905,23 @@
   // Dispatcher
   // ---------------------------------------------------------------------------
 
-  task automatic run_model_test(string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "model_wb_victim":       test_model_wb_victim();
-      "model_cb_state_i":      test_model_cb_state_i();
-      "model_woken_ru":        test_model_woken_ru();
-      "model_dct_clean_slc":   test_model_dct_clean_slc();
-      "model_bi_clean_slc":    test_model_bi_clean_slc();
-      "model_owner_release":   test_model_owner_release();
-      "model_park_release":    test_model_park_release();
-      "model_wb_waiter":       test_model_wb_waiter();
-      "model_last_tracker":    test_model_last_tracker();
-      "model_retry_credit":    test_model_retry_credit();
-      "r15_bi_wb_inflight":    test_r15_bi_wb_inflight();
-      "r16_copy_back_state_i": test_r16_copy_back_state_i();
-      "r17_txn_reuse":         test_r17_txn_reuse();
-      "r18_chain_full_set":    test_r18_chain_full_set();
-      "r19_dirty_into_clean":  test_r19_dirty_into_clean();
-      "wb_way_record":         test_wb_way_record();
-      "copy_back_conflicts":   test_copy_back_conflicts();
-      "err_write_reuse":       test_err_write_reuse();
-      default:                 run_perf_test(name, found);
-    endcase
-  endtask
+  initial begin select_test("model_wb_victim");       test_model_wb_victim();       end
+  initial begin select_test("model_cb_state_i");      test_model_cb_state_i();      end
+  initial begin select_test("model_woken_ru");        test_model_woken_ru();        end
+  initial begin select_test("model_dct_clean_slc");   test_model_dct_clean_slc();   end
+  initial begin select_test("model_bi_clean_slc");    test_model_bi_clean_slc();    end
+  initial begin select_test("model_owner_release");   test_model_owner_release();   end
+  initial begin select_test("model_park_release");    test_model_park_release();    end
+  initial begin select_test("model_wb_waiter");       test_model_wb_waiter();       end
+  initial begin select_test("model_last_tracker");    test_model_last_tracker();    end
+  initial begin select_test("model_retry_credit");    test_model_retry_credit();    end
+  initial begin select_test("r15_bi_wb_inflight");    test_r15_bi_wb_inflight();    end
+  initial begin select_test("r16_copy_back_state_i"); test_r16_copy_back_state_i(); end
+  initial begin select_test("r17_txn_reuse");         test_r17_txn_reuse();         end
+  initial begin select_test("r18_chain_full_set");    test_r18_chain_full_set();    end
+  initial begin select_test("r19_dirty_into_clean");  test_r19_dirty_into_clean();  end
+  initial begin select_test("wb_way_record");         test_wb_way_record();         end
+  initial begin select_test("copy_back_conflicts");   test_copy_back_conflicts();   end
+  initial begin select_test("err_write_reuse");       test_err_write_reuse();       end
 
 `include "th_tests_perf.svh"

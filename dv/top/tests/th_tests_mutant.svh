@@ -188,13 +188,7 @@
   // Selection
   // ---------------------------------------------------------------------------
 
-  task automatic run_mutant_test(string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "mt_zero_clean_slc":  test_mt_zero_clean_slc();
-      "mt_no_snp_sf":       test_mt_no_snp_sf();
-      "mt_tag_scrub_miss":  test_mt_tag_scrub_miss();
-      "mt_slc_counts":      test_mt_slc_counts();
-      default:              found = 1'b0;
-    endcase
-  endtask
+  initial begin select_test("mt_zero_clean_slc"); test_mt_zero_clean_slc(); end
+  initial begin select_test("mt_no_snp_sf");      test_mt_no_snp_sf();      end
+  initial begin select_test("mt_tag_scrub_miss"); test_mt_tag_scrub_miss(); end
+  initial begin select_test("mt_slc_counts");     test_mt_slc_counts();     end

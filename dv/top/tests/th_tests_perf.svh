@@ -713,17 +713,11 @@
     finish();
   endtask
 
-  task automatic run_perf_test(string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "perf_mix":          test_perf_mix();
-      "perf_mem_bound":    test_perf_mem_bound();
-      "perf_retry_hot":    test_perf_retry(PERF_RETRY_MIX, 1'b1, "hot set");
-      "perf_retry_wide":   test_perf_retry(PERF_RETRY_MIX, 1'b0, "wide set");
-      "perf_retry_convoy": test_perf_retry(PERF_CONVOY_MIX, 1'b0, "convoy");
-      "perf_retry_top":    test_perf_retry(PERF_RETRY_MIX, 1'b0, "class 3 held", 1'b1);
-      "perf_mem_hit":      test_perf_mem_hit();
-      "perf_copy_back":    test_perf_copy_back();
-      default:             found = 1'b0;
-    endcase
-  endtask
+  initial begin select_test("perf_mix");          test_perf_mix();                                             end
+  initial begin select_test("perf_mem_bound");    test_perf_mem_bound();                                       end
+  initial begin select_test("perf_retry_hot");    test_perf_retry(PERF_RETRY_MIX, 1'b1, "hot set");            end
+  initial begin select_test("perf_retry_wide");   test_perf_retry(PERF_RETRY_MIX, 1'b0, "wide set");           end
+  initial begin select_test("perf_retry_convoy"); test_perf_retry(PERF_CONVOY_MIX, 1'b0, "convoy");            end
+  initial begin select_test("perf_retry_top");    test_perf_retry(PERF_RETRY_MIX, 1'b0, "class 3 held", 1'b1); end
+  initial begin select_test("perf_mem_hit");      test_perf_mem_hit();                                         end
+  initial begin select_test("perf_copy_back");    test_perf_copy_back();                                       end

@@ -651,13 +651,7 @@
   // Selection
   // ---------------------------------------------------------------------------
 
-  task automatic run_reg_test(string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "reg_fields_effect": test_reg_fields_effect();
-      "reg_perf_dwt":      test_reg_perf_dwt();
-      "reg_qos_reserve":   test_reg_qos_reserve();
-      "reg_retry_age":     test_reg_retry_age();
-      default:             found = 1'b0;
-    endcase
-  endtask
+  initial begin select_test("reg_fields_effect"); test_reg_fields_effect(); end
+  initial begin select_test("reg_perf_dwt");      test_reg_perf_dwt();      end
+  initial begin select_test("reg_qos_reserve");   test_reg_qos_reserve();   end
+  initial begin select_test("reg_retry_age");     test_reg_retry_age();     end
