@@ -11,7 +11,10 @@ filter=${TEST_FILTER:-}
 cd "$root"
 
 vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
-        --x-assign unique --x-initial unique -Irtl -j 2)
+        --x-assign unique --x-initial unique -Irtl)
+unit_jobs=$(( jobs > 1 ? jobs / 2 : 1 ))
+top_jobs=${TOP_JOBS:-$unit_jobs}
+top_opt=${TOP_OPT:--O0}
 # Compiler cache where installed. Mutant copies differ by one line, so most
 # of their generated C++ is found in the cache.
 if command -v ccache >/dev/null && [[ -z ${OBJCACHE:-} ]]; then
@@ -39,22 +42,21 @@ case ${1:-} in
     rtl_list=rtl/th_home.f
     [[ -f dv/unit/$3/files.f ]] && rtl_list=dv/unit/$3/files.f
     mkdir -p "$out"
-    verilator "${vflags[@]}" "${@:5}" -f "$rtl_list" dv/unit/"$3"/*.sv \
+    verilator "${vflags[@]}" -j 2 "${@:5}" -f "$rtl_list" dv/unit/"$3"/*.sv \
       --top-module "$4" -Mdir "$out" -o sim >"$out/build.log" 2>&1 ||
       echo "BUILD-FAIL unit $2 (see $out/build.log)"
+    echo "$SECONDS s build unit $2" >>"$build/times.txt"
     exit 0 ;;
   --build-top)
     out=$build/top_$2
     params=()
     [[ $2 == reduced ]] && params=("${reduced[@]}")
     mkdir -p "$out"
-    # The test selection inlines every top-level test into one process, a
-    # function that GCC takes tens of minutes to optimize, so the slice
-    # testbench is compiled without optimization.
-    verilator "${vflags[@]}" "${params[@]}" -MAKEFLAGS "OPT_FAST=${TOP_OPT:--O0}" \
+    verilator "${vflags[@]}" "${params[@]}" --build-jobs "$top_jobs" -MAKEFLAGS "OPT_FAST=$top_opt" \
       -f rtl/th_home.f -f dv/tb_top.f \
       --top-module tb_th_home -Mdir "$out" -o sim >"$out/build.log" 2>&1 ||
       echo "BUILD-FAIL top $2 (see $out/build.log)"
+    echo "$SECONDS s build top $2" >>"$build/times.txt"
     exit 0 ;;
   --run)
     # A test passes when the simulator exits 0 and prints its PASS line.
@@ -80,6 +82,7 @@ case ${1:-} in
     if [[ $expect == xfail ]]; then
       [[ $status == PASS ]] && status=XPASS || status=XFAIL
     fi
+    echo "$SECONDS s $status $kind $name seed=$seed $(basename "$(dirname "$bin")")" >>"$build/times.txt"
     echo "$status $kind $name seed=$seed $*"
     exit 0 ;;
 esac
@@ -87,6 +90,13 @@ esac
 # ---------------------------------------------------------------------------
 # Test lists
 # ---------------------------------------------------------------------------
+
+# Only the sub-commands may be started from inside a list run
+if [[ -n ${TH_LIST_RUN:-} ]]; then
+  echo "run_tests.sh: a list run started another list run" >&2
+  exit 1
+fi
+export TH_LIST_RUN=1
 
 mkdir -p "$build"
 [[ $coverage == 1 ]] && rm -rf "$build/dat"
@@ -127,12 +137,31 @@ fi
 # Build and run
 # ---------------------------------------------------------------------------
 
-{
-  [[ -s $build/unit_builds.txt ]] && sed 's/^/--build-unit /' "$build/unit_builds.txt"
-  [[ -s $build/top_builds.txt.new ]] && sort -u "$build/top_builds.txt.new" | sed 's/^/--build-top /'
-} | xargs -P "$jobs" -L 1 "$0" | tee "$build/build_results.txt"
+# The slice builds take longest, so they start first, and the unit tests
+# build and run beside them on half of the jobs. One compile job of the
+# slice testbench stays under 1 GB, so on eight cores the two slice builds
+# and the unit builds beside them stay well under 20 GB. The random tests
+# run longest and start first.
+{ grep '^top .*+REQUESTS=' "$runs"; grep '^top ' "$runs" | grep -v '+REQUESTS='; } >"$build/top_runs.txt"
+grep '^unit ' "$runs" >"$build/unit_runs.txt"
+: >"$build/times.txt"
 
-sed 's/^/--run /' "$runs" | xargs -P "$jobs" -L 1 "$0" | sort | tee "$build/results.txt"
+{ [[ -s $build/top_builds.txt.new ]] && sort -u "$build/top_builds.txt.new" | sed 's/^/--build-top /'; } |
+  xargs -r -P 2 -L 1 "$0" >"$build/top_build_results.txt" &
+top_builds=$!
+
+{
+  { [[ -s $build/unit_builds.txt ]] && sed 's/^/--build-unit /' "$build/unit_builds.txt"; } |
+    xargs -r -P "$unit_jobs" -L 1 "$0" | tee "$build/unit_build_results.txt"
+  sed 's/^/--run /' "$build/unit_runs.txt" | xargs -r -P "$unit_jobs" -L 1 "$0"
+} >"$build/unit_results.txt"
+
+wait "$top_builds"
+sed 's/^/--run /' "$build/top_runs.txt" | xargs -r -P "$jobs" -L 1 "$0" >"$build/top_results.txt"
+
+cat "$build/unit_build_results.txt" "$build/top_build_results.txt" >"$build/build_results.txt"
+cat "$build/build_results.txt"
+grep -hv '^BUILD-FAIL' "$build/unit_results.txt" "$build/top_results.txt" | sort | tee "$build/results.txt"
 
 passed=$(grep -c "^PASS" "$build/results.txt")
 failed=$(grep -c "^FAIL" "$build/results.txt")

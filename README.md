@@ -77,9 +77,12 @@ builds use it to share compiled objects.
 | `make model` | The Murphi models (outside CI, needs the Debian package `rumur`) |
 | `make synth` | Both builds synthesized for ASAP7 with the platform's fake SRAM and register-file macros and a pre-placement timing estimate (outside CI, about 80 minutes) |
 
-CI runs the top-level tests on short request counts. The slice testbench is
-compiled without C++ optimization, because the inlined test selection is one
-very large function. The mutation table holds deliberate test bugs only, each
+CI runs the top-level tests on short request counts. Each top-level test
+starts from an initial block of its own, so that no generated function holds
+every test. The slice testbench is compiled without C++ optimization, because
+GCC at -O1 takes several minutes on the cluster model's per-cycle block. The
+two slice builds start first, and the unit tests build and run beside them.
+The mutation table holds deliberate test bugs only, each
 applied to a copy of the RTL under `build/`. The register-file simulation
 models in `dv/macros/` stand in for the platform's Verilog, whose pin list
 does not match its LEF.
