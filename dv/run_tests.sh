@@ -14,7 +14,7 @@ vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
         --x-assign unique --x-initial unique -Irtl)
 unit_jobs=$(( jobs > 1 ? jobs / 2 : 1 ))
 top_jobs=${TOP_JOBS:-$unit_jobs}
-top_opt=${TOP_OPT:--O0}
+top_opt=${TOP_OPT:--O1}
 # Compiler cache where installed. Mutant copies differ by one line, so most
 # of their generated C++ is found in the cache.
 if command -v ccache >/dev/null && [[ -z ${OBJCACHE:-} ]]; then
