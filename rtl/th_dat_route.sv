@@ -105,35 +105,98 @@ module th_dat_route
   // Steering
   // ---------------------------------------------------------------------------
 
-  assign o_snp_valid = head_valid && from_cluster && is_snoop_data && txn_in_range;
-  assign o_snp = event_fields;
-  assign o_snp_src = head.src_id;
+  logic snoop_data;
+  logic write_data;
+  logic operand;
+  logic buffer_write;
+  logic error_data;
+  logic from_other;
 
-  assign o_wdat_valid = head_valid && from_cluster && is_write_data && txn_in_range;
-  assign o_wdat = event_fields;
-
-  assign o_opnd_valid = o_wdat_valid && to_atomic;
-  assign o_opnd_trk = trk;
-  assign o_opnd_data = head.data;
-  assign o_opnd_be = head.be;
+  assign snoop_data = head_valid && from_cluster && is_snoop_data && txn_in_range;
+  assign write_data = head_valid && from_cluster && is_write_data && txn_in_range;
+  assign operand = write_data && to_atomic;
+  assign error_data = head_valid && to_error;
+  assign from_other = head_valid && !from_subordinate;
 
   // Cancelled writes and copy-backs with no byte enables write no bytes.
-  assign o_dbuf_valid = (o_snp_valid || (o_wdat_valid && !to_atomic && !is_cancel))
-                        && (head.be != '0);
-  always_comb begin
-    o_dbuf        = '0;
-    o_dbuf.trk    = trk;
-    o_dbuf.rank   = o_snp_valid ? RANK_SNOOP : RANK_REQ;
-    o_dbuf.be     = head.be;
-    o_dbuf.poison = head.poison;
-    o_dbuf.data   = head.data;
+  assign buffer_write = (snoop_data || (write_data && !to_atomic && !is_cancel)) && (head.be != '0);
+
+  // Subordinate data goes to th_mem unregistered. th_mem registers it before
+  // its entry lookup, so it reaches line buffer port 1 in the same cycle as
+  // cluster data would.
+  assign o_mem_valid = head_valid && from_subordinate;
+  assign o_mem = head;
+
+  // ---------------------------------------------------------------------------
+  // Output stage
+  // ---------------------------------------------------------------------------
+
+  // Every other flit is registered here, so that the line buffer merge and
+  // the tracker events start from flip-flops. Events and writes keep their
+  // relative timing.
+  logic         snoop_valid_r;
+  logic         write_valid_r;
+  logic         operand_valid_r;
+  logic         buffer_valid_r;
+  logic         error_valid_r;
+  dat_evt_t     event_r;
+  rank_e        rank_r;
+  node_id_t     source_r;
+  line_be_t     be_r;
+  line_poison_t poison_r;
+  line_data_t   data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snoop_valid_r   <= 1'b0;
+      write_valid_r   <= 1'b0;
+      operand_valid_r <= 1'b0;
+      buffer_valid_r  <= 1'b0;
+      error_valid_r   <= 1'b0;
+    end else begin
+      snoop_valid_r   <= snoop_data;
+      write_valid_r   <= write_data;
+      operand_valid_r <= operand;
+      buffer_valid_r  <= buffer_write;
+      error_valid_r   <= error_data;
+    end
   end
 
-  assign o_mem_valid = head_valid && from_subordinate;
-  assign o_mem       = head;
+  always_ff @(posedge i_clk) begin
+    if (from_other) begin
+      event_r  <= event_fields;
+      rank_r   <= snoop_data ? RANK_SNOOP : RANK_REQ;
+      source_r <= head.src_id;
+      be_r     <= head.be;
+      poison_r <= head.poison;
+      data_r   <= head.data;
+    end
+  end
 
-  assign o_err_valid = head_valid && to_error;
-  assign o_err_src   = head.src_id;
+  assign o_snp_valid  = snoop_valid_r;
+  assign o_snp        = event_r;
+  assign o_snp_src    = source_r;
+
+  assign o_wdat_valid = write_valid_r;
+  assign o_wdat       = event_r;
+
+  assign o_opnd_valid = operand_valid_r;
+  assign o_opnd_trk   = event_r.trk;
+  assign o_opnd_data  = data_r;
+  assign o_opnd_be    = be_r;
+
+  assign o_dbuf_valid = buffer_valid_r;
+  always_comb begin
+    o_dbuf        = '0;
+    o_dbuf.trk    = event_r.trk;
+    o_dbuf.rank   = rank_r;
+    o_dbuf.be     = be_r;
+    o_dbuf.poison = poison_r;
+    o_dbuf.data   = data_r;
+  end
+
+  assign o_err_valid = error_valid_r;
+  assign o_err_src   = source_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -142,7 +205,7 @@ module th_dat_route
 `ifndef SYNTHESIS
   a_known_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_valid |-> (o_snp_valid || o_wdat_valid || o_mem_valid || o_err_valid))
+    head_valid |-> (snoop_data || write_data || o_mem_valid || error_data))
   else
     $error(
         "rx_dat flit with no sink: src %0d opcode %0d txn %0d",

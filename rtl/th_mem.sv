@@ -44,15 +44,11 @@ module th_mem
 
     // subordinate responses and DMT CompAck from rx_rsp, always accepted
     input logic      i_rsp_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input rsp_flit_t i_rsp,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // subordinate read data from rx_dat, turned into a line buffer write
     input  logic      i_dat_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  dat_flit_t i_dat,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic      o_dbuf_wr_valid,
     output dbuf_wr_t  o_dbuf_wr,
 
@@ -490,22 +486,20 @@ module th_mem
   assign o_cnt_write = cnt_write_r;
 
   // ---------------------------------------------------------------------------
-  // Inbound response and data decode
+  // Inbound registers
   // ---------------------------------------------------------------------------
 
-  logic                      rsp_hit;
-  logic      [MEM_IDX_W-1:0] rsp_idx;
-  rsp_mask_t                 rsp_bits;
-  logic                      dat_hit;
-  logic      [MEM_IDX_W-1:0] dat_idx;
-
-  assign rsp_idx = MEM_IDX_W'(i_rsp.txn_id - MEM_TXN_BASE);
-  assign rsp_hit = i_rsp_valid && (i_rsp.txn_id >= MEM_TXN_BASE)
-                   && (i_rsp.txn_id < MEM_TXN_BASE + TXN_W'(ENTRIES)) && valid_r[rsp_idx];
-  assign dat_idx = MEM_IDX_W'(i_dat.txn_id - MEM_TXN_BASE);
-  assign dat_hit = i_dat_valid && (i_dat.opcode == DAT_COMP_DATA)
-                   && (i_dat.txn_id >= MEM_TXN_BASE)
-                   && (i_dat.txn_id < MEM_TXN_BASE + TXN_W'(ENTRIES)) && valid_r[dat_idx];
+  // Responses and read data are registered before their entry lookup, so no
+  // path runs through th_mem from an input port to an output port. The
+  // response opcode is decoded into the bits it reports on the way in.
+  logic      rsp_valid_r;
+  logic      dat_valid_r;
+  rsp_mask_t rsp_bits;
+  rsp_mask_t rsp_bits_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  rsp_flit_t rsp_r;
+  dat_flit_t dat_r;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     rsp_bits = '0;
@@ -528,6 +522,41 @@ module th_mem
     endcase
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r <= 1'b0;
+      dat_valid_r <= 1'b0;
+    end else begin
+      rsp_valid_r <= i_rsp_valid;
+      dat_valid_r <= i_dat_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rsp_valid) begin
+      rsp_r      <= i_rsp;
+      rsp_bits_r <= rsp_bits;
+    end
+    if (i_dat_valid) dat_r <= i_dat;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Inbound response and data decode
+  // ---------------------------------------------------------------------------
+
+  logic                 rsp_hit;
+  logic [MEM_IDX_W-1:0] rsp_idx;
+  logic                 dat_hit;
+  logic [MEM_IDX_W-1:0] dat_idx;
+
+  assign rsp_idx = MEM_IDX_W'(rsp_r.txn_id - MEM_TXN_BASE);
+  assign rsp_hit = rsp_valid_r && (rsp_r.txn_id >= MEM_TXN_BASE)
+                   && (rsp_r.txn_id < MEM_TXN_BASE + TXN_W'(ENTRIES)) && valid_r[rsp_idx];
+  assign dat_idx = MEM_IDX_W'(dat_r.txn_id - MEM_TXN_BASE);
+  assign dat_hit = dat_valid_r && (dat_r.opcode == DAT_COMP_DATA)
+                   && (dat_r.txn_id >= MEM_TXN_BASE)
+                   && (dat_r.txn_id < MEM_TXN_BASE + TXN_W'(ENTRIES)) && valid_r[dat_idx];
+
   // Subordinate data with an error response is written poisoned, so an
   // allocating fill never leaves good check bits over bad bytes.
   always_comb begin
@@ -535,9 +564,9 @@ module th_mem
     o_dbuf_wr        = '0;
     o_dbuf_wr.trk    = trk_r[dat_idx];
     o_dbuf_wr.rank   = RANK_MEM;
-    o_dbuf_wr.be     = i_dat.be;
-    o_dbuf_wr.poison = (i_dat.resp_err != RESP_ERR_OK) ? '1 : i_dat.poison;
-    o_dbuf_wr.data   = i_dat.data;
+    o_dbuf_wr.be     = dat_r.be;
+    o_dbuf_wr.poison = (dat_r.resp_err != RESP_ERR_OK) ? '1 : dat_r.poison;
+    o_dbuf_wr.data   = dat_r.data;
   end
 
   // ---------------------------------------------------------------------------
@@ -559,15 +588,15 @@ module th_mem
   logic               dat_lookup;
   logic [ENTRIES-1:0] rcpt_err_r;
 
-  assign rsp_bad = rsp_hit && (i_rsp.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR});
-  assign rcpt_early = rsp_bits[B_RECEIPT] && wanted_r[rsp_idx][B_DATA] && !got_r[rsp_idx][B_DATA];
+  assign rsp_bad = rsp_hit && (rsp_r.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR});
+  assign rcpt_early = rsp_bits_r[B_RECEIPT] && wanted_r[rsp_idx][B_DATA] && !got_r[rsp_idx][B_DATA];
   assign rcpt_held = rsp_bad && rcpt_early;
-  assign rsp_error = rsp_bad && !rcpt_early && !(rsp_bits[B_RECEIPT] && err_seen_r[rsp_idx]);
-  assign dat_error  = dat_hit && ((i_dat.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR})
+  assign rsp_error = rsp_bad && !rcpt_early && !(rsp_bits_r[B_RECEIPT] && err_seen_r[rsp_idx]);
+  assign dat_error  = dat_hit && ((dat_r.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR})
                                   || rcpt_err_r[dat_idx] || (rcpt_held && (rsp_idx == dat_idx)));
 
   // A subordinate reports a cancelled DWT write with Resp 1 in its Comp.
-  assign dwt_cancel = rsp_hit && dwt_r[rsp_idx] && rsp_bits[B_COMP] && (i_rsp.resp == RESP_SC);
+  assign dwt_cancel = rsp_hit && dwt_r[rsp_idx] && rsp_bits_r[B_COMP] && (rsp_r.resp == RESP_SC);
 
   assign rsp_lookup = rsp_error || dwt_cancel;
   assign dat_lookup = dat_error;
@@ -724,7 +753,7 @@ module th_mem
       got_dat[index] = dat_hit && (dat_idx == MEM_IDX_W'(index));
       got_sent[index] = offer_fire && (slot_idx_r == MEM_IDX_W'(index));
       got_nxt[index]  = got_r[index]
-                        | (got_rsp[index] ? rsp_bits : '0)
+                        | (got_rsp[index] ? rsp_bits_r : '0)
                         | (got_dat[index] ? rsp_mask_t'(1 << B_DATA) : '0)
                         | (got_sent[index] ? rsp_mask_t'(1 << B_SENT) : '0);
       done[index] = valid_r[index] && ((got_nxt[index] & wanted_r[index]) == wanted_r[index]);
@@ -756,7 +785,7 @@ module th_mem
   always_ff @(posedge i_clk) begin
     for (int index = 0; index < ENTRIES; index++) begin
       got_r[index] <= got_nxt[index];
-      if (got_rsp[index] && rsp_bits[B_DBID]) sub_dbid_r[index] <= i_rsp.dbid;
+      if (got_rsp[index] && rsp_bits_r[B_DBID]) sub_dbid_r[index] <= rsp_r.dbid;
     end
     if (issue_fire) begin
       got_r[free_idx_r]    <= '0;
@@ -776,10 +805,10 @@ module th_mem
     o_evt = '0;
 
     o_evt_valid[0] = rsp_hit && !is_wb_r[rsp_idx] &&
-        ((rsp_bits & notify_of(wanted_r[rsp_idx])) != '0);
+        ((rsp_bits_r & notify_of(wanted_r[rsp_idx])) != '0);
     o_evt[0].trk = trk_r[rsp_idx];
-    o_evt[0].resp_err = i_rsp.resp_err;
-    case (i_rsp.opcode)
+    o_evt[0].resp_err = rsp_r.resp_err;
+    case (rsp_r.opcode)
       RSP_READ_RECEIPT: o_evt[0].kind = MEM_EVT_RECEIPT;
       RSP_COMP_CMO:     o_evt[0].kind = MEM_EVT_COMP_CMO;
       RSP_PERSIST:      o_evt[0].kind = MEM_EVT_PERSIST;
@@ -791,7 +820,7 @@ module th_mem
     o_evt_valid[1]    = o_dbuf_wr_valid;
     o_evt[1].trk      = trk_r[dat_idx];
     o_evt[1].kind     = MEM_EVT_DATA;
-    o_evt[1].resp_err = i_dat.resp_err;
+    o_evt[1].resp_err = dat_r.resp_err;
 
     o_evt_valid[2]    = offer_fire && !slot_row.is_wb;
     o_evt[2].trk      = slot_row.trk;
@@ -916,7 +945,7 @@ module th_mem
 
   // Pool, response and data errors can fall in one cycle, so each has its own
   // lane into th_regs. Response and data errors leave one cycle after their
-  // flit, with the address read from the entry rows.
+  // entry lookup, with the address read from the entry rows.
   logic       pool_error;
   logic       pool_corrected;
   line_addr_t pool_read_addr_r;
@@ -948,9 +977,9 @@ module th_mem
   always_ff @(posedge i_clk) begin
     if (rsp_lookup) begin
       err_rsp_code_r <= rsp_error ? ERR_SUB_RESP : ERR_DWT_CANCEL;
-      err_rsp_src_r  <= i_rsp.src_id;
+      err_rsp_src_r  <= rsp_r.src_id;
     end
-    if (dat_lookup) err_dat_src_r <= i_dat.src_id;
+    if (dat_lookup) err_dat_src_r <= dat_r.src_id;
   end
 
   always_comb begin
@@ -983,19 +1012,19 @@ module th_mem
 
 `ifndef SYNTHESIS
   a_rsp_has_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid |-> rsp_hit)
-  else $error("downstream response with no entry: txn %0h opcode %0d", i_rsp.txn_id, i_rsp.opcode);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid_r |-> rsp_hit)
+  else $error("downstream response with no entry: txn %0h opcode %0d", rsp_r.txn_id, rsp_r.opcode);
 
   a_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rsp_valid || !i_rst_n)
-    rsp_hit |-> ((rsp_bits & ~wanted_r[rsp_idx]) == '0)
-                && ((rsp_bits & got_r[rsp_idx]) == '0))
-  else $error("unexpected or repeated response %0d for entry %0d", i_rsp.opcode, rsp_idx);
+  assert property (@(posedge i_clk) disable iff (!rsp_valid_r || !i_rst_n)
+    rsp_hit |-> ((rsp_bits_r & ~wanted_r[rsp_idx]) == '0)
+                && ((rsp_bits_r & got_r[rsp_idx]) == '0))
+  else $error("unexpected or repeated response %0d for entry %0d", rsp_r.opcode, rsp_idx);
 
   a_dat_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dat_valid |-> dat_hit && wanted_r[dat_idx][B_DATA] && !got_r[dat_idx][B_DATA])
-  else $error("downstream data with no entry: txn %0h", i_dat.txn_id);
+    dat_valid_r |-> dat_hit && wanted_r[dat_idx][B_DATA] && !got_r[dat_idx][B_DATA])
+  else $error("downstream data with no entry: txn %0h", dat_r.txn_id);
 
   a_fill_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -479,6 +479,14 @@ module tb_th_mem #(
   int     offer_txn;
   logic   fill_now;
 
+  // th_mem registers responses and read data before acting on them, so
+  // their events and line buffer writes are checked one cycle later.
+  logic     rsp_evt_due = 1'b0;
+  mem_evt_t rsp_evt_exp;
+  logic     dat_evt_due = 1'b0;
+  mem_evt_t dat_evt_exp;
+  dbuf_wr_t dat_wr_exp;
+
   task automatic drive_cycle();
     // registered outputs of the last edge
     if (rst_n && tx_req_flitv) begin
@@ -591,6 +599,7 @@ module tb_th_mem #(
   endfunction
 
   task automatic check_cycle();
+    dbuf_wr_t         dat_wr_new;
     mem_evt_t         exp_evt;
     logic             exp_valid;
     txn_t             t;
@@ -631,10 +640,12 @@ module tb_th_mem #(
                                src_id: rsp.src_id});
       end
     end
-    if (evt_valid[0] !== exp_valid || (exp_valid && evt[0] !== exp_evt))
+    if (evt_valid[0] !== rsp_evt_due || (rsp_evt_due && evt[0] !== rsp_evt_exp))
       fail($sformatf("response event %b kind %0d trk %0d, expected %b kind %0d trk %0d",
-                     evt_valid[0], evt[0].kind, evt[0].trk, exp_valid, exp_evt.kind,
-                     exp_evt.trk));
+                     evt_valid[0], evt[0].kind, evt[0].trk, rsp_evt_due, rsp_evt_exp.kind,
+                     rsp_evt_exp.trk));
+    rsp_evt_due = exp_valid;
+    rsp_evt_exp = exp_evt;
     checks++;
 
     // read data to the line buffer
@@ -653,15 +664,23 @@ module tb_th_mem #(
         err_expect.push_back('{valid: 1'b1, code: ERR_SUB_RESP, addr: t.addr, src_id: dat.src_id});
         txns[dat_txn].data_err = 1'b1;
       end
-      if (!dbuf_wr_valid || dbuf_wr.trk != t.cmd.trk || dbuf_wr.rank != RANK_MEM
-          || dbuf_wr.be != dat.be || dbuf_wr.data != dat.data
-          || dbuf_wr.poison != ((dat.resp_err == RESP_ERR_OK) ? dat.poison : '1))
+      dat_wr_new.trk    = t.cmd.trk;
+      dat_wr_new.rank   = RANK_MEM;
+      dat_wr_new.be     = dat.be;
+      dat_wr_new.poison = (dat.resp_err == RESP_ERR_OK) ? dat.poison : '1;
+      dat_wr_new.data   = dat.data;
+    end
+    if (dat_evt_due) begin
+      if (!dbuf_wr_valid || dbuf_wr !== dat_wr_exp)
         fail("read data not written to the line buffer as received");
     end else if (dbuf_wr_valid) begin
       fail("line buffer write with no read data");
     end
-    if (evt_valid[1] !== exp_valid || (exp_valid && evt[1] !== exp_evt))
+    if (evt_valid[1] !== dat_evt_due || (dat_evt_due && evt[1] !== dat_evt_exp))
       fail("data event differs");
+    dat_evt_due = exp_valid;
+    dat_evt_exp = exp_evt;
+    dat_wr_exp  = dat_wr_new;
 
     // write data offer
     offer_fire = dat_ready && dat_req_valid;
