@@ -29,6 +29,7 @@ rtl/th_dat_tx.sv
 rtl/th_atomic_alu.sv
 rtl/th_atomic.sv
 rtl/th_excl.sv
+rtl/th_mem_pool.sv
 rtl/th_mem.sv
 rtl/th_regs.sv
 rtl/th_rsp_route.sv

@@ -1,5 +1,5 @@
 // =============================================================================
-// th_mem.sv : downstream request table, write-back pool and tx_req
+// th_mem.sv : downstream request table and tx_req
 // =============================================================================
 
 module th_mem
@@ -83,11 +83,6 @@ module th_mem
   // ---------------------------------------------------------------------------
 
   localparam int unsigned ENTRIES = MEM_OUTSTANDING;
-  localparam int unsigned WB_SLOT_W = $clog2(WB_ENTRIES);
-  localparam int unsigned WORD_DATA_W = WORD_BITS + 1;
-  localparam int unsigned WORD_CHECK_W = th_secded_pkg::check_width(WORD_DATA_W);
-  localparam int unsigned WORD_CODE_W = WORD_DATA_W + WORD_CHECK_W;
-  localparam int unsigned ROW_W = WORDS_PER_LINE * WORD_CODE_W;
 
   // Responses and steps an entry waits for
   localparam int unsigned B_DBID = 0;
@@ -116,28 +111,19 @@ module th_mem
 
   localparam int unsigned ENTRY_ROW_W = $bits(entry_row_t);
 
-  typedef enum logic [1:0] {
-    WB_FREE   = 2'd0,
-    WB_FILL   = 2'd1,
-    WB_READY  = 2'd2,
-    WB_ISSUED = 2'd3
-  } wb_state_e;
-
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
 
-  logic       [   ENTRIES-1:0] valid_r;
-  rsp_mask_t  [   ENTRIES-1:0] wanted_r;
-  rsp_mask_t  [   ENTRIES-1:0] got_r;
-  trk_idx_t   [   ENTRIES-1:0] trk_r;
-  logic       [   ENTRIES-1:0] is_wb_r;
-  logic       [   ENTRIES-1:0] dwt_r;
-  logic       [   ENTRIES-1:0] offered_r;
-  logic       [   ENTRIES-1:0] err_seen_r;
-  txn_id_t    [   ENTRIES-1:0] sub_dbid_r;
-  wb_state_e  [WB_ENTRIES-1:0] wb_state_r;
-  line_addr_t [WB_ENTRIES-1:0] wb_addr_r;
+  logic      [ENTRIES-1:0] valid_r;
+  rsp_mask_t [ENTRIES-1:0] wanted_r;
+  rsp_mask_t [ENTRIES-1:0] got_r;
+  trk_idx_t  [ENTRIES-1:0] trk_r;
+  logic      [ENTRIES-1:0] is_wb_r;
+  logic      [ENTRIES-1:0] dwt_r;
+  logic      [ENTRIES-1:0] offered_r;
+  logic      [ENTRIES-1:0] err_seen_r;
+  txn_id_t   [ENTRIES-1:0] sub_dbid_r;
 
   // ---------------------------------------------------------------------------
   // Target decode
@@ -269,105 +255,42 @@ module th_mem
   end
 
   // ---------------------------------------------------------------------------
-  // Write-back entry picks
+  // Write-back pool
   // ---------------------------------------------------------------------------
 
-  // Free entry for the next P3 take. A P2 decision sees the pool available
-  // only if an entry is left after a take in this cycle.
-  logic    [WB_ENTRIES-1:0] wb_free_req;
-  logic    [WB_ENTRIES-1:0] wb_free_gnt;
-  logic    [ WB_SLOT_W-1:0] wb_free_local;
-  logic                     wb_free_pick_valid;
-  logic                     wb_free_load;
-  logic                     wb_free_valid_r;
-  logic                     wb_free_more_r;
-  wb_idx_t                  wb_free_idx_r;
+  logic       issue_wb;
+  logic       pool_pick_valid;
+  wb_idx_t    pool_pick_idx;
+  line_addr_t pool_pick_addr;
+  logic       wb_release;
+  wb_idx_t    wb_release_idx;
 
-  always_comb begin
-    for (int index = 0; index < WB_ENTRIES; index++) begin
-      wb_free_req[index] = wb_state_r[index] == WB_FREE;
-    end
-    if (wb_free_valid_r) wb_free_req[wb_free_idx_r[WB_SLOT_W-1:0]] = 1'b0;
-  end
-
-  assign wb_free_load = !wb_free_valid_r || i_wb_take;
-
-  th_rr_arb #(
-      .N(WB_ENTRIES)
-  ) u_wb_free_pick (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (wb_free_req),
-      .i_advance(wb_free_load && wb_free_pick_valid),
-      .o_gnt    (wb_free_gnt),
-      .o_gnt_idx(wb_free_local),
-      .o_valid  (wb_free_pick_valid)
+  th_mem_pool #(
+      .WB_ENTRIES(WB_ENTRIES)
+  ) u_pool (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_home_nid     (i_home_nid),
+      .o_avail        (o_wb_avail),
+      .o_idx          (o_wb_idx),
+      .i_take         (i_wb_take),
+      .i_addr         (i_wb_addr),
+      .i_fill_valid   (i_wb_fill_valid),
+      .i_fill         (i_wb_fill),
+      .i_fill_data    (i_wb_fill_data),
+      .i_fill_poison  (i_wb_fill_poison),
+      .o_pick_valid   (pool_pick_valid),
+      .o_pick_idx     (pool_pick_idx),
+      .o_pick_addr    (pool_pick_addr),
+      .i_issue        (issue_wb),
+      .i_release_valid(wb_release),
+      .i_release      (wb_release_idx),
+      .i_rd_valid     (i_wb_rd_valid),
+      .i_rd           (i_wb_rd),
+      .o_rd_data      (o_wb_rd_data),
+      .o_rd_poison    (o_wb_rd_poison),
+      .o_err          (o_err)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wb_free_valid_r <= 1'b0;
-      wb_free_more_r  <= 1'b0;
-    end else if (wb_free_load) begin
-      wb_free_valid_r <= wb_free_pick_valid;
-      wb_free_more_r  <= (wb_free_req & ~wb_free_gnt) != '0;
-    end else begin
-      wb_free_more_r <= wb_free_req != '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (wb_free_load) wb_free_idx_r <= wb_idx_t'(wb_free_local);
-  end
-
-  assign o_wb_avail = wb_free_more_r || (wb_free_valid_r && !i_wb_take);
-  assign o_wb_idx   = wb_free_idx_r;
-
-  // Filled entry for the next write-back write, with its address
-  logic                        issue_wb;
-  logic       [WB_ENTRIES-1:0] wb_ready_req;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       [WB_ENTRIES-1:0] wb_ready_gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic       [ WB_SLOT_W-1:0] wb_ready_local;
-  logic                        wb_ready_pick_valid;
-  logic                        wb_pick_load;
-  logic                        wb_pick_valid_r;
-  wb_idx_t                     wb_pick_idx_r;
-  line_addr_t                  wb_pick_addr_r;
-
-  always_comb begin
-    for (int index = 0; index < WB_ENTRIES; index++) begin
-      wb_ready_req[index] = wb_state_r[index] == WB_READY;
-    end
-    if (wb_pick_valid_r) wb_ready_req[wb_pick_idx_r[WB_SLOT_W-1:0]] = 1'b0;
-  end
-
-  assign wb_pick_load = !wb_pick_valid_r || issue_wb;
-
-  th_rr_arb #(
-      .N(WB_ENTRIES)
-  ) u_wb_pick (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (wb_ready_req),
-      .i_advance(wb_pick_load && wb_ready_pick_valid),
-      .o_gnt    (wb_ready_gnt),
-      .o_gnt_idx(wb_ready_local),
-      .o_valid  (wb_ready_pick_valid)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) wb_pick_valid_r <= 1'b0;
-    else if (wb_pick_load) wb_pick_valid_r <= wb_ready_pick_valid;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (wb_pick_load) begin
-      wb_pick_idx_r  <= wb_idx_t'(wb_ready_local);
-      wb_pick_addr_r <= wb_addr_r[wb_ready_local];
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Request issue: tracker commands and write-back writes
@@ -396,9 +319,9 @@ module th_mem
 
   // Commands and write-back writes take turns when both wait. The ready is
   // built from flip-flops only, so it does not wait on the command valid.
-  assign o_cmd_ready = can_issue && !(wb_pick_valid_r && prefer_wb_r);
+  assign o_cmd_ready = can_issue && !(pool_pick_valid && prefer_wb_r);
   assign issue_cmd   = i_cmd_valid && o_cmd_ready;
-  assign issue_wb    = can_issue && wb_pick_valid_r && !issue_cmd;
+  assign issue_wb    = can_issue && pool_pick_valid && !issue_cmd;
   assign issue_fire  = issue_cmd || issue_wb;
 
   always_ff @(posedge i_clk) begin
@@ -409,7 +332,7 @@ module th_mem
   always_comb begin
     wb_cmd        = '0;
     wb_cmd.opcode = REQ_WRITE_NO_SNP_FULL;
-    wb_cmd.addr   = wb_pick_addr_r;
+    wb_cmd.addr   = pool_pick_addr;
     wb_cmd.qos    = '1;
 
     new_cmd       = issue_wb ? wb_cmd : i_cmd;
@@ -446,7 +369,7 @@ module th_mem
     new_row.tgt     = issue_flit.tgt_id;
     new_row.qos     = new_cmd.qos;
     new_row.trk     = new_cmd.trk;
-    new_row.wb      = wb_pick_idx_r;
+    new_row.wb      = pool_pick_idx;
     new_row.is_wb   = issue_wb;
     new_row.partial = new_opcode == REQ_WRITE_NO_SNP_PTL;
   end
@@ -829,115 +752,15 @@ module th_mem
   end
 
   // ---------------------------------------------------------------------------
-  // Write-back pool
+  // Write-back release
   // ---------------------------------------------------------------------------
 
-  // Victim data is written straight from the SLC read, which cannot wait.
-  // The pool has its own read port for th_dat_tx, and a row is never read
-  // while it fills.
-  logic                         fill_pop;
-  wb_idx_t                      fill_wb;
-  logic    [         ROW_W-1:0] fill_row;
-  logic    [         ROW_W-1:0] pool_row;
-  logic    [WORDS_PER_LINE-1:0] pool_double;
-  logic    [WORDS_PER_LINE-1:0] pool_single;
-
-  assign fill_pop = i_wb_fill_valid;
-  assign fill_wb  = i_wb_fill;
-
-  // Each word's poison bit is coded with its data.
-  for (genvar word = 0; word < WORDS_PER_LINE; word++) begin : g_word
-    logic [ WORD_DATA_W-1:0] enc_data;
-    logic [WORD_CHECK_W-1:0] enc_check;
-    logic [ WORD_DATA_W-1:0] dec_data;
-    logic [WORD_CHECK_W-1:0] dec_check_in;
-    // the pool row is never written back, so the corrected check bits are unused
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [WORD_CHECK_W-1:0] dec_check;
-    logic                    dec_error;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic                    dec_single;
-    logic                    dec_double;
-
-    assign enc_data = {i_wb_fill_poison[word], i_wb_fill_data[word*WORD_BITS+:WORD_BITS]};
-
-    th_secded_enc #(
-        .DATA_W (WORD_DATA_W),
-        .CHECK_W(WORD_CHECK_W)
-    ) u_enc (
-        .i_data (enc_data),
-        .o_check(enc_check)
-    );
-
-    assign fill_row[word*WORD_CODE_W+:WORD_CODE_W] = {enc_check, enc_data};
-    assign dec_check_in = pool_row[word*WORD_CODE_W+WORD_DATA_W+:WORD_CHECK_W];
-
-    th_secded_dec #(
-        .DATA_W (WORD_DATA_W),
-        .CHECK_W(WORD_CHECK_W)
-    ) u_dec (
-        .i_data  (pool_row[word*WORD_CODE_W+:WORD_DATA_W]),
-        .i_check (dec_check_in),
-        .o_data  (dec_data),
-        .o_check (dec_check),
-        .o_error (dec_error),
-        .o_single(dec_single),
-        .o_double(dec_double)
-    );
-
-    assign o_wb_rd_data[word*WORD_BITS+:WORD_BITS] = dec_data[WORD_BITS-1:0];
-    assign o_wb_rd_poison[word] = dec_data[WORD_BITS] || dec_double;
-    assign pool_double[word]    = dec_double;
-    assign pool_single[word]    = dec_single;
-  end
-
-  th_ram_1r1w #(
-      .DEPTH(WB_ENTRIES),
-      .WIDTH(ROW_W)
-  ) u_pool (
-      .i_clk    (i_clk),
-      .i_wr_en  (fill_pop),
-      .i_wr_addr(WB_SLOT_W'(fill_wb)),
-      .i_wr_mask('1),
-      .i_wr_data(fill_row),
-      .i_rd_en  (i_wb_rd_valid),
-      .i_rd_addr(WB_SLOT_W'(i_wb_rd)),
-      .o_rd_data(pool_row)
-  );
-
-  // write-back entry life: taken at P3, filled, issued, released once the
-  // subordinate has accepted the write and its data has left
-  logic    wb_release;
-  wb_idx_t wb_release_idx;
-  logic    pool_read_r;
-
+  // A write-back entry is released once the subordinate has accepted its
+  // write and its data has left.
   assign wb_release         = offer_fire && slot_row.is_wb;
   assign wb_release_idx     = slot_row.wb;
   assign o_wb_release_valid = wb_release;
   assign o_wb_release       = wb_release_idx;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wb_state_r <= '{default: WB_FREE};
-    end else begin
-      if (fill_pop) wb_state_r[fill_wb] <= WB_READY;
-      if (issue_wb) wb_state_r[wb_pick_idx_r] <= WB_ISSUED;
-      if (wb_release) wb_state_r[wb_release_idx] <= WB_FREE;
-      if (i_wb_take) wb_state_r[wb_free_idx_r] <= WB_FILL;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_wb_take) wb_addr_r[wb_free_idx_r] <= i_wb_addr;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pool_read_r <= 1'b0;
-    end else begin
-      pool_read_r <= i_wb_rd_valid;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Error lanes
@@ -946,23 +769,11 @@ module th_mem
   // Pool, response and data errors can fall in one cycle, so each has its own
   // lane into th_regs. Response and data errors leave one cycle after their
   // entry lookup, with the address read from the entry rows.
-  logic       pool_error;
-  logic       pool_corrected;
-  line_addr_t pool_read_addr_r;
-  logic       err_rsp_valid_r;
-  err_code_e  err_rsp_code_r;
-  node_id_t   err_rsp_src_r;
-  logic       err_dat_valid_r;
-  node_id_t   err_dat_src_r;
-
-  assign pool_error     = pool_read_r && (pool_double != '0);
-  assign pool_corrected = pool_read_r && (pool_single != '0);
-
-  // The entry may be taken again in the cycle after its read, so the address
-  // is captured with the read.
-  always_ff @(posedge i_clk) begin
-    if (i_wb_rd_valid) pool_read_addr_r <= wb_addr_r[i_wb_rd];
-  end
+  logic      err_rsp_valid_r;
+  err_code_e err_rsp_code_r;
+  node_id_t  err_rsp_src_r;
+  logic      err_dat_valid_r;
+  node_id_t  err_dat_src_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -983,12 +794,6 @@ module th_mem
   end
 
   always_comb begin
-    o_err            = '0;
-    o_err.valid      = pool_error || pool_corrected;
-    o_err.code       = pool_error ? ERR_WB_DATA_UE : ERR_SLC_DATA_CE;
-    o_err.addr       = pool_read_addr_r;
-    o_err.src_id     = i_home_nid;
-
     o_err_rsp        = '0;
     o_err_rsp.valid  = err_rsp_valid_r;
     o_err_rsp.code   = err_rsp_code_r;
@@ -1026,14 +831,6 @@ module th_mem
     dat_valid_r |-> dat_hit && wanted_r[dat_idx][B_DATA] && !got_r[dat_idx][B_DATA])
   else $error("downstream data with no entry: txn %0h", dat_r.txn_id);
 
-  a_fill_target :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fill_pop |-> wb_state_r[fill_wb] == WB_FILL);
-
-  a_wb_take_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wb_take |-> wb_free_valid_r && (wb_state_r[wb_free_idx_r] == WB_FREE));
-
   a_cmd_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> known_command(
       i_cmd.opcode
@@ -1051,17 +848,9 @@ module th_mem
   ))
   else $error("th_mem: DWT on a command that is not a write");
 
-  a_pool_read_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wb_rd_valid |-> wb_state_r[i_wb_rd] == WB_ISSUED);
-
-  // Registered picks still name what they chose
+  // The registered pick still names what it chose
   a_free_pick_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_valid_r |-> !valid_r[free_idx_r]);
-
-  a_wb_pick_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wb_pick_valid_r |-> wb_state_r[wb_pick_idx_r] == WB_READY);
 
   a_slot_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1088,9 +877,6 @@ module th_mem
     issue_fire |-> !(row_a_rd_en && row_a_rd_addr == free_idx_r)
                    && !(row_b_rd_en && row_b_rd_addr == free_idx_r));
 
-  a_pool_no_collide :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fill_pop && i_wb_rd_valid |-> fill_wb != i_wb_rd);
 `endif
 
 endmodule

@@ -10,13 +10,13 @@
 # differ on illegal opcodes even while the wrapper holds i_rsp_valid low, so
 # they are left unmatched. Both are used only beside a valid response.
 
-read_slang gold/th_pkg.sv gold/th_secded_pkg.sv gold/th_secded_enc.sv gold/th_secded_dec.sv gold/th_ram_1r1w.sv gold/th_rr_arb.sv gold/th_link_tx.sv gold/th_mem.sv gold/m22_legal.sv --top th_mem_legal -GNUM_TRACKERS=8 -GWB_ENTRIES=2 -DSYNTHESIS
+read_slang gold/th_pkg.sv gold/th_secded_pkg.sv gold/th_secded_enc.sv gold/th_secded_dec.sv gold/th_ram_1r1w.sv gold/th_rr_arb.sv gold/th_link_tx.sv gold/th_mem_pool.sv gold/th_mem.sv gold/m22_legal.sv --top th_mem_legal -GNUM_TRACKERS=8 -GWB_ENTRIES=2 -DSYNTHESIS
 prep -flatten -top th_mem_legal
 memory
 opt_clean -purge
 rename th_mem_legal gold
 design -stash gold
-read_slang gate/th_pkg.sv gate/th_secded_pkg.sv gate/th_secded_enc.sv gate/th_secded_dec.sv gate/th_ram_1r1w.sv gate/th_rr_arb.sv gate/th_link_tx.sv gate/th_mem.sv gate/m22_legal.sv --top th_mem_legal -GNUM_TRACKERS=8 -GWB_ENTRIES=2 -DSYNTHESIS
+read_slang gate/th_pkg.sv gate/th_secded_pkg.sv gate/th_secded_enc.sv gate/th_secded_dec.sv gate/th_ram_1r1w.sv gate/th_rr_arb.sv gate/th_link_tx.sv gate/th_mem_pool.sv gate/th_mem.sv gate/m22_legal.sv --top th_mem_legal -GNUM_TRACKERS=8 -GWB_ENTRIES=2 -DSYNTHESIS
 prep -flatten -top th_mem_legal
 memory
 opt_clean -purge

@@ -192,13 +192,13 @@
 
   task automatic pool_flip_next(int word, int bits[$]);
     int row;
-    do @(negedge clk); while (!u_dut.u_mem.fill_pop);
-    row = int'(u_dut.u_mem.fill_wb);
+    do @(negedge clk); while (!u_dut.u_mem.u_pool.i_fill_valid);
+    row = int'(u_dut.u_mem.u_pool.i_fill);
     @(negedge clk);
     foreach (bits[i]) begin
       int position;
       position = word * POOL_WORD_W + bits[i];
-      u_dut.u_mem.u_pool.mem[row][position] = !u_dut.u_mem.u_pool.mem[row][position];
+      u_dut.u_mem.u_pool.u_ram.mem[row][position] = !u_dut.u_mem.u_pool.u_ram.mem[row][position];
     end
     pool_flips_done++;
   endtask

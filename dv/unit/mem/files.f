@@ -5,4 +5,5 @@ rtl/th_secded_dec.sv
 rtl/th_ram_1r1w.sv
 rtl/th_rr_arb.sv
 rtl/th_link_tx.sv
+rtl/th_mem_pool.sv
 rtl/th_mem.sv

@@ -954,14 +954,14 @@ module tb_th_mem #(
     repeat (4) @(posedge clk);
     foreach (wb_model[i]) begin
       if (wb_model[i].addr == ddr_line(500)) begin
-        u_dut.u_pool.mem[i][WORD_CODE_W*2+7] = ~u_dut.u_pool.mem[i][WORD_CODE_W*2+7];
+        u_dut.u_pool.u_ram.mem[i][WORD_CODE_W*2+7] = ~u_dut.u_pool.u_ram.mem[i][WORD_CODE_W*2+7];
         err_expect.push_back('{valid: 1'b1, code: ERR_SLC_DATA_CE, addr: ddr_line(500),
                                src_id: HOME});
       end
       if (wb_model[i].addr == ddr_line(501)) begin
         e = i;
-        u_dut.u_pool.mem[i][WORD_CODE_W*5+1] = ~u_dut.u_pool.mem[i][WORD_CODE_W*5+1];
-        u_dut.u_pool.mem[i][WORD_CODE_W*5+9] = ~u_dut.u_pool.mem[i][WORD_CODE_W*5+9];
+        u_dut.u_pool.u_ram.mem[i][WORD_CODE_W*5+1] = ~u_dut.u_pool.u_ram.mem[i][WORD_CODE_W*5+1];
+        u_dut.u_pool.u_ram.mem[i][WORD_CODE_W*5+9] = ~u_dut.u_pool.u_ram.mem[i][WORD_CODE_W*5+9];
         wb_model[i].poison[5] = 1'b1;
         err_expect.push_back('{valid: 1'b1, code: ERR_WB_DATA_UE, addr: ddr_line(501),
                                src_id: HOME});
