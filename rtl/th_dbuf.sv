@@ -177,6 +177,9 @@ module th_dbuf
     bytes_t other_take;
     logic   other_memory;
     logic   other_requester;
+    bytes_t stored_valid;
+    bytes_t written;
+    bytes_t other_written;
 
     assign memory_write[p] = wr_valid[p] && (wr[p].rank == RANK_MEM);
     assign requester_write[p] = wr_valid[p] && (wr[p].rank == RANK_REQ) && (wr[p].be != '0);
@@ -197,7 +200,13 @@ module th_dbuf
       else if (other_requester) new_source[p] = (OTHER == 0) ? SOURCE_RECEIVE : SOURCE_SLC;
     end
 
-    assign new_full[p] = new_memory[p] || (&(new_high[p] | new_low[p]));
+    // The full flag skips the take mask. A byte with its enable set at a rank
+    // above memory is valid afterwards, whether it is taken or already holds
+    // a higher rank, and memory data sets the flag by itself.
+    assign stored_valid = stored_high[p] | stored_low[p];
+    assign written = {LINE_BYTES{wr_valid[p] && (wr[p].rank != RANK_MEM)}} & wr[p].be;
+    assign other_written = {LINE_BYTES{same_line && (wr[OTHER].rank != RANK_MEM)}} & wr[OTHER].be;
+    assign new_full[p] = new_memory[p] || (&(stored_valid | written | other_written));
   end
 
   // ---------------------------------------------------------------------------
@@ -548,6 +557,13 @@ module th_dbuf
         && (!i_wr1_valid || i_wr1.trk <= LAST_TRK) && (!i_wr2_valid || i_wr2.trk <= LAST_TRK)
         && (!i_rda_valid || i_rda_trk <= LAST_TRK) && (!i_rdb_valid || i_rdb_trk <= LAST_TRK))
     else $error("th_dbuf: line index beyond NUM_TRACKERS");
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_full_check
+    a_full_matches_codes :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        wr_valid[p] |-> new_full[p] == (new_memory[p] || (&(new_high[p] | new_low[p]))))
+    else $error("th_dbuf: full flag of line %0d differs from its codes", wr_line[p]);
   end
 
   c_read_meets_write :
