@@ -39,8 +39,10 @@ th_dbuf         One line buffer per tracker in masked register-file macros,
                 a rank per byte in flip-flops, zero fill, cancel and poison
 th_atomic       Operand store of 16 slots and a three-stage ALU
 th_excl         SF-based pass or fail, 64-entry non-snoopable monitor
-th_mem          64-entry downstream table, write-back pool, DMT, DWT,
-                ReadNoSnpSep, persist CMOs, subordinate responses
+th_mem          64-entry downstream table, DMT, DWT, ReadNoSnpSep, persist
+                CMOs, subordinate responses
+th_mem_pool     Write-back pool of SLC victim lines inside th_mem, with
+                SECDED per word
 th_regs         APB4 registers, configuration, maintenance, error log,
                 interrupt
 th_rsp_route,   Inbound response and data steering by TxnID space
@@ -515,8 +517,9 @@ flit does.
 
 Errors from the write-back pool, from subordinate responses and from
 subordinate data leave th_mem on three lanes, so errors that fall in one
-cycle are all logged. A response or data error leaves one cycle after its
-flit, with the line address read from the entry rows (section 3.11).
+cycle are all logged. A response or data error leaves two cycles after its
+flit reaches th_mem, with the line address read from the entry rows (section
+3.11).
 
 3.1 Line buffer storage
 -----------------------
@@ -651,8 +654,11 @@ A write runs in three stages:
   flags are written to the flip-flops at the end of the cycle. Each code bit
   keeps its value, takes port 1's new line or takes port 2's new line, and
   reset and clear fold into those three selects, so every code bit is one
-  AND-OR cell and a flip-flop. Data, poison
-  (spread to one bit per byte), take mask and line index are registered.
+  AND-OR cell and a flip-flop. The full flag is formed beside the take
+  mask rather than from it, because a byte enabled at a rank above memory
+  is valid after the write whether it is taken or already holds a higher
+  rank. Data, poison (spread to one bit per byte), take mask and line index
+  are registered.
 * W1. Parity is formed, and both copies of the writer's plane are written at
   the line's row with the take mask spread to bit enables. A write that
   takes no byte writes no macro.
@@ -796,9 +802,10 @@ th_home       Builds i_alloc from the request and internal allocations of
 
 Inside th_dbuf no port waits. th_home shares the ports as follows:
 
-* Port 1 carries the rx_dat head flit, from a cluster through th_dat_route
-  or from a subordinate through th_mem. One flit is presented per cycle, so
-  the two never meet.
+* Port 1 carries the rx_dat head flit one cycle after it leaves the receive
+  buffer, from a cluster through the output register of th_dat_route or
+  from a subordinate through the inbound register of th_mem. One flit
+  leaves the buffer per cycle, so the two never meet.
 * Port 2 carries SLC read data, which cannot be stalled, ahead of the atomic
   result, which waits in th_atomic's result FIFO.
 * Read B serves the SLC write ahead of the atomic old-line read, which holds
@@ -840,22 +847,28 @@ selects (two write ports, two read ports) is an AND-OR of 128 bits across 32
 lines. The W1 and W2 registers, the parity trees and the byte select make up
 most of the rest.
 
-th_dbuf was synthesized alone with ``syn/synth.sh``, at the reduced size with
-``SYN_PARAMS="-G NUM_TRACKERS=32"`` and at the full size with no override.
-The results are given in the following table. The slack is a pre-placement
-estimate at the slow corner.
+th_dbuf was synthesized alone with ``syn/synth.sh`` at the reduced size,
+with ``SYN_PARAMS="-G NUM_TRACKERS=32"``. The results are given in the
+following table. The slacks are pre-placement estimates at the slow corner
+with the port budgets of ``syn/constraints.sdc``.
 
-==================================  =============  =============
-Result                              Reduced build  Full build
-==================================  =============  =============
-Cells, without macros               38,349         105,691
-Flip-flops                          6,918          19,794
-Register-file macros                56 (32x46)     40 (128x64)
-Worst setup slack before placement  +205 ps        +16 ps
-==================================  =============  =============
+========================================  =============
+Result                                    Reduced build
+========================================  =============
+Cells, macros included                    38,048
+Flip-flops                                6,918
+Register-file macros                      56 (32x46)
+Worst slack, flip-flop to flip-flop       +1,162 ps
+Worst slack, input port to flip-flop      +386 ps
+Worst slack, flip-flop to output port     +563 ps
+========================================  =============
 
-The full build holds 16,384 code flip-flops and selects among 128 lines, and
-it has no cell limit.
+The worst path runs from the line index of a write port through the code
+select and the rank compare to the take mask. The full build holds 16,384
+code flip-flops and selects among 128 lines, and it has no cell limit. It
+has not been synthesized alone since the full flag was moved beside the take
+mask. Before that change it took 105,691 cells and 40 macros (128x64), and
+its worst slack was +16 ps.
 
 3.9 Worked examples
 -------------------
@@ -927,6 +940,8 @@ a_memory_whole_line        A memory write has every byte enable set
 a_one_requester_source     Requester bytes come from one source per line
 a_read_not_cleared         No read meets a clear or zero fill of its line
 a_alloc_empty              An allocated line holds no valid byte
+a_full_matches_codes       The full flag of a write equals the one formed
+                           from its new codes and memory flag
 a_write_allocated          Writes and zero fills name allocated lines
 a_index_range              Line indices stay below NUM_TRACKERS
 a_addr_range               ``th_ram_1r1w`` addresses stay below DEPTH
@@ -943,10 +958,15 @@ mapping with the collision models, at 32 lines (32x46) and 128 lines
 3.11 Downstream table and write-back pool
 -----------------------------------------
 
-th_mem holds the 64 downstream entries and the write-back pool. Every choice
-among its entries is registered and acted on in a later cycle, and every
-input of its tx_req link transmitter comes from a flip-flop. The picks are
-given in the following table.
+th_mem holds the 64 downstream entries, and the write-back pool sits inside
+it as a unit of its own, th_mem_pool. th_mem keeps the request issue, the
+inbound decode, the write data offer and the events to the trackers.
+th_mem_pool keeps the pool entry states and line addresses, the free pool
+entry and write-back write picks, the line storage with its SECDED codec and
+the pool error lane. Every choice among the entries of either is registered
+and acted on in a later cycle, and every input of the tx_req link
+transmitter comes from a flip-flop. The picks are given in the following
+table.
 
 ==================  ===================================  ==============================
 Pick                Chooses among                        Used in a later cycle by
@@ -974,13 +994,23 @@ it is empty or when its request leaves on a link credit, so requests leave
 in the order they were issued. A command accepted in cycle N reaches tx_req
 in cycle N + 2 at the earliest.
 
+Subordinate responses (``i_rsp``) and read data (``i_dat``) are registered
+as they enter th_mem, and the entry lookup, the events, the line buffer write
+and the error detection all work from these registers. No path therefore
+runs from an input port of th_mem to an output port, and the line buffer
+merge in th_dbuf starts from a flip-flop. A flit reaches the tracker and the
+line buffer one cycle after it leaves its receive buffer. th_dat_route
+registers cluster data and its events in the same way, so the relative
+timing of a line buffer write and its event is kept.
+
 The entry fields that are written once at issue and read only by the write
 data offer and the error lanes form a 67-bit row: line address, target,
 QoS, tracker, pool entry, write-back flag and partial flag. The row is kept
 in two copies behind ``th_ram_1r1w`` (two fakeregfile_64x64 each). Copy A is
-read for a response error and copy B for a data error, each in the cycle of
-its flit, and the offer pick reads whichever copy is idle. Only an error on
-both lanes in one cycle holds the offer pick for that cycle. The offer
+read for a response error and copy B for a data error, each in the cycle
+after its flit enters th_mem, and the offer pick reads whichever copy is
+idle. Only an error on both lanes in one cycle holds the offer pick for that
+cycle. The offer
 presents its row from the RAM output in the next cycle and copies it into
 the offer register if th_dat_tx does not take it, because an error lookup
 can read the same copy while the offer waits. Everything that an inbound
@@ -988,7 +1018,7 @@ flit or a pick needs in its own cycle stays in flip-flops: valid, responses
 wanted and received, tracker, write-back and DWT flags, the subordinate's
 DBID and the offered and error flags.
 
-The write-back pool is a ``th_ram_1r1w`` of WB_ENTRIES rows of 584 bits
+The pool storage is a ``th_ram_1r1w`` of WB_ENTRIES rows of 584 bits
 (13 fakeregfile_32x46). The SLC victim data is encoded and written in the
 cycle it arrives, and th_dat_tx reads the pool on the other port at its
 grant, so a fill never waits. A row is never read while it fills.
@@ -998,29 +1028,33 @@ ReadReceipt error that arrives before the data or in the same cycle is held
 with the entry and logged with the data, and a ReadReceipt error after good
 data is logged at the receipt.
 
-th_mem was synthesized alone with ``syn/synth.sh``, at the reduced size
-with ``SYN_PARAMS="-G WB_ENTRIES=16 -G NUM_TRACKERS=32"`` and at the full
-size with no override. The results are given in the following table. The
-slacks are pre-placement estimates at the slow corner with the port budgets
-of ``syn/constraints.sdc``.
+th_mem was synthesized alone with ``syn/synth.sh`` at the reduced size, with
+``SYN_PARAMS="-G WB_ENTRIES=16 -G NUM_TRACKERS=32"``. The results are given
+in the following table, where the cells include th_mem_pool and the macros.
+The slacks are pre-placement estimates at the slow corner with the port
+budgets of ``syn/constraints.sdc``, so a path between units meets the same
+budget on both sides.
 
-========================================  =============  =============
-Result                                    Reduced build  Full build
-========================================  =============  =============
-Cells, macros included                    24,581         29,882
-Flip-flops                                3,402          4,112
-Register-file macros                      17             17
-Worst slack, flip-flop to flip-flop       +891 ps        +822 ps
-Worst slack, input port to flip-flop      +390 ps        +424 ps
-Worst slack, flip-flop to output port     +225 ps        +238 ps
-Worst slack, input port to output port    -232 ps        -274 ps
-========================================  =============  =============
+========================================  =============
+Result                                    Reduced build
+========================================  =============
+Cells, macros included                    26,723
+Cells in th_mem_pool                      10,075
+Flip-flops                                4,048
+Register-file macros                      17
+Worst slack, flip-flop to flip-flop       +913 ps
+Worst slack, input port to flip-flop      +467 ps
+Worst slack, flip-flop to output port     +226 ps
+Worst slack, input port to output port    +256 ps
+========================================  =============
 
-The input to output paths run from a response or data flit (``i_rsp``,
-``i_dat``) to the tracker events and the line buffer write, which act in the
-cycle of the flit. Both ends are flip-flops of th_home (the link receive head
-and the tracker table), so these paths are timed with the slice and not
-against the sum of two port budgets.
+The worst path runs from the pool macro through the SECDED decode to the
+pool error lane. The input to output paths left are the P3 take
+(``i_wb_take`` to ``o_wb_avail``), the tx_dat grant (``i_dat_ready`` to the
+accepted event and the write-back release) and the node ID copied into the
+data headers and error records, each a few gates. Synthesis leaves no
+array of th_mem in flip-flops. The full size has not been synthesized alone
+since the inbound registers and th_mem_pool were added.
 
 3.12 Tracker size
 -----------------
@@ -1119,10 +1153,10 @@ SLC tags               ``u_slc.u_array.g_bank[b].u_ram.mem[row]``       {PLRU[14
 SLC data               ``u_slc.u_data.g_bank[b].u_ram.mem[{row,way}]``  8 words of {check[7:0], poison,
                                                                         data[63:0]}, word 0 at the least
                                                                         significant end
-Write-back pool        ``u_mem.u_pool.mem[row]``                        As SLC data. Written at the clock
+Write-back pool        ``u_mem.u_pool.u_ram.mem[row]``                  As SLC data. Written at the clock
                                                                         edge that ends a cycle with
-                                                                        ``u_mem.fill_pop`` set, at row
-                                                                        ``u_mem.fill_wb``
+                                                                        ``u_mem.u_pool.i_fill_valid`` set,
+                                                                        at row ``u_mem.u_pool.i_fill``
 =====================  ===============================================  ===================================
 
 An SF entry is valid when its presence vector is nonzero. The tag is the line
@@ -1175,6 +1209,25 @@ array in it. The rx_dat buffer holds 8 data flits of 634 bits, which is
 in flip-flops because 8 rows would use a quarter of the smallest
 register-file macro, and because the head flit is taken in the cycle it
 becomes visible, a cycle before a macro read could return it.
+
+th_dat_route steers the head flit in the cycle it is popped and registers
+everything it sends to a cluster data sink (line buffer write, write data
+and snoop data events, atomic operand and error responder data). Subordinate
+data goes to th_mem unregistered and is registered there (section 3.11).
+th_dat_route was synthesized alone with ``syn/synth.sh`` at the reduced size,
+with ``SYN_PARAMS="-G NUM_TRACKERS=32"``. The results are given in the
+following table, with the port budgets of ``syn/constraints.sdc``. No path
+runs from an input port to an output port.
+
+========================================  =============
+Result                                    Reduced build
+========================================  =============
+Cells, receive buffer included            24,640
+Flip-flops                                5,704
+Worst slack, flip-flop to flip-flop       +1,398 ps
+Worst slack, input port to flip-flop      +993 ps
+Worst slack, flip-flop to output port     +777 ps
+========================================  =============
 
 5. Ordering and Flow Control
 ============================
