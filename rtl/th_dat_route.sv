@@ -131,9 +131,9 @@ module th_dat_route
   // Output stage
   // ---------------------------------------------------------------------------
 
-  // Every other flit is registered here, so that the line buffer merge and
-  // the tracker events start from flip-flops. Events and writes keep their
-  // relative timing.
+  // Cluster and error responder flits are registered here, so that the line
+  // buffer merge and the tracker events start from flip-flops. Events and
+  // writes keep their relative timing.
   logic         snoop_valid_r;
   logic         write_valid_r;
   logic         operand_valid_r;
