@@ -265,4 +265,17 @@ package th_trk_pkg;
     plan_t  plan;
   } decision_t;
 
+  // ---------------------------------------------------------------------------
+  // Request copy fields
+  // ---------------------------------------------------------------------------
+
+  // Fields of a request copy read by every store port except replay
+  typedef struct packed {
+    line_addr_t addr;
+    node_id_t   src_id;
+    txn_id_t    txn_id;
+    qos_t       qos;
+    logic       exp_comp_ack;
+  } req_fields_t;
+
 endpackage
