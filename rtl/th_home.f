@@ -15,6 +15,7 @@ rtl/th_ingress.sv
 rtl/th_hazard.sv
 rtl/th_trk_decide.sv
 rtl/th_trk_pick.sv
+rtl/th_trk_steps.sv
 rtl/th_trk_table.sv
 rtl/th_trk_store.sv
 rtl/th_tracker.sv

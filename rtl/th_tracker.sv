@@ -334,7 +334,6 @@ module th_tracker
   logic      table_snp_ready;
   logic      release_valid;
   trk_idx_t  release_trk;
-  err_evt_t  table_err;
   logic      p3_commit;
   logic      p3_snoop;
 
@@ -861,7 +860,6 @@ module th_tracker
       .o_free_trk              (free_trk),
       .o_clear_valid           (o_dbuf_clear_valid),
       .o_clear_trk             (o_dbuf_clear_trk),
-      .i_dbuf_err_valid        (i_dbuf_err_valid),
       .o_store_victim_valid    (o_store_victim_valid),
       .o_store_victim_trk      (o_store_victim_trk),
       .o_store_victim_addr     (o_store_victim_addr),
@@ -885,12 +883,7 @@ module th_tracker
       .i_store_slc_addr        (i_store_slc_addr),
       .o_store_snp_trk         (o_store_snp_trk),
       .i_store_snp_addr        (i_store_snp_addr),
-      .i_store_snp_qos         (i_store_snp_qos),
-      .i_store_err_addr        (i_store_err_addr),
-      .i_store_err_src_id      (i_store_err_src_id),
-      .i_store_dbuf_err_addr   (i_store_dbuf_err_addr),
-      .o_dbuf_err              (o_dbuf_err),
-      .o_err                   (table_err)
+      .i_store_snp_qos         (i_store_snp_qos)
   );
 
   assign o_trk_free_valid = free_valid;
@@ -900,13 +893,49 @@ module th_tracker
   // Errors and counters
   // ---------------------------------------------------------------------------
 
+  // The request copy is read a cycle after the cancel, so the report is
+  // registered to meet it.
+  logic           err_cancel_r;
+  logic     [1:0] dbuf_err_valid_r;
+  err_evt_t       cancel_err;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_cancel_r     <= 1'b0;
+      dbuf_err_valid_r <= '0;
+    end else begin
+      err_cancel_r     <= i_wdat_valid && (i_wdat.opcode == DAT_WRITE_DATA_CANCEL);
+      dbuf_err_valid_r <= i_dbuf_err_valid;
+    end
+  end
+
+  always_comb begin
+    cancel_err        = '0;
+    cancel_err.valid  = err_cancel_r;
+    cancel_err.code   = ERR_WRITE_CANCEL;
+    cancel_err.addr   = i_store_err_addr;
+    cancel_err.src_id = i_store_err_src_id;
+  end
+
+  // A line buffer error is reported one cycle after the read that found it.
+  // The request copy of a tracker holds its line from allocation, and that of
+  // a victim tracker from P3, so it serves as the error address.
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      o_dbuf_err[port]       = '0;
+      o_dbuf_err[port].valid = dbuf_err_valid_r[port];
+      o_dbuf_err[port].code  = ERR_SLC_DATA_UE;
+      o_dbuf_err[port].addr  = i_store_dbuf_err_addr[port];
+    end
+  end
+
   // A WriteDataCancel error that meets a hard tag error leaves on the second
   // port, so no report is lost and none is counted twice.
   always_comb begin
-    o_err        = table_err;
+    o_err        = cancel_err;
     o_err_cancel = '0;
     if (p3_r.valid && dec_p3_r.hard_error) begin
-      o_err_cancel = table_err;
+      o_err_cancel = cancel_err;
       o_err        = '0;
       o_err.valid  = 1'b1;
       o_err.code   = ERR_TAG_HARD;

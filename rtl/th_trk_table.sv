@@ -1,5 +1,5 @@
 // =============================================================================
-// th_trk_table.sv : tracker entries, plans, events and step schedulers
+// th_trk_table.sv : tracker entries, plans and step schedulers
 // =============================================================================
 
 module th_trk_table
@@ -94,33 +94,30 @@ module th_trk_table
     input  logic          i_atomic_exec_ready,
 
     // ---- request copy store (th_trk_store)
-    output logic             o_store_victim_valid,
-    output trk_idx_t         o_store_victim_trk,
-    output line_addr_t       o_store_victim_addr,
-    output trk_idx_t         o_store_rpl_trk,
-    input  req_flit_t        i_store_rpl_req,
-    output trk_idx_t         o_store_rsp_trk,
-    input  node_id_t         i_store_rsp_src_id,
-    input  txn_id_t          i_store_rsp_txn_id,
-    input  qos_t             i_store_rsp_qos,
-    output trk_idx_t         o_store_dat_trk,
-    input  node_id_t         i_store_dat_src_id,
-    input  txn_id_t          i_store_dat_txn_id,
-    input  qos_t             i_store_dat_qos,
-    output trk_idx_t         o_store_mem_trk,
-    input  line_addr_t       i_store_mem_addr,
-    input  node_id_t         i_store_mem_src_id,
-    input  txn_id_t          i_store_mem_txn_id,
-    input  qos_t             i_store_mem_qos,
-    input  logic             i_store_mem_exp_comp_ack,
-    output trk_idx_t         o_store_slc_trk,
-    input  line_addr_t       i_store_slc_addr,
-    output trk_idx_t         o_store_snp_trk,
-    input  line_addr_t       i_store_snp_addr,
-    input  qos_t             i_store_snp_qos,
-    input  line_addr_t       i_store_err_addr,
-    input  node_id_t         i_store_err_src_id,
-    input  line_addr_t [1:0] i_store_dbuf_err_addr,
+    output logic       o_store_victim_valid,
+    output trk_idx_t   o_store_victim_trk,
+    output line_addr_t o_store_victim_addr,
+    output trk_idx_t   o_store_rpl_trk,
+    input  req_flit_t  i_store_rpl_req,
+    output trk_idx_t   o_store_rsp_trk,
+    input  node_id_t   i_store_rsp_src_id,
+    input  txn_id_t    i_store_rsp_txn_id,
+    input  qos_t       i_store_rsp_qos,
+    output trk_idx_t   o_store_dat_trk,
+    input  node_id_t   i_store_dat_src_id,
+    input  txn_id_t    i_store_dat_txn_id,
+    input  qos_t       i_store_dat_qos,
+    output trk_idx_t   o_store_mem_trk,
+    input  line_addr_t i_store_mem_addr,
+    input  node_id_t   i_store_mem_src_id,
+    input  txn_id_t    i_store_mem_txn_id,
+    input  qos_t       i_store_mem_qos,
+    input  logic       i_store_mem_exp_comp_ack,
+    output trk_idx_t   o_store_slc_trk,
+    input  line_addr_t i_store_slc_addr,
+    output trk_idx_t   o_store_snp_trk,
+    input  line_addr_t i_store_snp_addr,
+    input  qos_t       i_store_snp_qos,
 
     // ---- tracker release
     output logic     o_release_valid,
@@ -128,13 +125,7 @@ module th_trk_table
     output logic     o_free_valid,
     output trk_idx_t o_free_trk,
     output logic     o_clear_valid,
-    output trk_idx_t o_clear_trk,
-
-    // ---- line buffer parity errors, reported with the tracker's line
-    input  logic     [1:0] i_dbuf_err_valid,
-    output err_evt_t [1:0] o_dbuf_err,
-
-    output err_evt_t o_err
+    output trk_idx_t o_clear_trk
 );
 
   localparam int unsigned N = NUM_TRACKERS;
@@ -154,23 +145,35 @@ module th_trk_table
   // Entry storage
   // ---------------------------------------------------------------------------
 
-  entry_state_e [        N-1:0] state_r;
-  steps_t       [        N-1:0] steps_r;
-  plan_t        [        N-1:0] plan_r;
-  logic         [        N-1:0] replay_flag_r;
-  logic         [        N-1:0] rsv_valid_r;
-  logic         [        N-1:0] owns_r;
-  trk_idx_t     [        N-1:0] rsv_trk_r;
-  park_e        [        N-1:0] park_r;
-  snp_opcode_e  [        N-1:0] snp_opcode_r;
-  presence_t    [        N-1:0] snp_targets_r;
-  logic         [        N-1:0] snp_ret_to_src_r;
-  logic         [        N-1:0] snp_do_not_goto_sd_r;
-  resp_err_e    [        N-1:0] sub_err_r;
-  logic         [        N-1:0] cancel_r;
-  logic         [        N-1:0] snp_dirty_r;
-  logic         [        N-1:0] fill_r;
-  logic         [        N-1:0] fill_read_r;
+  entry_state_e [N-1:0] state_r;
+  steps_t       [N-1:0] steps;
+  plan_t        [N-1:0] plan_r;
+  logic         [N-1:0] replay_flag_r;
+  logic         [N-1:0] rsv_valid_r;
+  logic         [N-1:0] owns_r;
+  trk_idx_t     [N-1:0] rsv_trk_r;
+  park_e        [N-1:0] park_r;
+  snp_opcode_e  [N-1:0] snp_opcode_r;
+  presence_t    [N-1:0] snp_targets_r;
+  logic         [N-1:0] snp_ret_to_src_r;
+  logic         [N-1:0] snp_do_not_goto_sd_r;
+  resp_err_e    [N-1:0] sub_err;
+  logic         [N-1:0] fill_r;
+  logic         [N-1:0] fill_read_r;
+  logic         [N-1:0] active;
+  logic         [N-1:0] rdy_rsp;
+  logic         [N-1:0] rdy_dat;
+  logic         [N-1:0] rdy_mem;
+  logic         [N-1:0] rdy_slc;
+  logic         [N-1:0] rdy_snp;
+  logic         [N-1:0] rdy_atomic;
+  logic         [N-1:0] rdy_free;
+
+  always_comb begin
+    for (int index = 0; index < N; index++) begin
+      active[index] = state_r[index] == ST_ACTIVE;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Replay candidate
@@ -180,9 +183,9 @@ module th_trk_table
   // SLC tag addresses never see the 128-way pick. The pick registers an
   // index, and the request copy read at the pick arrives with it. An entry
   // stays in ST_REPLAY until it is launched, so neither goes stale.
-  logic         [        N-1:0] replay_req;
-  logic         [$clog2(N)-1:0] replay_idx;
-  logic         [$clog2(N)-1:0] replay_read_idx;
+  logic [        N-1:0] replay_req;
+  logic [$clog2(N)-1:0] replay_idx;
+  logic [$clog2(N)-1:0] replay_read_idx;
 
   always_comb begin
     for (int index = 0; index < N; index++) begin
@@ -295,62 +298,11 @@ module th_trk_table
 
   assign tracker_list_push = p3_park && !p3_park_missed && (i_p3_dec.park == PARK_TRACKER);
 
-  // ---------------------------------------------------------------------------
-  // Step readiness
-  // ---------------------------------------------------------------------------
-
-  // The last response follows the snoops, and for a DWT write the
-  // subordinate's Comp as well.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic steps_t late_deps(plan_t plan);
-    return FETCH_AFTER | (plan.late_after_write ? WRITE_STEPS : '0)
-           | (plan.late_after_read ? READ_ISSUE_STEPS : '0);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  logic [N-1:0] active;
-  logic [N-1:0] rdy_rsp;
-  logic [N-1:0] rdy_dat;
-  logic [N-1:0] rdy_mem;
-  logic [N-1:0] rdy_slc;
-  logic [N-1:0] rdy_snp;
-  logic [N-1:0] rdy_atomic;
-  logic [N-1:0] rdy_free;
-
-  always_comb begin
-    for (int index = 0; index < N; index++) begin
-      steps_t pending;
-      pending = steps_r[index];
-      active[index] = state_r[index] == ST_ACTIVE;
-      rdy_rsp[index]   = active[index]
-                         && (pending[STEP_RSP_EARLY]
-                             || (pending[STEP_RSP_LATE] && !pending[STEP_RSP_EARLY]
-                                 && ((pending & late_deps(plan_r[index])) == '0)) ||
-          cmo_rsp_ready(pending) || persist_rsp_ready(pending));
-      // An atomic's CompData carries the old line, so it leaves before the
-      // result is written, and the execute waits until it has left.
-      rdy_dat[index] = active[index] && pending[STEP_COMPDATA] && ((pending & OLD_LINE_STEPS) == '0);
-      rdy_atomic[index] = active[index] && pending[STEP_ATOMIC] && !pending[STEP_COMPDATA]
-                          && ((pending & OLD_LINE_STEPS) == '0);
-      rdy_mem[index]   = active[index]
-                         && ((pending[STEP_MEM_RD] && ((pending & FETCH_AFTER) == '0))
-                             || (pending[STEP_MEM_WR] && ((pending & DATA_IN_STEPS) == '0))
-                             || cmo_send_ready(pending));
-      rdy_slc[index]   = active[index]
-                         && ((pending[STEP_SLC_RD] && ((pending & FETCH_AFTER) == '0))
-                             || (pending[STEP_SLC_WR] && ((pending & DATA_IN_STEPS) == '0)));
-      rdy_snp[index]   = active[index]
-                         && (pending[STEP_SNP_SEND]
-                             || (pending[STEP_STASH_SEND] && ((pending & RSP_STEPS) == '0)));
-      rdy_free[index] = active[index] && (pending == '0);
-    end
-  end
-
   // A subordinate error replaces the planned RespErr of the final Comp or
   // CompData. The first response of a write is sent before any downstream
   // result and keeps its planned value.
-  function automatic resp_err_e pass_err(resp_err_e planned, resp_err_e sub_err);
-    return (sub_err == RESP_ERR_OK) ? planned : sub_err;
+  function automatic resp_err_e pass_err(resp_err_e planned, resp_err_e reported);
+    return (reported == RESP_ERR_OK) ? planned : reported;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -386,7 +338,7 @@ module th_trk_table
   assign o_store_rsp_trk = trk_idx_t'(rsp_read_idx);
   assign {rsp_src_id, rsp_txn_id, rsp_qos} = rsp_fields;
 
-  assign rsp_early = steps_r[rsp_idx][STEP_RSP_EARLY];
+  assign rsp_early = steps[rsp_idx][STEP_RSP_EARLY];
   assign rsp_fire = o_rsp_valid && i_rsp_ready;
 
   always_comb begin
@@ -396,12 +348,12 @@ module th_trk_table
     o_rsp.txn_id = rsp_txn_id;
     o_rsp.opcode = rsp_early ? plan_r[rsp_idx].rsp_early_op : plan_r[rsp_idx].rsp_late_op;
     o_rsp.resp_err = rsp_early ? plan_r[rsp_idx].rsp_err :
-        pass_err(plan_r[rsp_idx].rsp_err, sub_err_r[rsp_idx]);
+        pass_err(plan_r[rsp_idx].rsp_err, sub_err[rsp_idx]);
     o_rsp.resp = rsp_early ? RESP_I : plan_r[rsp_idx].rsp_late_resp;
     o_rsp.dbid = txn_id_t'(rsp_idx);
     o_rsp.qos = rsp_qos;
-    if (!rsp_early && !steps_r[rsp_idx][STEP_RSP_LATE]) begin
-      o_rsp.opcode = cmo_rsp_opcode(steps_r[rsp_idx], plan_r[rsp_idx].rsp_cmo_op);
+    if (!rsp_early && !steps[rsp_idx][STEP_RSP_LATE]) begin
+      o_rsp.opcode = cmo_rsp_opcode(steps[rsp_idx], plan_r[rsp_idx].rsp_cmo_op);
       o_rsp.resp   = RESP_I;
     end
   end
@@ -443,7 +395,7 @@ module th_trk_table
     o_dat_hdr.tgt_id   = dat_src_id;
     o_dat_hdr.txn_id   = dat_txn_id;
     o_dat_hdr.opcode   = DAT_COMP_DATA;
-    o_dat_hdr.resp_err = pass_err(plan_r[dat_idx].cd_err, sub_err_r[dat_idx]);
+    o_dat_hdr.resp_err = pass_err(plan_r[dat_idx].cd_err, sub_err[dat_idx]);
     o_dat_hdr.resp     = plan_r[dat_idx].cd_resp;
     o_dat_hdr.dbid     = txn_id_t'(dat_idx);
     o_dat_hdr.home_nid = i_home_nid;
@@ -493,8 +445,8 @@ module th_trk_table
   assign o_store_mem_trk = trk_idx_t'(mem_read_idx);
   assign {mem_addr, mem_src_id, mem_txn_id, mem_qos, mem_exp_comp_ack} = mem_fields;
 
-  assign mem_is_read = steps_r[mem_idx][STEP_MEM_RD] && ((steps_r[mem_idx] & FETCH_AFTER) == '0);
-  assign mem_is_cmo = !mem_is_read && !steps_r[mem_idx][STEP_MEM_WR];
+  assign mem_is_read = steps[mem_idx][STEP_MEM_RD] && ((steps[mem_idx] & FETCH_AFTER) == '0);
+  assign mem_is_cmo = !mem_is_read && !steps[mem_idx][STEP_MEM_WR];
   assign mem_fire = o_mem_cmd_valid && i_mem_cmd_ready;
 
   always_comb begin
@@ -552,7 +504,7 @@ module th_trk_table
   assign o_store_slc_trk = trk_idx_t'(slc_read_idx);
   assign slc_addr = slc_fields;
 
-  assign slc_is_read = steps_r[slc_idx][STEP_SLC_RD] && ((steps_r[slc_idx] & FETCH_AFTER) == '0);
+  assign slc_is_read = steps[slc_idx][STEP_SLC_RD] && ((steps[slc_idx] & FETCH_AFTER) == '0);
   assign slc_fire = o_slc_cmd_valid && i_slc_cmd_ready;
 
   always_comb begin
@@ -687,74 +639,101 @@ module th_trk_table
   assign o_clear_trk      = trk_idx_t'(free_idx);
 
   // ---------------------------------------------------------------------------
-  // Snoop result
-  // ---------------------------------------------------------------------------
-
-  // Fallback steps a gathered snoop result enables
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic steps_t snoop_fallback(plan_t plan, snp_done_t done, logic full);
-    steps_t add;
-    steps_t fetch;
-    add = '0;
-    if (plan.slc_way_valid) begin
-      fetch = step_bit(STEP_SLC_RD) | step_bit(STEP_SLC_DATA);
-    end else begin
-      fetch = step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA);
-    end
-    case (plan.snp_mode)
-      SNP_MODE_FALLBACK, SNP_MODE_UNIQUE: begin
-        if (!done.forwarded) begin
-          add |= step_bit(STEP_COMPDATA);
-          if (done.data_received) begin
-            if (!full) add |= fetch;
-          end else if (plan.fallback_dmt && !plan.slc_way_valid) begin
-            // DMT: the subordinate sends the data, so the slice sends none
-            add = step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA);
-          end else begin
-            add |= fetch;
-          end
-          if (done.dirty_received && plan.snp_mode == SNP_MODE_FALLBACK) begin
-            add |= plan.slc_way_valid ? (step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE)) :
-                (step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC));
-          end
-        end
-      end
-      SNP_MODE_WRITEBACK: begin
-        if (done.dirty_received) begin
-          if (plan.slc_way_valid) begin
-            add |= step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE);
-            if (!full) add |= step_bit(STEP_SLC_RD) | step_bit(STEP_SLC_DATA);
-          end else begin
-            add |= step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC);
-          end
-        end
-      end
-      SNP_MODE_FILL: begin
-        if (!full) add = step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA);
-      end
-      default: add = '0;
-    endcase
-    return add;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // ---------------------------------------------------------------------------
   // Entry update
   // ---------------------------------------------------------------------------
 
   logic [N-1:0] wake_hit;
-  logic         mem_evt_hit[N][MEM_EVT_PORTS];
+  logic [N-1:0] pass_hit;
+  logic [N-1:0] victim_hit;
+  logic [N-1:0] unused_rsv_hit;
+  logic         p3_commit;
+
+  assign p3_commit = i_p3_valid && (i_p3_dec.outcome == OUT_COMMIT);
 
   always_comb begin
     for (int index = 0; index < N; index++) begin
       wake_hit[index] = (i_wake_valid[0] && (i_wake_trk[0] == trk_idx_t'(index)))
                         || (i_wake_valid[1] && (i_wake_trk[1] == trk_idx_t'(index)));
-      for (int port = 0; port < MEM_EVT_PORTS; port++) begin
-        mem_evt_hit[index][port] = i_mem_evt_valid[port]
-                                   && (i_mem_evt[port].trk == trk_idx_t'(index));
-      end
+      pass_hit[index] = i_p3_valid && (i_p3_trk == trk_idx_t'(index));
+      victim_hit[index] = p3_commit && i_p3_dec.victim && (i_p3_victim_trk == trk_idx_t'(index));
+      // a tracker held for a pass that no longer needs a victim goes back
+      unused_rsv_hit[index] = p3_commit && i_p3_rsv_valid && !i_p3_dec.victim
+                              && (i_p3_rsv_trk == trk_idx_t'(index));
     end
   end
+
+  // Steps loaded by the pass, by its victim tracker or by an unused reserve
+  logic   [N-1:0] step_load;
+  steps_t [N-1:0] step_load_steps;
+
+  always_comb begin
+    for (int index = 0; index < N; index++) begin
+      step_load[index]       = (pass_hit[index] && (i_p3_dec.outcome == OUT_COMMIT))
+                               || victim_hit[index] || unused_rsv_hit[index];
+      step_load_steps[index] = i_p3_dec.steps;
+      if (victim_hit[index]) begin
+        step_load_steps[index] = step_bit(STEP_SNP_WAIT);
+        if (i_p3_victim_waits) step_load_steps[index] |= step_bit(STEP_SNP_SEND);
+        if (i_p3_dec.victim_presence == '0) step_load_steps[index] = '0;
+      end
+      if (unused_rsv_hit[index]) step_load_steps[index] = '0;
+    end
+  end
+
+  th_trk_steps #(
+      .NUM_TRACKERS(N)
+  ) u_steps (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_load             (step_load),
+      .i_load_steps       (step_load_steps),
+      .i_active           (active),
+      .i_plan             (plan_r),
+      .i_fill             (fill_r),
+      .i_fill_read        (fill_read_r),
+      .i_dbuf_full        (i_dbuf_full),
+      .i_snp_done_valid   (i_snp_done_valid),
+      .i_snp_done         (i_snp_done),
+      .i_mem_evt_valid    (i_mem_evt_valid),
+      .i_mem_evt          (i_mem_evt),
+      .i_slc_rd_valid     (i_slc_rd_valid),
+      .i_slc_rd_trk       (i_slc_rd_trk),
+      .i_slc_wr_done_valid(i_slc_wr_done_valid),
+      .i_slc_wr_done_trk  (i_slc_wr_done_trk),
+      .i_wdat_valid       (i_wdat_valid),
+      .i_wdat             (i_wdat),
+      .i_mem_sent_valid   (i_mem_sent_valid),
+      .i_mem_sent_trk     (i_mem_sent_trk),
+      .i_comp_ack_valid   (i_comp_ack_valid),
+      .i_comp_ack_trk     (i_comp_ack_trk),
+      .i_atomic_done_valid(i_atomic_done_valid),
+      .i_atomic_done_trk  (i_atomic_done_trk),
+      .i_rsp_fire         (rsp_fire),
+      .i_rsp_idx          (rsp_idx),
+      .i_rsp_early        (rsp_early),
+      .i_dat_fire         (dat_fire),
+      .i_dat_idx          (dat_idx),
+      .i_mem_fire         (mem_fire),
+      .i_mem_idx          (mem_idx),
+      .i_mem_is_read      (mem_is_read),
+      .i_mem_is_cmo       (mem_is_cmo),
+      .i_slc_fire         (slc_fire),
+      .i_slc_idx          (slc_idx),
+      .i_slc_is_read      (slc_is_read),
+      .i_snp_fire         (snp_fire),
+      .i_snp_idx          (snp_idx),
+      .i_atomic_fire      (atomic_fire),
+      .i_atomic_idx       (atomic_idx),
+      .o_steps            (steps),
+      .o_sub_err          (sub_err),
+      .o_rdy_rsp          (rdy_rsp),
+      .o_rdy_dat          (rdy_dat),
+      .o_rdy_mem          (rdy_mem),
+      .o_rdy_slc          (rdy_slc),
+      .o_rdy_snp          (rdy_snp),
+      .o_rdy_atomic       (rdy_atomic),
+      .o_rdy_free         (rdy_free)
+  );
 
   assign o_p3_snoop_deferred = i_p3_valid && (i_p3_dec.outcome == OUT_COMMIT)
                                && i_p3_dec.victim && i_p3_victim_waits;
@@ -785,38 +764,16 @@ module th_trk_table
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r       <= '{default: ST_FREE};
-      steps_r       <= '0;
       replay_flag_r <= '0;
       rsv_valid_r   <= '0;
       owns_r        <= '0;
-      sub_err_r     <= '{default: RESP_ERR_OK};
-      cancel_r      <= '0;
-      snp_dirty_r   <= '0;
       fill_r        <= '0;
       fill_read_r   <= '0;
     end else begin
       for (int index = 0; index < N; index++) begin
         entry_state_e state_nxt;
-        steps_t       steps_nxt;
-        logic         is_p3;
-        logic         is_victim;
-        logic         is_unused_rsv;
-        resp_err_e    sub_err_nxt;
-        logic         cancel_nxt;
-        logic         snp_dirty_nxt;
 
         state_nxt = state_r[index];
-        steps_nxt = steps_r[index];
-        sub_err_nxt = sub_err_r[index];
-        cancel_nxt = cancel_r[index];
-        snp_dirty_nxt = snp_dirty_r[index];
-        is_p3 = i_p3_valid && (i_p3_trk == trk_idx_t'(index));
-        is_victim = i_p3_valid && (i_p3_dec.outcome == OUT_COMMIT) && i_p3_dec.victim
-                    && (i_p3_victim_trk == trk_idx_t'(index));
-        // a tracker held for a pass that no longer needs a victim goes back
-        is_unused_rsv = i_p3_valid && (i_p3_dec.outcome == OUT_COMMIT)
-                        && i_p3_rsv_valid && !i_p3_dec.victim
-                        && (i_p3_rsv_trk == trk_idx_t'(index));
 
         // launch
         if (i_alloc_valid && (i_alloc_trk == trk_idx_t'(index))) begin
@@ -827,19 +784,15 @@ module th_trk_table
         if (i_rpl_launch && (o_rpl_trk == trk_idx_t'(index))) state_nxt = ST_PIPE;
 
         // pass outcome
-        if (is_p3) begin
+        if (pass_hit[index]) begin
           case (i_p3_dec.outcome)
             OUT_COMMIT: begin
               state_nxt = ST_ACTIVE;
-              steps_nxt = i_p3_dec.steps;
               replay_flag_r[index] <= 1'b0;
               rsv_valid_r[index]   <= 1'b0;
               owns_r[index]        <= 1'b1;
-              sub_err_nxt = RESP_ERR_OK;
-              cancel_nxt    = 1'b0;
-              snp_dirty_nxt = 1'b0;
-              fill_r[index]      <= i_p3_dec.slc_fill;
-              fill_read_r[index] <= i_p3_dec.slc_fill && !i_p3_dec.steps[STEP_MEM_DATA];
+              fill_r[index]        <= i_p3_dec.slc_fill;
+              fill_read_r[index]   <= i_p3_dec.slc_fill && !i_p3_dec.steps[STEP_MEM_DATA];
             end
             OUT_WAIT: begin
               state_nxt = ST_WAITER;
@@ -854,19 +807,12 @@ module th_trk_table
         end
 
         // victim tracker taken at P2
-        if (is_victim) begin
+        if (victim_hit[index]) begin
           state_nxt = i_p3_victim_waits ? ST_VWAIT : ST_ACTIVE;
-          steps_nxt = step_bit(STEP_SNP_WAIT);
-          if (i_p3_victim_waits) steps_nxt |= step_bit(STEP_SNP_SEND);
-          if (i_p3_dec.victim_presence == '0) steps_nxt = '0;
           owns_r[index] <= 1'b1;
-          sub_err_nxt   = RESP_ERR_OK;
-          cancel_nxt    = 1'b0;
-          snp_dirty_nxt = 1'b0;
         end
-        if (is_unused_rsv) begin
+        if (unused_rsv_hit[index]) begin
           state_nxt = ST_ACTIVE;
-          steps_nxt = '0;
           owns_r[index] <= 1'b0;
         end
 
@@ -889,130 +835,13 @@ module th_trk_table
           end
         end
 
-        // step events
-        // A stash snoop is sent only after every other snoop is answered.
-        if (i_snp_done_valid && (i_snp_done.trk == trk_idx_t'(index))) begin
-          if (steps_r[index][STEP_SNP_WAIT]) begin
-            steps_nxt[STEP_SNP_WAIT] = 1'b0;
-            steps_nxt |= snoop_fallback(plan_r[index], i_snp_done, i_dbuf_full[index]);
-            if (i_snp_done.dirty_received) snp_dirty_nxt = 1'b1;
-          end else begin
-            steps_nxt[STEP_STASH_WAIT] = 1'b0;
-          end
-        end
-        if (snp_fire && (snp_idx == $clog2(N)'(index))) begin
-          if (steps_r[index][STEP_SNP_SEND]) steps_nxt[STEP_SNP_SEND] = 1'b0;
-          else steps_nxt[STEP_STASH_SEND] = 1'b0;
-        end
-        if (atomic_fire && (atomic_idx == $clog2(N)'(index))) steps_nxt[STEP_ATOMIC] = 1'b0;
-        if (i_atomic_done_valid && (i_atomic_done_trk == trk_idx_t'(index))) begin
-          steps_nxt[STEP_ATOMIC_DONE] = 1'b0;
-        end
-        for (int port = 0; port < MEM_EVT_PORTS; port++) begin
-          if (mem_evt_hit[index][port]) begin
-            case (i_mem_evt[port].kind)
-              MEM_EVT_DATA:     steps_nxt[STEP_MEM_DATA] = 1'b0;
-              MEM_EVT_COMP:     if (plan_r[index].mem_wr_dwt) steps_nxt[STEP_MEM_ACC] = 1'b0;
-              MEM_EVT_COMP_ACK: steps_nxt[STEP_COMPACK] = 1'b0;
-              // DMT data is known delivered when the subordinate's receipt arrives
-              MEM_EVT_RECEIPT:  if (plan_r[index].mem_rd_dmt) steps_nxt[STEP_MEM_DATA] = 1'b0;
-              MEM_EVT_COMP_CMO: steps_nxt[STEP_CMO_COMP] = 1'b0;
-              MEM_EVT_PERSIST:  steps_nxt[STEP_CMO_PERSIST] = 1'b0;
-              MEM_EVT_COMP_PERSIST: begin
-                steps_nxt[STEP_CMO_COMP]    = 1'b0;
-                steps_nxt[STEP_CMO_PERSIST] = 1'b0;
-              end
-              default:          ;
-            endcase
-            if (i_mem_evt[port].kind inside {MEM_EVT_DATA, MEM_EVT_COMP, MEM_EVT_RECEIPT,
-                                             MEM_EVT_COMP_CMO, MEM_EVT_PERSIST,
-                                             MEM_EVT_COMP_PERSIST}
-                && i_mem_evt[port].resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR}) begin
-              sub_err_nxt = i_mem_evt[port].resp_err;
-            end
-          end
-        end
-        // A slice-issued write counts as accepted once its data flit has
-        // left, so a response that waits for it never overtakes the data.
-        if (i_mem_sent_valid && (i_mem_sent_trk == trk_idx_t'(index))
-            && !plan_r[index].mem_wr_dwt) begin
-          steps_nxt[STEP_MEM_ACC] = 1'b0;
-        end
-        if (i_slc_rd_valid && (i_slc_rd_trk == trk_idx_t'(index))) begin
-          steps_nxt[STEP_SLC_DATA] = 1'b0;
-        end
-        if (i_slc_wr_done_valid && (i_slc_wr_done_trk == trk_idx_t'(index))) begin
-          steps_nxt[STEP_SLC_WR_DONE] = 1'b0;
-        end
-        if (i_comp_ack_valid && (i_comp_ack_trk == trk_idx_t'(index))) begin
-          steps_nxt[STEP_COMPACK] = 1'b0;
-        end
-        if (i_wdat_valid && (i_wdat.trk == trk_idx_t'(index))) begin
-          steps_nxt[STEP_WDATA] = 1'b0;
-          if (i_wdat.opcode == DAT_NCB_WR_DATA_COMP_ACK) steps_nxt[STEP_COMPACK] = 1'b0;
-          // A way filled at the pass must still be written whole, so a
-          // cancelled write that planned no memory read adds one.
-          if (i_wdat.opcode == DAT_WRITE_DATA_CANCEL && plan_r[index].cb_mode == CB_MODE_NONE) begin
-            cancel_nxt = 1'b1;
-            if (fill_read_r[index]) steps_nxt |= step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA);
-          end
-          // A copy-back acts on the state in its data: with I nothing is
-          // written and a newly allocated way is filled from memory, and
-          // clean data is written only into a newly allocated way.
-          if (plan_r[index].cb_mode != CB_MODE_NONE) begin
-            if (i_wdat.resp == RESP_I || i_wdat.be_empty) begin
-              // A WriteBackPtl read memory at the pass already.
-              if (plan_r[index].cb_mode == CB_MODE_SLC_NEW) begin
-                if (fill_read_r[index])
-                  steps_nxt |= step_bit(STEP_MEM_RD) | step_bit(STEP_MEM_DATA);
-              end else begin
-                steps_nxt &= ~(step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE) |
-                               step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC));
-              end
-            end else if (i_wdat.resp inside {RESP_SC, RESP_UC}
-                         && plan_r[index].cb_mode != CB_MODE_SLC_NEW) begin
-              steps_nxt &= ~(step_bit(STEP_SLC_WR) | step_bit(STEP_SLC_WR_DONE) |
-                             step_bit(STEP_MEM_WR) | step_bit(STEP_MEM_ACC));
-            end
-          end
-        end
-
-        // A cancelled write still writes the dirty snoop data it gathered, but
-        // with none there is nothing to write and the copy stays as it is.
-        if (cancel_nxt && !fill_r[index] && !plan_r[index].keep_write && !snp_dirty_nxt && !steps_nxt[STEP_SNP_WAIT]) begin
-          steps_nxt &= ~WRITE_STEPS;
-        end
-
-        // schedulers
-        if (rsp_fire && (rsp_idx == $clog2(N)'(index))) begin
-          if (rsp_early) steps_nxt[STEP_RSP_EARLY] = 1'b0;
-          else steps_nxt[STEP_RSP_LATE] = 1'b0;
-          if (!rsp_early && !steps_r[index][STEP_RSP_LATE]) begin
-            steps_nxt &= ~cmo_rsp_clears(steps_r[index]);
-          end
-        end
-        if (dat_fire && (dat_idx == $clog2(N)'(index))) steps_nxt[STEP_COMPDATA] = 1'b0;
-        if (mem_fire && (mem_idx == $clog2(N)'(index))) begin
-          if (mem_is_read) steps_nxt[STEP_MEM_RD] = 1'b0;
-          else steps_nxt[STEP_MEM_WR] = 1'b0;
-          if (mem_is_cmo) steps_nxt[STEP_CMO_SEND] = 1'b0;
-        end
-        if (slc_fire && (slc_idx == $clog2(N)'(index))) begin
-          if (slc_is_read) steps_nxt[STEP_SLC_RD] = 1'b0;
-          else steps_nxt[STEP_SLC_WR] = 1'b0;
-        end
-
         // finished
         if (free_fire && (free_idx == $clog2(N)'(index))) begin
           state_nxt = ST_FREE;
           owns_r[index] <= 1'b0;
         end
 
-        state_r[index]     <= state_nxt;
-        steps_r[index]     <= steps_nxt;
-        sub_err_r[index]   <= sub_err_nxt;
-        cancel_r[index]    <= cancel_nxt;
-        snp_dirty_r[index] <= snp_dirty_nxt;
+        state_r[index] <= state_nxt;
       end
 
       // the freed tracker is held for the parked pass
@@ -1069,45 +898,6 @@ module th_trk_table
   assign o_store_victim_trk   = i_p3_victim_trk;
   assign o_store_victim_addr  = i_p3_victim_addr;
 
-  // ---------------------------------------------------------------------------
-  // Error log
-  // ---------------------------------------------------------------------------
-
-  // The request copy is read a cycle after the cancel, so the report is
-  // registered to meet it.
-  logic err_cancel_r;
-  logic [1:0] dbuf_err_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_cancel_r     <= 1'b0;
-      dbuf_err_valid_r <= '0;
-    end else begin
-      err_cancel_r     <= i_wdat_valid && (i_wdat.opcode == DAT_WRITE_DATA_CANCEL);
-      dbuf_err_valid_r <= i_dbuf_err_valid;
-    end
-  end
-
-  always_comb begin
-    o_err        = '0;
-    o_err.valid  = err_cancel_r;
-    o_err.code   = ERR_WRITE_CANCEL;
-    o_err.addr   = i_store_err_addr;
-    o_err.src_id = i_store_err_src_id;
-  end
-
-  // A line buffer error is reported one cycle after the read that found it.
-  // The request copy of a tracker holds its line from allocation, and that of
-  // a victim tracker from P3, so it serves as the error address.
-  always_comb begin
-    for (int port = 0; port < 2; port++) begin
-      o_dbuf_err[port]       = '0;
-      o_dbuf_err[port].valid = dbuf_err_valid_r[port];
-      o_dbuf_err[port].code  = ERR_SLC_DATA_UE;
-      o_dbuf_err[port].addr  = i_store_dbuf_err_addr[port];
-    end
-  end
-
   logic unused_signals;
   assign unused_signals = ^{free_gnt, atomic_gnt, snp_wr.fwd_nid, snp_wr.fwd_txn_id,
                             tracker_list_full, tracker_list_count, free_internal,
@@ -1126,26 +916,10 @@ module th_trk_table
   a_event_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_snp_done_valid |-> state_r[i_snp_done.trk] == ST_ACTIVE
-                         && (steps_r[i_snp_done.trk][STEP_SNP_WAIT]
-                             || (steps_r[i_snp_done.trk][STEP_STASH_WAIT]
-                                 && !steps_r[i_snp_done.trk][STEP_STASH_SEND])))
+                         && (steps[i_snp_done.trk][STEP_SNP_WAIT]
+                             || (steps[i_snp_done.trk][STEP_STASH_WAIT]
+                                 && !steps[i_snp_done.trk][STEP_STASH_SEND])))
   else $error("snoop result for tracker %0d that waits for none", i_snp_done.trk);
-
-  a_slc_data_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_slc_rd_valid |-> steps_r[i_slc_rd_trk][STEP_SLC_DATA])
-  else $error("SLC data for tracker %0d that waits for none", i_slc_rd_trk);
-
-  a_wdat_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wdat_valid |-> steps_r[i_wdat.trk][STEP_WDATA])
-  else $error("write data for tracker %0d that waits for none", i_wdat.trk);
-
-  a_atomic_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_atomic_done_valid |-> steps_r[i_atomic_done_trk][STEP_ATOMIC_DONE]
-                            && !steps_r[i_atomic_done_trk][STEP_ATOMIC])
-  else $error("atomic result for tracker %0d that waits for none", i_atomic_done_trk);
 
   a_atomic_exec_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
