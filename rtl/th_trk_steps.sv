@@ -234,10 +234,10 @@ module th_trk_steps
           if (mem_evt_hit[index][port]) begin
             case (i_mem_evt[port].kind)
               MEM_EVT_DATA:     steps_nxt[STEP_MEM_DATA] = 1'b0;
-              MEM_EVT_COMP:     if (i_plan[index].mem_wr_dwt) steps_nxt[STEP_MEM_ACC] = 1'b0;
+              MEM_EVT_COMP:     steps_nxt[STEP_MEM_ACC] = 1'b0;
               MEM_EVT_COMP_ACK: steps_nxt[STEP_COMPACK] = 1'b0;
               // DMT data is known delivered when the subordinate's receipt arrives
-              MEM_EVT_RECEIPT:  if (i_plan[index].mem_rd_dmt) steps_nxt[STEP_MEM_DATA] = 1'b0;
+              MEM_EVT_RECEIPT:  steps_nxt[STEP_MEM_DATA] = 1'b0;
               MEM_EVT_COMP_CMO: steps_nxt[STEP_CMO_COMP] = 1'b0;
               MEM_EVT_PERSIST:  steps_nxt[STEP_CMO_PERSIST] = 1'b0;
               MEM_EVT_COMP_PERSIST: begin
@@ -352,6 +352,23 @@ module th_trk_steps
     i_atomic_done_valid |-> steps_r[i_atomic_done_trk][STEP_ATOMIC_DONE]
                             && !steps_r[i_atomic_done_trk][STEP_ATOMIC])
   else $error("atomic result for tracker %0d that waits for none", i_atomic_done_trk);
+
+  // th_mem reports a Comp only for a DWT write and a ReadReceipt only for a
+  // DMT or separate read, as the slice learns of its own writes and reads
+  // from the data.
+  for (genvar port = 0; port < MEM_EVT_PORTS; port++) begin : g_evt_check
+    a_comp_is_dwt :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mem_evt_valid[port] && (i_mem_evt[port].kind == MEM_EVT_COMP)
+      |-> i_plan[i_mem_evt[port].trk].mem_wr_dwt)
+    else $error("Comp for tracker %0d, whose write has no DWT", i_mem_evt[port].trk);
+
+    a_receipt_is_dmt :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mem_evt_valid[port] && (i_mem_evt[port].kind == MEM_EVT_RECEIPT)
+      |-> i_plan[i_mem_evt[port].trk].mem_rd_dmt)
+    else $error("ReadReceipt for tracker %0d, whose read has no DMT", i_mem_evt[port].trk);
+  end
 `endif
 
 endmodule
