@@ -27,9 +27,9 @@ th_hazard       Address CAM over trackers and write-back entries, owner and
 th_tracker      P0 arbitration, P2 decision table, P3 commit, flow plans,
                 step schedulers, replay FIFO and parking lists, set/way
                 maintenance
-th_trk_store    Request copy of every tracker, read through registered
-                ports by the replay candidate, the step schedulers and the
-                error reports
+th_trk_store    Request copy of every tracker, in register-file macros in
+                the full build, read through nine registered ports by the
+                replay candidate, the step schedulers and the error reports
 th_sf           SF tag banks with SECDED, lookup, victim choice, tag sweep
 th_slc          SLC tag banks with PLRU, partition masks, allocation, data
                 banks with SECDED and poison, in-order data command queue
@@ -81,16 +81,18 @@ Candidates at P0 are the ingress head, the replay FIFO (woken waiters,
 unparked passes and scrub replays) and the maintenance command. The
 maintenance command goes first when it is ready (section 2.6). The ingress
 head and the replay FIFO are served round-robin, and the ingress head gets
-at least every other slot while it has a request. An idle pipeline launches
-a request in the cycle it is allocated.
+at least every other slot while it has a request. th_tracker registers the
+ingress head before P0, so an idle pipeline launches a request in the cycle
+after th_ingress offers it.
 
 The replay candidate comes from flip-flops. A tracker in the replay state
-is picked round-robin and its index registered, and the request copy that
-th_trk_store reads at the pick is registered beside it. The P0 choice and the
-tag addresses therefore never depend on the 128-way pick. A replayed pass
-can launch in the second cycle after its tracker enters the replay state,
-and a candidate blocked by the same-set interlock keeps its place until it
-launches.
+is picked round-robin and its index registered. th_trk_store reads the
+request copy at the pick and returns it in the next cycle, and the pick
+registers it once more before the candidate is offered. The P0 choice and the
+tag addresses therefore depend neither on the 128-way pick nor on the store's
+read. A replayed pass can launch in the third cycle after its tracker enters
+the replay state, and a candidate blocked by the same-set interlock keeps its
+place until it launches.
 
 2.2 Same-set interlock
 ----------------------
@@ -116,6 +118,18 @@ of the same bank. The interlock compares the P0 set with the set of every
 buffered row, which th_sf and th_slc present on ``o_wbuf_addr`` and th_slc
 also on ``o_wbuf_spare_addr``.
 
+The checks are made a cycle ahead and registered, so the P0 choice and the
+tag addresses come from flip-flops. Each candidate (the ingress head, the
+replay candidate and the maintenance command) is compared with the sets that
+P1 to P3 will hold in the next cycle, which are those of P0 to P2 now, and
+with every row that the write buffers can hold then, which are the rows held
+now and the P3 commit. A bank counts as blocked in the next cycle whenever
+the pass now in P2 falls in it and its buffer holds or takes a row. The
+check is therefore never looser than the live one, which an assertion
+compares at every launch, and it can hold a candidate one cycle longer. The
+data command queue and initialization hold every candidate alike, so they
+gate the launch after the choice.
+
 2.3 Victims and locked ways
 ---------------------------
 
@@ -130,8 +144,9 @@ SLC picks an unlocked invalid way within the partition mask, else the PLRU
 unlocked way in the mask, and otherwise does not allocate.
 
 A valid SF victim gets an internal tracker at P3, which becomes owner of the
-victim line. At P2 the victim's line address is also compared with every
-hazard entry on a second port of th_hazard. On a match, which can only be a
+victim line. At P2 the line address of any SF victim that the pass finds is
+also compared with every hazard entry on a second port of th_hazard, and the
+result is used only when the pass takes the victim. On a match, which can only be a
 write-back entry with no waiter, the victim tracker starts as a waiter
 behind that entry, which completes without needing any other transaction.
 A dirty SLC victim gets a write-back entry at P3. Its data is read from the
@@ -169,7 +184,8 @@ tracker for it and places it in a two-entry queue in front of P0. Room in the
 queue is read from its registered count, so the P0 launch choice reaches only
 the queue's count and read pointer, and never the head decision or the
 tracker pool. With the queue empty, a request flit valid in cycle 0 is
-decided in cycle 1 and offered to P0 in cycle 2. Every input that updates
+decided in cycle 1, taken into th_tracker's head register in cycle 2 and
+launched at P0 in cycle 3. Every input that updates
 the pool is registered or reaches no more than a few gates before a flop, as
 given in the following table.
 
@@ -180,13 +196,16 @@ i_req_ready         Queue count and read pointer only
 i_trk_free          Registered at the boundary, counted by the pool one cycle
                     later
 i_int_take          Clears the head internal slot and moves the head. The
-                    taken tracker is marked busy in the next cycle
+                    taken tracker is marked busy in the next cycle. It comes
+                    from a th_tracker flop at P3
 i_rsp_ready         Frees the response register and selects between the two
                     grant choices below
 ==================  ==========================================================
 
 Internal trackers are offered from two slots, so the next slot is offered in
-the cycle after a take and P2 can take one tracker per cycle. The slots and
+the cycle after a take. The P2 decision picks the head slot and th_tracker
+takes it at P3, from a flop. The pass one cycle behind a taking pass sees no
+internal tracker and parks, so P2 can take one tracker every other cycle. The slots and
 the fresh candidate for requests are refilled from the free trackers, the
 internal slots from the lowest index and the fresh candidate from the
 highest.
@@ -351,7 +370,8 @@ data read, SLC data write, atomic compute, each response to the requester
 the stash snoop of WriteUniqueFullStash. Each step has a
 scheduler that picks ready entries round-robin, one per resource per cycle.
 A scheduler registers the index it picks, and th_trk_store reads the
-entry's request copy at the pick, so the copy is registered beside the index.
+entry's request copy at the pick, so the copy arrives in the next cycle with
+the registered index.
 The entry's own fields are read from the index in the next cycle, when the
 command is offered. The held entry is left out of the next pick, so an entry
 whose command is taken is not offered again before its step has cleared. An
@@ -360,8 +380,18 @@ write steps) is dropped without issue, and a new pick is made. A deferred
 snoop keeps its opcode, targets, RetToSrc and DoNotGoToSD in the tracker and
 takes its line and QoS from the request copy, because it never forwards.
 
-A tracker frees itself, releases its hazard entry and clears its line buffer
-when its plan is empty. The buffer is cleared on every free, not only when
+The steps, the subordinate error and the WriteDataCancel and dirty-snoop
+flags of each tracker are kept in th_trk_steps inside th_trk_table, which
+also derives each scheduler's ready vector from them. A P3 pass loads the
+steps of its plan, and the completion events of the same cycle act on the
+loaded steps. Any Comp from th_mem clears the downstream write step and any
+ReadReceipt clears the downstream data step, because th_mem reports a Comp
+only for a DWT write and a ReadReceipt only for a DMT or separate read
+(see the downstream events below). Assertions check both.
+
+A tracker whose plan is empty is picked round-robin and its index
+registered. In the next cycle it frees itself, releases its hazard entry and
+clears its line buffer. The buffer is cleared on every free, not only when
 the tracker owned its line, because a flow answered with an error may still
 have taken write data.
 
@@ -823,7 +853,7 @@ and the memory flag is clear. A W1 write still in flight for the line lands
 harmlessly, and it cannot be bypassed into a read because a clear never
 meets a read or write of its line. A line is therefore empty before its
 tracker is allocated again. th_home sets ``i_alloc`` for the tracker of a
-request accepted at P0 and for an internal tracker taken at P2. th_dbuf
+request accepted at P0 and for an internal tracker taken at P3. th_dbuf
 asserts that a line named by ``i_alloc`` has every code 0, no memory flag and
 no requester source, or is cleared in the same cycle. An assertion-only
 allocated bit per line also checks that every write and zero fill names an
@@ -868,15 +898,16 @@ port owns its macros.
 =======  ================================================================
 Cycle    Step
 =======  ================================================================
-0 to 7   Receive buffer, decode and allocation, P0 to P3, the data
-         command queue, data bank read and SECDED, as in section 6
-8        SLC data on port 2, W0. Codes become 1, the line is full
-9        W1, both SLC plane copies written. The CompData scheduler picks
+0 to 8   Receive buffer, decode and allocation, head register, P0 to P3,
+         the data command queue, data bank read and SECDED, as in
+         section 6
+9        SLC data on port 2, W0. Codes become 1, the line is full
+10       W1, both SLC plane copies written. The CompData scheduler picks
          the tracker
-10       th_dat_tx grants CompData and presents read A (R0)
-11       R1, macro read of row k in both planes' A copies
-12       R2, bytes selected, flit formed in the payload stage
-13       CompData valid on tx_dat (target 14)
+11       th_dat_tx grants CompData and presents read A (R0)
+12       R1, macro read of row k in both planes' A copies
+13       R2, bytes selected, flit formed in the payload stage
+14       CompData valid on tx_dat (target 14)
 =======  ================================================================
 
 A WriteUniquePtl on tracker k with SnpRespDataPtl from the owner is given in
@@ -1210,19 +1241,20 @@ Cycle    SLC read hit                        DCT forwarding snoop
 0        Flit captured in the receive        Same
          buffer
 1        Decode, tracker allocation          Same
-2 to 5   P0 to P3, data command queued       P0 to P3, snoop handed to
+2        th_tracker head register            Same
+3 to 6   P0 to P3, data command queued       P0 to P3, snoop handed to
          at P3                               th_snoop's priority slot
-6        Data bank read issued from the      Snoop flit formed and registered
+7        Data bank read issued from the      Snoop flit formed and registered
          queue
-7        Data bank output, SECDED            Snoop flit valid (target 8)
+8        Data bank output, SECDED            Snoop flit valid (target 8)
          correction
-8        Line buffer rank merge (W0)
-9        Line buffer macro write (W1),
+9        Line buffer rank merge (W0)
+10       Line buffer macro write (W1),
          CompData pick registered
-10       tx_dat grant, read presented
-11       Line buffer macro read
-12       Byte select, tx_dat payload stage
-13       Flit valid (target 14)
+11       tx_dat grant, read presented
+12       Line buffer macro read
+13       Byte select, tx_dat payload stage
+14       Flit valid (target 14)
 =======  ==================================  =================================
 
 Throughput is one pass per cycle. Each pass needs at most one tag read and
