@@ -81,9 +81,10 @@ Candidates at P0 are the ingress head, the replay FIFO (woken waiters,
 unparked passes and scrub replays) and the maintenance command. The
 maintenance command goes first when it is ready (section 2.6). The ingress
 head and the replay FIFO are served round-robin, and the ingress head gets
-at least every other slot while it has a request. th_tracker registers the
-ingress head before P0, so an idle pipeline launches a request in the cycle
-after th_ingress offers it.
+at least every other slot while it has a request. th_tracker takes requests
+from th_ingress into two registered slots, whose occupancy alone gives the
+ready, and launches from the first. An idle pipeline therefore launches a
+request in the cycle after th_ingress offers it.
 
 The replay candidate comes from flip-flops. A tracker in the replay state
 is picked round-robin and its index registered. th_trk_store reads the
@@ -184,7 +185,7 @@ tracker for it and places it in a two-entry queue in front of P0. Room in the
 queue is read from its registered count, so the P0 launch choice reaches only
 the queue's count and read pointer, and never the head decision or the
 tracker pool. With the queue empty, a request flit valid in cycle 0 is
-decided in cycle 1, taken into th_tracker's head register in cycle 2 and
+decided in cycle 1, taken into th_tracker's first slot in cycle 2 and
 launched at P0 in cycle 3. Every input that updates
 the pool is registered or reaches no more than a few gates before a flop, as
 given in the following table.
@@ -1058,12 +1059,39 @@ against the sum of two port budgets.
 
 The request copies of the trackers sit in th_trk_store, a unit of its own
 beside th_tracker, because the copies and their read ports alone would take
-th_tracker past the per-unit limit of 50,000 cells. Each copy is written at
-allocation, or at P3 for a victim tracker, and is read through eight
-registered ports: the replay candidate, the response, CompData, downstream,
-SLC data and deferred snoop schedulers, and the WriteDataCancel and line
-buffer error reports. A WriteDataCancel is therefore logged one cycle after
-its flit.
+th_tracker past the per-unit limit of 50,000 cells. A copy is written when
+th_ingress hands its request to th_tracker, or at P3 for a victim tracker. A
+victim copy holds only the line, with the slice's own SrcID and QoS. The
+copies are read through the nine ports given in the following table. Each
+port takes a tracker index in one cycle and returns the fields in the next.
+
+================  ===========================================  ==========================================
+Port              Reader                                       Fields
+================  ===========================================  ==========================================
+Replay            Replay candidate (th_trk_table)              Whole request
+Response          Response scheduler                           SrcID, TxnID, QoS
+CompData          CompData scheduler                           SrcID, TxnID, QoS
+Downstream        Downstream scheduler                         Line, SrcID, TxnID, QoS, ExpCompAck
+SLC data          SLC data scheduler                           Line
+Deferred snoop    Deferred snoop scheduler                     Line, QoS
+Cancel report     WriteDataCancel error report (th_tracker)    Line, SrcID
+Line buffer 0, 1  Parity error reports of the two line buffer  Line
+                  read ports (th_tracker)
+================  ===========================================  ==========================================
+
+In the full build the copies hold 16,256 bits and are kept in register-file
+macros behind ``th_ram_1r1w``. A macro has one read port and one write port,
+and a request and an SF victim can be written in the same cycle. Every read
+port therefore has a copy of its own for requests and, where it reads the
+line, a second copy for victim lines. One flip-flop per tracker tells which
+of the two holds the tracker. The replay copy holds the whole request (127
+bits), the other request copies hold line, SrcID, TxnID, QoS and ExpCompAck
+(62 bits), and the victim copies hold the line (42 bits), so the store takes
+17 ``fakeregfile_128x64`` macros. A read of the tracker written in the same
+cycle is not sent to the macro, whose output is then undefined, and the write
+data held for one cycle is returned instead. The reduced build holds 4,064
+bits, under the 4,096-bit limit, in one flip-flop array with nine read
+multiplexers.
 
 th_tracker and th_trk_store were synthesized alone with ``syn/synth.sh``, at
 the reduced size with ``SYN_PARAMS="-G NUM_TRACKERS=32 -G
@@ -1077,17 +1105,20 @@ estimate at the slow corner with the unit port budgets of
 Result                              th_tracker  th_tracker  th_trk_store  th_trk_store
                                     reduced     full        reduced       full
 ==================================  ==========  ==========  ============  ============
-Cells                               38,979      135,400     41,539        164,580
-Flip-flops                          6,169       20,850      4,512         16,704
-Worst setup slack before placement  -375.1 ps   -350.6 ps   +892.9 ps     +781.3 ps
+Cells                               43,290      Not run     41,542        5,840
+Flip-flops                          6,568       Not run     4,512         322
+Register-file macros                0           Not run     0             17
+Worst setup slack before placement  +156.2 ps   Not run     +892.3 ps     +354.3 ps
 ==================================  ==========  ==========  ============  ============
 
-Before the split th_tracker took 77,624 cells and 12,093 flip-flops at the
-reduced size, with a worst slack of -481.8 ps from the replay pick to the SF
-tag address. Its worst path is now the internal tracker take of P2
-(``o_int_take``), and the P0 addresses start at flip-flops when the replay
-candidate launches. In the full build the copies hold 16,256 bits in
-flip-flops, over the 4,096-bit limit for flip-flop arrays.
+th_tracker has not been synthesized at the full size since the P0 choice
+and the free pick were registered, so its full-size timing is not known.
+The P0 choice, the picks and the free pick start at flip-flops. In the
+reduced build the paths closest to the period run from an input port to an
+output port through a few gates: the line buffer's full flag into the
+downstream command opcode (``i_dbuf_full`` to ``o_mem_cmd``), the data
+command queue's hold into the P0 valid and th_hazard's victim wait into the
+snoop command valid.
 
 4. Storage
 ==========
