@@ -27,9 +27,9 @@ th_hazard       Address CAM over trackers and write-back entries, owner and
 th_tracker      P0 arbitration, P2 decision table, P3 commit, flow plans,
                 step schedulers, replay FIFO and parking lists, set/way
                 maintenance
-th_trk_store    Request copy of every tracker, read through registered
-                ports by the replay candidate, the step schedulers and the
-                error reports
+th_trk_store    Request copy of every tracker, in register-file macros in
+                the full build, read through nine registered ports by the
+                replay candidate, the step schedulers and the error reports
 th_sf           SF tag banks with SECDED, lookup, victim choice, tag sweep
 th_slc          SLC tag banks with PLRU, partition masks, allocation, data
                 banks with SECDED and poison, in-order data command queue
@@ -83,16 +83,19 @@ Candidates at P0 are the ingress head, the replay FIFO (woken waiters,
 unparked passes and scrub replays) and the maintenance command. The
 maintenance command goes first when it is ready (section 2.6). The ingress
 head and the replay FIFO are served round-robin, and the ingress head gets
-at least every other slot while it has a request. An idle pipeline launches
-a request in the cycle it is allocated.
+at least every other slot while it has a request. th_tracker takes requests
+from th_ingress into two registered slots, whose occupancy alone gives the
+ready, and launches from the first. An idle pipeline therefore launches a
+request in the cycle after th_ingress offers it.
 
 The replay candidate comes from flip-flops. A tracker in the replay state
-is picked round-robin and its index registered, and the request copy that
-th_trk_store reads at the pick is registered beside it. The P0 choice and the
-tag addresses therefore never depend on the 128-way pick. A replayed pass
-can launch in the second cycle after its tracker enters the replay state,
-and a candidate blocked by the same-set interlock keeps its place until it
-launches.
+is picked round-robin and its index registered. th_trk_store reads the
+request copy at the pick and returns it in the next cycle, and the pick
+registers it once more before the candidate is offered. The P0 choice and the
+tag addresses therefore depend neither on the 128-way pick nor on the store's
+read. A replayed pass can launch in the third cycle after its tracker enters
+the replay state, and a candidate blocked by the same-set interlock keeps its
+place until it launches.
 
 2.2 Same-set interlock
 ----------------------
@@ -118,6 +121,18 @@ of the same bank. The interlock compares the P0 set with the set of every
 buffered row, which th_sf and th_slc present on ``o_wbuf_addr`` and th_slc
 also on ``o_wbuf_spare_addr``.
 
+The checks are made a cycle ahead and registered, so the P0 choice and the
+tag addresses come from flip-flops. Each candidate (the ingress head, the
+replay candidate and the maintenance command) is compared with the sets that
+P1 to P3 will hold in the next cycle, which are those of P0 to P2 now, and
+with every row that the write buffers can hold then, which are the rows held
+now and the P3 commit. A bank counts as blocked in the next cycle whenever
+the pass now in P2 falls in it and its buffer holds or takes a row. The
+check is therefore never looser than the live one, which an assertion
+compares at every launch, and it can hold a candidate one cycle longer. The
+data command queue and initialization hold every candidate alike, so they
+gate the launch after the choice.
+
 2.3 Victims and locked ways
 ---------------------------
 
@@ -132,8 +147,9 @@ SLC picks an unlocked invalid way within the partition mask, else the PLRU
 unlocked way in the mask, and otherwise does not allocate.
 
 A valid SF victim gets an internal tracker at P3, which becomes owner of the
-victim line. At P2 the victim's line address is also compared with every
-hazard entry on a second port of th_hazard. On a match, which can only be a
+victim line. At P2 the line address of any SF victim that the pass finds is
+also compared with every hazard entry on a second port of th_hazard, and the
+result is used only when the pass takes the victim. On a match, which can only be a
 write-back entry with no waiter, the victim tracker starts as a waiter
 behind that entry, which completes without needing any other transaction.
 A dirty SLC victim gets a write-back entry at P3. Its data is read from the
@@ -171,7 +187,8 @@ tracker for it and places it in a two-entry queue in front of P0. Room in the
 queue is read from its registered count, so the P0 launch choice reaches only
 the queue's count and read pointer, and never the head decision or the
 tracker pool. With the queue empty, a request flit valid in cycle 0 is
-decided in cycle 1 and offered to P0 in cycle 2. Every input that updates
+decided in cycle 1, taken into th_tracker's first slot in cycle 2 and
+launched at P0 in cycle 3. Every input that updates
 the pool is registered or reaches no more than a few gates before a flop, as
 given in the following table.
 
@@ -182,13 +199,16 @@ i_req_ready         Queue count and read pointer only
 i_trk_free          Registered at the boundary, counted by the pool one cycle
                     later
 i_int_take          Clears the head internal slot and moves the head. The
-                    taken tracker is marked busy in the next cycle
+                    taken tracker is marked busy in the next cycle. It comes
+                    from a th_tracker flop at P3
 i_rsp_ready         Frees the response register and selects between the two
                     grant choices below
 ==================  ==========================================================
 
 Internal trackers are offered from two slots, so the next slot is offered in
-the cycle after a take and P2 can take one tracker per cycle. The slots and
+the cycle after a take. The P2 decision picks the head slot and th_tracker
+takes it at P3, from a flop. The pass one cycle behind a taking pass sees no
+internal tracker and parks, so P2 can take one tracker every other cycle. The slots and
 the fresh candidate for requests are refilled from the free trackers, the
 internal slots from the lowest index and the fresh candidate from the
 highest.
@@ -353,7 +373,8 @@ data read, SLC data write, atomic compute, each response to the requester
 the stash snoop of WriteUniqueFullStash. Each step has a
 scheduler that picks ready entries round-robin, one per resource per cycle.
 A scheduler registers the index it picks, and th_trk_store reads the
-entry's request copy at the pick, so the copy is registered beside the index.
+entry's request copy at the pick, so the copy arrives in the next cycle with
+the registered index.
 The entry's own fields are read from the index in the next cycle, when the
 command is offered. The held entry is left out of the next pick, so an entry
 whose command is taken is not offered again before its step has cleared. An
@@ -362,8 +383,18 @@ write steps) is dropped without issue, and a new pick is made. A deferred
 snoop keeps its opcode, targets, RetToSrc and DoNotGoToSD in the tracker and
 takes its line and QoS from the request copy, because it never forwards.
 
-A tracker frees itself, releases its hazard entry and clears its line buffer
-when its plan is empty. The buffer is cleared on every free, not only when
+The steps, the subordinate error and the WriteDataCancel and dirty-snoop
+flags of each tracker are kept in th_trk_steps inside th_trk_table, which
+also derives each scheduler's ready vector from them. A P3 pass loads the
+steps of its plan, and the completion events of the same cycle act on the
+loaded steps. Any Comp from th_mem clears the downstream write step and any
+ReadReceipt clears the downstream data step, because th_mem reports a Comp
+only for a DWT write and a ReadReceipt only for a DMT or separate read
+(see the downstream events below). Assertions check both.
+
+A tracker whose plan is empty is picked round-robin and its index
+registered. In the next cycle it frees itself, releases its hazard entry and
+clears its line buffer. The buffer is cleared on every free, not only when
 the tracker owned its line, because a flow answered with an error may still
 have taken write data.
 
@@ -830,7 +861,7 @@ and the memory flag is clear. A W1 write still in flight for the line lands
 harmlessly, and it cannot be bypassed into a read because a clear never
 meets a read or write of its line. A line is therefore empty before its
 tracker is allocated again. th_home sets ``i_alloc`` for the tracker of a
-request accepted at P0 and for an internal tracker taken at P2. th_dbuf
+request accepted at P0 and for an internal tracker taken at P3. th_dbuf
 asserts that a line named by ``i_alloc`` has every code 0, no memory flag and
 no requester source, or is cleared in the same cycle. An assertion-only
 allocated bit per line also checks that every write and zero fill names an
@@ -881,15 +912,16 @@ port owns its macros.
 =======  ================================================================
 Cycle    Step
 =======  ================================================================
-0 to 7   Receive buffer, decode and allocation, P0 to P3, the data
-         command queue, data bank read and SECDED, as in section 6
-8        SLC data on port 2, W0. Codes become 1, the line is full
-9        W1, both SLC plane copies written. The CompData scheduler picks
+0 to 8   Receive buffer, decode and allocation, head register, P0 to P3,
+         the data command queue, data bank read and SECDED, as in
+         section 6
+9        SLC data on port 2, W0. Codes become 1, the line is full
+10       W1, both SLC plane copies written. The CompData scheduler picks
          the tracker
-10       th_dat_tx grants CompData and presents read A (R0)
-11       R1, macro read of row k in both planes' A copies
-12       R2, bytes selected, flit formed in the payload stage
-13       CompData valid on tx_dat (target 14)
+11       th_dat_tx grants CompData and presents read A (R0)
+12       R1, macro read of row k in both planes' A copies
+13       R2, bytes selected, flit formed in the payload stage
+14       CompData valid on tx_dat (target 14)
 =======  ================================================================
 
 A WriteUniquePtl on tracker k with SnpRespDataPtl from the owner is given in
@@ -1061,12 +1093,39 @@ since the inbound registers and th_mem_pool were added.
 
 The request copies of the trackers sit in th_trk_store, a unit of its own
 beside th_tracker, because the copies and their read ports alone would take
-th_tracker past the per-unit limit of 50,000 cells. Each copy is written at
-allocation, or at P3 for a victim tracker, and is read through eight
-registered ports: the replay candidate, the response, CompData, downstream,
-SLC data and deferred snoop schedulers, and the WriteDataCancel and line
-buffer error reports. A WriteDataCancel is therefore logged one cycle after
-its flit.
+th_tracker past the per-unit limit of 50,000 cells. A copy is written when
+th_ingress hands its request to th_tracker, or at P3 for a victim tracker. A
+victim copy holds only the line, with the slice's own SrcID and QoS. The
+copies are read through the nine ports given in the following table. Each
+port takes a tracker index in one cycle and returns the fields in the next.
+
+================  ===========================================  ==========================================
+Port              Reader                                       Fields
+================  ===========================================  ==========================================
+Replay            Replay candidate (th_trk_table)              Whole request
+Response          Response scheduler                           SrcID, TxnID, QoS
+CompData          CompData scheduler                           SrcID, TxnID, QoS
+Downstream        Downstream scheduler                         Line, SrcID, TxnID, QoS, ExpCompAck
+SLC data          SLC data scheduler                           Line
+Deferred snoop    Deferred snoop scheduler                     Line, QoS
+Cancel report     WriteDataCancel error report (th_tracker)    Line, SrcID
+Line buffer 0, 1  Parity error reports of the two line buffer  Line
+                  read ports (th_tracker)
+================  ===========================================  ==========================================
+
+In the full build the copies hold 16,256 bits and are kept in register-file
+macros behind ``th_ram_1r1w``. A macro has one read port and one write port,
+and a request and an SF victim can be written in the same cycle. Every read
+port therefore has a copy of its own for requests and, where it reads the
+line, a second copy for victim lines. One flip-flop per tracker tells which
+of the two holds the tracker. The replay copy holds the whole request (127
+bits), the other request copies hold line, SrcID, TxnID, QoS and ExpCompAck
+(62 bits), and the victim copies hold the line (42 bits), so the store takes
+17 ``fakeregfile_128x64`` macros. A read of the tracker written in the same
+cycle is not sent to the macro, whose output is then undefined, and the write
+data held for one cycle is returned instead. The reduced build holds 4,064
+bits, under the 4,096-bit limit, in one flip-flop array with nine read
+multiplexers.
 
 th_tracker and th_trk_store were synthesized alone with ``syn/synth.sh``, at
 the reduced size with ``SYN_PARAMS="-G NUM_TRACKERS=32 -G
@@ -1080,17 +1139,20 @@ estimate at the slow corner with the unit port budgets of
 Result                              th_tracker  th_tracker  th_trk_store  th_trk_store
                                     reduced     full        reduced       full
 ==================================  ==========  ==========  ============  ============
-Cells                               38,979      135,400     41,539        164,580
-Flip-flops                          6,169       20,850      4,512         16,704
-Worst setup slack before placement  -375.1 ps   -350.6 ps   +892.9 ps     +781.3 ps
+Cells                               43,290      Not run     41,542        5,840
+Flip-flops                          6,568       Not run     4,512         322
+Register-file macros                0           Not run     0             17
+Worst setup slack before placement  +156.2 ps   Not run     +892.3 ps     +354.3 ps
 ==================================  ==========  ==========  ============  ============
 
-Before the split th_tracker took 77,624 cells and 12,093 flip-flops at the
-reduced size, with a worst slack of -481.8 ps from the replay pick to the SF
-tag address. Its worst path is now the internal tracker take of P2
-(``o_int_take``), and the P0 addresses start at flip-flops when the replay
-candidate launches. In the full build the copies hold 16,256 bits in
-flip-flops, over the 4,096-bit limit for flip-flop arrays.
+th_tracker has not been synthesized at the full size since the P0 choice
+and the free pick were registered, so its full-size timing is not known.
+The P0 choice, the picks and the free pick start at flip-flops. In the
+reduced build the paths closest to the period run from an input port to an
+output port through a few gates: the line buffer's full flag into the
+downstream command opcode (``i_dbuf_full`` to ``o_mem_cmd``), the data
+command queue's hold into the P0 valid and th_hazard's victim wait into the
+snoop command valid.
 
 4. Storage
 ==========
@@ -1263,19 +1325,20 @@ Cycle    SLC read hit                        DCT forwarding snoop
 0        Flit captured in the receive        Same
          buffer
 1        Decode, tracker allocation          Same
-2 to 5   P0 to P3, data command queued       P0 to P3, snoop handed to
+2        th_tracker head register            Same
+3 to 6   P0 to P3, data command queued       P0 to P3, snoop handed to
          at P3                               th_snoop's priority slot
-6        Data bank read issued from the      Snoop flit formed and registered
+7        Data bank read issued from the      Snoop flit formed and registered
          queue
-7        Data bank output, SECDED            Snoop flit valid (target 8)
+8        Data bank output, SECDED            Snoop flit valid (target 8)
          correction
-8        Line buffer rank merge (W0)
-9        Line buffer macro write (W1),
+9        Line buffer rank merge (W0)
+10       Line buffer macro write (W1),
          CompData pick registered
-10       tx_dat grant, read presented
-11       Line buffer macro read
-12       Byte select, tx_dat payload stage
-13       Flit valid (target 14)
+11       tx_dat grant, read presented
+12       Line buffer macro read
+13       Byte select, tx_dat payload stage
+14       Flit valid (target 14)
 =======  ==================================  =================================
 
 Throughput is one pass per cycle. Each pass needs at most one tag read and

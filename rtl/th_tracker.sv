@@ -295,6 +295,7 @@ module th_tracker
   trk_idx_t   victim_trk_p3_r;
   line_addr_t victim_addr_p3_r;
   logic       int_take_p2;
+  logic       int_take_p3_r;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic line_addr_t line_of(req_flit_t req);
@@ -334,7 +335,6 @@ module th_tracker
   logic      table_snp_ready;
   logic      release_valid;
   trk_idx_t  release_trk;
-  err_evt_t  table_err;
   logic      p3_commit;
   logic      p3_snoop;
 
@@ -457,22 +457,52 @@ module th_tracker
   // P0: candidate choice and same-set interlock
   // ---------------------------------------------------------------------------
 
-  logic       ing_held;
-  logic       ing_blocked;
-  logic       rpl_blocked;
-  logic       maint_blocked;
-  logic       last_ing_r;
-  line_addr_t maint_addr;
+  logic                       head_valid_r;
+  trk_idx_t                   head_trk_r;
+  req_flit_t                  head_req_r;
+  logic                       head_block_r;
+  logic                       rpl_block_r;
+  logic                       maint_block_r;
+  logic                       ing_held;
+  logic                       ing_ok;
+  logic                       rpl_ok;
+  logic                       launch_go;
+  logic                       accept;
+  logic                       last_ing_r;
+  line_addr_t                 maint_addr;
+  req_flit_t                  rpl_req_next;
 
-  function automatic logic blocked(line_addr_t addr);
+  // A bank may be blocked in the next cycle while the pass now in P2, which
+  // will be in P3, falls in it and its write buffer holds or takes a row.
+  logic       [TAG_BANKS-1:0] bank_busy_next;
+  logic       [          1:0] p2_bank;
+  logic       [          1:0] p3_bank;
+
+  assign p2_bank = p2_r.req.addr[LINE_OFFSET_W+:2];
+  assign p3_bank = p3_r.req.addr[LINE_OFFSET_W+:2];
+
+  always_comb begin
+    for (int bank_index = 0; bank_index < TAG_BANKS; bank_index++) begin
+      bank_busy_next[bank_index] = p2_r.valid && (p2_bank == 2'(bank_index))
+          && (i_sf_wbuf_valid[bank_index] || i_slc_wbuf_valid[bank_index]
+              || (i_slc_wbuf_spare_valid && (i_slc_wbuf_spare_addr[1:0] == 2'(bank_index)))
+              || (p3_r.valid && (p3_bank == 2'(bank_index))));
+    end
+  end
+
+  // Set compare against the pipeline and the tag write buffers of the next
+  // cycle, made a cycle ahead so that P0 chooses from flops. P1 to P3 of the
+  // next cycle are P0 to P2 of this one. A write buffer row of the next cycle
+  // is one held now or the P3 commit of this cycle, and a bank is blocked
+  // only while P3 writes it, so both are taken as held whenever they may be.
+  function automatic logic blocked_next(line_addr_t addr);
     logic                 hit;
     logic [SLC_SET_W-1:0] set;
     logic [          1:0] bank;
     set  = slc_set_of(addr);
     bank = addr[1:0];
-    hit  = i_slc_p0_data_block || i_sf_p0_bank_block[bank] || i_slc_p0_bank_block[bank];
-    // The SLC set index is the low part of the SF set index, so an SLC set
-    // compare covers both arrays.
+    hit  = 1'b0;
+    if (p0.valid && slc_set_of(line_of(p0.req)) == set) hit = 1'b1;
     if (p1_r.valid && slc_set_of(line_of(p1_r.req)) == set) hit = 1'b1;
     if (p2_r.valid && slc_set_of(line_of(p2_r.req)) == set) hit = 1'b1;
     if (p3_r.valid && slc_set_of(line_of(p3_r.req)) == set) hit = 1'b1;
@@ -482,14 +512,63 @@ module th_tracker
         hit = 1'b1;
     end
     if (i_slc_wbuf_spare_valid && slc_set_of(i_slc_wbuf_spare_addr) == set) hit = 1'b1;
+    if (bank_busy_next[bank]) hit = 1'b1;
     return hit;
   endfunction
 
-  assign maint_addr    = line_addr_t'(maint_set_r);
-  assign ing_held      = maint_hold_r && (line_of(i_req) == maint_hold_addr_r);
-  assign ing_blocked   = blocked(line_of(i_req)) || ing_held;
-  assign rpl_blocked   = blocked(line_of(rpl_req));
-  assign maint_blocked = blocked(maint_addr);
+  assign maint_addr = line_addr_t'(maint_set_r);
+
+  // Ingress head
+  // Requests from th_ingress wait in two registered slots, the head and the
+  // one behind it, so o_req_ready comes from a flop and the head's set
+  // compare is made as the head is filled. This adds one cycle to every
+  // request.
+  logic      back_valid_r;
+  trk_idx_t  back_trk_r;
+  req_flit_t back_req_r;
+  logic      head_from_back;
+  logic      head_from_input;
+  logic      back_from_input;
+  req_flit_t head_req_next;
+
+  assign accept          = i_req_valid && !back_valid_r;
+  assign head_from_back  = launch_ing && back_valid_r;
+  assign head_from_input = accept && (!head_valid_r || launch_ing);
+  assign back_from_input = accept && head_valid_r && !launch_ing;
+  assign head_req_next   = head_from_back ? back_req_r : (head_from_input ? i_req : head_req_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+      back_valid_r <= 1'b0;
+    end else begin
+      head_valid_r <= head_from_back || head_from_input || (head_valid_r && !launch_ing);
+      back_valid_r <= back_from_input || (back_valid_r && !launch_ing);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (head_from_back) begin
+      head_trk_r <= back_trk_r;
+      head_req_r <= back_req_r;
+    end else if (head_from_input) begin
+      head_trk_r <= i_req_trk;
+      head_req_r <= i_req;
+    end
+    if (back_from_input) begin
+      back_trk_r <= i_req_trk;
+      back_req_r <= i_req;
+    end
+  end
+
+  // Candidate blocks for the next cycle
+  always_ff @(posedge i_clk) begin
+    head_block_r <= blocked_next(line_of(head_req_next));
+    rpl_block_r <= blocked_next(line_of(rpl_req_next));
+    maint_block_r <= blocked_next(
+        o_maint_ready ? line_addr_t'(i_maint_set[SLC_SET_W-1:0]) : maint_addr
+    );
+  end
 
   // A maintenance command goes first. It launches at most once per pass
   // result, so it cannot hold the pipeline. The ingress head gets at least
@@ -497,7 +576,10 @@ module th_tracker
   logic      maint_first;
   req_flit_t maint_req;
 
-  assign maint_first = (maint_state_r == MAINT_READY) && !maint_blocked;
+  assign maint_first = (maint_state_r == MAINT_READY) && !maint_block_r;
+  assign ing_held    = maint_hold_r && (line_of(head_req_r) == maint_hold_addr_r);
+  assign ing_ok      = head_valid_r && !head_block_r && !ing_held;
+  assign rpl_ok      = rpl_valid && !rpl_block_r;
 
   always_comb begin
     maint_req        = '0;
@@ -506,20 +588,17 @@ module th_tracker
     maint_req.qos    = SLICE_FLOW_QOS;
   end
 
-  always_comb begin
-    launch_ing   = 1'b0;
-    launch_rpl   = 1'b0;
-    launch_maint = 1'b0;
-    if (i_init_done) begin
-      if (maint_first) begin
-        launch_maint = 1'b1;
-      end else if (rpl_valid && !rpl_blocked && (last_ing_r || !i_req_valid || ing_blocked)) begin
-        launch_rpl = 1'b1;
-      end else if (i_req_valid && !ing_blocked) begin
-        launch_ing = 1'b1;
-      end
-    end
-  end
+  // The data command queue and initialization hold every candidate alike,
+  // so they gate the launch after the choice and never the P0 address.
+  logic choose_rpl;
+  logic choose_ing;
+
+  assign launch_go    = i_init_done && !i_slc_p0_data_block;
+  assign choose_rpl   = !maint_first && rpl_ok && (last_ing_r || !ing_ok);
+  assign choose_ing   = !maint_first && !choose_rpl && ing_ok;
+  assign launch_maint = launch_go && maint_first;
+  assign launch_rpl   = launch_go && choose_rpl;
+  assign launch_ing   = launch_go && choose_ing;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) last_ing_r <= 1'b0;
@@ -530,16 +609,14 @@ module th_tracker
     p0             = '0;
     p0.valid       = launch_ing || launch_rpl || launch_maint;
     p0.maint       = launch_maint;
-    // The maintenance choice is made from flops, so it sits before the late
-    // ingress select and adds no stage to the replay address path.
-    p0.trk         = launch_ing ? i_req_trk : (maint_first ? '0 : rpl_trk);
-    p0.req         = launch_ing ? i_req : (maint_first ? maint_req : rpl_req);
+    p0.trk         = choose_ing ? head_trk_r : (maint_first ? '0 : rpl_trk);
+    p0.req         = choose_ing ? head_req_r : (maint_first ? maint_req : rpl_req);
     p0.replay_flag = launch_rpl ? rpl_replay_flag : (launch_maint && maint_replay_r);
     p0.rsv_valid   = launch_rpl && rpl_rsv_valid;
     p0.rsv_trk     = rpl_rsv_trk;
   end
 
-  assign o_req_ready    = launch_ing;
+  assign o_req_ready    = accept;
   assign o_sf_p0_valid  = p0.valid;
   assign o_sf_p0_addr   = line_of(p0.req);
   assign o_slc_p0_valid = p0.valid;
@@ -642,7 +719,7 @@ module th_tracker
       .i_hz_own            (i_hz_p2_own),
       .i_excl_pass         (i_excl_p2_pass),
       .i_atomic_slot_avail (i_atomic_slot_avail),
-      .i_int_avail         (i_int_avail),
+      .i_int_avail         (i_int_avail && !int_take_p3_r),
       .i_int_trk           (i_int_trk),
       .i_tracker_list_busy (park_tracker_busy),
       .i_wb_avail          (i_mem_wb_avail),
@@ -661,8 +738,21 @@ module th_tracker
 
   assign int_take_p2 = p2_r.valid && !p2_r.maint && (dec_p2.outcome == OUT_COMMIT) && int_take_dec;
   assign o_slc_p2_read_way = maint_way_r;
-  assign o_int_take = int_take_p2;
-  assign o_hz_p2_victim_valid = p2_r.valid && dec_p2.victim;
+
+  // The internal tracker is taken from th_ingress at P3, from a flop, as the
+  // decision is too late for th_ingress at P2. Its candidate does not move
+  // until the take, so the pass behind it sees no candidate for that cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) int_take_p3_r <= 1'b0;
+    else int_take_p3_r <= int_take_p2;
+  end
+
+  assign o_int_take = int_take_p3_r;
+
+  // th_hazard compares every pass that finds an SF victim, taken or not, and
+  // uses the result only with the P3 victim valid, so the decision stays off
+  // this path.
+  assign o_hz_p2_victim_valid = p2_r.valid && i_sf_p2_victim_valid;
   assign o_hz_p2_victim_addr = i_sf_p2_victim_addr;
 
   // ---------------------------------------------------------------------------
@@ -761,22 +851,28 @@ module th_tracker
   assign o_excl_p3_addr               = line_of(p3_r.req);
   assign o_excl_p3_lpid               = p3_r.req.lpid;
 
-  // snoops: P3 first, deferred victim snoops when P3 sends none
-  assign p3_snoop                     = p3_commit && dec_p3_r.snoop && !snoop_deferred;
-  assign table_snp_ready              = !p3_snoop;
-  assign o_snp_cmd_valid              = p3_snoop || table_snp_valid;
-  assign o_snp_cmd                    = p3_snoop ? dec_p3_r.snp : table_snp;
+  // snoops: P3 first, deferred victim snoops when P3 plans none
+  // The choice looks at the planned P3 snoop only, because th_hazard's late
+  // victim wait would otherwise select the snoop command. A cycle whose P3
+  // snoop is deferred therefore sends none.
+  logic p3_snoop_planned;
+
+  assign p3_snoop_planned      = p3_commit && dec_p3_r.snoop;
+  assign p3_snoop              = p3_snoop_planned && !snoop_deferred;
+  assign table_snp_ready       = !p3_snoop_planned;
+  assign o_snp_cmd_valid       = p3_snoop || (table_snp_valid && !p3_snoop_planned);
+  assign o_snp_cmd             = p3_snoop_planned ? dec_p3_r.snp : table_snp;
 
   // atomic slot
-  assign o_atomic_alloc_valid         = p3_commit && dec_p3_r.atomic_alloc;
-  assign o_atomic_alloc_trk           = p3_r.trk;
-  assign o_atomic_alloc_opcode        = p3_r.req.opcode;
-  assign o_atomic_alloc_size          = p3_r.req.size;
-  assign o_atomic_alloc_offset        = p3_r.req.addr[LINE_OFFSET_W-1:0];
+  assign o_atomic_alloc_valid  = p3_commit && dec_p3_r.atomic_alloc;
+  assign o_atomic_alloc_trk    = p3_r.trk;
+  assign o_atomic_alloc_opcode = p3_r.req.opcode;
+  assign o_atomic_alloc_size   = p3_r.req.size;
+  assign o_atomic_alloc_offset = p3_r.req.addr[LINE_OFFSET_W-1:0];
 
   // line buffers
-  assign o_dbuf_zero_valid            = p3_commit && dec_p3_r.zero_fill;
-  assign o_dbuf_zero_trk              = p3_r.trk;
+  assign o_dbuf_zero_valid     = p3_commit && dec_p3_r.zero_fill;
+  assign o_dbuf_zero_trk       = p3_r.trk;
 
   // ---------------------------------------------------------------------------
   // Table
@@ -792,10 +888,11 @@ module th_tracker
       .i_rst_n                 (i_rst_n),
       .i_home_nid              (i_home_nid),
       .i_alloc_valid           (launch_ing),
-      .i_alloc_trk             (i_req_trk),
+      .i_alloc_trk             (head_trk_r),
       .o_rpl_valid             (rpl_valid),
       .o_rpl_trk               (rpl_trk),
       .o_rpl_req               (rpl_req),
+      .o_rpl_req_next          (rpl_req_next),
       .o_rpl_replay_flag       (rpl_replay_flag),
       .o_rpl_rsv_valid         (rpl_rsv_valid),
       .o_rpl_rsv_trk           (rpl_rsv_trk),
@@ -861,7 +958,6 @@ module th_tracker
       .o_free_trk              (free_trk),
       .o_clear_valid           (o_dbuf_clear_valid),
       .o_clear_trk             (o_dbuf_clear_trk),
-      .i_dbuf_err_valid        (i_dbuf_err_valid),
       .o_store_victim_valid    (o_store_victim_valid),
       .o_store_victim_trk      (o_store_victim_trk),
       .o_store_victim_addr     (o_store_victim_addr),
@@ -885,12 +981,7 @@ module th_tracker
       .i_store_slc_addr        (i_store_slc_addr),
       .o_store_snp_trk         (o_store_snp_trk),
       .i_store_snp_addr        (i_store_snp_addr),
-      .i_store_snp_qos         (i_store_snp_qos),
-      .i_store_err_addr        (i_store_err_addr),
-      .i_store_err_src_id      (i_store_err_src_id),
-      .i_store_dbuf_err_addr   (i_store_dbuf_err_addr),
-      .o_dbuf_err              (o_dbuf_err),
-      .o_err                   (table_err)
+      .i_store_snp_qos         (i_store_snp_qos)
   );
 
   assign o_trk_free_valid = free_valid;
@@ -900,13 +991,49 @@ module th_tracker
   // Errors and counters
   // ---------------------------------------------------------------------------
 
+  // The request copy is read a cycle after the cancel, so the report is
+  // registered to meet it.
+  logic           err_cancel_r;
+  logic     [1:0] dbuf_err_valid_r;
+  err_evt_t       cancel_err;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_cancel_r     <= 1'b0;
+      dbuf_err_valid_r <= '0;
+    end else begin
+      err_cancel_r     <= i_wdat_valid && (i_wdat.opcode == DAT_WRITE_DATA_CANCEL);
+      dbuf_err_valid_r <= i_dbuf_err_valid;
+    end
+  end
+
+  always_comb begin
+    cancel_err        = '0;
+    cancel_err.valid  = err_cancel_r;
+    cancel_err.code   = ERR_WRITE_CANCEL;
+    cancel_err.addr   = i_store_err_addr;
+    cancel_err.src_id = i_store_err_src_id;
+  end
+
+  // A line buffer error is reported one cycle after the read that found it.
+  // The request copy of a tracker holds its line from allocation, and that of
+  // a victim tracker from P3, so it serves as the error address.
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      o_dbuf_err[port]       = '0;
+      o_dbuf_err[port].valid = dbuf_err_valid_r[port];
+      o_dbuf_err[port].code  = ERR_SLC_DATA_UE;
+      o_dbuf_err[port].addr  = i_store_dbuf_err_addr[port];
+    end
+  end
+
   // A WriteDataCancel error that meets a hard tag error leaves on the second
   // port, so no report is lost and none is counted twice.
   always_comb begin
-    o_err        = table_err;
+    o_err        = cancel_err;
     o_err_cancel = '0;
     if (p3_r.valid && dec_p3_r.hard_error) begin
-      o_err_cancel = table_err;
+      o_err_cancel = cancel_err;
       o_err        = '0;
       o_err.valid  = 1'b1;
       o_err.code   = ERR_TAG_HARD;
@@ -937,6 +1064,43 @@ module th_tracker
   a_one_launch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(launch_ing && launch_rpl));
 
+  // The same-set interlock on the live pipeline and write buffers
+  function automatic logic blocked(line_addr_t addr);
+    logic                 hit;
+    logic [SLC_SET_W-1:0] set;
+    logic [          1:0] bank;
+    set  = slc_set_of(addr);
+    bank = addr[1:0];
+    hit  = i_slc_p0_data_block || i_sf_p0_bank_block[bank] || i_slc_p0_bank_block[bank];
+    // The SLC set index is the low part of the SF set index, so an SLC set
+    // compare covers both arrays.
+    if (p1_r.valid && slc_set_of(line_of(p1_r.req)) == set) hit = 1'b1;
+    if (p2_r.valid && slc_set_of(line_of(p2_r.req)) == set) hit = 1'b1;
+    if (p3_r.valid && slc_set_of(line_of(p3_r.req)) == set) hit = 1'b1;
+    for (int bank_index = 0; bank_index < TAG_BANKS; bank_index++) begin
+      if (i_sf_wbuf_valid[bank_index] && slc_set_of(i_sf_wbuf_addr[bank_index]) == set) hit = 1'b1;
+      if (i_slc_wbuf_valid[bank_index] && slc_set_of(i_slc_wbuf_addr[bank_index]) == set)
+        hit = 1'b1;
+    end
+    if (i_slc_wbuf_spare_valid && slc_set_of(i_slc_wbuf_spare_addr) == set) hit = 1'b1;
+    return hit;
+  endfunction
+
+  a_interlock_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p0.valid |-> !blocked(line_of(p0.req)))
+  else $error("th_tracker: pass launched into a set or bank still in use");
+
+  a_back_behind_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) back_valid_r |-> head_valid_r)
+  else $error("th_tracker: second ingress slot full with the head empty");
+
+  a_head_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_valid_r && !launch_ing |=> head_valid_r && $stable(
+      head_trk_r
+  ))
+  else $error("th_tracker: ingress head lost before its launch");
+
   a_interlock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p0.valid && p1_r.valid |-> slc_set_of(
       line_of(p0.req)
@@ -962,7 +1126,7 @@ module th_tracker
 
   a_maint_hold_gate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_ing && maint_hold_r |-> line_of(
-      i_req
+      head_req_r
   ) != maint_hold_addr_r);
 
   a_maint_hold_clear :
@@ -970,6 +1134,10 @@ module th_tracker
 
   a_victim_tracker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_int_take |-> i_int_avail);
+
+  a_victim_tracker_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_int_take |-> i_int_trk == victim_trk_p3_r)
+  else $error("th_tracker: internal candidate moved before its take");
 
   // Every SLC data write carries a whole line, an allocated way included.
   a_slc_write_whole_line :
@@ -1004,7 +1172,7 @@ module th_tracker
   line_addr_t [NUM_TRACKERS-1:0] trk_line_r;
 
   always_ff @(posedge i_clk) begin
-    if (launch_ing) trk_line_r[i_req_trk] <= line_of(i_req);
+    if (launch_ing) trk_line_r[head_trk_r] <= line_of(head_req_r);
     if (p3_commit && !p3_r.maint && dec_p3_r.victim)
       trk_line_r[victim_trk_p3_r] <= victim_addr_p3_r;
   end
