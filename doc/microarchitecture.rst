@@ -294,7 +294,8 @@ invalidate
 WAY dirty, OP invalidate                WAY invalidated and its data dropped,
                                         finished
 WAY dirty, OP clean or clean and        Launched again after the next
-invalidate, no write-back entry free    write-back release
+invalidate, no write-back entry free    write-back release, which it takes
+                                        ahead of every other pass
 WAY dirty, OP clean or clean and        Write-back entry taken as for a dirty
 invalidate                              SLC victim. WAY marked clean (clean) or
                                         invalidated (clean and invalidate),
@@ -325,9 +326,18 @@ are on it when the hold is set. After they drain, one more SF victim tracker
 can lock WAY, since the SF entry it removes cannot return while the line is
 held, and a dirty line can wait for one write-back entry. BUSY therefore
 clears within 200 (C + 4) cycles of the write that starts the command. The
-maint_busy_line test checks this bound. A freed write-back entry is taken
-first only by a pass already in P1 to P3, so the wait for one is a single
-hold unless dirty SLC victims are made in nearly every cycle.
+maint_busy_line test checks this bound.
+
+A command that finds no write-back entry is given the next one. From the P3
+of that pass until the P3 of a later pass of the command with another
+outcome, every other pass sees no entry free and parks on the write-back
+list, and the command's own passes do not wait behind passes parked there.
+The next release therefore leaves an entry that only the command can take,
+so the wait for an entry is a single release under any traffic, even with
+dirty SLC victims made in every cycle. A later pass that meets a locked way
+or a tag error ends the rule, so the victims of transactions on the line are
+never held behind the command. Passes parked meanwhile are woken by each
+release, and the command's own entry is released in turn.
 
 The finish is reported to th_regs at P3 of the pass that commits. The
 write-back entry then holds the line address in th_hazard until the

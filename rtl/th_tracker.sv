@@ -453,6 +453,22 @@ module th_tracker
     end
   end
 
+  // Write-back entry for a waiting command
+  // A command that found no write-back entry takes the next one. Until its
+  // pass commits, other passes see none free and park, and the command does
+  // not wait behind them, so victims made in every cycle cannot starve it.
+  logic maint_wb_wait_p3;
+  logic maint_wb_wait_r;
+  logic maint_wb_first;
+
+  assign maint_wb_wait_p3 = maint_p3 && (dec_p3_r.outcome == OUT_PARK);
+  assign maint_wb_first   = maint_wb_wait_r || maint_wb_wait_p3;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) maint_wb_wait_r <= 1'b0;
+    else if (maint_p3) maint_wb_wait_r <= maint_wb_wait_p3;
+  end
+
   // ---------------------------------------------------------------------------
   // P0: candidate choice and same-set interlock
   // ---------------------------------------------------------------------------
@@ -645,8 +661,8 @@ module th_tracker
       .i_int_avail         (i_int_avail),
       .i_int_trk           (i_int_trk),
       .i_tracker_list_busy (park_tracker_busy),
-      .i_wb_avail          (i_mem_wb_avail),
-      .i_wb_list_busy      (park_wb_busy),
+      .i_wb_avail          (i_mem_wb_avail && (p2_r.maint || !maint_wb_first)),
+      .i_wb_list_busy      (park_wb_busy && !p2_r.maint),
       .i_maint             (p2_r.maint),
       .i_maint_op          (maint_op_r),
       .i_maint_way         (maint_way_r),
@@ -967,6 +983,15 @@ module th_tracker
 
   a_maint_hold_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_done |=> !maint_hold_r);
+
+  a_maint_wb_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mem_wb_take && !p3_r.maint |-> !$past(
+      maint_wb_first
+  ));
+
+  a_maint_wb_wait_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    maint_wb_wait_r |-> maint_state_r != MAINT_IDLE);
 
   a_victim_tracker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_int_take |-> i_int_avail);
