@@ -936,6 +936,12 @@ perf_mix            Hot set warmed with ReadUnique, a store and WriteBackFull
                     then ReadOnce (ExpCompAck 0) and WriteUniqueFull (Order 0,
                     ExpCompAck 0), QoS class 0
 perf_mem_bound      The same mix over 2^24 lines from line 0
+perf_mix_spill      The same mix over 65,536 lines from 0x30000000, twice the
+                    SLC, with READ_ONCE and WRITE allocation set in ALLOC.
+                    The SLC is first filled with the lower half of the set by
+                    one WriteUniqueFull per line in line order, so every way
+                    is dirty. Misses then allocate, and their victims and
+                    reads reach the subordinates
 perf_retry_wide     The wide-set mix, atomics included (the four kinds drawn
                     alike, each with one of its eight operations).
                     ``+SEQ_REPORT_ONLY=OnceRead``, because the sequence

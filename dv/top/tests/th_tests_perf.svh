@@ -4,6 +4,7 @@
 
   localparam line_addr_t PERF_HOT_BASE = 42'h1000_0000;
   localparam line_addr_t PERF_CONVOY_LINE = 42'h2000_0000;
+  localparam line_addr_t PERF_SPILL_BASE = 42'h3000_0000;
   localparam int unsigned PERF_HOT_LINES = 16384;
   localparam int unsigned PERF_WIDE_LINES = 1 << 24;
   localparam int unsigned PERF_WINDOW = 20000;
@@ -479,6 +480,11 @@
   localparam logic [11:0] PERF_CTRL_ADDR = 12'h010;
   localparam logic [31:0] PERF_CTRL_NO_DWT = 32'h3;
 
+  // ALLOC with READ_ONCE and WRITE set beside the reset classes, so that
+  // every miss of the mix allocates and evicts
+  localparam logic [11:0] PERF_ALLOC_ADDR = 12'h014;
+  localparam logic [31:0] PERF_ALLOC_MIX = 32'h3E;
+
   task automatic perf_setup(string workload);
     perf_workload = workload;
     perf_atomics  = !$test$plusargs("PERF_NO_ATOMICS");
@@ -547,6 +553,23 @@
       end
       wait_quiet(100000);
     end
+  endtask
+
+  // SLC fill: one allocating WriteUniqueFull per line, in line order, so
+  // every way of every set ends up dirty
+  task automatic perf_fill_slc(line_addr_t base, int lines);
+    int next;
+    next = 0;
+    while (next < lines) begin
+      for (int c = 0; c < num_clusters && next < lines; c++) begin
+        if (u_cluster.cmd_q[c].size() == 0 && u_cluster.active_txns[c] < int'(PERF_MAX_OUT)) begin
+          u_cluster.push_cmd(c, cmd(CMD_WRITE_UNIQUE_FULL, base + line_addr_t'(next)));
+          next++;
+        end
+      end
+      @(posedge clk);
+    end
+    wait_quiet(100000);
   endtask
 
   function automatic string perf_wait_figure(string workload, int cls);
@@ -637,6 +660,30 @@
     finish();
   endtask
 
+  // The same mix over twice the SLC, so that misses and dirty victims reach
+  // the subordinates. The lower half of the set fills the SLC dirty first.
+  task automatic test_perf_mix_spill();
+    real   per_cycle;
+    string figure;
+    int    slc_lines;
+    figure    = "50/50 read/write mix, twice the SLC";
+    slc_lines = int'(SLC_SETS) * int'(SLC_WAYS);
+    perf_plan(figure, "at least 0.85 lines/cycle");
+    perf_plan_common("spill mix");
+    perf_setup("spill mix");
+    u_apb.write(PERF_ALLOC_ADDR, PERF_ALLOC_MIX);
+    perf_fill_slc(PERF_SPILL_BASE, slc_lines);
+    perf_mix     = PERF_MIX;
+    perf_base    = PERF_SPILL_BASE;
+    perf_span    = 2 * slc_lines;
+    perf_classes = 0;
+    perf_measure(per_cycle);
+    perf_row(figure, "at least 0.85 lines/cycle", $sformatf("%.3f lines/cycle", per_cycle),
+             per_cycle < PERF_MIX_TARGET);
+    perf_report_common("spill mix");
+    finish();
+  endtask
+
   task automatic test_perf_retry(perf_mix_e mix, logic hot, string workload,
                                  logic top_always = 1'b0);
     real per_cycle;
@@ -718,6 +765,7 @@
     case (name)
       "perf_mix":          test_perf_mix();
       "perf_mem_bound":    test_perf_mem_bound();
+      "perf_mix_spill":    test_perf_mix_spill();
       "perf_retry_hot":    test_perf_retry(PERF_RETRY_MIX, 1'b1, "hot set");
       "perf_retry_wide":   test_perf_retry(PERF_RETRY_MIX, 1'b0, "wide set");
       "perf_retry_convoy": test_perf_retry(PERF_CONVOY_MIX, 1'b0, "convoy");
