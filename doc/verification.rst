@@ -1302,8 +1302,6 @@ Files               Region                    Reason
 ==================  ========================  ================================
 rtl/\*.sv           Every block from ifndef   Assertion and checker code, which
                     SYNTHESIS to its endif    synthesis never sees
-rtl/th_age_arb.sv   Functions above_mask and  Constant functions, called only
-                    index_bit_mask            for localparams at elaboration
 rtl/th_rr_arb.sv    Function index_bit_mask   Constant function, called only
                                               for localparams at elaboration
 rtl/th_ram_1r1w.sv  Functions tile_count and  Constant functions, called only
@@ -1421,8 +1419,7 @@ Each proof under ``dv/formal/`` is one harness module that instantiates a unit
 by its ports at a small size, drives it from a free 64-bit stimulus word and
 checks its outputs against a small reference written from the unit's
 specification. Stimulus that the unit's rules forbid is masked off in the
-harness (a pop of an empty FIFO, a request from an age-matrix entry that is
-not set, a take of a tracker not offered), so the same harness runs under
+harness (a pop of an empty FIFO, a take of a tracker not offered), so the same harness runs under
 SymbiYosys and under simulation. Where ordering is checked, one item is
 picked by the stimulus as it enters and is followed through, together with
 the number of items ahead of it.
@@ -1474,10 +1471,6 @@ th_fv_rr_arb        One-hot grant, only to a requester, whenever any request
                     requester at or after the index following the last taken
                     grant (index 0 after reset). A request held continuously
                     is passed over by at most N-1 taken grants
-th_fv_age_arb       One-hot grant whenever any request is up, with a matching
-                    index. The grant is the requester that was set longest ago.
-                    A request held continuously waits for at most N-1 grants
-                    that are taken and cleared
 th_fv_ingress_pool  Fresh and internal offers name free trackers and never the
                     same one. A held offer names a tracker held for the class
                     asked. Requests hold no more than the pool, and the
@@ -1513,13 +1506,10 @@ th_fv_hazard        Passes flow through P1 to P3 under the same-set interlock,
                     locks it for other lines
 ==================  ===========================================================
 
-The progress bounds follow from the units' specifications. A round-robin
+The progress bound follows from the arbiter's specification. A round-robin
 pointer moves past every taken grant, so a waiting requester is passed over
-by each other requester at most once. The age matrix grants the oldest
-requester and a newly set entry becomes the youngest, so only entries set
-before the waiting one can be granted ahead of it, and there are at most N-1
-of them. In both arbiters the bound counts taken grants, because a grant that
-the consumer leaves in place does not move the arbiter on.
+by each other requester at most once. The bound counts taken grants, because
+a grant that the consumer leaves in place does not move the arbiter on.
 
 11.3 Results
 ------------
@@ -1539,10 +1529,6 @@ rr_arb_n4             th_rr_arb, N = 4                    Grant order,    Prove 
                                                           progress
 rr_arb_n20            th_rr_arb, N = 20 (two-level pick)  Grant order,    Prove (PDR)  PASS    109 s
                                                           progress
-age_arb_n4            th_age_arb, N = 4                   Oldest first,   Prove (PDR)  PASS    1 s
-                                                          progress
-age_arb_n20           th_age_arb, N = 20 (two-level       Oldest first,   BMC, 5       PASS    29 s
-                      pick)                               progress
 ingress_pool          th_ingress_pool, 6 trackers, 1      Ownership,      BMC, 8       PASS    6 s
                       internal, floors 1, 1, 1, 1         floors
 excl                  th_excl, 3 LPIDs, 2 lines           Monitor, race   BMC, 12      PASS    63 s
@@ -1555,14 +1541,13 @@ hazard_cover          th_hazard as above                  Hand-off and    Cover,
                                                           reached
 ====================  ==================================  ==============  ===========  ======  ======
 
-PDR at 20 age-matrix entries and at 6 trackers did not finish in eight
-minutes, so both are bounded. k-induction with Yices (``mode prove`` with
-``smtbmc``) was tried on the three bounded proofs, at k = 12 for
-ingress_pool, k = 16 for excl and k = 8 for age_arb_n20. None finished, the
-first after 6 minutes and the others after 10, so the three remain bounded.
-Strengthening the harnesses with invariants for induction was not
-attempted. A depth counts cycles from the reset cycle, so a depth of 5
-covers four cycles of traffic.
+PDR at 6 trackers did not finish in eight minutes, so the ingress pool
+proof is bounded. k-induction with Yices (``mode prove`` with ``smtbmc``)
+was tried on the two bounded proofs, at k = 12 for ingress_pool and k = 16
+for excl. Neither finished, the first after 6 minutes and the other after
+10, so both remain bounded. Strengthening the harnesses with invariants for
+induction was not attempted. A depth counts cycles from the reset cycle, so
+a depth of 8 covers seven cycles of traffic.
 
 The cover task reaches the first waiter inheriting the SF way that a
 write-back entry took from it at step 10, and a pass locked out of the SLC

@@ -6,7 +6,6 @@ rtl/th_secded_dec.sv
 rtl/th_ram_sp.sv
 rtl/th_fifo.sv
 rtl/th_rr_arb.sv
-rtl/th_age_arb.sv
 rtl/th_link_rx.sv
 rtl/th_link_tx.sv
 rtl/th_ingress_pool.sv

@@ -5,6 +5,5 @@ rtl/th_ram_sp.sv
 rtl/th_ram_1r1w.sv
 rtl/th_fifo.sv
 rtl/th_rr_arb.sv
-rtl/th_age_arb.sv
 rtl/th_link_rx.sv
 rtl/th_link_tx.sv

@@ -4,7 +4,7 @@
 
 module th_fv_tb;
 
-  localparam int unsigned HARNESSES = 9;
+  localparam int unsigned HARNESSES = 7;
 
   logic        clk;
   logic        rst_n;
@@ -54,50 +54,31 @@ module th_fv_tb;
       .o_hits (hits[3])
   );
 
-  th_fv_age_arb #(
-      .N(4)
-  ) u_age_arb_n4 (
+  th_fv_ingress_pool u_ingress_pool (
       .i_clk  (clk),
       .i_rst_n(harness_rst_n[4]),
       .i_stim (stim[4]),
       .o_hits (hits[4])
   );
 
-  th_fv_age_arb #(
-      .N(20)
-  ) u_age_arb_n20 (
+  th_fv_excl u_excl (
       .i_clk  (clk),
       .i_rst_n(harness_rst_n[5]),
       .i_stim (stim[5]),
       .o_hits (hits[5])
   );
 
-  th_fv_ingress_pool u_ingress_pool (
+  th_fv_hazard #(
+      .NUM_TRACKERS(2)
+  ) u_hazard (
       .i_clk  (clk),
       .i_rst_n(harness_rst_n[6]),
       .i_stim (stim[6]),
       .o_hits (hits[6])
   );
 
-  th_fv_excl u_excl (
-      .i_clk  (clk),
-      .i_rst_n(harness_rst_n[7]),
-      .i_stim (stim[7]),
-      .o_hits (hits[7])
-  );
-
-  th_fv_hazard #(
-      .NUM_TRACKERS(2)
-  ) u_hazard (
-      .i_clk  (clk),
-      .i_rst_n(harness_rst_n[8]),
-      .i_stim (stim[8]),
-      .o_hits (hits[8])
-  );
-
   initial begin
-    names = '{"fifo", "link", "rr_arb_n4", "rr_arb_n20", "age_arb_n4", "age_arb_n20",
-              "ingress_pool", "excl", "hazard"};
+    names = '{"fifo", "link", "rr_arb_n4", "rr_arb_n20", "ingress_pool", "excl", "hazard"};
   end
 
   // Only the harness named by +HARNESS leaves reset, so a failure in one
