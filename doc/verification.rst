@@ -1516,27 +1516,28 @@ a grant that the consumer leaves in place does not move the arbiter on.
 
 The results of one run of ``make formal`` (``dv/formal/run.sh``) are given
 in the following table. The time is the SymbiYosys run alone, on one core of
-the shared machine under a load average of 9 to 14.
+the shared machine. The rows were run again after th_age_arb was removed,
+under a load average of about 22, and the times are from that run.
 
 ====================  ==================================  ==============  ===========  ======  ======
 Proof                 Unit and size                       Property        Method       Result  Time
 ====================  ==================================  ==============  ===========  ======  ======
-fifo                  th_fifo, depth 3, width 4           Order, count    Prove (PDR)  PASS    1 s
-link                  th_link_tx with 3 credits and       Order,          Prove (PDR)  PASS    1 s
+fifo                  th_fifo, depth 3, width 4           Order, count    Prove (PDR)  PASS    2 s
+link                  th_link_tx with 3 credits and       Order,          Prove (PDR)  PASS    2 s
                       th_link_rx with depth 2, width 4    credits,
                                                           return
 rr_arb_n4             th_rr_arb, N = 4                    Grant order,    Prove (PDR)  PASS    1 s
                                                           progress
-rr_arb_n20            th_rr_arb, N = 20 (two-level pick)  Grant order,    Prove (PDR)  PASS    109 s
+rr_arb_n20            th_rr_arb, N = 20 (two-level pick)  Grant order,    Prove (PDR)  PASS    121 s
                                                           progress
 ingress_pool          th_ingress_pool, 6 trackers, 1      Ownership,      BMC, 8       PASS    6 s
                       internal, floors 1, 1, 1, 1         floors
-excl                  th_excl, 3 LPIDs, 2 lines           Monitor, race   BMC, 12      PASS    63 s
-hazard                th_hazard, 2 trackers, 1 write-     Owner, order,   Prove (PDR)  PASS    103 s
+excl                  th_excl, 3 LPIDs, 2 lines           Monitor, race   BMC, 12      PASS    91 s
+hazard                th_hazard, 2 trackers, 1 write-     Owner, order,   Prove (PDR)  PASS    160 s
                       back entry, 4 SF sets, 2 SLC sets,  wake, records,
                       4 lines, maintenance passes         victim,
                                                           maintenance
-hazard_cover          th_hazard as above                  Hand-off and    Cover, 11    PASS    23 s
+hazard_cover          th_hazard as above                  Hand-off and    Cover, 11    PASS    33 s
                                                           kept way
                                                           reached
 ====================  ==================================  ==============  ===========  ======  ======
@@ -1568,23 +1569,21 @@ slice cannot do this, because the tracker commits at P3 and th_ingress
 registers every free, so the harness now holds such a free off for one
 cycle. The same check then passed to depth 9.
 
-The mirrors ran 200,000 cycles each on seed 1 with 13 resets, from one
-Verilator build of ``th_fv_tb``. The hazard mirror first stopped on
-th_hazard's own assertion ``a_p1_not_waiter`` at about cycle 4,450, on a
-maintenance pass whose tracker index named a waiting tracker. The pass needs
-no tracker (microarchitecture section 2.6), so the assertion now leaves
-maintenance passes out, and the hazard mirror then passed its 200,000 cycles
-with 13 resets. The watched events counted over each run are given in the
-following table.
+The mirrors ran 200,000 cycles each on seed 1 with 11 resets, from one
+Verilator build of ``th_fv_tb``. The hazard mirror once stopped on
+th_hazard's own assertion ``a_p1_not_waiter``, on a maintenance pass whose
+tracker index named a waiting tracker. The pass needs no tracker
+(microarchitecture section 2.6), so the assertion leaves maintenance passes
+out. The watched events counted over each run are given in the following
+table.
 
 ============  ======  ============  =====
 Mirror        Hits    Mirror        Hits
 ============  ======  ============  =====
-fifo          26,468  age_arb_n4    953
-link          17,981  age_arb_n20   563
-rr_arb_n4     10,113  ingress_pool  154
-rr_arb_n20    2,962   excl          3,082
-hazard        PASS
+fifo          26,520  ingress_pool  171
+link          17,893  excl          3,032
+rr_arb_n4     10,140  hazard        168
+rr_arb_n20    3,019
 ============  ======  ============  =====
 
 11.4 Not Covered
