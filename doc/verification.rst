@@ -1001,6 +1001,7 @@ perf_mem_hit        66    SLC hit not retried, longest      at most 160        3
                                                             cycles             hits)
 perf_mem_bound      62    50/50 mix, lines per cycle        none (bound 0.71)  0.296       none
 perf_copy_back      67    Copy-back data flits per cycle    none               0.275       none
+perf_mix_spill      69    50/50 mix, lines per cycle        at least 0.85      not run     not run
 ==================  ====  ================================  =================  ==========  ==========
 
 Class-3 requests were retried only in perf_retry_top, where 301 of them
@@ -1030,14 +1031,18 @@ and 0.3% by the SLC data queue. A full-line write with no snoops no longer
 reads the dirty SLC copy it replaces, and the spare tag write-buffer row
 removed most of the holds of the one-row buffer.
 
-The memory-bound mix is held far below its Little's-law bound by retries.
-Once a retry of class 0 waits, th_ingress retries every new request of that
-class until no retry waits. Grants and RetryAcks share one response
-register, so a retry is still waiting when the next request arrives and the
-state does not end. In the run of ``perf_mem_bound`` (seed 62) every new
-request is retried once (0.296 RetryAck and 0.296 accepted requests per
-cycle) while only 34.0 of 128 trackers and 31.6 of 64 downstream entries are
-busy.
+On the RTL of the run above, the memory-bound mix was held far below its
+Little's-law bound by retries. Once a retry of class 0 waited, th_ingress
+retried every new request of that class until no retry waited. Grants and
+RetryAcks share one response register, so a retry was still waiting when the
+next request arrived and the state did not end. In that run of
+``perf_mem_bound`` (seed 62) every new request was retried once (0.296
+RetryAck and 0.296 accepted requests per cycle) while only 34.0 of 128
+trackers and 31.6 of 64 downstream entries were busy. th_ingress now accepts
+a new request past waiting retries of its class while three trackers are
+open to it (interface section 7.2). perf_mem_bound, the retry workloads and
+perf_mix_spill have not been run on that RTL yet, so the rows above do not
+show its effect.
 
 8. Not Yet Covered
 ==================
