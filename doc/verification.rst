@@ -945,6 +945,12 @@ perf_mix            Hot set warmed with ReadUnique, a store and WriteBackFull
                     then ReadOnce (ExpCompAck 0) and WriteUniqueFull (Order 0,
                     ExpCompAck 0), QoS class 0
 perf_mem_bound      The same mix over 2^24 lines from line 0
+perf_mix_spill      The same mix over 65,536 lines from 0x30000000, twice the
+                    SLC, with READ_ONCE and WRITE allocation set in ALLOC.
+                    The SLC is first filled with the lower half of the set by
+                    one WriteUniqueFull per line in line order, so every way
+                    is dirty. Misses then allocate, and their victims and
+                    reads reach the subordinates
 perf_retry_wide     The wide-set mix, atomics included (the four kinds drawn
                     alike, each with one of its eight operations).
                     ``+SEQ_REPORT_ONLY=OnceRead``, because the sequence
@@ -1004,6 +1010,7 @@ perf_mem_hit        66    SLC hit not retried, longest      at most 160        3
                                                             cycles             hits)
 perf_mem_bound      62    50/50 mix, lines per cycle        none (bound 0.71)  0.296       none
 perf_copy_back      67    Copy-back data flits per cycle    none               0.275       none
+perf_mix_spill      69    50/50 mix, lines per cycle        at least 0.85      not run     not run
 ==================  ====  ================================  =================  ==========  ==========
 
 Class-3 requests were retried only in perf_retry_top, where 301 of them
@@ -1033,14 +1040,18 @@ and 0.3% by the SLC data queue. A full-line write with no snoops no longer
 reads the dirty SLC copy it replaces, and the spare tag write-buffer row
 removed most of the holds of the one-row buffer.
 
-The memory-bound mix is held far below its Little's-law bound by retries.
-Once a retry of class 0 waits, th_ingress retries every new request of that
-class until no retry waits. Grants and RetryAcks share one response
-register, so a retry is still waiting when the next request arrives and the
-state does not end. In the run of ``perf_mem_bound`` (seed 62) every new
-request is retried once (0.296 RetryAck and 0.296 accepted requests per
-cycle) while only 34.0 of 128 trackers and 31.6 of 64 downstream entries are
-busy.
+On the RTL of the run above, the memory-bound mix was held far below its
+Little's-law bound by retries. Once a retry of class 0 waited, th_ingress
+retried every new request of that class until no retry waited. Grants and
+RetryAcks share one response register, so a retry was still waiting when the
+next request arrived and the state did not end. In that run of
+``perf_mem_bound`` (seed 62) every new request was retried once (0.296
+RetryAck and 0.296 accepted requests per cycle) while only 34.0 of 128
+trackers and 31.6 of 64 downstream entries were busy. th_ingress now accepts
+a new request past waiting retries of its class while three trackers are
+open to it (interface section 7.2). perf_mem_bound, the retry workloads and
+perf_mix_spill have not been run on that RTL yet, so the rows above do not
+show its effect.
 
 8. Not Yet Covered
 ==================
@@ -1305,8 +1316,6 @@ Files               Region                    Reason
 ==================  ========================  ================================
 rtl/\*.sv           Every block from ifndef   Assertion and checker code, which
                     SYNTHESIS to its endif    synthesis never sees
-rtl/th_age_arb.sv   Functions above_mask and  Constant functions, called only
-                    index_bit_mask            for localparams at elaboration
 rtl/th_rr_arb.sv    Function index_bit_mask   Constant function, called only
                                               for localparams at elaboration
 rtl/th_ram_1r1w.sv  Functions tile_count and  Constant functions, called only
@@ -1424,8 +1433,7 @@ Each proof under ``dv/formal/`` is one harness module that instantiates a unit
 by its ports at a small size, drives it from a free 64-bit stimulus word and
 checks its outputs against a small reference written from the unit's
 specification. Stimulus that the unit's rules forbid is masked off in the
-harness (a pop of an empty FIFO, a request from an age-matrix entry that is
-not set, a take of a tracker not offered), so the same harness runs under
+harness (a pop of an empty FIFO, a take of a tracker not offered), so the same harness runs under
 SymbiYosys and under simulation. Where ordering is checked, one item is
 picked by the stimulus as it enters and is followed through, together with
 the number of items ahead of it.
@@ -1477,10 +1485,6 @@ th_fv_rr_arb        One-hot grant, only to a requester, whenever any request
                     requester at or after the index following the last taken
                     grant (index 0 after reset). A request held continuously
                     is passed over by at most N-1 taken grants
-th_fv_age_arb       One-hot grant whenever any request is up, with a matching
-                    index. The grant is the requester that was set longest ago.
-                    A request held continuously waits for at most N-1 grants
-                    that are taken and cleared
 th_fv_ingress_pool  Fresh and internal offers name free trackers and never the
                     same one. A held offer names a tracker held for the class
                     asked. Requests hold no more than the pool, and the
@@ -1516,56 +1520,49 @@ th_fv_hazard        Passes flow through P1 to P3 under the same-set interlock,
                     locks it for other lines
 ==================  ===========================================================
 
-The progress bounds follow from the units' specifications. A round-robin
+The progress bound follows from the arbiter's specification. A round-robin
 pointer moves past every taken grant, so a waiting requester is passed over
-by each other requester at most once. The age matrix grants the oldest
-requester and a newly set entry becomes the youngest, so only entries set
-before the waiting one can be granted ahead of it, and there are at most N-1
-of them. In both arbiters the bound counts taken grants, because a grant that
-the consumer leaves in place does not move the arbiter on.
+by each other requester at most once. The bound counts taken grants, because
+a grant that the consumer leaves in place does not move the arbiter on.
 
 11.3 Results
 ------------
 
 The results of one run of ``make formal`` (``dv/formal/run.sh``) are given
 in the following table. The time is the SymbiYosys run alone, on one core of
-the shared machine under a load average of 9 to 14.
+the shared machine. The rows were run again after th_age_arb was removed,
+under a load average of about 22, and the times are from that run.
 
 ====================  ==================================  ==============  ===========  ======  ======
 Proof                 Unit and size                       Property        Method       Result  Time
 ====================  ==================================  ==============  ===========  ======  ======
-fifo                  th_fifo, depth 3, width 4           Order, count    Prove (PDR)  PASS    1 s
-link                  th_link_tx with 3 credits and       Order,          Prove (PDR)  PASS    1 s
+fifo                  th_fifo, depth 3, width 4           Order, count    Prove (PDR)  PASS    2 s
+link                  th_link_tx with 3 credits and       Order,          Prove (PDR)  PASS    2 s
                       th_link_rx with depth 2, width 4    credits,
                                                           return
 rr_arb_n4             th_rr_arb, N = 4                    Grant order,    Prove (PDR)  PASS    1 s
                                                           progress
-rr_arb_n20            th_rr_arb, N = 20 (two-level pick)  Grant order,    Prove (PDR)  PASS    109 s
+rr_arb_n20            th_rr_arb, N = 20 (two-level pick)  Grant order,    Prove (PDR)  PASS    121 s
                                                           progress
-age_arb_n4            th_age_arb, N = 4                   Oldest first,   Prove (PDR)  PASS    1 s
-                                                          progress
-age_arb_n20           th_age_arb, N = 20 (two-level       Oldest first,   BMC, 5       PASS    29 s
-                      pick)                               progress
 ingress_pool          th_ingress_pool, 6 trackers, 1      Ownership,      BMC, 8       PASS    6 s
                       internal, floors 1, 1, 1, 1         floors
-excl                  th_excl, 3 LPIDs, 2 lines           Monitor, race   BMC, 12      PASS    63 s
-hazard                th_hazard, 2 trackers, 1 write-     Owner, order,   Prove (PDR)  PASS    103 s
+excl                  th_excl, 3 LPIDs, 2 lines           Monitor, race   BMC, 12      PASS    91 s
+hazard                th_hazard, 2 trackers, 1 write-     Owner, order,   Prove (PDR)  PASS    160 s
                       back entry, 4 SF sets, 2 SLC sets,  wake, records,
                       4 lines, maintenance passes         victim,
                                                           maintenance
-hazard_cover          th_hazard as above                  Hand-off and    Cover, 11    PASS    23 s
+hazard_cover          th_hazard as above                  Hand-off and    Cover, 11    PASS    33 s
                                                           kept way
                                                           reached
 ====================  ==================================  ==============  ===========  ======  ======
 
-PDR at 20 age-matrix entries and at 6 trackers did not finish in eight
-minutes, so both are bounded. k-induction with Yices (``mode prove`` with
-``smtbmc``) was tried on the three bounded proofs, at k = 12 for
-ingress_pool, k = 16 for excl and k = 8 for age_arb_n20. None finished, the
-first after 6 minutes and the others after 10, so the three remain bounded.
-Strengthening the harnesses with invariants for induction was not
-attempted. A depth counts cycles from the reset cycle, so a depth of 5
-covers four cycles of traffic.
+PDR at 6 trackers did not finish in eight minutes, so the ingress pool
+proof is bounded. k-induction with Yices (``mode prove`` with ``smtbmc``)
+was tried on the two bounded proofs, at k = 12 for ingress_pool and k = 16
+for excl. Neither finished, the first after 6 minutes and the other after
+10, so both remain bounded. Strengthening the harnesses with invariants for
+induction was not attempted. A depth counts cycles from the reset cycle, so
+a depth of 8 covers seven cycles of traffic.
 
 The cover task reaches the first waiter inheriting the SF way that a
 write-back entry took from it at step 10, and a pass locked out of the SLC
@@ -1586,23 +1583,21 @@ slice cannot do this, because the tracker commits at P3 and th_ingress
 registers every free, so the harness now holds such a free off for one
 cycle. The same check then passed to depth 9.
 
-The mirrors ran 200,000 cycles each on seed 1 with 13 resets, from one
-Verilator build of ``th_fv_tb``. The hazard mirror first stopped on
-th_hazard's own assertion ``a_p1_not_waiter`` at about cycle 4,450, on a
-maintenance pass whose tracker index named a waiting tracker. The pass needs
-no tracker (microarchitecture section 2.6), so the assertion now leaves
-maintenance passes out, and the hazard mirror then passed its 200,000 cycles
-with 13 resets. The watched events counted over each run are given in the
-following table.
+The mirrors ran 200,000 cycles each on seed 1 with 11 resets, from one
+Verilator build of ``th_fv_tb``. The hazard mirror once stopped on
+th_hazard's own assertion ``a_p1_not_waiter``, on a maintenance pass whose
+tracker index named a waiting tracker. The pass needs no tracker
+(microarchitecture section 2.6), so the assertion leaves maintenance passes
+out. The watched events counted over each run are given in the following
+table.
 
 ============  ======  ============  =====
 Mirror        Hits    Mirror        Hits
 ============  ======  ============  =====
-fifo          26,468  age_arb_n4    953
-link          17,981  age_arb_n20   563
-rr_arb_n4     10,113  ingress_pool  154
-rr_arb_n20    2,962   excl          3,082
-hazard        PASS
+fifo          26,520  ingress_pool  171
+link          17,893  excl          3,032
+rr_arb_n4     10,140  hazard        168
+rr_arb_n20    3,019
 ============  ======  ============  =====
 
 11.4 Not Covered
