@@ -127,6 +127,27 @@ package th_ref_pkg;
     return value;
   endfunction
 
+  // A word is poisoned when any of its valid bytes is, so a write keeps the
+  // old poison of a word unless it writes all eight bytes of it.
+  function automatic line_poison_t merge_poison(line_poison_t old_poison, line_poison_t new_poison,
+                                                line_be_t be);
+    line_poison_t value;
+    for (int w = 0; w < int'(WORDS_PER_LINE); w++)
+    case (be[8*w+:8])
+      8'h00:   value[w] = old_poison[w];
+      8'hFF:   value[w] = new_poison[w];
+      default: value[w] = old_poison[w] | new_poison[w];
+    endcase
+    return value;
+  endfunction
+
+  // Data of poisoned words is undefined and is not compared.
+  function automatic logic same_words(line_t a, line_t b, line_poison_t poison);
+    for (int w = 0; w < int'(WORDS_PER_LINE); w++)
+    if (!poison[w] && a[w*WORD_BITS+:WORD_BITS] != b[w*WORD_BITS+:WORD_BITS]) return 1'b0;
+    return 1'b1;
+  endfunction
+
   function automatic logic cs_valid(cstate_e s);
     return s != CS_I;
   endfunction
@@ -175,14 +196,16 @@ package th_ref_pkg;
   // A version is one whole-line image written by a store or a write. It may
   // become visible from t_early (its data has left the writer) and is
   // serialized no later than t_late (the slice sent its completion). A
-  // version whose t_late is still unknown is pending.
+  // version whose t_late is still unknown is pending. Poisoned words must be
+  // read back with their poison bit set.
   typedef struct {
-    line_addr_t addr;
-    line_t      data;
-    longint     t_early;
-    longint     t_late;
-    int         writer;
-    line_be_t   be;
+    line_addr_t   addr;
+    line_t        data;
+    line_poison_t poison;
+    longint       t_early;
+    longint       t_late;
+    int           writer;
+    line_be_t     be;
   } version_t;
 
   version_t versions[$];
@@ -197,6 +220,7 @@ package th_ref_pkg;
   bit dirty_dropped[line_addr_t];
 
   int reads_checked = 0;
+  int poisoned_reads_checked = 0;
   int writes_ordered = 0;
   int stores_applied = 0;
   int model_errors = 0;
@@ -213,6 +237,7 @@ package th_ref_pkg;
     version_t v;
     v.addr    = addr;
     v.data    = data;
+    v.poison  = '0;
     v.t_early = t_early;
     v.t_late  = t_late;
     v.writer  = writer;
@@ -237,14 +262,27 @@ package th_ref_pkg;
     return versions[current_version(addr)].data;
   endfunction
 
+  function automatic line_poison_t current_poison(line_addr_t addr);
+    return versions[current_version(addr)].poison;
+  endfunction
+
+  // A copy matches the latest version in every word that is not poisoned.
+  function automatic logic latest_matches(line_addr_t addr, line_t data);
+    return same_words(data, current_data(addr), current_poison(addr));
+  endfunction
+
   function automatic logic line_touched(line_addr_t addr);
     return line_order.exists(addr);
   endfunction
 
   // A store by a cluster that holds the line unique is serialized at once.
-  function automatic void apply_store(line_addr_t addr, int cluster, line_t data, longint now);
+  function automatic void apply_store(line_addr_t addr, int cluster, line_t data, longint now,
+                                     line_poison_t poison = '0);
+    int id;
     touch_line(addr);
-    line_order[addr].push_back(new_version(addr, data, now, now, cluster));
+    id = new_version(addr, data, now, now, cluster);
+    versions[id].poison = poison;
+    line_order[addr].push_back(id);
     stores_applied++;
   endfunction
 
@@ -272,6 +310,10 @@ package th_ref_pkg;
     return merge_bytes(current_data(versions[id].addr), versions[id].data, versions[id].be);
   endfunction
 
+  function automatic line_poison_t pending_poison(int id);
+    return merge_poison(current_poison(versions[id].addr), versions[id].poison, versions[id].be);
+  endfunction
+
   // The slice's completion of a write fixes its place in the order.
   function automatic void order_write(int id, longint now);
     line_addr_t addr;
@@ -291,8 +333,10 @@ package th_ref_pkg;
                  versions[last].t_late
                  ));
     if (versions[id].be != '1) begin
-      versions[id].data = merge_bytes(versions[last].data, versions[id].data, versions[id].be);
-      versions[id].be   = '1;
+      versions[id].data   = merge_bytes(versions[last].data, versions[id].data, versions[id].be);
+      versions[id].poison = merge_poison(versions[last].poison, versions[id].poison,
+                                         versions[id].be);
+      versions[id].be     = '1;
     end
     versions[id].t_late = now;
     line_order[addr].push_back(id);
@@ -314,9 +358,11 @@ package th_ref_pkg;
 
   // Read data must equal a version that was the latest at some cycle between
   // the request leaving the cluster and the data arriving, or a pending write
-  // whose data had been sent by then. The matching version id is returned.
+  // whose data had been sent by then, with the same poison bits and the same
+  // data in every word that is not poisoned. The matching version id is
+  // returned.
   function automatic int check_read(line_addr_t addr, int cluster, line_t data, longint t_req,
-                                    longint t_data);
+                                    longint t_data, line_poison_t poison = '0);
     int order_count;
     touch_line(addr);
     reads_checked++;
@@ -327,13 +373,21 @@ package th_ref_pkg;
       id = line_order[addr][k];
       next_late = (k == order_count - 1) ? t_data + 1 : versions[line_order[addr][k+1]].t_late;
       if (next_late <= t_req) break;
-      if (versions[id].data == data && versions[id].t_early <= t_data) return id;
+      if (versions[id].poison == poison && same_words(versions[id].data, data, poison) &&
+          versions[id].t_early <= t_data) begin
+        if (poison != '0) poisoned_reads_checked++;
+        return id;
+      end
     end
     if (line_pending.exists(addr))
       foreach (line_pending[addr][i]) begin
         int id;
         id = line_pending[addr][i];
-        if (pending_image(id) == data && versions[id].t_early <= t_data) return id;
+        if (pending_poison(id) == poison && same_words(pending_image(id), data, poison) &&
+            versions[id].t_early <= t_data) begin
+          if (poison != '0) poisoned_reads_checked++;
+          return id;
+        end
       end
     // name the nearest versions, to tell a stale read from a wrong merge
     for (int k = order_count - 1; k >= 0 && k >= order_count - 4; k--) begin
@@ -343,15 +397,16 @@ package th_ref_pkg;
       differ = 0;
       for (int b = 0; b < int'(LINE_BYTES); b++)
       differ += int'(versions[id].data[8*b+:8] != data[8*b+:8]);
-      $display("model: line %h version %0d by %0d ordered at %0d differs in %0d bytes", addr, id,
-               versions[id].writer, versions[id].t_late, differ);
+      $display("model: line %h version %0d by %0d ordered at %0d differs in %0d bytes, poison %b",
+               addr, id, versions[id].writer, versions[id].t_late, differ, versions[id].poison);
     end
     model_fail($sformatf(
-               "cluster %0d read %h (request %0d, data %0d): data matches no version in its window, latest %h",
+               "cluster %0d read %h (request %0d, data %0d, poison %b): data matches no version in its window, latest %h",
                cluster,
                addr,
                t_req,
                t_data,
+               poison,
                current_data(
                    addr
                )
@@ -361,9 +416,35 @@ package th_ref_pkg;
 
   // A cached copy used for a local hit must hold the latest ordered version.
   function automatic void check_local(line_addr_t addr, int cluster, line_t data);
-    if (data != current_data(addr))
+    if (!latest_matches(addr, data))
       model_fail($sformatf(
                  "cluster %0d holds %h with data that is not the latest version", cluster, addr));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Uncorrectable faults
+  // ---------------------------------------------------------------------------
+
+  // From now on the slice's copy of the line returns the words in mask
+  // poisoned, and so does memory once the copy is written down.
+  function automatic void poison_words(line_addr_t addr, line_poison_t mask, longint now);
+    int id;
+    touch_line(addr);
+    id = new_version(addr, current_data(addr), now, now, -1);
+    versions[id].poison = current_poison(addr) | mask;
+    line_order[addr].push_back(id);
+    home_version[addr] = id;
+  endfunction
+
+  // SECDED over {check, poison, data} of an SLC or write-back pool word
+  // corrects one flipped bit and poisons the word on two.
+  function automatic void secded_word_flipped(line_addr_t addr, int word, int flips, longint now);
+    if (flips >= 2) poison_words(addr, line_poison_t'(1) << word, now);
+  endfunction
+
+  // A line buffer byte that fails its parity check poisons its word.
+  function automatic void parity_word_flipped(line_addr_t addr, int word, longint now);
+    poison_words(addr, line_poison_t'(1) << word, now);
   endfunction
 
   // Rebase after a reset in mid-traffic: in-flight writes are lost, so the
@@ -433,6 +514,7 @@ package th_ref_pkg;
     if (!dirty_dropped.exists(addr)) return;
     dirty_dropped.delete(addr);
     id = new_version(addr, versions[home_version[addr]].data, now, now, -1);
+    versions[id].poison = versions[home_version[addr]].poison;
     line_order[addr].push_back(id);
   endfunction
 

@@ -500,9 +500,9 @@ module th_tb_checkers
       for (int c = 0; c < clusters; c++) begin
         if (cs_valid(
                 tb_th_home.u_cluster.peek_state(c, addr)
-            ) && tb_th_home.u_cluster.peek_image(
-                c, addr
-            ) != expected)
+            ) && !latest_matches(
+                addr, tb_th_home.u_cluster.peek_image(c, addr)
+            ))
           $fatal(1, "final image: cluster %0d holds line %h with stale data", c, addr);
       end
       lines++;

@@ -259,6 +259,7 @@ module th_tb_cluster
   cstate_e     state                [NUM_CLUSTERS] [    line_addr_t];
   line_t       image                [NUM_CLUSTERS] [    line_addr_t];
   line_be_t    dirty_bytes          [NUM_CLUSTERS] [    line_addr_t];
+  line_poison_t held_poison         [NUM_CLUSTERS] [    line_addr_t];
   longint      last_use             [NUM_CLUSTERS] [    line_addr_t];
   int          busy                 [NUM_CLUSTERS] [    line_addr_t];
   txn_t        txn                  [NUM_CLUSTERS] [        MAX_TXN];
@@ -348,6 +349,7 @@ module th_tb_cluster
       image[c].delete(addr);
       last_use[c].delete(addr);
       dirty_bytes[c].delete(addr);
+      held_poison[c].delete(addr);
     end else begin
       state[c][addr]    = new_state;
       image[c][addr]    = data;
@@ -356,6 +358,17 @@ module th_tb_cluster
       else if (!dirty_bytes[c].exists(addr)) dirty_bytes[c][addr] = '1;
     end
     set_state(addr, c, new_state);
+  endfunction
+
+  // Poisoned words of a held copy travel with every data flit of the line
+  // that has a byte of them enabled.
+  function automatic line_poison_t held_words(int c, line_addr_t addr, line_be_t be);
+    line_poison_t value;
+    value = '0;
+    if (held_poison[c].exists(addr))
+      for (int w = 0; w < int'(WORDS_PER_LINE); w++)
+      value[w] = held_poison[c][addr][w] && be[8*w+:8] != '0;
+    return value;
   endfunction
 
   function automatic line_be_t line_dirty_bytes(int c, line_addr_t addr);
@@ -693,6 +706,7 @@ module th_tb_cluster
             next = cs_dirty(s) ? CS_SD : CS_SC;
             dat_q[c].push_back(
                 make_dat(c, f.fwd_nid, f.fwd_txn_id, DAT_COMP_DATA, RESP_SC, data, '1, f.qos));
+            dat_q[c][$].poison   = held_words(c, addr, '1);
             dat_q[c][$].dbid     = f.txn_id;
             dat_q[c][$].home_nid = f.src_id;
             rsp_opcode           = RSP_SNP_RESP_FWDED;
@@ -704,6 +718,7 @@ module th_tb_cluster
           if (s != CS_I) begin
             dat_q[c].push_back(make_dat(
                                c, f.fwd_nid, f.fwd_txn_id, DAT_COMP_DATA, RESP_I, data, '1, f.qos));
+            dat_q[c][$].poison   = held_words(c, addr, '1);
             dat_q[c][$].dbid     = f.txn_id;
             dat_q[c][$].home_nid = f.src_id;
             rsp_opcode           = RSP_SNP_RESP_FWDED;
@@ -716,6 +731,7 @@ module th_tb_cluster
             fwd_resp = cs_dirty(s) ? RESP_UC_PD : RESP_UC;
             dat_q[c].push_back(
                 make_dat(c, f.fwd_nid, f.fwd_txn_id, DAT_COMP_DATA, fwd_resp, data, '1, f.qos));
+            dat_q[c][$].poison   = held_words(c, addr, '1);
             dat_q[c][$].dbid     = f.txn_id;
             dat_q[c][$].home_nid = f.src_id;
             rsp_opcode           = RSP_SNP_RESP_FWDED;
@@ -737,6 +753,7 @@ module th_tb_cluster
       dat_opcode = partial ? DAT_SNP_RESP_DATA_PTL : DAT_SNP_RESP_DATA;
       if (partial) partial_snoop_data++;
       dat_q[c].push_back(make_dat(c, f.src_id, f.txn_id, dat_opcode, resp, data, data_be, f.qos));
+      dat_q[c][$].poison = held_words(c, addr, data_be);
     end else begin
       rsp_q[c].push_back(make_rsp(c, f.src_id, f.txn_id, rsp_opcode, resp, f.qos));
       rsp_q[c][$].fwd_state = fwd_resp;
@@ -772,6 +789,7 @@ module th_tb_cluster
                            be,
                            txn[c][idx].req.qos
                            ));
+        dat_q[c][$].poison = (s == CS_I) ? '0 : held_words(c, addr, be);
         if (cs_dirty(s)) home_takes_latest(addr);
         if (s == CS_I) copy_backs_lost++;
         if (write_clean_form(txn[c][idx].req.opcode) && s != CS_I)
@@ -787,8 +805,10 @@ module th_tb_cluster
           cancel_next[c]--;
         end
         opcode = DAT_NON_COPY_BACK_WR_DATA;
-        // NCBWrDataCompAck carries the CompAck when Comp is already here
+        // NCBWrDataCompAck carries the CompAck when Comp is already here,
+        // unless the test holds the CompAck back
         if (txn[c][idx].got_comp && txn[c][idx].req.exp_comp_ack && !cancel && tgt == HOME &&
+            comp_ack_delay[c] == 0 && !comp_ack_hold[c].exists(addr) &&
             $urandom_range(1, 0) == 1) begin
           opcode                = DAT_NCB_WR_DATA_COMP_ACK;
           txn[c][idx].ack_sent  = 1'b1;
@@ -903,6 +923,7 @@ module th_tb_cluster
         data = random_line();
         set_line(c, addr, CS_UD, data);
         dirty_bytes[c][addr] = '1;
+        held_poison[c].delete(addr);
         apply_store(addr, c, data, i_cycle);
         clear_dirty_dropped(addr);
       end
@@ -1115,7 +1136,6 @@ module th_tb_cluster
     if (txn[c][idx].got_data) fail(c, "second read data");
     if (f.home_nid != HOME) fail(c, $sformatf("read data HomeNID %0d", f.home_nid));
     if (!resp_err_allowed(flow, f.resp_err)) fail(c, $sformatf("read data RespErr %0d", f.resp_err));
-    if (f.poison != '0) fail(c, "read data poisoned");
     if (f.be != '1) fail(c, "read data without every byte enabled");
 
     // source rules: slice, DMT or Sep subordinate, or DCT owner
@@ -1152,7 +1172,7 @@ module th_tb_cluster
     // data does not hold it.
     keep_own = txn[c][idx].req.opcode == REQ_MAKE_READ_UNIQUE && s == CS_SD;
     if (!keep_own) begin
-      version = check_read(addr, c, f.data, txn[c][idx].t_first, i_cycle);
+      version = check_read(addr, c, f.data, txn[c][idx].t_first, i_cycle, f.poison);
       if (version < 0) fail(c, $sformatf("read data mismatch on line %h: %s", addr, last_error));
     end
 
@@ -1167,6 +1187,8 @@ module th_tb_cluster
         end else begin
           set_line(c, addr, next, f.data);
           if (next == CS_UD) dirty_bytes[c][addr] = '1;
+          if (next != CS_I && f.poison != '0) held_poison[c][addr] = f.poison;
+          else held_poison[c].delete(addr);
         end
       end
     endcase
@@ -1214,10 +1236,11 @@ module th_tb_cluster
   endfunction
 
   function automatic void local_store(int c, line_addr_t addr);
-    line_t    data;
-    line_be_t changed;
-    int       count;
-    int       b;
+    line_t        data;
+    line_be_t     changed;
+    int           count;
+    int           b;
+    line_poison_t poison;
     data    = image[c][addr];
     changed = '0;
     count   = $urandom_range(8, 1);
@@ -1230,10 +1253,13 @@ module th_tb_cluster
       data[7:0]  = ~data[7:0];
       changed[0] = 1'b1;
     end
+    poison  = merge_poison(held_words(c, addr, '1), '0, changed);
     changed = changed | line_dirty_bytes(c, addr);
     set_line(c, addr, CS_UD, data);
     dirty_bytes[c][addr] = changed;
-    apply_store(addr, c, data, i_cycle);
+    if (poison != '0) held_poison[c][addr] = poison;
+    else held_poison[c].delete(addr);
+    apply_store(addr, c, data, i_cycle, poison);
   endfunction
 
   function automatic void skip_command(int c);
@@ -1620,6 +1646,7 @@ module th_tb_cluster
       state[c].delete();
       image[c].delete();
       dirty_bytes[c].delete();
+      held_poison[c].delete();
       last_use[c].delete();
       busy[c].delete();
       for (int i = 0; i < max_txn; i++) txn[c][i].active = 1'b0;
@@ -1873,6 +1900,10 @@ module th_tb_cluster
 
   function automatic line_t peek_image(int c, line_addr_t addr);
     return image[c].exists(addr) ? image[c][addr] : '0;
+  endfunction
+
+  function automatic line_poison_t peek_poison(int c, line_addr_t addr);
+    return held_poison[c].exists(addr) ? held_poison[c][addr] : '0;
   endfunction
 
   function automatic void start_random(longint count, int write_unique, int read_unique, int store,
