@@ -51,42 +51,6 @@
     finish();
   endtask
 
-  // ---------------------------------------------------------------------------
-  // Read data seen by clusters
-  // ---------------------------------------------------------------------------
-
-  typedef struct {
-    longint    cycle;
-    dat_flit_t flit;
-  } err_dat_rec_t;
-
-  err_dat_rec_t err_dat_log[$];
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      dat_flit_t d;
-      d = dat_flit_t'(tx_dat_flit);
-      if (tx_dat_flitv && is_cluster(d.tgt_id)) err_dat_log.push_back('{cycle, d});
-      for (int s = 0; s < int'(NUM_SUBS); s++) begin
-        dat_flit_t sd;
-        sd = dat_flit_t'(sub_dat_flit[s]);
-        if (sub_dat_valid[s] && is_cluster(sd.tgt_id)) err_dat_log.push_back('{cycle, sd});
-      end
-    end
-  end
-
-  // Latest read data flit to cluster c for TxnID t since a cycle, or -1
-  function automatic int err_data_for(int c, int t, longint since);
-    int found;
-    found = -1;
-    foreach (err_dat_log[i])
-    if (err_dat_log[i].cycle >= since && int'(err_dat_log[i].flit.tgt_id) == c &&
-        int'(err_dat_log[i].flit.txn_id) == t &&
-        err_dat_log[i].flit.opcode inside {DAT_COMP_DATA, DAT_DATA_SEP_RESP})
-      found = i;
-    return found;
-  endfunction
-
   // Back-to-back writes through th_tb_apb lose the second transfer in this
   // simulator, whose select then stays low, so every write here ends with
   // an idle cycle.
@@ -163,6 +127,16 @@
     txn = u_cluster.send_raw(c, err_req(opcode, x), {16{32'hC0DE_0000 | 32'(x[15:0])}}, '1);
     if (txn < 0) $fatal(1, "%s: cluster %0d has no free TxnID", test_name, c);
     wait_quiet(20000);
+  endtask
+
+  // A checked read of a line with poisoned words. The cluster model compares
+  // each word's poison, and the data of the other words, with the model.
+  task automatic err_read_poisoned(int c, line_addr_t x, string what);
+    int already;
+    already = poisoned_reads_checked;
+    run_wait(c, CMD_READ_SHARED, x);
+    err_check(poisoned_reads_checked == already + 1,
+              $sformatf("%s: read of %h not checked as poisoned", what, x));
   endtask
 
   function automatic int raw_count(int c, int txn, logic is_data, resp_err_e err);
@@ -266,12 +240,8 @@
     line_addr_t   b;
     line_addr_t   p;
     line_addr_t   q;
-    int           txn;
-    int           found;
-    longint       since;
     logic         dirty;
     int           way;
-    line_t        image;
     logic [31:0]  value;
     int           bits[$];
     logic [127:0] tag_before;
@@ -285,24 +255,11 @@
     repeat (50) @(posedge clk);
     err_check(irq == 1'b0, "interrupt before any error");
 
-    // SLC data, two data bits of word 2: the word comes back poisoned and
-    // the other words hold the memory image of the clean line
+    // SLC data, two data bits of word 2: the word comes back poisoned
     inject_ok(u_check.flip_data_bit(x[0], 2, 3), "data bit");
     inject_ok(u_check.flip_data_bit(x[0], 2, 40), "data bit");
-    since = cycle;
-    err_raw(2, REQ_READ_SHARED, x[0], txn);
-    found = err_data_for(2, txn, since);
-    err_check(found >= 0, "no read data after a double data flip");
-    if (found >= 0) begin
-      image = u_sub.peek(x[0]);
-      err_check(err_dat_log[found].flit.poison == line_poison_t'(1 << 2),
-                $sformatf("double data flip: poison %b, expected word 2 only",
-                          err_dat_log[found].flit.poison));
-      for (int w = 0; w < int'(WORDS_PER_LINE); w++)
-      if (w != 2)
-        err_check(err_dat_log[found].flit.data[w*WORD_BITS+:WORD_BITS] ==
-                  image[w*WORD_BITS+:WORD_BITS], $sformatf("double data flip: word %0d differs", w));
-    end
+    secded_word_flipped(x[0], 2, 2, cycle);
+    err_read_poisoned(2, x[0], "double data flip");
     err_expect(CODE_DATA_UE, SOURCE_SLC, x[0], 1'b0, "SLC data double bit");
     repeat (4) @(posedge clk);
     err_check(irq == 1'b1, "no interrupt after an uncorrectable error");
@@ -310,18 +267,13 @@
     // SLC poison and one check bit of word 6
     inject_ok(u_check.flip_data_bit(x[1], 6, WORD_BITS), "poison bit");
     inject_ok(u_check.flip_data_bit(x[1], 6, WORD_BITS + 3), "check bit");
-    since = cycle;
-    err_raw(3, REQ_READ_SHARED, x[1], txn);
-    found = err_data_for(3, txn, since);
-    err_check(found >= 0, "no read data after a poison and check flip");
-    if (found >= 0)
-      err_check(err_dat_log[found].flit.poison == line_poison_t'(1 << 6),
-                $sformatf("poison and check flip: poison %b, expected word 6 only",
-                          err_dat_log[found].flit.poison));
+    secded_word_flipped(x[1], 6, 2, cycle);
+    err_read_poisoned(3, x[1], "poison and check flip");
     err_expect(CODE_DATA_UE, SOURCE_SLC, x[1], 1'b0, "SLC poison and check bits");
 
     // SLC check bit alone is corrected, and the cluster model checks the data
     inject_ok(u_check.flip_data_bit(x[2], 0, WORD_BITS + 7), "check bit");
+    secded_word_flipped(x[2], 0, 1, cycle);
     run_wait(4, CMD_READ_SHARED, x[2]);
     expect_source(4, HOME, "SLC hit after a check bit flip");
     err_expect(CODE_DATA_CE, SOURCE_SLC, x[2], 1'b0, "SLC check bit");
@@ -370,14 +322,11 @@
     make_slc_dirty(8, b);
     wait_quiet(20000);
     err_check(pool_flips_done == 1, "no write-back pool fill for the double flip");
+    secded_word_flipped(a, 3, bits.size(), cycle);
     err_expect(CODE_WB_DATA_UE, SOURCE_MEM, a, 1'b0, "write-back pool double bit");
     err_check(u_sub.poison_mem.exists(a) && u_sub.poison_mem[a] == line_poison_t'(1 << 3),
               "write-back pool double flip: memory poison is not word 3 alone");
-    since = cycle;
-    err_raw(9, REQ_READ_SHARED, a, txn);
-    found = err_data_for(9, txn, since);
-    err_check(found >= 0 && err_dat_log[found].flit.poison == line_poison_t'(1 << 3),
-              "poisoned write-back not returned with word 3 poisoned");
+    err_read_poisoned(9, a, "poisoned write-back");
     err_expect_clear("after the poisoned read from memory");
 
     make_slc_dirty(8, p);
@@ -389,6 +338,7 @@
     make_slc_dirty(8, q);
     wait_quiet(20000);
     err_check(pool_flips_done == 2, "no write-back pool fill for the single flip");
+    secded_word_flipped(p, 5, bits.size(), cycle);
     err_expect(CODE_DATA_CE, SOURCE_MEM, p, 1'b0, "write-back pool single bit");
     run_wait(10, CMD_READ_SHARED, p);
     err_write(PART_MASK_ADDR, 32'hFFFF);
@@ -792,8 +742,6 @@
   task automatic test_err_dbuf_parity();
     line_addr_t   x;
     int           writer;
-    int           txn;
-    int           found;
     longint       since;
     longint       start;
     line_t        written;
@@ -821,6 +769,7 @@
     err_check(err_sub_data_at < 0, "data sent down before the flip, so the flip missed the read");
     dbuf_flip_receive_plane(DBUF_FLIP_BIT);
     wait_quiet(20000);
+    parity_word_flipped(x, DBUF_FLIP_WORD, cycle);
 
     // Log, count and interrupt
     err_expect(CODE_DATA_UE, SOURCE_DBUF, x, 1'b0, "line buffer parity", 0);
@@ -841,20 +790,7 @@
 
     // A read returns the same poison and the written bytes
     err_write(CTRL_REG_ADDR, 32'h7);
-    since = cycle;
-    err_raw(5, REQ_READ_SHARED, x, txn);
-    found = err_data_for(5, txn, since);
-    err_check(found >= 0, "no read data after the line buffer flip");
-    if (found >= 0) begin
-      err_check(err_dat_log[found].flit.poison == line_poison_t'(1 << DBUF_FLIP_WORD),
-                $sformatf("read after the line buffer flip: poison %b",
-                          err_dat_log[found].flit.poison));
-      for (int w = 0; w < int'(WORDS_PER_LINE); w++)
-      if (w != int'(DBUF_FLIP_WORD))
-        err_check(err_dat_log[found].flit.data[w*WORD_BITS+:WORD_BITS] ==
-                  written[w*WORD_BITS+:WORD_BITS],
-                  $sformatf("read after the line buffer flip: word %0d differs", w));
-    end
+    err_read_poisoned(5, x, "read after the line buffer flip");
     err_expect_clear("after reading the poisoned line");
     err_finish();
   endtask
@@ -876,10 +812,6 @@
   task automatic test_err_fallback_data();
     line_addr_t   y;
     line_addr_t   z;
-    int           txn;
-    int           found;
-    longint       since;
-    line_t        image;
     y = BASE + 42'h7310;
     z = BASE + 42'h7311;
     wait_first_credit();
@@ -888,6 +820,7 @@
     // Single bit: corrected, so the model checks the data
     fallback_setup(y, 4);
     inject_ok(u_check.flip_data_bit(y, 2, 9), "data bit");
+    secded_word_flipped(y, 2, 1, cycle);
     u_seq.expect_next(5, "owner, DCT fallback, SLC", clusters(4), 1'b1);
     run_wait(5, CMD_READ_SHARED, y);
     expect_source(5, HOME, "fallback from the SLC after a single flip");
@@ -897,23 +830,10 @@
     fallback_setup(z, 6);
     inject_ok(u_check.flip_data_bit(z, 5, 1), "data bit");
     inject_ok(u_check.flip_data_bit(z, 5, 50), "data bit");
+    secded_word_flipped(z, 5, 2, cycle);
     u_seq.expect_next(7, "owner, DCT fallback, SLC", clusters(6), 1'b1);
-    since = cycle;
-    err_raw(7, REQ_READ_SHARED, z, txn);
-    found = err_data_for(7, txn, since);
-    err_check(found >= 0, "no read data for the fallback after a double flip");
-    if (found >= 0) begin
-      image = u_sub.peek(z);
-      err_check(err_dat_log[found].flit.src_id == HOME, "fallback data not from the slice");
-      err_check(err_dat_log[found].flit.poison == line_poison_t'(1 << 5),
-                $sformatf("fallback double flip: poison %b, expected word 5 only",
-                          err_dat_log[found].flit.poison));
-      for (int w = 0; w < int'(WORDS_PER_LINE); w++)
-      if (w != 5)
-        err_check(err_dat_log[found].flit.data[w*WORD_BITS+:WORD_BITS] ==
-                  image[w*WORD_BITS+:WORD_BITS],
-                  $sformatf("fallback double flip: word %0d differs", w));
-    end
+    err_read_poisoned(7, z, "fallback double flip");
+    expect_source(7, HOME, "fallback from the SLC after a double flip");
     err_expect(CODE_DATA_UE, SOURCE_SLC, z, 1'b0, "fallback double bit", 0);
     err_expect_counts(1, 1, "fallback flips");
     err_finish();
