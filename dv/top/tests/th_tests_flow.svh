@@ -512,6 +512,107 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Late CompAck and subordinate cancel
+  // ---------------------------------------------------------------------------
+
+  localparam int FLOW_ACK_HOLD = 400;
+
+  bit         flow_watch = 1'b0;
+  line_addr_t flow_watch_line;
+  int         flow_watch_writer;
+  longint     flow_comp_at;
+  longint     flow_ack_at;
+  longint     flow_read_down_at;
+
+  // Comp to the writer, the writer's CompAck at the slice, and the first
+  // downstream read of the line
+  always @(posedge clk) begin
+    if (rst_n && flow_watch) begin
+      rsp_flit_t r;
+      req_flit_t q;
+      r = rsp_flit_t'(tx_rsp_flit);
+      if (tx_rsp_flitv && int'(r.tgt_id) == flow_watch_writer && flow_comp_at < 0 &&
+          r.opcode inside {RSP_COMP, RSP_COMP_DBID_RESP})
+        flow_comp_at = cycle;
+      r = rsp_flit_t'(rx_rsp_flit);
+      if (rx_rsp_flitv && int'(r.src_id) == flow_watch_writer && r.opcode == RSP_COMP_ACK)
+        flow_ack_at = cycle;
+      q = req_flit_t'(tx_req_flit);
+      if (tx_req_flitv && flow_read_down_at < 0 &&
+          q.opcode inside {REQ_READ_NO_SNP, REQ_READ_NO_SNP_SEP} &&
+          q.addr[PA_W-1:LINE_OFFSET_W] == flow_watch_line)
+        flow_read_down_at = cycle;
+    end
+  end
+
+  // A WriteUniqueFull whose CompAck is held back, with a read of the line
+  // queued behind it. The write releases the line only on its CompAck, so
+  // the read must not go downstream before the CompAck has arrived.
+  task automatic test_flow_write_ack_late(logic dwt);
+    line_addr_t x;
+    cmd_t       write;
+    longint     start;
+    x = FLOW_BASE + 42'h800 + line_addr_t'(dwt);
+    wait_first_credit();
+    if (!dwt) set_ctrl(CTRL_NO_DWT);
+
+    flow_watch_line   = x;
+    flow_watch_writer = 1;
+    flow_comp_at      = -1;
+    flow_ack_at       = -1;
+    flow_read_down_at = -1;
+    flow_watch        = 1'b1;
+    u_cluster.hold_comp_ack(1, x, FLOW_ACK_HOLD);
+    write              = request_command(REQ_WRITE_UNIQUE_FULL, x);
+    write.exp_comp_ack = 1'b1;
+    u_seq.expect_next(1, dwt ? "DWT" : "no snoops, written down");
+    u_seq.expect_next(3, "no others, DMT");
+    u_cluster.run_cmd(1, write);
+    start = cycle;
+    while (flow_comp_at < 0) begin
+      @(posedge clk);
+      if (cycle - start > 2000) $fatal(1, "%s: no Comp for the write", test_name);
+    end
+    repeat (20) @(posedge clk);
+    run(3, CMD_READ_SHARED, x);
+    wait_quiet(10000);
+    flow_watch = 1'b0;
+
+    $display("%s: Comp at %0d, CompAck at %0d, read sent down at %0d", test_name, flow_comp_at,
+             flow_ack_at, flow_read_down_at);
+    if (flow_ack_at < flow_comp_at + FLOW_ACK_HOLD)
+      $fatal(1, "%s: CompAck arrived %0d cycles after Comp, held for %0d", test_name,
+             flow_ack_at - flow_comp_at, FLOW_ACK_HOLD);
+    if (flow_read_down_at <= flow_ack_at)
+      $fatal(1, "%s: the read went downstream at %0d, before the CompAck at %0d", test_name,
+             flow_read_down_at, flow_ack_at);
+    expect_subordinate_source(3, "read behind the write");
+    flow_finish(4, x);
+  endtask
+
+  // A DWT WriteNoSnp with ExpCompAck cancelled after the subordinate's
+  // DBIDResp. The subordinate reports the cancel in its Comp, the requester
+  // gets a normal Comp, the line keeps its value and the cancel is logged.
+  task automatic test_flow_wns_dwt_cancel(req_opcode_e op);
+    line_addr_t x;
+    logic       partial;
+    longint     cancels_before;
+    partial = op == REQ_WRITE_NO_SNP_PTL;
+    x       = FLOW_BASE + 42'h802 + line_addr_t'(partial);
+    wait_first_credit();
+    cancels_before = u_sub.cancels;
+    u_cluster.cancel_writes(2, 1);
+    flow_request(2, op, x, "DWT, cancelled", 1'b1, partial ? 16 : 0, partial ? SIZE_16 : SIZE_64);
+    if (u_sub.cancels != cancels_before + 1)
+      $fatal(1, "%s: %0d cancels reached the subordinates", test_name,
+             u_sub.cancels - cancels_before);
+    expect_log_code(4'hB, x, "DWT cancel");
+    flow_request(3, REQ_READ_ONCE, x, "no owner, Sep");
+    flow_request(4, op, x, "DWT", 1'b1, partial ? 16 : 0, partial ? SIZE_16 : SIZE_64);
+    flow_finish(5, x);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dataless requests and CMOs
   // ---------------------------------------------------------------------------
 
@@ -836,6 +937,10 @@
       "flow_wup_wbf_inflight":   test_flow_wup_wbf_inflight();
       "flow_dwt_cancel_full":    test_flow_dwt_cancel(REQ_WRITE_UNIQUE_FULL);
       "flow_dwt_cancel_ptl":     test_flow_dwt_cancel(REQ_WRITE_UNIQUE_PTL);
+      "flow_wuf_ack_late":       test_flow_write_ack_late(1'b0);
+      "flow_wuf_dwt_ack_late":   test_flow_write_ack_late(1'b1);
+      "flow_wns_dwt_cancel_full": test_flow_wns_dwt_cancel(REQ_WRITE_NO_SNP_FULL);
+      "flow_wns_dwt_cancel_ptl": test_flow_wns_dwt_cancel(REQ_WRITE_NO_SNP_PTL);
       "flow_clean_unique":       test_flow_clean_unique();
       "flow_make_unique":        test_flow_make_unique();
       "flow_evict_stash":        test_flow_evict_stash();
