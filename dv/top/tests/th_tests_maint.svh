@@ -414,7 +414,53 @@
     end
   endtask
 
-  task automatic test_maint_busy_line();
+  // In the victim variant the other clusters keep allocating WriteUniqueFulls
+  // open to fresh lines of the four sets on either side of the maintained
+  // one. Once those sets are full, every write makes a dirty SLC victim, so
+  // the write-back pool is refilled as fast as it drains.
+  localparam int VICTIM_FIRST_CLUSTER = 2 + BUSY_LINE_CLUSTERS;
+  localparam int VICTIM_OPEN          = 2;
+
+  bit     victim_traffic = 1'b0;
+  int     victim_set;
+  int     victim_serial;
+  longint victim_window_start;
+  longint victim_window_end;
+  int     victim_writes;
+
+  function automatic line_addr_t victim_line(int serial);
+    int distance;
+    distance = 1 + (serial % 4);
+    if ((serial / 4) % 2 == 1) distance = -distance;
+    return slc_line(victim_set + distance, 5000 + serial);
+  endfunction
+
+  task automatic victim_feed();
+    victim_serial = 0;
+    while (victim_traffic) begin
+      for (int c = VICTIM_FIRST_CLUSTER; c < num_clusters; c++)
+      if (u_cluster.active_txns[c] + u_cluster.cmd_q[c].size() < VICTIM_OPEN) begin
+        run(c, CMD_WRITE_UNIQUE_FULL, victim_line(victim_serial));
+        victim_serial++;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // Downstream writes of the slice's own flows other than the maintained
+  // line, inside the measured window
+  always @(posedge clk) begin
+    if (rst_n && victim_traffic && cycle >= victim_window_start && cycle < victim_window_end &&
+        tx_req_flitv) begin
+      req_flit_t r;
+      r = req_flit_t'(tx_req_flit);
+      if (r.opcode == REQ_WRITE_NO_SNP_FULL && r.qos == 4'hF &&
+          r.addr[PA_W-1:LINE_OFFSET_W] != maint_busy_x)
+        victim_writes++;
+    end
+  end
+
+  task automatic test_maint_busy_line(logic victims = 1'b0);
     logic        dirty;
     int          way;
     int          set;
@@ -430,12 +476,25 @@
     if (way < 0) $fatal(1, "%s: line %h not in the SLC", test_name, maint_busy_x);
     set = u_check.slc_set_of(maint_busy_x);
 
+    if (victims) begin
+      set_alloc(int'(ALLOC_WRITE), 1'b1);
+      victim_set          = set;
+      victim_window_start = -1;
+      victim_window_end   = -1;
+      victim_writes       = 0;
+      victim_traffic      = 1'b1;
+      fork
+        victim_feed();
+      join_none
+    end
     busy_line_traffic = 1'b1;
     fork
       busy_line_feed();
     join_none
     repeat (500) @(posedge clk);
     go_at = cycle;
+    victim_window_start = go_at;
+    victim_window_end   = go_at + MAINT_BUSY_LINE_BOUND;
     maint_start(MAINT_CLEAN_INVALIDATE, set, way);
     done_at = -1;
     open_at_done = 0;
@@ -447,6 +506,15 @@
       end
     end
     busy_line_traffic = 1'b0;
+    if (victims) begin
+      while (cycle < victim_window_end) @(posedge clk);
+      victim_traffic = 1'b0;
+      $display("%s: %0d victim writes sent down in the %0d cycles after GO", test_name,
+               victim_writes, MAINT_BUSY_LINE_BOUND);
+      err_check(victim_writes >= MAINT_BUSY_LINE_BOUND / 2,
+                $sformatf("%0d victim writes in %0d cycles, fewer than one per two cycles",
+                          victim_writes, MAINT_BUSY_LINE_BOUND));
+    end
 
     if (done_at < 0)
       $display("%s: BUSY still set %0d cycles after GO (bound %0d)", test_name, cycle - go_at,
@@ -465,7 +533,14 @@
     wait_quiet(40000);
     u_apb.read(IRQ_STATUS_ADDR, value);
     err_check((value & IRQ_MAINT) != 0, $sformatf("IRQ_STATUS %h without MAINT", value));
-    read_back_all();
+    if (victims) begin
+      // The victim lines are too many to read back, so a sample is read
+      run_wait(1, CMD_READ_SHARED, maint_busy_x);
+      for (int i = 0; i < 64; i++) run(1, CMD_READ_SHARED, victim_line(i * victim_serial / 64));
+      wait_quiet(20000);
+    end else begin
+      read_back_all();
+    end
     err_finish();
   endtask
 
@@ -595,6 +670,7 @@
       "maint_sweep":            test_maint_sweep(1'b0);
       "maint_first_cycle":      test_maint_sweep(1'b1);
       "maint_busy_line":        test_maint_busy_line();
+      "maint_busy_line_victims": test_maint_busy_line(1'b1);
       "reset_maint_err":        test_reset_maint_err();
       default:                  found = 1'b0;
     endcase
