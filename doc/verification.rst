@@ -65,6 +65,19 @@ equal a version that was the latest at some cycle between the request and the
 data, or a pending version whose data had been sent. Lines that were never
 written hold a pattern derived from their address.
 
+Each version also holds one poison bit per 64-bit word. A read must return
+exactly the poison bits of the version it matches, and the data of every
+word that is not poisoned. A partial write keeps the old poison of a word
+unless it writes all eight bytes of it. A test that injects a fault gives
+the model the line, the word and the number of bits flipped, and the model
+applies the error rules of the interface specification. Two flips in an SLC
+data word or a write-back pool word poison the word and one is corrected,
+while any flip in a line buffer byte poisons its word. The poison then stays
+with the line in the SLC and in memory. A cluster that receives poisoned
+data keeps the poison with its copy and sends it with every data flit of the
+line. Cluster copies are compared with the model in the words that are not
+poisoned.
+
 The checkers are given in the following table.
 
 =====================  ======================================================
@@ -366,7 +379,9 @@ byte, so their flipped bits are never checked.
 
 A flip is applied after the slice has been idle long enough for the bank
 write buffers to drain, because a flip into the RAM copy of a buffered row
-would be overwritten.
+would be overwritten. Every uncorrectable flip is then given to the reference
+model (section 2), and the poisoned line is read back with a checked
+ReadShared, which must reach the model as a poisoned read.
 
 5. Test List
 ============
@@ -405,8 +420,8 @@ dct_latency             DCT snoop latency alone and during a 31-target       red
 ru_sharers              ReadUnique from one of 32 sharers                    reduced   23
 err_flip                Single and double flips in SLC data, poison, check   both      301, 503
                         bits, SLC and SF tags and the write-back pool, with
-                        the data returned, the log, the counts, the scrub
-                        and the interrupt
+                        poisoned reads checked by the model, the log, the
+                        counts, the scrub and the interrupt
 err_sub_resp            Subordinate DERR on DMT and slice reads, slice and   both      302, 504
                         DWT writes, DWT cancel, malformed and non-cluster
                         requests, each logged with its line and node
@@ -422,10 +437,10 @@ err_write_cancel        WriteDataCancel to the slice, logged, line           bot
                         unchanged
 err_dbuf_parity         A line buffer bit flipped between a write's data     both      308, 510
                         and its write down: poison in memory and on a
-                        later read, SOURCE 6 in the log, UE_COUNT
+                        later checked read, SOURCE 6 in the log, UE_COUNT
 err_fallback_data       Single and double flips in the SLC data read for a   both      309, 511
-                        DCT fallback: corrected or poisoned data, log and
-                        counts
+                        DCT fallback: corrected or poisoned data checked by
+                        the model, log and counts
 err_write_reuse         Writes answered with an error, then more flows than  both      58, 502
                         trackers, every read checked
 err_persist_resp        Subordinate DERR in the CompCMO or CompPersist of a  both      522, 523
@@ -446,7 +461,9 @@ maint_sweep             A command of each kind written halfway through the   bot
                         tag sweep after reset
 maint_first_cycle       The same, written in the first cycle after reset     both      315, 521
 maint_busy_line         A clean-and-invalidate on a line that six clusters   both      532, 533
-                        keep busy, against the bound of section 5.1
+                        keep busy, against the bound of section 5.1. The               654, 655
+                        variant maint_busy_line_victims adds dirty SLC
+                        victims in nearly every cycle
 reg_fields_effect       ID, BUILD, APB rules, the error record, CE_COUNT,    both      526, 527
                         UE_COUNT, IRQ_ENABLE, IRQ_STATUS and PERF0 to 7
                         (section 5.2)
@@ -577,6 +594,14 @@ flow_wup_wbf_inflight       WriteUniquePtl racing the owner's WriteBackFull,    
                             both orders
 flow_dwt_cancel_full,       DWT write cancelled after DBIDResp, the cancel      reduced   129, 130
 flow_dwt_cancel_ptl         logged and the line unchanged
+flow_wuf_ack_late,          WriteUniqueFull without and with DWT whose CompAck  reduced   650, 651
+flow_wuf_dwt_ack_late       is held for 400 cycles, with a ReadShared queued
+                            behind it that may go downstream only after the
+                            CompAck has arrived
+flow_wns_dwt_cancel_full,   DWT WriteNoSnpFull and WriteNoSnpPtl with           reduced   652, 653
+flow_wns_dwt_cancel_ptl     ExpCompAck cancelled after DBIDResp, the cancel
+                            reported in the subordinate's Comp and logged,
+                            the line unchanged
 flow_clean_unique           CleanUnique with no others, clean sharers and a     reduced   131
                             dirty owner
 flow_make_unique            MakeUnique with no others and with sharers          reduced   132
@@ -718,6 +743,16 @@ written 500 cycles into the traffic. BUSY must clear within
 line (2,000 cycles here), while requests are still open. The test is
 marked xfail until the maintenance command holds new requests to its line
 at the ingress head.
+
+maint_busy_line_victims runs the same traffic and command with WRITE
+allocation enabled, while the other 24 clusters keep two WriteUniqueFull
+requests each open to fresh lines of the four sets on either side of the
+maintained set. Once those sets are full, every write makes a dirty SLC
+victim. The test checks the same bound, and it also requires at least one
+victim write-back per two cycles in the 2,000 cycles after the write that
+starts the command, so that the condition is known to have been reached.
+The test is marked xfail while new victims can take every freed write-back
+entry ahead of the waiting command.
 
 In reset_maint_err a clean-and-invalidate waits behind a ReadShared whose
 CompAck is held for 4,000 cycles, the error log holds a bad-source record
@@ -1042,15 +1077,17 @@ The following are not covered by a test yet:
   to the lines it moves are open. The specification does not define it.
 * Two errors reported in one cycle, and a W1C of VALID in the cycle of a new
   error.
-* A read of a poisoned line with a checked request. The error tests read
-  poisoned lines with unchecked requests, because the cluster model fails on
-  poisoned CompData.
+* A read of a line whose allocating fill was answered with an error. The
+  reference model does not poison such a line, so al_fill_error_read reads
+  it with unchecked requests.
 * A class-3 retry in the workloads of section 9.3 themselves. The 200-cycle
   target is shown by perf_retry_top only (section 7).
 * Write Zero, atomics and WriteUniqueFullStash meet the sequence checker
   only in the feature tests and in the random lines that draw them.
-* A delayed CompAck on a write and a cancel issued by a subordinate. Both
-  hooks exist in the models and no flow test uses them yet.
+* A cancel that a subordinate starts on its own. The interface specification
+  gives a subordinate no such message, so the model has none. The cancel
+  that a subordinate reports in its Comp is covered by flow_dwt_cancel_* and
+  flow_wns_dwt_cancel_*.
 
 9. Mutants
 ==========
