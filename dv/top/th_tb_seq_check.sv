@@ -1274,6 +1274,10 @@ module th_tb_seq_check
         end
       endcase
 
+      if (trace_on && line == trace_line)
+        $display("TRACE port at cycle %0d: tx_req %s TxnID %h ReturnNID %0d ReturnTxnID %h QoS %h",
+                 now, r.opcode.name(), r.txn_id, r.return_nid, r.return_txn_id, r.qos);
+
       // owner
       t = null;
       if (kind inside {M_DSDMT, M_DSSEP, M_DSDWT}) begin
@@ -1416,6 +1420,10 @@ module th_tb_seq_check
         return;
       end
 
+      if (trace_on && s.addr == trace_line)
+        $display("TRACE port at cycle %0d: tx_snp %s to %0d TxnID %h QoS %h", now, s.opcode.name(),
+                 s.tgt_id, s.txn_id, s.qos);
+
       // owner: the tracker's transaction on this line, or one that has not
       // started yet, or a flow of the slice itself
       // A tracker freed and taken again on the same line sends its first
@@ -1518,6 +1526,9 @@ module th_tb_seq_check
         t.expect_mask     = retry_has_mask[key];
         retry_expect.delete(key);
       end
+      if (trace_on && t.line == trace_line)
+        $display("TRACE port at cycle %0d: rx_req %s from %0d TxnID %h QoS %h AllowRetry %0b", now,
+                 r.opcode.name(), r.src_id, r.txn_id, r.qos, r.allow_retry);
       if (!r.allow_retry && r.pcrd_type != 1'b0) fail(t, "re-send with PCrdType set");
       record(t, M_REQ, 0);
     endfunction
@@ -1590,6 +1601,9 @@ module th_tb_seq_check
       end
       t = requester_txn(f.tgt_id, f.txn_id, f.opcode.name());
       if (t == null) return;
+      if (trace_on && t.line == trace_line)
+        $display("TRACE port at cycle %0d: tx_rsp %s to %0d TxnID %h DBID %h QoS %h", now,
+                 f.opcode.name(), f.tgt_id, f.txn_id, f.dbid, f.qos);
       case (f.opcode)
         RSP_RETRY_ACK: kind = M_RETRY;
         RSP_COMP: kind = M_COMP;
