@@ -57,6 +57,7 @@ module th_tb_cluster
   bit     check_do_not_goto_sd;
   bit     old_mix;
   int     non_snoop_pct;
+  int     excl_pct;
   int     race_pct;
 
   initial begin
@@ -66,6 +67,7 @@ module th_tb_cluster
     if (!$value$plusargs("WU_COMP_ACK=%d", write_comp_ack)) write_comp_ack = 1'b0;
     if (!$value$plusargs("COMPLETION_BOUND=%d", completion_bound)) completion_bound = 20000;
     if (!$value$plusargs("NON_SNOOP_PCT=%d", non_snoop_pct)) non_snoop_pct = 12;
+    if (!$value$plusargs("EXCL_PCT=%d", excl_pct)) excl_pct = 0;
     if (!$value$plusargs("CB_RACE_PCT=%d", race_pct)) race_pct = 0;
     if (max_outstanding > int'(MAX_TXN)) max_outstanding = MAX_TXN;
     check_do_not_goto_sd = !$test$plusargs("NO_DNGSD_CHECK");
@@ -1587,6 +1589,11 @@ module th_tb_cluster
     cmd        = request_command(op, addr);
     cmd.qos    = (random_qos == 4'hF) ? qos_t'($urandom()) : random_qos;
     cmd.pgroup = pgroup_t'($urandom());
+    if (op inside {REQ_CLEAN_UNIQUE, REQ_MAKE_READ_UNIQUE, REQ_READ_NO_SNP, REQ_WRITE_NO_SNP_FULL,
+                   REQ_WRITE_NO_SNP_PTL} && $urandom_range(99, 0) < excl_pct) begin
+      cmd.excl = 1'b1;
+      cmd.lpid = {cluster_t'(c), 1'($urandom())};
+    end
     case (flow_of(op))
       FLOW_READ_ONCE: begin
         random_window(cmd);
