@@ -8,7 +8,7 @@ FULL_TOP    := th_home
 REDUCED_TOP := th_home_reduced
 export TMPDIR := /tmp
 
-.PHONY: ci lint lint-verilator lint-slang lint-format test elab elab-full elab-reduced mutants mutants-all mutants-prove coverage acceptance perf perf-report model formal synth clean
+.PHONY: ci lint lint-verilator lint-slang lint-format test elab elab-full elab-reduced mutants mutants-all mutants-prove coverage acceptance acceptance-report perf perf-report model formal synth clean
 
 # Lint, elaboration, formal and the test lists share the machine; mutants
 # follow so that their builds do not compete with the test builds. The test
@@ -46,20 +46,49 @@ test:
 	BUILD_DIR=$(CURDIR)/$(BUILD)/test dv/run_tests.sh
 
 # -----------------------------------------------------------------------------
-# Acceptance: 200,000 random requests over the hot and the wide set (outside CI)
+# Acceptance: 200,000 random requests on each of the hot and the wide set
+# (outside CI)
 # -----------------------------------------------------------------------------
 
-ACCEPT_DIR  := $(CURDIR)/$(BUILD)/accept
-ACCEPT_ARGS := +verilator+rand+reset+2 +STALL_PCT=20 +REQUESTS=100000 +WATCHDOG=5000000 \
-               +SF_CHECK +IMAGE_CHECK
+# Each set is split into shards of test:build:seed:requests that run side by
+# side, and the target passes only when every shard prints PASS.
+ACCEPT_DIR    := $(CURDIR)/$(BUILD)/accept
+ACCEPT_JOBS   ?= 4
+ACCEPT_ARGS   := +verilator+rand+reset+2 +STALL_PCT=20 +WATCHDOG=5000000 \
+                 +SF_CHECK +SF_RANDOM_CHECK +IMAGE_CHECK \
+                 +FEATURE_WEIGHT=2 +PERSIST_WEIGHT=2 +EXCL_PCT=20
+ACCEPT_SHARDS := random_hot:full:16:50000    random_hot:full:116:50000 \
+                 random_hot:full:216:50000   random_hot:full:316:50000 \
+                 random_wide:reduced:17:50000 random_wide:reduced:117:50000 \
+                 random_wide:reduced:217:50000 random_wide:reduced:317:50000
 
 acceptance:
 	BUILD_DIR=$(ACCEPT_DIR) dv/run_tests.sh --build-top full
 	BUILD_DIR=$(ACCEPT_DIR) dv/run_tests.sh --build-top reduced
-	$(ACCEPT_DIR)/top_full/sim $(ACCEPT_ARGS) +verilator+seed+16 +TEST=random_hot | tee $(ACCEPT_DIR)/hot.log
-	grep -q '^PASS' $(ACCEPT_DIR)/hot.log
-	$(ACCEPT_DIR)/top_reduced/sim $(ACCEPT_ARGS) +verilator+seed+17 +TEST=random_wide | tee $(ACCEPT_DIR)/wide.log
-	grep -q '^PASS' $(ACCEPT_DIR)/wide.log
+	test -x $(ACCEPT_DIR)/top_full/sim && test -x $(ACCEPT_DIR)/top_reduced/sim
+	rm -f $(ACCEPT_DIR)/*.log
+	printf '%s\n' $(ACCEPT_SHARDS) | tr : ' ' | xargs -P $(ACCEPT_JOBS) -L 1 sh -c \
+	  'name=$$0 top=$$1 seed=$$2 count=$$3; \
+	  $(ACCEPT_DIR)/top_$$top/sim $(ACCEPT_ARGS) +verilator+seed+$$seed +TEST=$$name \
+	  +REQUESTS=$$count >$(ACCEPT_DIR)/$$name-$$seed.log 2>&1; exit 0'
+	$(MAKE) --no-print-directory acceptance-report
+
+# One row per shard, then the sums over the shards that passed
+acceptance-report:
+	@printf '%-12s %-8s %-6s %10s %13s %15s  %s\n' Test Build Seed Requests "Reads checked" "Seq-checked" Result
+	@printf '%s\n' $(ACCEPT_SHARDS) | tr : ' ' | while read -r name top seed count; do \
+	  log=$(ACCEPT_DIR)/$$name-$$seed.log; \
+	  result=FAIL; grep -q "^PASS $$name" $$log 2>/dev/null && result=PASS; \
+	  requests=$$(sed -n "s/^$$name: cycles [0-9]* requests \([0-9]*\) .*/\1/p" $$log 2>/dev/null); \
+	  reads=$$(sed -n "s/^$$name: .* reads checked \([0-9]*\) .*/\1/p" $$log 2>/dev/null); \
+	  checked=$$(sed -n "s/^$$name: seq \([0-9]*\) transactions checked.*/\1/p" $$log 2>/dev/null); \
+	  printf '%-12s %-8s %-6s %10s %13s %15s  %s\n' $$name $$top $$seed "$${requests:--}" \
+	    "$${reads:--}" "$${checked:--}" $$result; \
+	done | tee $(ACCEPT_DIR)/report.txt
+	@awk '$$7 == "PASS" {r += $$4; c += $$5; s += $$6; n++} \
+	  END {printf "Summed over %d passing shards: %d requests, %d reads checked, %d transactions sequence-checked\n", n, r, c, s}' \
+	  $(ACCEPT_DIR)/report.txt
+	@! grep -qv ' PASS$$' $(ACCEPT_DIR)/report.txt
 
 # -----------------------------------------------------------------------------
 # Performance report: the specification's workloads on the full build (outside CI)
