@@ -136,6 +136,7 @@ module th_tb_seq_check
     msg_e   kind;
     int     resp;
     longint cycle;
+    int     tracker;
   } event_t;
 
   typedef class mem_op_c;
@@ -149,6 +150,9 @@ module th_tb_seq_check
     req_flit_t   req;
     line_addr_t  line;
     int          tracker;
+    bit          tracker_known;
+    bit          orphan;
+    int          snoop_qos;
     bit          exp_ack;
     bit          closed;
     bit          done;
@@ -822,11 +826,12 @@ module th_tb_seq_check
     // Recording
     // ---------------------------------------------------------------------------
 
-    function void record(txn_c t, msg_e kind, int resp);
+    function void record(txn_c t, msg_e kind, int resp, int tracker = -1);
       event_t ev;
-      ev.kind  = kind;
-      ev.resp  = resp;
-      ev.cycle = now;
+      ev.kind    = kind;
+      ev.resp    = resp;
+      ev.cycle   = now;
+      ev.tracker = tracker;
       if (t.closed) begin
         fail(t, {"message ", kind_names[kind], " after the transaction was closed"});
         return;
@@ -847,6 +852,7 @@ module th_tb_seq_check
       t.flow            = flow;
       t.line            = line;
       t.tracker         = -1;
+      t.snoop_qos       = -1;
       t.last_cycle      = now;
       t.expect_cond     = "";
       t.expect_mask     = 1'b0;
@@ -871,6 +877,10 @@ module th_tb_seq_check
       int expected;
       if (t.closed) return;
       t.closed = 1'b1;
+      if (t.internal && t.events.size() == 0) return;
+      if (t.orphan && t.snoop_qos != 15)
+        fail(t, $sformatf("snoops of tracker %0d with QoS %h, which no request of the line took",
+                          t.tracker, t.snoop_qos));
       if (matching_row(t) < 0) repair(t);
       foreach (t.snoop_open[c])
       if (t.snoop_open[c] > 0) fail(t, $sformatf("snoop to cluster %0d never answered", c));
@@ -1001,14 +1011,18 @@ module th_tb_seq_check
     endfunction
 
     function txn_c line_pick(line_addr_t line, msg_e kind, qos_t qos, logic snoop, logic room);
-      txn_c started;
-      txn_c untracked;
-      txn_c waiting;
-      txn_c finished;
-      started   = null;
-      untracked = null;
-      waiting   = null;
-      finished  = null;
+      txn_c   started;
+      txn_c   untracked;
+      txn_c   waiting;
+      txn_c   finished;
+      txn_c   holder;
+      longint holder_pass;
+      started     = null;
+      untracked   = null;
+      waiting     = null;
+      finished    = null;
+      holder      = null;
+      holder_pass = -1;
       if (!by_line.exists(line)) return null;
       foreach (by_line[line][i]) begin
         txn_c t;
@@ -1023,10 +1037,20 @@ module th_tb_seq_check
         end else if (!t.done) begin
           started = t;
           if (t.tracker == -2 && untracked == null) untracked = t;
-        end else finished = t;
+        end else begin
+          finished = t;
+          if (!has_released(t) && pass_cycle(t) > holder_pass) begin
+            holder      = t;
+            holder_pass = pass_cycle(t);
+          end
+        end
       end
       if (snoop) return (untracked != null) ? untracked : waiting;
       if (started != null) return started;
+      // The line is held by the transaction that passed last until the next
+      // pass, and its own write may follow its last response. A request that
+      // has shown no pass yet comes after it.
+      if (holder != null && kind inside {M_DSWR, M_DSREAD, M_DSCSPS}) return holder;
       if (waiting != null) return waiting;
       if (finished != null && kind inside {M_DSWR, M_DSREAD}) return finished;
       return null;
@@ -1064,10 +1088,97 @@ module th_tb_seq_check
     endfunction
 
     // A tracker index given in the DBID of a response belongs to that
-    // request from now on.
+    // request from now on. Snoops filed before the DBID was known went to a
+    // guess, which the DBID now settles: snoops of another tracker leave the
+    // request, and snoops of this tracker filed elsewhere on the line join
+    // it.
     function void take_tracker(txn_c t, int k);
-      if (by_tracker.exists(k) && by_tracker[k] != t) by_tracker[k].released = 1'b1;
+      logic guessed_wrong;
+      guessed_wrong = !t.tracker_known && t.tracker >= 0 && t.tracker != k;
+      if (guessed_wrong) give_back_snoops(t);
+      if (by_tracker.exists(k) && by_tracker[k] != t) begin
+        txn_c other;
+        other = by_tracker[k];
+        if (!other.closed && other.line == t.line && !other.tracker_known &&
+            (guessed_wrong || other.orphan || !other.internal) && claimable(other, t, k))
+          move_snoops(other, t, k);
+        else other.released = 1'b1;
+      end
       set_tracker(t, k);
+      t.tracker_known = 1'b1;
+    endfunction
+
+    // Snoops of tracker k filed under one record may belong to t: they came
+    // after t's request and t's flow has a row for them.
+    function logic claimable(txn_c from, txn_c to, int k);
+      longint since;
+      if (from.internal ? to.req.qos != 4'hF : from.req.qos != to.req.qos) return 1'b0;
+      since = -1;
+      foreach (to.events[e]) if (to.events[e].kind == M_REQ) since = to.events[e].cycle;
+      foreach (from.events[e])
+      if (from.events[e].tracker == k) begin
+        if (from.events[e].cycle < since || !flow_allows(to.flow, from.events[e].kind)) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // Every snoop of a record carries its one tracker, so its snoops and
+    // answers move together.
+    function void move_snoops(txn_c from, txn_c to, int k);
+      event_t keep[$];
+      mem_op_c ops[$];
+      foreach (from.events[e]) begin
+        if (from.events[e].tracker == k) begin
+          to.events.push_back(from.events[e]);
+          if (from.events[e].cycle > to.last_cycle) to.last_cycle = from.events[e].cycle;
+        end else keep.push_back(from.events[e]);
+      end
+      from.events = keep;
+      foreach (from.snoop_open[c]) begin
+        to.snoop_open[c] = from.snoop_open[c];
+        to.snoop_op[c]   = from.snoop_op[c];
+      end
+      from.snoop_open.delete();
+      from.snoop_op.delete();
+      to.open_snoops += from.open_snoops;
+      from.open_snoops = 0;
+      to.snoopees |= from.snoopees;
+      from.snoopees = '0;
+      to.snooped = 1'b1;
+      from.snooped = 1'b0;
+      to.snoop_qos = from.snoop_qos;
+      if (trace_on && from.line == trace_line)
+        $display("TRACE seq at cycle %0d: snoops of tracker %0d moved from %s to %s", now, k,
+                 describe(from), describe(to));
+      // a slice flow left without snoops owns none of its writes either
+      if (from.internal) begin
+        ops = from.ops;
+        foreach (ops[i]) begin
+          ops[i].alt = to;
+          move_op(ops[i]);
+        end
+      end
+      from.tracker = from.internal ? -1 : (from.ops.size() > 0 ? -2 : -1);
+      if (by_tracker.exists(k) && by_tracker[k] == from) by_tracker[k] = to;
+      to.tracker = k;
+      from.done = from.open_snoops == 0 && matching_row(from) >= 0;
+      to.done   = to.open_snoops == 0 && matching_row(to) >= 0;
+    endfunction
+
+    // A request whose DBID names another tracker hands its snoops to a flow
+    // of the slice, which a later DBID of the same tracker can still claim.
+    function void give_back_snoops(txn_c t);
+      txn_c u;
+      int   k;
+      k          = t.tracker;
+      u          = new_txn("BackInvalidation", t.line);
+      u.internal = 1'b1;
+      u.orphan   = 1'b1;
+      u.tracker  = k;
+      u.snoop_qos = t.snoop_qos;
+      move_snoops(t, u, k);
+      by_tracker[k] = u;
+      u.tracker     = k;
     endfunction
 
     // Whether the events of a transaction, with one more message of the
@@ -1182,9 +1293,10 @@ module th_tb_seq_check
     function void record_op(mem_op_c op, msg_e kind, int resp);
       event_t ev;
       if (!op.owner.closed) begin
-        ev.kind  = kind;
-        ev.resp  = resp;
-        ev.cycle = now;
+        ev.kind    = kind;
+        ev.resp    = resp;
+        ev.cycle   = now;
+        ev.tracker = -1;
         op.events.push_back(ev);
       end
       record(op.owner, kind, resp);
@@ -1429,8 +1541,13 @@ module th_tb_seq_check
       // A tracker freed and taken again on the same line sends its first
       // snoop before any response names it, so the old record must also
       // agree in QoS and still have room for the snoop.
+      // Snoops handed back by a request keep gathering the rest of their
+      // fan-out until some request's DBID claims them.
       t = null;
       if (by_tracker.exists(k) && !by_tracker[k].closed && by_tracker[k].line == s.addr &&
+          by_tracker[k].orphan && int'(s.qos) == by_tracker[k].snoop_qos)
+        t = by_tracker[k];
+      else if (by_tracker.exists(k) && !by_tracker[k].closed && by_tracker[k].line == s.addr &&
           flow_allows(by_tracker[k].flow, kind) &&
           (by_tracker[k].internal ? s.qos == 4'hF : by_tracker[k].req.qos == s.qos) &&
           can_take(by_tracker[k], kind) &&
@@ -1466,7 +1583,8 @@ module th_tb_seq_check
       t.snoop_op[int'(s.tgt_id)]   = int'(s.opcode);
       t.snoopees[s.tgt_id]         = 1'b1;
       t.snooped                    = 1'b1;
-      record(t, kind, 0);
+      t.snoop_qos                  = int'(s.qos);
+      record(t, kind, 0, k);
     endfunction
 
     function void on_snoop_answer(node_id_t c, int k, int form, resp_state_e resp,
@@ -1495,7 +1613,7 @@ module th_tb_seq_check
       else if (form == 0) kind = M_SRESP;
       else if (pd(resp) || form == 2) kind = M_SRDPD;
       else kind = M_SRDATA;
-      record(t, kind, int'(resp));
+      record(t, kind, int'(resp), k);
     endfunction
 
     // ---------------------------------------------------------------------------
