@@ -514,6 +514,26 @@ S to R DMT CompData  R      R's           0x80+idx      HomeNID H, Resp UC
 H to S write data    S      S's DBID      n/a           BE, Poison
 ===================  =====  ============  ============  =========================
 
+A tracker serves one transaction at a time, from its pass to its release,
+and every snoop and every response DBID of that transaction carry its index.
+No index range is set aside for the internal trackers of section 7.1. A
+back-invalidation takes any free tracker and sends its snoops with that index
+and QoS 0xF, so a snoop's TxnID alone does not tell a back-invalidation from a
+request. Every request flow that sends SnpCleanInvalid also sends R a
+response or CompData from the slice. A snoop therefore belongs to the request
+of its line whose responses carry its TxnID as DBID, and a SnpCleanInvalid
+that no such request claims before its tracker serves another transaction
+belongs to a back-invalidation.
+
+A downstream request whose ReturnNID is the slice carries its own TxnID in
+ReturnTxnID. The write-back of an SLC victim takes an entry of the same
+downstream table and carries QoS 0xF, like every downstream request of a
+back-invalidation or of a request with QoS 0xF. The ports therefore do not
+name the transaction that a slice-bound read, write or persist CMO belongs
+to. Its owner follows from serialization (section 6.1). A transaction sends
+its own downstream requests between its pass and its release, and a write-back
+of an SLC victim is sent while no transaction holds the line (section 6.2).
+
 3. Request Checks and Errors
 ============================
 

@@ -144,18 +144,32 @@ Response or CompData to R      {TgtID, TxnID}. The DBID names the tracker
 Snoop                          The tracker, if its record has the snoop's
                                QoS and room for it, else the oldest request
                                on the line that has no tracker yet, else a
-                               flow of the slice itself (QoS 0xF)
+                               flow of the slice itself (QoS 0xF), until the
+                               DBID of a response settles it (below)
 Snoop answer, CompAck, write   The tracker in TxnID
 data to the slice
 Downstream request             ReturnNID and ReturnTxnID for DMT, Sep and
                                DWT, else the line's running transaction with
                                the same QoS whose flow has room for it, else
-                               an SLC write-back
+                               the line's last transaction to pass that has
+                               not let the line go, else a request not yet
+                               seen to pass, else an SLC write-back
 Subordinate response and data  The downstream TxnID. DMT and Sep data among
                                the request's own reads, since the entry may
                                be reused once ReadReceipt has arrived
 Data to a subordinate          The DBID that the subordinate gave
 =============================  ==============================================
+
+A snoop's TxnID is its tracker, and so is the DBID of every response of the
+same request (section 2.9 of the interface specification), but no tracker
+range marks a back-invalidation and a snoop often leaves before the first
+response that names its tracker. The checker files such a snoop under its
+first guess and settles it at that response. A request whose DBID names
+another tracker hands the snoops it was given, with their answers, to a
+back-invalidation record, and the snoops of the named tracker that went to
+another request or to a back-invalidation of the line since this request
+arrived join it. Snoops handed back stay claimable by a later DBID, and
+fail the test at their close if they carry a QoS other than 0xF.
 
 A transaction has room for a message when some row of its flow still
 allows one more of that kind and every step that the message must follow
@@ -175,10 +189,16 @@ transaction's tracker index appearing in the DBID of a response to another
 request. A transaction sends its own write down before either event, and an
 SLC victim write-back of the line is made only after the release. A write
 down with QoS 0xF that no transaction takes is checked as an SLC write-back
-of its own. Until one of the two events, a write down with QoS 0xF can
-still be charged to a finished request of QoS 0xF whose flow allows a write
-down after its last response, although it may be an SLC write-back of the
-line. Both readings are legal sequences of that flow.
+of its own.
+
+A slice-bound downstream request carries no tracker (section 2.9 of the
+interface specification), so two readings remain open. Until one of the two
+events, a write down with QoS 0xF is charged to the finished transaction
+that passed last when its flow allows a write down after its last response,
+although it may be an SLC write-back of the line. A write down of a request
+whose first response is still held on tx_rsp is charged to the transaction
+before it when that one has room. Both readings are legal sequences of both
+flows, so neither hides an error of its own.
 
 A downstream request that no transaction has room for is charged to the
 one picked by the same order without that test, so that the error names
@@ -300,8 +320,10 @@ checked under each flow and condition, and any error fails the test. The
 plusarg ``+SEQ_REPORT_ONLY=name[,name]`` turns the errors of the named flows,
 or of the named single checks, into reports. It is given on a test line
 whose only failure is a design fault already filed, so that the line keeps
-the rest of its checks. ``+SEQ_TRACE_LINE=addr`` prints every message filed
-for one line address. The named checks are given in the following table.
+the rest of its checks. ``+SEQ_TRACE_LINE=addr`` prints, for one line
+address, every message with the transaction it was filed under, the port
+fields of every flit (QoS, TxnID, DBID, ReturnNID and ReturnTxnID) and every
+snoop that a DBID moves. The named checks are given in the following table.
 
 =================  ==========================================================
 Name               Check
@@ -834,24 +856,40 @@ reset values at its end.
 6. Acceptance Run
 =================
 
-The acceptance run is 200,000 random requests, 100,000 on the hot set and
-100,000 on the wide set, on fixed seeds with all checks on. It uses the same
-binaries as ``make test``, with a larger request count and watchdog:
+The acceptance run is 200,000 random requests on the hot set (full build)
+and 200,000 on the wide set (reduced build), on fixed seeds, with every check
+of section 2 on. ``make acceptance`` builds both variants under
+``build/accept`` and splits each set into four shards of 50,000 requests,
+which run side by side (``ACCEPT_JOBS``, four by default). The shards are
+given in the following table.
+
+===========  ========  ===================  ========
+Test         Build     Seeds                Requests
+===========  ========  ===================  ========
+random_hot   full      16, 116, 216, 316    50,000
+random_wide  reduced   17, 117, 217, 317    50,000
+===========  ========  ===================  ========
+
+Every shard runs with the plusargs below, so that every request opcode of
+the interface specification is drawn: the feature weight adds the atomics,
+the zero writes and WriteUniqueFullStash, the persist weight adds the
+persist CMOs and the fifteen combined forms, and ``+EXCL_PCT`` gives Excl
+to that share of the CleanUnique, MakeReadUnique, ReadNoSnp and WriteNoSnp
+requests, each with one of the two LPIDs of its cluster. The sequence
+checker runs with no flow reported only.
 
 .. code-block:: sh
 
-   build/test/top_full/sim +verilator+rand+reset+2 +verilator+seed+16 \
-     +TEST=random_hot +STALL_PCT=20 +REQUESTS=100000 +WATCHDOG=5000000 \
-     +SF_CHECK +IMAGE_CHECK
-   build/test/top_reduced/sim +verilator+rand+reset+2 +verilator+seed+17 \
-     +TEST=random_wide +STALL_PCT=20 +REQUESTS=100000 +WATCHDOG=5000000 \
-     +SF_CHECK +IMAGE_CHECK
+   +verilator+rand+reset+2 +STALL_PCT=20 +WATCHDOG=5000000 +SF_CHECK \
+   +SF_RANDOM_CHECK +IMAGE_CHECK +FEATURE_WEIGHT=2 +PERSIST_WEIGHT=2 \
+   +EXCL_PCT=20 +REQUESTS=50000
 
-Each run passes when it prints ``PASS random_hot`` or ``PASS random_wide``.
-``make acceptance`` builds both variants under ``build/accept`` and runs the
-hot set on the full build and the wide set on the reduced build, with the
-sequence checker on and no flow reported only. The runs and their results
-are given in the following table.
+The target prints one row per shard and the requests, reads checked and
+transactions sequence-checked summed over the shards that passed, and it
+fails unless every shard printed ``PASS``. ``make acceptance-report`` prints
+the table again from the logs in ``build/accept``. Earlier acceptance runs,
+of 100,000 requests per set without the feature, persist and exclusive
+requests, are given in the following table.
 
 ==========================  ===========  =======  ================================================
 Testbench                   Test         Seed     Result
@@ -896,9 +934,9 @@ of a CMO with dirty data written down no longer overtakes the data. That RTL
 had no persist CMOs, combined writes, allocating reads and writes or set/way
 maintenance. The hot-set run took 4,918 s on the full build. The rows marked
 "this release" ran on binaries built by ``dv/run_tests.sh --build-top``
-under ``build/accept``, with the command lines of ``make acceptance``. The
-hot-set run took 4,988 s on the full build and the wide-set run 786 s on the
-reduced build, both on a shared machine.
+under ``build/accept``, with the command lines that ``make acceptance`` ran
+then. The hot-set run took 4,988 s on the full build and the wide-set run
+786 s on the reduced build, both on a shared machine.
 
 7. Performance Report
 =====================
