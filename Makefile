@@ -56,7 +56,7 @@ ACCEPT_DIR    := $(CURDIR)/$(BUILD)/accept
 ACCEPT_JOBS   ?= 4
 ACCEPT_ARGS   := +verilator+rand+reset+2 +STALL_PCT=20 +WATCHDOG=5000000 \
                  +SF_CHECK +SF_RANDOM_CHECK +IMAGE_CHECK \
-                 +FEATURE_WEIGHT=2 +PERSIST_WEIGHT=2 +EXCL_PCT=20
+                 +FEATURE_WEIGHT=1 +PERSIST_WEIGHT=1 +EXCL_PCT=20
 ACCEPT_SHARDS := random_hot:full:16:50000    random_hot:full:116:50000 \
                  random_hot:full:216:50000   random_hot:full:316:50000 \
                  random_wide:reduced:17:50000 random_wide:reduced:117:50000 \

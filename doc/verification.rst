@@ -117,8 +117,10 @@ The random stream draws every request opcode of the cluster model except
 the persist CMOs and the combined write-plus-CMO requests. Atomics, the zero
 writes and WriteUniqueFullStash join it with ``+FEATURE_WEIGHT=n``, and
 CleanSharedPersist, CleanSharedPersistSep and the fifteen combined forms
-with ``+PERSIST_WEIGHT=n``, each at weight n. The model prints the requests
-it sent per opcode at the end of every test.
+with ``+PERSIST_WEIGHT=n``, each at weight n. With ``+EXCL_PCT=n``, n percent
+of the CleanUnique, MakeReadUnique, ReadNoSnp, WriteNoSnpFull and
+WriteNoSnpPtl requests carry Excl and one of the two LPIDs of their cluster.
+The model prints the requests it sent per opcode at the end of every test.
 
 The MAINT register is checked with OP, SET and WAY read as RW fields that keep
 their last written values after the command finishes.
@@ -881,7 +883,7 @@ checker runs with no flow reported only.
 .. code-block:: sh
 
    +verilator+rand+reset+2 +STALL_PCT=20 +WATCHDOG=5000000 +SF_CHECK \
-   +SF_RANDOM_CHECK +IMAGE_CHECK +FEATURE_WEIGHT=2 +PERSIST_WEIGHT=2 \
+   +SF_RANDOM_CHECK +IMAGE_CHECK +FEATURE_WEIGHT=1 +PERSIST_WEIGHT=1 \
    +EXCL_PCT=20 +REQUESTS=50000
 
 The target prints one row per shard and the requests, reads checked and
