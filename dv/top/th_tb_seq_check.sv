@@ -1100,7 +1100,8 @@ module th_tb_seq_check
         txn_c other;
         other = by_tracker[k];
         if (!other.closed && other.line == t.line && !other.tracker_known &&
-            (guessed_wrong || other.orphan || !other.internal) && claimable(other, t, k))
+            (other.internal ? guessed_wrong || other.orphan : !other.done) &&
+            claimable(other, t, k))
           move_snoops(other, t, k);
         else other.released = 1'b1;
       end
@@ -1887,6 +1888,7 @@ module th_tb_seq_check
             end
             t = by_tracker[int'(f.txn_id)];
             if (f.src_id != t.requester) fail(t, $sformatf("CompAck from node %0d", f.src_id));
+            else t.tracker_known = 1'b1;
             if (!t.exp_ack) fail(t, "CompAck without ExpCompAck");
             record(t, M_ACK, 0);
           end
