@@ -864,7 +864,10 @@ MakeInvalid              SnpMakeInvalid       Dropped                      SF en
 =======================  ===================  ===========================  =================
 
 CleanShared, CleanInvalid and MakeInvalid complete with one Comp when every
-snoop is answered and any write is accepted. Every Comp, CompPersist and
+snoop is answered and any dirty data is written, as for the dataless
+requests of section 4.3 (SLC written, or S's DBIDResp received and the data
+flit sent to S). Comp may leave in the cycle of that data flit, never
+before it. Every Comp, CompPersist and
 Persist that ends a CMO carries Resp I, and RespErr OK unless the flow passes
 on a subordinate error. The persistent CMOs send
 CleanSharedPersistSep to S after the write of dirty data has been accepted

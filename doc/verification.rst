@@ -977,20 +977,12 @@ perf_mix            Hot set warmed with ReadUnique, a store and WriteBackFull
                     ExpCompAck 0), QoS class 0
 perf_mem_bound      The same mix over 2^24 lines from line 0
 perf_retry_wide     The wide-set mix, atomics included (the four kinds drawn
-                    alike, each with one of its eight operations).
-                    ``+SEQ_REPORT_ONLY=OnceRead``, because the sequence
-                    checker closes a ReadNoSnpSep at the subordinate's
-                    ReadReceipt, which can reach the slice before the
-                    DataSepResp reaches the requester
+                    alike, each with one of its eight operations)
 perf_retry_hot      The wide-set mix over the 16,384 hot lines, started cold.
                     Warmed as for perf_mix (``+HOT_WARM``), the set is served
                     by the SLC, trackers are held about 20 cycles and the pool
                     never runs out (seed 63: no RetryAck, 17.9 trackers busy),
-                    so no retry would be measured.
-                    ``+SEQ_REPORT_ONLY=OnceRead,CleanShared``, for the
-                    checker fault above and for the CleanShared Comp that
-                    reaches the requester before the dirty data reaches the
-                    subordinate
+                    so no retry would be measured
 perf_retry_convoy   Each cluster keeps one request to line 0x20000000 open
                     and fills its other slots from the wide-set mix. A
                     cluster whose copy already serves the drawn request
@@ -1004,8 +996,7 @@ perf_retry_top      The wide-set mix, in which every cluster keeps one
                     to 2 with weights 40, 30 and 20. 32 class-3 requests then
                     compete for the 16 trackers of their reservation while
                     the other classes fill the shared ones, so class-3
-                    requests are retried. ``+SEQ_REPORT_ONLY=OnceRead`` as
-                    for perf_retry_wide
+                    requests are retried
 ==================  ===========================================================
 
 Every run uses the subordinate latency of section 9.2 for reads and writes
