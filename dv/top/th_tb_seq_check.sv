@@ -1109,11 +1109,11 @@ module th_tb_seq_check
       t.tracker_known = 1'b1;
     endfunction
 
-    // Snoops of tracker k filed under one record may belong to t: they came
-    // after t's request and t's flow has a row for them.
+    // Snoops of tracker k filed under one record may belong to t: they carry
+    // t's QoS, came after t's request and t's flow has a row for them.
     function logic claimable(txn_c from, txn_c to, int k);
       longint since;
-      if (from.internal ? to.req.qos != 4'hF : from.req.qos != to.req.qos) return 1'b0;
+      if (from.snoop_qos != int'(to.req.qos)) return 1'b0;
       since = -1;
       foreach (to.events[e]) if (to.events[e].kind == M_REQ) since = to.events[e].cycle;
       foreach (from.events[e])
