@@ -879,7 +879,7 @@ module th_tb_seq_check
       t.closed = 1'b1;
       if (t.internal && t.events.size() == 0) return;
       if (t.orphan && t.snoop_qos != 15)
-        fail(t, $sformatf("snoops of tracker %0d with QoS %h, which no request of the line took",
+        fail(t, $sformatf("snoops of tracker %0d with QoS %0h, which no request of the line took",
                           t.tracker, t.snoop_qos));
       if (matching_row(t) < 0) repair(t);
       foreach (t.snoop_open[c])
