@@ -355,6 +355,26 @@ memory" for its first read          seed 102      DMT', expected 'no others, mem
 Both runs used ``+SEQ_REPORT_ONLY=DmtExpCompAck,SliceFlowQos`` so that only
 the deliberate fault was counted.
 
+The unit test ``seq_check`` (``dv/unit/seq``) drives the checker alone with
+port traces written by hand after runs of the slice, and each trace must end
+with its own count of errors. The traces are given in the following table.
+The checker before the settling by DBID and the write-down order of section
+3.1 reported an error on the zero3, bi and swap traces.
+
+=====  ===============================================================  ======
+Trace  Messages                                                         Errors
+=====  ===============================================================  ======
+zero   Two WriteNoSnpZero of one QoS. Each write down leaves the cycle  0
+       after its own CompDBIDResp while the other waits
+zero3  Four such writes in the order of random_hot seed 405             0
+bi     A QoS 0xF SnpCleanInvalid on tracker 2 while a QoS 0xF           0
+       CleanUnique waits, which then completes on tracker 19 without
+       a snoop (random_wide seed 17)
+swap   Two CleanUniques of one QoS, the later arrival passing first     0
+wrong  As bi with QoS 5, so that the snoop can only be the request's    1
+       and its TxnID differs from the DBID
+=====  ===============================================================  ======
+
 4. Fault Injection
 ==================
 

@@ -1,0 +1,284 @@
+// =============================================================================
+// tb_th_seq_check.sv : sequence checker on hand-made port traces
+// =============================================================================
+
+module tb_th_seq_check;
+  import th_pkg::*;
+
+  logic      clk = 1'b0;
+  logic      rst_n = 1'b0;
+  longint    cycle = 0;
+  logic      rx_req_v = 1'b0;
+  logic      tx_req_v = 1'b0;
+  logic      tx_snp_v = 1'b0;
+  logic      rx_rsp_v = 1'b0;
+  logic      tx_rsp_v = 1'b0;
+  logic      rx_dat_v = 1'b0;
+  logic      tx_dat_v = 1'b0;
+  req_flit_t rx_req;
+  req_flit_t tx_req;
+  snp_flit_t tx_snp;
+  rsp_flit_t rx_rsp;
+  rsp_flit_t tx_rsp;
+  dat_flit_t rx_dat;
+  dat_flit_t tx_dat;
+  logic                  node_rsp_v[128];
+  logic [RSP_FLIT_W-1:0] node_rsp  [128];
+  logic                  node_dat_v[128];
+  logic [DAT_FLIT_W-1:0] node_dat  [128];
+
+  initial
+    foreach (node_rsp_v[i]) begin
+      node_rsp_v[i] = 1'b0;
+      node_dat_v[i] = 1'b0;
+      node_rsp[i]   = '0;
+      node_dat[i]   = '0;
+    end
+
+  th_tb_seq_check #(
+      .HOME_NODE   (32),
+      .NODES       (128),
+      .NUM_TRACKERS(32)
+  ) u_seq (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_cycle         (cycle),
+      .i_rx_req_flitv  (rx_req_v),
+      .i_rx_req_flit   (rx_req),
+      .i_tx_req_flitv  (tx_req_v),
+      .i_tx_req_flit   (tx_req),
+      .i_tx_snp_flitv  (tx_snp_v),
+      .i_tx_snp_flit   (tx_snp),
+      .i_rx_rsp_flitv  (rx_rsp_v),
+      .i_rx_rsp_flit   (rx_rsp),
+      .i_tx_rsp_flitv  (tx_rsp_v),
+      .i_tx_rsp_flit   (tx_rsp),
+      .i_rx_dat_flitv  (rx_dat_v),
+      .i_rx_dat_flit   (rx_dat),
+      .i_tx_dat_flitv  (tx_dat_v),
+      .i_tx_dat_flit   (tx_dat),
+      .i_node_rsp_valid(node_rsp_v),
+      .i_node_rsp_flit (node_rsp),
+      .i_node_dat_valid(node_dat_v),
+      .i_node_dat_flit (node_dat)
+  );
+
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Flits
+  // ---------------------------------------------------------------------------
+
+  task automatic tick(int cycles = 1);
+    repeat (cycles) begin
+      @(negedge clk);
+      rx_req_v = 1'b0;
+      tx_req_v = 1'b0;
+      tx_snp_v = 1'b0;
+      rx_rsp_v = 1'b0;
+      tx_rsp_v = 1'b0;
+      rx_dat_v = 1'b0;
+      tx_dat_v = 1'b0;
+      cycle++;
+    end
+  endtask
+
+  task automatic req(int src, int txn, req_opcode_e op, line_addr_t line, int qos, bit ack);
+    rx_req              = '0;
+    rx_req.tgt_id       = 32;
+    rx_req.src_id       = node_id_t'(src);
+    rx_req.txn_id       = txn_id_t'(txn);
+    rx_req.opcode       = op;
+    rx_req.size         = SIZE_64;
+    rx_req.addr         = {line, 6'd0};
+    rx_req.allow_retry  = 1'b1;
+    rx_req.exp_comp_ack = ack;
+    rx_req.qos          = qos_t'(qos);
+    rx_req_v            = 1'b1;
+    tick();
+  endtask
+
+  task automatic rsp(int tgt, int txn, rsp_opcode_e op, int dbid, int qos,
+                   resp_state_e resp = RESP_I);
+    tx_rsp        = '0;
+    tx_rsp.tgt_id = node_id_t'(tgt);
+    tx_rsp.src_id = 32;
+    tx_rsp.txn_id = txn_id_t'(txn);
+    tx_rsp.opcode = op;
+    tx_rsp.dbid   = txn_id_t'(dbid);
+    tx_rsp.qos    = qos_t'(qos);
+    tx_rsp.resp   = resp;
+    tx_rsp_v      = 1'b1;
+    tick();
+  endtask
+
+  task automatic snoop(int tgt, int txn, snp_opcode_e op, line_addr_t line, int qos);
+    tx_snp                = '0;
+    tx_snp.tgt_id         = node_id_t'(tgt);
+    tx_snp.src_id         = 32;
+    tx_snp.txn_id         = txn_id_t'(txn);
+    tx_snp.opcode         = op;
+    tx_snp.addr           = line;
+    tx_snp.do_not_goto_sd = 1'b1;
+    tx_snp.qos            = qos_t'(qos);
+    tx_snp_v              = 1'b1;
+    tick();
+  endtask
+
+  task automatic in_rsp(int src, int txn, rsp_opcode_e op, int dbid = 0);
+    rx_rsp        = '0;
+    rx_rsp.tgt_id = 32;
+    rx_rsp.src_id = node_id_t'(src);
+    rx_rsp.txn_id = txn_id_t'(txn);
+    rx_rsp.opcode = op;
+    rx_rsp.dbid   = txn_id_t'(dbid);
+    rx_rsp.resp   = RESP_I;
+    rx_rsp_v      = 1'b1;
+    tick();
+  endtask
+
+  // WriteNoSnpFull to DDR node 51 with its DBIDResp, data and Comp
+  task automatic write_down(int m, line_addr_t line, int qos);
+    tx_req               = '0;
+    tx_req.tgt_id        = 51;
+    tx_req.src_id        = 32;
+    tx_req.txn_id        = txn_id_t'(m);
+    tx_req.return_nid    = 32;
+    tx_req.return_txn_id = txn_id_t'(m);
+    tx_req.opcode        = REQ_WRITE_NO_SNP_FULL;
+    tx_req.size          = SIZE_64;
+    tx_req.addr          = {line, 6'd0};
+    tx_req.qos           = qos_t'(qos);
+    tx_req_v             = 1'b1;
+    tick(3);
+    in_rsp(51, m, RSP_DBID_RESP, m - 100);
+    tick(2);
+    tx_dat        = '0;
+    tx_dat.tgt_id = 51;
+    tx_dat.src_id = 32;
+    tx_dat.txn_id = txn_id_t'(m - 100);
+    tx_dat.opcode = DAT_NON_COPY_BACK_WR_DATA;
+    tx_dat.be     = '1;
+    tx_dat.qos    = qos_t'(qos);
+    tx_dat_v      = 1'b1;
+    tick(3);
+    in_rsp(51, m, RSP_COMP);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Traces
+  // ---------------------------------------------------------------------------
+
+  task automatic play(string name);
+    case (name)
+      // A zero write down leaves the cycle after its CompDBIDResp while a
+      // second zero write of the same QoS waits for the line
+      "zero": begin
+        req(22, 3, REQ_WRITE_NO_SNP_ZERO, 42'h408003, 5, 0);
+        req(20, 2, REQ_WRITE_NO_SNP_ZERO, 42'h408003, 5, 1);
+        tick(10);
+        rsp(22, 3, RSP_COMP_DBID_RESP, 5, 5);
+        write_down(8'hbc, 42'h408003, 5);
+        tick(5);
+        rsp(20, 2, RSP_COMP_DBID_RESP, 6, 5);
+        write_down(8'hbd, 42'h408003, 5);
+        in_rsp(20, 6, RSP_COMP_ACK);
+      end
+      // The chain of random_hot 405: each zero write down leaves the cycle
+      // after its own CompDBIDResp while the next one waits
+      "zero3": begin
+        req(22, 3, REQ_WRITE_NO_SNP_ZERO, 42'h408004, 5, 0);
+        req(20, 2, REQ_WRITE_NO_SNP_ZERO, 42'h408004, 5, 1);
+        tick(10);
+        rsp(22, 3, RSP_COMP_DBID_RESP, 5, 5);
+        write_down(8'hbc, 42'h408004, 5);
+        rsp(20, 2, RSP_COMP_DBID_RESP, 6, 5);
+        write_down(8'hbd, 42'h408004, 5);
+        in_rsp(20, 6, RSP_COMP_ACK);
+        tick(50);
+        req(4, 0, REQ_WRITE_NO_SNP_ZERO, 42'h408004, 5, 0);
+        req(26, 3, REQ_WRITE_NO_SNP_ZERO, 42'h408004, 5, 0);
+        tick(10);
+        rsp(26, 3, RSP_COMP_DBID_RESP, 7, 5);
+        write_down(8'ha1, 42'h408004, 5);
+        rsp(4, 0, RSP_COMP_DBID_RESP, 8, 5);
+        write_down(8'ha2, 42'h408004, 5);
+      end
+      // Back-invalidation snoop on tracker 2 while a QoS 0xF CleanUnique
+      // waits, which then completes on tracker 19 without a snoop
+      "bi": begin
+        req(21, 2, REQ_CLEAN_UNIQUE, 42'h27609, 15, 1);
+        tick(8);
+        snoop(4, 2, SNP_CLEAN_INVALID, 42'h27609, 15);
+        tick(6);
+        in_rsp(4, 2, RSP_SNP_RESP);
+        tick(12);
+        rsp(21, 2, RSP_COMP, 19, 15, RESP_UC);
+        tick(10);
+        in_rsp(21, 19, RSP_COMP_ACK);
+      end
+      // The same with QoS 5: the snoop can only be the request's, so its
+      // TxnID 2 against DBID 19 must fail
+      "wrong": begin
+        req(21, 2, REQ_CLEAN_UNIQUE, 42'h27610, 5, 1);
+        tick(8);
+        snoop(4, 2, SNP_CLEAN_INVALID, 42'h27610, 5);
+        tick(6);
+        in_rsp(4, 2, RSP_SNP_RESP);
+        tick(12);
+        rsp(21, 2, RSP_COMP, 19, 5, RESP_UC);
+        tick(10);
+        in_rsp(21, 19, RSP_COMP_ACK);
+      end
+      // Two CleanUniques of one QoS: the later arrival passes first, so its
+      // snoop is first filed under the older one
+      "swap": begin
+        req(2, 1, REQ_CLEAN_UNIQUE, 42'h3000, 3, 1);
+        req(1, 1, REQ_CLEAN_UNIQUE, 42'h3000, 3, 1);
+        tick(8);
+        snoop(5, 30, SNP_CLEAN_INVALID, 42'h3000, 3);
+        tick(4);
+        in_rsp(5, 30, RSP_SNP_RESP);
+        tick(4);
+        rsp(1, 1, RSP_COMP, 30, 3, RESP_UC);
+        tick(4);
+        in_rsp(1, 30, RSP_COMP_ACK);
+        tick(4);
+        snoop(6, 29, SNP_CLEAN_INVALID, 42'h3000, 3);
+        tick(4);
+        in_rsp(6, 29, RSP_SNP_RESP);
+        rsp(2, 1, RSP_COMP, 29, 3, RESP_UC);
+        tick(4);
+        in_rsp(2, 29, RSP_COMP_ACK);
+      end
+      default: $fatal(1, "unknown trace %s", name);
+    endcase
+  endtask
+
+  // Each trace must end with its own count of errors
+  initial begin
+    string names  [5] = '{"zero", "zero3", "bi", "swap", "wrong"};
+    int    allowed[5] = '{0, 0, 0, 0, 1};
+    int    failed;
+    failed = 0;
+    tick(3);
+    rst_n = 1'b1;
+    tick(2);
+
+    foreach (names[i]) begin
+      int errors_before;
+      int seen;
+      errors_before = u_seq.error_count();
+      play(names[i]);
+      tick(20);
+      void'(u_seq.final_check(names[i]));
+      seen = u_seq.error_count() - errors_before;
+      $display("tb_th_seq_check: %s ended with %0d errors, expected %0d", names[i], seen, allowed[i]);
+      if (seen != allowed[i]) failed++;
+    end
+    if (failed != 0) $fatal(1, "tb_th_seq_check: %0d traces wrong", failed);
+    $display("PASS tb_th_seq_check");
+    $finish;
+  end
+
+endmodule
