@@ -143,8 +143,9 @@ Message                        Transaction found by
 =============================  ==============================================
 Request                        Opens a record for {SrcID, TxnID}
 Response or CompData to R      {TgtID, TxnID}. The DBID names the tracker
-Snoop                          The tracker, if its record has the snoop's
-                               QoS and room for it, else the oldest request
+Snoop                          FwdNID and FwdTxnID for a forwarding snoop,
+                               else the tracker, if its record has the
+                               snoop's QoS and room for it, else the oldest request
                                on the line that has no tracker yet, else a
                                flow of the slice itself (QoS 0xF), until the
                                DBID of a response settles it (below)
@@ -358,8 +359,9 @@ the deliberate fault was counted.
 The unit test ``seq_check`` (``dv/unit/seq``) drives the checker alone with
 port traces written by hand after runs of the slice, and each trace must end
 with its own count of errors. The traces are given in the following table.
-The checker before the settling by DBID and the write-down order of section
-3.1 reported an error on the zero3, bi and swap traces.
+The checker before the settling by DBID, the filing of forwarding snoops by
+FwdNID and FwdTxnID and the write-down order of section 3.1 reported errors
+on the zero3, bi, swap, ru2 and dct traces.
 
 =====  ===============================================================  ======
 Trace  Messages                                                         Errors
@@ -371,6 +373,12 @@ bi     A QoS 0xF SnpCleanInvalid on tracker 2 while a QoS 0xF           0
        CleanUnique waits, which then completes on tracker 19 without
        a snoop (random_wide seed 17)
 swap   Two CleanUniques of one QoS, the later arrival passing first     0
+ru2    Two ReadUniques of one QoS, the later arrival passing first,     0
+       each snooping before its CompData names the tracker
+wu     WriteUniqueFull with DBIDResp before its snoop, and a            0
+       CleanUnique of the same QoS waiting behind it
+dct    Two ReadShareds of one QoS served by DCT, the later arrival      0
+       first
 wrong  As bi with QoS 5, so that the snoop can only be the request's    1
        and its TxnID differs from the DBID
 =====  ===============================================================  ======

@@ -1542,10 +1542,20 @@ module th_tb_seq_check
       // A tracker freed and taken again on the same line sends its first
       // snoop before any response names it, so the old record must also
       // agree in QoS and still have room for the snoop.
-      // Snoops handed back by a request keep gathering the rest of their
-      // fan-out until some request's DBID claims them.
+      // A forwarding snoop names its requester. Snoops handed back by a
+      // request keep gathering the rest of their fan-out until some
+      // request's DBID claims them.
       t = null;
-      if (by_tracker.exists(k) && !by_tracker[k].closed && by_tracker[k].line == s.addr &&
+      if (forwarding(s.opcode)) begin
+        int key;
+        key = (int'(s.fwd_nid) << 8) | int'(s.fwd_txn_id);
+        if (by_req.exists(key) && !by_req[key].closed && by_req[key].line == s.addr &&
+            !by_req[key].internal && flow_allows(by_req[key].flow, kind))
+          t = by_req[key];
+      end
+      if (t != null) begin
+        if (t.tracker >= 0 && t.tracker != k && !t.tracker_known) give_back_snoops(t);
+      end else if (by_tracker.exists(k) && !by_tracker[k].closed && by_tracker[k].line == s.addr &&
           by_tracker[k].orphan && int'(s.qos) == by_tracker[k].snoop_qos)
         t = by_tracker[k];
       else if (by_tracker.exists(k) && !by_tracker[k].closed && by_tracker[k].line == s.addr &&

@@ -165,6 +165,78 @@ module tb_th_seq_check;
     in_rsp(51, m, RSP_COMP);
   endtask
 
+  task automatic comp_data(int tgt, int txn, int dbid, int qos, resp_state_e resp);
+    tx_dat          = '0;
+    tx_dat.tgt_id   = node_id_t'(tgt);
+    tx_dat.src_id   = 32;
+    tx_dat.txn_id   = txn_id_t'(txn);
+    tx_dat.home_nid = 32;
+    tx_dat.opcode   = DAT_COMP_DATA;
+    tx_dat.dbid     = txn_id_t'(dbid);
+    tx_dat.qos      = qos_t'(qos);
+    tx_dat.resp     = resp;
+    tx_dat.be       = '1;
+    tx_dat_v        = 1'b1;
+    tick();
+  endtask
+
+  task automatic wdata(int src, int dbid, int qos);
+    rx_dat        = '0;
+    rx_dat.tgt_id = 32;
+    rx_dat.src_id = node_id_t'(src);
+    rx_dat.txn_id = txn_id_t'(dbid);
+    rx_dat.opcode = DAT_NON_COPY_BACK_WR_DATA;
+    rx_dat.be     = '1;
+    rx_dat.qos    = qos_t'(qos);
+    rx_dat_v      = 1'b1;
+    tick();
+  endtask
+
+  task automatic fwd_snoop(int tgt, int txn, line_addr_t line, int qos, int rn, int rt);
+    tx_snp            = '0;
+    tx_snp.tgt_id     = node_id_t'(tgt);
+    tx_snp.src_id     = 32;
+    tx_snp.txn_id     = txn_id_t'(txn);
+    tx_snp.fwd_nid    = node_id_t'(rn);
+    tx_snp.fwd_txn_id = txn_id_t'(rt);
+    tx_snp.opcode     = SNP_SHARED_FWD;
+    tx_snp.addr       = line;
+    tx_snp.qos        = qos_t'(qos);
+    tx_snp_v          = 1'b1;
+    tick();
+  endtask
+
+  task automatic dct_data(int src, int tgt, int txn, int dbid, int qos);
+    dat_flit_t d;
+    d          = '0;
+    d.tgt_id   = node_id_t'(tgt);
+    d.src_id   = node_id_t'(src);
+    d.txn_id   = txn_id_t'(txn);
+    d.home_nid = 32;
+    d.opcode   = DAT_COMP_DATA;
+    d.dbid     = txn_id_t'(dbid);
+    d.resp     = RESP_SC;
+    d.qos      = qos_t'(qos);
+    d.be       = '1;
+    node_dat[tgt]   = d;
+    node_dat_v[tgt] = 1'b1;
+    @(negedge clk);
+    node_dat_v[tgt] = 1'b0;
+    cycle++;
+  endtask
+
+  task automatic fwded(int src, int txn);
+    rx_rsp           = '0;
+    rx_rsp.tgt_id    = 32;
+    rx_rsp.src_id    = node_id_t'(src);
+    rx_rsp.txn_id    = txn_id_t'(txn);
+    rx_rsp.opcode    = RSP_SNP_RESP_FWDED;
+    rx_rsp.resp      = RESP_SC;
+    rx_rsp.fwd_state = RESP_SC;
+    rx_rsp_v         = 1'b1;
+    tick();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Traces
   // ---------------------------------------------------------------------------
@@ -251,14 +323,67 @@ module tb_th_seq_check;
         tick(4);
         in_rsp(2, 29, RSP_COMP_ACK);
       end
+      // Two ReadUniques of one QoS, the later arrival passing first, each
+      // snooping before its CompData names the tracker
+      "ru2": begin
+        req(5, 1, REQ_READ_UNIQUE, 42'h5000, 2, 1);
+        req(1, 1, REQ_READ_UNIQUE, 42'h5000, 2, 1);
+        tick(8);
+        snoop(3, 25, SNP_UNIQUE, 42'h5000, 2);
+        snoop(4, 25, SNP_UNIQUE, 42'h5000, 2);
+        tick(4);
+        in_rsp(3, 25, RSP_SNP_RESP);
+        in_rsp(4, 25, RSP_SNP_RESP);
+        tick(4);
+        comp_data(1, 1, 25, 2, RESP_UC);
+        tick(4);
+        in_rsp(1, 25, RSP_COMP_ACK);
+        tick(4);
+        snoop(1, 26, SNP_UNIQUE, 42'h5000, 2);
+        in_rsp(1, 26, RSP_SNP_RESP);
+        comp_data(5, 1, 26, 2, RESP_UC);
+        tick(4);
+        in_rsp(5, 26, RSP_COMP_ACK);
+      end
+      // WriteUniqueFull with DBIDResp before its snoop, and a CleanUnique of
+      // the same QoS waiting behind it
+      "wu": begin
+        req(1, 2, REQ_WRITE_UNIQUE_FULL, 42'h5100, 15, 0);
+        req(7, 2, REQ_CLEAN_UNIQUE, 42'h5100, 15, 1);
+        tick(5);
+        rsp(1, 2, RSP_DBID_RESP, 20, 15);
+        snoop(3, 20, SNP_CLEAN_INVALID, 42'h5100, 15);
+        wdata(1, 20, 15);
+        in_rsp(3, 20, RSP_SNP_RESP);
+        tick(3);
+        rsp(1, 2, RSP_COMP, 20, 15);
+        tick(4);
+        rsp(7, 2, RSP_COMP, 20, 15, RESP_UC);
+        in_rsp(7, 20, RSP_COMP_ACK);
+      end
+      // Two ReadShareds of one QoS served by DCT, the later arrival first
+      "dct": begin
+        req(9, 3, REQ_READ_SHARED, 42'h5200, 4, 1);
+        req(1, 3, REQ_READ_SHARED, 42'h5200, 4, 1);
+        tick(5);
+        fwd_snoop(3, 24, 42'h5200, 4, 1, 3);
+        dct_data(3, 1, 3, 24, 4);
+        fwded(3, 24);
+        in_rsp(1, 24, RSP_COMP_ACK);
+        tick(6);
+        fwd_snoop(3, 24, 42'h5200, 4, 9, 3);
+        dct_data(3, 9, 3, 24, 4);
+        fwded(3, 24);
+        in_rsp(9, 24, RSP_COMP_ACK);
+      end
       default: $fatal(1, "unknown trace %s", name);
     endcase
   endtask
 
   // Each trace must end with its own count of errors
   initial begin
-    string names  [5] = '{"zero", "zero3", "bi", "swap", "wrong"};
-    int    allowed[5] = '{0, 0, 0, 0, 1};
+    string names  [8] = '{"zero", "zero3", "bi", "swap", "ru2", "wu", "dct", "wrong"};
+    int    allowed[8] = '{0, 0, 0, 0, 0, 0, 0, 1};
     int    failed;
     failed = 0;
     tick(3);
