@@ -361,7 +361,7 @@ port traces written by hand after runs of the slice, and each trace must end
 with its own count of errors. The traces are given in the following table.
 The checker before the settling by DBID, the filing of forwarding snoops by
 FwdNID and FwdTxnID and the write-down order of section 3.1 reported errors
-on the zero3, bi, swap, ru2 and dct traces.
+on the zero3, bi, dirty, swap, ru2 and dct traces.
 
 =====  ===============================================================  ======
 Trace  Messages                                                         Errors
@@ -372,6 +372,7 @@ zero3  Four such writes in the order of random_hot seed 405             0
 bi     A QoS 0xF SnpCleanInvalid on tracker 2 while a QoS 0xF           0
        CleanUnique waits, which then completes on tracker 19 without
        a snoop (random_wide seed 17)
+dirty  As bi, with dirty data in the answer and its write down           0
 swap   Two CleanUniques of one QoS, the later arrival passing first     0
 ru2    Two ReadUniques of one QoS, the later arrival passing first,     0
        each snooping before its CompData names the tracker

@@ -1169,8 +1169,9 @@ module th_tb_seq_check
     // A request whose DBID names another tracker hands its snoops to a flow
     // of the slice, which a later DBID of the same tracker can still claim.
     function void give_back_snoops(txn_c t);
-      txn_c u;
-      int   k;
+      txn_c    u;
+      int      k;
+      mem_op_c ops[$];
       k          = t.tracker;
       u          = new_txn("BackInvalidation", t.line);
       u.internal = 1'b1;
@@ -1180,11 +1181,29 @@ module th_tb_seq_check
       move_snoops(t, u, k);
       by_tracker[k] = u;
       u.tracker     = k;
+
+      // writes of the dirty data that left with the snoops
+      ops = t.ops;
+      foreach (ops[i])
+      if (ops[i].kind == M_DSWR && !viable(t)) begin
+        ops[i].alt = u;
+        move_op(ops[i]);
+      end
+      u.tracker = k;
+      t.done    = t.open_snoops == 0 && matching_row(t) >= 0;
+      u.done    = u.open_snoops == 0 && matching_row(u) >= 0;
+    endfunction
+
+    // Whether the events of a transaction can still grow into a row
+    function logic viable(txn_c t);
+      foreach (flow_rows[t.flow][i]) if (prefix_of_row(t, flow_rows[t.flow][i], M_COUNT)) return 1'b1;
+      return 1'b0;
     endfunction
 
     // Whether the events of a transaction, with one more message of the
     // given kind now, can still grow into a row of its flow: no step past
-    // its count, and no step ahead of a step it must follow.
+    // its count, and no step ahead of a step it must follow. M_COUNT adds
+    // no message.
     function logic can_take(txn_c t, msg_e kind);
       foreach (flow_rows[t.flow][i]) if (prefix_of_row(t, flow_rows[t.flow][i], kind)) return 1'b1;
       return 1'b0;
@@ -1210,11 +1229,13 @@ module th_tb_seq_check
         if (count[s] == 0 || t.events[e].cycle > last[s]) last[s] = t.events[e].cycle;
         count[s]++;
       end
-      s = rows[r].step_of[kind];
-      if (s < 0) return 1'b0;
-      if (count[s] == 0) first[s] = now;
-      last[s] = now;
-      count[s]++;
+      if (kind != M_COUNT) begin
+        s = rows[r].step_of[kind];
+        if (s < 0) return 1'b0;
+        if (count[s] == 0) first[s] = now;
+        last[s] = now;
+        count[s]++;
+      end
 
       // answers still owed to a downstream request
       if (answers.exists(kind))

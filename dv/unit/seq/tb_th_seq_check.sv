@@ -237,6 +237,18 @@ module tb_th_seq_check;
     tick();
   endtask
 
+  task automatic dirty_answer(int src, int txn);
+    rx_dat        = '0;
+    rx_dat.tgt_id = 32;
+    rx_dat.src_id = node_id_t'(src);
+    rx_dat.txn_id = txn_id_t'(txn);
+    rx_dat.opcode = DAT_SNP_RESP_DATA;
+    rx_dat.resp   = RESP_I_PD;
+    rx_dat.be     = '1;
+    rx_dat_v      = 1'b1;
+    tick();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Traces
   // ---------------------------------------------------------------------------
@@ -376,14 +388,28 @@ module tb_th_seq_check;
         fwded(3, 24);
         in_rsp(9, 24, RSP_COMP_ACK);
       end
+      // Back-invalidation with dirty data and its write down while a QoS 0xF
+      // CleanUnique waits, which then completes on another tracker
+      "dirty": begin
+        req(7, 2, REQ_CLEAN_UNIQUE, 42'h5300, 15, 1);
+        tick(5);
+        snoop(3, 1, SNP_CLEAN_INVALID, 42'h5300, 15);
+        tick(3);
+        dirty_answer(3, 1);
+        tick(3);
+        write_down(8'hb5, 42'h5300, 15);
+        tick(10);
+        rsp(7, 2, RSP_COMP, 20, 15, RESP_UC);
+        in_rsp(7, 20, RSP_COMP_ACK);
+      end
       default: $fatal(1, "unknown trace %s", name);
     endcase
   endtask
 
   // Each trace must end with its own count of errors
   initial begin
-    string names  [8] = '{"zero", "zero3", "bi", "swap", "ru2", "wu", "dct", "wrong"};
-    int    allowed[8] = '{0, 0, 0, 0, 0, 0, 0, 1};
+    string names  [9] = '{"zero", "zero3", "bi", "dirty", "swap", "ru2", "wu", "dct", "wrong"};
+    int    allowed[9] = '{0, 0, 0, 0, 0, 0, 0, 0, 1};
     int    failed;
     failed = 0;
     tick(3);
