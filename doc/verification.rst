@@ -957,6 +957,15 @@ This release                random_wide  17       PASS: 100,553 requests in 299,
                                                   58,180 reads checked, 191,772 transactions
                                                   checked with no sequence error, SF (149
                                                   checks) and final image clean
+Reduced build of this       random_wide  117      PASS: 20,553 requests, 6,728 reads checked,
+release, 20,000 requests,                         40,787 transactions checked
+feature and persist         random_wide  217      PASS: 20,552 requests, 8,778 reads checked,
+weights 2 (seed 117) or 1,                        40,772 transactions checked
+SF at random cycles, no     random_wide  317      PASS: 20,554 requests, 8,759 reads checked,
+exclusives, checker before                        40,771 transactions checked
+the settling by DBID        random_hot   116      FAIL: 20,004 requests, 5,292 reads checked,
+                                                  SF and image clean, one sequence error, the
+                                                  zero-write misfile of random_hot seed 405
 ==========================  ===========  =======  ================================================
 
 The rows marked "with the Comp fix" ran on the RTL in which a slice-issued
