@@ -145,10 +145,11 @@ Request                        Opens a record for {SrcID, TxnID}
 Response or CompData to R      {TgtID, TxnID}. The DBID names the tracker
 Snoop                          FwdNID and FwdTxnID for a forwarding snoop,
                                else the tracker, if its record has the
-                               snoop's QoS and room for it, else the oldest request
-                               on the line that has no tracker yet, else a
-                               flow of the slice itself (QoS 0xF), until the
-                               DBID of a response settles it (below)
+                               snoop's QoS and room for it, else the oldest
+                               request on the line that has no tracker yet,
+                               else a flow of the slice itself (QoS 0xF),
+                               until the DBID of a response settles it
+                               (below)
 Snoop answer, CompAck, write   The tracker in TxnID
 data to the slice
 Downstream request             ReturnNID and ReturnTxnID for DMT, Sep and
@@ -168,8 +169,9 @@ same request (section 2.9 of the interface specification), but no tracker
 range marks a back-invalidation and a snoop often leaves before the first
 response that names its tracker. The checker files such a snoop under its
 first guess and settles it at that response. A request whose DBID names
-another tracker hands the snoops it was given, with their answers, to a
-back-invalidation record, and the snoops of the named tracker that went to
+another tracker hands the snoops it was given, with their answers and any
+write down it can no longer take, to a back-invalidation record, and the
+snoops of the named tracker that went to
 another request or to a back-invalidation of the line since this request
 arrived join it. Snoops handed back stay claimable by a later DBID, and
 fail the test at their close if they carry a QoS other than 0xF.
@@ -201,7 +203,8 @@ that passed last when its flow allows a write down after its last response,
 although it may be an SLC write-back of the line. A write down of a request
 whose first response is still held on tx_rsp is charged to the transaction
 before it when that one has room. Both readings are legal sequences of both
-flows, so neither hides an error of its own.
+flows. A second write down of one request with QoS 0xF is taken for an SLC
+write-back, so such a double write is caught only by the final image check.
 
 A downstream request that no transaction has room for is charged to the
 one picked by the same order without that test, so that the error names
