@@ -139,8 +139,10 @@ The random stream draws every request opcode of the cluster model except
 the persist CMOs and the combined write-plus-CMO requests. Atomics, the zero
 writes and WriteUniqueFullStash join it with ``+FEATURE_WEIGHT=n``, and
 CleanSharedPersist, CleanSharedPersistSep and the fifteen combined forms
-with ``+PERSIST_WEIGHT=n``, each at weight n. The model prints the requests
-it sent per opcode at the end of every test.
+with ``+PERSIST_WEIGHT=n``, each at weight n. With ``+EXCL_PCT=n``, n percent
+of the CleanUnique, MakeReadUnique, ReadNoSnp, WriteNoSnpFull and
+WriteNoSnpPtl requests carry Excl and one of the two LPIDs of their cluster.
+The model prints the requests it sent per opcode at the end of every test.
 
 The MAINT register is checked with OP, SET and WAY read as RW fields that keep
 their last written values after the command finishes.
@@ -163,21 +165,38 @@ Message                        Transaction found by
 =============================  ==============================================
 Request                        Opens a record for {SrcID, TxnID}
 Response or CompData to R      {TgtID, TxnID}. The DBID names the tracker
-Snoop                          The tracker, if its record has the snoop's
-                               QoS and room for it, else the oldest request
-                               on the line that has no tracker yet, else a
-                               flow of the slice itself (QoS 0xF)
+Snoop                          FwdNID and FwdTxnID for a forwarding snoop,
+                               else the tracker, if its record has the
+                               snoop's QoS and room for it, else the oldest
+                               request on the line that has no tracker yet,
+                               else a flow of the slice itself (QoS 0xF),
+                               until the DBID of a response settles it
+                               (below)
 Snoop answer, CompAck, write   The tracker in TxnID
 data to the slice
 Downstream request             ReturnNID and ReturnTxnID for DMT, Sep and
                                DWT, else the line's running transaction with
                                the same QoS whose flow has room for it, else
-                               an SLC write-back
+                               the line's last transaction to pass that has
+                               not let the line go, else a request not yet
+                               seen to pass, else an SLC write-back
 Subordinate response and data  The downstream TxnID. DMT and Sep data among
                                the request's own reads, since the entry may
                                be reused once ReadReceipt has arrived
 Data to a subordinate          The DBID that the subordinate gave
 =============================  ==============================================
+
+A snoop's TxnID is its tracker, and so is the DBID of every response of the
+same request (section 2.9 of the interface specification), but no tracker
+range marks a back-invalidation and a snoop often leaves before the first
+response that names its tracker. The checker files such a snoop under its
+first guess and settles it at that response. A request whose DBID names
+another tracker hands the snoops it was given, with their answers and any
+write down it can no longer take, to a back-invalidation record, and the
+snoops of the named tracker that went to
+another request or to a back-invalidation of the line since this request
+arrived join it. Snoops handed back stay claimable by a later DBID, and
+fail the test at their close if they carry a QoS other than 0xF.
 
 A transaction has room for a message when some row of its flow still
 allows one more of that kind and every step that the message must follow
@@ -197,10 +216,17 @@ transaction's tracker index appearing in the DBID of a response to another
 request. A transaction sends its own write down before either event, and an
 SLC victim write-back of the line is made only after the release. A write
 down with QoS 0xF that no transaction takes is checked as an SLC write-back
-of its own. Until one of the two events, a write down with QoS 0xF can
-still be charged to a finished request of QoS 0xF whose flow allows a write
-down after its last response, although it may be an SLC write-back of the
-line. Both readings are legal sequences of that flow.
+of its own.
+
+A slice-bound downstream request carries no tracker (section 2.9 of the
+interface specification), so two readings remain open. Until one of the two
+events, a write down with QoS 0xF is charged to the finished transaction
+that passed last when its flow allows a write down after its last response,
+although it may be an SLC write-back of the line. A write down of a request
+whose first response is still held on tx_rsp is charged to the transaction
+before it when that one has room. Both readings are legal sequences of both
+flows. A second write down of one request with QoS 0xF is taken for an SLC
+write-back, so such a double write is caught only by the final image check.
 
 A downstream request that no transaction has room for is charged to the
 one picked by the same order without that test, so that the error names
@@ -322,8 +348,10 @@ checked under each flow and condition, and any error fails the test. The
 plusarg ``+SEQ_REPORT_ONLY=name[,name]`` turns the errors of the named flows,
 or of the named single checks, into reports. It is given on a test line
 whose only failure is a design fault already filed, so that the line keeps
-the rest of its checks. ``+SEQ_TRACE_LINE=addr`` prints every message filed
-for one line address. The named checks are given in the following table.
+the rest of its checks. ``+SEQ_TRACE_LINE=addr`` prints, for one line
+address, every message with the transaction it was filed under, the port
+fields of every flit (QoS, TxnID, DBID, ReturnNID and ReturnTxnID) and every
+snoop that a DBID moves. The named checks are given in the following table.
 
 =================  ==========================================================
 Name               Check
@@ -352,6 +380,34 @@ memory" for its first read          seed 102      DMT', expected 'no others, mem
 
 Both runs used ``+SEQ_REPORT_ONLY=DmtExpCompAck,SliceFlowQos`` so that only
 the deliberate fault was counted.
+
+The unit test ``seq_check`` (``dv/unit/seq``) drives the checker alone with
+port traces written by hand after runs of the slice, and each trace must end
+with its own count of errors. The traces are given in the following table.
+The checker before the settling by DBID, the filing of forwarding snoops by
+FwdNID and FwdTxnID and the write-down order of section 3.1 reported errors
+on the zero3, bi, dirty, swap, ru2 and dct traces.
+
+=====  ===============================================================  ======
+Trace  Messages                                                         Errors
+=====  ===============================================================  ======
+zero   Two WriteNoSnpZero of one QoS. Each write down leaves the cycle  0
+       after its own CompDBIDResp while the other waits
+zero3  Four such writes in the order of random_hot seed 405             0
+bi     A QoS 0xF SnpCleanInvalid on tracker 2 while a QoS 0xF           0
+       CleanUnique waits, which then completes on tracker 19 without
+       a snoop (random_wide seed 17)
+dirty  As bi, with dirty data in the answer and its write down           0
+swap   Two CleanUniques of one QoS, the later arrival passing first     0
+ru2    Two ReadUniques of one QoS, the later arrival passing first,     0
+       each snooping before its CompData names the tracker
+wu     WriteUniqueFull with DBIDResp before its snoop, and a            0
+       CleanUnique of the same QoS waiting behind it
+dct    Two ReadShareds of one QoS served by DCT, the later arrival      0
+       first
+wrong  As bi with QoS 5, so that the snoop can only be the request's    1
+       and its TxnID differs from the DBID
+=====  ===============================================================  ======
 
 4. Fault Injection
 ==================
@@ -878,24 +934,40 @@ reset values at its end.
 6. Acceptance Run
 =================
 
-The acceptance run is 200,000 random requests, 100,000 on the hot set and
-100,000 on the wide set, on fixed seeds with all checks on. It uses the same
-binaries as ``make test``, with a larger request count and watchdog:
+The acceptance run is 200,000 random requests on the hot set (full build)
+and 200,000 on the wide set (reduced build), on fixed seeds, with every check
+of section 2 on. ``make acceptance`` builds both variants under
+``build/accept`` and splits each set into four shards of 50,000 requests,
+which run side by side (``ACCEPT_JOBS``, four by default). The shards are
+given in the following table.
+
+===========  ========  ===================  ========
+Test         Build     Seeds                Requests
+===========  ========  ===================  ========
+random_hot   full      16, 116, 216, 316    50,000
+random_wide  reduced   17, 117, 217, 317    50,000
+===========  ========  ===================  ========
+
+Every shard runs with the plusargs below, so that every request opcode of
+the interface specification is drawn: the feature weight adds the atomics,
+the zero writes and WriteUniqueFullStash, the persist weight adds the
+persist CMOs and the fifteen combined forms, and ``+EXCL_PCT`` gives Excl
+to that share of the CleanUnique, MakeReadUnique, ReadNoSnp and WriteNoSnp
+requests, each with one of the two LPIDs of its cluster. The sequence
+checker runs with no flow reported only.
 
 .. code-block:: sh
 
-   build/test/top_full/sim +verilator+rand+reset+2 +verilator+seed+16 \
-     +TEST=random_hot +STALL_PCT=20 +REQUESTS=100000 +WATCHDOG=5000000 \
-     +SF_CHECK +IMAGE_CHECK
-   build/test/top_reduced/sim +verilator+rand+reset+2 +verilator+seed+17 \
-     +TEST=random_wide +STALL_PCT=20 +REQUESTS=100000 +WATCHDOG=5000000 \
-     +SF_CHECK +IMAGE_CHECK
+   +verilator+rand+reset+2 +STALL_PCT=20 +WATCHDOG=5000000 +SF_CHECK \
+   +SF_RANDOM_CHECK +IMAGE_CHECK +FEATURE_WEIGHT=1 +PERSIST_WEIGHT=1 \
+   +EXCL_PCT=20 +REQUESTS=50000
 
-Each run passes when it prints ``PASS random_hot`` or ``PASS random_wide``.
-``make acceptance`` builds both variants under ``build/accept`` and runs the
-hot set on the full build and the wide set on the reduced build, with the
-sequence checker on and no flow reported only. The runs and their results
-are given in the following table.
+The target prints one row per shard and the requests, reads checked and
+transactions sequence-checked summed over the shards that passed, and it
+fails unless every shard printed ``PASS``. ``make acceptance-report`` prints
+the table again from the logs in ``build/accept``. Earlier acceptance runs,
+of 100,000 requests per set without the feature, persist and exclusive
+requests, are given in the following table.
 
 ==========================  ===========  =======  ================================================
 Testbench                   Test         Seed     Result
@@ -932,6 +1004,15 @@ This release                random_wide  17       PASS: 100,553 requests in 299,
                                                   58,180 reads checked, 191,772 transactions
                                                   checked with no sequence error, SF (149
                                                   checks) and final image clean
+Reduced build of this       random_wide  117      PASS: 20,553 requests, 6,728 reads checked,
+release, 20,000 requests,                         40,787 transactions checked
+feature and persist         random_wide  217      PASS: 20,552 requests, 8,778 reads checked,
+weights 2 (seed 117) or 1,                        40,772 transactions checked
+SF at random cycles, no     random_wide  317      PASS: 20,554 requests, 8,759 reads checked,
+exclusives, checker before                        40,771 transactions checked
+the settling by DBID        random_hot   116      FAIL: 20,004 requests, 5,292 reads checked,
+                                                  SF and image clean, one sequence error, the
+                                                  zero-write misfile of random_hot seed 405
 ==========================  ===========  =======  ================================================
 
 The rows marked "with the Comp fix" ran on the RTL in which a slice-issued
@@ -940,9 +1021,9 @@ of a CMO with dirty data written down no longer overtakes the data. That RTL
 had no persist CMOs, combined writes, allocating reads and writes or set/way
 maintenance. The hot-set run took 4,918 s on the full build. The rows marked
 "this release" ran on binaries built by ``dv/run_tests.sh --build-top``
-under ``build/accept``, with the command lines of ``make acceptance``. The
-hot-set run took 4,988 s on the full build and the wide-set run 786 s on the
-reduced build, both on a shared machine.
+under ``build/accept``, with the command lines that ``make acceptance`` ran
+then. The hot-set run took 4,988 s on the full build and the wide-set run
+786 s on the reduced build, both on a shared machine.
 
 7. Performance Report
 =====================
@@ -987,20 +1068,12 @@ perf_mix_spill      The same mix over 65,536 lines from 0x30000000, twice the
                     is dirty. Misses then allocate, and their victims and
                     reads reach the subordinates
 perf_retry_wide     The wide-set mix, atomics included (the four kinds drawn
-                    alike, each with one of its eight operations).
-                    ``+SEQ_REPORT_ONLY=OnceRead``, because the sequence
-                    checker closes a ReadNoSnpSep at the subordinate's
-                    ReadReceipt, which can reach the slice before the
-                    DataSepResp reaches the requester
+                    alike, each with one of its eight operations)
 perf_retry_hot      The wide-set mix over the 16,384 hot lines, started cold.
                     Warmed as for perf_mix (``+HOT_WARM``), the set is served
                     by the SLC, trackers are held about 20 cycles and the pool
                     never runs out (seed 63: no RetryAck, 17.9 trackers busy),
-                    so no retry would be measured.
-                    ``+SEQ_REPORT_ONLY=OnceRead,CleanShared``, for the
-                    checker fault above and for the CleanShared Comp that
-                    reaches the requester before the dirty data reaches the
-                    subordinate
+                    so no retry would be measured
 perf_retry_convoy   Each cluster keeps one request to line 0x20000000 open
                     and fills its other slots from the wide-set mix. A
                     cluster whose copy already serves the drawn request
@@ -1014,8 +1087,7 @@ perf_retry_top      The wide-set mix, in which every cluster keeps one
                     to 2 with weights 40, 30 and 20. 32 class-3 requests then
                     compete for the 16 trackers of their reservation while
                     the other classes fill the shared ones, so class-3
-                    requests are retried. ``+SEQ_REPORT_ONLY=OnceRead`` as
-                    for perf_retry_wide
+                    requests are retried
 ==================  ===========================================================
 
 Every run uses the subordinate latency of section 9.2 for reads and writes
