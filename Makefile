@@ -8,7 +8,7 @@ FULL_TOP    := th_home
 REDUCED_TOP := th_home_reduced
 export TMPDIR := /tmp
 
-.PHONY: ci lint lint-verilator lint-slang lint-format test elab elab-full elab-reduced mutants mutants-all mutants-prove coverage acceptance perf perf-report model formal synth clean
+.PHONY: ci lint lint-verilator lint-slang lint-format test elab elab-full elab-reduced mutants mutants-prove mutants-check coverage acceptance perf perf-report model formal synth clean
 
 # Lint, elaboration, formal and the test lists share the machine; mutants
 # follow so that their builds do not compete with the test builds. The test
@@ -139,14 +139,16 @@ elab-reduced:
 # Mutants: deliberate one-line faults applied to a copy of the RTL
 # -----------------------------------------------------------------------------
 
+# Every row of the table: killed by its test, proved, or waived (at most two)
 mutants:
-	BUILD_DIR=$(CURDIR)/$(BUILD)/mutants dv/mutants/run.sh --ci
-
-mutants-all:
 	BUILD_DIR=$(CURDIR)/$(BUILD)/mutants dv/mutants/run.sh
 
 mutants-prove:
 	BUILD_DIR=$(CURDIR)/$(BUILD)/mutants dv/mutants/prove.sh
+
+# Rows whose old text is no longer where the table says, after RTL moves
+mutants-check:
+	BUILD_DIR=$(CURDIR)/$(BUILD)/mutants dv/mutants/run.sh --check
 
 # -----------------------------------------------------------------------------
 # Coverage: the test lists with line and branch points, per unit against 90%

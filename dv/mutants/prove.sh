@@ -18,7 +18,7 @@ fi
 
 failed=0
 for id in "${ids[@]}"; do
-  IFS=$'\t' read -r _ _ file _ old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  IFS=$'\t' read -r _ _ file _ _ new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   if [[ -z ${file:-} ]]; then
     echo "prove.sh: no such mutant: $id" >&2
     exit 1
@@ -38,14 +38,13 @@ for id in "${ids[@]}"; do
     cp "$root"/rtl/*.sv "$work/$side/"
     cp "$here/$id"_*.sv "$work/$side/" 2>/dev/null
   done
-  if ! OLD=$old NEW=$new awk '$0 == ENVIRON["OLD"] { n++ } END { exit n != 1 }' "$work/gate/$(basename "$file")"
-  then
+  if ! read -r found at < <("$here/run.sh" --locate "$id" "$root"); then
     printf '%-9s %s: line gone from %s\n' FAIL "$id" "$file"
     failed=$((failed + 1))
     continue
   fi
-  OLD=$old NEW=$new awk '$0 == ENVIRON["OLD"] { print ENVIRON["NEW"]; next } { print }' \
-    "$root/$file" >"$work/gate/$(basename "$file")"
+  NEW=$new awk -v at="$at" 'FNR == at { print ENVIRON["NEW"]; next } { print }' \
+    "$root/$found" >"$work/gate/$(basename "$found")"
   cp "$script" "$work/"
   cp "$here/$id"_*.txt "$work/" 2>/dev/null
 

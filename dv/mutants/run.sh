@@ -5,7 +5,7 @@
 set -uo pipefail
 
 usage() {
-  echo "usage: run.sh [--ci] [--record] [ID ...]" >&2
+  echo "usage: run.sh [--check | --repoint] [ID ...]" >&2
   exit 2
 }
 
@@ -13,10 +13,70 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 here=$root/dv/mutants
 table=${MUTANT_TABLE:-$here/mutants.tsv}
 build=${BUILD_DIR:-$root/build/mutants}
-jobs=${JOBS:-4}
+jobs=${JOBS:-3}
+max_waived=2
+
+# Slice builds need about 10 GB and unit builds about 2 GB. memjob queues a
+# build until its share of the machine is free.
+memjob() {
+  if command -v memjob >/dev/null && [[ -z ${NO_MEMJOB:-} ]]; then
+    command memjob "$@"
+  else
+    shift
+    "$@"
+  fi
+}
 
 # ---------------------------------------------------------------------------
-# Sub-commands used through xargs
+# Finding a row's line
+# ---------------------------------------------------------------------------
+
+# Prints the line number of the row's old text in one file. Whitespace is not
+# compared. With an anchor, the first match after the one line holding the
+# anchor is taken. Without one, the recorded line wins, else a unique match.
+find_in() {
+  local file=$1 want=$2 old=$3 anchor=$4
+  [[ -f $file ]] || return 1
+  OLD=$old ANCHOR=$anchor awk -v want="$want" '
+    function norm(s) { gsub(/[ \t]+/, " ", s); sub(/^ /, "", s); sub(/ $/, "", s); return s }
+    BEGIN { old = norm(ENVIRON["OLD"]); anchor = norm(ENVIRON["ANCHOR"]) }
+    { text = norm($0) }
+    anchor != "" && text == anchor { anchors++; after = FNR; next }
+    text == old {
+      n++; where = FNR
+      if (FNR == want) exact = FNR
+      if (after && !first) first = FNR
+    }
+    END {
+      if (anchor != "") { if (anchors == 1 && first) print first; exit }
+      if (exact) print exact; else if (n == 1) print where
+    }' "$file" | grep .
+}
+
+# Prints "file line" for a row under an RTL tree. A line that left its file
+# is looked for in every other RTL file and taken only where one file has it.
+locate() {
+  local tree=$1 file=$2 line=$3 old=$4 anchor=$5 at other found=
+  if at=$(find_in "$tree/$file" "$line" "$old" "$anchor"); then
+    echo "$file $at"
+    return 0
+  fi
+  for other in "$tree"/rtl/*.sv; do
+    [[ $other == "$tree/$file" ]] && continue
+    if at=$(find_in "$other" 0 "$old" "$anchor"); then
+      [[ -n $found ]] && return 1
+      found="rtl/$(basename "$other") $at"
+    fi
+  done
+  [[ -n $found ]] && echo "$found"
+}
+
+row_of() {
+  awk -F'\t' -v id="$1" '!/^#/ && $1 == id' "$table"
+}
+
+# ---------------------------------------------------------------------------
+# Builds and runs
 # ---------------------------------------------------------------------------
 
 # Builds go through run_tests.sh itself, started from a tree whose rtl/ is the
@@ -28,18 +88,19 @@ build_tree() {
     read -r name dir top _ rest <<<"$line"
     rest=${rest#xfail}
     # shellcheck disable=SC2086
-    BUILD_DIR=$tree/out "$tree/dv/run_tests.sh" --build-unit "$name" "$dir" "$top" $rest
+    BUILD_DIR=$tree/out memjob 2 "$tree/dv/run_tests.sh" --build-unit "$name" "$dir" "$top" $rest
     [[ -x $tree/out/unit/$name/sim ]]
   else
     line=$(top_line "$test")
     read -r _ _ variant _ <<<"$line"
-    BUILD_DIR=$tree/out "$tree/dv/run_tests.sh" --build-top "$variant"
+    BUILD_DIR=$tree/out memjob 10 "$tree/dv/run_tests.sh" --build-top "$variant"
     [[ -x $tree/out/top_$variant/sim ]]
   fi
 }
 
 # Prints pass, fail or timeout. A test passes when the simulator exits 0 and
 # prints a line starting with PASS on every listed seed, as in run_tests.sh.
+# A wall-clock time-out is no kill, but the testbench's cycle watchdog is.
 run_tree() {
   local tree=$1 test=$2 limit=$3 line bin seeds seed rc result=pass
   local args=()
@@ -61,11 +122,17 @@ run_tree() {
     if [[ $rc -eq 124 || $rc -eq 137 ]]; then
       result=timeout
     elif [[ $rc -ne 0 ]] || ! grep -q "^PASS" "$tree/sim-$seed.log"; then
-      echo fail
+      echo "fail $seed"
       return
     fi
   done
   echo "$result"
+}
+
+# First failing check of a log, shortened
+first_error() {
+  grep -m 1 -E 'ERROR|Error|[Aa]ssert|FAIL|fatal|watchdog' "$1" 2>/dev/null |
+    tr -s ' \t' ' ' | cut -c 1-160
 }
 
 # A test is named by its first column, or by its top module for the first
@@ -94,18 +161,21 @@ new_tree() {
   ln -s "$build/snapshot/dv" "$tree/dv"
 }
 
-# Exact match on the recorded line, else on one unique line of the file
 apply() {
-  local file=$1 line=$2 old=$3 new=$4 at
-  at=$(OLD=$old awk -v want="$line" '$0 == ENVIRON["OLD"] { n++; where = FNR; if (FNR == want) exact = 1 }
-         END { if (exact) print want; else if (n == 1) print where }' "$file")
-  [[ -n $at ]] || return 1
-  OLD=$old NEW=$new awk -v at="$at" 'FNR == at { print ENVIRON["NEW"]; next } { print }' \
+  local file=$1 at=$2 new=$3
+  NEW=$new awk -v at="$at" 'FNR == at { print ENVIRON["NEW"]; next } { print }' \
     "$file" >"$file.new" && mv "$file.new" "$file"
-  echo "$at"
 }
 
+# ---------------------------------------------------------------------------
+# Sub-commands used through xargs
+# ---------------------------------------------------------------------------
+
 case ${1:-} in
+  --locate)
+    IFS=$'\t' read -r _ _ file line old _ _ _ _ anchor < <(row_of "$2")
+    locate "${3:-$root}" "$file" "$line" "$old" "${anchor:-}"
+    exit ;;
   --baseline)
     test=$2
     tree=$build/base/$test
@@ -115,7 +185,7 @@ case ${1:-} in
       exit 0
     fi
     start=$(date +%s)
-    result=$(run_tree "$tree" "$test" 1200)
+    read -r result _ < <(run_tree "$tree" "$test" 1200)
     rm -rf "$tree/out"
     printf '%s\t%s\t%s\n' "$test" "$result" $(($(date +%s) - start))
     exit 0 ;;
@@ -125,43 +195,59 @@ case ${1:-} in
     shift 2
     tree=$build/base/top_$variant
     new_tree "$tree"
-    if ! BUILD_DIR=$tree/out "$tree/dv/run_tests.sh" --build-top "$variant" >"$tree/build.out" 2>&1 ||
-       [[ ! -x $tree/out/top_$variant/sim ]]; then
+    if ! BUILD_DIR=$tree/out memjob 10 "$tree/dv/run_tests.sh" --build-top "$variant" \
+           >"$tree/build.out" 2>&1 || [[ ! -x $tree/out/top_$variant/sim ]]; then
       printf '%s\tno-build\t0\n' "$@"
       exit 0
     fi
     for test in "$@"; do
       start=$(date +%s)
-      result=$(run_tree "$tree" "$test" 1200)
+      read -r result _ < <(run_tree "$tree" "$test" 1200)
       printf '%s\t%s\t%s\n' "$test" "$result" $(($(date +%s) - start))
     done
     rm -rf "$tree/out"
     exit 0 ;;
+  --prove)
+    id=$2
+    start=$(date +%s)
+    if memjob 4 "$here/prove.sh" "$id" >"$build/prove-$id.out" 2>&1; then
+      result=proved
+    else
+      result=unproved
+    fi
+    printf '%s\t%s\t-\t%ss, %s\n' "$id" "$result" $(($(date +%s) - start)) \
+      "$(grep -m 1 "$id" "$build/prove-$id.out" | tr -s ' ')"
+    exit 0 ;;
   --mutant)
     id=$2
-    IFS=$'\t' read -r _ unit file line old new class test _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+    IFS=$'\t' read -r _ _ file line old new _ test _ anchor < <(row_of "$id")
     tree=$build/$id
     new_tree "$tree"
-    if ! at=$(apply "$tree/$file" "$line" "$old" "$new"); then
-      printf '%s\tline-gone\t%s:%s\n' "$id" "$file" "$line"
+    if ! read -r file at < <(locate "$tree" "$file" "$line" "$old" "${anchor:-}"); then
+      printf '%s\tline-gone\t%s:%s\t-\n' "$id" "$file" "$line"
       exit 0
     fi
+    apply "$tree/$file" "$at" "$new"
     where="$file:$at"
+    start=$(date +%s)
     if ! build_tree "$tree" "$test" >"$tree/build.out" 2>&1; then
       rm -rf "$tree/out"
-      printf '%s\tno-build\t%s\n' "$id" "$where"
+      printf '%s\tno-build\t%s\t%s\n' "$id" "$where" "$(first_error "$tree/build.out")"
       exit 0
     fi
+    built=$(($(date +%s) - start))
     limit=$(awk -F'\t' -v test="$test" '$1 == test { print $3 }' "$build/baseline.tsv")
-    limit=$(( limit * 10 > 60 ? limit * 10 : 60 ))
-    case $(run_tree "$tree" "$test" "$limit") in
-      pass)    result=survived ;;
-      fail)    result=killed ;;
-      timeout) result=timeout ;;
+    limit=$((limit * 10 > 60 ? limit * 10 : 60))
+    read -r outcome seed < <(run_tree "$tree" "$test" "$limit")
+    case $outcome in
+      pass)    result=survived detail="passes" ;;
+      fail)    result=killed detail="seed $seed: $(first_error "$tree/sim-$seed.log")" ;;
+      timeout) result=timeout detail="over ${limit}s" ;;
     esac
     # The logs stay; the build is large and no longer needed
     rm -rf "$tree/out"
-    printf '%s\t%s\t%s\n' "$id" "$result" "$where"
+    printf '%s\t%s\t%s\t%s\n' "$id" "$result" "$where" \
+      "build ${built}s, run $(($(date +%s) - start - built))s, $detail"
     exit 0 ;;
 esac
 
@@ -169,31 +255,23 @@ esac
 # Selection
 # ---------------------------------------------------------------------------
 
-record=0
-ci=0
+mode=run
 ids=()
 while [[ $# -gt 0 ]]; do
   case $1 in
-    --ci) ci=1 ;;
-    --record) record=1 ;;
+    --ci) ;;
+    --check) mode=check ;;
+    --repoint) mode=repoint ;;
     -*) usage ;;
     *) ids+=("$1") ;;
   esac
   shift
 done
-if [[ $ci -eq 1 ]]; then
-  mapfile -t -O "${#ids[@]}" ids < <(grep -v '^\s*\(#\|$\)' "$here/ci_set.txt")
-  if [[ ${#ids[@]} -eq 0 ]]; then
-    echo "0 passed, 0 failed"
-    exit 0
-  fi
-fi
 
-rows=$build/rows.tsv
 mkdir -p "$build"
+rows=$build/rows.tsv
 awk -F'\t' '!/^#/ && $1 != "id"' "$table" >"$build/table.tsv"
 if [[ ${#ids[@]} -gt 0 ]]; then
-  # Rows run in the order given
   printf '%s\n' "${ids[@]}" | awk -F'\t' 'NR == FNR { row[$1] = $0; next } $1 in row { print row[$1] }' \
     "$build/table.tsv" - >"$rows"
   missing=$(printf '%s\n' "${ids[@]}" | awk 'NR == FNR { have[$1] = 1; next } !($1 in have)' \
@@ -206,18 +284,50 @@ else
   cp "$build/table.tsv" "$rows"
 fi
 
-# Dropped rows never run. Waived and equivalent rows run only when named.
-skip='^dropped'
-[[ $ci -eq 1 || ${#ids[@]} -eq 0 ]] && skip='^(dropped|waived|equivalent)'
-awk -F'\t' -v skip="$skip" '$9 ~ skip { printf "%-11s %-5s %s\n", "skipped", $1, $9 }' "$rows"
-awk -F'\t' -v skip="$skip" '$9 !~ skip' "$rows" >"$rows.live"
+# Dropped rows are kept in the table for the record and never run
+awk -F'\t' '$9 ~ /^dropped/ { printf "%-11s %-5s %s\n", "dropped", $1, $9 }' "$rows"
+awk -F'\t' '$9 !~ /^dropped/' "$rows" >"$rows.live"
 mv "$rows.live" "$rows"
+
+# ---------------------------------------------------------------------------
+# Check and re-point against the working RTL
+# ---------------------------------------------------------------------------
+
+if [[ $mode != run ]]; then
+  lost=0
+  : >"$build/moves.tsv"
+  while IFS=$'\t' read -r id _ file line old _ _ _ _ anchor; do
+    if ! read -r now at < <(locate "$root" "$file" "$line" "$old" "${anchor:-}"); then
+      printf '%-7s %-5s %s:%s\n' gone "$id" "$file" "$line"
+      lost=$((lost + 1))
+    elif [[ $now != "$file" || $at != "$line" ]]; then
+      printf '%-7s %-5s %s:%s -> %s:%s\n' moved "$id" "$file" "$line" "$now" "$at"
+      printf '%s\t%s\t%s\n' "$id" "$now" "$at" >>"$build/moves.tsv"
+    else
+      printf '%-7s %-5s %s:%s\n' ok "$id" "$file" "$line"
+    fi
+  done <"$rows"
+  if [[ $mode == repoint && -s $build/moves.tsv ]]; then
+    awk -F'\t' -v OFS='\t' 'NR == FNR { file[$1] = $2; line[$1] = $3; next }
+                            !/^#/ && ($1 in file) { $3 = file[$1]; $4 = line[$1] } { print }' \
+      "$build/moves.tsv" "$table" >"$build/table.new" && cat "$build/table.new" >"$table"
+    echo "run.sh: $(wc -l <"$build/moves.tsv") rows re-pointed in $table"
+  fi
+  echo "$lost rows not found"
+  [[ $lost -eq 0 ]]
+  exit
+fi
 
 # ---------------------------------------------------------------------------
 # Unmutated tests first
 # ---------------------------------------------------------------------------
 
 export BUILD_DIR=$build MUTANT_TABLE=$table
+start_all=$(date +%s)
+
+# Equivalent rows are scored by their proofs, every other row by its test
+awk -F'\t' '$9 ~ /^equivalent/ { print $1 }' "$rows" >"$build/prove_ids.txt"
+awk -F'\t' '$9 !~ /^equivalent/' "$rows" >"$rows.run"
 
 # KEEP_BASELINE=1 reuses the snapshot and unmutated results of the last run
 # in this build folder, for rows whose tests it covered.
@@ -229,7 +339,7 @@ else
   mkdir -p "$build/snapshot"
   cp -r "$root/rtl" "$root/dv" "$build/snapshot/"
 
-  cut -f8 "$rows" | sort -u >"$build/tests.txt"
+  cut -f8 "$rows.run" | sort -u >"$build/tests.txt"
   : >"$build/baseline.tsv"
   : >"$build/top_tests.txt"
   while read -r test; do
@@ -246,7 +356,6 @@ else
     "$build/top_tests.txt" >>"$build/baseline_jobs.txt"
   # Top-level builds are the long ones, so they start first
   LC_ALL=C sort -r "$build/baseline_jobs.txt" | xargs -P "$jobs" -L 1 "$0" >>"$build/baseline.tsv"
-
 fi
 
 while IFS=$'\t' read -r test result seconds; do
@@ -254,53 +363,48 @@ while IFS=$'\t' read -r test result seconds; do
 done <"$build/baseline.tsv"
 
 # ---------------------------------------------------------------------------
-# Mutants
+# Mutants and proofs
 # ---------------------------------------------------------------------------
 
-# A mutant whose test does not pass unmutated proves nothing and is not run
-awk -F'\t' 'NR == FNR { if ($2 == "pass") ok[$1] = 1; next } ($8 in ok) { print $1 }' \
-  "$build/baseline.tsv" "$rows" |
-  xargs -P "$jobs" -I{} "$0" --mutant {} >"$build/results.tsv"
+# A mutant whose test does not pass unmutated proves nothing and is not run.
+# Rows of top-level tests start first, as their builds are the long ones.
+{
+  awk -F'\t' 'NR == FNR { if ($2 == "pass") ok[$1] = 1; next } ($8 in ok) { print $8 "\t" $1 }' \
+    "$build/baseline.tsv" "$rows.run" |
+    while IFS=$'\t' read -r test id; do
+      if unit_line "$test" >/dev/null; then echo "1 --mutant $id"; else echo "0 --mutant $id"; fi
+    done
+  sed 's/^/2 --prove /' "$build/prove_ids.txt"
+} | sort -k1,1n -s | cut -d' ' -f2- | xargs -P "$jobs" -L 1 "$0" >"$build/results.tsv"
 awk -F'\t' 'NR == FNR { if ($2 != "pass") bad[$1] = $2; next }
-            ($8 in bad) { print $1 "\tno-baseline\tbaseline " bad[$8] }' \
-  "$build/baseline.tsv" "$rows" >>"$build/results.tsv"
+            ($8 in bad) { print $1 "\tno-baseline\t-\tbaseline " bad[$8] }' \
+  "$build/baseline.tsv" "$rows.run" >>"$build/results.tsv"
 sort -o "$build/results.tsv" "$build/results.tsv"
 
 # ---------------------------------------------------------------------------
 # Report
 # ---------------------------------------------------------------------------
 
-ci_ids=$(grep -v '^\s*\(#\|$\)' "$here/ci_set.txt" 2>/dev/null | tr '\n' ' ')
-failed_ci=0
-while IFS=$'\t' read -r id result where; do
-  test=$(awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$rows")
-  ci=
-  if [[ " $ci_ids " == *" $id "* ]]; then
-    ci=" [ci]"
-    [[ $result != killed ]] && failed_ci=$((failed_ci + 1))
-  fi
-  printf '%-11s %-5s %-34s %s%s\n' "$result" "$id" "$where" "$test" "$ci"
-done <"$build/results.tsv"
+# A waived row that its test passes counts as waived
+awk -F'\t' -v OFS='\t' 'NR == FNR { status[$1] = $9; test[$1] = $8; next }
+  $2 == "survived" && status[$1] ~ /^waived/ { $2 = "waived" }
+  { print $0, test[$1] }' "$rows" "$build/results.tsv" >"$build/scored.tsv"
+while IFS=$'\t' read -r id result where detail test; do
+  printf '%-11s %-5s %-30s %-22s %s\n' "$result" "$id" "$where" "$test" "$detail"
+done <"$build/scored.tsv"
 
-if [[ $record -eq 1 ]]; then
-  awk -F'\t' -v OFS='\t' '
-    NR == FNR {
-      if ($2 == "killed" || $2 == "survived") status[$1] = $2
-      if ($2 == "no-build") status[$1] = "dropped: no build"
-      if ($2 == "line-gone") status[$1] = "dropped: line gone"
-      next
-    }
-    # A status that already carries a note keeps it
-    !/^#/ && ($1 in status) && $9 !~ /^(waived|equivalent)/ && index($9, status[$1] ":") != 1 {
-      $9 = status[$1]
-    }
-    { print }' "$build/results.tsv" "$table" >"$build/table.new" &&
-    cat "$build/table.new" >"$table"
-fi
-
-count() { awk -F'\t' -v want="$1" '$2 == want { n++ } END { print n + 0 }' "$build/results.tsv"; }
+count() { awk -F'\t' -v want="$1" '$2 == want { n++ } END { print n + 0 }' "$build/scored.tsv"; }
+waived_rows=$(awk -F'\t' '!/^#/ && $9 ~ /^waived/ { n++ } END { print n + 0 }' "$table")
 baseline_bad=$(awk -F'\t' '$2 != "pass" { n++ } END { print n + 0 }' "$build/baseline.tsv")
-echo "no build $(count no-build), line gone $(count line-gone), timeout $(count timeout)," \
-  "not run $(count no-baseline), failing baselines $baseline_bad"
-echo "$(count killed) passed, $(count survived) failed"
-[[ $failed_ci -eq 0 && $baseline_bad -eq 0 ]]
+bad=$(awk -F'\t' '$2 !~ /^(killed|proved|waived)$/ { n++ } END { print n + 0 }' "$build/scored.tsv")
+minutes=$((($(date +%s) - start_all + 59) / 60))
+
+echo "rows $(wc -l <"$build/scored.tsv"), killed $(count killed), proved equivalent $(count proved)," \
+  "waived $(count waived), survived $(count survived), not built $(count no-build)"
+echo "line gone $(count line-gone), timed out $(count timeout), proof failed $(count unproved)," \
+  "not run $(count no-baseline), failing baselines $baseline_bad, $minutes minutes"
+if [[ $waived_rows -gt $max_waived ]]; then
+  echo "run.sh: $waived_rows rows of $table are waived, at most $max_waived may be"
+  bad=$((bad + 1))
+fi
+[[ $bad -eq 0 && $baseline_bad -eq 0 ]]
