@@ -210,13 +210,23 @@ case ${1:-} in
   --prove)
     id=$2
     start=$(date +%s)
-    if memjob 4 "$here/prove.sh" "$id" >"$build/prove-$id.out" 2>&1; then
+    if memjob 4 "$build/snapshot/dv/mutants/prove.sh" "$id" >"$build/prove-$id.out" 2>&1; then
       result=proved
     else
       result=unproved
     fi
     printf '%s\t%s\t-\t%ss, %s\n' "$id" "$result" $(($(date +%s) - start)) \
       "$(grep -m 1 "$id" "$build/prove-$id.out" | tr -s ' ')"
+    exit 0 ;;
+  # A waived row is only found, so that a row whose line went is seen
+  --waived)
+    id=$2
+    IFS=$'\t' read -r _ _ file line old _ _ _ _ anchor < <(row_of "$id")
+    if read -r file at < <(locate "$build/snapshot" "$file" "$line" "$old" "${anchor:-}"); then
+      printf '%s\twaived\t%s:%s\tnot run\n' "$id" "$file" "$at"
+    else
+      printf '%s\tline-gone\t%s:%s\t-\n' "$id" "$file" "$line"
+    fi
     exit 0 ;;
   --mutant)
     id=$2
@@ -322,12 +332,13 @@ fi
 # Unmutated tests first
 # ---------------------------------------------------------------------------
 
-export BUILD_DIR=$build MUTANT_TABLE=$table
+export BUILD_DIR=$build
 start_all=$(date +%s)
 
-# Equivalent rows are scored by their proofs, every other row by its test
+# Equivalent rows are scored by their proofs and waived rows are not run
 awk -F'\t' '$9 ~ /^equivalent/ { print $1 }' "$rows" >"$build/prove_ids.txt"
-awk -F'\t' '$9 !~ /^equivalent/' "$rows" >"$rows.run"
+awk -F'\t' '$9 ~ /^waived/ { print $1 }' "$rows" >"$build/waived_ids.txt"
+awk -F'\t' '$9 !~ /^(equivalent|waived)/' "$rows" >"$rows.run"
 
 # KEEP_BASELINE=1 reuses the snapshot and unmutated results of the last run
 # in this build folder, for rows whose tests it covered.
@@ -338,6 +349,7 @@ else
   rm -rf "$build/snapshot" "$build/base"
   mkdir -p "$build/snapshot"
   cp -r "$root/rtl" "$root/dv" "$build/snapshot/"
+  cp "$table" "$build/snapshot/table.tsv"
 
   cut -f8 "$rows.run" | sort -u >"$build/tests.txt"
   : >"$build/baseline.tsv"
@@ -358,6 +370,9 @@ else
   LC_ALL=C sort -r "$build/baseline_jobs.txt" | xargs -P "$jobs" -L 1 "$0" >>"$build/baseline.tsv"
 fi
 
+# Jobs read the copied table, so the table can be edited during a run
+export MUTANT_TABLE=$build/snapshot/table.tsv
+
 while IFS=$'\t' read -r test result seconds; do
   echo "baseline $test: $result (${seconds}s)"
 done <"$build/baseline.tsv"
@@ -375,6 +390,7 @@ done <"$build/baseline.tsv"
       if unit_line "$test" >/dev/null; then echo "1 --mutant $id"; else echo "0 --mutant $id"; fi
     done
   sed 's/^/2 --prove /' "$build/prove_ids.txt"
+  sed 's/^/3 --waived /' "$build/waived_ids.txt"
 } | sort -k1,1n -s | cut -d' ' -f2- | xargs -P "$jobs" -L 1 "$0" >"$build/results.tsv"
 awk -F'\t' 'NR == FNR { if ($2 != "pass") bad[$1] = $2; next }
             ($8 in bad) { print $1 "\tno-baseline\t-\tbaseline " bad[$8] }' \
@@ -385,10 +401,8 @@ sort -o "$build/results.tsv" "$build/results.tsv"
 # Report
 # ---------------------------------------------------------------------------
 
-# A waived row that its test passes counts as waived
-awk -F'\t' -v OFS='\t' 'NR == FNR { status[$1] = $9; test[$1] = $8; next }
-  $2 == "survived" && status[$1] ~ /^waived/ { $2 = "waived" }
-  { print $0, test[$1] }' "$rows" "$build/results.tsv" >"$build/scored.tsv"
+awk -F'\t' -v OFS='\t' 'NR == FNR { test[$1] = $8; next } { print $0, test[$1] }' \
+  "$rows" "$build/results.tsv" >"$build/scored.tsv"
 while IFS=$'\t' read -r id result where detail test; do
   printf '%-11s %-5s %-30s %-22s %s\n' "$result" "$id" "$where" "$test" "$detail"
 done <"$build/scored.tsv"

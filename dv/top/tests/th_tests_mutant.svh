@@ -5,8 +5,12 @@
   localparam line_addr_t MUTANT_BASE = 42'h0060_0000;
   localparam logic [11:0] PERF_SLC_HIT_ADDR = 12'h108;
   localparam logic [11:0] PERF_SLC_MISS_ADDR = 12'h10C;
+  localparam int MUTANT_WB_SET = 40;
+  localparam int MUTANT_WB_HOLD = 2000;
 
   int mutant_errors = 0;
+  longint mutant_wb_busy = 0;
+  bit mutant_wb_watching = 1'b0;
 
   function automatic void mutant_check(logic ok, string msg);
     if (!ok) begin
@@ -185,6 +189,67 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Write-back wait list after a full pool
+  // ---------------------------------------------------------------------------
+
+  // Two SLC sets are filled with dirty lines. Copy-backs of 32 new lines then
+  // evict all of them while the subordinates hold back DBIDResp, so the pool
+  // fills and later victims park on the write-back list. Once everything is
+  // written, the list is empty again, so one more dirty victim must go
+  // straight to the pool. Reads do not allocate in the SLC at reset.
+  function automatic line_addr_t mutant_wb_line(int c, int first_tag);
+    return slc_line(MUTANT_WB_SET + c / int'(SLC_WAYS), first_tag + c % int'(SLC_WAYS));
+  endfunction
+
+  task automatic mutant_owned_lines(int first_tag);
+    for (int c = 0; c < num_clusters; c++) begin
+      run(c, CMD_READ_SHARED, mutant_wb_line(c, first_tag));
+      run(c, CMD_STORE, mutant_wb_line(c, first_tag));
+    end
+    wait_quiet(20000);
+  endtask
+
+  task automatic test_mt_wb_park();
+    line_addr_t x;
+
+    // two SLC sets of dirty lines
+    feature_start();
+    mutant_owned_lines(10);
+    for (int c = 0; c < num_clusters; c++) run(c, CMD_WRITE_BACK_FULL, mutant_wb_line(c, 10));
+    wait_quiet(20000);
+
+    // evict them all while writes wait for DBIDResp
+    mutant_owned_lines(40);
+    for (int sub = 0; sub < int'(NUM_SUBS); sub++) u_sub.set_delay(sub, MUTANT_WB_HOLD);
+    mutant_wb_busy     = 0;
+    mutant_wb_watching = 1'b1;
+    fork
+      while (mutant_wb_watching) begin
+        @(posedge clk);
+        if (u_dut.u_tracker.park_wb_busy) mutant_wb_busy++;
+      end
+    join_none
+    for (int c = 0; c < num_clusters; c++) run(c, CMD_WRITE_BACK_FULL, mutant_wb_line(c, 40));
+    wait_quiet(20000);
+    for (int sub = 0; sub < int'(NUM_SUBS); sub++) u_sub.set_delay(sub, 0);
+    mutant_wb_watching = 1'b0;
+    $display("%s: write-back list busy for %0d cycles", test_name, mutant_wb_busy);
+    mutant_check(mutant_wb_busy > 0, "no victim parked on the write-back list");
+    mutant_check(!u_dut.u_tracker.park_wb_busy, "write-back list busy with nothing parked");
+
+    // one more dirty victim with the pool empty
+    x = slc_line(MUTANT_WB_SET, 80);
+    run(0, CMD_READ_SHARED, x);
+    run(0, CMD_STORE, x);
+    run(0, CMD_WRITE_BACK_FULL, x);
+    wait_quiet(5000);
+    expect_state(0, x, CS_I);
+    read_back(1, x, current_data(x), "line copied back after the pool drained");
+    if (feature_errors != 0) mutant_errors += feature_errors;
+    mutant_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
 
@@ -195,6 +260,7 @@
       "mt_no_snp_sf":       test_mt_no_snp_sf();
       "mt_tag_scrub_miss":  test_mt_tag_scrub_miss();
       "mt_slc_counts":      test_mt_slc_counts();
+      "mt_wb_park":         test_mt_wb_park();
       default:              found = 1'b0;
     endcase
   endtask
