@@ -7,19 +7,34 @@ set -euo pipefail
 out=${1:?usage: run_models.sh OUTPUT_DIR}
 here=$(cd "$(dirname "$0")" && pwd)
 limit=${MODEL_TIME_LIMIT:-300}
+only=${MODEL_ONLY:-}
 mkdir -p "$out"
 
-# Second configuration of the message model: two trackers leave one to
-# ingress, so a second request is always retried, reads of the target line
-# allocate in the SLC, and WriteCleanFull and WriteEvictFull are issued.
-sed -e 's/^\(  NUM_TRACKERS *: *\)3;/\12;/' \
-    -e 's/^\(  TARGET_READ_ALLOC *: *\)false;/\1true;/' \
-    -e 's/^\(  CLEAN_COPYBACKS *: *\)false;/\1true;/' \
-    "$here/th_protocol.m" > "$out/th_protocol_retry.m"
-if cmp -s "$here/th_protocol.m" "$out/th_protocol_retry.m"; then
-  echo "run_models.sh: configuration constants not found in th_protocol.m" >&2
-  exit 1
-fi
+# Message model configurations. Each issues ReadShared and WriteBackFull to
+# the target line, and one of ReadUnique, CleanUnique or WriteUniqueFull.
+# The retry configurations have two trackers, which leave one to ingress, so
+# a second request is always retried, reads of the target line allocate in
+# the SLC, and WriteCleanFull and WriteEvictFull are issued.
+derive() {
+  local name=$1
+  shift
+  sed "$@" "$here/th_protocol.m" > "$out/$name.m"
+  if cmp -s "$here/th_protocol.m" "$out/$name.m"; then
+    echo "run_models.sh: configuration constants not found in th_protocol.m" >&2
+    exit 1
+  fi
+}
+no_read=(-e 's/^\(  READ_UNIQUES *: *\)true;/\1false;/')
+clean=("${no_read[@]}" -e 's/^\(  CLEAN_UNIQUES *: *\)false;/\1true;/')
+write=("${no_read[@]}" -e 's/^\(  WRITE_UNIQUES *: *\)false;/\1true;/')
+retry=(-e 's/^\(  NUM_TRACKERS *: *\)3;/\12;/'
+       -e 's/^\(  TARGET_READ_ALLOC *: *\)false;/\1true;/'
+       -e 's/^\(  CLEAN_COPYBACKS *: *\)false;/\1true;/')
+derive th_protocol_clean "${clean[@]}"
+derive th_protocol_write "${write[@]}"
+derive th_protocol_retry "${retry[@]}"
+derive th_protocol_retry_clean "${retry[@]}" "${clean[@]}"
+derive th_protocol_retry_write "${retry[@]}" "${write[@]}"
 
 # Second configuration of the pipeline model: set 0 alone with three lines
 # on two SF ways, so SF victims occur, and with plain reads that leave an SLC
@@ -35,9 +50,13 @@ fi
 
 passed=0
 failed=0
-for model in "$here/th_protocol.m" "$out/th_protocol_retry.m" \
+messages=(th_protocol_clean th_protocol_write th_protocol_retry th_protocol_retry_clean
+          th_protocol_retry_write)
+for model in "$here/th_protocol.m" "${messages[@]/#/$out/}" \
              "$here/th_pipeline.m" "$out/th_pipeline_one_set.m"; do
+  model=${model%.m}.m
   name=$(basename "$model" .m)
+  [ -n "$only" ] && [ "$name" != "$only" ] && continue
   log="$out/$name.log"
 
   rumur --deadlock-detection stuck --output "$out/$name.c" "$model"

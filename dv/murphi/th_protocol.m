@@ -16,6 +16,9 @@ const
   TARGET_LINE       : 0;
   TARGET_READ_ALLOC : false;
   CLEAN_COPYBACKS   : false;
+  READ_UNIQUES      : true;
+  CLEAN_UNIQUES     : false;
+  WRITE_UNIQUES     : false;
 
 -- =============================================================================
 -- Types
@@ -344,6 +347,23 @@ begin
   end;
 end;
 
+-- Fields that no later step of the plan reads are left undefined, so that
+-- states differing only in them are one state. The owner and the SLC way
+-- matter while snoop answers may arrive, the grant while a CompData may
+-- still be sent, and the new-way flag until copy-back data arrives.
+procedure IdleFields(t : Tracker);
+var op : Opcode;
+begin
+  op := trk[t].op;
+  if NoSnoops(t) then
+    undefine trk[t].has_own;
+    undefine trk[t].owner;
+    if op != WriteUniqueFull & !IsCopyBack(op) then undefine trk[t].slc_held; end;
+  end;
+  if !trk[t].serve & !trk[t].forward then undefine trk[t].grant; end;
+  if !IsCopyBack(op) | !trk[t].want_data then undefine trk[t].slc_new; end;
+end;
+
 -- SLC allocation for line a, dirty victims go to the write-back entry
 procedure SlcAllocate(t : Tracker; a : Line; dirty : boolean);
 begin
@@ -480,6 +500,7 @@ begin
       end;
 
     endswitch;
+    IdleFields(t);
     TryComplete(t);
   end;
 
@@ -710,6 +731,7 @@ begin
   else
     error "pass for an unexpected opcode";
   endswitch;
+  IdleFields(t);
 end;
 
 -- resources a pass needs, it parks (stays queued) without them
@@ -800,7 +822,7 @@ ruleset c : Cluster; a : Line do
   end;
 
   rule "issue ReadUnique"
-    !stopped & a = TARGET_LINE & cache[c][a].pending = NoOp
+    !stopped & READ_UNIQUES & a = TARGET_LINE & cache[c][a].pending = NoOp
     & Requests() < MAX_REQUESTS & (cache[c][a].state = I | cache[c][a].state = SC)
   ==>
   begin
@@ -809,7 +831,7 @@ ruleset c : Cluster; a : Line do
   end;
 
   rule "issue CleanUnique"
-    !stopped & a = TARGET_LINE & cache[c][a].pending = NoOp
+    !stopped & CLEAN_UNIQUES & a = TARGET_LINE & cache[c][a].pending = NoOp
     & Requests() < MAX_REQUESTS & (cache[c][a].state = SC | cache[c][a].state = SD)
   ==>
   begin
@@ -818,7 +840,7 @@ ruleset c : Cluster; a : Line do
   end;
 
   rule "issue WriteUniqueFull"
-    !stopped & a = TARGET_LINE & cache[c][a].pending = NoOp
+    !stopped & WRITE_UNIQUES & a = TARGET_LINE & cache[c][a].pending = NoOp
     & Requests() < MAX_REQUESTS & cache[c][a].state = I
   ==>
   begin
@@ -1188,6 +1210,7 @@ ruleset t : Tracker do
         SendSnoop(SnpCleanInvalid, d, trk[t].addr, t, false, d);
       end;
     end;
+    IdleFields(t);
     TryComplete(t);
   end;
 
@@ -1202,6 +1225,7 @@ ruleset t : Tracker do
       SendData(CompData, trk[t].cluster, trk[t].addr, t, trk[t].grant,
                HomeValue(trk[t].addr));
     end;
+    IdleFields(t);
   end;
 
 end;
