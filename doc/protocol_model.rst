@@ -7,7 +7,8 @@ Protocol Model
 
 The coherence protocol and the main pipeline are checked in Murphi with
 rumur before the tracker RTL is written. Two models are kept in
-``dv/murphi/``, and each is run in two configurations:
+``dv/murphi/``. The message model is run in six configurations and the
+pipeline model in two:
 
 * ``th_protocol.m`` is a message-level model of two clusters, the snoop
   filter, the SLC, one write-back entry, the home's per-line chains, the
@@ -18,7 +19,7 @@ rumur before the tracker RTL is written. Two models are kept in
   choice, parking, wake-up with reservation and the replay FIFO. Tracker
   plans are abstract and end at any time.
 
-``dv/murphi/run_models.sh`` writes the second configuration of each model by
+``dv/murphi/run_models.sh`` writes the other configurations of each model by
 changing its configuration constants, generates C with rumur, compiles it
 with ``cc -O2 -mcx16 -pthread``, and runs each verifier under a time limit
 of 300 s. It exits non-zero if any model fails to build, reports an error or
@@ -52,27 +53,39 @@ Data is a value per line that every write advances (0 or 1). A third value
 marks bytes left in an SLC way by its previous occupant. Every read checks
 the value it returns against the last serialized write.
 
-The sizes of the message model are listed in the following table.
+Each configuration of the message model issues ReadShared, stores and
+WriteBackFull to line 0, and exactly one of ReadUnique, CleanUnique and
+WriteUniqueFull. The retry configurations differ from the others in their
+trackers and in the requests listed in the following table, which gives the
+sizes of the message model.
 
-===============================  =====  ===================
-Parameter                        Main   Retry configuration
-===============================  =====  ===================
-Clusters                         2      2
-Lines                            2      2
-SF entries, SLC ways             1, 1   1, 1
-Trackers (internal)              3 (1)  2 (1)
-Write-back entries               1      1
-Outstanding requests, at most    2      2
-Target line reads allocate       no     yes
-WriteCleanFull, WriteEvictFull   no     yes
-===============================  =====  ===================
+===============================  ========================  ========================
+Parameter                        Main, clean, write        Retry, retry clean,
+                                                           retry write
+===============================  ========================  ========================
+Clusters                         2                         2
+Lines                            2                         2
+SF entries, SLC ways             1, 1                      1, 1
+Trackers (internal)              3 (1)                     2 (1)
+Write-back entries               1                         1
+Outstanding requests, at most    2                         2
+Third request type to line 0     ReadUnique, CleanUnique,  ReadUnique, CleanUnique,
+                                 WriteUniqueFull           WriteUniqueFull
+Target line reads allocate       no                        yes
+WriteCleanFull, WriteEvictFull   no                        yes
+===============================  ========================  ========================
 
-All request types go to line 0. Line 1 carries ReadShared only, and the
-requester drops its copy as it arrives. This is enough to take line 0's SF
-entry and SLC way as victims at any point, and it keeps the state count
-within the time limit. With one ingress tracker the retry configuration
-retries every second request, and the re-sent request uses the tracker that
-its PCrdGrant reserved.
+Line 1 carries ReadShared only, and the requester drops its copy as it
+arrives. This is enough to take line 0's SF entry and SLC way as victims at
+any point, and it keeps the state count within the time limit. With one
+ingress tracker the retry configurations retry every second request, and
+the re-sent request uses the tracker that its PCrdGrant reserved.
+
+A tracker field that no later step of its plan reads is left undefined: the
+owner seen at the pass and the SLC way flag once every snoop has answered,
+the grant once no CompData is left to send, and the new-way flag unless
+copy-back data is still due. rumur reports a read of an undefined field as
+an error, so a field left undefined too early cannot go unnoticed.
 
 Messages to clusters travel in one slot per source, target and transaction
 on each channel and are delivered in any order. Messages to the home take
@@ -141,33 +154,34 @@ th_pipeline                    300,546    1,066,447  26        21 to 24  pass
 th_pipeline_one_set            631,582    2,401,526  64        17 to 23  pass
 =========================  ===========  ===========  ========  ========  ======
 
-The message model was rerun unchanged with ``dv/murphi/run_models.sh``, the
-command of ``make model``, with ``MODEL_TIME_LIMIT`` raised to 900 s. The
-results are given in the following table. Its state count does not depend on rule 12, which
-concerns way records that the message model does not hold.
+The message model first held every request type in one configuration,
+with ReadUnique, CleanUnique and WriteUniqueFull all issued to line 0. At
+that size th_protocol reached 10,908,084 states in 318 s and the retry
+configuration 10,230,628 states in 290 s, under a load average of 13 to 18,
+and a run under a load average of 30 to 33 stopped at the limit after
+2,060,000 states. Leaving the idle tracker fields undefined (section 1.1)
+removed less than 3% of the states (10,621,652). Each configuration now
+issues one of the three request types, which cut the state count by a
+factor of 2 to 18. The results at the present sizes are given in the
+following table. Each verifier was built and run by
+``dv/murphi/run_models.sh`` (``MODEL_ONLY`` naming one model, one model at a
+time), and the load average was read with ``uptime`` during the run.
 
-=========================  ===========  ===========  ========  ========  ======
-Model                      States       Rules fired  Time (s)  Load      Result
-=========================  ===========  ===========  ========  ========  ======
-th_protocol                 10,908,084   47,297,400  318       13 to 14  pass
-th_protocol_retry           10,230,628   39,076,006  290       14 to 18  pass
-=========================  ===========  ===========  ========  ========  ======
+=========================  ===========  ===========  ========  ==========  ======
+Model                      States       Rules fired  Time (s)  Load        Result
+=========================  ===========  ===========  ========  ==========  ======
+th_protocol                    691,416    2,662,589  45        14 to 20    pass
+th_protocol_clean              614,362    2,349,120  38        20 to 24    pass
+th_protocol_write            5,166,952   22,722,160  226       15 to 200   pass
+th_protocol_retry            3,263,736   12,351,981  92        16 to 35    pass
+th_protocol_retry_clean      4,067,074   15,380,488  100       13 to 30    pass
+th_protocol_retry_write      3,181,372   12,168,180  60        10 to 50    pass
+=========================  ===========  ===========  ========  ==========  ======
 
-A second run under a load average of 30 to 33 stopped th_protocol at the
-300 s limit after 2,060,000 states, so ``make model`` failed. The message
-model has not been cut down, and it finishes within the limit only on a
-machine that is less loaded.
-
-Two cuts were tried on th_protocol under a load average of 9 to 14, on
-fewer threads than ``make model`` uses, and were stopped before they
-finished. Allowing only one outstanding request to line 1 still reached
-8,090,000 states, with its queue nearly empty. Dropping CleanUnique from
-the main configuration as well passed 6,440,000 states, and the retry
-configuration with the first cut passed 8,420,000. Neither comes near the
-size needed, so neither was kept. Two rumur options were also tried on the
-unchanged model with four threads. With an unpacked state and a larger hash
-table it checked the same 10,908,084 states in 534 s. Exhaustive symmetry
-reduction was stopped at 4,080,000 states after 494 s.
+th_protocol_write is the largest and has the least margin. At the rate of
+the run under a load average of 30 to 33 (about 7,000 states a second) it
+would pass the limit, so the limit holds on a busy machine but not on every
+machine.
 
 A model that does not finish within the limit is reported as a failure.
 
@@ -220,8 +234,15 @@ The models do not cover the following:
   invalidations of third-party sharers.
 * Line 1 as the line under DCT or copy-back, and ReadShared from a cluster
   holding line 1 (the two lines are handled by identical logic).
-* ReadShared and ReadUnique of line 0 allocating in the SLC in the main
-  configuration (covered by the retry configuration).
+* ReadShared and ReadUnique of line 0 allocating in the SLC in the main,
+  clean and write configurations (covered by the retry configurations).
+* Two of ReadUnique, CleanUnique and WriteUniqueFull on line 0 at once,
+  because each configuration issues only one of them. A CleanUnique is
+  never overtaken by the other cluster's ReadUnique or WriteUniqueFull, and
+  a WriteUniqueFull never meets a ReadUnique forwarding snoop. Each of the
+  three meets ReadShared with and without DCT, stores, WriteBackFull, SF and
+  SLC victims and the write-back entry, and a CleanUnique meets the other
+  cluster's CleanUnique.
 * Partial writes, byte enables, poison, atomics, exclusives, CMOs, persist,
   DWT and DMT as distinct flows. DWT and DMT are modelled as the home
   writing or reading memory.
