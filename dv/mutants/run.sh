@@ -16,8 +16,9 @@ build=${BUILD_DIR:-$root/build/mutants}
 jobs=${JOBS:-3}
 max_waived=2
 
-# Slice builds need about 10 GB and unit builds about 2 GB. memjob queues a
-# build until its share of the machine is free.
+# Slice builds need about 10 GB, unit builds about 2 GB and the proofs of
+# the equivalent rows under 0.3 GB. memjob queues a job until its share of
+# the machine is free.
 memjob() {
   if command -v memjob >/dev/null && [[ -z ${NO_MEMJOB:-} ]]; then
     command memjob "$@"
@@ -210,7 +211,7 @@ case ${1:-} in
   --prove)
     id=$2
     start=$(date +%s)
-    if memjob 4 "$build/snapshot/dv/mutants/prove.sh" "$id" >"$build/prove-$id.out" 2>&1; then
+    if memjob 1 "$build/snapshot/dv/mutants/prove.sh" "$id" >"$build/prove-$id.out" 2>&1; then
       result=proved
     else
       result=unproved
