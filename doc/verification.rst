@@ -467,6 +467,8 @@ mt_zero_clean_slc,      Directed tests for mutant rows (section 9)           bot
 mt_no_snp_sf,                                                                          404, 514
 mt_tag_scrub_miss,                                                                     to 517
 mt_slc_counts
+mt_wb_park              Victims parked on the write-back list by a full      reduced   406, 407
+                        pool, then a victim with the pool empty (section 9)
 ======================  ===================================================  ========  =====
 
 A test that fails because of the design stays in the list marked ``xfail``
@@ -1056,38 +1058,89 @@ The following are not covered by a test yet:
 ==========
 
 The mutant table ``dv/mutants/mutants.tsv`` holds one-line RTL faults, each
-with its old text, new text and the test that must catch it.
+with its old text, new text and the test that must catch it. Every row is a
+deliberate test bug, applied only to a copy of the RTL under ``build/``.
 ``dv/mutants/draw.sh`` drew 30 lines with shuf on seed 1297, half in control
 logic, in proportion to each unit's candidate lines, and picked each fault
-from a fixed list of operators. Later draws only add rows. Seed 3119 added
-m31 and m32 after m07 and m17 were dropped, and seed 4721 added the control
-rows m33 to m35 after m05, m08 and m09 were dropped. Seeds 5303 and 5309
-added the control rows m36 and m37 after m06 was dropped, and m36 was
-dropped in turn before it was run. The table again holds 30 live rows, 15
-of them in control logic. A unit without a testbench of its
-own names the top-level test ``smoke``, and a row that ``smoke`` does not
-kill names the test that does.
+from a fixed list of operators. Later draws only add rows: seed 3119 added
+m31 and m32, seed 4721 the control rows m33 to m35, and seeds 5303 and 5309
+the control rows m36 and m37, each after rows had been dropped. No row was
+redrawn and no fault was changed.
 
-``dv/mutants/run.sh`` copies ``rtl/`` and ``dv/`` into the build folder and
-runs every named test unmutated first, with one build per unit test and one
-per top-level variant. It then applies each row to its own copy, builds it
-and runs the row's test on its listed seeds. A row is killed when the test
-fails on a checker, an assertion or the testbench's cycle watchdog. A build
-error or a wall-clock time-out (ten times the unmutated run, at least 60 s)
-is no kill. Each mutant build is deleted once its row is scored, because a
-slice testbench build takes several gigabytes. Rows run in the order they
-are named, and ``KEEP_BASELINE=1`` reuses the unmutated results of the last
-run in the same build folder. The targets are given in the following table.
+A row leaves the live set only when its line is gone or it does not build,
+and it then stays in the table as a dropped record. The rows dropped so far
+are listed in the following table. m07 and m17 had been deleted from the
+table when their lines went, and both are back as dropped records.
+
+=====  ===========  ==========================================  ==============
+Row    Unit         Line                                        Before the drop
+=====  ===========  ==========================================  ==============
+m05    th_ingress   accepted-request counter                    killed
+m06    th_ingress   per-cluster granted flags of the retry      killed
+                    store
+m07    th_mem       valid of the subordinate data error event   never run
+m08    th_regs      first-error source pick                     killed
+m09    th_slc       data error queue push                       killed
+m17    th_dbuf      byte merge of a line buffer lane            killed
+m36    th_tracker   SLC miss counter                            never run
+=====  ===========  ==========================================  ==============
+
+m07 and m36 were dropped before they were run, while the logic they break
+is still in the design, so each fault comes back as an extra row on the line
+that now does its job. m38 forces the data error event of th_mem to 0, as
+m07 turned the constant 1 of the single error event's valid into 0 before
+th_mem reported its errors on three lanes. m39 drops the negation of the SLC
+miss counter, as m36 did before the counters were redefined on the pass's
+own SLC hit. The table therefore holds 32 live rows, 17 of them in control
+logic.
+
+Each row names the test that kills it. A unit row names its unit test. A
+row of a unit without a testbench of its own first named ``smoke``, and a
+row that ``smoke`` did not kill now names the test that does (m11, m13,
+m14, m15, m29, m30, m32, m35 and m37). The fault itself was never changed.
+On the day the RTL was formatted with Verible, every live row was moved to
+its line in the formatted files, with the old and new text as the files
+now hold them (m28 and m29 changed in whitespace only).
+
+9.1 Runs
+--------
+
+``dv/mutants/run.sh`` copies ``rtl/``, ``dv/`` and the table into the build
+folder and runs every named test unmutated first, with one build per unit
+test and one per top-level variant. It then applies each row to its own
+copy, builds it and runs the row's test on its listed seeds. A row is
+killed when the test fails on a checker, an assertion or the testbench's
+cycle watchdog. A build error or a wall-clock time-out (ten times the
+unmutated run, at least 60 s) is no kill. An equivalent row is scored by its
+proof through ``dv/mutants/prove.sh``, and a waived row is only looked up,
+so that a waived row whose line went is still reported.
+
+A row is found by its old text, whitespace aside, and its line number is
+only a hint. Where the text occurs more than once in its file, the
+``anchor`` column holds a unique line above it and the first match below
+the anchor is taken (m15 and m29). A line that left its file is taken from
+the one other RTL file that holds it. A row whose text is found nowhere, or
+in more than one file, is reported as line gone. ``run.sh --check`` lists
+every row that has moved or is gone without building anything, and
+``run.sh --repoint`` also writes the new file and line numbers into the
+table, so the table can follow a merge that splits or moves RTL files.
+
+Slice builds are queued through ``memjob`` at 10 GB each and unit builds at
+2 GB, and at most three rows run at once (``JOBS``). Rows of top-level tests
+start first, because their builds are the long ones. The run prints one
+line per row and the counts, and fails on a row that is not killed, proved
+or waived, on a failing unmutated test, or when more than two rows of the
+table are waived. The targets are given in the following table.
 
 =======================  ====================================================
 Target                   Rows
 =======================  ====================================================
-``make mutants``         The rows of ``dv/mutants/ci_set.txt`` (CI)
-``make mutants-all``     Every live row that is not waived or equivalent
-``make mutants-prove``   Every equivalent row, through ``dv/mutants/prove.sh``
+``make mutants``         Every live row of the table (in ``make ci``)
+``make mutants-prove``   The proofs of the equivalent rows alone
+``make mutants-check``   Rows that moved or are gone, with no build
 =======================  ====================================================
 
-9.1 Equivalent and waived rows
+9.2 Equivalent and waived rows
 ------------------------------
 
 A surviving row is closed by a test that kills it, by an equivalence proof,
@@ -1097,16 +1150,21 @@ or by a waiver with its reason, and at most two rows may be waived.
 partition step on th_mem and th_tracker, so those proofs call the Yosys
 equivalence passes (``equiv_make``, ``equiv_simple``, ``equiv_induct``)
 directly. With every register matched by name, a passing ``equiv_status``
-holds from reset on, not only to a depth. A purely combinational unit is
-compared by a miter and Yosys's ``sat`` pass. All four proofs pass on the
-RTL of this table. They are given in the following table.
+holds from reset on, not only to a depth. eqy proves each partition of
+m03 by k-induction at depth 4 (SymbiYosys ``mode prove``). A purely
+combinational unit is compared by a miter and Yosys's ``sat`` pass. The
+proofs are given in the following table.
 
 =====  ====================  ===============================================
-Row    Proof                 Scope
+Row    Proof                 Scope and assumptions
 =====  ====================  ===============================================
 m03    ``m03.eqy``           th_hazard at NUM_TRACKERS=4, WB_ENTRIES=2,
                              SF_SETS=8, SLC_SETS=4, with the two changed
-                             registers unmatched, bounded at 4 cycles
+                             registers unmatched
+m12    ``m12.ys``            th_trk_decide at SF_SETS=8, SLC_SETS=4, once
+                             with i_hz_own clear and once with i_hz_match
+                             clear, together with the th_hazard proof of
+                             section 11
 m22    ``m22.ys``            th_mem at NUM_TRACKERS=8, WB_ENTRIES=2, for
                              responses whose opcode the interface lets a
                              subordinate or requester send (interface
@@ -1117,42 +1175,109 @@ m22    ``m22.ys``            th_mem at NUM_TRACKERS=8, WB_ENTRIES=2, for
 m28    ``m28.ys``            th_tracker at NUM_TRACKERS=8,
                              INTERNAL_TRACKERS=2, WB_ENTRIES=2, SF_SETS=8,
                              SLC_SETS=4
-m12    ``m12.ys``            th_trk_decide at SF_SETS=8, SLC_SETS=4, once
-                             with i_hz_own clear and once with i_hz_match
-                             clear, together with the th_hazard proof of
-                             section 11
 =====  ====================  ===============================================
+
+m12 changes the tracker's decision only when th_hazard asserts
+``o_p2_match`` and ``o_p2_own`` together. The th_hazard proof of section 11
+(property ``p_owner``, PDR at two trackers and one write-back entry with the
+maintenance input driven) shows that both outputs equal those of the
+harness's reference queue whenever a pass is in P2, and the reference sets
+at most one of them, because a pass is either the head of its line's queue
+or behind it. ``m12.ys`` then proves th_trk_decide unchanged for every input
+but that pair. The proof is therefore in two parts, each done by a tool, and
+it holds at the proof's sizes and under the th_hazard harness's input rules
+(microarchitecture sections 2.2, 2.3 and 2.6). That th_trk_decide's output
+is used only while a pass is in P2 is read from th_tracker and not proved.
+m22 holds only for the responses that the interface allows. A subordinate
+that sends another opcode is outside the specification, and no test sends
+one.
 
 Two rows are waived. m18 sets th_hazard's P2 own flag at reset, and the
 tracker reads that flag only while a pass is in P2, so the changed value
 never reaches the slice's ports. m04 makes an atomic result wait for line
 buffer port 2 while SLC read data goes to the write-back pool, which does not
 use that port. th_atomic holds the result until it is granted, so only the
-cycle of the write moves.
+cycle of the write moves. Neither waiver was proved by a tool, and neither
+row is run.
 
-No test kills m12 because the row is equivalent. It changes the tracker's
-decision only when th_hazard asserts ``o_p2_match`` and ``o_p2_own``
-together, and th_hazard never does. Its proof in section 11 (property
-``p_owner``) shows that both outputs follow the reference queue, in which a
-pass is either the head of its line's queue or behind it, at two trackers
-and one write-back entry with the maintenance input driven. ``m12.ys`` then
-proves th_trk_decide unchanged for every input but that pair. With the
-constraint removed, the same miter fails on ``i_hz_match`` and ``i_hz_own``
-both set, so the proof does not pass by construction. The equivalence holds
-at the proof's sizes and under its input rules, which are those of
-microarchitecture sections 2.2, 2.3 and 2.6.
-
-9.2 Results
+9.3 Results
 -----------
 
-Unit rows run against their unit tests. A top-level row runs first against
-``smoke`` on the full build, and where ``smoke`` passes, against the other
-top-level tests, and a row killed that way names the first test that failed.
-m13, m15 and m30 passed every existing top-level test, so each now names a
-directed test in ``dv/top/tests/th_tests_mutant.svh``. Each test checks the
+The rows were run on the RTL of this table (the Verible-formatted RTL) with
+``dv/mutants/run.sh``, in three runs that named their rows, because the
+slice builds waited for memory on the shared machine. The unit rows ran in
+one run, and m26 was started again in a second run after the unmutated
+tb_th_slc build of the first was stopped by the kernel's out-of-memory
+killer. A third run, of the rows of reduced-build tests, was still waiting
+for slice-testbench builds. Every unmutated unit test that was built
+passed. The four
+proofs were run with ``dv/mutants/prove.sh`` and all pass, and the th_hazard
+proof that m12 relies on passed in ``dv/formal/run.sh`` (PDR, 424 s, mirror
+passing). The results are given in the following table, where "not run"
+means that the row has no result on this RTL.
+
+=====  ===========  ====================  ===========  ==============================================
+Row    Unit         Test                  Result       Check that failed, or note
+=====  ===========  ====================  ===========  ==============================================
+m01    th_atomic    atomic                killed       Assertion a_operand_before_alu in th_atomic
+m02    th_hazard    tb_th_hazard          killed       Two wakes not reported together (tb_th_hazard)
+m03    th_hazard    (proof)               proved       eqy, m03.eqy
+m04    th_home      smoke                 waived       Not run, see section 9.2
+m10    th_snoop     snoop                 killed       Snoop completion differs from the model
+m11    th_tracker   wb_race               not run      Killed on earlier RTL (drain check)
+m12    th_tracker   (proof)               proved       Yosys, m12.ys, and the th_hazard proof
+m13    th_tracker   mt_tag_scrub_miss     not run      Killed on earlier RTL (CE counted twice)
+m14    th_tracker   random_hot            not run      Killed on earlier RTL (sequence check)
+m15    th_tracker   mt_zero_clean_slc     not run      Killed on earlier RTL (clean copy kept)
+m16    th_atomic    atomic                killed       Assertion a_outstanding_bound in th_atomic
+m18    th_hazard    tb_th_hazard          waived       Not run, see section 9.2
+m19    th_ingress   tb_th_ingress         killed       Good request sent to the error responder
+m20    th_ingress   tb_th_ingress         killed       PCrdGrant class differs from the model
+m21    th_mem       mem                   killed       Assertion a_rsp_expected in th_mem
+m22    th_mem       (proof)               proved       Yosys, m22.ys, legal responses
+m23    th_regs      regs                  killed       PMEM0_BASE_HI read-back
+m24    th_regs      regs                  killed       ERR_ADDR_HI read-back
+m25    th_sf        tb_th_sf              killed       SF error event differs from the model
+m26    th_slc       tb_th_slc             not run      
+m27    th_snoop     snoop                 killed       Snoop completion differs from the model
+m28    th_tracker   (proof)               proved       Yosys, m28.ys
+m29    th_tracker   flow_bi_dct           not run      Killed on earlier RTL (drain check)
+m30    th_tracker   mt_no_snp_sf          not run      Killed on earlier RTL (SF entry removed)
+m31    th_tracker   smoke                 not run      Killed on earlier RTL (assertion in th_rr_arb)
+m32    th_tracker   rs_sharers_slc_dirty  not run      Killed on earlier RTL (drain check)
+m33    th_hazard    hazard                killed       Unexpected wake (tb_th_hazard)
+m34    th_ingress   ingress               killed       Retry counter differs from the model
+m35    th_tracker   at_ops                not run      Killed on earlier RTL (assertion in th_rr_arb)
+m37    th_tracker   mt_wb_park            not run      Earlier kill rested on random initial state
+m38    th_mem       mem                   killed       Error events due and never seen
+m39    th_tracker   mt_slc_counts         not run      Never run
+=====  ===========  ====================  ===========  ==============================================
+
+Of the 32 live rows, 14 are killed on this RTL, 4 are proved equivalent
+and 2 are waived. No row survived, none failed to build and no line is
+gone. 12 rows have no result on this RTL: the 11 rows of slice-testbench
+tests, whose builds did not get a slot, and m26, whose unmutated build was
+killed.
+
+The rows of full-build tests (m11, m14, m31 and m32) were killed on earlier
+RTL and were not run on this RTL, because no slot for a full-build slice
+testbench was free in time. m37 was failed earlier by model_wb_victim only
+through the random initial state of the park reasons, which are not reset,
+so that kill does not count. The row now names ``mt_wb_park``, whose first
+list line starts every unreset register at zero, which reads as
+PARK_TRACKER, so the write-back list can look busy only after a victim of
+the test has really parked on it. The test fills the 16-entry write-back
+pool of the reduced build with dirty SLC victims while the subordinates hold
+back DBIDResp, checks that a victim parked on the list and that the list is
+empty once all is written, and then evicts one more dirty line. m37 would
+keep the list busy after the drain, because the parked tracker's reason
+still reads PARK_WB, so the last victim would park with nothing left to
+wake it. mt_wb_park has not yet been run, on the unmutated RTL or with
+m37.
+
+Each directed test in ``dv/top/tests/th_tests_mutant.svh`` checks the
 behaviour that its row breaks, with expected values from the specification,
-as given in the following table. All three pass on the unmutated RTL, and
-each kills its row.
+as given in the following table.
 
 =====================  =====  ===============================================
 Test                   Row    Check
@@ -1168,100 +1293,19 @@ Test                   Row    Check
                               line of the set is written back corrected, and
                               CE_COUNT counts it once (microarchitecture
                               section 2.4)
+``mt_slc_counts``      m39    PERF2 counts a request whose line is valid in
+                              the SLC at its pass and PERF3 one whose line is
+                              not (interface section 5, registers section 8)
+``mt_wb_park``         m37    Victims park on the write-back list only while
+                              the pool is full, and the list is empty again
+                              once the pool has drained
 =====================  =====  ===============================================
 
-m35 changes the atomic execute handshake in th_trk_table, so it names
-``at_ops``, which shares the reduced build with the directed tests.
-
-m37 makes the write-back wait list look busy whenever any tracker is parked,
-or whenever a tracker's park reason still reads PARK_WB. The park reasons are
-not reset, so from random initial state the list looks busy from the start,
-and a pass that needs a write-back entry parks until a write-back entry is
-released. smoke evicts no dirty SLC line, so it passes. model_wb_victim
-(reduced build, seed 41) evicts a dirty SLC line while no write-back entry
-is in use. It passes on the unmutated RTL and fails m37 on its drain check
-with one request left open, so the row names it. Note that the kill rests
-on the random initial park reasons of the seed. The other reduced-build
-tests of dirty SLC victims (model_wb_waiter, r15_bi_wb_inflight,
-wb_way_record, al_victim_read and al_victim_copy_back) were run against the
-same m37 build on their listed seeds, and each fails with a request left
-open. Their unmutated runs were not repeated for this.
-
-m29 and m37 were run with ``dv/mutants/run.sh`` on the RTL of this table,
-together with the unmutated baselines of flow_bi_dct and model_wb_victim,
-which pass. The unmutated baselines of random_hot, rs_sharers_slc_dirty,
-smoke and wb_race on the full build pass on the same RTL (random_hot in
-175 s, the others in under 5 s), and the four proofs of section 9.1 pass on
-it through ``dv/mutants/prove.sh``. m11, m14, m31 and m32 keep the results of
-their runs on older RTL, because their mutant builds of the full testbench
-did not get a build slot in time. The other rows keep the results of their
-last runs, which were not repeated on this RTL. The results are given in the
-following table.
-
-=====  ===========  ====================  ===========  ==================================================
-Row    Unit         Test                  Result       Note
-=====  ===========  ====================  ===========  ==================================================
-m01    th_atomic    atomic                killed
-m02    th_hazard    tb_th_hazard          killed
-m03    th_hazard    tb_th_hazard          equivalent   eqy proof, m03.eqy
-m04    th_home      smoke                 waived       Atomic write waits longer for port 2
-m10    th_snoop     snoop                 killed
-m11    th_tracker   wb_race               killed       smoke passes, wb_race drain check fails
-m12    th_tracker   smoke                 equivalent   Yosys proof, m12.ys, with the th_hazard proof
-m13    th_tracker   mt_tag_scrub_miss     killed       Tag bit not scrubbed, CE counted twice
-m14    th_tracker   random_hot            killed       smoke passes, random_hot sequence check fails
-m15    th_tracker   mt_zero_clean_slc     killed       Clean SLC copy kept, no write down
-m16    th_atomic    atomic                killed
-m18    th_hazard    tb_th_hazard          waived       Value read only while a pass is in P2
-m19    th_ingress   tb_th_ingress         killed       Good request sent to the error responder
-m20    th_ingress   tb_th_ingress         killed       PCrdGrant class check
-m21    th_mem       mem                   killed       Assertion a_rsp_has_entry in th_mem
-m22    th_mem       mem                   equivalent   Yosys proof on legal responses, m22.ys
-m23    th_regs      regs                  killed
-m24    th_regs      regs                  killed
-m25    th_sf        tb_th_sf              killed
-m26    th_slc       tb_th_slc             killed       Queue press phase, assertion a_p3_always_fits
-m27    th_snoop     snoop                 killed
-m28    th_tracker   smoke                 equivalent   Yosys proof, m28.ys
-m29    th_tracker   flow_bi_dct           killed       smoke passes, flow_bi_dct drain check fails
-m30    th_tracker   mt_no_snp_sf          killed       SF entry removed by WriteNoSnpFull
-m31    th_tracker   smoke                 killed       Assertion a_advance_needs_grant in th_rr_arb
-m32    th_tracker   rs_sharers_slc_dirty  killed       smoke passes, rs_sharers_slc_dirty drain check fails
-m33    th_hazard    hazard                killed       Wake order check in the testbench
-m34    th_ingress   ingress               killed       Retry counter check in the testbench model
-m35    th_tracker   at_ops                killed       Assertion a_advance_needs_grant in th_rr_arb
-m37    th_tracker   model_wb_victim       killed       smoke passes, model_wb_victim drain check fails
-=====  ===========  ====================  ===========  ==================================================
-
-Of the 30 live rows (15 in control logic), 24 are killed, 4 are equivalent
-and 2 are waived. Rows m05, m06, m07, m08, m09, m17 and m36 were
-dropped because their lines were reworked.
-
-9.3 CI set
-----------
-
-The CI set holds the unit rows whose tests kill them in seconds, and the
-waived and equivalent unit rows, which ``run.sh --ci`` lists as skipped. It is
-given in the following table.
-
-==========  ==============================================  ==============
-Unit        Rows                                            Test
-==========  ==============================================  ==============
-th_atomic   m01, m16                                        atomic
-th_hazard   m02, m33, m03 (equivalent), m18 (waived)        hazard
-th_ingress  m19, m20, m34                                   ingress
-th_mem      m21, m22 (equivalent)                           mem
-th_regs     m23, m24                                        regs
-th_sf       m25                                             sf
-th_slc      m26                                             slc
-th_snoop    m10, m27                                        snoop
-==========  ==============================================  ==============
-
-Each unit row costs one unit build. The ingress and th_mem rows took 45 to
-86 s each to build on the shared machine, and their tests run in under 6 s.
-Top-level rows stay out of the CI set, because each needs its own build of
-the slice testbench, which took well over ten minutes in a ``make mutants``
-run on the shared machine and longer while other builds were running.
+Each slice-testbench build of a mutant takes its own 10 GB slot. On the
+shared machine the unit rows built in 28 to 494 s each, and Verilator alone
+ran for more than 30 minutes on one reduced slice build under a load
+average of 15 to 25. The time of a whole ``make mutants`` run has not been
+measured.
 
 10. Coverage
 ============

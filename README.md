@@ -111,8 +111,8 @@ by hand on the full-build binary of `make test` with the plusargs of
 | Full build size | | 910,569 cells, 140,214 flops, 389 macros, earlier RTL | `make synth` |
 | `make formal` | every proof and mirror passes | 10 of 10 rows pass: th_hazard proved by PDR at two trackers with the maintenance input driven and its cover reached, three proofs bounded (depth 5, 8 and 12) | `make formal` |
 | Line and branch coverage per unit | 90% | met by every unit; lowest th_home at 90.0% of branches, th_tracker at 98.8% of lines and 97.1% of branches (`doc/verification.rst` 10.2) | `make coverage` in `make ci` |
-| Mutants | every row killed or proved equivalent, at most two waived | 30 live rows: 24 killed, 4 proved equivalent (m03, m12, m22, m28, all proved again on this release), 2 waived, none surviving; m29 and m37 run on this release, m11, m14, m31 and m32 keep kill results from earlier RTL | `make mutants-all` rows run one by one, `make mutants-prove` |
-| `.ci/run` on a clean clone, 8-core machine | half an hour | 60 minutes for lint, elaboration, formal and coverage (340 of 341 test runs passed, the failure being random_hot 405, since listed), on a machine shared with two acceptance runs, then `make mutants` in 7 minutes (14 killed, 3 equivalent or waived rows skipped) | `.ci/run` |
+| Mutants | every row killed or proved equivalent, at most two waived | 32 live rows (m38 and m39 restore the faults of m07 and m36, dropped unrun): on this RTL 14 unit rows killed, 4 proved equivalent (m03, m12, m22, m28), 2 waived (m04, m18), none surviving; the 11 rows of slice-testbench tests and m26 have no result on this RTL (`doc/verification.rst` 9.3) | `dv/mutants/run.sh` with named rows, `dv/mutants/prove.sh` |
+| `.ci/run` on a clean clone, 8-core machine | half an hour | 60 minutes for lint, elaboration, formal and coverage (340 of 341 test runs passed, the failure being random_hot 405, since listed), on a machine shared with two acceptance runs, then `make mutants` on the 17 unit rows of that release's CI set in 7 minutes (14 killed, 3 equivalent or waived rows skipped) | `.ci/run` |
 | Murphi models | no error, each under 300 s | message model in six configurations: th_protocol 691,416 states in 45 s, th_protocol_clean 614,362 in 38 s, th_protocol_write 5,166,952 in 226 s, th_protocol_retry 3,263,736 in 92 s, th_protocol_retry_clean 4,067,074 in 100 s, th_protocol_retry_write 3,181,372 in 60 s, each alone at load 10 to 200, no error; pipeline models, unchanged and not rerun, 300,546 states in 26 s and 631,582 in 64 s | `make model` (`MODEL_ONLY` naming one model) |
 
 ## Known issues
@@ -126,7 +126,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 4. The workloads of interface section 9.3 never retry a class-3 request. The 200-cycle class-3 bound is shown only by perf_retry_top, which keeps one class-3 request per cluster open.
 5. th_age_arb is no longer used by the design. It stays in the file lists with its unit test and proof.
 6. `make formal` bounds three proofs (age arbiter at 20 entries to depth 5, ingress pool to depth 8, LPID monitor to depth 12) because k-induction did not finish, and the SF locked-way mask of a set/way pass is not checked by the th_hazard proof.
-7. Mutant rows m11, m14, m31 and m32 keep kill results from earlier RTL, and so do the other rows not named as run in `doc/verification.rst` section 9.2. m37 is killed by model_wb_victim only because the park reasons it reads are not reset, so its kill rests on the random initial state of the seed.
+7. The 11 mutant rows of slice-testbench tests (m11, m13, m14, m15, m29 to m32, m35, m37, m39) and m26 have not been run on this RTL, because their builds did not get a memory slot on the shared machine, so a whole `make mutants` run has not completed. m37 now names mt_wb_park, which has not yet been run, because its earlier kill by model_wb_victim rested on the random initial state of the unreset park reasons.
 8. The message model checks ReadUnique, CleanUnique and WriteUniqueFull in separate configurations to stay under the 300-second limit of `make model`, so no two of them meet on one line in a model run (`doc/protocol_model.rst` section 4). th_protocol_write took 226 s, and at the rate of an earlier run under load 30 to 33 it would miss the limit.
 9. No test reproduces the double read of an allocating WriteBackPtl that receives data in state I, which the single read of its pass replaced.
 10. The hot-set acceptance run has passed only on the RTL before the tracker's pick and read split, and the full build was synthesized only on earlier RTL.
