@@ -1152,8 +1152,11 @@ equivalence passes (``equiv_make``, ``equiv_simple``, ``equiv_induct``)
 directly. With every register matched by name, a passing ``equiv_status``
 holds from reset on, not only to a depth. eqy proves each partition of
 m03 by k-induction at depth 4 (SymbiYosys ``mode prove``). A purely
-combinational unit is compared by a miter and Yosys's ``sat`` pass. The
-proofs are given in the following table.
+combinational unit is compared by a miter and Yosys's ``sat`` pass. On the
+shared machine the proofs took 340 s (m03), 17 s (m12), 177 s (m22) and
+145 s (m28), each under 0.3 GB, as measured with ``/usr/bin/time`` around
+``prove.sh``, so ``make mutants`` runs them. The proofs are given in the
+following table.
 
 =====  ====================  ===============================================
 Row    Proof                 Scope and assumptions
