@@ -1065,7 +1065,7 @@ logic, in proportion to each unit's candidate lines, and picked each fault
 from a fixed list of operators. Later draws only add rows: seed 3119 added
 m31 and m32, seed 4721 the control rows m33 to m35, and seeds 5303 and 5309
 the control rows m36 and m37, each after rows had been dropped. No row was
-redrawn and no fault was changed.
+redrawn, and no row's fault was changed.
 
 A row leaves the live set only when its line is gone or it does not build,
 and it then stays in the table as a dropped record. The rows dropped so far
@@ -1087,9 +1087,9 @@ m36    th_tracker   SLC miss counter                            never run
 
 m07 and m36 were dropped before they were run, while the logic they break
 is still in the design, so each fault comes back as an extra row on the line
-that now does its job. m38 forces the data error event of th_mem to 0, as
-m07 turned the constant 1 of the single error event's valid into 0 before
-th_mem reported its errors on three lanes. m39 drops the negation of the SLC
+that now does its job. m38 forces the valid of th_mem's data error event to
+0, as m07 forced the valid of the error event to 0 in the subordinate data
+error branch, before th_mem reported its errors on three lanes. m39 drops the negation of the SLC
 miss counter, as m36 did before the counters were redefined on the pass's
 own SLC hit. The table therefore holds 32 live rows, 17 of them in control
 logic.
@@ -1186,8 +1186,10 @@ m12 changes the tracker's decision only when th_hazard asserts
 maintenance input driven) shows that both outputs equal those of the
 harness's reference queue whenever a pass is in P2, and the reference sets
 at most one of them, because a pass is either the head of its line's queue
-or behind it. ``m12.ys`` then proves th_trk_decide unchanged for every input
-but that pair. The proof is therefore in two parts, each done by a tool, and
+or behind it (one branch of one if statement). ``m12.ys`` then proves
+th_trk_decide unchanged for every input but that pair. With the input
+constraint removed, the same miter fails, so the constrained proof is not
+vacuous (run by hand with Yosys). The proof is therefore in two parts, each done by a tool, and
 it holds at the proof's sizes and under the th_hazard harness's input rules
 (microarchitecture sections 2.2, 2.3 and 2.6). That th_trk_decide's output
 is used only while a pass is in P2 is read from th_tracker and not proved.
