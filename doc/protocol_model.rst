@@ -24,7 +24,8 @@ changing its configuration constants, generates C with rumur, compiles it
 with ``cc -O2 -mcx16 -pthread``, and runs each verifier under a time limit
 of 300 s. It exits non-zero if any model fails to build, reports an error or
 does not finish. ``make model`` calls it as
-``dv/murphi/run_models.sh build/model``.
+``dv/murphi/run_models.sh build/model``, and ``MODEL_ONLY`` names one model
+to run alone.
 
 1.1 Message model
 -----------------
