@@ -1116,7 +1116,7 @@ proof through ``dv/mutants/prove.sh``, and a waived row is only looked up,
 so that a waived row whose line went is still reported.
 
 A row is found by its old text, whitespace aside, and its line number is
-only a hint. Where the text occurs more than once in its file, the
+only a record. The text must occur once in its file, or else the
 ``anchor`` column holds a unique line above it and the first match below
 the anchor is taken (m15 and m29). A line that left its file is taken from
 the one other RTL file that holds it. A row whose text is found nowhere, or

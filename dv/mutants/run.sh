@@ -34,37 +34,37 @@ memjob() {
 
 # Prints the line number of the row's old text in one file. Whitespace is not
 # compared. With an anchor, the first match after the one line holding the
-# anchor is taken. Without one, the recorded line wins, else a unique match.
+# anchor is taken. Without one, the text must occur once in the file, so a
+# row whose text is repeated needs an anchor.
 find_in() {
-  local file=$1 want=$2 old=$3 anchor=$4
+  local file=$1 old=$2 anchor=$3
   [[ -f $file ]] || return 1
-  OLD=$old ANCHOR=$anchor awk -v want="$want" '
+  OLD=$old ANCHOR=$anchor awk '
     function norm(s) { gsub(/[ \t]+/, " ", s); sub(/^ /, "", s); sub(/ $/, "", s); return s }
     BEGIN { old = norm(ENVIRON["OLD"]); anchor = norm(ENVIRON["ANCHOR"]) }
     { text = norm($0) }
     anchor != "" && text == anchor { anchors++; after = FNR; next }
     text == old {
       n++; where = FNR
-      if (FNR == want) exact = FNR
       if (after && !first) first = FNR
     }
     END {
       if (anchor != "") { if (anchors == 1 && first) print first; exit }
-      if (exact) print exact; else if (n == 1) print where
+      if (n == 1) print where
     }' "$file" | grep .
 }
 
 # Prints "file line" for a row under an RTL tree. A line that left its file
 # is looked for in every other RTL file and taken only where one file has it.
 locate() {
-  local tree=$1 file=$2 line=$3 old=$4 anchor=$5 at other found=
-  if at=$(find_in "$tree/$file" "$line" "$old" "$anchor"); then
+  local tree=$1 file=$2 old=$3 anchor=$4 at other found=
+  if at=$(find_in "$tree/$file" "$old" "$anchor"); then
     echo "$file $at"
     return 0
   fi
   for other in "$tree"/rtl/*.sv; do
     [[ $other == "$tree/$file" ]] && continue
-    if at=$(find_in "$other" 0 "$old" "$anchor"); then
+    if at=$(find_in "$other" "$old" "$anchor"); then
       [[ -n $found ]] && return 1
       found="rtl/$(basename "$other") $at"
     fi
@@ -174,8 +174,8 @@ apply() {
 
 case ${1:-} in
   --locate)
-    IFS=$'\t' read -r _ _ file line old _ _ _ _ anchor < <(row_of "$2")
-    locate "${3:-$root}" "$file" "$line" "$old" "${anchor:-}"
+    IFS=$'\t' read -r _ _ file _ old _ _ _ _ anchor < <(row_of "$2")
+    locate "${3:-$root}" "$file" "$old" "${anchor:-}"
     exit ;;
   --baseline)
     test=$2
@@ -223,7 +223,7 @@ case ${1:-} in
   --waived)
     id=$2
     IFS=$'\t' read -r _ _ file line old _ _ _ _ anchor < <(row_of "$id")
-    if read -r file at < <(locate "$build/snapshot" "$file" "$line" "$old" "${anchor:-}"); then
+    if read -r file at < <(locate "$build/snapshot" "$file" "$old" "${anchor:-}"); then
       printf '%s\twaived\t%s:%s\tnot run\n' "$id" "$file" "$at"
     else
       printf '%s\tline-gone\t%s:%s\t-\n' "$id" "$file" "$line"
@@ -234,7 +234,7 @@ case ${1:-} in
     IFS=$'\t' read -r _ _ file line old new _ test _ anchor < <(row_of "$id")
     tree=$build/$id
     new_tree "$tree"
-    if ! read -r file at < <(locate "$tree" "$file" "$line" "$old" "${anchor:-}"); then
+    if ! read -r file at < <(locate "$tree" "$file" "$old" "${anchor:-}"); then
       printf '%s\tline-gone\t%s:%s\t-\n' "$id" "$file" "$line"
       exit 0
     fi
@@ -308,7 +308,7 @@ if [[ $mode != run ]]; then
   lost=0
   : >"$build/moves.tsv"
   while IFS=$'\t' read -r id _ file line old _ _ _ _ anchor; do
-    if ! read -r now at < <(locate "$root" "$file" "$line" "$old" "${anchor:-}"); then
+    if ! read -r now at < <(locate "$root" "$file" "$old" "${anchor:-}"); then
       printf '%-7s %-5s %s:%s\n' gone "$id" "$file" "$line"
       lost=$((lost + 1))
     elif [[ $now != "$file" || $at != "$line" ]]; then
