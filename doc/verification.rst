@@ -1213,9 +1213,10 @@ The rows were run on the RTL of this table (the Verible-formatted RTL) with
 slice builds waited for memory on the shared machine. The unit rows ran in
 one run, and m26 was started again in a second run after the unmutated
 tb_th_slc build of the first was stopped by the kernel's out-of-memory
-killer. A third run, of the rows of reduced-build tests, was still waiting
-for slice-testbench builds. Every unmutated unit test that was built
-passed. The four
+killer. A third run, of the rows of reduced-build tests, built the
+unmutated reduced slice testbench, and every test of those rows passed on
+it (at_ops, flow_bi_dct and the five ``mt_`` tests), but its mutant builds
+had not finished. Every unmutated unit test that was built passed. The four
 proofs were run with ``dv/mutants/prove.sh`` and all pass, and the th_hazard
 proof that m12 relies on passed in ``dv/formal/run.sh`` (PDR, 424 s, mirror
 passing). The results are given in the following table, where "not run"
@@ -1277,8 +1278,10 @@ back DBIDResp, checks that a victim parked on the list and that the list is
 empty once all is written, and then evicts one more dirty line. m37 would
 keep the list busy after the drain, because the parked tracker's reason
 still reads PARK_WB, so the last victim would park with nothing left to
-wake it. mt_wb_park has not yet been run, on the unmutated RTL or with
-m37.
+wake it. On the unmutated RTL, mt_wb_park passes from zero initial state
+(seed 406): a victim waited on the write-back list for 1,945 cycles, 33
+dirty lines were written down and 188 transactions were sequence-checked.
+It has not yet been run with m37.
 
 Each directed test in ``dv/top/tests/th_tests_mutant.svh`` checks the
 behaviour that its row breaks, with expected values from the specification,

@@ -126,7 +126,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 4. The workloads of interface section 9.3 never retry a class-3 request. The 200-cycle class-3 bound is shown only by perf_retry_top, which keeps one class-3 request per cluster open.
 5. th_age_arb is no longer used by the design. It stays in the file lists with its unit test and proof.
 6. `make formal` bounds three proofs (age arbiter at 20 entries to depth 5, ingress pool to depth 8, LPID monitor to depth 12) because k-induction did not finish, and the SF locked-way mask of a set/way pass is not checked by the th_hazard proof.
-7. The 11 mutant rows of slice-testbench tests (m11, m13, m14, m15, m29 to m32, m35, m37, m39) and m26 have not been run on this RTL, because their builds did not get a memory slot on the shared machine, so a whole `make mutants` run has not completed. m37 now names mt_wb_park, which has not yet been run, because its earlier kill by model_wb_victim rested on the random initial state of the unreset park reasons.
+7. The 11 mutant rows of slice-testbench tests (m11, m13, m14, m15, m29 to m32, m35, m37, m39) and m26 have not been run on this RTL, because their builds did not get a memory slot on the shared machine, so a whole `make mutants` run has not completed. m37 now names mt_wb_park, which passes on the unmutated RTL from zero initial state but has not yet been run with m37, because the earlier kill by model_wb_victim rested on the random initial state of the unreset park reasons.
 8. The message model checks ReadUnique, CleanUnique and WriteUniqueFull in separate configurations to stay under the 300-second limit of `make model`, so no two of them meet on one line in a model run (`doc/protocol_model.rst` section 4). th_protocol_write took 226 s, and at the rate of an earlier run under load 30 to 33 it would miss the limit.
 9. No test reproduces the double read of an allocating WriteBackPtl that receives data in state I, which the single read of its pass replaced.
 10. The hot-set acceptance run has passed only on the RTL before the tracker's pick and read split, and the full build was synthesized only on earlier RTL.
