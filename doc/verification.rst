@@ -1079,6 +1079,11 @@ perf_retry_top. In perf_mem_hit only 46 hits of the reading clusters were
 not retried, and the 1,763 retried hits waited up to 824 cycles, for the
 reason given at the end of this section.
 
+With every sequence check on and the checker that settles snoops by DBID,
+perf_retry_hot (seed 63), perf_retry_wide (seed 64) and perf_retry_top (seed
+68) passed on the full build of this release with no sequence error. Their
+figures from those runs are not in the table.
+
 The perf_mix, perf_retry_hot, perf_retry_top and perf_mem_bound rows were
 run again on the release RTL, with the allocation classes, the SLC data
 command queue and the spare tag write-buffer row, by hand on the full build
