@@ -16,6 +16,10 @@ build=${BUILD_DIR:-$root/build/mutants}
 jobs=${JOBS:-3}
 max_waived=2
 
+# A mutant's slice build runs one test, so it is compiled at -O0, which takes
+# about half the compile time of -O1 for a test that runs a few times slower.
+export TOP_OPT=${TOP_OPT:--O0}
+
 # Slice builds need about 10 GB, unit builds about 2 GB and the proofs of
 # the equivalent rows under 0.3 GB. memjob queues a job until its share of
 # the machine is free.
