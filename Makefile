@@ -8,7 +8,7 @@ FULL_TOP    := th_home
 REDUCED_TOP := th_home_reduced
 export TMPDIR := /tmp
 
-.PHONY: ci lint lint-verilator lint-slang lint-format test elab elab-full elab-reduced mutants mutants-all mutants-prove coverage acceptance perf perf-report model formal synth clean
+.PHONY: ci lint lint-verilator lint-slang lint-format test elab elab-full elab-reduced mutants mutants-all mutants-prove coverage acceptance perf perf-report model formal synth pnr pnr-unit pnr-table gate clean
 
 # Lint, elaboration, formal and the test lists share the machine; mutants
 # follow so that their builds do not compete with the test builds. The test
@@ -162,6 +162,39 @@ coverage:
 synth:
 	syn/synth.sh $(REDUCED_TOP) rtl/th_home_reduced.f $(BUILD)/syn/reduced
 	syn/synth.sh $(FULL_TOP) rtl/th_home.f $(BUILD)/syn/full
+
+# -----------------------------------------------------------------------------
+# Place and route: the reduced build unit by unit (outside CI)
+# -----------------------------------------------------------------------------
+
+# The reduced build is past what one layout can take, so every unit of
+# th_home_reduced is laid out alone from syn/config.mk and syn/constraints.sdc.
+# Units run smallest first, and a unit that fails does not stop the rest.
+PNR_DIR   := $(CURDIR)/$(BUILD)/pnr
+PNR_UNITS := th_rsp_tx th_excl th_regs th_rsp_route th_atomic th_hazard th_dat_tx \
+             th_dat_route th_snoop th_sf th_ingress th_dbuf th_mem th_tracker \
+             th_trk_store th_slc
+PNR_FLOW   = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+             DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR)
+
+pnr:
+ifeq ($(UNIT),)
+	@fail=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || fail=1; \
+	done; \
+	python3 syn/pnr_table.py $(PNR_DIR) $(PNR_UNITS) || fail=1; exit $$fail
+else
+	$(MAKE) --no-print-directory pnr-unit UNIT=$(UNIT)
+	python3 syn/pnr_table.py $(PNR_DIR) $(UNIT)
+endif
+
+pnr-unit:
+	@: "$${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
+	mkdir -p $(PNR_DIR)
+	set -o pipefail; $(PNR_FLOW) UNIT=$(UNIT) 2>&1 | tee $(PNR_DIR)/$(UNIT).log >/dev/null
+
+pnr-table:
+	python3 syn/pnr_table.py $(PNR_DIR) $(or $(UNIT),$(PNR_UNITS))
 
 # -----------------------------------------------------------------------------
 # Formal: SymbiYosys proofs and their Verilator mirrors

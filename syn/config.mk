@@ -71,3 +71,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 export NUM_CORES        = $(shell nproc)
+
+# Slack per corner and unrouted nets for syn/pnr_table.py
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl
