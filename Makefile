@@ -8,7 +8,7 @@ FULL_TOP    := th_home
 REDUCED_TOP := th_home_reduced
 export TMPDIR := /tmp
 
-.PHONY: ci lint lint-verilator lint-slang lint-format test elab elab-full elab-reduced mutants mutants-all mutants-prove coverage acceptance perf perf-report model formal synth pnr pnr-unit pnr-table gate clean
+.PHONY: ci lint lint-verilator lint-slang lint-format test elab elab-full elab-reduced mutants mutants-all mutants-prove coverage acceptance perf perf-report model formal synth pnr pnr-unit pnr-table gate gate-netlist clean
 
 # Lint, elaboration, formal and the test lists share the machine; mutants
 # follow so that their builds do not compete with the test builds. The test
@@ -195,6 +195,31 @@ pnr-unit:
 
 pnr-table:
 	python3 syn/pnr_table.py $(PNR_DIR) $(or $(UNIT),$(PNR_UNITS))
+
+# -----------------------------------------------------------------------------
+# Gate level: the synthesized reduced build in Icarus from unknown state (outside CI)
+# -----------------------------------------------------------------------------
+
+GATE_DIR     := $(CURDIR)/$(BUILD)/gate
+GATE_NETLIST := $(BUILD)/syn/reduced/$(REDUCED_TOP).v
+GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+GATE_MACROS  := $(sort $(wildcard dv/macros/*.sv))
+
+$(GATE_NETLIST): rtl/th_home_reduced.f $(shell cat rtl/th_home.f) rtl/th_home_reduced.sv \
+                 syn/synth.sh syn/synth.tcl $(wildcard syn/fake*.v)
+	syn/synth.sh $(REDUCED_TOP) rtl/th_home_reduced.f $(BUILD)/syn/reduced
+
+gate-netlist: $(GATE_NETLIST)
+
+# The cell models carry timing checks that Icarus does not support and
+# reports once per cell type. They are not needed at zero delay.
+gate: $(GATE_NETLIST)
+	@test -n "$(GATE_CELLS)" || { echo "no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	mkdir -p $(GATE_DIR)
+	iverilog -g2012 -s tb_gate -o $(GATE_DIR)/tb_gate.vvp $(GATE_CELLS) $(GATE_MACROS) \
+	  $(GATE_NETLIST) dv/gate/tb_gate.sv 2>$(GATE_DIR)/compile.log || { cat $(GATE_DIR)/compile.log; exit 1; }
+	vvp -n $(GATE_DIR)/tb_gate.vvp | tee $(GATE_DIR)/tb_gate.log
+	grep -q '^PASS' $(GATE_DIR)/tb_gate.log
 
 # -----------------------------------------------------------------------------
 # Formal: SymbiYosys proofs and their Verilator mirrors
