@@ -354,9 +354,10 @@ module tb_gate;
   initial begin
     $display("tb_gate: reset from unknown state");
 
-    // Reset
-    repeat (RESET_CYCLES) @(negedge clk);
+    // Reset, with every control output known from its second cycle
+    repeat (2) @(negedge clk);
     check_known = 1'b1;
+    repeat (RESET_CYCLES - 2) @(negedge clk);
     #(PERIOD / 2 - 1.0);
     if (controls[9:2] !== 8'b0) fail("credit, valid or pready not low in reset");
     @(negedge clk);

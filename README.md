@@ -76,6 +76,16 @@ builds use it to share compiled objects.
 | `make mutants-prove` | The equivalence proofs of the mutant rows listed as equivalent (outside CI) |
 | `make model` | The Murphi models (outside CI, needs the Debian package `rumur`) |
 | `make synth` | Both builds synthesized for ASAP7 with the platform's fake SRAM and register-file macros and a pre-placement timing estimate (outside CI, about 80 minutes) |
+| `make pnr` | The stock OpenROAD flow in `$FLOW_HOME` on every unit of the reduced build (`th_home_reduced`), one after another, from `syn/config.mk` and `syn/constraints.sdc`, then the table of `syn/pnr_table.py`: cells, macros, area, setup slack and TNS at WC, hold slack at BC, router DRC count and unrouted nets, with every unit failing on negative setup or hold slack at either corner (outside CI). `make pnr UNIT=th_regs` lays out one unit |
+| `make gate` | The reduced build synthesized as for `make synth`, then `dv/gate/tb_gate.sv` in Icarus Verilog on the netlist with the platform's ASAP7 cell models and the macro models of `dv/macros/`, from unknown state: it fails if any valid, credit, APB ready or error, or interrupt output is X or Z from the second reset cycle on, and it checks the ID, BUILD and CTRL registers and one ReadShared served from memory against the specification (outside CI) |
+
+The reduced build has about 417,000 cells, past what one layout of the stock
+flow can take on the flow machines, so `make pnr` lays out each of its
+sixteen units alone with the reduced-build parameters. Every unit port gets
+the block's port budget: 40% of the period as maximum delay, and 20 ps as
+minimum input delay and -20 ps as minimum output delay. A path between two
+units is therefore timed on each side at unit level and as a whole only in
+the synthesized block. The per-unit folders are under `build/pnr/`.
 
 CI runs the top-level tests on short request counts. The slice testbench is
 compiled without C++ optimization, because the inlined test selection is one
