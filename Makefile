@@ -171,9 +171,8 @@ synth:
 # th_home_reduced is laid out alone from syn/config.mk and syn/constraints.sdc.
 # Units run smallest first, and a unit that fails does not stop the rest.
 PNR_DIR   := $(CURDIR)/$(BUILD)/pnr
-PNR_UNITS := th_rsp_tx th_excl th_regs th_rsp_route th_atomic th_hazard th_dat_tx \
-             th_dat_route th_snoop th_sf th_ingress th_dbuf th_mem th_tracker \
-             th_trk_store th_slc
+PNR_UNITS := th_rsp_tx th_rsp_route th_dat_tx th_regs th_excl th_dat_route th_ingress \
+             th_mem th_hazard th_snoop th_dbuf th_tracker th_atomic th_trk_store th_slc th_sf
 PNR_FLOW   = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR)
 

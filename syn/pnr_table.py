@@ -102,11 +102,11 @@ def unit_row(work, unit):
     logs = work / "logs" / PLATFORM / NICKNAME / unit
     reports = work / "reports" / PLATFORM / NICKNAME / unit
     results = work / "results" / PLATFORM / NICKNAME / unit
-    stages = sorted(path.stem for path in logs.glob("[2-6]_*.log")) if logs.is_dir() else []
+    stages = sorted(path.name.split(".")[0] for path in logs.glob("[2-6]_*.log")) if logs.is_dir() else []
     if not stages:
         return None
     if not (logs / "6_report.json").is_file():
-        raise ReportError(f"layout stopped after {stages[-1]}")
+        raise ReportError(f"layout not finished, last stage {stages[-1]}")
 
     final = read_metrics(
         logs / "6_report.json",
