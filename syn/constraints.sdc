@@ -29,10 +29,21 @@ set output_delay_min -20
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -clock core_clock -max $input_delay_max  $data_inputs
-set_input_delay  -clock core_clock -min $input_delay_min  $data_inputs
-set_output_delay -clock core_clock -max $output_delay_max [all_outputs]
-set_output_delay -clock core_clock -min $output_delay_min [all_outputs]
+# Port delays are taken from the clock at one register of the design, because
+# the unit on the other side of a port sits on the same clock tree. Taken from
+# the ideal clock instead, every input of a unit shows the unit's whole
+# insertion delay as a hold violation once the tree is built. The register is
+# the first clock pin by name, so every stage of the flow picks the same one.
+set clock_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  lappend clock_pins [get_full_name $pin]
+}
+set reference [list -reference_pin [get_pins [lindex [lsort $clock_pins] 0]]]
+
+set_input_delay  -clock core_clock -max $input_delay_max  {*}$reference $data_inputs
+set_input_delay  -clock core_clock -min $input_delay_min  {*}$reference $data_inputs
+set_output_delay -clock core_clock -max $output_delay_max {*}$reference [all_outputs]
+set_output_delay -clock core_clock -min $output_delay_min {*}$reference [all_outputs]
 
 # -----------------------------------------------------------------------------
 # Port drive and load
