@@ -83,9 +83,10 @@ The reduced build has about 417,000 cells, past what one layout of the stock
 flow can take on the flow machines, so `make pnr` lays out each of its
 sixteen units alone with the reduced-build parameters. Every unit port gets
 the block's port budget: 40% of the period as maximum delay, and 20 ps as
-minimum input delay and -20 ps as minimum output delay. A path between two
-units is therefore timed on each side at unit level and as a whole only in
-the synthesized block. The per-unit folders are under `build/pnr/`.
+minimum input delay and -20 ps as minimum output delay. The delays are taken
+from the clock at a register of the unit, as the neighbouring unit sits on
+the same clock tree. A path between two units is therefore timed on each
+side at unit level and as a whole only in the synthesized block. The per-unit folders are under `build/pnr/`.
 
 CI runs the top-level tests on short request counts. The slice testbench is
 compiled without C++ optimization, because the inlined test selection is one
