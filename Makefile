@@ -190,7 +190,7 @@ endif
 pnr-unit:
 	@: "$${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
 	mkdir -p $(PNR_DIR)
-	set -o pipefail; $(PNR_FLOW) UNIT=$(UNIT) 2>&1 | tee $(PNR_DIR)/$(UNIT).log >/dev/null
+	$(PNR_FLOW) UNIT=$(UNIT) >$(PNR_DIR)/$(UNIT).log 2>&1 || { tail -20 $(PNR_DIR)/$(UNIT).log; exit 1; }
 
 pnr-table:
 	python3 syn/pnr_table.py $(PNR_DIR) $(or $(UNIT),$(PNR_UNITS))
