@@ -8,7 +8,7 @@ FULL_TOP    := th_home
 REDUCED_TOP := th_home_reduced
 export TMPDIR := /tmp
 
-.PHONY: ci lint lint-verilator lint-slang lint-format test elab elab-full elab-reduced mutants mutants-prove mutants-check coverage acceptance acceptance-report perf perf-report model formal synth clean
+.PHONY: ci lint lint-verilator lint-slang lint-format test elab elab-full elab-reduced mutants mutants-prove mutants-check coverage acceptance acceptance-report perf perf-report model formal synth pnr pnr-unit pnr-table gate gate-netlist clean
 
 # Lint, elaboration, formal and the test lists share the machine; mutants
 # follow so that their builds do not compete with the test builds. The test
@@ -193,6 +193,63 @@ coverage:
 synth:
 	syn/synth.sh $(REDUCED_TOP) rtl/th_home_reduced.f $(BUILD)/syn/reduced
 	syn/synth.sh $(FULL_TOP) rtl/th_home.f $(BUILD)/syn/full
+
+# -----------------------------------------------------------------------------
+# Place and route: the reduced build unit by unit (outside CI)
+# -----------------------------------------------------------------------------
+
+# The reduced build is past what one layout can take, so every unit of
+# th_home_reduced is laid out alone from syn/config.mk and syn/constraints.sdc.
+# Units run smallest first, and a unit that fails does not stop the rest.
+PNR_DIR   := $(CURDIR)/$(BUILD)/pnr
+PNR_UNITS := th_rsp_tx th_rsp_route th_dat_tx th_regs th_excl th_dat_route th_ingress \
+             th_mem th_hazard th_snoop th_dbuf th_tracker th_atomic th_trk_store th_slc th_sf
+PNR_FLOW   = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+             DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR)
+
+pnr:
+ifeq ($(UNIT),)
+	@fail=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || fail=1; \
+	done; \
+	python3 syn/pnr_table.py $(PNR_DIR) $(PNR_UNITS) || fail=1; exit $$fail
+else
+	$(MAKE) --no-print-directory pnr-unit UNIT=$(UNIT)
+	python3 syn/pnr_table.py $(PNR_DIR) $(UNIT)
+endif
+
+pnr-unit:
+	@: "$${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
+	mkdir -p $(PNR_DIR)
+	$(PNR_FLOW) UNIT=$(UNIT) >$(PNR_DIR)/$(UNIT).log 2>&1 || { tail -20 $(PNR_DIR)/$(UNIT).log; exit 1; }
+
+pnr-table:
+	python3 syn/pnr_table.py $(PNR_DIR) $(or $(UNIT),$(PNR_UNITS))
+
+# -----------------------------------------------------------------------------
+# Gate level: the synthesized reduced build in Icarus from unknown state (outside CI)
+# -----------------------------------------------------------------------------
+
+GATE_DIR     := $(CURDIR)/$(BUILD)/gate
+GATE_NETLIST := $(BUILD)/syn/reduced/$(REDUCED_TOP).v
+GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+GATE_MACROS  := $(sort $(wildcard dv/macros/*.sv))
+
+$(GATE_NETLIST): rtl/th_home_reduced.f $(shell cat rtl/th_home.f) rtl/th_home_reduced.sv \
+                 syn/synth.sh syn/synth.tcl $(wildcard syn/fake*.v)
+	syn/synth.sh $(REDUCED_TOP) rtl/th_home_reduced.f $(BUILD)/syn/reduced
+
+gate-netlist: $(GATE_NETLIST)
+
+# The cell models carry timing checks that Icarus does not support and
+# reports once per cell type. They are not needed at zero delay.
+gate: $(GATE_NETLIST)
+	@test -n "$(GATE_CELLS)" || { echo "no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	mkdir -p $(GATE_DIR)
+	iverilog -g2012 -s tb_gate -o $(GATE_DIR)/tb_gate.vvp $(GATE_CELLS) $(GATE_MACROS) \
+	  $(GATE_NETLIST) dv/gate/tb_gate.sv 2>$(GATE_DIR)/compile.log || { cat $(GATE_DIR)/compile.log; exit 1; }
+	vvp -n $(GATE_DIR)/tb_gate.vvp | tee $(GATE_DIR)/tb_gate.log
+	grep -q '^PASS' $(GATE_DIR)/tb_gate.log
 
 # -----------------------------------------------------------------------------
 # Formal: SymbiYosys proofs and their Verilator mirrors
