@@ -194,7 +194,6 @@ module th_ingress
   logic                                            to_error;
   logic                                            drop_grant;
   logic                                            new_ok;
-  logic                                            grant_pending;
   logic                                            error_fire;
   logic                                            resend_fire;
   logic                                            accept_fire;
@@ -215,11 +214,7 @@ module th_ingress
   // response register, not by trackers, so a new request that finds trackers
   // open is not retried behind them. Otherwise every new request would cost
   // a RetryAck and a PCrdGrant on tx_rsp, and the retries would never drain.
-  // The class room counts reservations, not free trackers, so a grant held
-  // back by a busy response register keeps the fresh tracker for itself.
-  assign grant_pending = grant_req && may_take[grant_class];
-  assign new_ok = may_take[head_class] &&
-      (!class_waiting[head_class] || (class_open_r[head_class] && !grant_pending)) &&
+  assign new_ok = may_take[head_class] && (!class_waiting[head_class] || class_open_r[head_class]) &&
       fresh_avail && !grant_fire;
 
   // Registered, so one cycle old. At most one tracker is taken per cycle, so
