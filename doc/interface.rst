@@ -1432,11 +1432,10 @@ When a tracker frees, it goes to the first of:
 3. A new request.
 
 A new request of a class with ungranted retries is accepted only when, in
-the cycle before, its class could take at least three trackers. At least
-one tracker is then left for the next grant, and a tracker that frees while
-its class could take two or fewer goes to a retry first. Without this rule,
-trackers would stand idle while every new request cost a RetryAck and a
-PCrdGrant on tx_rsp, which carries one response per cycle.
+the cycle before, the trackers its class could take outnumbered the
+ungranted retries of all classes by at least two. Every waiting retry can
+then still be granted, so no grant is delayed, and a burst of retries cannot
+keep every later request retried while trackers stand idle.
 
 A granted tracker is held for the re-sent request. A grant names a class and
 a cluster, not a request, and the cluster re-sends its oldest retried
@@ -1466,13 +1465,6 @@ minus the ingress pool). A flow that does not wait behind another on its
 line holds its tracker at most H = 160 cycles (a memory read or write at 120
 cycles of subordinate latency, plus the pipeline, the mesh and CompAck). A
 re-send takes at most 20 cycles from PCrdGrant to acceptance.
-
-New requests delay no grant. One is accepted past waiting retries only
-while its class could take at least three trackers, and it leaves at least
-one for the next grant, since it takes from its own reservation or from the
-shared part that every class can use. A tracker that frees while two or
-fewer are open to a waiting class goes to a retry, as the counts below
-assume.
 
 Class 3. Every cluster has at most one class-3 request outstanding, so at
 most 32 exist. 16 sit in the class-3 reservation, so at most 16 class-3

@@ -221,8 +221,9 @@ whose class has lost its room by the grant cycle is dropped, and a new choice
 is made from the current state. A new request is never accepted in the
 cycle of a grant. The rule of interface section 7.2 for new requests of a
 class with waiting retries uses a flag per class registered in the cycle
-before. At most one tracker is taken per cycle, by an acceptance or a
-grant, so a flag set at three open trackers leaves at least one at its use.
+before. In one cycle at most one of an acceptance, a RetryAck and a grant
+happens, and a grant lowers both the free count and the retry count, so a
+margin of two trackers at the flag leaves at least one at its use.
 
 Each retry is kept as its own entry of cluster and 16-bit stamp. The first
 three entries of each class are held in flip-flops, and the choice reads the

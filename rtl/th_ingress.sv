@@ -61,7 +61,6 @@ module th_ingress
 
   localparam int unsigned CLASS_W = $clog2(NUM_QOS_CLASSES);
   localparam int unsigned WAIT_W = $clog2(ERR_DATA_TIMEOUT_CYCLES);
-  localparam int unsigned GRANT_SPARE = 2;
 
   typedef logic [CLASS_W-1:0] class_t;
 
@@ -187,6 +186,7 @@ module th_ingress
   logic             [NUM_QOS_CLASSES-1:0]          class_waiting;
   logic             [NUM_QOS_CLASSES-1:0]          class_open_r;
   logic             [NUM_QOS_CLASSES-1:0][TRK_W:0] room;
+  logic             [               14:0]          pending_total;
   logic                                            retry_room;
 
   logic                                            granted;
@@ -210,23 +210,22 @@ module th_ingress
   assign drop_grant = source_ok && malformed && resend && granted;
 
   // A new request is accepted while no retry of its class waits, or while its
-  // class could take more than GRANT_SPARE trackers. Grants are paced by the
-  // response register, not by trackers, so a new request that finds trackers
-  // open is not retried behind them. Otherwise every new request would cost
-  // a RetryAck and a PCrdGrant on tx_rsp, and the retries would never drain.
+  // class could take more trackers than there are ungranted retries of any
+  // class, so that taking one delays no grant. The second rule ends a retry
+  // storm, in which every new request would otherwise be retried behind
+  // grants that share the response register.
   assign new_ok = may_take[head_class] && (!class_waiting[head_class] || class_open_r[head_class]) &&
       fresh_avail && !grant_fire;
 
-  // Registered, so one cycle old. At most one tracker is taken per cycle, so
-  // a spare of two leaves at least one tracker for the next grant when the
-  // flag is used, and a tracker freed while the class has two or fewer open
-  // goes to a retry first.
+  // Registered, so one cycle old. At most one of a take and a RetryAck
+  // happens per cycle and a grant moves both counts, so a margin of two
+  // leaves at least one tracker over when the flag is used.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       class_open_r <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_QOS_CLASSES; c++) begin
-        class_open_r[c] <= room[c] > (TRK_W + 1)'(GRANT_SPARE);
+        class_open_r[c] <= 16'(room[c]) > (16'(pending_total) + 16'd1);
       end
     end
   end
@@ -309,6 +308,7 @@ module th_ingress
       .o_query_granted(query_granted),
       .i_consume      (resend_fire || (error_fire && drop_grant)),
       .o_class_waiting(class_waiting),
+      .o_pending_total(pending_total),
       .o_retry_room   (retry_room)
   );
 

@@ -196,7 +196,7 @@ module tb_th_ingress
   queued_t p0_q[$];
 
   // A class may be accepted past its waiting retries when, one cycle earlier,
-  // it could take more than two trackers
+  // it could take at least two more trackers than there were ungranted retries
   bit    open_prev[CLASSES];
   int    stat_open_accepts;
 
@@ -283,6 +283,13 @@ module tb_th_ingress
     shared_left   = shared_cap > shared_used() ? shared_cap - shared_used() : 0;
     reserved_left = reserve[c] > used[c] ? reserve[c] - used[c] : 0;
     return shared_left + reserved_left < request_left ? shared_left + reserved_left : request_left;
+  endfunction
+
+  function automatic int pending_total();
+    int total;
+    total = 0;
+    for (int c = 0; c < CLASSES; c++) for (int k = 0; k < CLUSTERS; k++) total += pending[c][k];
+    return total;
   endfunction
 
   function automatic int free_count();
@@ -527,7 +534,7 @@ module tb_th_ingress
     end
     history_free[0] = free_count();
     history_used[0] = used_total();
-    for (int cc = 0; cc < CLASSES; cc++) open_now[cc] = room(cc) > 2;
+    for (int cc = 0; cc < CLASSES; cc++) open_now[cc] = room(cc) > pending_total() + 1;
 
     if (cnt_retry !== is_retry) $fatal(1, "tb_th_ingress: cycle %0d retry counter wrong", t);
     if (rsp_loaded && !(is_grant || is_retry || is_error_rsp)) begin
@@ -1134,7 +1141,7 @@ module tb_th_ingress
     if (stat_open_accepts == 0) $fatal(1, "tb_th_ingress: no request passed waiting retries");
 
     // programmed reservations above the floors
-    set_config(0, FLOORS[1] + 1, 0, FLOORS[3] + 4, 400);
+    set_config(0, 3, 0, 8, 400);
     set_load(10, 0, 0, 200, 900, 0);
     wait_cycles(PHASE_CYCLES * 2);
     drain("reservations");
