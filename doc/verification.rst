@@ -428,7 +428,7 @@ Line buffer   word w, byte poison, parity    w*64 to w*64+63, 512 to 575,
                                              576 to 639
 ============  =============================  ================================
 
-The write-back pool is ``u_mem.u_pool.mem``, one 584-bit row per entry with
+The write-back pool is ``u_mem.u_pool.u_ram.mem``, one 584-bit row per entry with
 word ``w`` at bits ``[w*73 +: 73]``. A pool row lives only from its fill to its
 read, so a test flips it in the cycle after the fill lands. A stuck bit is
 modelled by forcing the bit into the RAM copy of its row on every falling
@@ -1548,10 +1548,6 @@ th_tracker  th_trk_decide.sv 357, 359   2 branch    ReadClean and ReadNotSharedD
                                                     snoop an owner with DCT off
 th_tracker  th_trk_decide.sv 746 to     3 branch    Persist form of a copy-back over a
             748                                     clean SLC copy
-th_tracker  th_trk_table.sv 810, 813    2 branch    A Comp for a write without DWT, and a
-                                                    ReadReceipt for a read without DMT or
-                                                    Sep. th_mem reports neither to the
-                                                    tracker, so both arms are unreachable
 th_tracker  th_trk_table.sv 861         1 branch    A WriteBackPtl that misses the SLC and
                                                     allocates, then sends its data with
                                                     Resp I after losing the line to a snoop.

@@ -31,12 +31,13 @@ here is in the known-issues list below.
 |---|---|
 | Channels | Seven credit-flow-controlled mesh ports (8-deep receive buffers, 15-credit transmitters), APB4 registers, error interrupt |
 | Front end | Request checks, error responder for malformed and non-cluster requests with a 1,024-cycle write-data time-out, QoS reservations with hardware floors, RetryAck and PCrdGrant from a retry store that keeps every retry with its own stamp in one queue per class and grants the oldest aged retry of any class first, the grant chosen a cycle ahead, a two-entry queue in front of P0 |
-| Pipeline | P0 to P3 with the same-set interlock, bank write buffers with a shared spare row, locked-way masks, SF back-invalidation, dirty SLC victims through the write-back pool, write-back entries that take their line's way record from their first waiter, parking on internal trackers, write-back entries, SF ways and atomic slots, tag scrub and replay, set/way maintenance (clean, invalidate, clean and invalidate) as a pipeline pass that needs no tracker and holds new requests to its way's line while it waits |
+| Pipeline | P0 to P3 with the same-set interlock, bank write buffers with a shared spare row, locked-way masks, SF back-invalidation, dirty SLC victims through the write-back pool, write-back entries that take their line's way record from their first waiter, parking on internal trackers, write-back entries, SF ways and atomic slots, tag scrub and replay, set/way maintenance (clean, invalidate, clean and invalidate) as a pipeline pass that needs no tracker, holds new requests to its way's line while it waits and takes the next free write-back entry ahead of new SLC victims |
 | Flows | Shared, unique and once reads with DCT and its fallback, DMT and ReadNoSnpSep; WriteUnique and WriteNoSnp, full and partial, with DWT, ordered writes and WriteDataCancel; WriteNoSnpZero and WriteUniqueZero; WriteUniqueFullStash; WriteBackFull, WriteBackPtl, WriteCleanFull, WriteEvictFull and WriteEvictOrEvict; MakeUnique, Evict, StashOnceUnique and StashOnceShared; CleanUnique, CleanShared and CleanInvalid, with Comp sent once dirty data written down has left; MakeInvalid; CleanSharedPersist and CleanSharedPersistSep; every combined write-plus-CMO form with CompCMO, Persist or CompPersist as the specification fixes; AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare with the eight operations at every size, the old line built from snooped dirty data, the SLC or memory in either arrival order of snoop data and operand; snoopable exclusives decided on the SF and non-snoopable exclusives on the 64-LPID monitor |
 | Storage | SF and SLC tags with SECDED and scrub, SLC data in 16 banks with SECDED over data and poison, PLRU and partition masks, allocation per request class (READ, READ_ONCE, WRITE, COPY_BACK, WRITE_EVICT, ATOMIC, STASH, CMO), line buffers in masked register-file macros with byte parity and a write-to-read bypass, the snoop command table in a register-file macro |
 | Errors | Every error source of the register map logged with its line address on a lane of its own (SF and SLC tags, SLC data, write-back pool, subordinate responses including DMT reads by ReadReceipt and DWT writes, WriteDataCancel, malformed and non-cluster requests, line-buffer parity on both read ports), with counts, first-error record, overflow and interrupt; a subordinate RespErr passed in the requester's CompData or last response; after WriteDataCancel the requester's bytes have no effect and only dirty snoop data is written; way partitioning in four groups |
-| Downstream | 64-entry table with registered picks and its entry rows and write-back pool in register-file macros, DMT, DWT, ReadNoSnpSep, CleanSharedPersistSep with the subordinate's CompCMO and Persist separate or combined |
-| Tracker | Step schedulers and the replay candidate pick in one cycle and read the chosen entry in the next, and the request copies sit in th_trk_store beside th_tracker |
+| Downstream | 64-entry table with registered picks and its entry rows and write-back pool (th_mem_pool) in register-file macros, subordinate responses and data registered on entry, DMT, DWT, ReadNoSnpSep, CleanSharedPersistSep with the subordinate's CompCMO and Persist separate or combined |
+| Tracker | Step schedulers and the replay candidate pick in one cycle and read the chosen entry in the next, step completion in th_trk_steps, and the request copies in th_trk_store beside th_tracker, in register-file macros in the full build (one copy per read port) |
+| Data path | Cluster data on rx_dat registered in th_dat_route before the line buffers, the atomic unit and the tracker events |
 
 The testbench checks every transaction's messages against the
 specification's flow tables (`dv/top/th_tb_seq_check.sv`), beside the
@@ -68,9 +69,9 @@ builds use it to share compiled objects.
 | `make coverage` | The same tests built with line and branch points, then the points per unit against 90%; a unit below it fails unless `dv/coverage/known_misses.txt` lists it with its reason |
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make mutants` | Every live row of `dv/mutants/mutants.tsv` (one-line faults applied to a copy of the RTL): each row against its test, the equivalent rows through their proofs, then the counts; fails on a surviving row or on more than two waived rows |
-| `make formal` | SymbiYosys proofs of the FIFO, link, arbiters, ingress pool, LPID monitor and th_hazard, each with its property mirrored as SVA in a Verilator run |
+| `make formal` | SymbiYosys proofs of the FIFO, link, round-robin arbiter, ingress pool, LPID monitor and th_hazard, each with its property mirrored as SVA in a Verilator run |
 | `make ci` | Lint, elaboration, `make coverage` (which runs the tests) and formal side by side, then mutants |
-| `make acceptance` | 100,000 random requests on the hot set (full build) and on the wide set (reduced build), outside CI |
+| `make acceptance` | 200,000 random requests with every request opcode drawn on the hot set (full build) and on the wide set (reduced build), each set as four fixed-seed shards of 50,000 run side by side, with the summed counts (outside CI; `make acceptance-report` prints them again) |
 | `make perf` | The performance workloads of the specification (`dv/tests/cases/perf_tests.txt`) and their report table, outside CI (`make perf-report` prints the table again) |
 | `make mutants-prove` | The equivalence proofs of the mutant rows listed as equivalent, alone (`make mutants` runs them too) |
 | `make mutants-check` | Lists the mutant rows whose old text has moved or is gone from the RTL, without building (`dv/mutants/run.sh --repoint` writes the new lines into the table) |
