@@ -160,6 +160,20 @@ R29   A cluster's later retries of    high      Every retry is its own queue    
       retries waiting can wait                  microarchitecture 2.5)          wait per class
       about 3 x 600 cycles, past
       the 1,500-cycle bound
+R30   A new request passes waiting    high      Not fixed. A wider rule (room   planned: ingress_full phase
+      retries of its class when the             above two) was built and taken  that holds every free tracker
+      class room exceeds the                    out again for this case. The    in internal flows, keeps the
+      pending retries by two. Room              proposed fix sets the flag      response register busy every
+      counts reservations, not free             only while more than two        other cycle and checks that
+      trackers, so with every                   trackers are free in the pool   each freed tracker goes to the
+      tracker busy or held by                   as well                         due PCrdGrant
+      internal flows and a grant
+      held back by a busy response
+      register, a freed tracker
+      goes to the new request and
+      the oldest retry waits again,
+      which the bounds of interface
+      7.3 do not allow for
 ====  ==============================  ========  ==============================  ==============================
 
 2. Coverage Status
@@ -252,6 +266,12 @@ R29   ingress, ingress_full (unit tests)     Pass. The model queues every retry
                                              grant against it, and the age-limit
                                              phase grants later retries of a
                                              cluster as aged
+R30   none                                   The case was worked from the RTL by
+                                             reading. A directed unit case was
+                                             written against the wider rule and
+                                             failed there, and is not in the
+                                             suite because that rule was taken
+                                             out
 ====  =====================================  ====================================
 
 3. Protocol Model Findings

@@ -101,33 +101,40 @@ Verilog, whose pin list does not match its LEF.
 
 ## Measured results
 
-Each figure names the target that produced it. Timing and size come from
-ASAP7 synthesis with a pre-placement estimate at the slow corner and no wire
-load. Rows marked "earlier RTL" were measured on earlier releases and have
-not been measured again. The performance figures of this release were taken
-by hand on the full-build binary of `make test` with the plusargs of
+Each figure names the target that produced it and says whether it was
+measured on this release's RTL. Timing and size come from ASAP7 synthesis
+with a pre-placement estimate at the slow corner and no wire load. Rows
+marked "earlier RTL" were measured on earlier releases and have not been
+measured again. The performance figures were taken by hand on the
+full-build binary of `make test` with the plusargs of
 `dv/tests/cases/perf_tests.txt`, as `make perf` runs them.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Uncontended SLC read hit, request flit to CompData | at most 14 cycles | 13 cycles | `make test` (slc_hit_latency) |
-| DCT forwarding snoop, request flit to snoop flit, alone and during a 31-target invalidation | at most 8 cycles | 7 cycles | `make test` (dct_latency) |
-| 50/50 read/write mix, SLC-resident hot set, lines at the requesters | at least 0.85 lines per cycle | 0.975 lines per cycle | `make perf` (perf_mix) |
-| Longest wait from first retry, classes 0, 1 and 2, hot set, wide set and single-line convoy | 1,500 cycles | 158, 150, 146 (hot); 156, 146, 144 (wide); 504, 190, 177 (convoy), all on the RTL before the tracker's pick and read split | `make perf` (perf_retry_hot, perf_retry_wide, perf_retry_convoy) |
-| Longest wait from first retry, class 3, every cluster keeping one class-3 request open | 200 cycles | 131 cycles over 288 class-3 retries (classes 0 to 2: 134, 134, 124) | `make perf` (perf_retry_top) |
+| Uncontended SLC read hit, request flit to CompData | at most 14 cycles | @SLC_HIT@ | `make test` (slc_hit_latency) |
+| DCT forwarding snoop, request flit to snoop flit, alone and during a 31-target invalidation | at most 8 cycles | 7 cycles, this RTL | `make test` (dct_latency) |
+| 50/50 read/write mix, SLC-resident hot set, lines at the requesters | at least 0.85 lines per cycle | 0.975 lines per cycle, earlier RTL | `make perf` (perf_mix) |
+| 50/50 read/write mix over twice the SLC, misses and dirty victims reaching the subordinates | at least 0.85 lines per cycle | not run | `make perf` (perf_mix_spill) |
+| Longest wait from first retry, classes 0, 1 and 2, hot set, wide set and single-line convoy | 1,500 cycles | 158, 150, 146 (hot); 156, 146, 144 (wide); 504, 190, 177 (convoy), earlier RTL | `make perf` (perf_retry_hot, perf_retry_wide, perf_retry_convoy) |
+| Longest wait from first retry, class 3, every cluster keeping one class-3 request open | 200 cycles | 131 cycles over 288 class-3 retries (classes 0 to 2: 134, 134, 124), earlier RTL | `make perf` (perf_retry_top) |
 | SLC hit under memory-bound load, longest, not retried | at most 160 cycles | 30 cycles over 46 hits (1,763 retried hits waited up to 824), earlier RTL | `make perf` (perf_mem_hit) |
-| 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.295 lines per cycle, on the RTL before the tracker's pick and read split | `make perf` (perf_mem_bound) |
+| 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.295 lines per cycle, earlier RTL | `make perf` (perf_mem_bound) |
 | Copy-backs that evict dirty SLC lines | none | 0.275 data flits per cycle, earlier RTL | `make perf` (perf_copy_back) |
-| Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,000 cycles (microarchitecture 2.6) | 145 cycles, on the RTL before the tracker's pick and read split | `make test` (maint_busy_line) |
-| Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 | On the RTL before the tracker's pick and read split: hot set 100,004 requests, 46,193 reads checked, 199,838 transactions sequence-checked, no error; wide set 100,553 requests, 58,371 reads checked, 201,964 transactions sequence-checked, no error. On this release's RTL: wide set 100,552 requests, 58,477 reads checked, 201,967 transactions sequence-checked, one sequence error (known issue 14); hot set not finished | `make acceptance` commands, run by hand on the `make test` binaries |
-| Worst slack at 2.22 ns, reduced build | 0 ps | -114.8 ps (th_dat_route's link buffer into th_dbuf's line write) | `make synth` (reduced build only) |
-| Worst slack at 2.22 ns, full build | 0 ps | -1,022.6 ps, earlier RTL | `make synth` |
-| Reduced build size | 50,000 cells per unit | 417,113 cells, 67,426 flops, 155 macros; every unit under the limit, largest th_slc 48,144, th_trk_store 41,374, th_tracker 39,177 | `make synth` (reduced build only) |
-| Full build size | | 910,569 cells, 140,214 flops, 389 macros, earlier RTL | `make synth` |
-| `make formal` | every proof and mirror passes | 10 of 10 rows pass: th_hazard proved by PDR at two trackers with the maintenance input driven and its cover reached, three proofs bounded (depth 5, 8 and 12) | `make formal` |
-| Line and branch coverage per unit | 90% | met by every unit; lowest th_home at 90.0% of branches, th_tracker at 98.8% of lines and 97.1% of branches (`doc/verification.rst` 10.2) | `make coverage` in `make ci` |
-| Mutants | every row killed or proved equivalent, at most two waived | 32 live rows (m38 and m39 restore the faults of m07 and m36, dropped unrun): on this RTL 14 unit rows killed, 4 proved equivalent (m03, m12, m22, m28), 2 waived (m04, m18), none surviving; the 11 rows of slice-testbench tests and m26 have no result on this RTL (`doc/verification.rst` 9.3) | `dv/mutants/run.sh` with named rows, `dv/mutants/prove.sh` |
-| `.ci/run` on a clean clone, 8-core machine | half an hour | 60 minutes for lint, elaboration, formal and coverage (340 of 341 test runs passed, the failure being random_hot 405, since listed), on a machine shared with two acceptance runs, then `make mutants` on the 17 unit rows of that release's CI set in 7 minutes (14 killed, 3 equivalent or waived rows skipped) | `.ci/run` |
+| Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,000 cycles (microarchitecture 2.6) | @MAINT@ | `make test` (maint_busy_line, maint_busy_line_victims) |
+| Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 per set, every opcode | Not run at that size on this RTL. Earlier RTL, 100,000 per set without atomic, exclusive, zero, stash or persist opcodes: hot set 100,004 requests, 46,193 reads checked; wide set 100,553 requests, 58,371 reads checked, no error | `make acceptance` |
+| Worst slack at 2.22 ns, reduced build | 0 ps | -114.8 ps, earlier RTL (the RTL before the rx_dat register stage), from th_dat_route's link buffer into th_dbuf's line write | `make synth` (reduced build only) |
+| Worst slack at 2.22 ns, units of the data path alone, reduced size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_dat_route +777.4 ps from a register to an output, th_mem +226 ps, th_dbuf +386.4 ps, this RTL | `syn/synth.sh` per unit |
+| Worst slack at 2.22 ns, tracker units alone, with the SDC's port budgets | 0 ps | th_tracker -449.5 ps at the reduced size (RTL before th_trk_steps was split out); th_trk_store +892.3 ps reduced and +354.3 ps full (17 register-file macros), this RTL | `syn/synth.sh` per unit |
+| Worst slack at 2.22 ns, full build | 0 ps | -173.8 ps, earlier RTL | `make synth` |
+| Reduced build size | 50,000 cells per unit | 417,113 cells, 67,426 flops, 155 macros, earlier RTL; every unit under the limit | `make synth` (reduced build only) |
+| Full build size | | 860,617 cells, 124,183 flops, 405 macros, earlier RTL | `make synth` |
+| Layout, reduced build, unit by unit | every net routed, no DRC, no negative slack at WC and BC | th_rsp_tx (483 cells): setup +152.4 ps, hold +31.2 ps; th_rsp_route (2,492 cells): +669.3 ps, +44.2 ps; th_regs (8,587 cells): +129.9 ps, +19.9 ps; each with 0 DRC and 0 unrouted nets, on this release's RTL of those units. The other 13 units were not laid out | `make pnr UNIT=...` |
+| Synthesized reduced netlist from X in Icarus | every control output known after reset, one transaction correct | pass after 204 cycles: ID, BUILD and CTRL registers and one ReadShared served from memory, on the netlist of the RTL before the rx_dat register stage (earlier RTL) | `make gate` |
+| `make formal` | every proof and mirror passes | 8 of 8 rows pass: th_hazard proved by PDR at two trackers with the maintenance input driven and its cover reached, two proofs bounded (depth 8 and 12), this RTL | `make formal` |
+| Line and branch coverage per unit | 90% | @COVERAGE@ | `make coverage` in `make ci` |
+| Mutants | every row killed or proved equivalent, at most two waived | @MUTANTS@ | `make mutants` in `make ci` |
+| `.ci/run` on a clean clone, 8-core machine | half an hour | @CITIME@ | `.ci/run` |
+| `.ci/run` on a 2-core machine | 120 minutes | not measured; about 150 core-minutes of work were counted stage by stage, which would take about 85 minutes before the whole mutant table joined CI | `.ci/run` |
 | Murphi models | no error, each under 300 s | message model in six configurations: th_protocol 691,416 states in 45 s, th_protocol_clean 614,362 in 38 s, th_protocol_write 5,166,952 in 226 s, th_protocol_retry 3,263,736 in 92 s, th_protocol_retry_clean 4,067,074 in 100 s, th_protocol_retry_write 3,181,372 in 60 s, each alone at load 10 to 200, no error; pipeline models, unchanged and not rerun, 300,546 states in 26 s and 631,582 in 64 s | `make model` (`MODEL_ONLY` naming one model) |
 
 ## Known issues
@@ -135,17 +142,18 @@ by hand on the full-build binary of `make test` with the plusargs of
 Each line gives the issue and its reason. Each failing test is listed as
 xfail in `dv/tests/cases/top_tests.txt` with its reason.
 
-1. The block misses 450 MHz before placement by 114.8 ps in the reduced build, on the path from th_dat_route's link buffer into th_dbuf's line write. The full build was not synthesized again for this release.
-2. `make pnr` has not been run on this release, because the reduced build still has negative slack before placement.
-3. A set/way command that finds its way locked holds new requests to that line at the ingress head until it finishes, which also delays the requests behind them on rx_req, for at most the bound of microarchitecture section 2.6. The bound is not kept when dirty SLC victims are made in nearly every cycle.
-4. The workloads of interface section 9.3 never retry a class-3 request. The 200-cycle class-3 bound is shown only by perf_retry_top, which keeps one class-3 request per cluster open.
-5. th_age_arb is no longer used by the design. It stays in the file lists with its unit test and proof.
-6. `make formal` bounds three proofs (age arbiter at 20 entries to depth 5, ingress pool to depth 8, LPID monitor to depth 12) because k-induction did not finish, and the SF locked-way mask of a set/way pass is not checked by the th_hazard proof.
-7. The 11 mutant rows of slice-testbench tests (m11, m13, m14, m15, m29 to m32, m35, m37, m39) and m26 have not been run on this RTL, because their builds did not get a memory slot on the shared machine, so a whole `make mutants` run has not completed. m37 now names mt_wb_park, which passes on the unmutated RTL from zero initial state but has not yet been run with m37, because the earlier kill by model_wb_victim rested on the random initial state of the unreset park reasons.
+1. The block has not been synthesized whole on this RTL. The last figures, -114.8 ps (reduced) and -173.8 ps (full), predate the rx_dat register stage, which brings th_dat_route, th_mem and th_dbuf above +200 ps alone at the reduced size. The data-path units have not been synthesized alone at the full size.
+2. th_tracker misses the clock alone at the reduced size by 449.5 ps. A registered P0 choice, registered free pick and an internal tracker taken at P3 from a flop brought it to +156.2 ps, but with them model_last_tracker 49 and copy_back_conflicts 57 wrote a line buffer that was not allocated (th_dbuf's a_write_allocated), so they were taken out again. The fault lies in the free pick or the P3 take, which were not separated. The full-size th_tracker was not synthesized.
+3. `make pnr` has laid out only th_rsp_tx, th_rsp_route and th_regs. The other thirteen units of the reduced build were not run.
+4. maint_busy_line_victims (xfail) clears BUSY within its bound, but its traffic makes fewer victim write-backs in the 2,000 cycles after the command than the one per two cycles the test requires (@VICTIMS@). Dirty victims in nearly every cycle are therefore not yet shown, and the write-back entry rule for a waiting set/way command is checked only under that lighter load. A set/way command that finds its way locked also holds new requests to that line at the ingress head, with the requests behind them, for at most the bound of microarchitecture section 2.6.
+5. The workloads of interface section 9.3 never retry a class-3 request. The 200-cycle class-3 bound is shown only by perf_retry_top, which keeps one class-3 request per cluster open.
+6. No performance workload has been run on this RTL, and perf_mix_spill has never been run. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound because every new request of a class with waiting retries is itself retried (0.295 lines per cycle on earlier RTL). A rule that accepted new requests past waiting retries while their class had room was built and taken out again, because design review finding R30 showed that it could give a freed tracker to a new request ahead of a grant held back by a busy response register. The rule that remains, which accepts a new request past waiting retries only while its class room exceeds the pending retries by two, has the same flaw in a narrower window, because the room counts reservations and not free trackers (R30, high, not fixed and not yet tested). Requiring more than two free trackers in the pool as well is the proposed fix.
+7. `make formal` bounds two proofs (ingress pool to depth 8, LPID monitor to depth 12) because k-induction did not finish, and the SF locked-way mask of a set/way pass is not checked by the th_hazard proof.
 8. The message model checks ReadUnique, CleanUnique and WriteUniqueFull in separate configurations to stay under the 300-second limit of `make model`, so no two of them meet on one line in a model run (`doc/protocol_model.rst` section 4). th_protocol_write took 226 s, and at the rate of an earlier run under load 30 to 33 it would miss the limit.
 9. No test reproduces the double read of an allocating WriteBackPtl that receives data in state I, which the single read of its pass replaced.
-10. The hot-set acceptance run has passed only on the RTL before the tracker's pick and read split, and the full build was synthesized only on earlier RTL.
-11. Two tracker branches cannot be reached by any input (the arms of th_trk_table for a Comp of a write without DWT and a ReadReceipt of a read without DMT or Sep), and the tracker cases of `doc/verification.rst` 10.2 that no test reached are driven only by tests added in this release.
-12. Until a later transaction on the line has its pass, the sequence checker can charge a QoS 0xF write down to a finished internal transaction whose flow allows a write after its last response, because the ports cannot tell it from an SLC victim write-back. Both readings are legal sequences, so this hides no error of its own, but the write is checked against the wrong row.
-13. random_hot 405 on the reduced build passed on the RTL before the tracker's pick and read split and fails since then. On a line written by many WriteNoSnpZero and WriteNoSnp requests, the sequence checker charges to one WriteNoSnpZero downstream writes of its line sent before its CompDBIDResp and after its CompAck. Whether the writes belong to an SLC victim write-back or to another transaction, and so whether the slice or the checker is wrong, has not been found.
-14. The random_wide acceptance run (seed 17, 100,000 requests, reduced build) passes on the RTL before the tracker's pick and read split. On this release's RTL its reads and final checks pass, but the sequence checker reports one error: a SnpCleanInvalid naming internal tracker 2 is charged to a CleanUnique of the same line that then completes with its own tracker 19. The snoop matches a back-invalidation of that line, which the checker cannot tell apart from the CleanUnique's own snoop, but this has not been confirmed.
+10. `make acceptance` at 200,000 requests per set with every opcode drawn has not been run. Shards of 20,000 requests on the wide set (seeds 117, 217 and 317) passed on the previous release's RTL with the previous checker, and the hot-set shard 116 failed there only by the checker misfile since fixed.
+11. The ports cannot tell a QoS 0xF request's write down from an SLC victim write-back, because both use the downstream table and QoS 0xF and a slice-bound downstream request carries its own TxnID as ReturnTxnID. A second write by such a request is therefore caught only by the image check. Sending the owning tracker or write-back entry in ReturnTxnID would let the checker file every downstream request.
+12. An allocating fill answered with an error is not modelled by the reference model, so al_fill_error_read reads its line unchecked.
+13. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
+14. th_trk_table holds 633 lines of logic and th_tracker 622, just over the 600 at which a module is split.
+15. The synthesized netlist of `make gate` comes from the RTL at the start of this release's work, so the rx_dat register stage, the th_mem split and the request-copy macros have not been through it.
