@@ -1492,36 +1492,39 @@ rtl/th_ram_1r1w.sv  Functions tile_count and  Constant functions, called only
 ------------
 
 The figures below come from the coverage run inside ``.ci/run`` on a clean
-clone of this release before its last test-list change (341 runs of the
-unit and top-level lists on both builds, of which random_hot 405 failed and
-is now listed as a known failure, so its data is not merged).
+clone of this release before the acceptance rule of review finding R30 was
+taken out (346 runs of the unit and top-level lists on both builds). Five
+runs of the th_trk_pick unit test failed to build there, because the test
+still drove a port of a tracker change that had been taken out, and their
+data is not merged. Only passing runs add their points.
 
 ============  ================  ======  ================  ======  ======
 Unit          Line points       %       Branch points     %       90%
 ============  ================  ======  ================  ======  ======
-library       74 / 74           100.0%  80 / 80           100.0%  met
+library       56 / 56           100.0%  70 / 70           100.0%  met
 th_atomic     77 / 77           100.0%  91 / 91           100.0%  met
 th_dat_tx     16 / 16           100.0%  27 / 27           100.0%  met
 th_dbuf       69 / 69           100.0%  46 / 46           100.0%  met
 th_excl       17 / 17           100.0%  34 / 34           100.0%  met
 th_hazard     148 / 148         100.0%  102 / 102         100.0%  met
-th_home       25 / 25           100.0%  18 / 20           90.0%   met
-th_ingress    239 / 239         100.0%  244 / 244         100.0%  met
-th_mem        196 / 201         97.5%   139 / 139         100.0%  met
+th_home       27 / 27           100.0%  39 / 41           95.1%   met
+th_ingress    238 / 238         100.0%  241 / 241         100.0%  met
+th_mem        170 / 175         97.1%   117 / 117         100.0%  met
+th_mem_pool   29 / 29           100.0%  33 / 33           100.0%  met
 th_regs       140 / 140         100.0%  161 / 161         100.0%  met
 th_sf         37 / 37           100.0%  27 / 27           100.0%  met
 th_slc        115 / 115         100.0%  98 / 98           100.0%  met
 th_snoop      89 / 89           100.0%  76 / 76           100.0%  met
 th_tag_array  17 / 17           100.0%  37 / 37           100.0%  met
-th_tracker    489 / 495         98.8%   668 / 688         97.1%   met
+th_tracker    498 / 503         99.0%   700 / 712         98.3%   met
 ============  ================  ======  ================  ======  ======
 
-96 line and 309 branch records fell in excluded regions.
+87 line and 291 branch records fell in excluded regions.
 
 The points that no run reached are grouped by cause in the following table.
-The table was made from an earlier run of the release, on the RTL before the
-tracker's pick and read split, so its tracker line numbers are those of that
-RTL.
+The table was made from an earlier run, on the RTL before the tracker's pick
+and read split and before th_mem's write-back pool moved into th_mem_pool, so
+its line numbers are those of that RTL.
 
 ==========  ==========================  ==========  ==========================================
 Unit        Lines                       Points      Cause
