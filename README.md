@@ -94,7 +94,7 @@ starts from an initial block of its own, so that no generated function holds
 every test. The slice testbench is compiled at -O1 (`TOP_OPT` in
 `dv/run_tests.sh`), where its tests run about four times faster than at -O0
 for about twice the compile time. The two slice builds start first, and the
-unit tests build and run beside them. The mutation table holds deliberate
+unit tests build and run beside them. A mutant's slice build runs one test and is compiled at -O0. The mutation table holds deliberate
 test bugs only, each applied to a copy of the RTL under `build/`. The
 register-file simulation models in `dv/macros/` stand in for the platform's
 Verilog, whose pin list does not match its LEF.
