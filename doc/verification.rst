@@ -1342,19 +1342,10 @@ row is run.
 9.3 Results
 -----------
 
-The rows were run on the RTL of this table (the Verible-formatted RTL) with
-``dv/mutants/run.sh``, in three runs that named their rows, because the
-slice builds waited for memory on the shared machine. The unit rows ran in
-one run, and m26 was started again in a second run after the unmutated
-tb_th_slc build of the first was stopped by the kernel's out-of-memory
-killer. A third run, of the rows of reduced-build tests, built the
-unmutated reduced slice testbench, and every test of those rows passed on
-it (at_ops, flow_bi_dct and the five ``mt_`` tests), but its mutant builds
-had not finished. Every unmutated unit test that was built passed. The four
-proofs were run with ``dv/mutants/prove.sh`` and all pass, and the th_hazard
-proof that m12 relies on passed in ``dv/formal/run.sh`` (PDR, 424 s, mirror
-passing). The results are given in the following table, where "not run"
-means that the row has no result on this RTL.
+The whole table was run on this RTL by ``make mutants`` in 27 minutes, with
+the four proofs, after every unmutated test of the table passed. The
+mutants' slice builds were compiled at -O0. The results are given in the
+following table.
 
 =====  ===========  ====================  ===========  ==============================================
 Row    Unit         Test                  Result       Check that failed, or note
@@ -1364,11 +1355,11 @@ m02    th_hazard    tb_th_hazard          killed       Two wakes not reported to
 m03    th_hazard    (proof)               proved       eqy, m03.eqy
 m04    th_home      smoke                 waived       Not run, see section 9.2
 m10    th_snoop     snoop                 killed       Snoop completion differs from the model
-m11    th_tracker   wb_race               not run      Killed on earlier RTL (drain check)
+m11    th_tracker   wb_race               killed       Traffic not finished within 5,000 cycles
 m12    th_tracker   (proof)               proved       Yosys, m12.ys, and the th_hazard proof
-m13    th_tracker   mt_tag_scrub_miss     not run      Killed on earlier RTL (CE counted twice)
-m14    th_tracker   random_hot            not run      Killed on earlier RTL (sequence check)
-m15    th_tracker   mt_zero_clean_slc     not run      Killed on earlier RTL (clean copy kept)
+m13    th_tracker   mt_tag_scrub_miss     killed       Flipped tag bit not scrubbed
+m14    th_tracker   random_hot            killed       No legal sequence for a ReadOnce (Sep)
+m15    th_tracker   mt_zero_clean_slc     killed       SLC still holds the line after WriteUniqueZero
 m16    th_atomic    atomic                killed       Assertion a_outstanding_bound in th_atomic
 m18    th_hazard    tb_th_hazard          waived       Not run, see section 9.2
 m19    th_ingress   tb_th_ingress         killed       Good request sent to the error responder
@@ -1378,44 +1369,36 @@ m22    th_mem       (proof)               proved       Yosys, m22.ys, legal resp
 m23    th_regs      regs                  killed       PMEM0_BASE_HI read-back
 m24    th_regs      regs                  killed       ERR_ADDR_HI read-back
 m25    th_sf        tb_th_sf              killed       SF error event differs from the model
-m26    th_slc       tb_th_slc             not run      
+m26    th_slc       tb_th_slc             killed       Assertion in th_slc_data
 m27    th_snoop     snoop                 killed       Snoop completion differs from the model
 m28    th_tracker   (proof)               proved       Yosys, m28.ys
-m29    th_tracker   flow_bi_dct           not run      Killed on earlier RTL (drain check)
-m30    th_tracker   mt_no_snp_sf          not run      Killed on earlier RTL (SF entry removed)
-m31    th_tracker   smoke                 not run      Killed on earlier RTL (assertion in th_rr_arb)
-m32    th_tracker   rs_sharers_slc_dirty  not run      Killed on earlier RTL (drain check)
+m29    th_tracker   flow_bi_dct           killed       SF superset check
+m30    th_tracker   mt_no_snp_sf          killed       SF lists none after WriteNoSnpFull
+m31    th_tracker   smoke                 killed       Assertion in th_trk_pick
+m32    th_tracker   rs_sharers_slc_dirty  killed       Traffic not finished (drain check)
 m33    th_hazard    hazard                killed       Unexpected wake (tb_th_hazard)
 m34    th_ingress   ingress               killed       Retry counter differs from the model
-m35    th_tracker   at_ops                not run      Killed on earlier RTL (assertion in th_rr_arb)
-m37    th_tracker   mt_wb_park            not run      Earlier kill rested on random initial state
+m35    th_tracker   at_ops                killed       Assertion in th_rr_arb
+m37    th_tracker   mt_wb_park            killed       Traffic not finished within 20,000 cycles
 m38    th_mem       mem                   killed       Error events due and never seen
-m39    th_tracker   mt_slc_counts         not run      Never run
+m39    th_tracker   mt_slc_counts         killed       PERF3 not moved by a ReadShared miss
 =====  ===========  ====================  ===========  ==============================================
 
-Of the 32 live rows, 14 are killed on this RTL, 4 are proved equivalent
-and 2 are waived. No row survived, none failed to build and no line is
-gone. 12 rows have no result on this RTL: the 11 rows of slice-testbench
-tests, whose builds did not get a slot, and m26, whose unmutated build was
-killed.
+Of the 32 live rows, 26 are killed, 4 are proved equivalent and 2 are
+waived. No row survived, none failed to build and no line is gone.
 
-The rows of full-build tests (m11, m14, m31 and m32) were killed on earlier
-RTL and were not run on this RTL, because no slot for a full-build slice
-testbench was free in time. m37 was failed earlier by model_wb_victim only
-through the random initial state of the park reasons, which are not reset,
-so that kill does not count. The row now names ``mt_wb_park``, whose first
-list line starts every unreset register at zero, which reads as
-PARK_TRACKER, so the write-back list can look busy only after a victim of
-the test has really parked on it. The test fills the 16-entry write-back
-pool of the reduced build with dirty SLC victims while the subordinates hold
-back DBIDResp, checks that a victim parked on the list and that the list is
-empty once all is written, and then evicts one more dirty line. m37 would
-keep the list busy after the drain, because the parked tracker's reason
-still reads PARK_WB, so the last victim would park with nothing left to
-wake it. On the unmutated RTL, mt_wb_park passes from zero initial state
-(seed 406): a victim waited on the write-back list for 1,945 cycles, 33
-dirty lines were written down and 188 transactions were sequence-checked.
-It has not yet been run with m37.
+m37 was failed earlier by model_wb_victim only through the random initial
+state of the park reasons, which are not reset, so that kill did not count.
+The row names ``mt_wb_park``, whose first list line starts every unreset
+register at zero, which reads as PARK_TRACKER, so the write-back list can
+look busy only after a victim of the test has really parked on it. The test
+fills the 16-entry write-back pool of the reduced build with dirty SLC
+victims while the subordinates hold back DBIDResp, checks that a victim
+parked on the list and that the list is empty once all is written, and then
+evicts one more dirty line. With m37 the list stays busy after the drain,
+because the parked tracker's reason still reads PARK_WB, so the last victim
+parks with nothing left to wake it, and the cycle watchdog ends the run
+(seed 406, zero initial state).
 
 Each directed test in ``dv/top/tests/th_tests_mutant.svh`` checks the
 behaviour that its row breaks, with expected values from the specification,

@@ -132,9 +132,9 @@ full-build binary of `make test` with the plusargs of
 | Synthesized reduced netlist from X in Icarus | every control output known after reset, one transaction correct | pass after 204 cycles: ID, BUILD and CTRL registers and one ReadShared served from memory, on the netlist of the RTL before the rx_dat register stage (earlier RTL) | `make gate` |
 | `make formal` | every proof and mirror passes | 8 of 8 rows pass: th_hazard proved by PDR at two trackers with the maintenance input driven and its cover reached, two proofs bounded (depth 8 and 12), this RTL | `make formal` |
 | Line and branch coverage per unit | 90% | met by every unit: lowest th_home at 95.1% of branches and th_mem at 97.1% of lines, th_tracker at 99.0% of lines and 98.3% of branches, in `.ci/run` on a clean clone of this release before the acceptance rule of R30 was taken out | `make coverage` in `make ci` |
-| Mutants | every row killed or proved equivalent, at most two waived | @MUTANTS@ | `make mutants` in `make ci` |
-| `.ci/run` on a clean clone, 8-core machine | half an hour | @CITIME@ | `.ci/run` |
-| `.ci/run` on a 2-core machine | 120 minutes | not measured; about 150 core-minutes of work were counted stage by stage, which would take about 85 minutes before the whole mutant table joined CI | `.ci/run` |
+| Mutants | every row killed or proved equivalent, at most two waived | 32 live rows on this RTL: 26 killed, 4 proved equivalent (m03, m12, m22, m28), 2 waived (m04, m18), none surviving, in 27 minutes. m38 and m39 restore the faults of m07 and m36, dropped unrun, and m37 is killed by mt_wb_park from a zero initial state | `make mutants` in `make ci` |
+| `.ci/run` on a clean clone, 8-core machine | half an hour | about 48 minutes: lint, elaboration, coverage with every test, and formal in 20 min 40 s (346 runs, the last 7 minutes shared with two slice builds), then `make mutants` in 27 minutes, run apart on this RTL because the first run stopped on five th_trk_pick unit builds, since fixed | `.ci/run` |
+| `.ci/run` on a 2-core machine | 120 minutes | not measured; the two stages above took 108 and 102 core-minutes, so about 105 minutes or more on 2 cores, close to the limit | `.ci/run` |
 | Murphi models | no error, each under 300 s | message model in six configurations: th_protocol 691,416 states in 45 s, th_protocol_clean 614,362 in 38 s, th_protocol_write 5,166,952 in 226 s, th_protocol_retry 3,263,736 in 92 s, th_protocol_retry_clean 4,067,074 in 100 s, th_protocol_retry_write 3,181,372 in 60 s, each alone at load 10 to 200, no error; pipeline models, unchanged and not rerun, 300,546 states in 26 s and 631,582 in 64 s | `make model` (`MODEL_ONLY` naming one model) |
 
 ## Known issues
@@ -157,3 +157,4 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 13. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
 14. th_trk_table holds 633 lines of logic and th_tracker 622, just over the 600 at which a module is split.
 15. The synthesized netlist of `make gate` comes from the RTL at the start of this release's work, so the rx_dat register stage, the th_mem split and the request-copy macros have not been through it.
+16. `.ci/run` takes about 48 minutes on an 8-core machine, past the half-hour aim, and about 210 core-minutes of work, so a 2-core machine would need about 105 minutes or more, close to its 120-minute limit. This has not been measured on 2 cores. The mutant stage (eleven slice builds and the baselines) and the two coverage builds of the slice testbench take most of it.
