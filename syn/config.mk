@@ -68,7 +68,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and run
 # -----------------------------------------------------------------------------
 
-export CORE_UTILIZATION = 40
+# A unit with many ports for its logic is pin-limited, so its die is sized
+# for its pins on M4 and M5 rather than for its cells.
+UTILIZATION_th_dat_tx = 30
+
+export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY    = 0.60
 export NUM_CORES        = $(shell nproc)
 
