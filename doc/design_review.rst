@@ -298,3 +298,20 @@ Ingress takes the last free tracker    medium    The victim tracker is taken    
 between P2 and P3, leaving none for              at P2                          RTL takes it at P2
 the SF victim
 =====================================  ========  =============================  ==============================
+
+4. Specification Faults Found in Simulation
+===========================================
+
+The random tests found the specification faults in the following table. Each
+was fixed in the specification and the RTL, and a directed test reproduces it.
+
+=====================================  ========  =============================  ==============================
+Failing case                           Severity  Fix                            Coverage
+=====================================  ========  =============================  ==============================
+A sharer's WriteEvictFull allocates a  high      A copy-back allocates only     flow_evict_sharer_of_owner
+clean SLC copy of data that the SD               when the SF records no owner   (fails without the fix).
+owner has not written back. A later              other than the requester       Found by random_wide seed 17
+MakeInvalid drops the owner's copy,              (interface section 4.8)        on the coverage build, whose
+and the SLC then holds a clean line                                             initial state differs
+that differs from memory
+=====================================  ========  =============================  ==============================

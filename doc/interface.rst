@@ -1023,7 +1023,10 @@ SD_PD)                  marked dirty. Otherwise written down
 ======================  =====================================================
 
 A copy-back allocates on an SLC miss when its class is enabled (copy-back and
-write-evict classes, both on by default). The final SF entry removes R for
+write-evict classes, both on by default) and the SF records no owner other
+than R. A sharer's clean data can be newer than memory while the owner holds
+the line SD, so it never becomes a clean SLC copy, which a later MakeInvalid
+of the owner's data would leave behind. The final SF entry removes R for
 WriteBackPtl, WriteBackFull and WriteEvictFull and is unchanged for
 WriteCleanFull. The line is released when the data has been handled.
 

@@ -212,8 +212,11 @@ module th_trk_decide
   assign read_snoops = ((is_shared_read || is_once_read) && owner_other)
                        || (is_unique_read && (others != '0));
 
+  // A sharer's clean copy-back can be newer than memory while another cluster
+  // owns the line SD. It must not become a clean SLC copy, because a later
+  // MakeInvalid drops the owner's data and the line then reads as memory.
   assign alloc_flow = (any_read && !read_snoops) || (is_write && !excl_fail)
-                      || (any_copy_back && !lost_copy) || is_atomic_op;
+                      || (any_copy_back && !lost_copy && !owner_other) || is_atomic_op;
 
   assign slc_alloc = alloc_flow && alloc_class && !i_slc_hit && i_slc_alloc_avail
                      && !sfv_same_as_slcv;

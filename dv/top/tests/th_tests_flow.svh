@@ -727,6 +727,23 @@
     flow_finish(4, x);
   endtask
 
+  // A sharer's WriteEvictFull while another cluster owns the line SD carries
+  // data newer than memory. Once MakeInvalid drops the owner's copy, the line
+  // must read as memory, so no clean SLC copy of the evicted data may remain.
+  task automatic test_flow_evict_sharer_of_owner();
+    line_addr_t x;
+    x = FLOW_BASE + 28;
+    wait_first_credit();
+    make_owner_dirty(1, x);
+    flow_step_snoops(2, CMD_READ_SHARED, x, "owner, DCT", clusters(1), 1'b1);
+    expect_state(1, x, CS_SD);
+    expect_state(2, x, CS_SC);
+    flow_step(2, CMD_WRITE_EVICT_FULL, x, "kept or dropped");
+    flow_request(3, REQ_MAKE_INVALID, x, "invalidate", 1'b0, 0, SIZE_64, 2'b00, clusters(1), 1'b1);
+    expect_state(1, x, CS_I);
+    flow_finish(4, x);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Dispatcher
   // ---------------------------------------------------------------------------
@@ -940,6 +957,7 @@
   initial begin select_test("flow_clean_shared");        test_flow_cmo(REQ_CLEAN_SHARED);                          end
   initial begin select_test("flow_clean_invalid");       test_flow_cmo(REQ_CLEAN_INVALID);                         end
   initial begin select_test("flow_make_invalid");        test_flow_cmo(REQ_MAKE_INVALID);                          end
+  initial begin select_test("flow_evict_sharer_of_owner"); test_flow_evict_sharer_of_owner(); end
   initial begin select_test("flow_wns_full_dwt");        test_flow_write(REQ_WRITE_NO_SNP_FULL, 1'b1, 1'b0, 1'b0); end
   initial begin select_test("flow_wns_full_dwt_ack");    test_flow_write(REQ_WRITE_NO_SNP_FULL, 1'b1, 1'b1, 1'b0); end
   initial begin select_test("flow_wns_full_no_dwt");     test_flow_write(REQ_WRITE_NO_SNP_FULL, 1'b0, 1'b0, 1'b0); end
