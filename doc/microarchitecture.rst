@@ -20,13 +20,16 @@ wrapper) sit beside them with the ``th_`` prefix.
 Unit            Job
 ==============  ==============================================================
 th_ingress      Request receive buffer, source and form checks, error
-                responder, tracker pool, QoS reservations, RetryAck and
-                oldest-first PCrdGrant
+                responder, tracker pool and QoS reservations
+                (th_ingress_pool), RetryAck and oldest-first PCrdGrant
+                (th_ingress_retry)
 th_hazard       Address CAM over trackers and write-back entries, owner and
                 waiter chains with way records, locked-way masks, wake-up
-th_tracker      P0 arbitration, P2 decision table, P3 commit, flow plans,
-                step schedulers, replay FIFO and parking lists, set/way
-                maintenance
+th_tracker      P0 arbitration, P3 commit, set/way maintenance and error
+                reports. The P2 decision table sits in th_trk_decide
+th_trk_table    Tracker entries and plans inside th_tracker, replay pick,
+                parking lists and step schedulers (th_trk_pick), with step
+                completion and readiness in th_trk_steps
 th_trk_store    Request copy of every tracker, in register-file macros in
                 the full build, read through nine registered ports by the
                 replay candidate, the step schedulers and the error reports
@@ -58,7 +61,8 @@ th_dat_tx
 ----------
 
 The stages and their timing are given in the following table. Every stage
-fits one 2.22 ns cycle at the slow corner.
+is planned for one 2.22 ns cycle at the slow corner, which the synthesized
+block does not yet meet (section 3.12 and the README's measured results).
 
 =====  =======================================================================
 Stage  Work
@@ -79,12 +83,12 @@ P3     The registered decision drives every commit: tag rows into the bank
        command and forwarding snoop hand-off
 =====  =======================================================================
 
-Candidates at P0 are the ingress head, the replay FIFO (woken waiters,
+Candidates at P0 are the ingress head, the replay candidate (woken waiters,
 unparked passes and scrub replays) and the maintenance command. The
 maintenance command goes first when it is ready (section 2.6). The ingress
-head and the replay FIFO are served round-robin, and the ingress head gets
-at least every other slot while it has a request. An idle pipeline launches
-a request in the cycle it is allocated.
+head and the replay candidate are served round-robin, and the ingress head
+gets at least every other slot while it has a request. An idle pipeline
+launches a request in the cycle th_ingress offers it (section 2.5).
 
 The replay candidate comes from flip-flops. A tracker in the replay state
 is picked round-robin and its index registered, and the request copy that
@@ -131,8 +135,8 @@ pseudo-random unlocked way, and parks the pass if every way is locked. The
 SLC picks an unlocked invalid way within the partition mask, else the PLRU
 unlocked way in the mask, and otherwise does not allocate.
 
-A valid SF victim gets an internal tracker at P3, which becomes owner of the
-victim line. At P2 the line address of any SF victim that the pass finds is
+A valid SF victim takes an internal tracker at P2, which becomes owner of
+the victim line at P3. At P2 the line address of any SF victim that the pass finds is
 also compared with every hazard entry on a second port of th_hazard, and the
 result is used only when the pass takes the victim. On a match, which can only be a
 write-back entry with no waiter, the victim tracker starts as a waiter
@@ -156,10 +160,12 @@ made, except for the entry of a set/way clean (section 2.6).
 2.4 Parking, scrub and replay
 -----------------------------
 
-A pass that lacks an internal tracker, a write-back entry or an unlocked SF
-way parks on that resource's list without writing any state. A freed
-resource is reserved for the oldest parked pass, which then enters the
-replay FIFO. A pass that sees a nonzero syndrome in any tag word writes the
+A pass that lacks an internal tracker, a write-back entry, an unlocked SF
+way or an atomic slot parks on that resource's list without writing any
+state. A freed internal tracker is reserved for the oldest pass parked on
+trackers, which then replays. A released write-back entry, SF way or atomic
+slot wakes every pass parked on it, and a woken pass that still finds
+nothing parks again. A pass that sees a nonzero syndrome in any tag word writes the
 corrected row back and replays. The replay carries a flag and decides on the
 corrected words even if the syndrome repeats, which is then logged as a hard
 error, so a stuck bit cannot livelock a set.
@@ -586,7 +592,7 @@ Total                                           40 macros, 327,680     56 macros
                                                 um2                    um2
 ==============================  ======  ======  =====================  =====================
 
-``th_ram_1r1w`` is a new wrapper beside ``th_ram_sp``. Its ports are given in
+``th_ram_1r1w`` is the two-port wrapper beside ``th_ram_sp``. Its ports are given in
 the following table. Writes change only the bits whose mask bit is set. A
 read returns the row in the cycle after ``i_rd_en`` only. A read of the row
 that is written in the same cycle returns unknown data in every bit whose
@@ -793,30 +799,28 @@ i_alloc                             In         Per line, the line is allocated i
                                                cycle. Used by assertions only
 ==================================  =========  =================================================
 
-The read latency rises from one cycle to two, and every other port keeps its
-timing. The units that read the buffer, and th_home, change as given in the
-following table. th_tracker, th_trk_table, th_dat_route and th_mem do not
-change.
+The read latency is two cycles. The units that read the buffer, and
+th_home, meet it as given in the following table.
 
 ============  ====================================================================
-Unit          Change
+Unit          Timing
 ============  ====================================================================
 th_dat_tx     A granted flit passes a header stage before the payload stage, so
               the payload stage meets the read data two cycles after the grant.
               A grant needs a credit beyond the flits in both stages. The
-              write-back pool is still read at the grant, because th_mem frees
-              the entry then, and its data is held in the header stage (520
-              flops). o_sent moves one cycle later
-th_slc_data   A stage is added between the write issue and the encode stage, so
-              a write reaches the RAM three cycles after issue. A read waits
+              write-back pool is read at the grant, because th_mem frees the
+              entry then, and its data is held in the header stage (520
+              flops). o_sent is raised two cycles after the grant
+th_slc_data   A stage sits between the write issue and the encode stage, so a
+              write reaches the RAM three cycles after issue. A read waits
               only while an earlier write to its set and way has not reached the
               RAM, or while the write stage writes its bank in the cycle of the
-              read. o_wr_done moves one cycle later
+              read. o_wr_done is raised in the cycle after the RAM write
 th_atomic     The old line arrives two cycles after the read is granted. The
-              execute head and slot travel through one more register to meet it,
-              and the result queue grows from six entries to eight
+              execute head and slot pass through one more register to meet it,
+              and the result queue holds eight entries
 th_home       Builds i_alloc from the request and internal allocations of
-              th_ingress. Adds the atomic wait guard of section 3.6
+              th_ingress, and holds the atomic wait guard of section 3.6
 ============  ====================================================================
 
 3.6 Port sharing
@@ -903,16 +907,15 @@ port owns its macros.
 =======  ================================================================
 Cycle    Step
 =======  ================================================================
-0 to 8   Receive buffer, decode and allocation, head register, P0 to P3,
-         the data command queue, data bank read and SECDED, as in
-         section 6
-9        SLC data on port 2, W0. Codes become 1, the line is full
-10       W1, both SLC plane copies written. The CompData scheduler picks
+0 to 7   Receive buffer, decode and allocation, P0 to P3, the data
+         command queue, data bank read and SECDED, as in section 6
+8        SLC data on port 2, W0. Codes become 1, the line is full
+9        W1, both SLC plane copies written. The CompData scheduler picks
          the tracker
-11       th_dat_tx grants CompData and presents read A (R0)
-12       R1, macro read of row k in both planes' A copies
-13       R2, bytes selected, flit formed in the payload stage
-14       CompData valid on tx_dat (target 14)
+10       th_dat_tx grants CompData and presents read A (R0)
+11       R1, macro read of row k in both planes' A copies
+12       R2, bytes selected, flit formed in the payload stage
+13       CompData valid on tx_dat
 =======  ================================================================
 
 A WriteUniquePtl on tracker k with SnpRespDataPtl from the owner is given in
@@ -1283,8 +1286,8 @@ Worst slack, flip-flop to output port     +777 ps
 th_hazard holds one address per tracker and per write-back entry, with the
 state owner or waiter, a next pointer, a tail flag and the way record. A
 matching pass links behind the tail without touching the tags. When an owner
-frees, its first waiter becomes owner at once, inherits the record and enters
-the replay FIFO. An ordered write gets DBIDRespOrd when it becomes owner and
+frees, its first waiter becomes owner at once, inherits the record and
+replays. An ordered write gets DBIDRespOrd when it becomes owner and
 holds the line until its CompAck. A write that the slice sends itself
 releases its line once the subordinate's DBIDResp has arrived and the data
 has been sent, and a DWT write at the subordinate's Comp.
@@ -1310,22 +1313,25 @@ Cycle    SLC read hit                        DCT forwarding snoop
 =======  ==================================  =================================
 0        Flit captured in the receive        Same
          buffer
-1        Decode, tracker allocation          Same
-2        th_tracker head register            Same
-3 to 6   P0 to P3, data command queued       P0 to P3, snoop handed to
-         at P3                               th_snoop's priority slot
-7        Data bank read issued from the      Snoop flit formed and registered
+1        Decode, tracker allocation, P0      Same
          queue
-8        Data bank output, SECDED            Snoop flit valid (target 8)
+2 to 5   P0 to P3, data command queued       P0 to P3, snoop handed to
+         at P3                               th_snoop's priority slot
+6        Data bank read issued from the      Snoop flit formed and registered
+         queue
+7        Data bank output, SECDED            Snoop flit valid
          correction
-9        Line buffer rank merge (W0)
-10       Line buffer macro write (W1),
+8        Line buffer rank merge (W0)
+9        Line buffer macro write (W1),
          CompData pick registered
-11       tx_dat grant, read presented
-12       Line buffer macro read
-13       Byte select, tx_dat payload stage
-14       Flit valid (target 14)
+10       tx_dat grant, read presented
+11       Line buffer macro read
+12       Byte select, tx_dat payload stage
+13       Flit valid
 =======  ==================================  =================================
+
+The targets (14 and 8 cycles) are those of interface section 9.1, and
+slc_hit_latency and dct_latency in ``make test`` measure both paths.
 
 Throughput is one pass per cycle. Each pass needs at most one tag read and
 one tag write in its bank, and the write buffers absorb the writes unless P3
@@ -1393,7 +1399,9 @@ th_hazard       P1 compare, P2 match, tail, own record and lock masks, P2
                 insert, releases and wake-ups
 th_tracker      All of the above from the other side, plus snoop commands,
                 downstream commands and events, line buffer control, atomic
-                slots, CompAck and write data events, tx_rsp and tx_dat
+                slots, CompAck and write data events, tx_rsp and tx_dat, and
+                the request copy reads
+th_trk_store    Request and SF victim writes, nine read ports (section 3.12)
 th_snoop        Snoop command from P3, tx_snp link, gathered result per
                 tracker
 th_mem          Downstream commands, write-back pool, tx_req link,
