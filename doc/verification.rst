@@ -609,15 +609,16 @@ writes on arrival. With the order taken at the slice's port (section 2), the
 random_hot lines with these seeds pass on the reduced build.
 
 Seeds 500 to 530 were also run with ``+PERSIST_WEIGHT=2`` added, on the
-reduced build. With the sequence checker of this release, every random_hot
-run and 9 of the 31 random_wide runs fail, nearly all on the missing rows of
-the CleanShPerSep copy-back forms. With the sequence checker that adds those
-rows, 59 of the 62 runs pass. random_wide 500 and 525 fail on the final image
-as above, and random_wide 514 fails because the checker files an SLC
-write-back under the WriteUniqueFullCleanSh that allocated the line.
-random_wide 254 and 525 also failed when the checker charged an SLC
-write-back to a finished combined write or persist CMO of the same line.
-With the checker of section 3.1 both pass on the reduced build.
+reduced build of earlier RTL. Before the checker held rows for the
+CleanShPerSep copy-back forms, every random_hot run and 9 of the 31
+random_wide runs failed, nearly all on those forms. With the rows added, 59
+of the 62 runs passed. random_wide 500 and 525 failed on the final image as
+above, and random_wide 514 because the checker filed an SLC write-back under
+the WriteUniqueFullCleanSh that allocated the line. random_wide 254 and 525
+also failed when the checker charged an SLC write-back to a finished
+combined write or persist CMO of the same line. The three seeds are kept as
+lines of the test list, which expects them to pass with the checker of
+section 3.1.
 
 The flow tests are listed under their own heading. Each one names the
 condition that every request it issues must take (section 3.2), and reads
@@ -734,7 +735,7 @@ cancel_alloc_write            WriteNoSnpFull allocated by ALLOC.WRITE on a miss,
                               line, and the next read hits it
 ============================  ==================================================  ========  ========
 
-Every ps_, cw_ and al_ test also has a line on the full build, with seeds
+Every ``ps_``, ``cw_`` and ``al_`` test also has a line on the full build, with seeds
 601 to 632 and, for ps_random, 634 to 636. The random lines that draw the persist CMOs and the combined
 forms are given in the following table. They run 3,000 requests with
 ``+STALL_PCT=20``, the SF and image checks, ``+FEATURE_WEIGHT=2`` and
@@ -807,9 +808,7 @@ Evict, and WriteUniqueFull), and their command queues are topped up every
 cycle until BUSY clears. A clean-and-invalidate of the line's way is
 written 500 cycles into the traffic. BUSY must clear within
 200 x (C + 4) cycles of the write, where C is the number of clusters on the
-line (2,000 cycles here), while requests are still open. The test is
-marked xfail until the maintenance command holds new requests to its line
-at the ingress head.
+line (2,000 cycles here), while requests are still open.
 
 maint_busy_line_victims runs the same traffic and command with WRITE
 allocation enabled, while the other 24 clusters keep two WriteUniqueFull
@@ -818,8 +817,9 @@ maintained set. Once those sets are full, every write makes a dirty SLC
 victim. The test checks the same bound, and it also requires at least one
 victim write-back per two cycles in the 2,000 cycles after the write that
 starts the command, so that the condition is known to have been reached.
-The test is marked xfail while new victims can take every freed write-back
-entry ahead of the waiting command.
+The test is marked xfail because its traffic makes fewer victim write-backs
+than that in the 2,000 cycles, so BUSY clears within the bound but dirty
+victims in nearly every cycle are not yet shown.
 
 In reset_maint_err a clean-and-invalidate waits behind a ReadShared whose
 CompAck is held for 4,000 cycles, the error log holds a bad-source record
@@ -967,9 +967,11 @@ checker runs with no flow reported only.
 The target prints one row per shard and the requests, reads checked and
 transactions sequence-checked summed over the shards that passed, and it
 fails unless every shard printed ``PASS``. ``make acceptance-report`` prints
-the table again from the logs in ``build/accept``. Earlier acceptance runs,
-of 100,000 requests per set without the feature, persist and exclusive
-requests, are given in the following table.
+the table again from the logs in ``build/accept``. The target has not been
+run at 200,000 requests per set on this release's RTL, and the latest figures
+are in the README's measured results. Earlier acceptance runs, all on
+earlier RTL, are given in the following table. The runs of 100,000 requests
+drew no feature, persist or exclusive requests.
 
 ==========================  ===========  =======  ================================================
 Testbench                   Test         Seed     Result
@@ -998,21 +1000,21 @@ With the Comp fix           random_hot   16       PASS: 100,004 requests in 1,44
                                                   46,394 reads checked, 199,765 transactions
                                                   checked with no sequence error, SF (722
                                                   checks) and final image clean
-This release                random_hot   16       PASS: 100,004 requests in 1,515,841 cycles,
-                                                  46,133 reads checked, 199,818 transactions
-                                                  checked with no sequence error, SF (758
+Before the th_mem, retry    random_hot   16       PASS: 100,004 requests in 1,515,841 cycles,
+store and maintenance                             46,133 reads checked, 199,818 transactions
+changes                                           checked with no sequence error, SF (758
                                                   checks) and final image clean
-This release                random_wide  17       PASS: 100,553 requests in 299,575 cycles,
+As above                    random_wide  17       PASS: 100,553 requests in 299,575 cycles,
                                                   58,180 reads checked, 191,772 transactions
                                                   checked with no sequence error, SF (149
                                                   checks) and final image clean
-Reduced build of this       random_wide  117      PASS: 20,553 requests, 6,728 reads checked,
-release, 20,000 requests,                         40,787 transactions checked
-feature and persist         random_wide  217      PASS: 20,552 requests, 8,778 reads checked,
-weights 2 (seed 117) or 1,                        40,772 transactions checked
-SF at random cycles, no     random_wide  317      PASS: 20,554 requests, 8,759 reads checked,
-exclusives, checker before                        40,771 transactions checked
-the settling by DBID        random_hot   116      FAIL: 20,004 requests, 5,292 reads checked,
+Reduced build, 20,000       random_wide  117      PASS: 20,553 requests, 6,728 reads checked,
+requests, feature and                             40,787 transactions checked
+persist weights 2 (seed     random_wide  217      PASS: 20,552 requests, 8,778 reads checked,
+117) or 1, SF at random                           40,772 transactions checked
+cycles, no exclusives,      random_wide  317      PASS: 20,554 requests, 8,759 reads checked,
+checker before the                                40,771 transactions checked
+settling by DBID            random_hot   116      FAIL: 20,004 requests, 5,292 reads checked,
                                                   SF and image clean, one sequence error, the
                                                   zero-write misfile of random_hot seed 405
 ==========================  ===========  =======  ================================================
@@ -1021,10 +1023,10 @@ The rows marked "with the Comp fix" ran on the RTL in which a slice-issued
 write first counted as accepted only once its data flit had left, so the Comp
 of a CMO with dirty data written down no longer overtakes the data. That RTL
 had no persist CMOs, combined writes, allocating reads and writes or set/way
-maintenance. The hot-set run took 4,918 s on the full build. The rows marked
-"this release" ran on binaries built by ``dv/run_tests.sh --build-top``
-under ``build/accept``, with the command lines that ``make acceptance`` ran
-then. The hot-set run took 4,988 s on the full build and the wide-set run
+maintenance. The hot-set run took 4,918 s on the full build. The two rows
+before the th_mem, retry store and maintenance changes ran on binaries built
+by ``dv/run_tests.sh --build-top`` under ``build/accept``, with the command
+lines that ``make acceptance`` ran then. The hot-set run took 4,988 s on the full build and the wide-set run
 786 s on the reduced build, both on a shared machine.
 
 7. Performance Report
@@ -1074,7 +1076,7 @@ perf_retry_wide     The wide-set mix, atomics included (the four kinds drawn
 perf_retry_hot      The wide-set mix over the 16,384 hot lines, started cold.
                     Warmed as for perf_mix (``+HOT_WARM``), the set is served
                     by the SLC, trackers are held about 20 cycles and the pool
-                    never runs out (seed 63: no RetryAck, 17.9 trackers busy),
+                    never runs out (seed 63 on earlier RTL: no RetryAck, 17.9 trackers busy),
                     so no retry would be measured
 perf_retry_convoy   Each cluster keeps one request to line 0x20000000 open
                     and fills its other slots from the wide-set mix. A
@@ -1097,62 +1099,24 @@ Every run uses the subordinate latency of section 9.2 for reads and writes
 line, and no credit stalls. DWT is left enabled in every run. The mesh model
 delivers every flit 2 to 4 cycles after it is sent, as section 9.2 requires.
 
-The workloads of ``dv/tests/cases/perf_tests.txt`` were run once on the full
-build with the mesh model delivering in 2 to 4 cycles, with the plusargs of
-that list, two at a time. Their figures are given in the following table,
-where a wait is the longest over every retried request of the class in the
-run.
+No workload has been run on this release's RTL, and perf_mix_spill has never
+been run. The figures of the last runs, on earlier RTL, are given with their
+make targets in the README's measured results. With every sequence check on
+and the checker that settles snoops by DBID, perf_retry_hot (seed 63),
+perf_retry_wide (seed 64) and perf_retry_top (seed 68) passed on the full
+build of earlier RTL with no sequence error. The workloads of section 9.3
+never retry class 3, because one class-3 request per cluster and a 10% share
+seldom fill the class-3 reservation, so the class-3 target is shown by
+perf_retry_top alone.
 
-==================  ====  ================================  =================  ==========  ==========
-Workload            Seed  Figure                            Target             Measured    Result
-==================  ====  ================================  =================  ==========  ==========
-perf_mix            61    50/50 mix, lines per cycle        at least 0.85      0.971       met
-perf_retry_hot      63    Longest retry wait, classes 0     1,500 and 200      139, 140,   met for
-                          to 2 and class 3                  cycles             138, none   0 to 2
-perf_retry_wide     64    Longest retry wait, classes 0     1,500 and 200      173, 165,   met for
-                          to 2 and class 3                  cycles             168, none   0 to 2
-perf_retry_convoy   65    Longest retry wait, classes 0     1,500 and 200      815, 226,   met for
-                          to 2 and class 3                  cycles             202, none   0 to 2
-perf_retry_top      68    Longest retry wait, classes 0     1,500 and 200      142, 133,   met
-                          to 2 and class 3                  cycles             138, 121
-perf_mem_hit        66    SLC hit not retried, longest      at most 160        30 (46      met
-                                                            cycles             hits)
-perf_mem_bound      62    50/50 mix, lines per cycle        none (bound 0.71)  0.296       none
-perf_copy_back      67    Copy-back data flits per cycle    none               0.275       none
-perf_mix_spill      69    50/50 mix, lines per cycle        at least 0.85      not run     not run
-==================  ====  ================================  =================  ==========  ==========
-
-Class-3 requests were retried only in perf_retry_top, where 301 of them
-waited at most 121 cycles, inside the 200-cycle target. The workloads of
-section 9.3 never retry class 3, because one class-3 request per cluster and
-a 10% share seldom fill the class-3 reservation. The retries per class
-(0 to 2) were 996, 624 and 481 on the hot set, 1,146, 746 and 560 on the wide
-set, 3,271, 2,034 and 1,406 in the convoy and 1,005, 738 and 427 in
-perf_retry_top. In perf_mem_hit only 46 hits of the reading clusters were
-not retried, and the 1,763 retried hits waited up to 824 cycles, for the
-reason given at the end of this section.
-
-With every sequence check on and the checker that settles snoops by DBID,
-perf_retry_hot (seed 63), perf_retry_wide (seed 64) and perf_retry_top (seed
-68) passed on the full build of this release with no sequence error. Their
-figures from those runs are not in the table.
-
-The perf_mix, perf_retry_hot, perf_retry_top and perf_mem_bound rows were
-run again on the release RTL, with the allocation classes, the SLC data
-command queue and the spare tag write-buffer row, by hand on the full build
-of ``make test`` with the plusargs of ``perf_tests.txt``. The other rows are
-from the run on the RTL before those changes.
-
-The 50/50 mix on the hot set is limited by the rate at which the main
-pipeline launches requests, not by trackers, retries, memory or link
-credits. In the run of ``perf_mix`` (seed 61) requests wait in the mesh for
+On earlier RTL the 50/50 mix on the hot set was limited by the rate at which
+the main pipeline launches requests, not by trackers, retries, memory or
+link credits. In the run of ``perf_mix`` (seed 61) requests wait in the mesh for
 an rx_req credit in almost every cycle of the window, no RetryAck is sent,
 18.4 of 128 trackers are busy on average and no downstream entry is used. P0
 launches 0.971 requests per cycle. The ingress stage is held in 2.0% of
 cycles by a full tag write buffer, 0.5% by a pass to the same set in flight
-and 0.3% by the SLC data queue. A full-line write with no snoops no longer
-reads the dirty SLC copy it replaces, and the spare tag write-buffer row
-removed most of the holds of the one-row buffer.
+and 0.3% by the SLC data queue.
 
 On the RTL of the run above, the memory-bound mix was held far below its
 Little's-law bound by retries. Once a retry of class 0 waited, th_ingress
@@ -1426,11 +1390,7 @@ Test                   Row    Check
                               once the pool has drained
 =====================  =====  ===============================================
 
-Each slice-testbench build of a mutant takes its own 10 GB slot. On the
-shared machine the unit rows built in 28 to 494 s each, and Verilator alone
-ran for more than 30 minutes on one reduced slice build under a load
-average of 15 to 25. The time of a whole ``make mutants`` run has not been
-measured.
+Each slice-testbench build of a mutant takes its own 10 GB slot.
 
 10. Coverage
 ============
@@ -1566,7 +1526,7 @@ cw_persist_slc_clean  reduced,  WriteBackFullCleanShPerSep from a UD owner over 
                                 persistent array holds the owner's line, read-back
 ====================  ========  ===================================================
 
-These tests pass on both builds and are in the figures above.
+These tests pass on the builds listed and are in the figures above.
 
 The write count that tb_th_mem expects includes DWT writes, as PERF7 counts
 them, so the th_mem unit runs pass and are in the figures above.
@@ -1678,8 +1638,8 @@ a grant that the consumer leaves in place does not move the arbiter on.
 
 The results of one run of ``make formal`` (``dv/formal/run.sh``) are given
 in the following table. The time is the SymbiYosys run alone, on one core of
-the shared machine. The rows were run again after th_age_arb was removed,
-under a load average of about 22, and the times are from that run.
+the shared machine, under a load average of about 22. The units and
+harnesses of the run are those of this release.
 
 ====================  ==================================  ==============  ===========  ======  ======
 Proof                 Unit and size                       Property        Method       Result  Time
