@@ -2,11 +2,11 @@
 Tenorite-HN Design Review Findings
 ==================================
 
-The slice architecture was reviewed before design work by reviewers who had
-no part in it and who worked concrete cases through it. Each finding below
-was shown with a failing case and has been fixed in the architecture. The
-last column gives the planned coverage, and section 2 gives the tests and
-runs that exist and their results.
+The slice architecture was reviewed by working concrete cases through it.
+Each finding below was shown with a failing case, and every finding except
+R30 has been fixed in the architecture. The last column gives the planned
+coverage, and section 2 gives the tests and runs that exist and their
+results.
 
 1. Findings
 ===========
@@ -203,35 +203,35 @@ R5    al_fill_error_read,                    Pass. The way is written with
                                              of the errored fill carries DERR
                                              and the next read hits the way and
                                              returns poison
-R6    reset_maint, maint_sweep,              reset_maint passes: the request on
-      maint_first_cycle                      the first credit, the APB access
-                                             and the maintenance command
-                                             written during the sweep all
-                                             complete. maint_sweep and
-                                             maint_first_cycle are listed in
-                                             the README
+R6    reset_maint, maint_sweep,              Pass: the request on the first
+      maint_first_cycle                      credit, the APB access and the
+                                             maintenance command written
+                                             during the sweep all complete
 R7    err_stuck_tag                          Passes. A stuck SLC and a stuck SF
                                              tag bit each end in ERR_TAG_HARD
                                              while traffic to other sets
                                              completes
-R8    perf_mem_hit (``make perf``)           Longest hit that was not retried
-                                             30 cycles over 47 hits, bound 160.
-                                             1,771 hits were retried and waited
-                                             up to 728 cycles
+R8    perf_mem_hit (``make perf``)           Run on earlier RTL only. The
+                                             figures are in the README's
+                                             measured results
 R9    err_sub_resp                           Passes, the DERR of a DMT read is
                                              logged from its ReadReceipt
 R10   nonclust                               Passes
-R11   perf_copy_back (``make perf``)         0.283 data flits per cycle
-R12   dct_latency                            Passes, 7 cycles alone and during a
-                                             31-target invalidation
-R13   ``make synth``                         Reduced build 521,698 cells and
-                                             82,724 flops, four units over
-                                             50,000 cells. ``make pnr`` not run
+R11   perf_copy_back (``make perf``)         Run on earlier RTL only. The
+                                             figure is in the README's
+                                             measured results
+R12   dct_latency                            Passes. The latency is in the
+                                             README's measured results
+R13   ``make synth``, ``make pnr``           The reduced build was synthesized
+                                             on earlier RTL, and three of its
+                                             units have been laid out. The
+                                             figures are in the README's
+                                             measured results
 R14   retry, perf_retry_hot,                 retry passes with every RetryAck
-      perf_retry_wide, perf_retry_convoy     matched by one PCrdGrant. Longest
-      (``make perf``)                        waits 874 cycles (convoy, class
-                                             0), and no class-3 request is
-                                             retried in any workload
+      perf_retry_wide, perf_retry_convoy,    matched by one PCrdGrant. The
+      perf_retry_top (``make perf``)         workloads were run on earlier RTL
+                                             only, and their longest waits are
+                                             in the README's measured results
 R15   r15_bi_wb_inflight                     Passes, the miss arrives during the
                                              write-back in 6 of 6 rounds
 R16   r16_copy_back_state_i                  Passes
@@ -254,9 +254,13 @@ R22   dbuf, dbuf_m32, dbuf_m128              Pass, each read port reports its
                                              top-level test flips yet
 R23   slc                                    Passes
 R24   ram_1r1w_d13, m32, m64, m200           Pass
-R25   th_dbuf alone through syn/synth.sh     38,349 cells, 6,918 flops and 56
-      at the reduced size                    macros, within the 50,000-cell
-                                             limit
+R25   th_dbuf alone through syn/synth.sh     Within the 50,000-cell limit, with
+      at the reduced size                    the figures in microarchitecture
+                                             section 3.8
+R26   ``a_atomic_wait_bound`` in th_home     The assertion is active in every
+                                             top-level test, and the atomic
+                                             tests and random lines drive
+                                             atomics
 R27   ingress, ingress_full (unit tests)     Pass
 R28   ingress, ingress_full (unit tests)     Pass, with older aged heads of a
                                              lower class granted first in every
