@@ -6,7 +6,7 @@ Protocol Model
 =========
 
 The coherence protocol and the main pipeline are checked in Murphi with
-rumur before the tracker RTL is written. Two models are kept in
+rumur. Two models are kept in
 ``dv/murphi/``. The message model is run in six configurations and the
 pipeline model in two:
 
@@ -146,7 +146,8 @@ types on every line of the one-set configuration. At those sizes it reached
 9,739,840 and 5,585,711 states and took 605 s and 415 s under a load average
 of 17 to 19, and 1,396 s and 584 s under 25 to 33. The results at the present
 sizes are given in the following table. Each verifier was built and run with
-the commands of ``dv/murphi/run_models.sh`` and timed with ``time``.
+the commands of ``make model`` (``dv/murphi/run_models.sh``) and timed with
+``time``.
 
 =========================  ===========  ===========  ========  ========  ======
 Model                      States       Rules fired  Time (s)  Load      Result
@@ -164,9 +165,8 @@ and a run under a load average of 30 to 33 stopped at the limit after
 removed less than 3% of the states (10,621,652). Each configuration now
 issues one of the three request types, which cut the state count by a
 factor of 2 to 18. The results at the present sizes are given in the
-following table. Each verifier was built and run by
-``dv/murphi/run_models.sh`` (``MODEL_ONLY`` naming one model, one model at a
-time), and the load average was read with ``uptime`` during the run.
+following table. Each verifier was built and run by ``make model``
+(``MODEL_ONLY`` naming one model, one model at a time), and the load average was read with ``uptime`` during the run.
 
 =========================  ===========  ===========  ========  ==========  ======
 Model                      States       Rules fired  Time (s)  Load        Result
@@ -289,14 +289,15 @@ interface specification must state and the RTL must follow.
 7. A WriteUniqueFull is serialized when its data and every snoop response
    have arrived, and its data is written then.
 8. A request with AllowRetry clear always finds the tracker that its
-   PCrdGrant reserved. New requests with AllowRetry set are retried while
-   any retry is pending, so a freed tracker goes to a pending retry first.
+   PCrdGrant reserved. A new request with AllowRetry set is retried while
+   any retry is pending, except as interface section 7.2 allows. The model
+   takes the strict form and retries every new request while any retry is
+   pending.
 9. A pass that found its line busy at P1 links at P3 behind the tail seen at
-   P1. If that tail has completed since, the pass goes to the replay FIFO
-   instead.
+   P1. If that tail has completed since, the pass replays instead.
 10. A pass that decided at P2 to park re-checks its resource at P3. If the
-    resource was released after P1, the pass goes to the replay FIFO
-    instead of the wait list.
+    resource was released after P1, the pass replays instead of joining
+    the wait list.
 11. The SF victim's tracker is taken from the free pool at P2, not at P3.
 12. A write-back entry records the SF way of its line, taken from the first
     pass that waits behind it, since that pass has read the line's own SF
@@ -348,11 +349,14 @@ the interface specification requires in section 4.12.
 
 ``th_pipeline.m`` models exactly this form: the entry starts without a record
 and takes it in the Link step of its first waiter. The SLC part of the copied
-record is always empty, because the line left the SLC when the entry was
-made. ``th_hazard`` checks in simulation that no two lines record one SF or
-SLC way, that every owner insert finds no live entry of its line, that an SF
-victim line holds no record and has no waiter, and that the first waiter
-behind a write-back entry finds no SLC copy.
+record is always empty in the model, because the line left the SLC when the
+entry was made. In the RTL the entry made by a set/way clean keeps its
+line's SLC way in its record (microarchitecture section 2.6), which the model
+does not cover. ``th_hazard`` checks in simulation that no two lines record
+one SF or SLC way, that every owner insert finds no live entry of its line,
+that an SF victim line holds no record and has no waiter, and that the first
+waiter behind a write-back entry finds no SLC copy other than the one its
+entry records.
 
 6. Counterexamples
 ==================
