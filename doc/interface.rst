@@ -1174,8 +1174,9 @@ snoops are sent only after that write has been accepted by S.
 4.13 Retry
 ----------
 
-A request that finds no tracker for its class is answered with RetryAck. The
-slice later sends PCrdGrant for that class, and R re-sends one of its retried
+A request that finds no tracker for its class, or that the rule of section
+7.2 holds back behind waiting retries, is answered with RetryAck. The slice
+later sends PCrdGrant for that class, and R re-sends one of its retried
 requests of that class with AllowRetry 0. That request is always accepted.
 The sequence is given in the following table.
 
@@ -1433,9 +1434,12 @@ When a tracker frees, it goes to the first of:
 
 A new request of a class with ungranted retries is accepted only when, in
 the cycle before, the trackers its class could take outnumbered the
-ungranted retries of all classes by at least two. Every waiting retry can
-then still be granted, so no grant is delayed, and a burst of retries cannot
-keep every later request retried while trackers stand idle.
+ungranted retries of all classes by at least two, so that a burst of retries
+cannot keep every later request retried while trackers stand idle. The
+trackers a class could take count its reservation and not the free trackers.
+A new request can therefore take a freed tracker ahead of a grant that a busy
+response register holds back (finding R30 of the design review findings,
+not fixed).
 
 A granted tracker is held for the re-sent request. A grant names a class and
 a cluster, not a request, and the cluster re-sends its oldest retried
@@ -1488,7 +1492,9 @@ target. Taking aged retries oldest first is what bounds the grants ahead. If
 the highest aged class went first instead, a class-0 retry could wait behind
 every class-1 retry that aged after it.
 
-Where the bound cannot be shown. The class-3 figure above assumes that no
+Where the bound cannot be shown. Both bounds assume that a freed tracker
+due to a retry goes to it, which the acceptance rule of section 7.2 does not
+always do. The class-3 figure above also assumes that no
 aged retry is waiting and that class-3 flows do not wait behind their line.
 When aged retries exist, they take shared trackers ahead of class 3, and a
 class-3 retry then relies on its own reservation. In the single-line convoy,
