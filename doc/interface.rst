@@ -1436,10 +1436,11 @@ A new request of a class with ungranted retries is accepted only when, in
 the cycle before, the trackers its class could take outnumbered the
 ungranted retries of all classes by at least two, so that a burst of retries
 cannot keep every later request retried while trackers stand idle. The
-trackers a class could take count its reservation and not the free trackers.
-A new request can therefore take a freed tracker ahead of a grant that a busy
-response register holds back (finding R30 of the design review findings,
-not fixed).
+trackers a class could take are counted from its reservation, the shared
+part and the ingress pool, not from the free trackers, which internal flows
+also take. A new request can therefore take a freed tracker ahead of a grant
+that a busy response register holds back (finding R30 of the design review
+findings, not fixed).
 
 A granted tracker is held for the re-sent request. A grant names a class and
 a cluster, not a request, and the cluster re-sends its oldest retried
