@@ -64,7 +64,7 @@ builds use it to share compiled objects.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full build (`th_home`) and the reduced build (`th_home_reduced`), waivers in `rtl/th_lint.vlt` and in the RTL with their reasons |
+| `make lint` | Verilator `-Wall` and slang on the full build (`th_home`) and the reduced build (`th_home_reduced`), waivers in `rtl/th_lint.vlt` and in the RTL with their reasons, and the check that every RTL file is as `verible-verilog-format` writes it (`make lint-format`) |
 | `make test` | Every unit and top-level test in `dv/tests/cases/unit_tests.txt` and `top_tests.txt`, on fixed seeds, through `dv/run_tests.sh` |
 | `make coverage` | The same tests built with line and branch points, then the points per unit against 90%; a unit below it fails unless `dv/coverage/known_misses.txt` lists it with its reason |
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
@@ -80,9 +80,10 @@ builds use it to share compiled objects.
 | `make pnr` | The stock OpenROAD flow in `$FLOW_HOME` on every unit of the reduced build (`th_home_reduced`), one after another, from `syn/config.mk` and `syn/constraints.sdc`, then the table of `syn/pnr_table.py`: cells, macros, area, setup slack and TNS at WC, hold slack at BC, router DRC count and unrouted nets, with every unit failing on negative setup or hold slack at either corner (outside CI). `make pnr UNIT=th_regs` lays out one unit |
 | `make gate` | The reduced build synthesized as for `make synth`, then `dv/gate/tb_gate.sv` in Icarus Verilog on the netlist with the platform's ASAP7 cell models and the macro models of `dv/macros/`, from unknown state: it fails if any valid, credit, APB ready or error, or interrupt output is X or Z from the second reset cycle on, and it checks the ID, BUILD and CTRL registers and one ReadShared served from memory against the specification (outside CI) |
 
-The reduced build has about 417,000 cells, past what one layout of the stock
-flow can take on the flow machines, so `make pnr` lays out each of its
-sixteen units alone with the reduced-build parameters. Every unit port gets
+The reduced build is past what one layout of the stock flow can take on the
+flow machines (its `make synth` size is in the measured results), so
+`make pnr` lays out each of its sixteen units alone with the reduced-build
+parameters. Every unit port gets
 the block's port budget: 40% of the period as maximum delay, and 20 ps as
 minimum input delay and -20 ps as minimum output delay. The delays are taken
 from the clock at a register of the unit, as the neighbouring unit sits on
@@ -92,8 +93,8 @@ side at unit level and as a whole only in the synthesized block. The per-unit fo
 CI runs the top-level tests on short request counts. Each top-level test
 starts from an initial block of its own, so that no generated function holds
 every test. The slice testbench is compiled at -O1 (`TOP_OPT` in
-`dv/run_tests.sh`), where its tests run about four times faster than at -O0
-for about twice the compile time. The two slice builds start first, and the
+`dv/run_tests.sh`), where the top-level tests of `make test` ran about four
+times faster than at -O0 for about twice the compile time. The two slice builds start first, and the
 unit tests build and run beside them. A mutant's slice build runs one test and is compiled at -O0. The mutation table holds deliberate
 test bugs only, each applied to a copy of the RTL under `build/`. The
 register-file simulation models in `dv/macros/` stand in for the platform's
