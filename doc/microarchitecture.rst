@@ -54,6 +54,11 @@ th_rsp_tx,      Outbound response and data arbitration onto the links
 th_dat_tx
 ==============  ==============================================================
 
+The unit synthesis figures in this document were taken with
+``syn/synth.sh``, the script that ``make synth`` runs for a whole build, on
+the unit alone with ``SYN_PARAMS`` for its size. No make target synthesizes a
+unit alone.
+
 2. Main Pipeline
 ================
 
