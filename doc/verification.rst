@@ -850,12 +850,12 @@ CTRL                       DWT_EN               flow_wuf_no_dwt, flow_wns_full_n
                                                 err_write_cancel
 ALLOC                      READ to CMO          al_read, al_read_once, al_write,
                                                 al_copy_back, al_write_evict, al_atomic,
-                                                al_stash, al_cmo (xfail)
+                                                al_stash, al_cmo
 PART_MASK0 to 3            WAYS                 err_partition
 QOS_RESERVE                CLASS0 to 3          reg_qos_reserve
 RETRY_AGE                  LIMIT                reg_retry_age
 DDR_INTERLEAVE             SHIFT                reg_ddr_interleave, reg_map_change
-PMEM0, PMEM1 BASE, LIMIT   ADDR_LO, ADDR_HI     reg_pmem_windows (xfail), reg_pmem_persist,
+PMEM0, PMEM1 BASE, LIMIT   ADDR_LO, ADDR_HI     reg_pmem_windows, reg_pmem_persist,
                                                 reg_map_change
 MAINT                      OP, GO, SET, WAY     maint_clean, maint_invalidate,
                                                 maint_clean_invalidate, maint_sweep
@@ -876,7 +876,7 @@ CE_COUNT, UE_COUNT         COUNT                err_flip, reg_fields_effect (wri
 IRQ_ENABLE, IRQ_STATUS     CE, UE, OTHER,       reg_fields_effect (each set, masked by its
                            MAINT                enable, cleared), err_flip, maint_clean
 PERF0 to PERF7             COUNT                reg_fields_effect, mt_slc_counts,
-                                                reg_perf_dwt (xfail)
+                                                reg_perf_dwt
 =========================  ===================  =============================================
 
 reg_fields_effect compares PERF0, 1, 4, 6 and 7 with the request flits
