@@ -806,9 +806,9 @@ In maint_busy_line six clusters keep one request each open to a dirty line
 of the SLC (ReadUnique with a store and WriteBackFull, ReadShared with
 Evict, and WriteUniqueFull), and their command queues are topped up every
 cycle until BUSY clears. A clean-and-invalidate of the line's way is
-written 500 cycles into the traffic. BUSY must clear within
-200 x (C + 4) cycles of the write, where C is the number of clusters on the
-line (2,000 cycles here), while requests are still open.
+written 500 cycles into the traffic. BUSY must clear within the bound of
+microarchitecture section 2.6, 2,000 cycles for the six clusters on the line,
+while requests are still open.
 
 maint_busy_line_victims runs the same traffic and command with WRITE
 allocation enabled, while the other 24 clusters keep two WriteUniqueFull
