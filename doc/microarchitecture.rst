@@ -1379,8 +1379,8 @@ Atomic slots         16         16
 Exclusive monitor    64         64       One entry per LPID
 ===================  =========  =======  =====================================
 
-After reset the tag sweep clears every row, four banks in parallel, in 1,024
-cycles (full) or 128 cycles (reduced). P0 launches nothing and no credits are
+After reset the tag sweep clears every row, four banks in parallel, in the
+time given in interface section 1.1. P0 launches nothing and no credits are
 issued until it ends.
 
 8. Unit Interfaces
