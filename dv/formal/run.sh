@@ -19,7 +19,7 @@ failed=0
 proofs=0
 
 # A missing tool fails the run rather than skipping proofs
-for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 verilator timeout; do
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla verilator timeout; do
   if ! command -v "$tool" >/dev/null; then
     echo "run.sh: missing tool $tool" >&2
     exit 1

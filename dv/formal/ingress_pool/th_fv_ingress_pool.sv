@@ -23,6 +23,8 @@ module th_fv_ingress_pool
   localparam int unsigned EXTERNAL = NUM_TRACKERS - INTERNAL_TRACKERS;
   localparam int unsigned IDX_W    = $clog2(NUM_TRACKERS);
   localparam int unsigned USE_W    = IDX_W + 2;
+  localparam int unsigned SHARED   = EXTERNAL - QOS_FLOOR_0 - QOS_FLOOR_1 - QOS_FLOOR_2 -
+      QOS_FLOOR_3;
   localparam logic [CLASSES-1:0][USE_W-1:0] FLOORS = {
     USE_W'(QOS_FLOOR_3), USE_W'(QOS_FLOOR_2), USE_W'(QOS_FLOOR_1), USE_W'(QOS_FLOOR_0)
   };
@@ -209,6 +211,79 @@ module th_fv_ingress_pool
   assign o_hits = hits_r;
 
   // ---------------------------------------------------------------------------
+  // Pool bookkeeping
+  // ---------------------------------------------------------------------------
+
+  // The unit's own registers follow the reference, so the properties above
+  // are inductive. A candidate register holds a tracker that the reference
+  // still counts as free, and a tracker taken by an internal flow is busy
+  // from the cycle after its take.
+  logic [NUM_TRACKERS-1:0] pool_slot;
+  logic [NUM_TRACKERS-1:0] pool_taken;
+  logic                    pool_states_ok;
+  logic                    pool_classes_ok;
+  logic                    pool_counts_ok;
+  logic                    pool_slots_ok;
+
+  always_comb begin
+    pool_states_ok  = 1'b1;
+    pool_classes_ok = 1'b1;
+    for (int unsigned t = 0; t < NUM_TRACKERS; t++) begin
+      logic [2:0] places;
+      pool_slot[t] = (u_pool.fresh_valid_r && (int'(u_pool.fresh_trk_r) == t)) ||
+          (u_pool.int_valid_r[0] && (int'(u_pool.int_trk_r[0]) == t)) ||
+          (u_pool.int_valid_r[1] && (int'(u_pool.int_trk_r[1]) == t));
+      pool_taken[t] = u_pool.int_taken_r && (int'(u_pool.int_taken_trk_r) == t);
+      places = 3'(u_pool.free_r[t]) + 3'(u_pool.held_r[t]) + 3'(u_pool.busy_r[t]) +
+          3'(u_pool.fresh_valid_r && (int'(u_pool.fresh_trk_r) == t)) +
+          3'(u_pool.int_valid_r[0] && (int'(u_pool.int_trk_r[0]) == t)) +
+          3'(u_pool.int_valid_r[1] && (int'(u_pool.int_trk_r[1]) == t)) + 3'(pool_taken[t]);
+      if (places != 3'd1) pool_states_ok = 1'b0;
+      if ((state_r[t] == TRACKER_FREE) != (u_pool.free_r[t] || pool_slot[t])) pool_states_ok = 1'b0;
+      if ((state_r[t] == TRACKER_HELD) != u_pool.held_r[t]) pool_states_ok = 1'b0;
+      if ((state_r[t] == TRACKER_BUSY) != (u_pool.busy_r[t] && u_pool.request_r[t])) begin
+        pool_states_ok = 1'b0;
+      end
+      if ((state_r[t] == TRACKER_INTERNAL) !=
+          (pool_taken[t] || (u_pool.busy_r[t] && !u_pool.request_r[t]))) begin
+        pool_states_ok = 1'b0;
+      end
+      if (int_taken_r[t] != pool_taken[t]) pool_states_ok = 1'b0;
+      if (u_pool.request_r[t] && !u_pool.held_r[t] && !u_pool.busy_r[t]) pool_states_ok = 1'b0;
+      if (u_pool.held_r[t] && !u_pool.request_r[t]) pool_states_ok = 1'b0;
+      if (u_pool.request_r[t] && (u_pool.class_r[t] != class_r[t])) pool_classes_ok = 1'b0;
+    end
+  end
+
+  // Candidates name trackers of the pool, and the head internal slot is
+  // empty only when both are
+  assign pool_slots_ok =
+      (!u_pool.fresh_valid_r || (int'(u_pool.fresh_trk_r) < NUM_TRACKERS)) &&
+      (!u_pool.int_valid_r[0] || (int'(u_pool.int_trk_r[0]) < NUM_TRACKERS)) &&
+      (!u_pool.int_valid_r[1] || (int'(u_pool.int_trk_r[1]) < NUM_TRACKERS)) &&
+      (!u_pool.int_taken_r || (int'(u_pool.int_taken_trk_r) < NUM_TRACKERS)) &&
+      (!u_pool.int_valid_r[!u_pool.int_head_r] || u_pool.int_valid_r[u_pool.int_head_r]);
+
+  // Each class fills its reservation first, so the reserved count is the
+  // smaller of its use and its floor, and the shared counts hold the rest
+  always_comb begin
+    int shared_sum;
+    pool_counts_ok = (int'(u_pool.request_total_r) == int'(external_used)) &&
+        ((int'(u_pool.shared_cap_r) == 0) || (int'(u_pool.shared_cap_r) == SHARED)) &&
+        (u_pool.shared_total_r <= u_pool.shared_cap_r);
+    shared_sum = 0;
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      int reserved;
+      reserved = (used[c] < FLOORS[c]) ? int'(used[c]) : int'(FLOORS[c]);
+      if (int'(u_pool.reserve_r[c]) != int'(FLOORS[c])) pool_counts_ok = 1'b0;
+      if (int'(u_pool.reserved_used_r[c]) != reserved) pool_counts_ok = 1'b0;
+      if (int'(u_pool.shared_used_r[c]) != int'(used[c]) - reserved) pool_counts_ok = 1'b0;
+      shared_sum += int'(u_pool.shared_used_r[c]);
+    end
+    if (int'(u_pool.shared_total_r) != shared_sum) pool_counts_ok = 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
 
@@ -221,6 +296,12 @@ module th_fv_ingress_pool
   // p_external  requests never hold more than the pool
   // p_may_take  a class below its floor may always take, from the third
   //             cycle after reset
+  // p_states    every tracker sits in exactly one place of the pool, the
+  //             place that its reference state names
+  // p_classes   a tracker held or given to a request keeps its class
+  // p_slots     candidates name trackers of the pool, head slot first
+  // p_counts    usage counts, reservations and the shared cap agree with the
+  //             reference
 `ifdef FORMAL
   logic init_r = 1'b1;
   always_ff @(posedge i_clk) init_r <= 1'b0;
@@ -235,6 +316,10 @@ module th_fv_ingress_pool
       p_floor : assert (claimed <= (USE_W + 2)'(EXTERNAL));
       p_external : assert (external_used <= (USE_W + 2)'(EXTERNAL));
       p_may_take : assert (!below_floor_denied);
+      p_states : assert (pool_states_ok);
+      p_classes : assert (pool_classes_ok);
+      p_slots : assert (pool_slots_ok);
+      p_counts : assert (pool_counts_ok);
     end
   end
 `else
@@ -253,6 +338,14 @@ module th_fv_ingress_pool
       external_used <= (USE_W + 2)'(EXTERNAL));
   a_may_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !below_floor_denied);
+  a_states :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pool_states_ok);
+  a_classes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pool_classes_ok);
+  a_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pool_slots_ok);
+  a_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pool_counts_ok);
 `endif
 
 endmodule
