@@ -1,9 +1,8 @@
 [options]
-mode bmc
-depth 12
+mode prove
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS th_pkg.sv th_excl.sv th_fv_excl.sv --top th_fv_excl
