@@ -287,8 +287,8 @@ module th_fv_hazard
     view_sf_lock   = '0;
     view_slc_lock  = '0;
     view_kept_lock = 1'b0;
-    // A maintenance pass has no line of its own, so every record of its SLC
-    // set locks
+    // A maintenance pass has no line of its own, so every record of its SF
+    // set and of its SLC set locks
     for (int l = 0; l < LINES; l++) begin
       if (((line_t'(l) != launch_line) || launch_maint) && head_valid[l]) begin
         if (same_sf_set(line_t'(l), launch_line) && m_sf_valid[head[l]]) begin
@@ -706,9 +706,9 @@ module th_fv_hazard
   //              including the way a write-back entry takes from its first
   //              waiter and passes on
   // p_victim     a victim tracker waits exactly when its line has a chain
-  // p_maint      a maintenance pass sees no match, no own record, and an SLC
-  //              lock mask of every record in its set, the way kept by a
-  //              set/way clean included
+  // p_maint      a maintenance pass sees no match, no own record, and lock
+  //              masks of every record in its SF set and in its SLC set, the
+  //              way kept by a set/way clean included
   logic owner_ok;
   logic maint_ok;
   logic tail_ok;
@@ -727,7 +727,7 @@ module th_fv_hazard
       (hz_p2_sf_lock == p2_sf_lock_r) && (hz_p2_slc_lock == p2_slc_lock_r));
   assign maint_ok = !p2_valid_r || !p2_maint_r || (
       !hz_p2_match && !hz_p2_own && !hz_p2_own_sf_way_valid && !hz_p2_own_slc_way_valid &&
-      (hz_p2_slc_lock == p2_slc_lock_r));
+      (hz_p2_sf_lock == p2_sf_lock_r) && (hz_p2_slc_lock == p2_slc_lock_r));
   assign victim_ok = !p3_victim_r ||
       (hz_victim_waits == (p3_victim_chain_r || (wb && (wb_line == p3_victim_line_r))));
 
@@ -743,6 +743,10 @@ module th_fv_hazard
   // A pass of another line locked out of the way that a set/way clean kept
   logic kept_lock;
   assign kept_lock = p2_valid_r && !p2_maint_r && p2_kept_lock_r;
+
+  // A maintenance pass that finds an SF way of its set locked
+  logic maint_sf_lock;
+  assign maint_sf_lock = p2_valid_r && p2_maint_r && (p2_sf_lock_r != '0);
 
   logic [31:0] hits_r;
 
@@ -770,6 +774,7 @@ module th_fv_hazard
       p_maint : assert (maint_ok);
       c_wb_handoff : cover (wb_handoff);
       c_kept_lock : cover (kept_lock);
+      c_maint_sf_lock : cover (maint_sf_lock);
     end
   end
 `else
@@ -793,7 +798,8 @@ module th_fv_hazard
   a_maint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (p2_valid_r && p2_maint_r) |-> !hz_p2_match && !hz_p2_own && !hz_p2_own_sf_way_valid &&
-      !hz_p2_own_slc_way_valid && (hz_p2_slc_lock == p2_slc_lock_r));
+      !hz_p2_own_slc_way_valid && (hz_p2_sf_lock == p2_sf_lock_r) &&
+      (hz_p2_slc_lock == p2_slc_lock_r));
 `endif
 
 endmodule
