@@ -1602,12 +1602,13 @@ pass without exercising its main property.
 mirror, prints one line per proof with its method and result, and fails when
 a proof fails, errors or is undecided, or when a mirror fails. A proof that
 runs past ``PROOF_TIME_LIMIT`` (900 s) counts as undecided, and a missing
-tool (sby, Yosys, ABC, yosys-smtbmc, Yices or Verilator) fails the run before
-any proof starts. A row of ``proofs.txt`` marked ``xfail`` is a listed
+tool (sby, Yosys, ABC, yosys-smtbmc, Yices, Bitwuzla or Verilator) fails the
+run before any proof starts. A row of ``proofs.txt`` marked ``xfail`` is a listed
 known issue, and its failure is printed but does not fail the run. A row
 marked ``mirror-xfail`` lists its mirror alone, so its proof must still
 pass. ``make
-ci`` runs ``make formal`` beside lint, elaboration and the tests. An unbounded proof uses ABC's PDR engine. A bounded check
+ci`` runs ``make formal`` beside lint, elaboration and the tests. An unbounded proof uses ABC's PDR engine, except the ingress pool
+proof, which uses k-induction with Bitwuzla (section 11.3). A bounded check
 states its depth in cycles from reset, with reset held in the first cycle.
 
 11.2 Properties
@@ -1641,7 +1642,14 @@ th_fv_ingress_pool  Fresh and internal offers name free trackers and never the
                     reset a class below its floor may always take. An internal
                     tracker is freed no earlier than the second cycle after
                     its take, because it commits at P3 and th_ingress
-                    registers every free
+                    registers every free. The pool's own registers agree
+                    with the reference. Every tracker is in exactly one of
+                    the free mask, a candidate register, the internal take
+                    register, the held mask and the busy mask, the one that
+                    its reference state names. A tracker held or given to a
+                    request keeps its class, candidates name trackers of the
+                    pool, and the usage counts, reservations and shared cap
+                    match the reference
 th_fv_excl          Passes flow through P1 to P3 one per cycle, never two to
                     one line at once. A non-snoopable exclusive store passes
                     exactly when its LPID's entry holds its line, judged after
@@ -1661,11 +1669,12 @@ th_fv_hazard        Passes flow through P1 to P3 under the same-set interlock,
                     when its line has a chain. Set/way maintenance passes
                     enter with any tracker index, at the address of their
                     SLC set, which two of the four lines share. Such a pass
-                    sees no match and no own record, and its SLC lock mask
-                    holds every record of the set. A maintenance pass that
-                    cleans a dirty line with no chain makes a write-back
-                    entry, which keeps the line's SLC way for a clean and
-                    locks it for other lines
+                    sees no match and no own record, and because it has no
+                    line of its own, its SF and SLC lock masks hold every
+                    record of its SF set and of its SLC set. A maintenance
+                    pass that cleans a dirty line with no chain makes a
+                    write-back entry, which keeps the line's SLC way for a
+                    clean and locks it for other lines
 ==================  ===========================================================
 
 The progress bound follows from the arbiter's specification. A round-robin
@@ -1679,7 +1688,9 @@ a grant that the consumer leaves in place does not move the arbiter on.
 The results of one run of ``make formal`` (``dv/formal/run.sh``) are given
 in the following table. The time is the SymbiYosys run alone, on one core of
 the shared machine. The rows were run again after th_age_arb was removed,
-under a load average of about 22, and the times are from that run.
+under a load average of about 22, and the times are from that run. The
+ingress_pool, excl, hazard and hazard_cover rows are from a later run of
+those rows alone, under a load average of 20 to 35.
 
 ====================  ==================================  ==============  ===========  ======  ======
 Proof                 Unit and size                       Property        Method       Result  Time
@@ -1692,30 +1703,68 @@ rr_arb_n4             th_rr_arb, N = 4                    Grant order,    Prove 
                                                           progress
 rr_arb_n20            th_rr_arb, N = 20 (two-level pick)  Grant order,    Prove (PDR)  PASS    121 s
                                                           progress
-ingress_pool          th_ingress_pool, 6 trackers, 1      Ownership,      BMC, 8       PASS    6 s
-                      internal, floors 1, 1, 1, 1         floors
-excl                  th_excl, 3 LPIDs, 2 lines           Monitor, race   BMC, 12      PASS    91 s
-hazard                th_hazard, 2 trackers, 1 write-     Owner, order,   Prove (PDR)  PASS    160 s
+ingress_pool          th_ingress_pool, 6 trackers, 1      Ownership,      Prove (k=2)  PASS    10 s
+                      internal, floors 1, 1, 1, 1         floors,
+                                                          bookkeeping
+excl                  th_excl, 3 LPIDs, 2 lines           Monitor, race   Prove (PDR)  PASS    130 s
+hazard                th_hazard, 2 trackers, 1 write-     Owner, order,   Prove (PDR)  PASS    113 s
                       back entry, 4 SF sets, 2 SLC sets,  wake, records,
                       4 lines, maintenance passes         victim,
                                                           maintenance
-hazard_cover          th_hazard as above                  Hand-off and    Cover, 11    PASS    33 s
-                                                          kept way
+hazard_cover          th_hazard as above                  Hand-off, kept  Cover, 11    PASS    29 s
+                                                          way and
+                                                          maintenance
+                                                          SF lock
                                                           reached
 ====================  ==================================  ==============  ===========  ======  ======
 
-PDR at 6 trackers did not finish in eight minutes, so the ingress pool
-proof is bounded. k-induction with Yices (``mode prove`` with ``smtbmc``)
-was tried on the two bounded proofs, at k = 12 for ingress_pool and k = 16
-for excl. Neither finished, the first after 6 minutes and the other after
-10, so both remain bounded. Strengthening the harnesses with invariants for
-induction was not attempted. A depth counts cycles from the reset cycle, so
-a depth of 8 covers seven cycles of traffic.
+The ingress pool harness holds invariants on the pool's own registers
+(``p_states``, ``p_classes``, ``p_slots`` and ``p_counts``) beside its
+properties, and is proved by k-induction with Bitwuzla at k = 2. An
+immediate assertion in a clocked block is checked one step after the state
+it samples, so k = 2 is one step of induction on the design state. Arrays
+are mapped to flip-flops before the SMT export (``memory_map``), so the
+solver sees bit-vectors only. With the same invariants, PDR left
+``p_counts``, ``p_floor`` and ``p_may_take`` open after 14 minutes, because
+ABC proves each property alone and does not use the others as lemmas.
+k-induction at k = 2 took 12 minutes with Boolector and about 4 with Yices
+on the loaded machine. The LPID monitor needed no added invariant. PDR
+proves it in 16 s, after 112 s spent writing the AIG of the unit's 64
+monitor entries.
+
+One-line faults put into copies of the RTL show that each new property can
+fail. Each failure was traced by a bounded check with Bitwuzla or Yices,
+and the proof itself no longer passed. k-induction ended UNKNOWN on the
+same property, and PDR found the failing output at the same step, after
+which SymbiYosys stopped with ERROR while converting the trace.
+The faults and their first failures are given in the following table.
+
+===============  ==================================================  ==============  ====
+Unit             Fault                                               Fails           Step
+===============  ==================================================  ==============  ====
+th_ingress_pool  A tracker taken by an internal flow is never        ``p_states``    5
+                 marked busy (``int_onehot`` left out of
+                 ``busy_nxt``)
+th_ingress_pool  A fresh take writes ``i_held_class`` into           ``p_classes``   4
+                 ``class_r``
+th_ingress_pool  An internal candidate is filled into the slot       ``p_slots``     3
+                 behind an empty head (``int_fill_slot`` inverted)
+th_ingress_pool  A take counts against the reservation while the     ``p_counts``    5
+                 class is at its floor (``<=`` for ``<`` in
+                 ``to_reserved``)
+th_excl          An exclusive store passes although the pass in P3   ``p_monitor``   6
+                 rewrites its LPID's entry (``own_rewritten`` left
+                 out of ``monitor_pass``)
+th_hazard        The SF lock compare leaves out entries at the       ``p_maint``     6
+                 pass's address instead of entries of its line, so
+                 a maintenance pass drops its address's record
+===============  ==================================================  ==============  ====
 
 The cover task reaches the first waiter inheriting the SF way that a
-write-back entry took from it at step 10, and a pass locked out of the SLC
-way that a set/way clean kept at step 6, so the proof cannot hold merely
-because either is never reached. Two faults were put into copies of
+write-back entry took from it at step 10, a pass locked out of the SLC
+way that a set/way clean kept at step 6, and a maintenance pass that finds
+an SF way of its set locked at step 6, so the proof cannot hold merely
+because any of them is never reached. Two faults were put into copies of
 th_hazard to check that the maintenance properties can fail. Keeping the
 line compare on a maintenance pass failed ``p_owner`` at step 6, and
 dropping the way that a set/way clean keeps failed ``p_maint`` at step 6.
@@ -1756,8 +1805,6 @@ The following are not covered by a proof yet:
 * th_hazard with more than two trackers or one write-back entry, and with
   ways other than the fixed ones of the harness. Its mirror runs the size of
   the proof.
-* The SF lock mask of a maintenance pass, which the specification leaves
-  open because the pass reads no SF way.
 * The snoopable exclusives of th_excl, which pass on the SF presence vector,
   and the copy-back path that marks monitor entries until its data arrives.
   The harness ties ``i_p2_snoopable``, ``i_p3_copy_back`` and ``i_cb_valid``

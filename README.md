@@ -130,7 +130,7 @@ full-build binary of `make test` with the plusargs of
 | Full build size | | 860,617 cells, 124,183 flops, 405 macros, earlier RTL | `make synth` |
 | Layout, reduced build, unit by unit | every net routed, no DRC, no negative slack at WC and BC | th_rsp_tx (483 cells): setup +152.4 ps, hold +31.2 ps; th_rsp_route (2,492 cells): +669.3 ps, +44.2 ps; th_regs (8,587 cells): +129.9 ps, +19.9 ps; each with 0 DRC and 0 unrouted nets, on this release's RTL of those units. The other 13 units were not laid out | `make pnr UNIT=...` |
 | Synthesized reduced netlist from X in Icarus | every control output known after reset, one transaction correct | pass after 204 cycles: ID, BUILD and CTRL registers and one ReadShared served from memory, on the netlist of the RTL before the rx_dat register stage (earlier RTL) | `make gate` |
-| `make formal` | every proof and mirror passes | 8 of 8 rows pass: th_hazard proved by PDR at two trackers with the maintenance input driven and its cover reached, two proofs bounded (depth 8 and 12), this RTL | `make formal` |
+| `make formal` | every proof and mirror passes | 8 of 8 rows pass: th_hazard proved by PDR at two trackers with the maintenance input driven and its cover reached, every proof unbounded (the ingress pool by k-induction at k = 2, the rest by PDR), this RTL, with the ingress pool, LPID monitor and th_hazard rows run again alone after their change | `make formal` |
 | Line and branch coverage per unit | 90% | met by every unit: lowest th_home at 95.1% of branches and th_mem at 97.1% of lines, th_tracker at 99.0% of lines and 98.3% of branches, in `.ci/run` on a clean clone of this release before the acceptance rule of R30 was taken out | `make coverage` in `make ci` |
 | Mutants | every row killed or proved equivalent, at most two waived | 32 live rows on this RTL: 26 killed, 4 proved equivalent (m03, m12, m22, m28), 2 waived (m04, m18), none surviving, in 27 minutes. m38 and m39 restore the faults of m07 and m36, dropped unrun, and m37 is killed by mt_wb_park from a zero initial state | `make mutants` in `make ci` |
 | `.ci/run` on a clean clone, 8-core machine | half an hour | about 48 minutes: lint, elaboration, coverage with every test, and formal in 20 min 40 s (346 runs, the last 7 minutes shared with two slice builds), then `make mutants` in 27 minutes, run apart on this RTL because the first run stopped on five th_trk_pick unit builds, since fixed | `.ci/run` |
@@ -148,7 +148,6 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 4. maint_busy_line_victims (xfail) clears BUSY within its bound, but its traffic makes fewer victim write-backs in the 2,000 cycles after the command than the one per two cycles the test requires (572 on the reduced build and 924 on the full build). Dirty victims in nearly every cycle are therefore not yet shown, and the write-back entry rule for a waiting set/way command is checked only under that lighter load. A set/way command that finds its way locked also holds new requests to that line at the ingress head, with the requests behind them, for at most the bound of microarchitecture section 2.6.
 5. The workloads of interface section 9.3 never retry a class-3 request. The 200-cycle class-3 bound is shown only by perf_retry_top, which keeps one class-3 request per cluster open.
 6. No performance workload has been run on this RTL, and perf_mix_spill has never been run. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound because every new request of a class with waiting retries is itself retried (0.295 lines per cycle on earlier RTL). A rule that accepted new requests past waiting retries while their class had room was built and taken out again, because design review finding R30 showed that it could give a freed tracker to a new request ahead of a grant held back by a busy response register. The rule that remains, which accepts a new request past waiting retries only while its class room exceeds the pending retries by two, has the same flaw in a narrower window, because the room counts reservations and not free trackers (R30, high, not fixed and not yet tested). Requiring more than two free trackers in the pool as well is the proposed fix.
-7. `make formal` bounds two proofs (ingress pool to depth 8, LPID monitor to depth 12) because k-induction did not finish, and the SF locked-way mask of a set/way pass is not checked by the th_hazard proof.
 8. The message model checks ReadUnique, CleanUnique and WriteUniqueFull in separate configurations to stay under the 300-second limit of `make model`, so no two of them meet on one line in a model run (`doc/protocol_model.rst` section 4). th_protocol_write took 226 s, and at the rate of an earlier run under load 30 to 33 it would miss the limit.
 9. No test reproduces the double read of an allocating WriteBackPtl that receives data in state I, which the single read of its pass replaced.
 10. `make acceptance` at 200,000 requests per set with every opcode drawn has not been run. Shards of 20,000 requests on the wide set (seeds 117, 217 and 317) passed on the previous release's RTL with the previous checker, and the hot-set shard 116 failed there only by the checker misfile since fixed.
