@@ -61,6 +61,7 @@ module th_ingress
 
   localparam int unsigned CLASS_W = $clog2(NUM_QOS_CLASSES);
   localparam int unsigned WAIT_W = $clog2(ERR_DATA_TIMEOUT_CYCLES);
+  localparam int unsigned OPEN_MARGIN = 4;
 
   typedef logic [CLASS_W-1:0] class_t;
 
@@ -186,7 +187,8 @@ module th_ingress
   logic             [NUM_QOS_CLASSES-1:0]          class_waiting;
   logic             [NUM_QOS_CLASSES-1:0]          class_open_r;
   logic             [NUM_QOS_CLASSES-1:0][TRK_W:0] room;
-  logic             [               14:0]          pending_total;
+  logic             [            TRK_W:0]          spare;
+  logic                                            retry_waiting;
   logic                                            retry_room;
 
   logic                                            granted;
@@ -209,23 +211,24 @@ module th_ingress
   assign to_error = !source_ok || malformed || (resend && !granted);
   assign drop_grant = source_ok && malformed && resend && granted;
 
-  // A new request is accepted while no retry of its class waits, or while its
-  // class could take more trackers than there are ungranted retries of any
-  // class, so that taking one delays no grant. The second rule ends a retry
-  // storm, in which every new request would otherwise be retried behind
-  // grants that share the response register.
-  assign new_ok = may_take[head_class] && (!class_waiting[head_class] || class_open_r[head_class]) &&
+  // While any retry waits, a new request is accepted only if more than
+  // OPEN_MARGIN trackers were free for its class in the previous cycle.
+  // Room alone is not enough, because internal flows may hold every free
+  // tracker while the reservations still show room.
+  assign retry_waiting = |class_waiting;
+  assign new_ok = may_take[head_class] && (!retry_waiting || class_open_r[head_class]) &&
       fresh_avail && !grant_fire;
 
-  // Registered, so one cycle old. At most one of a take and a RetryAck
-  // happens per cycle and a grant moves both counts, so a margin of two
-  // leaves at least one tracker over when the flag is used.
+  // The flag is one cycle old. Each cycle can remove two spare trackers (an
+  // internal refill and a take), so a margin of four still leaves the fresh
+  // candidate refilled for a grant in the cycle after an acceptance.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       class_open_r <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_QOS_CLASSES; c++) begin
-        class_open_r[c] <= 16'(room[c]) > (16'(pending_total) + 16'd1);
+        class_open_r[c] <= (room[c] > (TRK_W + 1)'(OPEN_MARGIN)) &&
+            (spare > (TRK_W + 1)'(OPEN_MARGIN));
       end
     end
   end
@@ -279,6 +282,7 @@ module th_ingress
       .i_fresh_class   (grant_fire ? grant_class : head_class),
       .o_may_take      (may_take),
       .o_room          (room),
+      .o_spare         (spare),
       .i_held_class    (head_class),
       .o_held_avail    (held_avail),
       .o_held_trk      (held_trk),
@@ -308,7 +312,6 @@ module th_ingress
       .o_query_granted(query_granted),
       .i_consume      (resend_fire || (error_fire && drop_grant)),
       .o_class_waiting(class_waiting),
-      .o_pending_total(pending_total),
       .o_retry_room   (retry_room)
   );
 
@@ -525,6 +528,12 @@ module th_ingress
       {grant_fire, responder_send, retry_fire}
   ))
   else $error("th_ingress: two responses in one cycle");
+
+  // An acceptance past waiting retries leaves a tracker for the next grant
+  a_open_keeps_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (accept_fire && retry_waiting) |=> fresh_avail)
+  else $error("th_ingress: new request took the tracker of the next grant");
 
   a_resend_has_tracker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) resend_fire |-> held_avail)

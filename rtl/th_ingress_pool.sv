@@ -25,6 +25,7 @@ module th_ingress_pool
     input  logic     [$clog2(NUM_QOS_CLASSES)-1:0]          i_fresh_class,
     output logic     [        NUM_QOS_CLASSES-1:0]          o_may_take,
     output logic     [        NUM_QOS_CLASSES-1:0][TRK_W:0] o_room,
+    output logic     [                    TRK_W:0]          o_spare,
 
     // trackers held for granted retries, per class
     input  logic     [$clog2(NUM_QOS_CLASSES)-1:0] i_held_class,
@@ -388,6 +389,25 @@ module th_ingress_pool
   end
 
   // ---------------------------------------------------------------------------
+  // Spare trackers
+  // ---------------------------------------------------------------------------
+
+  // Free trackers not offered to internal flows, the fresh candidate included.
+  // A refill of the fresh candidate moves a tracker without changing the count.
+  count_t spare_r;
+  count_t spare_nxt;
+
+  assign spare_nxt = spare_r + count_t'(i_trk_free_valid) + count_t'(i_held_drop) -
+      count_t'(int_fill) - count_t'(i_fresh_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) spare_r <= count_t'(NUM_TRACKERS);
+    else spare_r <= spare_nxt;
+  end
+
+  assign o_spare = spare_r;
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
@@ -485,6 +505,12 @@ module th_ingress_pool
       (i_trk_free_valid && free_is_request) |->
       ((reserved_used_r[free_class] + shared_used_r[free_class]) != '0))
   else $error("th_ingress_pool: class count would go negative");
+
+  a_spare_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(spare_r) == $countones(
+      free_r
+  ) + int'(fresh_valid_r))
+  else $error("th_ingress_pool: spare count disagrees with the free trackers");
 
   count_t shared_sum;
 

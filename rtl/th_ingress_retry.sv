@@ -31,7 +31,6 @@ module th_ingress_retry
     input  logic                                   i_consume,
 
     output logic [NUM_QOS_CLASSES-1:0] o_class_waiting,
-    output logic [             15-1:0] o_pending_total,
     output logic                       o_retry_room
 );
 
@@ -131,22 +130,6 @@ module th_ingress_retry
       end
     end
   end
-
-  // Ungranted retries of every class and cluster
-  localparam int unsigned TOTAL_W = COUNT_W + $clog2(ENTRIES);
-
-  if (TOTAL_W != 15) begin : g_bad_total
-    $error("th_ingress_retry pending total width does not match its port");
-  end
-
-  logic [TOTAL_W-1:0] pending_total_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) pending_total_r <= '0;
-    else pending_total_r <= pending_total_r + TOTAL_W'(i_retry_valid) - TOTAL_W'(i_grant_fire);
-  end
-
-  assign o_pending_total = pending_total_r;
 
   // ---------------------------------------------------------------------------
   // Retry store
@@ -551,8 +534,7 @@ module th_ingress_retry
 
   a_credits_balance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (retries_total - grants_total == pending_sum_check) &&
-      (longint'(pending_total_r) == pending_sum_check))
+      retries_total - grants_total == pending_sum_check)
   else $error("th_ingress_retry: pending count disagrees with RetryAck and PCrdGrant");
 `endif
 
