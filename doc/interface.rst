@@ -1431,11 +1431,22 @@ When a tracker frees, it goes to the first of:
    and may use the tracker.
 3. A new request.
 
-A new request of a class with ungranted retries is accepted only when, in
-the cycle before, the trackers its class could take outnumbered the
-ungranted retries of all classes by at least two. Every waiting retry can
-then still be granted, so no grant is delayed, and a burst of retries cannot
-keep every later request retried while trackers stand idle.
+While any retry is ungranted, a new request of any class is accepted only
+when, in the cycle before, more than four trackers were free for its class.
+Both of the following must then exceed four:
+
+* the trackers that its class may still take under section 7.1,
+* the trackers free in the ingress pool that are not offered to internal
+  flows.
+
+The reservations alone do not show free trackers, because internal flows
+may hold every free tracker while a class still has room. Grants leave at
+most one per cycle, and the margin leaves a tracker for the grant that can
+be sent in the cycle after an acceptance. Whenever four or fewer trackers
+are free, every freed tracker goes to a retry ahead of new requests.
+Trackers free beyond the margin are given to new requests rather than left
+idle while grants wait for the response channel, so a burst of retries does
+not keep every later request retried.
 
 A granted tracker is held for the re-sent request. A grant names a class and
 a cluster, not a request, and the cluster re-sends its oldest retried
@@ -1487,6 +1498,14 @@ is therefore at most 600 + 640 + 20 = 1,260 cycles, inside the 1,500-cycle
 target. Taking aged retries oldest first is what bounds the grants ahead. If
 the highest aged class went first instead, a class-0 retry could wait behind
 every class-1 retry that aged after it.
+
+New requests. A new request takes a tracker past a waiting retry only while
+more than four trackers are free for its class. While that holds, a due
+grant always finds a tracker and waits only for the response register, in
+which a PCrdGrant goes ahead of a RetryAck or an error response. While four
+or fewer are free, every freed tracker goes to a retry first, as the figures
+above assume. The acceptance of new requests therefore adds no grant ahead
+of a retry and takes no tracker that a due grant could use.
 
 Where the bound cannot be shown. The class-3 figure above assumes that no
 aged retry is waiting and that class-3 flows do not wait behind their line.

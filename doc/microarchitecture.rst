@@ -219,11 +219,23 @@ one of them in the next cycle. The late ready of tx_rsp therefore reaches
 only a flop, and grants can be sent in consecutive cycles. A choice
 whose class has lost its room by the grant cycle is dropped, and a new choice
 is made from the current state. A new request is never accepted in the
-cycle of a grant. The rule of interface section 7.2 for new requests of a
-class with waiting retries uses a flag per class registered in the cycle
-before. In one cycle at most one of an acceptance, a RetryAck and a grant
-happens, and a grant lowers both the free count and the retry count, so a
-margin of two trackers at the flag leaves at least one at its use.
+cycle of a grant.
+
+The rule of interface section 7.2 for new requests while retries wait uses
+a flag per class, registered in the cycle before from the room of the class
+and the spare count of the pool. The spare count holds the free trackers
+that are not in an internal slot, the fresh candidate included. It is a
+register that rises with each free and each dropped hold and falls with
+each internal refill and each fresh take. A refill of the fresh candidate
+moves a tracker between two counted places and leaves the count unchanged.
+The count can fall by two in one cycle (an internal refill and a take), so
+with more than four at the flag at least three are left when the flag is
+used. After the acceptance the fresh candidate is then refilled for a grant
+in the next cycle, even when an internal slot is refilled in the same cycle.
+An assertion in th_ingress checks this after every acceptance made while
+retries wait. The room of a class falls by at most one per cycle, and a
+class that takes from its own reservation leaves the room of every other
+class unchanged.
 
 Each retry is kept as its own entry of cluster and 16-bit stamp. The first
 three entries of each class are held in flip-flops, and the choice reads the
