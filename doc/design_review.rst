@@ -160,18 +160,18 @@ R29   A cluster's later retries of    high      Every retry is its own queue    
       retries waiting can wait                  microarchitecture 2.5)          wait per class
       about 3 x 600 cycles, past
       the 1,500-cycle bound
-R30   A new request passes waiting    high      Not fixed. A wider rule (room   planned: ingress_full phase
-      retries of its class when the             above two) was built and taken  that holds every free tracker
-      class room exceeds the                    out again for this case. The    in internal flows, keeps the
-      pending retries by two. Room              proposed fix sets the flag      response register busy every
-      counts reservations, not free             only while more than two        other cycle and checks that
-      trackers, so with every                   trackers are free in the pool   each freed tracker goes to the
-      tracker busy or held by                   as well                         due PCrdGrant
-      internal flows and a grant
-      held back by a busy response
-      register, a freed tracker
-      goes to the new request and
-      the oldest retry waits again,
+R30   A new request passes waiting    high      While any retry waits, a new    ingress_due_grant and a phase
+      retries of its class when the             request of any class is         of ingress and ingress_full
+      class room exceeds the pending            accepted only if its class      hold every free tracker in
+      retries by two. Room counts               room and the free trackers not  internal flows, keep tx_rsp
+      reservations, not free                    offered to internal flows both  ready every other cycle and
+      trackers, so with every                   exceeded four in the cycle      check that each freed tracker
+      tracker busy or held by                   before. The pool keeps the      goes to the due PCrdGrant
+      internal flows and a grant                free count. Four covers the
+      held back by a busy response              one-cycle-old flag, an
+      register, a freed tracker goes            internal refill and a take in
+      to the new request and the                one cycle (interface 7.2,
+      oldest retry waits again,                 microarchitecture 2.5)
       which the bounds of interface
       7.3 do not allow for
 ====  ==============================  ========  ==============================  ==============================
@@ -266,12 +266,11 @@ R29   ingress, ingress_full (unit tests)     Pass. The model queues every retry
                                              grant against it, and the age-limit
                                              phase grants later retries of a
                                              cluster as aged
-R30   none                                   The case was worked from the RTL by
-                                             reading. A directed unit case was
-                                             written against the wider rule and
-                                             failed there, and is not in the
-                                             suite because that rule was taken
-                                             out
+R30   ingress_due_grant, ingress,            Pass. On the RTL before the fix
+      ingress_full (unit tests)              ingress_due_grant fails on seeds 1
+                                             and 2 at the first released tracker,
+                                             which goes to a new request while
+                                             six retries wait
 ====  =====================================  ====================================
 
 3. Protocol Model Findings

@@ -11,7 +11,8 @@ module tb_th_ingress
     parameter int unsigned QOS_FLOOR_1       = 1,
     parameter int unsigned QOS_FLOOR_2       = 1,
     parameter int unsigned QOS_FLOOR_3       = 2,
-    parameter int unsigned PHASE_CYCLES      = 20000
+    parameter int unsigned PHASE_CYCLES      = 20000,
+    parameter bit          DUE_GRANTS_ONLY   = 0
 );
 
   localparam int EXTERNAL = int'(NUM_TRACKERS - INTERNAL_TRACKERS);
@@ -26,6 +27,11 @@ module tb_th_ingress
   // A free reaches the pool two cycles after the model sees it, and a refill
   // takes one more.
   localparam int HISTORY = 6;
+  // A new request passes waiting retries only while its class room and the
+  // free trackers both exceed OPEN_MARGIN. The model also counts internal
+  // candidates and frees not yet registered, so it settles well above that.
+  localparam int OPEN_MARGIN = 4;
+  localparam int SETTLED_FREE = OPEN_MARGIN + 6;
   localparam int FLOORS[CLASSES] = '{
       int'(QOS_FLOOR_0),
       int'(QOS_FLOOR_1),
@@ -195,8 +201,8 @@ module tb_th_ingress
 
   queued_t p0_q[$];
 
-  // A class may be accepted past its waiting retries when, one cycle earlier,
-  // it could take at least two more trackers than there were ungranted retries
+  // A new request may pass waiting retries when, one cycle earlier, both its
+  // class room and the free trackers exceeded OPEN_MARGIN
   bit    open_prev[CLASSES];
   int    stat_open_accepts;
 
@@ -303,9 +309,14 @@ module tb_th_ingress
   // Enough trackers free for long enough that every candidate register is full
   function automatic bit settled();
     for (int i = 0; i < HISTORY; i++) begin
-      if (history_free[i] < 6 || history_used[i] > EXTERNAL - 2) return 0;
+      if (history_free[i] < SETTLED_FREE || history_used[i] > EXTERNAL - 2) return 0;
     end
     return 1;
+  endfunction
+
+  function automatic bit retry_waiting();
+    for (int c = 0; c < CLASSES; c++) if (queue[c].size() != 0) return 1;
+    return 0;
   endfunction
 
   function automatic int highest_aged(bit candidates[CLASSES]);
@@ -534,7 +545,9 @@ module tb_th_ingress
     end
     history_free[0] = free_count();
     history_used[0] = used_total();
-    for (int cc = 0; cc < CLASSES; cc++) open_now[cc] = room(cc) > pending_total() + 1;
+    for (int cc = 0; cc < CLASSES; cc++) begin
+      open_now[cc] = room(cc) > OPEN_MARGIN && free_count() > OPEN_MARGIN;
+    end
 
     if (cnt_retry !== is_retry) $fatal(1, "tb_th_ingress: cycle %0d retry counter wrong", t);
     if (rsp_loaded && !(is_grant || is_retry || is_error_rsp)) begin
@@ -556,7 +569,7 @@ module tb_th_ingress
       k = cluster_ok ? int'(head.flit.src_id) : 0;
       legal = request_legal(head.flit);
       head_error = !cluster_ok || !legal || (!head.flit.allow_retry && granted[c][k] == 0);
-      new_ok = may_take(c) && (queue[c].size() == 0 || open_prev[c]);
+      new_ok = may_take(c) && (!retry_waiting() || open_prev[c]);
     end
 
     // A grant carries the choice made one cycle earlier, which must still be
@@ -687,7 +700,7 @@ module tb_th_ingress
           $fatal(1, "tb_th_ingress: cycle %0d class %0d accepted without room", t, c);
         end
         if (used[c] < reserve[c] && shared_used() >= shared_cap) stat_reserve_hits++;
-        if (queue[c].size() != 0) stat_open_accepts++;
+        if (retry_waiting()) stat_open_accepts++;
         used[c]++;
       end
       entry.flit = head.flit;
@@ -802,10 +815,11 @@ module tb_th_ingress
 
   int rogue_rate;  // per mille per cycle
   int rsp_ready_rate = 75;  // percent of cycles tx_rsp takes a flit
+  bit rsp_alternate;  // tx_rsp takes a flit in every other cycle
 
   task automatic drive();
     // responses
-    rsp_ready = $urandom_range(99) < rsp_ready_rate;
+    rsp_ready = rsp_alternate ? cycle[0] : ($urandom_range(99) < rsp_ready_rate);
     if (rsp_valid && rsp_ready) deliver(rsp);
 
     req_ready = req_valid && ($urandom_range(99) < 80);
@@ -899,6 +913,7 @@ module tb_th_ingress
     trk_free = '0;
     int_take = 0;
     rsp_ready = 0;
+    rsp_alternate = 0;
     err_dat_valid = 0;
     err_dat_src = '0;
     sent_q.delete();
@@ -1022,7 +1037,7 @@ module tb_th_ingress
              stat_accepted, stat_retries, stat_grants, stat_aged_grants);
     $display("tb_th_ingress: %s %0d re-sent, %0d errors, %0d by reservation, %0d time-outs",
              phase, stat_resends, stat_errors, stat_reserve_hits, stat_timeouts);
-    $display("tb_th_ingress: %s %0d accepted past waiting retries of their class", phase,
+    $display("tb_th_ingress: %s %0d accepted past waiting retries", phase,
              stat_open_accepts);
     $display("tb_th_ingress: %s %0d aged grants went to a lower class with an older head", phase,
              stat_oldest_picks);
@@ -1096,6 +1111,104 @@ module tb_th_ingress
     class_bias = -1;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Due grants past a busy response register (R30)
+  // ---------------------------------------------------------------------------
+
+  // The release gap is odd, so frees fall on both phases of the response ready
+  localparam int RELEASE_ROUNDS = 16;
+  localparam int RELEASE_GAP = 41;
+  localparam int ROUND_REQUESTS = 4;
+
+  int next_sender;
+
+  function automatic void send_new(int class_index);
+    int node;
+    for (int i = 0; i < CLUSTERS; i++) begin
+      node = (next_sender + i) % CLUSTERS;
+      if (outstanding[node] < MAX_OUTSTANDING) begin
+        class_bias = class_index;
+        send_q[node].push_back(make_request(node, 0));
+        class_bias = -1;
+        outstanding[node]++;
+        next_sender = (node + 1) % CLUSTERS;
+        return;
+      end
+    end
+    $fatal(1, "tb_th_ingress: no cluster may send");
+  endfunction
+
+  function automatic int busy_tracker(int kind);
+    int start;
+    start = $urandom_range(NUM_TRACKERS - 1);
+    for (int i = 0; i < int'(NUM_TRACKERS); i++) begin
+      int t;
+      t = (start + i) % int'(NUM_TRACKERS);
+      if (trk_use[t] == kind && !free_sent[t]) return t;
+    end
+    return -1;
+  endfunction
+
+  function automatic int unused_trackers();
+    int total;
+    total = 0;
+    for (int t = 0; t < int'(NUM_TRACKERS); t++) if (trk_use[t] == 0) total++;
+    return total;
+  endfunction
+
+  // Internal flows hold every free tracker and tx_rsp is ready in every other
+  // cycle. Each released tracker must then go to the PCrdGrant that is due,
+  // although new requests of the waiting class find room in its reservation.
+  task automatic due_grants_with_busy_responses();
+    int grants_before;
+    int open_before;
+    set_config(0, 0, 0, 0, 600);
+    set_load(0, 0, 0, 100000, 100000, 0);
+    traffic_on  = 0;
+    next_sender = 0;
+
+    // a few requests, then internal flows take every tracker but the fresh one
+    for (int i = 0; i < 4; i++) send_new(0);
+    wait_cycles(40);
+    int_rate = 100;
+    wait_cycles(2 * int'(NUM_TRACKERS) + 20);
+    send_new(0);
+    wait_cycles(20);
+    int_rate = 0;
+    if (unused_trackers() != 0) $fatal(1, "tb_th_ingress: trackers left free before the case");
+
+    // two internal trackers return and fill the internal candidates
+    for (int i = 0; i < 2; i++) begin
+      free_due[busy_tracker(2)] = cycle;
+      wait_cycles(3);
+    end
+
+    // new requests are retried, as no tracker is free for them
+    for (int i = 0; i < 4; i++) send_new(0);
+    wait_cycles(40);
+    if (pending_total() == 0) $fatal(1, "tb_th_ingress: no retry waiting before the case");
+
+    rsp_alternate = 1;
+    for (int r = 0; r < RELEASE_ROUNDS; r++) begin
+      grants_before = stat_grants;
+      open_before   = stat_open_accepts;
+      free_due[busy_tracker(1)] = cycle;
+      for (int i = 0; i < ROUND_REQUESTS; i++) send_new(0);
+      wait_cycles(RELEASE_GAP);
+      if (stat_open_accepts != open_before) begin
+        $fatal(1, "tb_th_ingress: round %0d freed tracker went to a new request", r);
+      end
+      if (stat_grants != grants_before + 1) begin
+        $fatal(1, "tb_th_ingress: round %0d freed tracker gave %0d grants", r,
+               stat_grants - grants_before);
+      end
+      if (pending_total() == 0) $fatal(1, "tb_th_ingress: round %0d no retry waiting", r);
+    end
+    rsp_alternate = 0;
+    $display("tb_th_ingress: due grants, %0d released trackers each went to its grant",
+             RELEASE_ROUNDS);
+  endtask
+
   int accepted_before;
 
   initial begin
@@ -1107,6 +1220,13 @@ module tb_th_ingress
     frees_on   = 1;
     wait_cycles(60);
     link_en = 1;
+
+    if (DUE_GRANTS_ONLY) begin
+      due_grants_with_busy_responses();
+      drain("due grants");
+      $display("PASS tb_th_ingress");
+      $finish;
+    end
 
     // light load: no request is ever retried without cause
     set_load(2, 0, 0, 5, 40, 5);
@@ -1141,7 +1261,7 @@ module tb_th_ingress
     if (stat_open_accepts == 0) $fatal(1, "tb_th_ingress: no request passed waiting retries");
 
     // programmed reservations above the floors
-    set_config(0, 3, 0, 8, 400);
+    set_config(0, FLOORS[1] + 1, 0, 2 * FLOORS[3], 400);
     set_load(10, 0, 0, 200, 900, 0);
     wait_cycles(PHASE_CYCLES * 2);
     drain("reservations");
@@ -1151,6 +1271,10 @@ module tb_th_ingress
     set_config(0, 0, 0, 0, 60);
     full_with_bad_source();
     drain("bad source while full");
+
+    // R30: a freed tracker goes to the due grant while tx_rsp is busy
+    due_grants_with_busy_responses();
+    drain("due grants");
 
     // nodes that never send the write data the error responder asked for
     set_config(0, 0, 0, 0, 600);
