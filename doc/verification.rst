@@ -1107,27 +1107,27 @@ run.
 Workload            Seed  Figure                            Target             Measured    Result
 ==================  ====  ================================  =================  ==========  ==========
 perf_mix            61    50/50 mix, lines per cycle        at least 0.85      0.971       met
-perf_retry_hot      63    Longest retry wait, classes 0     1,500 and 200      139, 140,   met for
-                          to 2 and class 3                  cycles             138, none   0 to 2
-perf_retry_wide     64    Longest retry wait, classes 0     1,500 and 200      173, 165,   met for
-                          to 2 and class 3                  cycles             168, none   0 to 2
-perf_retry_convoy   65    Longest retry wait, classes 0     1,500 and 200      815, 226,   met for
-                          to 2 and class 3                  cycles             202, none   0 to 2
-perf_retry_top      68    Longest retry wait, classes 0     1,500 and 200      142, 133,   met
-                          to 2 and class 3                  cycles             138, 121
+perf_retry_hot      63    Longest retry wait, classes 0     1,500 and 200      165, 145,   met for
+                          to 2 and class 3                  cycles             142, none   0 to 2
+perf_retry_wide     64    Longest retry wait, classes 0     1,500 and 200      159, 156,   met for
+                          to 2 and class 3                  cycles             155, none   0 to 2
+perf_retry_convoy   65    Longest retry wait, classes 0     1,500 and 200      616, 229,   met for
+                          to 2 and class 3                  cycles             190, none   0 to 2
+perf_retry_top      68    Longest retry wait, classes 0     1,500 and 200      153, 149,   met
+                          to 2 and class 3                  cycles             148, 135
 perf_mem_hit        66    SLC hit not retried, longest      at most 160        30 (46      met
                                                             cycles             hits)
-perf_mem_bound      62    50/50 mix, lines per cycle        none (bound 0.71)  0.296       none
+perf_mem_bound      62    50/50 mix, lines per cycle        none (bound 0.71)  0.295       none
 perf_copy_back      67    Copy-back data flits per cycle    none               0.275       none
-perf_mix_spill      69    50/50 mix, lines per cycle        at least 0.85      not run     not run
+perf_mix_spill      69    50/50 mix, lines per cycle        at least 0.85      0.704       missed
 ==================  ====  ================================  =================  ==========  ==========
 
-Class-3 requests were retried only in perf_retry_top, where 301 of them
-waited at most 121 cycles, inside the 200-cycle target. The workloads of
+Class-3 requests were retried only in perf_retry_top, where 323 of them
+waited at most 135 cycles, inside the 200-cycle target. The workloads of
 section 9.3 never retry class 3, because one class-3 request per cluster and
 a 10% share seldom fill the class-3 reservation. The retries per class
-(0 to 2) were 996, 624 and 481 on the hot set, 1,146, 746 and 560 on the wide
-set, 3,271, 2,034 and 1,406 in the convoy and 1,005, 738 and 427 in
+(0 to 2) were 830, 629 and 484 on the hot set, 1,007, 781 and 569 on the wide
+set, 3,053, 2,215 and 1,660 in the convoy and 917, 673 and 473 in
 perf_retry_top. In perf_mem_hit only 46 hits of the reading clusters were
 not retried, and the 1,763 retried hits waited up to 824 cycles, for the
 reason given at the end of this section.
@@ -1137,11 +1137,17 @@ perf_retry_hot (seed 63), perf_retry_wide (seed 64) and perf_retry_top (seed
 68) passed on the full build of this release with no sequence error. Their
 figures from those runs are not in the table.
 
-The perf_mix, perf_retry_hot, perf_retry_top and perf_mem_bound rows were
-run again on the release RTL, with the allocation classes, the SLC data
-command queue and the spare tag write-buffer row, by hand on the full build
-of ``make test`` with the plusargs of ``perf_tests.txt``. The other rows are
-from the run on the RTL before those changes.
+The perf_retry_*, perf_mem_bound and perf_mix_spill rows were measured on
+the RTL with the acceptance rule of review finding R30 (interface section
+7.2), each once and three at a time, on one full-build binary compiled at
+the default -O1. The binary was built with
+``BUILD_DIR=build/perf dv/run_tests.sh --build-top full``, and each workload
+was run with the plusargs of ``perf_tests.txt``, for example
+``build/perf/top_full/sim +verilator+rand+reset+2 +verilator+seed+62
++TEST=perf_mem_bound +WATCHDOG=2000000 +SUB_WRITE_LATENCY``. The perf_mix
+row was measured on earlier RTL with the allocation classes, the SLC data
+command queue and the spare tag write-buffer row, and the perf_mem_hit and
+perf_copy_back rows on the RTL before those changes.
 
 The 50/50 mix on the hot set is limited by the rate at which the main
 pipeline launches requests, not by trackers, retries, memory or link
@@ -1154,18 +1160,30 @@ and 0.3% by the SLC data queue. A full-line write with no snoops no longer
 reads the dirty SLC copy it replaces, and the spare tag write-buffer row
 removed most of the holds of the one-row buffer.
 
-On the RTL of the run above, the memory-bound mix was held far below its
-Little's-law bound by retries. Once a retry of class 0 waited, th_ingress
-retried every new request of that class until no retry waited. Grants and
-RetryAcks share one response register, so a retry was still waiting when the
-next request arrived and the state did not end. In that run of
-``perf_mem_bound`` (seed 62) every new request was retried once (0.296
-RetryAck and 0.296 accepted requests per cycle) while only 34.0 of 128
-trackers and 31.6 of 64 downstream entries were busy. th_ingress now accepts
-a new request past waiting retries of its class while three trackers are
-open to it (interface section 7.2). perf_mem_bound, the retry workloads and
-perf_mix_spill have not been run on that RTL yet, so the rows above do not
-show its effect.
+The memory-bound mix stays far below its Little's-law bound because every
+new request is retried once. In the run of ``perf_mem_bound`` (seed 62)
+0.295 RetryAck and 0.296 accepted requests were counted per cycle, so 1.00
+retries per accepted request (6,596 retries over 6,725 requests in the whole
+run), with 35.0 of 128 trackers busy on average (51 at most) and 32.1 of 64
+downstream entries (47 at most). The worst request took 1,062 cycles. The
+workload prints no retry wait per class. A new request is retried only while
+its class room or the free trackers are four or fewer. With 35 trackers busy
+and no internal flow, that can hold only when about 73 or more of the 112
+request trackers are held for granted retries, so no tracker was free beyond
+those held when new requests were retried. The held trackers wait for
+re-sends that queue in the mesh for rx_req credits behind new requests, and
+each new request in turn needs a RetryAck in the response register that the
+grants also use. The receive buffer head was held in 40.9% of cycles, and a
+request waited for an rx_req credit in every cycle of the window. The held
+count was inferred from these figures and was not probed.
+
+The spill mix (``perf_mix_spill``, seed 69) reached 0.704 lines per cycle
+against the 0.85 target, with no RetryAck. It is limited by the downstream
+table, with 62.9 of 64 entries busy on average, the downstream command held
+in 39.4% of cycles and 37.4 of 128 trackers busy. Half of the passes hit the
+SLC (50.2% of 14,082), 3,586 lines were read from memory and 7,080 written
+to it in the window, and the worst request took 581 cycles. This workload
+prints no retry wait either.
 
 8. Not Yet Covered
 ==================

@@ -114,11 +114,11 @@ full-build binary of `make test` with the plusargs of
 | Uncontended SLC read hit, request flit to CompData | at most 14 cycles | 13 cycles, this RTL | `make test` (slc_hit_latency) |
 | DCT forwarding snoop, request flit to snoop flit, alone and during a 31-target invalidation | at most 8 cycles | 7 cycles, this RTL | `make test` (dct_latency) |
 | 50/50 read/write mix, SLC-resident hot set, lines at the requesters | at least 0.85 lines per cycle | 0.975 lines per cycle, earlier RTL | `make perf` (perf_mix) |
-| 50/50 read/write mix over twice the SLC, misses and dirty victims reaching the subordinates | at least 0.85 lines per cycle | not run | `make perf` (perf_mix_spill) |
-| Longest wait from first retry, classes 0, 1 and 2, hot set, wide set and single-line convoy | 1,500 cycles | 158, 150, 146 (hot); 156, 146, 144 (wide); 504, 190, 177 (convoy), earlier RTL | `make perf` (perf_retry_hot, perf_retry_wide, perf_retry_convoy) |
-| Longest wait from first retry, class 3, every cluster keeping one class-3 request open | 200 cycles | 131 cycles over 288 class-3 retries (classes 0 to 2: 134, 134, 124), earlier RTL | `make perf` (perf_retry_top) |
+| 50/50 read/write mix over twice the SLC, misses and dirty victims reaching the subordinates | at least 0.85 lines per cycle | 0.704 lines per cycle, no retry, 62.9 of 64 downstream entries busy, this RTL | `make perf` (perf_mix_spill) |
+| Longest wait from first retry, classes 0, 1 and 2, hot set, wide set and single-line convoy | 1,500 cycles | 165, 145, 142 (hot); 159, 156, 155 (wide); 616, 229, 190 (convoy), this RTL | `make perf` (perf_retry_hot, perf_retry_wide, perf_retry_convoy) |
+| Longest wait from first retry, class 3, every cluster keeping one class-3 request open | 200 cycles | 135 cycles over 323 class-3 retries (classes 0 to 2: 153, 149, 148), this RTL | `make perf` (perf_retry_top) |
 | SLC hit under memory-bound load, longest, not retried | at most 160 cycles | 30 cycles over 46 hits (1,763 retried hits waited up to 824), earlier RTL | `make perf` (perf_mem_hit) |
-| 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.295 lines per cycle, earlier RTL | `make perf` (perf_mem_bound) |
+| 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.295 lines per cycle, 1.00 retries per accepted request, 32.1 of 64 downstream entries busy, this RTL | `make perf` (perf_mem_bound) |
 | Copy-backs that evict dirty SLC lines | none | 0.275 data flits per cycle, earlier RTL | `make perf` (perf_copy_back) |
 | Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,000 cycles (microarchitecture 2.6) | 157 cycles on both builds (maint_busy_line); with dirty victims from 24 clusters, 58 cycles (reduced) and 289 cycles (full), but only 572 and 924 victim write-backs in the 2,000 cycles after the command (maint_busy_line_victims, xfail), this RTL | `make test` (maint_busy_line, maint_busy_line_victims) |
 | Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 per set, every opcode | Not run at that size on this RTL. Earlier RTL, 100,000 per set without atomic, exclusive, zero, stash or persist opcodes: hot set 100,004 requests, 46,193 reads checked; wide set 100,553 requests, 58,371 reads checked, no error | `make acceptance` |
@@ -147,7 +147,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 3. `make pnr` has laid out only th_rsp_tx, th_rsp_route and th_regs. The other thirteen units of the reduced build were not run.
 4. maint_busy_line_victims (xfail) clears BUSY within its bound, but its traffic makes fewer victim write-backs in the 2,000 cycles after the command than the one per two cycles the test requires (572 on the reduced build and 924 on the full build). Dirty victims in nearly every cycle are therefore not yet shown, and the write-back entry rule for a waiting set/way command is checked only under that lighter load. A set/way command that finds its way locked also holds new requests to that line at the ingress head, with the requests behind them, for at most the bound of microarchitecture section 2.6.
 5. The workloads of interface section 9.3 never retry a class-3 request. The 200-cycle class-3 bound is shown only by perf_retry_top, which keeps one class-3 request per cluster open.
-6. No performance workload has been run on this RTL, and perf_mix_spill has never been run. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound because every new request of a class with waiting retries is itself retried (0.295 lines per cycle on earlier RTL). A rule that accepted new requests past waiting retries while their class had room was built and taken out again, because design review finding R30 showed that it could give a freed tracker to a new request ahead of a grant held back by a busy response register. The rule that remains, which accepts a new request past waiting retries only while its class room exceeds the pending retries by two, has the same flaw in a narrower window, because the room counts reservations and not free trackers (R30, high, not fixed and not yet tested). Requiring more than two free trackers in the pool as well is the proposed fix.
+6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle, because every new request is retried once. New requests pass waiting retries while more than four trackers are free for their class (review finding R30), but in this workload about 73 of the 112 request trackers are held for granted retries whose re-sends wait in the mesh for rx_req credits behind new requests, so none is free beyond those held. The held count is inferred from the measured figures and was not probed. The spill mix (perf_mix_spill) misses its 0.85 target at 0.704 lines per cycle, limited by the 64-entry downstream table with no retry. perf_mix, perf_mem_hit and perf_copy_back have not been run on this RTL.
 7. `make formal` bounds two proofs (ingress pool to depth 8, LPID monitor to depth 12) because k-induction did not finish, and the SF locked-way mask of a set/way pass is not checked by the th_hazard proof.
 8. The message model checks ReadUnique, CleanUnique and WriteUniqueFull in separate configurations to stay under the 300-second limit of `make model`, so no two of them meet on one line in a model run (`doc/protocol_model.rst` section 4). th_protocol_write took 226 s, and at the rate of an earlier run under load 30 to 33 it would miss the limit.
 9. No test reproduces the double read of an allocating WriteBackPtl that receives data in state I, which the single read of its pass replaced.
