@@ -1167,10 +1167,12 @@ retries per accepted request (6,596 retries over 6,725 requests in the whole
 run), with 35.0 of 128 trackers busy on average (51 at most) and 32.1 of 64
 downstream entries (47 at most). The worst request took 1,062 cycles. The
 workload prints no retry wait per class. A new request is retried only while
-its class room or the free trackers are four or fewer. With 35 trackers busy
-and no internal flow, that can hold only when about 73 or more of the 112
-request trackers are held for granted retries, so no tracker was free beyond
-those held when new requests were retried. The held trackers wait for
+its class room or the free trackers are four or fewer. Every request of the
+mix is of class 0, which may hold 80 trackers (its reservation of 8 and the
+shared 72). With 35 trackers busy and no internal flow, the room can fall to
+four only when about 41 or more trackers are held for granted retries, so no
+tracker was free for the class beyond those held when new requests were
+retried. The held trackers wait for
 re-sends that queue in the mesh for rx_req credits behind new requests, and
 each new request in turn needs a RetryAck in the response register that the
 grants also use. The receive buffer head was held in 40.9% of cycles, and a

@@ -147,7 +147,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 3. `make pnr` has laid out only th_rsp_tx, th_rsp_route and th_regs. The other thirteen units of the reduced build were not run.
 4. maint_busy_line_victims (xfail) clears BUSY within its bound, but its traffic makes fewer victim write-backs in the 2,000 cycles after the command than the one per two cycles the test requires (572 on the reduced build and 924 on the full build). Dirty victims in nearly every cycle are therefore not yet shown, and the write-back entry rule for a waiting set/way command is checked only under that lighter load. A set/way command that finds its way locked also holds new requests to that line at the ingress head, with the requests behind them, for at most the bound of microarchitecture section 2.6.
 5. The workloads of interface section 9.3 never retry a class-3 request. The 200-cycle class-3 bound is shown only by perf_retry_top, which keeps one class-3 request per cluster open.
-6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle, because every new request is retried once. New requests pass waiting retries while more than four trackers are free for their class (review finding R30), but in this workload about 73 of the 112 request trackers are held for granted retries whose re-sends wait in the mesh for rx_req credits behind new requests, so none is free beyond those held. The held count is inferred from the measured figures and was not probed. The spill mix (perf_mix_spill) misses its 0.85 target at 0.704 lines per cycle, limited by the 64-entry downstream table with no retry. perf_mix, perf_mem_hit and perf_copy_back have not been run on this RTL.
+6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle, because every new request is retried once. New requests pass waiting retries while more than four trackers are free for their class (review finding R30), but in this workload about 41 or more of the 80 trackers that class 0 may hold are held for granted retries whose re-sends wait in the mesh for rx_req credits behind new requests, so none is free beyond those held. The held count is inferred from the measured figures and was not probed. The spill mix (perf_mix_spill) misses its 0.85 target at 0.704 lines per cycle, limited by the 64-entry downstream table with no retry. perf_mix, perf_mem_hit and perf_copy_back have not been run on this RTL.
 7. `make formal` bounds two proofs (ingress pool to depth 8, LPID monitor to depth 12) because k-induction did not finish, and the SF locked-way mask of a set/way pass is not checked by the th_hazard proof.
 8. The message model checks ReadUnique, CleanUnique and WriteUniqueFull in separate configurations to stay under the 300-second limit of `make model`, so no two of them meet on one line in a model run (`doc/protocol_model.rst` section 4). th_protocol_write took 226 s, and at the rate of an earlier run under load 30 to 33 it would miss the limit.
 9. No test reproduces the double read of an allocating WriteBackPtl that receives data in state I, which the single read of its pass replaced.
