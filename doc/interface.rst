@@ -1445,8 +1445,7 @@ most one per cycle, and the margin leaves a tracker for the grant that can
 be sent in the cycle after an acceptance. Whenever four or fewer trackers
 are free, every freed tracker goes to a retry ahead of new requests.
 Trackers free beyond the margin are given to new requests rather than left
-idle while grants wait for the response channel, so a burst of retries does
-not keep every later request retried.
+idle while grants wait for the response channel.
 
 A granted tracker is held for the re-sent request. A grant names a class and
 a cluster, not a request, and the cluster re-sends its oldest retried
