@@ -330,19 +330,24 @@ module th_mem
   end
 
   always_comb begin
-    wb_cmd        = '0;
-    wb_cmd.opcode = REQ_WRITE_NO_SNP_FULL;
-    wb_cmd.addr   = pool_pick_addr;
-    wb_cmd.qos    = '1;
+    wb_cmd               = '0;
+    wb_cmd.opcode        = REQ_WRITE_NO_SNP_FULL;
+    wb_cmd.addr          = pool_pick_addr;
+    wb_cmd.qos           = '1;
+    wb_cmd.return_txn_id = WB_TXN_BASE | TXN_W'(pool_pick_idx);
 
-    new_cmd       = issue_wb ? wb_cmd : i_cmd;
-    new_opcode    = down_opcode(new_cmd.opcode);
+    new_cmd              = issue_wb ? wb_cmd : i_cmd;
+    new_opcode           = down_opcode(new_cmd.opcode);
   end
 
-  // DMT, DWT and ReadNoSnpSep answer the requester directly
+  // DMT, DWT and ReadNoSnpSep answer the requester directly. A request that
+  // answers the slice names its owner in ReturnTxnID instead: the tracker, or
+  // the write-back entry, whose value is already in the write-back command.
   logic to_requester;
+  logic keep_return;
 
   assign to_requester = new_cmd.dmt || new_cmd.dwt || (new_opcode == REQ_READ_NO_SNP_SEP);
+  assign keep_return  = to_requester || issue_wb;
 
   always_comb begin
     issue_flit = '0;
@@ -350,8 +355,7 @@ module th_mem
     issue_flit.src_id = i_home_nid;
     issue_flit.txn_id = MEM_TXN_BASE | TXN_W'(free_idx_r);
     issue_flit.return_nid = to_requester ? new_cmd.return_nid : i_home_nid;
-    issue_flit.return_txn_id = to_requester ? new_cmd.return_txn_id
-                                            : MEM_TXN_BASE | TXN_W'(free_idx_r);
+    issue_flit.return_txn_id = keep_return ? new_cmd.return_txn_id : TXN_W'(new_cmd.trk);
     issue_flit.opcode = new_opcode;
     issue_flit.size = SIZE_64;
     issue_flit.addr = {new_cmd.addr, LINE_OFFSET_W'(0)};

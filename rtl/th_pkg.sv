@@ -90,8 +90,10 @@ package th_pkg;
   // Transaction ID spaces. DBIDs below NUM_TRACKERS are tracker indices,
   // downstream TxnIDs are MEM_TXN_BASE plus the downstream-table index (so a
   // DMT CompAck, which carries the subordinate's DBID, finds th_mem), and the
-  // error responder hands out ERR_DBID.
+  // error responder hands out ERR_DBID. A slice-bound downstream request
+  // names its tracker in ReturnTxnID, or WB_TXN_BASE plus its write-back entry.
   localparam logic [TXN_W-1:0] MEM_TXN_BASE = 8'h80;
+  localparam logic [TXN_W-1:0] WB_TXN_BASE = 8'hC0;
   localparam logic [TXN_W-1:0] ERR_DBID = 8'hFF;
 
   // Cycles the error responder waits for write data it is owed

@@ -452,8 +452,12 @@ module tb_th_mem #(
       if (f.return_nid != t.cmd.return_nid || f.return_txn_id != t.cmd.return_txn_id)
         fail("ReturnNID and ReturnTxnID do not name the requester");
     end else begin
-      if (f.return_nid != HOME || f.return_txn_id != f.txn_id)
-        fail("ReturnNID and ReturnTxnID do not name the slice");
+      if (f.return_nid != HOME) fail("ReturnNID does not name the slice");
+      if (t.source == SRC_WB && f.return_txn_id != WB_TXN_BASE + TXN_W'(t.wb))
+        fail($sformatf("write-back of entry %0d with ReturnTxnID %0h", t.wb, f.return_txn_id));
+      if (t.source == SRC_CMD && f.return_txn_id != TXN_W'(t.cmd.trk))
+        fail($sformatf("command of tracker %0d with ReturnTxnID %0h", t.cmd.trk,
+                       f.return_txn_id));
     end
     if (t.opcode == REQ_READ_NO_SNP || t.opcode == REQ_READ_NO_SNP_SEP) exp_reads++;
     if (t.opcode == REQ_CLEAN_SHARED_PERSIST_SEP) persist_cmos++;
