@@ -514,6 +514,8 @@ module th_home
   trk_idx_t         store_snp_trk;
   line_addr_t       store_snp_addr;
   qos_t             store_snp_qos;
+  node_id_t         store_snp_src_id;
+  txn_id_t          store_snp_txn_id;
   line_addr_t       store_err_addr;
   node_id_t         store_err_src_id;
   line_addr_t [1:0] store_dbuf_err_addr;
@@ -741,6 +743,8 @@ module th_home
       .o_store_snp_trk             (store_snp_trk),
       .i_store_snp_addr            (store_snp_addr),
       .i_store_snp_qos             (store_snp_qos),
+      .i_store_snp_src_id          (store_snp_src_id),
+      .i_store_snp_txn_id          (store_snp_txn_id),
       .i_store_err_addr            (store_err_addr),
       .i_store_err_src_id          (store_err_src_id),
       .i_store_dbuf_err_addr       (store_dbuf_err_addr),
@@ -785,6 +789,8 @@ module th_home
       .i_snp_trk         (store_snp_trk),
       .o_snp_addr        (store_snp_addr),
       .o_snp_qos         (store_snp_qos),
+      .o_snp_src_id      (store_snp_src_id),
+      .o_snp_txn_id      (store_snp_txn_id),
       .i_err_trk         (wdat.trk),
       .o_err_addr        (store_err_addr),
       .o_err_src_id      (store_err_src_id),

@@ -51,7 +51,7 @@ module th_snoop
     qos_t        qos;
   } snp_fields_t;
 
-  // Command table row, with the fields only a forwarding snoop uses
+  // Command table row
   typedef struct packed {
     snp_fields_t fields;
     node_id_t    fwd_nid;
@@ -291,18 +291,18 @@ module th_snoop
   // one. The tracker in the send stage is masked out, which keeps every table
   // vector the arbiter reads exact. When nobody else is waiting, the send
   // stage stays on its tracker and sends one flit per cycle.
-  logic                           mc_valid_r;
-  logic        [NUM_TRACKERS-1:0] mc_onehot_r;
-  presence_t                      mc_targets_r;
-  logic                           mc_fresh_r;
-  snp_fields_t                    mc_fields_r;
-  snp_fields_t                    mc_fields;
+  logic                          mc_valid_r;
+  logic       [NUM_TRACKERS-1:0] mc_onehot_r;
+  presence_t                     mc_targets_r;
+  logic                          mc_fresh_r;
+  table_row_t                    mc_row_r;
+  table_row_t                    mc_row;
 
-  logic        [NUM_TRACKERS-1:0] mc_request;
-  logic        [NUM_TRACKERS-1:0] mc_grant;
-  logic                           mc_grant_valid;
-  presence_t                      mc_pick_targets;
-  presence_t                      mc_remaining;
+  logic       [NUM_TRACKERS-1:0] mc_request;
+  logic       [NUM_TRACKERS-1:0] mc_grant;
+  logic                          mc_grant_valid;
+  presence_t                     mc_pick_targets;
+  presence_t                     mc_remaining;
 
   assign mc_request = pending_any & ~(mc_valid_r ? mc_onehot_r : '0);
 
@@ -330,7 +330,7 @@ module th_snoop
   assign mc_lowest    = lowest_target(mc_targets_r);
   assign mc_remaining = mc_targets_r & ~mc_lowest;
   assign mc_load      = mc_grant_valid && (!mc_valid_r || mc_send) && !fwd_pop;
-  assign mc_fields    = mc_fresh_r ? table_row.fields : mc_fields_r;
+  assign mc_row       = mc_fresh_r ? table_row : mc_row_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) mc_fresh_r <= 1'b0;
@@ -338,7 +338,7 @@ module th_snoop
   end
 
   always_ff @(posedge i_clk) begin
-    if (mc_fresh_r) mc_fields_r <= table_row.fields;
+    if (mc_fresh_r) mc_row_r <= table_row;
   end
 
   always_ff @(posedge i_clk) begin
@@ -466,11 +466,13 @@ module th_snoop
     mc_flit.tgt_id          = node_id_t'(target_index(mc_lowest));
     mc_flit.src_id          = i_home_nid;
     mc_flit.txn_id          = txn_id_t'(mc_line_r);
-    mc_flit.opcode          = mc_fields.opcode;
-    mc_flit.addr            = mc_fields.addr;
-    mc_flit.ret_to_src      = mc_fields.ret_to_src;
-    mc_flit.do_not_goto_sd  = mc_fields.do_not_goto_sd;
-    mc_flit.qos             = mc_fields.qos;
+    mc_flit.fwd_nid         = mc_row.fwd_nid;
+    mc_flit.fwd_txn_id      = mc_row.fwd_txn_id;
+    mc_flit.opcode          = mc_row.fields.opcode;
+    mc_flit.addr            = mc_row.fields.addr;
+    mc_flit.ret_to_src      = mc_row.fields.ret_to_src;
+    mc_flit.do_not_goto_sd  = mc_row.fields.do_not_goto_sd;
+    mc_flit.qos             = mc_row.fields.qos;
 
     link_flit               = fwd_send ? fwd_flit : mc_flit;
   end

@@ -258,6 +258,8 @@ module th_tracker
     output trk_idx_t         o_store_snp_trk,
     input  line_addr_t       i_store_snp_addr,
     input  qos_t             i_store_snp_qos,
+    input  node_id_t         i_store_snp_src_id,
+    input  txn_id_t          i_store_snp_txn_id,
     input  line_addr_t       i_store_err_addr,
     input  node_id_t         i_store_err_src_id,
     input  line_addr_t [1:0] i_store_dbuf_err_addr,
@@ -627,6 +629,7 @@ module th_tracker
       .SF_SETS (SF_SETS),
       .SLC_SETS(SLC_SETS)
   ) u_decide (
+      .i_home_nid          (i_home_nid),
       .i_trk               (p2_r.trk),
       .i_req               (p2_r.req),
       .i_replay_flag       (p2_r.replay_flag),
@@ -899,7 +902,9 @@ module th_tracker
       .i_store_slc_addr        (i_store_slc_addr),
       .o_store_snp_trk         (o_store_snp_trk),
       .i_store_snp_addr        (i_store_snp_addr),
-      .i_store_snp_qos         (i_store_snp_qos)
+      .i_store_snp_qos         (i_store_snp_qos),
+      .i_store_snp_src_id      (i_store_snp_src_id),
+      .i_store_snp_txn_id      (i_store_snp_txn_id)
   );
 
   assign o_trk_free_valid = free_valid;
@@ -967,7 +972,7 @@ module th_tracker
 
   logic unused_inputs;
   assign unused_inputs = ^{i_dat_sent_hdr, i_maint_set, i_slc_p3_sfv_dirty, i_hz_p2_tail,
-                           i_hz_p2_own_slc_way_valid, i_hz_p2_own_slc_way, i_home_nid,
+                           i_hz_p2_own_slc_way_valid, i_hz_p2_own_slc_way,
                            i_sf_p2_victim_owner_valid, i_sf_p2_victim_owner, p3_r.replay_flag,
                            INTERNAL_TRACKERS, WB_ENTRIES, p1_r, p2_r.valid};
 

@@ -9,6 +9,8 @@ module th_trk_decide
     parameter int unsigned SF_SETS  = FULL_SF_SETS,
     parameter int unsigned SLC_SETS = FULL_SLC_SETS
 ) (
+    input node_id_t i_home_nid,
+
     // pass
     input trk_idx_t  i_trk,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -266,6 +268,8 @@ module th_trk_decide
     o_dec.snp.trk                            = i_trk;
     o_dec.snp.addr                           = line;
     o_dec.snp.qos                            = i_req.qos;
+    o_dec.snp.fwd_nid                        = i_req.src_id;
+    o_dec.snp.fwd_txn_id                     = i_req.txn_id;
 
     if (i_hz_match && !i_hz_own) begin
       // The record goes with a waiter, because the chain may empty before
@@ -345,11 +349,9 @@ module th_trk_decide
           // One snoop to the owner. A forwarding owner keeps its dirty state, so
           // the SF owner stays. Without DCT the owner hands dirty data to the
           // slice, which writes it to the SLC copy (marked dirty now) or down.
-          o_dec.snoop          = 1'b1;
-          o_dec.snp.targets    = presence_t'(1) << i_sf_owner;
-          o_dec.snp.forward    = i_cfg.dct_en;
-          o_dec.snp.fwd_nid    = i_req.src_id;
-          o_dec.snp.fwd_txn_id = i_req.txn_id;
+          o_dec.snoop       = 1'b1;
+          o_dec.snp.targets = presence_t'(1) << i_sf_owner;
+          o_dec.snp.forward = i_cfg.dct_en;
           o_dec.steps |= step_bit(STEP_SNP_WAIT);
           o_dec.plan.snp_mode = SNP_MODE_FALLBACK;
           o_dec.slc_set_dirty = i_slc_hit;
@@ -375,10 +377,8 @@ module th_trk_decide
           o_dec.plan.snp_mode = SNP_MODE_UNIQUE;
           o_dec.plan.cd_resp  = RESP_UC;
           if (only_owner && i_cfg.dct_en && !no_direct) begin
-            o_dec.snp.opcode     = SNP_UNIQUE_FWD;
-            o_dec.snp.forward    = 1'b1;
-            o_dec.snp.fwd_nid    = i_req.src_id;
-            o_dec.snp.fwd_txn_id = i_req.txn_id;
+            o_dec.snp.opcode  = SNP_UNIQUE_FWD;
+            o_dec.snp.forward = 1'b1;
           end else begin
             o_dec.snp.opcode = SNP_UNIQUE;
           end
@@ -795,6 +795,8 @@ module th_trk_decide
         o_dec.snp.forward        = 1'b0;
         o_dec.snp.do_not_goto_sd = 1'b1;
         o_dec.snp.qos            = SLICE_FLOW_QOS;
+        o_dec.snp.fwd_nid        = i_home_nid;
+        o_dec.snp.fwd_txn_id     = '0;
       end
     end
 

@@ -48,6 +48,8 @@ module th_trk_store
     input  trk_idx_t   i_snp_trk,
     output line_addr_t o_snp_addr,
     output qos_t       o_snp_qos,
+    output node_id_t   o_snp_src_id,
+    output txn_id_t    o_snp_txn_id,
 
     // ---- error reports
     input  trk_idx_t         i_err_trk,
@@ -293,6 +295,8 @@ module th_trk_store
 
   assign o_snp_addr         = entry[PORT_SNP].addr[PA_W-1:LINE_OFFSET_W];
   assign o_snp_qos          = entry[PORT_SNP].qos;
+  assign o_snp_src_id       = entry[PORT_SNP].src_id;
+  assign o_snp_txn_id       = entry[PORT_SNP].txn_id;
 
   assign o_err_addr         = entry[PORT_ERR].addr[PA_W-1:LINE_OFFSET_W];
   assign o_err_src_id       = entry[PORT_ERR].src_id;

@@ -118,6 +118,8 @@ module th_trk_table
     output trk_idx_t   o_store_snp_trk,
     input  line_addr_t i_store_snp_addr,
     input  qos_t       i_store_snp_qos,
+    input  node_id_t   i_store_snp_src_id,
+    input  txn_id_t    i_store_snp_txn_id,
 
     // ---- tracker release
     output logic     o_release_valid,
@@ -129,6 +131,7 @@ module th_trk_table
 );
 
   localparam int unsigned N = NUM_TRACKERS;
+  localparam int unsigned SNP_STORE_W = LINE_ADDR_W + QOS_W + NODE_W + TXN_W;
 
   typedef enum logic [2:0] {
     ST_FREE     = 3'd0,
@@ -521,16 +524,18 @@ module th_trk_table
   // Deferred snoops
   // ---------------------------------------------------------------------------
 
-  logic       [          $clog2(N)-1:0] snp_idx;
-  logic       [          $clog2(N)-1:0] snp_read_idx;
-  logic       [LINE_ADDR_W + QOS_W-1:0] snp_fields;
-  line_addr_t                           snp_addr;
-  qos_t                                 snp_qos;
-  logic                                 snp_fire;
+  logic       [  $clog2(N)-1:0] snp_idx;
+  logic       [  $clog2(N)-1:0] snp_read_idx;
+  logic       [SNP_STORE_W-1:0] snp_fields;
+  line_addr_t                   snp_addr;
+  qos_t                         snp_qos;
+  node_id_t                     snp_src_id;
+  txn_id_t                      snp_txn_id;
+  logic                         snp_fire;
 
   th_trk_pick #(
       .N    (N),
-      .WIDTH(LINE_ADDR_W + QOS_W)
+      .WIDTH(SNP_STORE_W)
   ) u_snp_pick (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -539,17 +544,17 @@ module th_trk_table
       .o_valid    (o_snp_valid),
       .o_idx      (snp_idx),
       .o_read_idx (snp_read_idx),
-      .i_read_data({i_store_snp_addr, i_store_snp_qos}),
+      .i_read_data({i_store_snp_addr, i_store_snp_qos, i_store_snp_src_id, i_store_snp_txn_id}),
       .o_data     (snp_fields)
   );
 
   assign o_store_snp_trk = trk_idx_t'(snp_read_idx);
-  assign {snp_addr, snp_qos} = snp_fields;
+  assign {snp_addr, snp_qos, snp_src_id, snp_txn_id} = snp_fields;
 
   assign snp_fire = o_snp_valid && i_snp_ready;
 
-  // A deferred snoop never forwards, and its line and QoS are those of the
-  // tracker's request copy, so only the rest of the command is kept here.
+  // A deferred snoop never forwards. Its line, QoS, FwdNID and FwdTxnID come
+  // from the tracker's request copy, which names the slice for a victim.
   always_comb begin
     o_snp                = '0;
     o_snp.trk            = trk_idx_t'(snp_idx);
@@ -559,6 +564,8 @@ module th_trk_table
     o_snp.do_not_goto_sd = snp_do_not_goto_sd_r[snp_idx];
     o_snp.addr           = snp_addr;
     o_snp.qos            = snp_qos;
+    o_snp.fwd_nid        = snp_src_id;
+    o_snp.fwd_txn_id     = snp_txn_id;
   end
 
   // ---------------------------------------------------------------------------

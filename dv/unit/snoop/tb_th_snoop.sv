@@ -227,17 +227,15 @@ module tb_th_snoop #(
         || flit.ret_to_src != command[t].ret_to_src
         || flit.do_not_goto_sd != command[t].do_not_goto_sd || flit.qos != command[t].qos)
       $fatal(1, "tb_th_snoop: tracker %0d snoop fields %h, command %h", t, flit, command[t]);
+    if (flit.fwd_nid != command[t].fwd_nid || flit.fwd_txn_id != command[t].fwd_txn_id)
+      $fatal(1, "tb_th_snoop: tracker %0d FwdNID and FwdTxnID %h", t, flit);
     if (command[t].forward) begin
-      if (flit.fwd_nid != command[t].fwd_nid || flit.fwd_txn_id != command[t].fwd_txn_id)
-        $fatal(1, "tb_th_snoop: tracker %0d forwarding fields %h", t, flit);
       if (fwd_order.size() == 0 || fwd_order[0] != t)
         $fatal(1, "tb_th_snoop: forwarding snoop for tracker %0d out of order", t);
       void'(fwd_order.pop_front());
       void'(fwd_cycle.pop_front());
       fwd_deadline[t] = -1;
     end else begin
-      if (flit.fwd_nid != '0 || flit.fwd_txn_id != '0)
-        $fatal(1, "tb_th_snoop: multicast snoop for tracker %0d carries forwarding fields", t);
       // Priority: every forwarding command sampled two or more edges ago
       // must already be on the link.
       if (fwd_cycle.size() > 0 && fwd_cycle[0] + 2 <= edge_count)
@@ -369,11 +367,11 @@ module tb_th_snoop #(
     value.ret_to_src     = 1'($urandom_range(1));
     value.do_not_goto_sd = 1'($urandom_range(1));
     value.forward        = ($urandom_range(99) < forward_rate);
+    value.fwd_nid        = node_id_t'($urandom_range(NUM_CLUSTERS));
+    value.fwd_txn_id     = txn_id_t'($urandom_range(255));
     if (value.forward) begin
-      value.opcode     = forward_ops[$urandom_range(5)];
-      value.targets    = presence_t'(1) << $urandom_range(NUM_CLUSTERS - 1);
-      value.fwd_nid    = node_id_t'($urandom_range(NUM_CLUSTERS - 1));
-      value.fwd_txn_id = txn_id_t'($urandom_range(255));
+      value.opcode  = forward_ops[$urandom_range(5)];
+      value.targets = presence_t'(1) << $urandom_range(NUM_CLUSTERS - 1);
     end else begin
       value.opcode = multicast_ops[$urandom_range(10)];
       if ($urandom_range(99) < broadcast_rate) value.targets = '1;
