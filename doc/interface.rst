@@ -138,7 +138,8 @@ TxnID             8      [112:105]   Transaction ID of the sender
 ReturnNID         7      [104:98]    Downstream only, node that receives data
                                      or DBIDResp (DMT, DWT)
 ReturnTxnID       8      [97:90]     Downstream only, TxnID used toward
-                                     ReturnNID
+                                     ReturnNID, or the owner when ReturnNID
+                                     is the slice (2.9)
 StashNID          7      [89:83]     Stash target
 StashNIDValid     1      [82]        StashNID is meaningful
 Opcode            7      [81:75]     Request opcode, table 2.2
@@ -186,8 +187,8 @@ Field             Width  Bits        Use
 TgtID             7      [89:83]     Snooped cluster
 SrcID             7      [82:76]     The slice
 TxnID             8      [75:68]     Tracker index of the slice
-FwdNID            7      [67:61]     Forwarding snoops, requester node
-FwdTxnID          8      [60:53]     Forwarding snoops, requester TxnID
+FwdNID            7      [67:61]     Requester node, or the slice (2.9)
+FwdTxnID          8      [60:53]     Requester TxnID, or 0 (2.9)
 Opcode            5      [52:48]     Snoop opcode, table 2.4
 Addr              42     [47:6]      Line address, PA[47:6]
 RetToSrc          1      [5]         Always 0
@@ -473,19 +474,23 @@ request allocates. It never restricts hits.
 2.9 Transaction IDs
 -------------------
 
-The slice uses three ID spaces, so that every inbound response and data flit
-indexes its sink directly. They are given in the following table.
+The slice uses the ID values of the following table. The first two spaces do
+not overlap, so that every inbound response and data flit indexes its sink
+directly.
 
 ==============  ==============================================================
 Value           Meaning
 ==============  ==============================================================
 0x00 to 0x7F    Tracker index (0 to NUM_TRACKERS-1). Used as the DBID of every
-                response and CompData the slice sends, and as the TxnID of
-                every snoop
+                response and CompData the slice sends, as the TxnID of every
+                snoop and as the ReturnTxnID of a tracker's slice-bound
+                downstream requests
 0x80 to 0xBF    0x80 plus the downstream table index. Used as the TxnID of
                 every downstream request, and therefore as the DBID in a
                 subordinate's DMT CompData, so that the requester's CompAck
                 reaches the downstream table
+0xC0 to 0xDF    0xC0 plus the write-back entry (0 to WB_ENTRIES-1). Used only
+                as the ReturnTxnID of an SLC victim write-back
 0xFF            DBID of the error responder (section 3), in its Comp and
                 CompDBIDResp alike
 ==============  ==============================================================
@@ -504,10 +509,11 @@ R to H write data    H      H's DBID      n/a           BE, Poison
 R to H CompAck       H      DBID of the   n/a
                             completion
 H to C snoop         C      tracker       n/a           FwdNID R and FwdTxnID R's
-                                                        TxnID when forwarding
+                                                        TxnID, or H and 0
 C to H snoop resp.   H      snoop's       n/a
 C to R DCT CompData  R      FwdTxnID      snoop TxnID   HomeNID H
-H to S request       S      0x80+idx      n/a           ReturnNID, ReturnTxnID
+H to S request       S      0x80+idx      n/a           ReturnNID, ReturnTxnID R's
+                                                        TxnID or the owner
 S to H response      H      0x80+idx      S's own       Resp, RespErr
 S to H CompData      H      0x80+idx      any           ReturnNID was H
 S to R DMT CompData  R      R's           0x80+idx      HomeNID H, Resp UC
@@ -516,23 +522,33 @@ H to S write data    S      S's DBID      n/a           BE, Poison
 
 A tracker serves one transaction at a time, from its pass to its release,
 and every snoop and every response DBID of that transaction carry its index.
-No index range is set aside for the internal trackers of section 7.1. A
-back-invalidation takes any free tracker and sends its snoops with that index
-and QoS 0xF, so a snoop's TxnID alone does not tell a back-invalidation from a
-request. Every request flow that sends SnpCleanInvalid also sends R a
-response or CompData from the slice. A snoop therefore belongs to the request
-of its line whose responses carry its TxnID as DBID, and a SnpCleanInvalid
-that no such request claims before its tracker serves another transaction
-belongs to a back-invalidation.
+The internal trackers of section 7.1 are taken from the free trackers like
+any other, so no index range is set aside for them.
 
-A downstream request whose ReturnNID is the slice carries its own TxnID in
-ReturnTxnID. The write-back of an SLC victim takes an entry of the same
-downstream table and carries QoS 0xF, like every downstream request of a
-back-invalidation or of a request with QoS 0xF. The ports therefore do not
-name the transaction that a slice-bound read, write or persist CMO belongs
-to. Its owner follows from serialization (section 6.1). A transaction sends
-its own downstream requests between its pass and its release, and a write-back
-of an SLC victim is sent while no transaction holds the line (section 6.2).
+Every snoop names the transaction it serves in FwdNID and FwdTxnID. A snoop
+of a request carries R and R's TxnID, whether it forwards or not. A snoop of
+an internal tracker (back-invalidation) carries the slice's own node ID in
+FwdNID, 0 in FwdTxnID and QoS 0xF. A cluster acts on FwdNID and FwdTxnID only
+in a forwarding snoop, and always answers with the snoop's TxnID.
+
+A downstream request whose ReturnNID is R (DMT, ReadNoSnpSep, DWT) carries
+R's TxnID in ReturnTxnID. A request whose ReturnNID is the slice carries its
+owner there instead, as given in the following table. The subordinate does
+not use this value, because it answers the slice with the downstream TxnID.
+
+=======================================  =====================================
+Owner                                    ReturnTxnID
+=======================================  =====================================
+Tracker k, of a request or internal      k
+Write-back entry e of an SLC victim      0xC0 + e
+=======================================  =====================================
+
+A tracker sends its downstream requests between its pass and its release,
+so a slice-bound request with ReturnTxnID k belongs to the transaction that
+holds tracker k when it is sent. Note that such a request can leave before
+the first snoop or response that names the tracker, for example the write
+down of a WriteNoSnpZero while its CompDBIDResp waits on tx_rsp. An SLC
+victim write-back is sent while no transaction holds the line (section 6.2).
 
 3. Request Checks and Errors
 ============================

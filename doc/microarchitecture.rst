@@ -1012,7 +1012,10 @@ pool.
 
 The request issue takes a tracker command or a write-back write, one per
 cycle, in round-robin order. It writes the entry and loads the request
-register that feeds th_link_tx. A new request enters the register only when
+register that feeds th_link_tx. The ReturnTxnID of a slice-bound request is
+the command's tracker field, or 0xC0 plus the registered write-back pick,
+which the write-back command carries. Both reach the same 8-bit select that
+the requester's ReturnTxnID already passes. A new request enters the register only when
 it is empty or when its request leaves on a link credit, so requests leave
 in the order they were issued. A command accepted in cycle N reaches tx_req
 in cycle N + 2 at the earliest.
@@ -1086,7 +1089,8 @@ The request copies of the trackers sit in th_trk_store, a unit of its own
 beside th_tracker, because the copies and their read ports alone would take
 th_tracker past the per-unit limit of 50,000 cells. A copy is written when
 th_ingress hands its request to th_tracker, or at P3 for a victim tracker. A
-victim copy holds only the line, with the slice's own SrcID and QoS. The
+victim copy holds only the line, with the slice's own SrcID, TxnID 0 and QoS
+0xF, which a deferred victim snoop sends as its FwdNID, FwdTxnID and QoS. The
 copies are read through the nine ports given in the following table. Each
 port takes a tracker index in one cycle and returns the fields in the next.
 
@@ -1098,7 +1102,7 @@ Response          Response scheduler                           SrcID, TxnID, QoS
 CompData          CompData scheduler                           SrcID, TxnID, QoS
 Downstream        Downstream scheduler                         Line, SrcID, TxnID, QoS, ExpCompAck
 SLC data          SLC data scheduler                           Line
-Deferred snoop    Deferred snoop scheduler                     Line, QoS
+Deferred snoop    Deferred snoop scheduler                     Line, SrcID, TxnID, QoS
 Cancel report     WriteDataCancel error report (th_tracker)    Line, SrcID
 Line buffer 0, 1  Parity error reports of the two line buffer  Line
                   read ports (th_tracker)
@@ -1222,7 +1226,9 @@ cycles every buffer has drained.
 
 th_snoop keeps the fields of each tracker's snoop command in a table of one
 68-bit row per tracker (opcode, line address, RetToSrc, DoNotGoToSD, QoS,
-FwdNID and FwdTxnID), behind the two-port RAM wrapper ``th_ram_1r1w``. The
+FwdNID and FwdTxnID), behind the two-port RAM wrapper ``th_ram_1r1w``. Every
+snoop carries the row's FwdNID and FwdTxnID, so the multicast send stage
+holds the whole row. The
 full build's 128 rows take two fakeregfile_128x64 macros, and the reduced
 build's 32 rows (2,176 bits) stay in flip-flops inside the wrapper. Every
 command writes its row. The table is read once per cycle at most, and the
