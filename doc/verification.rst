@@ -165,38 +165,36 @@ Message                        Transaction found by
 =============================  ==============================================
 Request                        Opens a record for {SrcID, TxnID}
 Response or CompData to R      {TgtID, TxnID}. The DBID names the tracker
-Snoop                          FwdNID and FwdTxnID for a forwarding snoop,
-                               else the tracker, if its record has the
-                               snoop's QoS and room for it, else the oldest
-                               request on the line that has no tracker yet,
-                               else a flow of the slice itself (QoS 0xF),
-                               until the DBID of a response settles it
-                               (below)
+Snoop                          FwdNID and FwdTxnID, as the newest open
+                               request of that node and TxnID on the snoop's
+                               line. FwdNID the slice opens a
+                               back-invalidation record on the tracker, or
+                               adds to the one whose fan-out is still being
+                               sent on the line
 Snoop answer, CompAck, write   The tracker in TxnID
 data to the slice
 Downstream request             ReturnNID and ReturnTxnID for DMT, Sep and
-                               DWT, else the line's running transaction with
-                               the same QoS whose flow has room for it, else
-                               the line's last transaction to pass that has
-                               not let the line go, else a request not yet
-                               seen to pass, else an SLC write-back
+                               DWT. Otherwise ReturnTxnID, where a
+                               write-back entry opens an SLC write-back
+                               record and a tracker index names the
+                               transaction that holds that tracker
 Subordinate response and data  The downstream TxnID. DMT and Sep data among
                                the request's own reads, since the entry may
                                be reused once ReadReceipt has arrived
 Data to a subordinate          The DBID that the subordinate gave
 =============================  ==============================================
 
-A snoop's TxnID is its tracker, and so is the DBID of every response of the
-same request (section 2.9 of the interface specification), but no tracker
-range marks a back-invalidation and a snoop often leaves before the first
-response that names its tracker. The checker files such a snoop under its
-first guess and settles it at that response. A request whose DBID names
-another tracker hands the snoops it was given, with their answers and any
-write down it can no longer take, to a back-invalidation record, and the
-snoops of the named tracker that went to
-another request or to a back-invalidation of the line since this request
-arrived join it. Snoops handed back stay claimable by a later DBID, and
-fail the test at their close if they carry a QoS other than 0xF.
+A tracker belongs to a transaction from the first snoop or response that
+names it. A slice-bound downstream request with ReturnTxnID k is charged to
+that holder when the holder is on the request's line, has its QoS, has not
+let the line go and still has room for the request. Otherwise the request is
+filed under a placeholder for tracker k on its line. The next transaction on
+that line that tracker k is seen to serve takes over the placeholder with
+everything filed under it, and a placeholder left at the end of the test is
+an error. A second write down or persist CMO of one transaction therefore
+fails the test, whatever its QoS. A tracker that is named by a new
+transaction while its previous holder still waits for a snoop answer is an
+error, and so is a request whose snoops and responses name two trackers.
 
 A transaction has room for a message when some row of its flow still
 allows one more of that kind and every step that the message must follow
@@ -206,41 +204,22 @@ step those answers must precede (CompCMO of a combined write, the persist
 CMO, the Comp of a CMO that wrote dirty data down) has no room for another
 write or read.
 
-A write down or persist CMO is never charged to a transaction that has
-released its line. The ports do not show the release, so the checker takes
-it from two later events. The first is another transaction of the line
-receiving its first response from the slice, or its first DMT, Sep or DWT
-request, after this one did, because the next pass on the line follows the
-release (section 6.1 of the interface specification). The second is this
-transaction's tracker index appearing in the DBID of a response to another
-request. A transaction sends its own write down before either event, and an
-SLC victim write-back of the line is made only after the release. A write
-down with QoS 0xF that no transaction takes is checked as an SLC write-back
-of its own.
+The ports do not show when a transaction lets its line go, so the checker
+takes it from two later events. The first is another transaction of the
+line receiving its first response from the slice, or its first DMT, Sep or
+DWT request, after this one did, because the next pass on the line follows
+the release (section 6.1 of the interface specification). The second is
+this transaction's tracker being named by another transaction. A write down
+or persist CMO is never charged to a holder after either event.
 
-A slice-bound downstream request carries no tracker (section 2.9 of the
-interface specification), so two readings remain open. Until one of the two
-events, a write down with QoS 0xF is charged to the finished transaction
-that passed last when its flow allows a write down after its last response,
-although it may be an SLC write-back of the line. A write down of a request
-whose first response is still held on tx_rsp is charged to the transaction
-before it when that one has room. Both readings are legal sequences of both
-flows. A second write down of one request with QoS 0xF is taken for an SLC
-write-back, so such a double write is caught only by the final image check.
-
-A downstream request that no transaction has room for is charged to the
-one picked by the same order without that test, so that the error names
-the likely flow. A copy-back whose data arrived in state I
-matches a complete row, but a way that it allocated still takes a fill read
-(section 4.8 of the interface specification), and a request queued behind
-it has room for the same read. Such a read is filed under the usual pick and
-the other candidate is kept. The read and its answers move to the other
-candidate when the first owner receives RetryAck, because a retried request
-never held a tracker, or when the first owner matches no row at its close
-and the move makes it match. A message that no open transaction expects is
-an error at once. A record is
-checked when the test ends, or earlier once it matches a legal sequence and
-has been quiet for 5,000 cycles.
+A holder that already matches a complete row can have room for a write down
+or read that belongs to the next transaction of its tracker on the same
+line, because rows of both flows allow it. Such a request is charged to the
+holder, and it moves to the next transaction when one of the two matches no
+row at its close and the move makes it match. A message that no open
+transaction expects is an error at once. A record is checked when the test
+ends, or earlier once it matches a legal sequence and has been quiet for
+5,000 cycles.
 
 3.2 Flow tables
 ---------------
@@ -322,7 +301,8 @@ CompData to R            HomeNID, all bytes enabled except for atomics
 Snoops                   SrcID, TxnID the tracker, never to R except for
                          atomics, one open snoop per cluster, DoNotGoToSD on
                          every non-forwarding snoop, FwdNID and FwdTxnID of
-                         R on forwarding snoops, StashNID on stash snoops
+                         R, or of the slice with FwdTxnID 0 and no
+                         forwarding, StashNID on stash snoops
 Snoop answers            From a snooped cluster, allowed by the snoop
                          opcode's row of the snoop table
 DCT and DMT data         TxnID of R, HomeNID, DBID the tracker (DCT) or the
@@ -332,6 +312,9 @@ Write data from R        TxnID the DBID given, byte enables inside the window
                          WriteDataCancel and CopyBackWrData Resp I
 Downstream requests      Target a subordinate, TxnID 0x80 plus an index not in
                          use, ReturnNID the slice unless DMT, Sep or DWT,
+                         ReturnTxnID a tracker or a write-back entry when
+                         ReturnNID is the slice, a write-back entry only on
+                         a write and not again before its data was sent,
                          ExpCompAck on DMT, QoS of the request (0xF for the
                          slice's own flows)
 Downstream write data    Full for WriteNoSnpFull, partial for WriteNoSnpPtl,
@@ -350,8 +333,9 @@ or of the named single checks, into reports. It is given on a test line
 whose only failure is a design fault already filed, so that the line keeps
 the rest of its checks. ``+SEQ_TRACE_LINE=addr`` prints, for one line
 address, every message with the transaction it was filed under, the port
-fields of every flit (QoS, TxnID, DBID, ReturnNID and ReturnTxnID) and every
-snoop that a DBID moves. The named checks are given in the following table.
+fields of every flit (QoS, TxnID, DBID, ReturnNID, ReturnTxnID, FwdNID and
+FwdTxnID) and every downstream request that moves from one transaction to
+another. The named checks are given in the following table.
 
 =================  ==========================================================
 Name               Check
@@ -381,33 +365,39 @@ memory" for its first read          seed 102      DMT', expected 'no others, mem
 Both runs used ``+SEQ_REPORT_ONLY=DmtExpCompAck,SliceFlowQos`` so that only
 the deliberate fault was counted.
 
-The unit test ``seq_check`` (``dv/unit/seq``) drives the checker alone with
-port traces written by hand after runs of the slice, and each trace must end
-with its own count of errors. The traces are given in the following table.
-The checker before the settling by DBID, the filing of forwarding snoops by
-FwdNID and FwdTxnID and the write-down order of section 3.1 reported errors
-on the zero3, bi, dirty, swap, ru2 and dct traces.
+The unit test ``seq_check`` (``dv/unit/seq``) drives the checker alone
+with port traces written by hand after runs of the slice, and each trace
+must end with its own count of errors. The traces carry the fields of
+section 2.9 of the interface specification, with FwdNID and FwdTxnID on
+every snoop and the owner in every slice-bound ReturnTxnID. They are given
+in the following table.
 
-=====  ===============================================================  ======
-Trace  Messages                                                         Errors
-=====  ===============================================================  ======
-zero   Two WriteNoSnpZero of one QoS. Each write down leaves the cycle  0
-       after its own CompDBIDResp while the other waits
-zero3  Four such writes in the order of random_hot seed 405             0
-bi     A QoS 0xF SnpCleanInvalid on tracker 2 while a QoS 0xF           0
-       CleanUnique waits, which then completes on tracker 19 without
-       a snoop (random_wide seed 17)
-dirty  As bi, with dirty data in the answer and its write down           0
-swap   Two CleanUniques of one QoS, the later arrival passing first     0
-ru2    Two ReadUniques of one QoS, the later arrival passing first,     0
-       each snooping before its CompData names the tracker
-wu     WriteUniqueFull with DBIDResp before its snoop, and a            0
-       CleanUnique of the same QoS waiting behind it
-dct    Two ReadShareds of one QoS served by DCT, the later arrival      0
-       first
-wrong  As bi with QoS 5, so that the snoop can only be the request's    1
-       and its TxnID differs from the DBID
-=====  ===============================================================  ======
+======  ==============================================================  ======
+Trace   Messages                                                        Errors
+======  ==============================================================  ======
+zero    Two WriteNoSnpZero of one QoS. Each write down leaves the       0
+        cycle after its own CompDBIDResp while the other waits
+zero3   Four such writes in the order of random_hot seed 405, the last  0
+        two write downs ahead of the CompDBIDResp that names their
+        tracker
+bi      A back-invalidation SnpCleanInvalid (FwdNID the slice) on       0
+        tracker 2 while a QoS 0xF CleanUnique waits, which then
+        completes on tracker 19 without a snoop
+dirty   As bi, with dirty data in the answer and its write down on      0
+        tracker 1
+swap    Two CleanUniques of one QoS, the later arrival passing first    0
+ru2     Two ReadUniques of one QoS, the later arrival passing first,    0
+        each snooping before its CompData names the tracker
+wu      WriteUniqueFull with DBIDResp before its snoop, and a           0
+        CleanUnique of the same QoS waiting behind it
+dct     Two ReadShareds of one QoS served by DCT, the later arrival     0
+        first
+victim  A QoS 0xF WriteNoSnpZero and then an SLC write-back of its      0
+        line from write-back entry 3
+wrong   A CleanUnique whose own snoop is sent on tracker 2 while its    1
+        Comp names tracker 19
+twice   A QoS 0xF WriteNoSnpZero that sends its write down twice        1
+======  ==============================================================  ======
 
 4. Fault Injection
 ==================

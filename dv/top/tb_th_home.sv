@@ -492,7 +492,8 @@ module tb_th_home
   th_tb_seq_check #(
       .HOME_NODE   (HOME_NODE),
       .NODES       (NODES),
-      .NUM_TRACKERS(NUM_TRACKERS)
+      .NUM_TRACKERS(NUM_TRACKERS),
+      .WB_ENTRIES  (WB_ENTRIES)
   ) u_seq (
       .i_clk           (clk),
       .i_rst_n         (rst_n),

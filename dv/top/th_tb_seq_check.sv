@@ -7,7 +7,8 @@ module th_tb_seq_check
 #(
     parameter int unsigned HOME_NODE    = 32,
     parameter int unsigned NODES        = 128,
-    parameter int unsigned NUM_TRACKERS = FULL_NUM_TRACKERS
+    parameter int unsigned NUM_TRACKERS = FULL_NUM_TRACKERS,
+    parameter int unsigned WB_ENTRIES   = FULL_WB_ENTRIES
 ) (
     input logic   i_clk,
     input logic   i_rst_n,
@@ -151,7 +152,7 @@ module th_tb_seq_check
     line_addr_t  line;
     int          tracker;
     bit          tracker_known;
-    bit          orphan;
+    bit          pending;
     int          snoop_qos;
     bit          exp_ack;
     bit          closed;
@@ -190,7 +191,7 @@ module th_tb_seq_check
     bit         got_persist;
     int         dbid;
     txn_c       alt;
-    int         tracker_before;
+    int         next_of;
     event_t     events      [$];
   endclass
 
@@ -610,7 +611,10 @@ module th_tb_seq_check
     endfunction
 
     txn_c     by_req    [int];
+    txn_c     by_req_all[int][$];
     txn_c     by_tracker[int];
+    txn_c     pending   [int][$];
+    mem_op_c  by_wb     [int];
     mem_op_c  by_mem    [int];
     mem_op_c  by_sub_dbid[int];
     txn_c     by_line   [line_addr_t][$];
@@ -648,6 +652,7 @@ module th_tb_seq_check
 
     function string describe(txn_c t);
       if (t == null) return "no transaction";
+      if (t.pending) return $sformatf("tracker %0d on line %h", t.tracker, t.line);
       if (t.internal) return $sformatf("%s on line %h (tracker %0d)", t.flow, t.line, t.tracker);
       return $sformatf("%s %s from %0d TxnID %0h line %h", t.flow, t.req.opcode.name(),
                        t.requester, t.txn_id, t.line);
@@ -836,6 +841,11 @@ module th_tb_seq_check
         fail(t, {"message ", kind_names[kind], " after the transaction was closed"});
         return;
       end
+      if (t.pending) begin
+        t.events.push_back(ev);
+        t.last_cycle = now;
+        return;
+      end
       if (!flow_allows(t.flow, kind))
         fail(t, {"message ", kind_names[kind], " is in no sequence of this flow"});
       t.events.push_back(ev);
@@ -878,9 +888,11 @@ module th_tb_seq_check
       if (t.closed) return;
       t.closed = 1'b1;
       if (t.internal && t.events.size() == 0) return;
-      if (t.orphan && t.snoop_qos != 15)
-        fail(t, $sformatf("snoops of tracker %0d with QoS %0h, which no request of the line took",
-                          t.tracker, t.snoop_qos));
+      if (t.pending) begin
+        if (t.events.size() != 0)
+          fail(t, {"downstream requests that no request of the tracker took:", event_list(t)});
+        return;
+      end
       if (matching_row(t) < 0) repair(t);
       foreach (t.snoop_open[c])
       if (t.snoop_open[c] > 0) fail(t, $sformatf("snoop to cluster %0d never answered", c));
@@ -983,77 +995,34 @@ module th_tb_seq_check
       if (what != "") fail(op.owner, $sformatf("downstream TxnID %0h: %s", op.m, what));
     endfunction
 
-    // The line's transaction that may own a downstream request or a snoop.
-    // Only a transaction that some row of its flow still allows to take the
-    // message, in its count and after the steps it must follow, is a
-    // candidate. A downstream request also brings the subordinate answers it
-    // is owed, so a transaction that has sent a step those answers must
-    // precede (CompCMO, the persist CMO, a CMO's Comp) has no room for it. A
-    // transaction that has let its line go is no candidate for a write down or
-    // persist CMO either. Of the rest, a downstream request goes to the newest
-    // that has started and is not complete, else to the oldest that has not
-    // started, else to the newest complete one (a write down may follow the
-    // last response). A snoop whose tracker is unknown goes to a transaction
-    // that started without a tracker, else to the oldest that has not started.
-    // Flows of the slice carry QoS 0xF, so a QoS that differs from the
-    // request's rules a transaction out. When no transaction has room for a
-    // downstream request, it is charged to the one the same order picks
-    // without that test, so that the error names the flow that most likely
-    // sent it.
-    function txn_c line_owner(line_addr_t line, msg_e kind, qos_t qos, logic snoop);
-      txn_c t;
-      t = line_pick(line, kind, qos, snoop, 1'b1);
-      // A slice write-back or snoop with no room anywhere starts a flow of
-      // its own instead.
-      if (t == null && !snoop && !(kind == M_DSWR && qos == 4'hF))
-        t = line_pick(line, kind, qos, snoop, 1'b0);
-      return t;
+    // A slice-bound downstream request names its tracker in ReturnTxnID. It
+    // belongs to the transaction that holds the tracker, when that one is on
+    // the line, has the request's QoS and still has room for it. A request
+    // whose tracker is not yet known gets a placeholder, which its first
+    // response or snoop naming the tracker claims. A transaction that has let
+    // its line go takes no write down or persist CMO.
+    function logic holds_for(txn_c t, line_addr_t line, msg_e kind, qos_t qos);
+      if (t == null || t.closed || t.pending || t.line != line) return 1'b0;
+      if (!flow_allows(t.flow, kind)) return 1'b0;
+      if (t.internal ? qos != 4'hF : t.req.qos != qos) return 1'b0;
+      if (kind inside {M_DSWR, M_DSCSPS} && has_released(t)) return 1'b0;
+      return can_take(t, kind);
     endfunction
 
-    function txn_c line_pick(line_addr_t line, msg_e kind, qos_t qos, logic snoop, logic room);
-      txn_c   started;
-      txn_c   untracked;
-      txn_c   waiting;
-      txn_c   finished;
-      txn_c   holder;
-      longint holder_pass;
-      started     = null;
-      untracked   = null;
-      waiting     = null;
-      finished    = null;
-      holder      = null;
-      holder_pass = -1;
-      if (!by_line.exists(line)) return null;
-      foreach (by_line[line][i]) begin
-        txn_c t;
-        t = by_line[line][i];
-        if (t.closed || !flow_allows(t.flow, kind)) continue;
-        if (!t.internal && t.req.qos != qos) continue;
-        if (t.internal && qos != 4'hF) continue;
-        if (room && kind inside {M_DSWR, M_DSCSPS} && has_released(t)) continue;
-        if (room && !can_take(t, kind)) continue;
-        if (t.tracker == -1 && !t.internal) begin
-          if (waiting == null) waiting = t;
-        end else if (!t.done) begin
-          started = t;
-          if (t.tracker == -2 && untracked == null) untracked = t;
-        end else begin
-          finished = t;
-          if (!has_released(t) && pass_cycle(t) > holder_pass) begin
-            holder      = t;
-            holder_pass = pass_cycle(t);
-          end
-        end
-      end
-      if (snoop) return (untracked != null) ? untracked : waiting;
-      if (started != null) return started;
-      // The line is held by the transaction that passed last until the next
-      // pass, and its own write may follow its last response. A request that
-      // has shown no pass yet comes after it.
-      if (holder != null && kind inside {M_DSWR, M_DSREAD, M_DSCSPS}) return holder;
-      if (waiting != null) return waiting;
-      if (finished != null && kind inside {M_DSWR, M_DSREAD}) return finished;
-      return null;
+    function txn_c placeholder(int k, line_addr_t line, qos_t qos);
+      txn_c t;
+      t = null;
+      if (pending.exists(k))
+        foreach (pending[k][i])
+        if (!pending[k][i].closed && pending[k][i].line == line && pending[k][i].req.qos == qos)
+          t = pending[k][i];
+      if (t != null) return t;
+      t         = new_txn("Tracker", line);
+      t.pending = 1'b1;
+      t.tracker = k;
+      t.req.qos = qos;
+      pending[k].push_back(t);
+      return t;
     endfunction
 
     // Cycle of the pass of a transaction as its first message shows it, or
@@ -1061,7 +1030,7 @@ module th_tb_seq_check
     // and the error responder and retries make none.
     function longint pass_cycle(txn_c t);
       longint first;
-      if (t.flow inside {"SlcWriteBack", "Unknown", "ErrorResponder", "Retry"}) return -1;
+      if (t.flow inside {"SlcWriteBack", "Unknown", "ErrorResponder", "Retry", "Tracker"}) return -1;
       first = -1;
       foreach (t.events[e])
       if ((t.internal || ((longint'(1) << t.events[e].kind) & PASS_KINDS) != 0) &&
@@ -1087,111 +1056,75 @@ module th_tb_seq_check
       return 1'b0;
     endfunction
 
-    // A tracker index given in the DBID of a response belongs to that
-    // request from now on. Snoops filed before the DBID was known went to a
-    // guess, which the DBID now settles: snoops of another tracker leave the
-    // request, and snoops of this tracker filed elsewhere on the line join
-    // it.
+    // A tracker named by a response DBID or by a snoop belongs to that
+    // transaction from now on. The oldest placeholder of the tracker on the
+    // line joins it, and a downstream request that the previous holder took
+    // after it was complete may move to it later (repair). Snoops of the
+    // previous holder must all be answered by then.
     function void take_tracker(txn_c t, int k);
-      logic guessed_wrong;
-      guessed_wrong = !t.tracker_known && t.tracker >= 0 && t.tracker != k;
-      if (guessed_wrong) give_back_snoops(t);
-      if (by_tracker.exists(k) && by_tracker[k] != t) begin
-        txn_c other;
-        other = by_tracker[k];
-        if (!other.closed && other.line == t.line && !other.tracker_known &&
-            (other.internal ? guessed_wrong || other.orphan : !other.done) &&
-            claimable(other, t, k))
-          move_snoops(other, t, k);
-        else other.released = 1'b1;
+      txn_c    previous;
+      if (t.tracker_known && t.tracker == k) return;
+      previous = by_tracker.exists(k) ? by_tracker[k] : null;
+      if (previous != null && previous != t && !previous.closed && !previous.pending) begin
+        if (previous.open_snoops > 0)
+          fail(t, $sformatf("tracker %0d named while %s still waits for snoop answers", k,
+                            describe(previous)));
+        previous.released = 1'b1;
+      end
+      if (!t.tracker_known) claim_placeholder(t, k);
+      if (next_holder.exists(k)) begin
+        foreach (next_holder[k][i]) begin
+          mem_op_c op;
+          op = next_holder[k][i];
+          if (op.owner == t || op.owner.closed || op.owner.line != t.line) continue;
+          op.alt = t;
+          ambiguous[t.line].push_back(op);
+        end
+        next_holder.delete(k);
       end
       set_tracker(t, k);
       t.tracker_known = 1'b1;
     endfunction
 
-    // Snoops of tracker k filed under one record may belong to t: they carry
-    // t's QoS, came after t's request and t's flow has a row for them.
-    function logic claimable(txn_c from, txn_c to, int k);
-      longint since;
-      if (from.snoop_qos != int'(to.req.qos)) return 1'b0;
-      since = -1;
-      foreach (to.events[e]) if (to.events[e].kind == M_REQ) since = to.events[e].cycle;
-      foreach (from.events[e])
-      if (from.events[e].tracker == k) begin
-        if (from.events[e].cycle < since || !flow_allows(to.flow, from.events[e].kind)) return 1'b0;
-      end
-      return 1'b1;
-    endfunction
-
-    // Every snoop of a record carries its one tracker, so its snoops and
-    // answers move together.
-    function void move_snoops(txn_c from, txn_c to, int k);
-      event_t keep[$];
+    function void claim_placeholder(txn_c t, int k);
+      txn_c    p;
       mem_op_c ops[$];
-      foreach (from.events[e]) begin
-        if (from.events[e].tracker == k) begin
-          to.events.push_back(from.events[e]);
-          if (from.events[e].cycle > to.last_cycle) to.last_cycle = from.events[e].cycle;
-        end else keep.push_back(from.events[e]);
-      end
-      from.events = keep;
-      foreach (from.snoop_open[c]) begin
-        to.snoop_open[c] = from.snoop_open[c];
-        to.snoop_op[c]   = from.snoop_op[c];
-      end
-      from.snoop_open.delete();
-      from.snoop_op.delete();
-      to.open_snoops += from.open_snoops;
-      from.open_snoops = 0;
-      to.snoopees |= from.snoopees;
-      from.snoopees = '0;
-      to.snooped = 1'b1;
-      from.snooped = 1'b0;
-      to.snoop_qos = from.snoop_qos;
-      if (trace_on && from.line == trace_line)
-        $display("TRACE seq at cycle %0d: snoops of tracker %0d moved from %s to %s", now, k,
-                 describe(from), describe(to));
-      // a slice flow left without snoops owns none of its writes either
-      if (from.internal) begin
-        ops = from.ops;
-        foreach (ops[i]) begin
-          ops[i].alt = to;
-          move_op(ops[i]);
-        end
-      end
-      from.tracker = from.internal ? -1 : (from.ops.size() > 0 ? -2 : -1);
-      if (by_tracker.exists(k) && by_tracker[k] == from) by_tracker[k] = to;
-      to.tracker = k;
-      from.done = from.open_snoops == 0 && matching_row(from) >= 0;
-      to.done   = to.open_snoops == 0 && matching_row(to) >= 0;
-    endfunction
-
-    // A request whose DBID names another tracker hands its snoops to a flow
-    // of the slice, which a later DBID of the same tracker can still claim.
-    function void give_back_snoops(txn_c t);
-      txn_c    u;
-      int      k;
-      mem_op_c ops[$];
-      k          = t.tracker;
-      u          = new_txn("BackInvalidation", t.line);
-      u.internal = 1'b1;
-      u.orphan   = 1'b1;
-      u.tracker  = k;
-      u.snoop_qos = t.snoop_qos;
-      move_snoops(t, u, k);
-      by_tracker[k] = u;
-      u.tracker     = k;
-
-      // writes of the dirty data that left with the snoops
-      ops = t.ops;
-      foreach (ops[i])
-      if (ops[i].kind == M_DSWR && !viable(t)) begin
-        ops[i].alt = u;
+      if (!pending.exists(k)) return;
+      p = null;
+      foreach (pending[k][i])
+      if (p == null && !pending[k][i].closed && pending[k][i].line == t.line) p = pending[k][i];
+      if (p == null) return;
+      if (p.req.qos != t.req.qos)
+        fail(t, $sformatf("downstream request of tracker %0d with QoS %h", k, p.req.qos));
+      ops = p.ops;
+      foreach (ops[i]) begin
+        ops[i].alt = t;
         move_op(ops[i]);
+        ops[i].alt = null;
       end
-      u.tracker = k;
-      t.done    = t.open_snoops == 0 && matching_row(t) >= 0;
-      u.done    = u.open_snoops == 0 && matching_row(u) >= 0;
+      p.closed = 1'b1;
+      drop_from_line(p);
+      for (int i = 0; i < pending[k].size(); i++)
+      if (pending[k][i] == p) begin
+        pending[k].delete(i);
+        break;
+      end
+      if (pending[k].size() == 0) pending.delete(k);
+    endfunction
+
+    // The newest open request of a requester and TxnID that is on the line
+    // and whose flow has the message. A requester may reuse a TxnID while the
+    // slice still sends a stash snoop for the old request.
+    function txn_c request_of(node_id_t nid, txn_id_t txn_id, line_addr_t line, msg_e kind);
+      int key;
+      key = (int'(nid) << 8) | int'(txn_id);
+      if (!by_req_all.exists(key)) return null;
+      for (int i = by_req_all[key].size() - 1; i >= 0; i--) begin
+        txn_c t;
+        t = by_req_all[key][i];
+        if (!t.closed && t.line == line && flow_allows(t.flow, kind)) return t;
+      end
+      return null;
     endfunction
 
     // Whether the events of a transaction can still grow into a row
@@ -1291,26 +1224,12 @@ module th_tb_seq_check
     // Ambiguous downstream requests
     // -------------------------------------------------------------------------
 
-    // A copy-back whose data has been handled matches a complete row, but a
-    // way it allocated still takes a fill read, and a request queued behind
-    // it has room for that read as well. Such a read is filed under the
-    // usual pick and the other candidate is kept, so that the read can move
-    // once the first owner is shown wrong: by a RetryAck, since a retried
-    // request never held a tracker (4.13), or by no legal row at its close.
-    mem_op_c ambiguous[line_addr_t][$];
-
-    function txn_c line_alternative(line_addr_t line, msg_e kind, qos_t qos, txn_c chosen);
-      if (!by_line.exists(line)) return null;
-      foreach (by_line[line][i]) begin
-        txn_c t;
-        t = by_line[line][i];
-        if (t == chosen || t.closed || !flow_allows(t.flow, kind)) continue;
-        if (!t.internal && t.req.qos != qos) continue;
-        if (t.internal && qos != 4'hF) continue;
-        if (can_take(t, kind)) return t;
-      end
-      return null;
-    endfunction
+    // A downstream request taken by a complete holder of its tracker may
+    // belong to the next holder instead, since both rows can allow it. It is
+    // filed under the holder and moves when the next holder, or the holder,
+    // matches no row at its close and the move makes it match.
+    mem_op_c ambiguous  [line_addr_t][$];
+    mem_op_c next_holder[int][$];
 
     function void record_op(mem_op_c op, msg_e kind, int resp);
       event_t ev;
@@ -1350,11 +1269,8 @@ module th_tb_seq_check
         from.mem_ids.delete(i);
         break;
       end
-      if (from.tracker == -2 && op.tracker_before == -1 && from.ops.size() == 0) from.tracker = -1;
       to.ops.push_back(op);
       to.mem_ids.push_back(op.m);
-      op.tracker_before = to.tracker;
-      if (!to.internal && to.tracker == -1) to.tracker = -2;
       op.owner = to;
       op.alt   = from;
       from.done = from.open_snoops == 0 && matching_row(from) >= 0;
@@ -1412,27 +1328,36 @@ module th_tb_seq_check
         $display("TRACE port at cycle %0d: tx_req %s TxnID %h ReturnNID %0d ReturnTxnID %h QoS %h",
                  now, r.opcode.name(), r.txn_id, r.return_nid, r.return_txn_id, r.qos);
 
-      // owner
+      // owner: the requester for DMT, Sep and DWT, else the tracker or
+      // write-back entry in ReturnTxnID
       t = null;
       if (kind inside {M_DSDMT, M_DSSEP, M_DSDWT}) begin
-        int key;
-        key = (int'(r.return_nid) << 8) | int'(r.return_txn_id);
-        if (by_req.exists(key) && !by_req[key].closed) t = by_req[key];
+        t = request_of(r.return_nid, r.return_txn_id, line, kind);
         if (t == null) begin
-          fail(null, $sformatf("%s for node %0d TxnID %0h, which has no open request",
-                               kind_names[kind], r.return_nid, r.return_txn_id));
+          fail(null, $sformatf("%s for node %0d TxnID %0h line %h, which has no open request",
+                               kind_names[kind], r.return_nid, r.return_txn_id, line));
           return;
         end
-        if (t.line != line) fail(t, $sformatf("%s to line %h", kind_names[kind], line));
+      end else if (r.return_txn_id >= WB_TXN_BASE &&
+                   int'(r.return_txn_id) < int'(WB_TXN_BASE) + int'(WB_ENTRIES)) begin
+        int e;
+        e          = int'(r.return_txn_id - WB_TXN_BASE);
+        t          = new_txn("SlcWriteBack", line);
+        t.internal = 1'b1;
+        if (kind != M_DSWR)
+          fail(t, $sformatf("%s with the ReturnTxnID of write-back entry %0d", kind_names[kind], e));
+        if (by_wb.exists(e) && !by_wb[e].sent_data)
+          fail(t, $sformatf("write-back entry %0d sent again before its write finished", e));
+      end else if (int'(r.return_txn_id) < int'(NUM_TRACKERS)) begin
+        int k;
+        k = int'(r.return_txn_id);
+        if (by_tracker.exists(k) && holds_for(by_tracker[k], line, kind, r.qos)) t = by_tracker[k];
+        else t = placeholder(k, line, r.qos);
       end else begin
-        t = line_owner(line, kind, r.qos, 1'b0);
-        if (t == null) begin
-          t = new_txn(kind == M_DSWR ? "SlcWriteBack" : "Unknown", line);
-          t.internal = 1'b1;
-          if (kind != M_DSWR)
-            fail(t, $sformatf("%s with no transaction on the line that can take it:%s",
-                              kind_names[kind], line_list(line, t)));
-        end
+        t          = new_txn("Unknown", line);
+        t.internal = 1'b1;
+        fail(t, $sformatf("%s with ReturnTxnID %0h, which names no tracker or write-back entry",
+                          kind_names[kind], r.return_txn_id));
       end
 
       // fields
@@ -1444,7 +1369,8 @@ module th_tb_seq_check
         fail(t, $sformatf("%s with ReturnNID %0d", kind_names[kind], r.return_nid));
       if (kind == M_DSDMT && !r.exp_comp_ack)
         fail_key(t, "DmtExpCompAck", "DMT ReadNoSnp without ExpCompAck");
-      if (!t.internal && r.qos != t.req.qos) fail(t, "downstream QoS differs from the request");
+      if (!t.internal && !t.pending && r.qos != t.req.qos)
+        fail(t, "downstream QoS differs from the request");
       if (t.internal && r.qos != 4'hF)
         fail_key(t, "SliceFlowQos", $sformatf("slice flow request with QoS %h, not 0xF", r.qos));
       if (by_mem.exists(int'(r.txn_id))) begin
@@ -1460,14 +1386,14 @@ module th_tb_seq_check
       op.m        = int'(r.txn_id);
       op.full     = r.opcode == REQ_WRITE_NO_SNP_FULL;
       op.dbid     = -1;
-      op.tracker_before = t.tracker;
+      op.next_of  = -1;
       by_mem[op.m] = op;
       t.mem_ids.push_back(op.m);
       t.ops.push_back(op);
-      if (!t.internal && t.tracker < 0) t.tracker = -2;
-      if (!(kind inside {M_DSDMT, M_DSSEP, M_DSDWT})) begin
-        op.alt = line_alternative(line, kind, r.qos, t);
-        if (op.alt != null) ambiguous[line].push_back(op);
+      if (t.flow == "SlcWriteBack") by_wb[int'(r.return_txn_id - WB_TXN_BASE)] = op;
+      if (!t.internal && !t.pending && t.done) begin
+        op.next_of = int'(r.return_txn_id);
+        next_holder[op.next_of].push_back(op);
       end
       record_op(op, kind, 0);
     endfunction
@@ -1555,42 +1481,36 @@ module th_tb_seq_check
       end
 
       if (trace_on && s.addr == trace_line)
-        $display("TRACE port at cycle %0d: tx_snp %s to %0d TxnID %h QoS %h", now, s.opcode.name(),
-                 s.tgt_id, s.txn_id, s.qos);
+        $display("TRACE port at cycle %0d: tx_snp %s to %0d TxnID %h FwdNID %0d FwdTxnID %h QoS %h",
+                 now, s.opcode.name(), s.tgt_id, s.txn_id, s.fwd_nid, s.fwd_txn_id, s.qos);
 
-      // owner: the tracker's transaction on this line, or one that has not
-      // started yet, or a flow of the slice itself
-      // A tracker freed and taken again on the same line sends its first
-      // snoop before any response names it, so the old record must also
-      // agree in QoS and still have room for the snoop.
-      // A forwarding snoop names its requester. Snoops handed back by a
-      // request keep gathering the rest of their fan-out until some
-      // request's DBID claims them.
+      // owner: FwdNID and FwdTxnID name the request, or the slice for a flow
+      // of its own, whose fan-out continues on the tracker until it is done
       t = null;
-      if (forwarding(s.opcode)) begin
-        int key;
-        key = (int'(s.fwd_nid) << 8) | int'(s.fwd_txn_id);
-        if (by_req.exists(key) && !by_req[key].closed && by_req[key].line == s.addr &&
-            !by_req[key].internal && flow_allows(by_req[key].flow, kind))
-          t = by_req[key];
-      end
-      if (t != null) begin
-        if (t.tracker >= 0 && t.tracker != k && !t.tracker_known) give_back_snoops(t);
-      end else if (by_tracker.exists(k) && !by_tracker[k].closed && by_tracker[k].line == s.addr &&
-          by_tracker[k].orphan && int'(s.qos) == by_tracker[k].snoop_qos)
-        t = by_tracker[k];
-      else if (by_tracker.exists(k) && !by_tracker[k].closed && by_tracker[k].line == s.addr &&
-          flow_allows(by_tracker[k].flow, kind) &&
-          (by_tracker[k].internal ? s.qos == 4'hF : by_tracker[k].req.qos == s.qos) &&
-          can_take(by_tracker[k], kind) &&
-          (!by_tracker[k].done || (kind == M_SNPSTASH && stash_owed(by_tracker[k]))))
-        t = by_tracker[k];
-      if (t == null) t = line_owner(s.addr, kind, s.qos, 1'b1);
-      if (t == null) begin
-        t = new_txn("BackInvalidation", s.addr);
-        t.internal = 1'b1;
+      if (s.fwd_nid == HOME) begin
+        if (by_tracker.exists(k) && by_tracker[k].internal && !by_tracker[k].closed &&
+            by_tracker[k].line == s.addr && by_tracker[k].ops.size() == 0)
+          t = by_tracker[k];
+        else begin
+          t = new_txn("BackInvalidation", s.addr);
+          t.internal = 1'b1;
+        end
         if (s.qos != 4'hF)
           fail_key(t, "SliceFlowQos", $sformatf("slice flow snoop with QoS %h, not 0xF", s.qos));
+        if (forwarding(s.opcode)) fail(t, "forwarding snoop of a flow of the slice");
+        if (s.fwd_txn_id != '0) fail(t, $sformatf("slice flow snoop with FwdTxnID %0h", s.fwd_txn_id));
+        if (by_tracker.exists(k) && by_tracker[k] != t && !by_tracker[k].closed &&
+            by_tracker[k].open_snoops > 0)
+          fail(t, $sformatf("tracker %0d snoops while %s still waits for snoop answers", k,
+                            describe(by_tracker[k])));
+      end else begin
+        t = request_of(s.fwd_nid, s.fwd_txn_id, s.addr, kind);
+        if (t == null || t.internal) begin
+          fail(null, $sformatf("%s on tracker %0d names node %0d TxnID %0h, which has no open request on line %h",
+                               s.opcode.name(), k, s.fwd_nid, s.fwd_txn_id, s.addr));
+          return;
+        end
+        take_tracker(t, k);
       end
       set_tracker(t, k);
 
@@ -1665,6 +1585,12 @@ module th_tb_seq_check
       t.req       = r;
       t.exp_ack   = r.exp_comp_ack;
       by_req[key] = t;
+      if (by_req_all.exists(key)) begin
+        txn_c keep[$];
+        foreach (by_req_all[key][i]) if (!by_req_all[key][i].closed) keep.push_back(by_req_all[key][i]);
+        by_req_all[key] = keep;
+      end
+      by_req_all[key].push_back(t);
       if (expect_q.exists(int'(r.src_id)) && expect_q[int'(r.src_id)].size() > 0 && r.allow_retry)
       begin
         t.expect_cond     = expect_q[int'(r.src_id)].pop_front();
@@ -1773,8 +1699,6 @@ module th_tb_seq_check
       if (kind == M_RETRY) begin
         int key;
         if (!t.req.allow_retry) fail(t, "RetryAck to a re-sent request");
-        for (int i = t.ops.size() - 1; i >= 0; i--)
-        if (t.ops[i].alt != null && !t.ops[i].alt.closed) move_op(t.ops[i]);
         if (t.events.size() != 1) fail(t, "RetryAck after other messages");
         key = (int'(t.requester) << 2) | int'(t.req.qos[3:2]);
         if (!grants_open.exists(key)) grants_open[key] = 0;
@@ -2098,7 +2022,11 @@ module th_tb_seq_check
 
     function void clear_all();
       by_req.delete();
+      by_req_all.delete();
       by_tracker.delete();
+      pending.delete();
+      by_wb.delete();
+      next_holder.delete();
       by_mem.delete();
       by_sub_dbid.delete();
       by_line.delete();

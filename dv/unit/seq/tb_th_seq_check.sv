@@ -112,11 +112,15 @@ module tb_th_seq_check;
     tick();
   endtask
 
-  task automatic snoop(int tgt, int txn, snp_opcode_e op, line_addr_t line, int qos);
+  // rn and rt name the request, or the slice (32, 0) for its own flows
+  task automatic snoop(int tgt, int txn, snp_opcode_e op, line_addr_t line, int qos, int rn,
+                       int rt);
     tx_snp                = '0;
     tx_snp.tgt_id         = node_id_t'(tgt);
     tx_snp.src_id         = 32;
     tx_snp.txn_id         = txn_id_t'(txn);
+    tx_snp.fwd_nid        = node_id_t'(rn);
+    tx_snp.fwd_txn_id     = txn_id_t'(rt);
     tx_snp.opcode         = op;
     tx_snp.addr           = line;
     tx_snp.do_not_goto_sd = 1'b1;
@@ -137,14 +141,15 @@ module tb_th_seq_check;
     tick();
   endtask
 
-  // WriteNoSnpFull to DDR node 51 with its DBIDResp, data and Comp
-  task automatic write_down(int m, line_addr_t line, int qos);
+  // WriteNoSnpFull to DDR node 51 with its DBIDResp, data and Comp. ret is
+  // the tracker or 0xC0 plus the write-back entry.
+  task automatic write_down(int m, line_addr_t line, int qos, int ret);
     tx_req               = '0;
     tx_req.tgt_id        = 51;
     tx_req.src_id        = 32;
     tx_req.txn_id        = txn_id_t'(m);
     tx_req.return_nid    = 32;
-    tx_req.return_txn_id = txn_id_t'(m);
+    tx_req.return_txn_id = txn_id_t'(ret);
     tx_req.opcode        = REQ_WRITE_NO_SNP_FULL;
     tx_req.size          = SIZE_64;
     tx_req.addr          = {line, 6'd0};
@@ -262,38 +267,38 @@ module tb_th_seq_check;
         req(20, 2, REQ_WRITE_NO_SNP_ZERO, 42'h408003, 5, 1);
         tick(10);
         rsp(22, 3, RSP_COMP_DBID_RESP, 5, 5);
-        write_down(8'hbc, 42'h408003, 5);
+        write_down(8'hbc, 42'h408003, 5, 5);
         tick(5);
         rsp(20, 2, RSP_COMP_DBID_RESP, 6, 5);
-        write_down(8'hbd, 42'h408003, 5);
+        write_down(8'hbd, 42'h408003, 5, 6);
         in_rsp(20, 6, RSP_COMP_ACK);
       end
-      // The chain of random_hot 405: each zero write down leaves the cycle
-      // after its own CompDBIDResp while the next one waits
+      // The chain of random_hot 405, where the last two write downs leave
+      // before the CompDBIDResp that names their tracker
       "zero3": begin
         req(22, 3, REQ_WRITE_NO_SNP_ZERO, 42'h408004, 5, 0);
         req(20, 2, REQ_WRITE_NO_SNP_ZERO, 42'h408004, 5, 1);
         tick(10);
         rsp(22, 3, RSP_COMP_DBID_RESP, 5, 5);
-        write_down(8'hbc, 42'h408004, 5);
+        write_down(8'hbc, 42'h408004, 5, 5);
         rsp(20, 2, RSP_COMP_DBID_RESP, 6, 5);
-        write_down(8'hbd, 42'h408004, 5);
+        write_down(8'hbd, 42'h408004, 5, 6);
         in_rsp(20, 6, RSP_COMP_ACK);
         tick(50);
         req(4, 0, REQ_WRITE_NO_SNP_ZERO, 42'h408004, 5, 0);
         req(26, 3, REQ_WRITE_NO_SNP_ZERO, 42'h408004, 5, 0);
         tick(10);
+        write_down(8'ha1, 42'h408004, 5, 7);
         rsp(26, 3, RSP_COMP_DBID_RESP, 7, 5);
-        write_down(8'ha1, 42'h408004, 5);
+        write_down(8'ha2, 42'h408004, 5, 8);
         rsp(4, 0, RSP_COMP_DBID_RESP, 8, 5);
-        write_down(8'ha2, 42'h408004, 5);
       end
       // Back-invalidation snoop on tracker 2 while a QoS 0xF CleanUnique
       // waits, which then completes on tracker 19 without a snoop
       "bi": begin
         req(21, 2, REQ_CLEAN_UNIQUE, 42'h27609, 15, 1);
         tick(8);
-        snoop(4, 2, SNP_CLEAN_INVALID, 42'h27609, 15);
+        snoop(4, 2, SNP_CLEAN_INVALID, 42'h27609, 15, 32, 0);
         tick(6);
         in_rsp(4, 2, RSP_SNP_RESP);
         tick(12);
@@ -301,12 +306,11 @@ module tb_th_seq_check;
         tick(10);
         in_rsp(21, 19, RSP_COMP_ACK);
       end
-      // The same with QoS 5: the snoop can only be the request's, so its
-      // TxnID 2 against DBID 19 must fail
+      // The request's own snoop on tracker 2, whose Comp names tracker 19
       "wrong": begin
         req(21, 2, REQ_CLEAN_UNIQUE, 42'h27610, 5, 1);
         tick(8);
-        snoop(4, 2, SNP_CLEAN_INVALID, 42'h27610, 5);
+        snoop(4, 2, SNP_CLEAN_INVALID, 42'h27610, 5, 21, 2);
         tick(6);
         in_rsp(4, 2, RSP_SNP_RESP);
         tick(12);
@@ -314,13 +318,12 @@ module tb_th_seq_check;
         tick(10);
         in_rsp(21, 19, RSP_COMP_ACK);
       end
-      // Two CleanUniques of one QoS: the later arrival passes first, so its
-      // snoop is first filed under the older one
+      // Two CleanUniques of one QoS, the later arrival passing first
       "swap": begin
         req(2, 1, REQ_CLEAN_UNIQUE, 42'h3000, 3, 1);
         req(1, 1, REQ_CLEAN_UNIQUE, 42'h3000, 3, 1);
         tick(8);
-        snoop(5, 30, SNP_CLEAN_INVALID, 42'h3000, 3);
+        snoop(5, 30, SNP_CLEAN_INVALID, 42'h3000, 3, 1, 1);
         tick(4);
         in_rsp(5, 30, RSP_SNP_RESP);
         tick(4);
@@ -328,7 +331,7 @@ module tb_th_seq_check;
         tick(4);
         in_rsp(1, 30, RSP_COMP_ACK);
         tick(4);
-        snoop(6, 29, SNP_CLEAN_INVALID, 42'h3000, 3);
+        snoop(6, 29, SNP_CLEAN_INVALID, 42'h3000, 3, 2, 1);
         tick(4);
         in_rsp(6, 29, RSP_SNP_RESP);
         rsp(2, 1, RSP_COMP, 29, 3, RESP_UC);
@@ -341,8 +344,8 @@ module tb_th_seq_check;
         req(5, 1, REQ_READ_UNIQUE, 42'h5000, 2, 1);
         req(1, 1, REQ_READ_UNIQUE, 42'h5000, 2, 1);
         tick(8);
-        snoop(3, 25, SNP_UNIQUE, 42'h5000, 2);
-        snoop(4, 25, SNP_UNIQUE, 42'h5000, 2);
+        snoop(3, 25, SNP_UNIQUE, 42'h5000, 2, 1, 1);
+        snoop(4, 25, SNP_UNIQUE, 42'h5000, 2, 1, 1);
         tick(4);
         in_rsp(3, 25, RSP_SNP_RESP);
         in_rsp(4, 25, RSP_SNP_RESP);
@@ -351,7 +354,7 @@ module tb_th_seq_check;
         tick(4);
         in_rsp(1, 25, RSP_COMP_ACK);
         tick(4);
-        snoop(1, 26, SNP_UNIQUE, 42'h5000, 2);
+        snoop(1, 26, SNP_UNIQUE, 42'h5000, 2, 5, 1);
         in_rsp(1, 26, RSP_SNP_RESP);
         comp_data(5, 1, 26, 2, RESP_UC);
         tick(4);
@@ -364,7 +367,7 @@ module tb_th_seq_check;
         req(7, 2, REQ_CLEAN_UNIQUE, 42'h5100, 15, 1);
         tick(5);
         rsp(1, 2, RSP_DBID_RESP, 20, 15);
-        snoop(3, 20, SNP_CLEAN_INVALID, 42'h5100, 15);
+        snoop(3, 20, SNP_CLEAN_INVALID, 42'h5100, 15, 1, 2);
         wdata(1, 20, 15);
         in_rsp(3, 20, RSP_SNP_RESP);
         tick(3);
@@ -393,14 +396,32 @@ module tb_th_seq_check;
       "dirty": begin
         req(7, 2, REQ_CLEAN_UNIQUE, 42'h5300, 15, 1);
         tick(5);
-        snoop(3, 1, SNP_CLEAN_INVALID, 42'h5300, 15);
+        snoop(3, 1, SNP_CLEAN_INVALID, 42'h5300, 15, 32, 0);
         tick(3);
         dirty_answer(3, 1);
         tick(3);
-        write_down(8'hb5, 42'h5300, 15);
+        write_down(8'hb5, 42'h5300, 15, 1);
         tick(10);
         rsp(7, 2, RSP_COMP, 20, 15, RESP_UC);
         in_rsp(7, 20, RSP_COMP_ACK);
+      end
+      // A QoS 0xF zero write and an SLC write-back of its line from entry 3
+      "victim": begin
+        req(12, 4, REQ_WRITE_NO_SNP_ZERO, 42'h5400, 15, 0);
+        tick(5);
+        rsp(12, 4, RSP_COMP_DBID_RESP, 9, 15);
+        write_down(8'hb6, 42'h5400, 15, 9);
+        tick(5);
+        write_down(8'hb7, 42'h5400, 15, 8'hc3);
+      end
+      // The same zero write sending its write down twice
+      "twice": begin
+        req(12, 5, REQ_WRITE_NO_SNP_ZERO, 42'h5500, 15, 0);
+        tick(5);
+        rsp(12, 5, RSP_COMP_DBID_RESP, 9, 15);
+        write_down(8'hb6, 42'h5500, 15, 9);
+        tick(5);
+        write_down(8'hb7, 42'h5500, 15, 9);
       end
       default: $fatal(1, "unknown trace %s", name);
     endcase
@@ -408,8 +429,9 @@ module tb_th_seq_check;
 
   // Each trace must end with its own count of errors
   initial begin
-    string names  [9] = '{"zero", "zero3", "bi", "dirty", "swap", "ru2", "wu", "dct", "wrong"};
-    int    allowed[9] = '{0, 0, 0, 0, 0, 0, 0, 0, 1};
+    string names  [11] = '{"zero", "zero3", "bi", "dirty", "swap", "ru2", "wu", "dct", "victim",
+                           "wrong", "twice"};
+    int    allowed[11] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1};
     int    failed;
     failed = 0;
     tick(3);
