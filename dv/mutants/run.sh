@@ -5,7 +5,8 @@
 set -uo pipefail
 
 usage() {
-  echo "usage: run.sh [--check | --repoint] [ID ...]" >&2
+  echo "usage: run.sh [--check | --repoint | --rows] [ID ...]" >&2
+  echo "       run.sh --score TEST_BUILD_DIR" >&2
   exit 2
 }
 
@@ -251,8 +252,13 @@ case ${1:-} in
       exit 0
     fi
     built=$(($(date +%s) - start))
+    # Without an unmutated time the run gets the list limit of run_tests.sh
     limit=$(awk -F'\t' -v test="$test" '$1 == test { print $3 }' "$build/baseline.tsv")
-    limit=$((limit * 10 > 60 ? limit * 10 : 60))
+    if [[ -n $limit ]]; then
+      limit=$((limit * 10 > 60 ? limit * 10 : 60))
+    else
+      limit=1200
+    fi
     read -r outcome seed < <(run_tree "$tree" "$test" "$limit")
     case $outcome in
       pass)    result=survived detail="passes" ;;
@@ -277,6 +283,12 @@ while [[ $# -gt 0 ]]; do
     --ci) ;;
     --check) mode=check ;;
     --repoint) mode=repoint ;;
+    --rows) mode=rows ;;
+    --score)
+      mode=score
+      unmutated_dir=${2:-}
+      [[ -n $unmutated_dir ]] || usage
+      shift ;;
     -*) usage ;;
     *) ids+=("$1") ;;
   esac
@@ -285,30 +297,42 @@ done
 
 mkdir -p "$build"
 rows=$build/rows.tsv
-awk -F'\t' '!/^#/ && $1 != "id"' "$table" >"$build/table.tsv"
-if [[ ${#ids[@]} -gt 0 ]]; then
-  printf '%s\n' "${ids[@]}" | awk -F'\t' 'NR == FNR { row[$1] = $0; next } $1 in row { print row[$1] }' \
-    "$build/table.tsv" - >"$rows"
-  missing=$(printf '%s\n' "${ids[@]}" | awk 'NR == FNR { have[$1] = 1; next } !($1 in have)' \
-    "$rows" -)
-  if [[ -n $missing ]]; then
-    echo "run.sh: no such mutant: $missing" >&2
+
+# A scored run takes the rows, snapshot and results of the last --rows run
+if [[ $mode == score ]]; then
+  [[ ${#ids[@]} -eq 0 ]] || usage
+  if [[ ! -f $build/rows.done || ! -s $rows || ! -d $build/snapshot ]]; then
+    echo "run.sh: no finished --rows run in $build" >&2
     exit 1
   fi
+  cat "$build/dropped.txt"
 else
-  cp "$build/table.tsv" "$rows"
-fi
+  awk -F'\t' '!/^#/ && $1 != "id"' "$table" >"$build/table.tsv"
+  if [[ ${#ids[@]} -gt 0 ]]; then
+    printf '%s\n' "${ids[@]}" | awk -F'\t' 'NR == FNR { row[$1] = $0; next } $1 in row { print row[$1] }' \
+      "$build/table.tsv" - >"$rows"
+    missing=$(printf '%s\n' "${ids[@]}" | awk 'NR == FNR { have[$1] = 1; next } !($1 in have)' \
+      "$rows" -)
+    if [[ -n $missing ]]; then
+      echo "run.sh: no such mutant: $missing" >&2
+      exit 1
+    fi
+  else
+    cp "$build/table.tsv" "$rows"
+  fi
 
-# Dropped rows are kept in the table for the record and never run
-awk -F'\t' '$9 ~ /^dropped/ { printf "%-11s %-5s %s\n", "dropped", $1, $9 }' "$rows"
-awk -F'\t' '$9 !~ /^dropped/' "$rows" >"$rows.live"
-mv "$rows.live" "$rows"
+  # Dropped rows are kept in the table for the record and never run
+  awk -F'\t' '$9 ~ /^dropped/ { printf "%-11s %-5s %s\n", "dropped", $1, $9 }' "$rows" |
+    tee "$build/dropped.txt"
+  awk -F'\t' '$9 !~ /^dropped/' "$rows" >"$rows.live"
+  mv "$rows.live" "$rows"
+fi
 
 # ---------------------------------------------------------------------------
 # Check and re-point against the working RTL
 # ---------------------------------------------------------------------------
 
-if [[ $mode != run ]]; then
+if [[ $mode == check || $mode == repoint ]]; then
   lost=0
   : >"$build/moves.tsv"
   while IFS=$'\t' read -r id _ file line old _ _ _ _ anchor; do
@@ -345,18 +369,70 @@ awk -F'\t' '$9 ~ /^equivalent/ { print $1 }' "$rows" >"$build/prove_ids.txt"
 awk -F'\t' '$9 ~ /^waived/ { print $1 }' "$rows" >"$build/waived_ids.txt"
 awk -F'\t' '$9 !~ /^(equivalent|waived)/' "$rows" >"$rows.run"
 
-# KEEP_BASELINE=1 reuses the snapshot and unmutated results of the last run
-# in this build folder, for rows whose tests it covered.
-if [[ ${KEEP_BASELINE:-0} -eq 1 && -s $build/baseline.tsv && -d $build/snapshot ]]; then
-  echo "run.sh: reusing the unmutated results in $build"
-else
-  # RTL and testbenches are copied once, so every tree sees the same ones
+# RTL and testbenches are copied once, so every tree sees the same ones
+new_snapshot() {
   rm -rf "$build/snapshot" "$build/base"
   mkdir -p "$build/snapshot"
   cp -r "$root/rtl" "$root/dv" "$build/snapshot/"
   cp "$table" "$build/snapshot/table.tsv"
-
   cut -f8 "$rows.run" | sort -u >"$build/tests.txt"
+}
+
+# Prints test, result and seconds for every test of the table, as run by a
+# run_tests.sh list whose times.txt is given. A test passes when every one of
+# its listed seeds passed on its own build.
+unmutated_from() {
+  local times=$1 test line name seeds variant kind
+  while read -r test; do
+    if line=$(unit_line "$test"); then
+      read -r name _ _ seeds _ <<<"$line"
+      kind=unit variant=$name
+    elif line=$(top_line "$test"); then
+      read -r name seeds variant _ <<<"$line"
+      kind=top variant=top_$variant
+    else
+      printf '%s\tnot-listed\t0\n' "$test"
+      continue
+    fi
+    awk -v test="$test" -v kind="$kind" -v name="$name" -v variant="$variant" -v seeds="$seeds" '
+      $2 == "s" && $4 == kind && $5 == name && $7 == variant { status[$6] = $3; took[$6] = $1 }
+      END {
+        result = "pass"
+        count = split(seeds, list, ",")
+        for (i = 1; i <= count; i++) {
+          seed = "seed=" list[i]
+          seconds += took[seed]
+          if (!(seed in status)) result = "not-run"
+          else if (status[seed] != "PASS" && result == "pass") result = tolower(status[seed])
+        }
+        printf "%s\t%s\t%d\n", test, result, seconds
+      }' "$times"
+  done <"$build/tests.txt"
+}
+
+[[ $mode == score ]] || rm -f "$build/rows.done"
+if [[ $mode == score ]]; then
+  # The unmutated runs come from a test list run on the snapshot's sources
+  if ! diff -rq "$root/rtl" "$build/snapshot/rtl" >/dev/null ||
+     ! diff -rq "$root/dv" "$build/snapshot/dv" >/dev/null; then
+    echo "run.sh: rtl/ or dv/ changed after the --rows run in $build" >&2
+    exit 1
+  fi
+  if [[ ! -s $unmutated_dir/times.txt ]]; then
+    echo "run.sh: no test list results in $unmutated_dir" >&2
+    exit 1
+  fi
+  unmutated_from "$unmutated_dir/times.txt" >"$build/baseline.tsv"
+  read -r start_all end_rows <"$build/rows.timing"
+elif [[ $mode == rows ]]; then
+  new_snapshot
+  : >"$build/baseline.tsv"
+# KEEP_BASELINE=1 reuses the snapshot and unmutated results of the last run
+# in this build folder, for rows whose tests it covered.
+elif [[ ${KEEP_BASELINE:-0} -eq 1 && -s $build/baseline.tsv && -d $build/snapshot ]]; then
+  echo "run.sh: reusing the unmutated results in $build"
+else
+  new_snapshot
   : >"$build/baseline.tsv"
   : >"$build/top_tests.txt"
   while read -r test; do
@@ -387,27 +463,53 @@ done <"$build/baseline.tsv"
 # ---------------------------------------------------------------------------
 
 # A mutant whose test does not pass unmutated proves nothing and is not run.
-# Rows of top-level tests start first, as their builds are the long ones.
-{
-  awk -F'\t' 'NR == FNR { if ($2 == "pass") ok[$1] = 1; next } ($8 in ok) { print $8 "\t" $1 }' \
-    "$build/baseline.tsv" "$rows.run" |
-    while IFS=$'\t' read -r test id; do
-      if unit_line "$test" >/dev/null; then echo "1 --mutant $id"; else echo "0 --mutant $id"; fi
-    done
-  sed 's/^/2 --prove /' "$build/prove_ids.txt"
-  sed 's/^/3 --waived /' "$build/waived_ids.txt"
-} | sort -k1,1n -s | cut -d' ' -f2- | xargs -P "$jobs" -L 1 "$0" >"$build/results.tsv"
-awk -F'\t' 'NR == FNR { if ($2 != "pass") bad[$1] = $2; next }
-            ($8 in bad) { print $1 "\tno-baseline\t-\tbaseline " bad[$8] }' \
-  "$build/baseline.tsv" "$rows.run" >>"$build/results.tsv"
-sort -o "$build/results.tsv" "$build/results.tsv"
+# With --rows every row runs, and --score later sets aside the rows whose
+# test failed unmutated. Rows of top-level tests start first, as their builds
+# are the long ones.
+if [[ $mode != score ]]; then
+  {
+    if [[ $mode == rows ]]; then
+      awk -F'\t' '{ print $8 "\t" $1 }' "$rows.run"
+    else
+      awk -F'\t' 'NR == FNR { if ($2 == "pass") ok[$1] = 1; next } ($8 in ok) { print $8 "\t" $1 }' \
+        "$build/baseline.tsv" "$rows.run"
+    fi |
+      while IFS=$'\t' read -r test id; do
+        if unit_line "$test" >/dev/null; then echo "1 --mutant $id"; else echo "0 --mutant $id"; fi
+      done
+    sed 's/^/2 --prove /' "$build/prove_ids.txt"
+    sed 's/^/3 --waived /' "$build/waived_ids.txt"
+  } | sort -k1,1n -s | cut -d' ' -f2- | xargs -P "$jobs" -L 1 "$0" >"$build/results.tsv"
+fi
+
+if [[ $mode == rows ]]; then
+  missing=$(cut -f1 "$rows" | sort | comm -23 - <(cut -f1 "$build/results.tsv" | sort))
+  if [[ -n $missing ]]; then
+    echo "run.sh: no result for" $missing >&2
+    exit 1
+  fi
+  sort "$build/results.tsv" | while IFS=$'\t' read -r id result where detail; do
+    printf '%-11s %-5s %-30s %s\n' "$result" "$id" "$where" "$detail"
+  done
+  echo "$start_all $(date +%s)" >"$build/rows.timing"
+  echo "run.sh: $(wc -l <"$build/results.tsv") rows run, not yet scored against their unmutated tests"
+  touch "$build/rows.done"
+  exit 0
+fi
+
+awk -F'\t' -v OFS='\t' '
+  FILENAME == ARGV[1] { if ($2 != "pass") bad[$1] = $2; next }
+  FILENAME == ARGV[2] { if ($8 in bad) cause[$1] = bad[$8]; next }
+  !($1 in cause) { print }
+  END { for (id in cause) print id, "no-baseline", "-", "baseline " cause[id] }' \
+  "$build/baseline.tsv" "$rows.run" "$build/results.tsv" | sort >"$build/outcomes.tsv"
 
 # ---------------------------------------------------------------------------
 # Report
 # ---------------------------------------------------------------------------
 
 awk -F'\t' -v OFS='\t' 'NR == FNR { test[$1] = $8; next } { print $0, test[$1] }' \
-  "$rows" "$build/results.tsv" >"$build/scored.tsv"
+  "$rows" "$build/outcomes.tsv" >"$build/scored.tsv"
 while IFS=$'\t' read -r id result where detail test; do
   printf '%-11s %-5s %-30s %-22s %s\n' "$result" "$id" "$where" "$test" "$detail"
 done <"$build/scored.tsv"
@@ -416,7 +518,7 @@ count() { awk -F'\t' -v want="$1" '$2 == want { n++ } END { print n + 0 }' "$bui
 waived_rows=$(awk -F'\t' '!/^#/ && $9 ~ /^waived/ { n++ } END { print n + 0 }' "$table")
 baseline_bad=$(awk -F'\t' '$2 != "pass" { n++ } END { print n + 0 }' "$build/baseline.tsv")
 bad=$(awk -F'\t' '$2 !~ /^(killed|proved|waived)$/ { n++ } END { print n + 0 }' "$build/scored.tsv")
-minutes=$((($(date +%s) - start_all + 59) / 60))
+minutes=$(((${end_rows:-$(date +%s)} - start_all + 59) / 60))
 
 echo "rows $(wc -l <"$build/scored.tsv"), killed $(count killed), proved equivalent $(count proved)," \
   "waived $(count waived), survived $(count survived), not built $(count no-build)"
