@@ -465,7 +465,9 @@ done <"$build/baseline.tsv"
 # A mutant whose test does not pass unmutated proves nothing and is not run.
 # With --rows every row runs, and --score later sets aside the rows whose
 # test failed unmutated. Rows of top-level tests start first, as their builds
-# are the long ones.
+# are the long ones, and those of the full build come after the reduced
+# ones, so that their largest C++ files compile once the test list's own
+# slice builds are done.
 if [[ $mode != score ]]; then
   {
     if [[ $mode == rows ]]; then
@@ -475,10 +477,15 @@ if [[ $mode != score ]]; then
         "$build/baseline.tsv" "$rows.run"
     fi |
       while IFS=$'\t' read -r test id; do
-        if unit_line "$test" >/dev/null; then echo "1 --mutant $id"; else echo "0 --mutant $id"; fi
+        if unit_line "$test" >/dev/null; then
+          echo "2 --mutant $id"
+        else
+          read -r _ _ variant _ < <(top_line "$test")
+          if [[ $variant == full ]]; then echo "1 --mutant $id"; else echo "0 --mutant $id"; fi
+        fi
       done
-    sed 's/^/2 --prove /' "$build/prove_ids.txt"
-    sed 's/^/3 --waived /' "$build/waived_ids.txt"
+    sed 's/^/3 --prove /' "$build/prove_ids.txt"
+    sed 's/^/4 --waived /' "$build/waived_ids.txt"
   } | sort -k1,1n -s | cut -d' ' -f2- | xargs -P "$jobs" -L 1 "$0" >"$build/results.tsv"
 fi
 
