@@ -8,14 +8,16 @@ FULL_TOP    := th_home
 REDUCED_TOP := th_home_reduced
 export TMPDIR := /tmp
 
-.PHONY: ci lint lint-verilator lint-slang lint-format test elab elab-full elab-reduced mutants mutants-prove mutants-check coverage acceptance acceptance-report perf perf-report model formal synth pnr pnr-unit pnr-table gate gate-netlist clean
+.PHONY: ci lint lint-verilator lint-slang lint-format test elab elab-full elab-reduced mutants mutants-rows mutants-score mutants-prove mutants-check coverage acceptance acceptance-report perf perf-report model formal synth pnr pnr-unit pnr-table gate gate-netlist clean
 
-# Lint, elaboration, formal and the test lists share the machine; mutants
-# follow so that their builds do not compete with the test builds. The test
-# lists run once, with coverage points, so coverage stands for test here.
+# Lint, elaboration, formal, the test lists and the mutant rows share the
+# machine. The test lists run once, with coverage points, so coverage stands
+# for test here, and their unmutated runs score the mutant rows afterwards,
+# so no slice variant is built twice.
 ci:
-	$(MAKE) --no-print-directory -j6 lint-verilator lint-slang lint-format elab-full elab-reduced coverage formal
-	$(MAKE) --no-print-directory mutants
+	$(MAKE) --no-print-directory -j8 lint-verilator lint-slang lint-format elab-full elab-reduced \
+	  coverage formal mutants-rows
+	$(MAKE) --no-print-directory mutants-score
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the full and reduced builds
@@ -171,6 +173,16 @@ elab-reduced:
 # Every row of the table: killed by its test, proved, or waived (at most two)
 mutants:
 	BUILD_DIR=$(CURDIR)/$(BUILD)/mutants dv/mutants/run.sh
+
+# Three rows of two compile jobs each beside the test lists, one on a small
+# machine, to stay inside the memory
+MUTANT_JOBS ?= $(if $(filter 1 2 3,$(shell nproc)),1,3)
+
+mutants-rows:
+	BUILD_DIR=$(CURDIR)/$(BUILD)/mutants JOBS=$(MUTANT_JOBS) TOP_JOBS=2 dv/mutants/run.sh --rows
+
+mutants-score:
+	BUILD_DIR=$(CURDIR)/$(BUILD)/mutants dv/mutants/run.sh --score $(CURDIR)/$(BUILD)/test
 
 mutants-prove:
 	BUILD_DIR=$(CURDIR)/$(BUILD)/mutants dv/mutants/prove.sh
