@@ -121,6 +121,7 @@ run_tree() {
     args=(+TEST="$name" $rest)
     bin=$tree/out/top_$variant/sim
   fi
+  [[ ${COVERAGE:-0} == 1 ]] && args+=(+verilator+coverage+file+"$tree/coverage.dat")
   for seed in ${seeds//,/ }; do
     timeout "$limit" "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" "${args[@]}" \
       >"$tree/sim-$seed.log" 2>&1
@@ -245,6 +246,18 @@ case ${1:-} in
     fi
     apply "$tree/$file" "$at" "$new"
     where="$file:$at"
+
+    # With AFTER_BUILDS a slice row waits, at most 45 minutes, until the test
+    # list in that folder has built its variant with the same flags. All but
+    # a few of the row's C++ files are then found in the compiler cache.
+    if [[ -n ${AFTER_BUILDS:-} ]] && line=$(top_line "$test"); then
+      read -r _ _ variant _ <<<"$line"
+      for ((waited = 0; waited < 2700; waited += 10)); do
+        grep -q "^[0-9]* s build top $variant\$" "$AFTER_BUILDS/times.txt" 2>/dev/null && break
+        sleep 10
+      done
+    fi
+
     start=$(date +%s)
     if ! build_tree "$tree" "$test" >"$tree/build.out" 2>&1; then
       rm -rf "$tree/out"
@@ -467,7 +480,8 @@ done <"$build/baseline.tsv"
 # test failed unmutated. Rows of top-level tests start first, as their builds
 # are the long ones, and those of the full build come after the reduced
 # ones, so that their largest C++ files compile once the test list's own
-# slice builds are done.
+# slice builds are done. Rows that wait for those builds (AFTER_BUILDS) go
+# last, so the unit rows and proofs run meanwhile.
 if [[ $mode != score ]]; then
   {
     if [[ $mode == rows ]]; then
@@ -486,7 +500,7 @@ if [[ $mode != score ]]; then
       done
     sed 's/^/3 --prove /' "$build/prove_ids.txt"
     sed 's/^/4 --waived /' "$build/waived_ids.txt"
-  } | sort -k1,1n -s | cut -d' ' -f2- | xargs -P "$jobs" -L 1 "$0" >"$build/results.tsv"
+  } | if [[ -n ${AFTER_BUILDS:-} ]]; then sed 's/^[01] /5&/'; else cat; fi | sort -k1,1n -s | cut -d' ' -f2- | xargs -P "$jobs" -L 1 "$0" >"$build/results.tsv"
 fi
 
 if [[ $mode == rows ]]; then
