@@ -174,12 +174,14 @@ elab-reduced:
 mutants:
 	BUILD_DIR=$(CURDIR)/$(BUILD)/mutants dv/mutants/run.sh
 
-# Three rows of two compile jobs each beside the test lists, one on a small
-# machine, to stay inside the memory
+# Beside the test lists the rows are built with their flags, and the slice
+# rows wait for their builds, so that only the mutated C++ files compile.
+# Three rows run at once, one on a small machine.
 MUTANT_JOBS ?= $(if $(filter 1 2 3,$(shell nproc)),1,3)
 
 mutants-rows:
-	BUILD_DIR=$(CURDIR)/$(BUILD)/mutants JOBS=$(MUTANT_JOBS) TOP_JOBS=2 dv/mutants/run.sh --rows
+	BUILD_DIR=$(CURDIR)/$(BUILD)/mutants COVERAGE=1 TOP_OPT=-O1 TOP_JOBS=2 JOBS=$(MUTANT_JOBS) \
+	  AFTER_BUILDS=$(CURDIR)/$(BUILD)/test dv/mutants/run.sh --rows
 
 mutants-score:
 	BUILD_DIR=$(CURDIR)/$(BUILD)/mutants dv/mutants/run.sh --score $(CURDIR)/$(BUILD)/test
