@@ -393,7 +393,8 @@ new_snapshot() {
 
 # Prints test, result and seconds for every test of the table, as run by a
 # run_tests.sh list whose times.txt is given. A test passes when every one of
-# its listed seeds passed on its own build.
+# its listed seeds passed on its own build. Another list line with the same
+# name, seed and build must pass too, as the two cannot be told apart there.
 unmutated_from() {
   local times=$1 test line name seeds variant kind
   while read -r test; do
@@ -408,7 +409,10 @@ unmutated_from() {
       continue
     fi
     awk -v test="$test" -v kind="$kind" -v name="$name" -v variant="$variant" -v seeds="$seeds" '
-      $2 == "s" && $4 == kind && $5 == name && $7 == variant { status[$6] = $3; took[$6] = $1 }
+      $2 == "s" && $4 == kind && $5 == name && $7 == variant {
+        if (status[$6] == "" || status[$6] == "PASS") status[$6] = $3
+        took[$6] = $1
+      }
       END {
         result = "pass"
         count = split(seeds, list, ",")
