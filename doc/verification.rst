@@ -1261,15 +1261,36 @@ table, so the table can follow a merge that splits or moves RTL files.
 
 Slice builds are queued through ``memjob`` at 10 GB each and unit builds at
 2 GB, and at most three rows run at once (``JOBS``). Rows of top-level tests
-start first, because their builds are the long ones. The run prints one
+start first, because their builds are the long ones, and the rows of the
+reduced build come before those of the full build. The run prints one
 line per row and the counts, and fails on a row that is not killed, proved
 or waived, on a failing unmutated test, or when more than two rows of the
-table are waived. The targets are given in the following table.
+table are waived.
+
+In ``make ci`` the rows run beside the coverage stage and take its runs as
+the unmutated ones, so neither build variant is built a second time.
+``run.sh --rows`` builds and runs every row with the coverage stage's flags
+(``COVERAGE=1``, ``TOP_OPT=-O1``) and no unmutated build. Each slice row
+waits until the coverage stage has built its variant (``AFTER_BUILDS``, at
+most 45 minutes), and the unit rows and proofs run first. A one-line fault
+changes only a few of the slice testbench's generated C++ files (two of 187
+for m35 on the reduced build), so the others come from the compiler cache.
+Without an unmutated time, a row's run is limited to 1,200 s, as in
+``dv/run_tests.sh``. ``run.sh --score build/test`` then reads the coverage
+stage's ``times.txt`` and scores every row. A row counts only when each
+listed seed of its test passed there on the same RTL and testbenches, and
+the scoring fails when ``rtl/`` or ``dv/`` differs from the copy that the
+rows were run on. The targets are given in the following table.
 
 =======================  ====================================================
 Target                   Rows
 =======================  ====================================================
-``make mutants``         Every live row of the table (in ``make ci``)
+``make mutants``         Every live row of the table, with its own
+                         unmutated runs
+``make mutants-rows``    Every live row, built as for coverage and not yet
+                         scored (in ``make ci``)
+``make mutants-score``   The rows of ``make mutants-rows`` scored against
+                         the coverage stage's runs (in ``make ci``)
 ``make mutants-prove``   The proofs of the equivalent rows alone
 ``make mutants-check``   Rows that moved or are gone, with no build
 =======================  ====================================================

@@ -70,7 +70,7 @@ builds use it to share compiled objects.
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make mutants` | Every live row of `dv/mutants/mutants.tsv` (one-line faults applied to a copy of the RTL): each row against its test, the equivalent rows through their proofs, then the counts; fails on a surviving row or on more than two waived rows |
 | `make formal` | SymbiYosys proofs of the FIFO, link, round-robin arbiter, ingress pool, LPID monitor and th_hazard, each with its property mirrored as SVA in a Verilator run |
-| `make ci` | Lint, elaboration, `make coverage` (which runs the tests) and formal side by side, then mutants |
+| `make ci` | Lint, elaboration, `make coverage` (which runs the tests), formal and the mutant rows side by side (`make mutants-rows`), then the rows scored against the coverage stage's runs (`make mutants-score`) |
 | `make acceptance` | 200,000 random requests with every request opcode drawn on the hot set (full build) and on the wide set (reduced build), each set as four fixed-seed shards of 50,000 run side by side, with the summed counts (outside CI; `make acceptance-report` prints them again) |
 | `make perf` | The performance workloads of the specification (`dv/tests/cases/perf_tests.txt`) and their report table, outside CI (`make perf-report` prints the table again) |
 | `make mutants-prove` | The equivalence proofs of the mutant rows listed as equivalent, alone (`make mutants` runs them too) |
@@ -94,7 +94,10 @@ starts from an initial block of its own, so that no generated function holds
 every test. The slice testbench is compiled at -O1 (`TOP_OPT` in
 `dv/run_tests.sh`), where its tests run about four times faster than at -O0
 for about twice the compile time. The two slice builds start first, and the
-unit tests build and run beside them. A mutant's slice build runs one test and is compiled at -O0. The mutation table holds deliberate
+unit tests build and run beside them. In `make ci` a mutant is built with the coverage stage's flags once that
+stage has built the same variant, so only the C++ files that its fault
+changes are compiled, and `make mutants` alone compiles its slice builds at
+-O0. The mutation table holds deliberate
 test bugs only, each applied to a copy of the RTL under `build/`. The
 register-file simulation models in `dv/macros/` stand in for the platform's
 Verilog, whose pin list does not match its LEF.
@@ -133,8 +136,8 @@ full-build binary of `make test` with the plusargs of
 | `make formal` | every proof and mirror passes | 8 of 8 rows pass: th_hazard proved by PDR at two trackers with the maintenance input driven and its cover reached, two proofs bounded (depth 8 and 12), this RTL | `make formal` |
 | Line and branch coverage per unit | 90% | met by every unit: lowest th_home at 95.1% of branches and th_mem at 97.1% of lines, th_tracker at 99.0% of lines and 98.3% of branches, in `.ci/run` on a clean clone of this release before the acceptance rule of R30 was taken out | `make coverage` in `make ci` |
 | Mutants | every row killed or proved equivalent, at most two waived | 32 live rows on this RTL: 26 killed, 4 proved equivalent (m03, m12, m22, m28), 2 waived (m04, m18), none surviving, in 27 minutes. m38 and m39 restore the faults of m07 and m36, dropped unrun, and m37 is killed by mt_wb_park from a zero initial state | `make mutants` in `make ci` |
-| `.ci/run` on a clean clone, 8-core machine | half an hour | about 48 minutes: lint, elaboration, coverage with every test, and formal in 20 min 40 s (346 runs, the last 7 minutes shared with two slice builds), then `make mutants` in 27 minutes, run apart on this RTL because the first run stopped on five th_trk_pick unit builds, since fixed | `.ci/run` |
-| `.ci/run` on a 2-core machine | 120 minutes | not measured; the two stages above took 108 and 102 core-minutes, so about 105 minutes or more on 2 cores, close to the limit | `.ci/run` |
+| `.ci/run` on a clean clone, 8-core machine | half an hour | not measured since the mutant rows run beside the coverage stage on its slice builds. Before that, about 48 minutes: lint, elaboration, coverage with every test, and formal in 20 min 40 s (346 runs, the last 7 minutes shared with two slice builds), then `make mutants` in 27 minutes, run apart on this RTL because the first run stopped on five th_trk_pick unit builds, since fixed | `.ci/run` |
+| `.ci/run` on a 2-core machine | 120 minutes | not measured. Before the mutant rows moved beside the coverage stage, the two stages took 108 and 102 core-minutes of user time on 8 cores | `.ci/run` |
 | Murphi models | no error, each under 300 s | message model in six configurations: th_protocol 691,416 states in 45 s, th_protocol_clean 614,362 in 38 s, th_protocol_write 5,166,952 in 226 s, th_protocol_retry 3,263,736 in 92 s, th_protocol_retry_clean 4,067,074 in 100 s, th_protocol_retry_write 3,181,372 in 60 s, each alone at load 10 to 200, no error; pipeline models, unchanged and not rerun, 300,546 states in 26 s and 631,582 in 64 s | `make model` (`MODEL_ONLY` naming one model) |
 
 ## Known issues
@@ -157,4 +160,4 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 13. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
 14. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split, after th_trk_table's step completion moved to th_trk_steps.
 15. The synthesized netlist of `make gate` comes from the RTL at the start of this release's work, so the rx_dat register stage, the th_mem split and the request-copy macros have not been through it.
-16. `.ci/run` takes about 48 minutes on an 8-core machine, past the half-hour aim, and about 210 core-minutes of work, so a 2-core machine would need about 105 minutes or more, close to its 120-minute limit. This has not been measured on 2 cores. The mutant stage (eleven slice builds and the baselines) and the two coverage builds of the slice testbench take most of it.
+16. `.ci/run` has not been timed since the mutant rows were moved beside the coverage stage and built from its compiled objects, and it has never been run on 2 cores. Before the move it took about 48 minutes on an 8-core machine and about 210 core-minutes, close to the 120-minute limit of a 2-core machine. A mutant now compiles only the few C++ files that its fault changes (two of 187 for m35 on the reduced build with the coverage flags) after a Verilator front end of 62 to 70 s of CPU time and 1.0 GB, measured on the shared machine.
