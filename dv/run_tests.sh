@@ -52,7 +52,11 @@ case ${1:-} in
     params=()
     [[ $2 == reduced ]] && params=("${reduced[@]}")
     mkdir -p "$out"
-    verilator "${vflags[@]}" "${params[@]}" --build-jobs "$top_jobs" -MAKEFLAGS "OPT_FAST=$top_opt" \
+    # Output groups are off, so that a mutant recompiles only the C++ files
+    # that its line changes and takes the rest from the compiler cache.
+    # Verilator would otherwise join the files into one group per build job.
+    verilator "${vflags[@]}" "${params[@]}" --build-jobs "$top_jobs" --output-groups 0 \
+      -MAKEFLAGS "OPT_FAST=$top_opt" \
       -f rtl/th_home.f -f dv/tb_top.f \
       --top-module tb_th_home -Mdir "$out" -o sim >"$out/build.log" 2>&1 ||
       echo "BUILD-FAIL top $2 (see $out/build.log)"
