@@ -1275,6 +1275,9 @@ waits until the coverage stage has built its variant (``AFTER_BUILDS``, at
 most 45 minutes), and the unit rows and proofs run first. A one-line fault
 changes only a few of the slice testbench's generated C++ files (two of 187
 for m35 on the reduced build), so the others come from the compiler cache.
+Slice builds are compiled without Verilator's output groups for this
+reason, because a group joins many files and recompiles whole when one of
+them changes.
 Without an unmutated time, a row's run is limited to 1,200 s, as in
 ``dv/run_tests.sh``. ``run.sh --score build/test`` then reads the coverage
 stage's ``times.txt`` and scores every row. A row counts only when each
