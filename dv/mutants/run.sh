@@ -248,9 +248,10 @@ case ${1:-} in
     where="$file:$at"
 
     # With AFTER_BUILDS a slice row waits, at most 45 minutes, until the test
-    # list in that folder has built its variant with the same flags. All but
-    # a few of the row's C++ files are then found in the compiler cache.
-    if [[ -n ${AFTER_BUILDS:-} ]] && listed=$(top_line "$test"); then
+    # list running in that folder has built its variant with the same flags.
+    # All but a few of the row's C++ files are then found in the compiler
+    # cache. No list has started there when its times.txt is missing.
+    if [[ -n ${AFTER_BUILDS:-} && -f $AFTER_BUILDS/times.txt ]] && listed=$(top_line "$test"); then
       read -r _ _ variant _ <<<"$listed"
       for ((waited = 0; waited < 2700; waited += 10)); do
         grep -q "^[0-9]* s build top $variant\$" "$AFTER_BUILDS/times.txt" 2>/dev/null && break
