@@ -46,9 +46,14 @@ def unit_name(module):
     return module.split("$", 1)[0]
 
 
+# The slack of the first path under "Worst path", because wns reads 0 when
+# every path meets the clock.
 def worst_slack(timing):
-    for line in timing.read_text().splitlines():
-        match = re.match(r"^wns\s+(?:max\s+)?(-?[\d.]+)", line)
+    lines = timing.read_text().splitlines()
+    if "Worst path" not in lines:
+        return None
+    for line in lines[lines.index("Worst path") :]:
+        match = re.match(r"^\s*(-?[\d.]+)\s+slack\s+\((MET|VIOLATED)\)", line)
         if match:
             return float(match.group(1))
     return None
