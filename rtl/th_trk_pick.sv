@@ -3,8 +3,9 @@
 // =============================================================================
 
 module th_trk_pick #(
-    parameter int unsigned N     = 4,
-    parameter int unsigned WIDTH = 1
+    parameter int unsigned N               = 4,
+    parameter int unsigned WIDTH           = 1,
+    parameter bit          DATA_REGISTERED = 1'b0
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
@@ -61,14 +62,19 @@ module th_trk_pick #(
   // ---------------------------------------------------------------------------
 
   // An entry whose step stopped being ready while it was held (a cancelled
-  // write drops its write steps) is dropped without issue.
-  assign o_valid = valid_r && i_ready[idx_r];
-  assign o_idx   = idx_r;
-  assign load    = !o_valid || i_take;
+  // write drops its write steps) is dropped without issue. With
+  // DATA_REGISTERED the entry is offered only once its fields sit in data_r,
+  // a cycle after the load, so no user logic hangs on the store's read.
+  logic held_valid;
+
+  assign held_valid = valid_r && i_ready[idx_r];
+  assign o_valid    = held_valid && (!DATA_REGISTERED || !load_r);
+  assign o_idx      = idx_r;
+  assign load       = !held_valid || i_take;
 
   // The pick loads in every idle cycle, but the pointer moves only past an
   // entry it actually granted.
-  assign advance = load && gnt_valid;
+  assign advance    = load && gnt_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -91,11 +97,14 @@ module th_trk_pick #(
   // The store is read at every pick, whether or not it is loaded, so the late
   // take reaches only flops here and never the store's address. The fields
   // read in a load cycle are kept while the entry is held.
+  logic [WIDTH-1:0] read_data;
+
   assign o_read_idx = gnt_idx;
-  assign o_data     = load_r ? i_read_data : data_r;
+  assign read_data  = load_r ? i_read_data : data_r;
+  assign o_data     = DATA_REGISTERED ? data_r : read_data;
 
   always_ff @(posedge i_clk) begin
-    data_r <= o_data;
+    data_r <= read_data;
   end
 
   logic unused_gnt;

@@ -180,9 +180,10 @@ module th_trk_table
   // ---------------------------------------------------------------------------
 
   // The candidate reaches P0 from flops, so the launch choice and the SF and
-  // SLC tag addresses never see the 128-way pick. The pick registers an
-  // index, and the request copy read at the pick arrives with it. An entry
-  // stays in ST_REPLAY until it is launched, so neither goes stale.
+  // SLC tag addresses see neither the 128-way pick nor the store's read. The
+  // pick registers an index, the request copy read at the pick is registered
+  // a cycle later, and only then is the candidate offered. An entry stays in
+  // ST_REPLAY until it is launched, so neither goes stale.
   logic [        N-1:0] replay_req;
   logic [$clog2(N)-1:0] replay_idx;
   logic [$clog2(N)-1:0] replay_read_idx;
@@ -194,8 +195,9 @@ module th_trk_table
   end
 
   th_trk_pick #(
-      .N    (N),
-      .WIDTH(REQ_FLIT_W)
+      .N              (N),
+      .WIDTH          (REQ_FLIT_W),
+      .DATA_REGISTERED(1'b1)
   ) u_replay_pick (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -605,25 +607,31 @@ module th_trk_table
   // Release
   // ---------------------------------------------------------------------------
 
-  logic [        N-1:0] free_gnt;
   logic [$clog2(N)-1:0] free_idx;
+  logic [$clog2(N)-1:0] free_read_idx;
   logic                 free_fire;
   logic                 free_to_list;
   logic                 free_internal;
+  logic                 free_data;
 
-  th_rr_arb #(
-      .N(N)
-  ) u_free_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (rdy_free),
-      .i_advance(free_fire),
-      .o_gnt    (free_gnt),
-      .o_gnt_idx(free_idx),
-      .o_valid  (free_fire)
+  // The finished tracker is picked a cycle ahead like every step, so the
+  // release outputs leave from the registered index.
+  th_trk_pick #(
+      .N    (N),
+      .WIDTH(1)
+  ) u_free_pick (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_ready    (rdy_free),
+      .i_take     (free_fire),
+      .o_valid    (free_fire),
+      .o_idx      (free_idx),
+      .o_read_idx (free_read_idx),
+      .i_read_data(1'b0),
+      .o_data     (free_data)
   );
 
-  // A finished tracker releases its line at once. It returns to th_ingress
+  // A finished tracker releases its line once picked. It returns to th_ingress
   // unless a pass is parked waiting for a tracker, which then gets it.
   assign free_internal    = plan_r[free_idx].internal;
   assign free_to_list     = free_fire && !tracker_list_empty;
@@ -899,7 +907,7 @@ module th_trk_table
   assign o_store_victim_addr  = i_p3_victim_addr;
 
   logic unused_signals;
-  assign unused_signals = ^{free_gnt, atomic_gnt, snp_wr.fwd_nid, snp_wr.fwd_txn_id,
+  assign unused_signals = ^{free_read_idx, free_data, atomic_gnt, snp_wr.fwd_nid, snp_wr.fwd_txn_id,
                             tracker_list_full, tracker_list_count, free_internal,
                             i_slc_rd_poisoned};
 
