@@ -852,7 +852,10 @@ and the memory flag is clear. A W1 write still in flight for the line lands
 harmlessly, and it cannot be bypassed into a read because a clear never
 meets a read or write of its line. A line is therefore empty before its
 tracker is allocated again. th_home sets ``i_alloc`` for the tracker of a
-request accepted at P0 and for an internal tracker taken at P3. th_dbuf
+request accepted at P0 and for the SF victim tracker of a P3 commit. The
+victim tracker is either taken from th_ingress at P3 or is a freed tracker
+held for a pass parked on trackers, which is never taken from th_ingress, so
+the P3 commit and not the take marks the line. th_dbuf
 asserts that a line named by ``i_alloc`` has every code 0, no memory flag and
 no requester source, or is cleared in the same cycle. An assertion-only
 allocated bit per line also checks that every write and zero fill names an

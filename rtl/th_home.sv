@@ -412,10 +412,13 @@ module th_home
   assign dbuf_rdb_trk = slc_dbuf_rd_valid ? slc_dbuf_rd_trk : atomic_dbuf_rd_trk;
 
   // Requests and internal work take their trackers here
+  // An SF victim tracker is marked at its P3 commit rather than by the
+  // th_ingress take, because a tracker held for a pass parked on trackers
+  // becomes a victim tracker with no take.
   always_comb begin
     dbuf_alloc = '0;
     if (ing_req_valid && ing_req_ready) dbuf_alloc[ing_req_trk[$clog2(NUM_TRACKERS)-1:0]] = 1'b1;
-    if (int_take) dbuf_alloc[int_trk[$clog2(NUM_TRACKERS)-1:0]] = 1'b1;
+    if (hz_p3_victim_valid) dbuf_alloc[hz_p3_victim_trk[$clog2(NUM_TRACKERS)-1:0]] = 1'b1;
   end
 
   // ---------------------------------------------------------------------------
