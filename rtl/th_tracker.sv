@@ -295,6 +295,7 @@ module th_tracker
   trk_idx_t   victim_trk_p3_r;
   line_addr_t victim_addr_p3_r;
   logic       int_take_p2;
+  logic       int_take_p3_r;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic line_addr_t line_of(req_flit_t req);
@@ -657,7 +658,7 @@ module th_tracker
       .i_hz_own            (i_hz_p2_own),
       .i_excl_pass         (i_excl_p2_pass),
       .i_atomic_slot_avail (i_atomic_slot_avail),
-      .i_int_avail         (i_int_avail),
+      .i_int_avail         (i_int_avail && !int_take_p3_r),
       .i_int_trk           (i_int_trk),
       .i_tracker_list_busy (park_tracker_busy),
       .i_wb_avail          (i_mem_wb_avail && (p2_r.maint || !maint_wb_first)),
@@ -676,8 +677,21 @@ module th_tracker
 
   assign int_take_p2 = p2_r.valid && !p2_r.maint && (dec_p2.outcome == OUT_COMMIT) && int_take_dec;
   assign o_slc_p2_read_way = maint_way_r;
-  assign o_int_take = int_take_p2;
-  assign o_hz_p2_victim_valid = p2_r.valid && dec_p2.victim;
+
+  // The internal tracker is taken from th_ingress at P3, from a flop, as the
+  // decision is too late for th_ingress at P2. Its candidate does not move
+  // until the take, so the pass behind it sees no candidate for that cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) int_take_p3_r <= 1'b0;
+    else int_take_p3_r <= int_take_p2;
+  end
+
+  assign o_int_take = int_take_p3_r;
+
+  // th_hazard compares every pass that finds an SF victim, taken or not, and
+  // uses the result only with the P3 victim valid, so the decision stays off
+  // this path.
+  assign o_hz_p2_victim_valid = p2_r.valid && i_sf_p2_victim_valid;
   assign o_hz_p2_victim_addr = i_sf_p2_victim_addr;
 
   // ---------------------------------------------------------------------------
@@ -1024,6 +1038,10 @@ module th_tracker
 
   a_victim_tracker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_int_take |-> i_int_avail);
+
+  a_victim_tracker_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_int_take |-> i_int_trk == victim_trk_p3_r)
+  else $error("th_tracker: internal candidate moved before its take");
 
   // Every SLC data write carries a whole line, an allocated way included.
   a_slc_write_whole_line :
