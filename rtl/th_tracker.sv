@@ -473,22 +473,34 @@ module th_tracker
   // P0: candidate choice and same-set interlock
   // ---------------------------------------------------------------------------
 
+  logic       head_valid_r;
+  trk_idx_t   head_trk_r;
+  req_flit_t  head_req_r;
+  logic       head_block_r;
+  logic       rpl_block_r;
+  logic       maint_block_r;
   logic       ing_held;
-  logic       ing_blocked;
-  logic       rpl_blocked;
-  logic       maint_blocked;
+  logic       ing_ok;
+  logic       rpl_ok;
+  logic       launch_go;
+  logic       accept;
   logic       last_ing_r;
   line_addr_t maint_addr;
+  req_flit_t  rpl_req_next;
 
-  function automatic logic blocked(line_addr_t addr);
+  // Set compare against the pipeline and the tag write buffers of the next
+  // cycle, made a cycle ahead so that P0 chooses from flops. P1 to P3 of the
+  // next cycle are P0 to P2 of this one. A write buffer row of the next cycle
+  // is one held now or the P3 commit of this cycle, and a bank is blocked
+  // only while P3 writes it, so both are taken as held whenever they may be.
+  function automatic logic blocked_next(line_addr_t addr);
     logic                 hit;
     logic [SLC_SET_W-1:0] set;
     logic [          1:0] bank;
     set  = slc_set_of(addr);
     bank = addr[1:0];
-    hit  = i_slc_p0_data_block || i_sf_p0_bank_block[bank] || i_slc_p0_bank_block[bank];
-    // The SLC set index is the low part of the SF set index, so an SLC set
-    // compare covers both arrays.
+    hit  = 1'b0;
+    if (p0.valid && slc_set_of(line_of(p0.req)) == set) hit = 1'b1;
     if (p1_r.valid && slc_set_of(line_of(p1_r.req)) == set) hit = 1'b1;
     if (p2_r.valid && slc_set_of(line_of(p2_r.req)) == set) hit = 1'b1;
     if (p3_r.valid && slc_set_of(line_of(p3_r.req)) == set) hit = 1'b1;
@@ -498,14 +510,46 @@ module th_tracker
         hit = 1'b1;
     end
     if (i_slc_wbuf_spare_valid && slc_set_of(i_slc_wbuf_spare_addr) == set) hit = 1'b1;
+    if (p2_r.valid && line_of(
+            p2_r.req
+        ) [1:0] == bank && (i_sf_wbuf_valid[bank] || i_slc_wbuf_valid[bank] ||
+                            (i_slc_wbuf_spare_valid && i_slc_wbuf_spare_addr[1:0] == bank) ||
+                            (p3_r.valid && line_of(
+            p3_r.req
+        ) [1:0] == bank))) begin
+      hit = 1'b1;
+    end
     return hit;
   endfunction
 
-  assign maint_addr    = line_addr_t'(maint_set_r);
-  assign ing_held      = maint_hold_r && (line_of(i_req) == maint_hold_addr_r);
-  assign ing_blocked   = blocked(line_of(i_req)) || ing_held;
-  assign rpl_blocked   = blocked(line_of(rpl_req));
-  assign maint_blocked = blocked(maint_addr);
+  assign maint_addr = line_addr_t'(maint_set_r);
+
+  // Ingress head
+  // The head is registered here, so its set compare is made as it is
+  // accepted. This adds one cycle to every request.
+  assign accept = i_req_valid && (!head_valid_r || launch_ing);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) head_valid_r <= 1'b0;
+    else if (accept) head_valid_r <= 1'b1;
+    else if (launch_ing) head_valid_r <= 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      head_trk_r <= i_req_trk;
+      head_req_r <= i_req;
+    end
+  end
+
+  // Candidate blocks for the next cycle
+  always_ff @(posedge i_clk) begin
+    head_block_r <= blocked_next(accept ? line_of(i_req) : line_of(head_req_r));
+    rpl_block_r <= blocked_next(line_of(rpl_req_next));
+    maint_block_r <= blocked_next(
+        o_maint_ready ? line_addr_t'(i_maint_set[SLC_SET_W-1:0]) : maint_addr
+    );
+  end
 
   // A maintenance command goes first. It launches at most once per pass
   // result, so it cannot hold the pipeline. The ingress head gets at least
@@ -513,7 +557,10 @@ module th_tracker
   logic      maint_first;
   req_flit_t maint_req;
 
-  assign maint_first = (maint_state_r == MAINT_READY) && !maint_blocked;
+  assign maint_first = (maint_state_r == MAINT_READY) && !maint_block_r;
+  assign ing_held    = maint_hold_r && (line_of(head_req_r) == maint_hold_addr_r);
+  assign ing_ok      = head_valid_r && !head_block_r && !ing_held;
+  assign rpl_ok      = rpl_valid && !rpl_block_r;
 
   always_comb begin
     maint_req        = '0;
@@ -522,20 +569,17 @@ module th_tracker
     maint_req.qos    = SLICE_FLOW_QOS;
   end
 
-  always_comb begin
-    launch_ing   = 1'b0;
-    launch_rpl   = 1'b0;
-    launch_maint = 1'b0;
-    if (i_init_done) begin
-      if (maint_first) begin
-        launch_maint = 1'b1;
-      end else if (rpl_valid && !rpl_blocked && (last_ing_r || !i_req_valid || ing_blocked)) begin
-        launch_rpl = 1'b1;
-      end else if (i_req_valid && !ing_blocked) begin
-        launch_ing = 1'b1;
-      end
-    end
-  end
+  // The data command queue and initialization hold every candidate alike,
+  // so they gate the launch after the choice and never the P0 address.
+  logic choose_rpl;
+  logic choose_ing;
+
+  assign launch_go    = i_init_done && !i_slc_p0_data_block;
+  assign choose_rpl   = !maint_first && rpl_ok && (last_ing_r || !ing_ok);
+  assign choose_ing   = !maint_first && !choose_rpl && ing_ok;
+  assign launch_maint = launch_go && maint_first;
+  assign launch_rpl   = launch_go && choose_rpl;
+  assign launch_ing   = launch_go && choose_ing;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) last_ing_r <= 1'b0;
@@ -546,16 +590,14 @@ module th_tracker
     p0             = '0;
     p0.valid       = launch_ing || launch_rpl || launch_maint;
     p0.maint       = launch_maint;
-    // The maintenance choice is made from flops, so it sits before the late
-    // ingress select and adds no stage to the replay address path.
-    p0.trk         = launch_ing ? i_req_trk : (maint_first ? '0 : rpl_trk);
-    p0.req         = launch_ing ? i_req : (maint_first ? maint_req : rpl_req);
+    p0.trk         = choose_ing ? head_trk_r : (maint_first ? '0 : rpl_trk);
+    p0.req         = choose_ing ? head_req_r : (maint_first ? maint_req : rpl_req);
     p0.replay_flag = launch_rpl ? rpl_replay_flag : (launch_maint && maint_replay_r);
     p0.rsv_valid   = launch_rpl && rpl_rsv_valid;
     p0.rsv_trk     = rpl_rsv_trk;
   end
 
-  assign o_req_ready    = launch_ing;
+  assign o_req_ready    = accept;
   assign o_sf_p0_valid  = p0.valid;
   assign o_sf_p0_addr   = line_of(p0.req);
   assign o_slc_p0_valid = p0.valid;
@@ -821,10 +863,11 @@ module th_tracker
       .i_rst_n                 (i_rst_n),
       .i_home_nid              (i_home_nid),
       .i_alloc_valid           (launch_ing),
-      .i_alloc_trk             (i_req_trk),
+      .i_alloc_trk             (head_trk_r),
       .o_rpl_valid             (rpl_valid),
       .o_rpl_trk               (rpl_trk),
       .o_rpl_req               (rpl_req),
+      .o_rpl_req_next          (rpl_req_next),
       .o_rpl_replay_flag       (rpl_replay_flag),
       .o_rpl_rsv_valid         (rpl_rsv_valid),
       .o_rpl_rsv_trk           (rpl_rsv_trk),
@@ -996,6 +1039,39 @@ module th_tracker
   a_one_launch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(launch_ing && launch_rpl));
 
+  // The same-set interlock on the live pipeline and write buffers
+  function automatic logic blocked(line_addr_t addr);
+    logic                 hit;
+    logic [SLC_SET_W-1:0] set;
+    logic [          1:0] bank;
+    set  = slc_set_of(addr);
+    bank = addr[1:0];
+    hit  = i_slc_p0_data_block || i_sf_p0_bank_block[bank] || i_slc_p0_bank_block[bank];
+    // The SLC set index is the low part of the SF set index, so an SLC set
+    // compare covers both arrays.
+    if (p1_r.valid && slc_set_of(line_of(p1_r.req)) == set) hit = 1'b1;
+    if (p2_r.valid && slc_set_of(line_of(p2_r.req)) == set) hit = 1'b1;
+    if (p3_r.valid && slc_set_of(line_of(p3_r.req)) == set) hit = 1'b1;
+    for (int bank_index = 0; bank_index < TAG_BANKS; bank_index++) begin
+      if (i_sf_wbuf_valid[bank_index] && slc_set_of(i_sf_wbuf_addr[bank_index]) == set) hit = 1'b1;
+      if (i_slc_wbuf_valid[bank_index] && slc_set_of(i_slc_wbuf_addr[bank_index]) == set)
+        hit = 1'b1;
+    end
+    if (i_slc_wbuf_spare_valid && slc_set_of(i_slc_wbuf_spare_addr) == set) hit = 1'b1;
+    return hit;
+  endfunction
+
+  a_interlock_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p0.valid |-> !blocked(line_of(p0.req)))
+  else $error("th_tracker: pass launched into a set or bank still in use");
+
+  a_head_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_valid_r && !launch_ing |=> head_valid_r && $stable(
+      head_trk_r
+  ))
+  else $error("th_tracker: ingress head lost before its launch");
+
   a_interlock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p0.valid && p1_r.valid |-> slc_set_of(
       line_of(p0.req)
@@ -1021,7 +1097,7 @@ module th_tracker
 
   a_maint_hold_gate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_ing && maint_hold_r |-> line_of(
-      i_req
+      head_req_r
   ) != maint_hold_addr_r);
 
   a_maint_hold_clear :
@@ -1076,7 +1152,7 @@ module th_tracker
   line_addr_t [NUM_TRACKERS-1:0] trk_line_r;
 
   always_ff @(posedge i_clk) begin
-    if (launch_ing) trk_line_r[i_req_trk] <= line_of(i_req);
+    if (launch_ing) trk_line_r[head_trk_r] <= line_of(head_req_r);
     if (p3_commit && !p3_r.maint && dec_p3_r.victim)
       trk_line_r[victim_trk_p3_r] <= victim_addr_p3_r;
   end

@@ -15,7 +15,8 @@ module th_trk_pick #(
     output logic [$clog2(N)-1:0] o_idx,
     output logic [$clog2(N)-1:0] o_read_idx,
     input  logic [    WIDTH-1:0] i_read_data,
-    output logic [    WIDTH-1:0] o_data
+    output logic [    WIDTH-1:0] o_data,
+    output logic [    WIDTH-1:0] o_data_next
 );
 
   localparam int unsigned IDX_W = $clog2(N);
@@ -99,9 +100,10 @@ module th_trk_pick #(
   // read in a load cycle are kept while the entry is held.
   logic [WIDTH-1:0] read_data;
 
-  assign o_read_idx = gnt_idx;
-  assign read_data  = load_r ? i_read_data : data_r;
-  assign o_data     = DATA_REGISTERED ? data_r : read_data;
+  assign o_read_idx  = gnt_idx;
+  assign read_data   = load_r ? i_read_data : data_r;
+  assign o_data      = DATA_REGISTERED ? data_r : read_data;
+  assign o_data_next = read_data;
 
   always_ff @(posedge i_clk) begin
     data_r <= read_data;

@@ -18,6 +18,7 @@ module th_trk_table
     output logic      o_rpl_valid,
     output trk_idx_t  o_rpl_trk,
     output req_flit_t o_rpl_req,
+    output req_flit_t o_rpl_req_next,
     output logic      o_rpl_replay_flag,
     output logic      o_rpl_rsv_valid,
     output trk_idx_t  o_rpl_rsv_trk,
@@ -207,7 +208,8 @@ module th_trk_table
       .o_idx      (replay_idx),
       .o_read_idx (replay_read_idx),
       .i_read_data(i_store_rpl_req),
-      .o_data     (o_rpl_req)
+      .o_data     (o_rpl_req),
+      .o_data_next(o_rpl_req_next)
   );
 
   assign o_store_rpl_trk   = trk_idx_t'(replay_read_idx);
@@ -316,6 +318,7 @@ module th_trk_table
   logic     [         $clog2(N)-1:0] rsp_idx;
   logic     [         $clog2(N)-1:0] rsp_read_idx;
   logic     [NODE_W+TXN_W+QOS_W-1:0] rsp_fields;
+  logic     [NODE_W+TXN_W+QOS_W-1:0] rsp_fields_next;
   node_id_t                          rsp_src_id;
   txn_id_t                           rsp_txn_id;
   qos_t                              rsp_qos;
@@ -334,7 +337,8 @@ module th_trk_table
       .o_idx      (rsp_idx),
       .o_read_idx (rsp_read_idx),
       .i_read_data({i_store_rsp_src_id, i_store_rsp_txn_id, i_store_rsp_qos}),
-      .o_data     (rsp_fields)
+      .o_data     (rsp_fields),
+      .o_data_next(rsp_fields_next)
   );
 
   assign o_store_rsp_trk = trk_idx_t'(rsp_read_idx);
@@ -367,6 +371,7 @@ module th_trk_table
   logic     [         $clog2(N)-1:0] dat_idx;
   logic     [         $clog2(N)-1:0] dat_read_idx;
   logic     [NODE_W+TXN_W+QOS_W-1:0] dat_fields;
+  logic     [NODE_W+TXN_W+QOS_W-1:0] dat_fields_next;
   node_id_t                          dat_src_id;
   txn_id_t                           dat_txn_id;
   qos_t                              dat_qos;
@@ -384,7 +389,8 @@ module th_trk_table
       .o_idx      (dat_idx),
       .o_read_idx (dat_read_idx),
       .i_read_data({i_store_dat_src_id, i_store_dat_txn_id, i_store_dat_qos}),
-      .o_data     (dat_fields)
+      .o_data     (dat_fields),
+      .o_data_next(dat_fields_next)
   );
 
   assign o_store_dat_trk = trk_idx_t'(dat_read_idx);
@@ -414,6 +420,7 @@ module th_trk_table
   logic       [   $clog2(N)-1:0] mem_idx;
   logic       [   $clog2(N)-1:0] mem_read_idx;
   logic       [MEM_FIELDS_W-1:0] mem_fields;
+  logic       [MEM_FIELDS_W-1:0] mem_fields_next;
   line_addr_t                    mem_addr;
   node_id_t                      mem_src_id;
   txn_id_t                       mem_txn_id;
@@ -441,7 +448,8 @@ module th_trk_table
         i_store_mem_qos,
         i_store_mem_exp_comp_ack
       }),
-      .o_data(mem_fields)
+      .o_data(mem_fields),
+      .o_data_next(mem_fields_next)
   );
 
   assign o_store_mem_trk = trk_idx_t'(mem_read_idx);
@@ -484,6 +492,7 @@ module th_trk_table
   logic       [  $clog2(N)-1:0] slc_idx;
   logic       [  $clog2(N)-1:0] slc_read_idx;
   logic       [LINE_ADDR_W-1:0] slc_fields;
+  logic       [LINE_ADDR_W-1:0] slc_fields_next;
   line_addr_t                   slc_addr;
   logic                         slc_fire;
   logic                         slc_is_read;
@@ -500,7 +509,8 @@ module th_trk_table
       .o_idx      (slc_idx),
       .o_read_idx (slc_read_idx),
       .i_read_data(i_store_slc_addr),
-      .o_data     (slc_fields)
+      .o_data     (slc_fields),
+      .o_data_next(slc_fields_next)
   );
 
   assign o_store_slc_trk = trk_idx_t'(slc_read_idx);
@@ -526,6 +536,7 @@ module th_trk_table
   logic       [          $clog2(N)-1:0] snp_idx;
   logic       [          $clog2(N)-1:0] snp_read_idx;
   logic       [LINE_ADDR_W + QOS_W-1:0] snp_fields;
+  logic       [LINE_ADDR_W + QOS_W-1:0] snp_fields_next;
   line_addr_t                           snp_addr;
   qos_t                                 snp_qos;
   logic                                 snp_fire;
@@ -542,7 +553,8 @@ module th_trk_table
       .o_idx      (snp_idx),
       .o_read_idx (snp_read_idx),
       .i_read_data({i_store_snp_addr, i_store_snp_qos}),
-      .o_data     (snp_fields)
+      .o_data     (snp_fields),
+      .o_data_next(snp_fields_next)
   );
 
   assign o_store_snp_trk = trk_idx_t'(snp_read_idx);
@@ -613,6 +625,7 @@ module th_trk_table
   logic                 free_to_list;
   logic                 free_internal;
   logic                 free_data;
+  logic                 free_data_next;
 
   // The finished tracker is picked a cycle ahead like every step, so the
   // release outputs leave from the registered index.
@@ -628,7 +641,8 @@ module th_trk_table
       .o_idx      (free_idx),
       .o_read_idx (free_read_idx),
       .i_read_data(1'b0),
-      .o_data     (free_data)
+      .o_data     (free_data),
+      .o_data_next(free_data_next)
   );
 
   // A finished tracker releases its line once picked. It returns to th_ingress
@@ -907,7 +921,9 @@ module th_trk_table
   assign o_store_victim_addr  = i_p3_victim_addr;
 
   logic unused_signals;
-  assign unused_signals = ^{free_read_idx, free_data, atomic_gnt, snp_wr.fwd_nid, snp_wr.fwd_txn_id,
+  assign unused_signals = ^{free_read_idx, free_data, free_data_next, rsp_fields_next,
+                            dat_fields_next, mem_fields_next, slc_fields_next, snp_fields_next,
+                            atomic_gnt, snp_wr.fwd_nid, snp_wr.fwd_txn_id,
                             tracker_list_full, tracker_list_count, free_internal,
                             i_slc_rd_poisoned};
 

@@ -4,8 +4,9 @@
 
 module tb_th_trk_pick #(
     parameter int unsigned N      = 8,
-    parameter int unsigned WIDTH  = 16,
-    parameter int unsigned CYCLES = 40000
+    parameter int unsigned WIDTH           = 16,
+    parameter int unsigned CYCLES          = 40000,
+    parameter bit          DATA_REGISTERED = 1'b0
 );
 
   localparam int unsigned IDX_W = $clog2(N);
@@ -46,12 +47,14 @@ module tb_th_trk_pick #(
   logic [IDX_W-1:0] read_index;
   logic [WIDTH-1:0] read_data;
   logic [WIDTH-1:0] pick_data;
+  logic [WIDTH-1:0] pick_data_next;
 
   logic [WIDTH-1:0] contents   [N];
 
   th_trk_pick #(
-      .N    (N),
-      .WIDTH(WIDTH)
+      .N              (N),
+      .WIDTH          (WIDTH),
+      .DATA_REGISTERED(DATA_REGISTERED)
   ) u_dut (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
@@ -61,8 +64,16 @@ module tb_th_trk_pick #(
       .o_idx      (pick_index),
       .o_read_idx (read_index),
       .i_read_data(read_data),
-      .o_data     (pick_data)
+      .o_data     (pick_data),
+      .o_data_next(pick_data_next)
   );
+
+  // With registered data the fields offered are those read a cycle before
+  if (DATA_REGISTERED) begin : g_next_check
+    a_data_next :
+    assert property (@(posedge clk) disable iff (!rst_n) pick_data == $past(pick_data_next))
+    else $error("tb_th_trk_pick: offered fields differ from the previous read");
+  end
 
   // Registered read, as th_trk_store
   always_ff @(posedge clk) begin
