@@ -832,22 +832,28 @@ module th_tracker
   assign o_excl_p3_addr               = line_of(p3_r.req);
   assign o_excl_p3_lpid               = p3_r.req.lpid;
 
-  // snoops: P3 first, deferred victim snoops when P3 sends none
-  assign p3_snoop                     = p3_commit && dec_p3_r.snoop && !snoop_deferred;
-  assign table_snp_ready              = !p3_snoop;
-  assign o_snp_cmd_valid              = p3_snoop || table_snp_valid;
-  assign o_snp_cmd                    = p3_snoop ? dec_p3_r.snp : table_snp;
+  // snoops: P3 first, deferred victim snoops when P3 plans none
+  // The choice looks at the planned P3 snoop only, because th_hazard's late
+  // victim wait would otherwise select the snoop command. A cycle whose P3
+  // snoop is deferred therefore sends none.
+  logic p3_snoop_planned;
+
+  assign p3_snoop_planned      = p3_commit && dec_p3_r.snoop;
+  assign p3_snoop              = p3_snoop_planned && !snoop_deferred;
+  assign table_snp_ready       = !p3_snoop_planned;
+  assign o_snp_cmd_valid       = p3_snoop || (table_snp_valid && !p3_snoop_planned);
+  assign o_snp_cmd             = p3_snoop_planned ? dec_p3_r.snp : table_snp;
 
   // atomic slot
-  assign o_atomic_alloc_valid         = p3_commit && dec_p3_r.atomic_alloc;
-  assign o_atomic_alloc_trk           = p3_r.trk;
-  assign o_atomic_alloc_opcode        = p3_r.req.opcode;
-  assign o_atomic_alloc_size          = p3_r.req.size;
-  assign o_atomic_alloc_offset        = p3_r.req.addr[LINE_OFFSET_W-1:0];
+  assign o_atomic_alloc_valid  = p3_commit && dec_p3_r.atomic_alloc;
+  assign o_atomic_alloc_trk    = p3_r.trk;
+  assign o_atomic_alloc_opcode = p3_r.req.opcode;
+  assign o_atomic_alloc_size   = p3_r.req.size;
+  assign o_atomic_alloc_offset = p3_r.req.addr[LINE_OFFSET_W-1:0];
 
   // line buffers
-  assign o_dbuf_zero_valid            = p3_commit && dec_p3_r.zero_fill;
-  assign o_dbuf_zero_trk              = p3_r.trk;
+  assign o_dbuf_zero_valid     = p3_commit && dec_p3_r.zero_fill;
+  assign o_dbuf_zero_trk       = p3_r.trk;
 
   // ---------------------------------------------------------------------------
   // Table
