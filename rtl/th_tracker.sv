@@ -473,20 +473,38 @@ module th_tracker
   // P0: candidate choice and same-set interlock
   // ---------------------------------------------------------------------------
 
-  logic       head_valid_r;
-  trk_idx_t   head_trk_r;
-  req_flit_t  head_req_r;
-  logic       head_block_r;
-  logic       rpl_block_r;
-  logic       maint_block_r;
-  logic       ing_held;
-  logic       ing_ok;
-  logic       rpl_ok;
-  logic       launch_go;
-  logic       accept;
-  logic       last_ing_r;
-  line_addr_t maint_addr;
-  req_flit_t  rpl_req_next;
+  logic                       head_valid_r;
+  trk_idx_t                   head_trk_r;
+  req_flit_t                  head_req_r;
+  logic                       head_block_r;
+  logic                       rpl_block_r;
+  logic                       maint_block_r;
+  logic                       ing_held;
+  logic                       ing_ok;
+  logic                       rpl_ok;
+  logic                       launch_go;
+  logic                       accept;
+  logic                       last_ing_r;
+  line_addr_t                 maint_addr;
+  req_flit_t                  rpl_req_next;
+
+  // A bank may be blocked in the next cycle while the pass now in P2, which
+  // will be in P3, falls in it and its write buffer holds or takes a row.
+  logic       [TAG_BANKS-1:0] bank_busy_next;
+  logic       [          1:0] p2_bank;
+  logic       [          1:0] p3_bank;
+
+  assign p2_bank = p2_r.req.addr[LINE_OFFSET_W+:2];
+  assign p3_bank = p3_r.req.addr[LINE_OFFSET_W+:2];
+
+  always_comb begin
+    for (int bank_index = 0; bank_index < TAG_BANKS; bank_index++) begin
+      bank_busy_next[bank_index] = p2_r.valid && (p2_bank == 2'(bank_index))
+          && (i_sf_wbuf_valid[bank_index] || i_slc_wbuf_valid[bank_index]
+              || (i_slc_wbuf_spare_valid && (i_slc_wbuf_spare_addr[1:0] == 2'(bank_index)))
+              || (p3_r.valid && (p3_bank == 2'(bank_index))));
+    end
+  end
 
   // Set compare against the pipeline and the tag write buffers of the next
   // cycle, made a cycle ahead so that P0 chooses from flops. P1 to P3 of the
@@ -510,41 +528,58 @@ module th_tracker
         hit = 1'b1;
     end
     if (i_slc_wbuf_spare_valid && slc_set_of(i_slc_wbuf_spare_addr) == set) hit = 1'b1;
-    if (p2_r.valid && line_of(
-            p2_r.req
-        ) [1:0] == bank && (i_sf_wbuf_valid[bank] || i_slc_wbuf_valid[bank] ||
-                            (i_slc_wbuf_spare_valid && i_slc_wbuf_spare_addr[1:0] == bank) ||
-                            (p3_r.valid && line_of(
-            p3_r.req
-        ) [1:0] == bank))) begin
-      hit = 1'b1;
-    end
+    if (bank_busy_next[bank]) hit = 1'b1;
     return hit;
   endfunction
 
   assign maint_addr = line_addr_t'(maint_set_r);
 
   // Ingress head
-  // The head is registered here, so its set compare is made as it is
-  // accepted. This adds one cycle to every request.
-  assign accept = i_req_valid && (!head_valid_r || launch_ing);
+  // Requests from th_ingress wait in two registered slots, the head and the
+  // one behind it, so o_req_ready comes from a flop and the head's set
+  // compare is made as the head is filled. This adds one cycle to every
+  // request.
+  logic      back_valid_r;
+  trk_idx_t  back_trk_r;
+  req_flit_t back_req_r;
+  logic      head_from_back;
+  logic      head_from_input;
+  logic      back_from_input;
+  req_flit_t head_req_next;
+
+  assign accept          = i_req_valid && !back_valid_r;
+  assign head_from_back  = launch_ing && back_valid_r;
+  assign head_from_input = accept && (!head_valid_r || launch_ing);
+  assign back_from_input = accept && head_valid_r && !launch_ing;
+  assign head_req_next   = head_from_back ? back_req_r : (head_from_input ? i_req : head_req_r);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) head_valid_r <= 1'b0;
-    else if (accept) head_valid_r <= 1'b1;
-    else if (launch_ing) head_valid_r <= 1'b0;
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+      back_valid_r <= 1'b0;
+    end else begin
+      head_valid_r <= head_from_back || head_from_input || (head_valid_r && !launch_ing);
+      back_valid_r <= back_from_input || (back_valid_r && !launch_ing);
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept) begin
+    if (head_from_back) begin
+      head_trk_r <= back_trk_r;
+      head_req_r <= back_req_r;
+    end else if (head_from_input) begin
       head_trk_r <= i_req_trk;
       head_req_r <= i_req;
+    end
+    if (back_from_input) begin
+      back_trk_r <= i_req_trk;
+      back_req_r <= i_req;
     end
   end
 
   // Candidate blocks for the next cycle
   always_ff @(posedge i_clk) begin
-    head_block_r <= blocked_next(accept ? line_of(i_req) : line_of(head_req_r));
+    head_block_r <= blocked_next(line_of(head_req_next));
     rpl_block_r <= blocked_next(line_of(rpl_req_next));
     maint_block_r <= blocked_next(
         o_maint_ready ? line_addr_t'(i_maint_set[SLC_SET_W-1:0]) : maint_addr
@@ -1070,6 +1105,10 @@ module th_tracker
   a_interlock_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p0.valid |-> !blocked(line_of(p0.req)))
   else $error("th_tracker: pass launched into a set or bank still in use");
+
+  a_back_behind_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) back_valid_r |-> head_valid_r)
+  else $error("th_tracker: second ingress slot full with the head empty");
 
   a_head_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
