@@ -13,6 +13,7 @@ rtl/th_ingress_retry.sv
 rtl/th_ingress.sv
 rtl/th_hazard.sv
 rtl/th_trk_decide.sv
+rtl/th_trk_maint.sv
 rtl/th_trk_pick.sv
 rtl/th_trk_steps.sv
 rtl/th_trk_table.sv

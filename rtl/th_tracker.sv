@@ -319,155 +319,67 @@ module th_tracker
   // Tracker table
   // ---------------------------------------------------------------------------
 
-  logic      rpl_valid;
-  trk_idx_t  rpl_trk;
-  req_flit_t rpl_req;
-  logic      rpl_replay_flag;
-  logic      rpl_rsv_valid;
-  trk_idx_t  rpl_rsv_trk;
-  logic      launch_ing;
-  logic      launch_rpl;
-  logic      park_tracker_busy;
-  logic      park_wb_busy;
-  logic      snoop_deferred;
-  logic      table_snp_valid;
-  snp_cmd_t  table_snp;
-  logic      table_snp_ready;
-  logic      release_valid;
-  trk_idx_t  release_trk;
-  logic      p3_commit;
-  logic      p3_snoop;
+  logic                       rpl_valid;
+  trk_idx_t                   rpl_trk;
+  req_flit_t                  rpl_req;
+  logic                       rpl_replay_flag;
+  logic                       rpl_rsv_valid;
+  trk_idx_t                   rpl_rsv_trk;
+  logic                       launch_ing;
+  logic                       launch_rpl;
+  logic                       park_tracker_busy;
+  logic                       park_wb_busy;
+  logic                       snoop_deferred;
+  logic                       table_snp_valid;
+  snp_cmd_t                   table_snp;
+  logic                       table_snp_ready;
+  logic                       release_valid;
+  trk_idx_t                   release_trk;
+  logic                       p3_commit;
+  logic                       p3_snoop;
 
   // ---------------------------------------------------------------------------
   // Set/way maintenance command
   // ---------------------------------------------------------------------------
 
-  typedef enum logic [1:0] {
-    MAINT_IDLE  = 2'd0,
-    MAINT_READY = 2'd1,
-    MAINT_PIPE  = 2'd2,
-    MAINT_SLEEP = 2'd3
-  } maint_state_e;
+  maint_op_e                  maint_op_r;
+  logic       [SLC_SET_W-1:0] maint_set_r;
+  way_t                       maint_way_r;
+  logic                       maint_ready;
+  logic                       maint_replay_r;
+  logic                       maint_hold_r;
+  line_addr_t                 maint_hold_addr_r;
+  logic                       maint_wb_first;
+  logic                       maint_p3;
+  logic                       launch_maint;
 
-  maint_state_e                 maint_state_r;
-  maint_state_e                 maint_state_nxt;
-  maint_op_e                    maint_op_r;
-  logic         [SLC_SET_W-1:0] maint_set_r;
-  way_t                         maint_way_r;
-  logic                         maint_replay_r;
-  logic                         maint_replay_nxt;
-  logic                         maint_woken_r;
-  logic                         maint_woken_nxt;
-  logic                         maint_release;
-  logic                         maint_p3;
-  logic                         launch_maint;
+  assign maint_p3 = p3_r.valid && p3_r.maint;
 
-  // Any release can unlock the way or free a write-back entry, so every one
-  // wakes a waiting command. One that falls while the pass is in flight is
-  // kept, because the pass read the state before it.
-  assign maint_release = release_valid || i_hz_wb_release_valid;
-  assign maint_p3      = p3_r.valid && p3_r.maint;
-  assign o_maint_ready = (maint_state_r == MAINT_IDLE) && i_maint_valid;
-  assign o_maint_done  = maint_p3 && (dec_p3_r.outcome == OUT_COMMIT);
-
-  always_comb begin
-    maint_state_nxt  = maint_state_r;
-    maint_replay_nxt = maint_replay_r;
-    maint_woken_nxt  = maint_woken_r || maint_release;
-    case (maint_state_r)
-      MAINT_IDLE: begin
-        if (i_maint_valid) maint_state_nxt = MAINT_READY;
-        maint_replay_nxt = 1'b0;
-      end
-      MAINT_READY: begin
-        if (launch_maint) maint_state_nxt = MAINT_PIPE;
-        maint_woken_nxt = 1'b0;
-      end
-      MAINT_PIPE: begin
-        if (maint_p3) begin
-          case (dec_p3_r.outcome)
-            OUT_COMMIT: maint_state_nxt = MAINT_IDLE;
-            OUT_SCRUB: begin
-              maint_state_nxt  = MAINT_READY;
-              maint_replay_nxt = 1'b1;
-            end
-            default: maint_state_nxt = maint_woken_nxt ? MAINT_READY : MAINT_SLEEP;
-          endcase
-        end
-      end
-      default: begin
-        if (maint_release) maint_state_nxt = MAINT_READY;
-      end
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      maint_state_r  <= MAINT_IDLE;
-      maint_replay_r <= 1'b0;
-      maint_woken_r  <= 1'b0;
-    end else begin
-      maint_state_r  <= maint_state_nxt;
-      maint_replay_r <= maint_replay_nxt;
-      maint_woken_r  <= maint_woken_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      maint_op_r  <= MAINT_CLEAN;
-      maint_set_r <= '0;
-      maint_way_r <= '0;
-    end else if (o_maint_ready) begin
-      maint_op_r  <= i_maint_op;
-      maint_set_r <= i_maint_set[SLC_SET_W-1:0];
-      maint_way_r <= i_maint_way;
-    end
-  end
-
-  // Line hold
-  // A pass that finds WAY locked keeps the line held in WAY, and new requests
-  // to that line wait at the ingress head until the command finishes. Replays
-  // and woken waiters still launch, so the chain on the line drains and the
-  // way unlocks even under unbroken traffic.
-  logic       maint_hold_r;
-  line_addr_t maint_hold_addr_r;
-  line_addr_t maint_way_addr_p3_r;
-  logic       maint_locked_p3;
-
-  assign maint_locked_p3 = maint_p3 && (dec_p3_r.outcome == OUT_WAIT);
-
-  always_ff @(posedge i_clk) begin
-    maint_way_addr_p3_r <= i_slc_p2_read_addr;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      maint_hold_r      <= 1'b0;
-      maint_hold_addr_r <= '0;
-    end else if (o_maint_done) begin
-      maint_hold_r <= 1'b0;
-    end else if (maint_locked_p3) begin
-      maint_hold_r      <= 1'b1;
-      maint_hold_addr_r <= maint_way_addr_p3_r;
-    end
-  end
-
-  // Write-back entry for a waiting command
-  // A command that found no write-back entry takes the next one. Until its
-  // pass commits, other passes see none free and park, and the command does
-  // not wait behind them, so victims made in every cycle cannot starve it.
-  logic maint_wb_wait_p3;
-  logic maint_wb_wait_r;
-  logic maint_wb_first;
-
-  assign maint_wb_wait_p3 = maint_p3 && (dec_p3_r.outcome == OUT_PARK);
-  assign maint_wb_first   = maint_wb_wait_r || maint_wb_wait_p3;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) maint_wb_wait_r <= 1'b0;
-    else if (maint_p3) maint_wb_wait_r <= maint_wb_wait_p3;
-  end
+  th_trk_maint #(
+      .SLC_SETS(SLC_SETS)
+  ) u_maint (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_maint_valid(i_maint_valid),
+      .i_maint_op   (i_maint_op),
+      .i_maint_set  (i_maint_set[SLC_SET_W-1:0]),
+      .i_maint_way  (i_maint_way),
+      .o_maint_ready(o_maint_ready),
+      .o_maint_done (o_maint_done),
+      .i_launch     (launch_maint),
+      .i_p3_valid   (maint_p3),
+      .i_p3_outcome (dec_p3_r.outcome),
+      .i_release    (release_valid || i_hz_wb_release_valid),
+      .i_p2_way_addr(i_slc_p2_read_addr),
+      .o_ready      (maint_ready),
+      .o_replay     (maint_replay_r),
+      .o_op         (maint_op_r),
+      .o_set        (maint_set_r),
+      .o_way        (maint_way_r),
+      .o_hold       (maint_hold_r),
+      .o_hold_addr  (maint_hold_addr_r),
+      .o_wb_first   (maint_wb_first)
+  );
 
   // ---------------------------------------------------------------------------
   // P0: candidate choice and same-set interlock
@@ -592,7 +504,7 @@ module th_tracker
   logic      maint_first;
   req_flit_t maint_req;
 
-  assign maint_first = (maint_state_r == MAINT_READY) && !maint_block_r;
+  assign maint_first = maint_ready && !maint_block_r;
   assign ing_held    = maint_hold_r && (line_of(head_req_r) == maint_hold_addr_r);
   assign ing_ok      = head_valid_r && !head_block_r && !ing_held;
   assign rpl_ok      = rpl_valid && !rpl_block_r;
@@ -1128,34 +1040,15 @@ module th_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     launch_maint |-> !launch_ing && !launch_rpl);
 
-  a_maint_taken_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_maint_ready |-> maint_state_r == MAINT_IDLE);
-
-  a_maint_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    maint_p3 |-> maint_state_r == MAINT_PIPE);
-
-  a_maint_hold_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    maint_hold_r |-> maint_state_r != MAINT_IDLE);
-
   a_maint_hold_gate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_ing && maint_hold_r |-> line_of(
       head_req_r
   ) != maint_hold_addr_r);
 
-  a_maint_hold_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_done |=> !maint_hold_r);
-
   a_maint_wb_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mem_wb_take && !p3_r.maint |-> !$past(
       maint_wb_first
   ));
-
-  a_maint_wb_wait_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    maint_wb_wait_r |-> maint_state_r != MAINT_IDLE);
 
   a_victim_tracker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_int_take |-> i_int_avail);
@@ -1222,9 +1115,9 @@ module th_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     maint_p3 && (dec_p3_r.outcome == OUT_COMMIT) && (dec_p3_r.slc_invalidate || dec_p3_r.wb_take)
     |-> !line_held(
-      maint_way_addr_p3_r
+      u_maint.way_addr_p3_r
   ))
-  else $error("th_tracker: maintenance changed line %h held by a tracker", maint_way_addr_p3_r);
+  else $error("th_tracker: maintenance changed line %h held by a tracker", u_maint.way_addr_p3_r);
 
   a_slc_victim_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
