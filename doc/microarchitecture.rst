@@ -83,16 +83,20 @@ Candidates at P0 are the ingress head, the replay FIFO (woken waiters,
 unparked passes and scrub replays) and the maintenance command. The
 maintenance command goes first when it is ready (section 2.6). The ingress
 head and the replay FIFO are served round-robin, and the ingress head gets
-at least every other slot while it has a request. An idle pipeline launches
-a request in the cycle it is allocated.
+at least every other slot while it has a request. th_tracker takes requests
+from th_ingress into two registered slots and launches from the first. The
+ready is the request valid while the second slot is empty, so the launch
+choice never reaches it. An idle pipeline therefore launches a
+request in the cycle after th_ingress offers it.
 
 The replay candidate comes from flip-flops. A tracker in the replay state
-is picked round-robin and its index registered, and the request copy that
-th_trk_store reads at the pick is registered beside it. The P0 choice and the
-tag addresses therefore never depend on the 128-way pick. A replayed pass
-can launch in the second cycle after its tracker enters the replay state,
-and a candidate blocked by the same-set interlock keeps its place until it
-launches.
+is picked round-robin and its index registered. th_trk_store reads the
+request copy at the pick and returns it in the next cycle, and the pick
+registers it once more before the candidate is offered. The P0 choice and the
+tag addresses therefore depend neither on the 128-way pick nor on the store's
+read. A replayed pass can launch in the third cycle after its tracker enters
+the replay state, and a candidate blocked by the same-set interlock keeps its
+place until it launches.
 
 2.2 Same-set interlock
 ----------------------
@@ -117,6 +121,18 @@ For the SLC it is the bank's own row together with a spare that holds a row
 of the same bank. The interlock compares the P0 set with the set of every
 buffered row, which th_sf and th_slc present on ``o_wbuf_addr`` and th_slc
 also on ``o_wbuf_spare_addr``.
+
+The checks are made a cycle ahead and registered, so the P0 choice and the
+tag addresses come from flip-flops. Each candidate (the ingress head, the
+replay candidate and the maintenance command) is compared with the sets that
+P1 to P3 will hold in the next cycle, which are those of P0 to P2 now, and
+with every row that the write buffers can hold then, which are the rows held
+now and the P3 commit. A bank counts as blocked in the next cycle whenever
+the pass now in P2 falls in it and its buffer holds or takes a row. The
+check is therefore never looser than the live one, which an assertion
+compares at every launch, and it can hold a candidate one cycle longer. The
+data command queue and initialization hold every candidate alike, so they
+gate the launch after the choice.
 
 2.3 Victims and locked ways
 ---------------------------
@@ -172,7 +188,8 @@ tracker for it and places it in a two-entry queue in front of P0. Room in the
 queue is read from its registered count, so the P0 launch choice reaches only
 the queue's count and read pointer, and never the head decision or the
 tracker pool. With the queue empty, a request flit valid in cycle 0 is
-decided in cycle 1 and offered to P0 in cycle 2. Every input that updates
+decided in cycle 1, taken into th_tracker's first slot in cycle 2 and
+launched at P0 in cycle 3. Every input that updates
 the pool is registered or reaches no more than a few gates before a flop, as
 given in the following table.
 
@@ -183,13 +200,17 @@ i_req_ready         Queue count and read pointer only
 i_trk_free          Registered at the boundary, counted by the pool one cycle
                     later
 i_int_take          Clears the head internal slot and moves the head. The
-                    taken tracker is marked busy in the next cycle
+                    taken tracker is marked busy in the next cycle. It comes
+                    from a th_tracker flop at P3
 i_rsp_ready         Frees the response register and selects between the two
                     grant choices below
 ==================  ==========================================================
 
 Internal trackers are offered from two slots, so the next slot is offered in
-the cycle after a take and P2 can take one tracker per cycle. The slots and
+the cycle after a take. The P2 decision picks the head slot and th_tracker
+takes it at P3, from a flop. The pass one cycle behind a taking pass sees no
+internal tracker and parks, and later passes that need one park behind it
+until a tracker frees, so P2 can take one tracker every other cycle. The slots and
 the fresh candidate for requests are refilled from the free trackers, the
 internal slots from the lowest index and the fresh candidate from the
 highest.
@@ -272,7 +293,8 @@ flits of 127 bits) takes 4,518 cells and the tracker pool 3,050 (reduced) or
 2.6 Set/way maintenance
 -----------------------
 
-th_tracker takes the command from th_regs into its own register when it has
+th_tracker takes the command from th_regs into th_trk_maint, which holds the
+command state, its line hold and its write-back wait, when it has
 none and answers with a one-cycle ready, so the command is taken exactly
 once. th_regs presents a command only after the tag sweep, and P0 launches
 nothing before it either. The command is launched as a pass whose line
@@ -1133,15 +1155,21 @@ estimate at the slow corner with the unit port budgets of
 Result                              th_tracker  th_tracker  th_trk_store  th_trk_store
                                     reduced     full        reduced       full
 ==================================  ==========  ==========  ============  ============
-Cells                               39,086      Not run     41,542        5,840
-Flip-flops                          6,254       Not run     4,512         322
+Cells                               43,813      Not run     41,542        5,840
+Flip-flops                          6,569       Not run     4,512         322
 Register-file macros                0           Not run     0             17
-Worst setup slack before placement  -449.5 ps   Not run     +892.3 ps     +354.3 ps
+Worst setup slack before placement  +156.9 ps   Not run     +892.3 ps     +354.3 ps
 ==================================  ==========  ==========  ============  ============
 
-The th_tracker figures were taken on the RTL before th_trk_table's step
-completion moved into th_trk_steps, and th_tracker has not been synthesized
-at the full size on this RTL. The th_trk_store figures are from this RTL.
+th_tracker has not been synthesized at the full size since the P0 choice
+and the free pick were registered, so its full-size timing is not known.
+The P0 choice, the picks, the free pick and the internal tracker take start
+at flip-flops. In the reduced build the paths closest to the period run from
+an input port to an output port through a few gates: the line buffer's full
+flag into the downstream command opcode (``i_dbuf_full`` to ``o_mem_cmd``,
++156.9 ps), the data command queue's hold into the P0 valid (+184.3 ps) and
+th_hazard's victim wait into the snoop command valid (+195.0 ps). The
+th_tracker figures include th_trk_maint.
 
 4. Storage
 ==========
