@@ -111,8 +111,8 @@ full-build binary of `make test` with the plusargs of
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Uncontended SLC read hit, request flit to CompData | at most 14 cycles | 13 cycles, this RTL | `make test` (slc_hit_latency) |
-| DCT forwarding snoop, request flit to snoop flit, alone and during a 31-target invalidation | at most 8 cycles | 7 cycles, this RTL | `make test` (dct_latency) |
+| Uncontended SLC read hit, request flit to CompData | at most 14 cycles | 14 cycles, this RTL (13 cycles before the ingress head register) | `make test` (slc_hit_latency) |
+| DCT forwarding snoop, request flit to snoop flit, alone and during a 31-target invalidation | at most 8 cycles | 8 cycles, this RTL | `make test` (dct_latency) |
 | 50/50 read/write mix, SLC-resident hot set, lines at the requesters | at least 0.85 lines per cycle | 0.975 lines per cycle, earlier RTL | `make perf` (perf_mix) |
 | 50/50 read/write mix over twice the SLC, misses and dirty victims reaching the subordinates | at least 0.85 lines per cycle | not run | `make perf` (perf_mix_spill) |
 | Longest wait from first retry, classes 0, 1 and 2, hot set, wide set and single-line convoy | 1,500 cycles | 158, 150, 146 (hot); 156, 146, 144 (wide); 504, 190, 177 (convoy), earlier RTL | `make perf` (perf_retry_hot, perf_retry_wide, perf_retry_convoy) |
@@ -124,7 +124,7 @@ full-build binary of `make test` with the plusargs of
 | Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 per set, every opcode | Not run at that size on this RTL. Earlier RTL, 100,000 per set without atomic, exclusive, zero, stash or persist opcodes: hot set 100,004 requests, 46,193 reads checked; wide set 100,553 requests, 58,371 reads checked, no error | `make acceptance` |
 | Worst slack at 2.22 ns, reduced build | 0 ps | -114.8 ps, earlier RTL (the RTL before the rx_dat register stage), from th_dat_route's link buffer into th_dbuf's line write | `make synth` (reduced build only) |
 | Worst slack at 2.22 ns, units of the data path alone, reduced size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_dat_route +777.4 ps from a register to an output, th_mem +226 ps, th_dbuf +386.4 ps, this RTL | `syn/synth.sh` per unit |
-| Worst slack at 2.22 ns, tracker units alone, with the SDC's port budgets | 0 ps | th_tracker -449.5 ps at the reduced size (RTL before th_trk_steps was split out); th_trk_store +892.3 ps reduced and +354.3 ps full (17 register-file macros), this RTL | `syn/synth.sh` per unit |
+| Worst slack at 2.22 ns, tracker units alone, with the SDC's port budgets | 0 ps | th_tracker +156.9 ps at the reduced size, from the line buffer's full flag into the downstream command opcode; th_trk_store +892.3 ps reduced and +354.3 ps full (17 register-file macros), this RTL | `syn/synth.sh` per unit |
 | Worst slack at 2.22 ns, full build | 0 ps | -173.8 ps, earlier RTL | `make synth` |
 | Reduced build size | 50,000 cells per unit | 417,113 cells, 67,426 flops, 155 macros, earlier RTL; every unit under the limit | `make synth` (reduced build only) |
 | Full build size | | 860,617 cells, 124,183 flops, 405 macros, earlier RTL | `make synth` |
@@ -143,7 +143,7 @@ Each line gives the issue and its reason. Each failing test is listed as
 xfail in `dv/tests/cases/top_tests.txt` with its reason.
 
 1. The block has not been synthesized whole on this RTL. The last figures, -114.8 ps (reduced) and -173.8 ps (full), predate the rx_dat register stage, which brings th_dat_route, th_mem and th_dbuf above +200 ps alone at the reduced size. The data-path units have not been synthesized alone at the full size.
-2. th_tracker misses the clock alone at the reduced size by 449.5 ps. A registered P0 choice, registered free pick and an internal tracker taken at P3 from a flop brought it to +156.2 ps, but with them model_last_tracker 49 and copy_back_conflicts 57 wrote a line buffer that was not allocated (th_dbuf's a_write_allocated), so they were taken out again. The fault lies in the free pick or the P3 take, which were not separated. The full-size th_tracker was not synthesized.
+2. th_tracker meets the clock alone at the reduced size with +156.9 ps, short of the 200 ps aim. The three closest paths run from an input port to an output port (`i_dbuf_full` into `o_mem_cmd`, the data command queue's hold into the P0 valid and th_hazard's victim wait into the snoop command valid). The full-size th_tracker was not synthesized. With the internal tracker taken at P3, a pass right behind a taking pass parks on trackers, and its effect on the performance workloads has not been measured.
 3. `make pnr` has laid out only th_rsp_tx, th_rsp_route and th_regs. The other thirteen units of the reduced build were not run.
 4. maint_busy_line_victims (xfail) clears BUSY within its bound, but its traffic makes fewer victim write-backs in the 2,000 cycles after the command than the one per two cycles the test requires (572 on the reduced build and 924 on the full build). Dirty victims in nearly every cycle are therefore not yet shown, and the write-back entry rule for a waiting set/way command is checked only under that lighter load. A set/way command that finds its way locked also holds new requests to that line at the ingress head, with the requests behind them, for at most the bound of microarchitecture section 2.6.
 5. The workloads of interface section 9.3 never retry a class-3 request. The 200-cycle class-3 bound is shown only by perf_retry_top, which keeps one class-3 request per cluster open.
@@ -155,6 +155,6 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 11. The ports cannot tell a QoS 0xF request's write down from an SLC victim write-back, because both use the downstream table and QoS 0xF and a slice-bound downstream request carries its own TxnID as ReturnTxnID. A second write by such a request is therefore caught only by the image check. Sending the owning tracker or write-back entry in ReturnTxnID would let the checker file every downstream request.
 12. An allocating fill answered with an error is not modelled by the reference model, so al_fill_error_read reads its line unchecked.
 13. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
-14. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split, after th_trk_table's step completion moved to th_trk_steps.
+14. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split. th_tracker kept its size when the maintenance command moved to th_trk_maint, but th_trk_table grew by about 20 lines with the registered free pick and the look-ahead read of every pick.
 15. The synthesized netlist of `make gate` comes from the RTL at the start of this release's work, so the rx_dat register stage, the th_mem split and the request-copy macros have not been through it.
 16. `.ci/run` takes about 48 minutes on an 8-core machine, past the half-hour aim, and about 210 core-minutes of work, so a 2-core machine would need about 105 minutes or more, close to its 120-minute limit. This has not been measured on 2 cores. The mutant stage (eleven slice builds and the baselines) and the two coverage builds of the slice testbench take most of it.
