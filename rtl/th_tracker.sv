@@ -297,6 +297,7 @@ module th_tracker
   trk_idx_t   victim_trk_p3_r;
   line_addr_t victim_addr_p3_r;
   logic       int_take_p2;
+  logic       int_take_p3_r;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic line_addr_t line_of(req_flit_t req);
@@ -320,176 +321,118 @@ module th_tracker
   // Tracker table
   // ---------------------------------------------------------------------------
 
-  logic      rpl_valid;
-  trk_idx_t  rpl_trk;
-  req_flit_t rpl_req;
-  logic      rpl_replay_flag;
-  logic      rpl_rsv_valid;
-  trk_idx_t  rpl_rsv_trk;
-  logic      launch_ing;
-  logic      launch_rpl;
-  logic      park_tracker_busy;
-  logic      park_wb_busy;
-  logic      snoop_deferred;
-  logic      table_snp_valid;
-  snp_cmd_t  table_snp;
-  logic      table_snp_ready;
-  logic      release_valid;
-  trk_idx_t  release_trk;
-  logic      p3_commit;
-  logic      p3_snoop;
+  logic                       rpl_valid;
+  trk_idx_t                   rpl_trk;
+  req_flit_t                  rpl_req;
+  logic                       rpl_replay_flag;
+  logic                       rpl_rsv_valid;
+  trk_idx_t                   rpl_rsv_trk;
+  logic                       launch_ing;
+  logic                       launch_rpl;
+  logic                       park_tracker_busy;
+  logic                       park_wb_busy;
+  logic                       snoop_deferred;
+  logic                       table_snp_valid;
+  snp_cmd_t                   table_snp;
+  logic                       table_snp_ready;
+  logic                       release_valid;
+  trk_idx_t                   release_trk;
+  logic                       p3_commit;
+  logic                       p3_snoop;
 
   // ---------------------------------------------------------------------------
   // Set/way maintenance command
   // ---------------------------------------------------------------------------
 
-  typedef enum logic [1:0] {
-    MAINT_IDLE  = 2'd0,
-    MAINT_READY = 2'd1,
-    MAINT_PIPE  = 2'd2,
-    MAINT_SLEEP = 2'd3
-  } maint_state_e;
+  maint_op_e                  maint_op_r;
+  logic       [SLC_SET_W-1:0] maint_set_r;
+  way_t                       maint_way_r;
+  logic                       maint_ready;
+  logic                       maint_replay_r;
+  logic                       maint_hold_r;
+  line_addr_t                 maint_hold_addr_r;
+  logic                       maint_wb_first;
+  logic                       maint_p3;
+  logic                       launch_maint;
 
-  maint_state_e                 maint_state_r;
-  maint_state_e                 maint_state_nxt;
-  maint_op_e                    maint_op_r;
-  logic         [SLC_SET_W-1:0] maint_set_r;
-  way_t                         maint_way_r;
-  logic                         maint_replay_r;
-  logic                         maint_replay_nxt;
-  logic                         maint_woken_r;
-  logic                         maint_woken_nxt;
-  logic                         maint_release;
-  logic                         maint_p3;
-  logic                         launch_maint;
+  assign maint_p3 = p3_r.valid && p3_r.maint;
 
-  // Any release can unlock the way or free a write-back entry, so every one
-  // wakes a waiting command. One that falls while the pass is in flight is
-  // kept, because the pass read the state before it.
-  assign maint_release = release_valid || i_hz_wb_release_valid;
-  assign maint_p3      = p3_r.valid && p3_r.maint;
-  assign o_maint_ready = (maint_state_r == MAINT_IDLE) && i_maint_valid;
-  assign o_maint_done  = maint_p3 && (dec_p3_r.outcome == OUT_COMMIT);
-
-  always_comb begin
-    maint_state_nxt  = maint_state_r;
-    maint_replay_nxt = maint_replay_r;
-    maint_woken_nxt  = maint_woken_r || maint_release;
-    case (maint_state_r)
-      MAINT_IDLE: begin
-        if (i_maint_valid) maint_state_nxt = MAINT_READY;
-        maint_replay_nxt = 1'b0;
-      end
-      MAINT_READY: begin
-        if (launch_maint) maint_state_nxt = MAINT_PIPE;
-        maint_woken_nxt = 1'b0;
-      end
-      MAINT_PIPE: begin
-        if (maint_p3) begin
-          case (dec_p3_r.outcome)
-            OUT_COMMIT: maint_state_nxt = MAINT_IDLE;
-            OUT_SCRUB: begin
-              maint_state_nxt  = MAINT_READY;
-              maint_replay_nxt = 1'b1;
-            end
-            default: maint_state_nxt = maint_woken_nxt ? MAINT_READY : MAINT_SLEEP;
-          endcase
-        end
-      end
-      default: begin
-        if (maint_release) maint_state_nxt = MAINT_READY;
-      end
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      maint_state_r  <= MAINT_IDLE;
-      maint_replay_r <= 1'b0;
-      maint_woken_r  <= 1'b0;
-    end else begin
-      maint_state_r  <= maint_state_nxt;
-      maint_replay_r <= maint_replay_nxt;
-      maint_woken_r  <= maint_woken_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      maint_op_r  <= MAINT_CLEAN;
-      maint_set_r <= '0;
-      maint_way_r <= '0;
-    end else if (o_maint_ready) begin
-      maint_op_r  <= i_maint_op;
-      maint_set_r <= i_maint_set[SLC_SET_W-1:0];
-      maint_way_r <= i_maint_way;
-    end
-  end
-
-  // Line hold
-  // A pass that finds WAY locked keeps the line held in WAY, and new requests
-  // to that line wait at the ingress head until the command finishes. Replays
-  // and woken waiters still launch, so the chain on the line drains and the
-  // way unlocks even under unbroken traffic.
-  logic       maint_hold_r;
-  line_addr_t maint_hold_addr_r;
-  line_addr_t maint_way_addr_p3_r;
-  logic       maint_locked_p3;
-
-  assign maint_locked_p3 = maint_p3 && (dec_p3_r.outcome == OUT_WAIT);
-
-  always_ff @(posedge i_clk) begin
-    maint_way_addr_p3_r <= i_slc_p2_read_addr;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      maint_hold_r      <= 1'b0;
-      maint_hold_addr_r <= '0;
-    end else if (o_maint_done) begin
-      maint_hold_r <= 1'b0;
-    end else if (maint_locked_p3) begin
-      maint_hold_r      <= 1'b1;
-      maint_hold_addr_r <= maint_way_addr_p3_r;
-    end
-  end
-
-  // Write-back entry for a waiting command
-  // A command that found no write-back entry takes the next one. Until its
-  // pass commits, other passes see none free and park, and the command does
-  // not wait behind them, so victims made in every cycle cannot starve it.
-  logic maint_wb_wait_p3;
-  logic maint_wb_wait_r;
-  logic maint_wb_first;
-
-  assign maint_wb_wait_p3 = maint_p3 && (dec_p3_r.outcome == OUT_PARK);
-  assign maint_wb_first   = maint_wb_wait_r || maint_wb_wait_p3;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) maint_wb_wait_r <= 1'b0;
-    else if (maint_p3) maint_wb_wait_r <= maint_wb_wait_p3;
-  end
+  th_trk_maint #(
+      .SLC_SETS(SLC_SETS)
+  ) u_maint (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_maint_valid(i_maint_valid),
+      .i_maint_op   (i_maint_op),
+      .i_maint_set  (i_maint_set[SLC_SET_W-1:0]),
+      .i_maint_way  (i_maint_way),
+      .o_maint_ready(o_maint_ready),
+      .o_maint_done (o_maint_done),
+      .i_launch     (launch_maint),
+      .i_p3_valid   (maint_p3),
+      .i_p3_outcome (dec_p3_r.outcome),
+      .i_release    (release_valid || i_hz_wb_release_valid),
+      .i_p2_way_addr(i_slc_p2_read_addr),
+      .o_ready      (maint_ready),
+      .o_replay     (maint_replay_r),
+      .o_op         (maint_op_r),
+      .o_set        (maint_set_r),
+      .o_way        (maint_way_r),
+      .o_hold       (maint_hold_r),
+      .o_hold_addr  (maint_hold_addr_r),
+      .o_wb_first   (maint_wb_first)
+  );
 
   // ---------------------------------------------------------------------------
   // P0: candidate choice and same-set interlock
   // ---------------------------------------------------------------------------
 
-  logic       ing_held;
-  logic       ing_blocked;
-  logic       rpl_blocked;
-  logic       maint_blocked;
-  logic       last_ing_r;
-  line_addr_t maint_addr;
+  logic                       head_valid_r;
+  trk_idx_t                   head_trk_r;
+  req_flit_t                  head_req_r;
+  logic                       head_block_r;
+  logic                       rpl_block_r;
+  logic                       maint_block_r;
+  logic                       ing_held;
+  logic                       ing_ok;
+  logic                       rpl_ok;
+  logic                       launch_go;
+  logic                       accept;
+  logic                       last_ing_r;
+  line_addr_t                 maint_addr;
+  req_flit_t                  rpl_req_next;
 
-  function automatic logic blocked(line_addr_t addr);
+  // A bank may be blocked in the next cycle while the pass now in P2, which
+  // will be in P3, falls in it and its write buffer holds or takes a row.
+  logic       [TAG_BANKS-1:0] bank_busy_next;
+  logic       [          1:0] p2_bank;
+  logic       [          1:0] p3_bank;
+
+  assign p2_bank = p2_r.req.addr[LINE_OFFSET_W+:2];
+  assign p3_bank = p3_r.req.addr[LINE_OFFSET_W+:2];
+
+  always_comb begin
+    for (int bank_index = 0; bank_index < TAG_BANKS; bank_index++) begin
+      bank_busy_next[bank_index] = p2_r.valid && (p2_bank == 2'(bank_index))
+          && (i_sf_wbuf_valid[bank_index] || i_slc_wbuf_valid[bank_index]
+              || (i_slc_wbuf_spare_valid && (i_slc_wbuf_spare_addr[1:0] == 2'(bank_index)))
+              || (p3_r.valid && (p3_bank == 2'(bank_index))));
+    end
+  end
+
+  // Set compare against the pipeline and the tag write buffers of the next
+  // cycle, made a cycle ahead so that P0 chooses from flops. P1 to P3 of the
+  // next cycle are P0 to P2 of this one. A write buffer row of the next cycle
+  // is one held now or the P3 commit of this cycle, and a bank is blocked
+  // only while P3 writes it, so both are taken as held whenever they may be.
+  function automatic logic blocked_next(line_addr_t addr);
     logic                 hit;
     logic [SLC_SET_W-1:0] set;
     logic [          1:0] bank;
     set  = slc_set_of(addr);
     bank = addr[1:0];
-    hit  = i_slc_p0_data_block || i_sf_p0_bank_block[bank] || i_slc_p0_bank_block[bank];
-    // The SLC set index is the low part of the SF set index, so an SLC set
-    // compare covers both arrays.
+    hit  = 1'b0;
+    if (p0.valid && slc_set_of(line_of(p0.req)) == set) hit = 1'b1;
     if (p1_r.valid && slc_set_of(line_of(p1_r.req)) == set) hit = 1'b1;
     if (p2_r.valid && slc_set_of(line_of(p2_r.req)) == set) hit = 1'b1;
     if (p3_r.valid && slc_set_of(line_of(p3_r.req)) == set) hit = 1'b1;
@@ -499,14 +442,63 @@ module th_tracker
         hit = 1'b1;
     end
     if (i_slc_wbuf_spare_valid && slc_set_of(i_slc_wbuf_spare_addr) == set) hit = 1'b1;
+    if (bank_busy_next[bank]) hit = 1'b1;
     return hit;
   endfunction
 
-  assign maint_addr    = line_addr_t'(maint_set_r);
-  assign ing_held      = maint_hold_r && (line_of(i_req) == maint_hold_addr_r);
-  assign ing_blocked   = blocked(line_of(i_req)) || ing_held;
-  assign rpl_blocked   = blocked(line_of(rpl_req));
-  assign maint_blocked = blocked(maint_addr);
+  assign maint_addr = line_addr_t'(maint_set_r);
+
+  // Ingress head
+  // Requests from th_ingress wait in two registered slots, the head and the
+  // one behind it, so o_req_ready comes from a flop and the head's set
+  // compare is made as the head is filled. This adds one cycle to every
+  // request.
+  logic      back_valid_r;
+  trk_idx_t  back_trk_r;
+  req_flit_t back_req_r;
+  logic      head_from_back;
+  logic      head_from_input;
+  logic      back_from_input;
+  req_flit_t head_req_next;
+
+  assign accept          = i_req_valid && !back_valid_r;
+  assign head_from_back  = launch_ing && back_valid_r;
+  assign head_from_input = accept && (!head_valid_r || launch_ing);
+  assign back_from_input = accept && head_valid_r && !launch_ing;
+  assign head_req_next   = head_from_back ? back_req_r : (head_from_input ? i_req : head_req_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+      back_valid_r <= 1'b0;
+    end else begin
+      head_valid_r <= head_from_back || head_from_input || (head_valid_r && !launch_ing);
+      back_valid_r <= back_from_input || (back_valid_r && !launch_ing);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (head_from_back) begin
+      head_trk_r <= back_trk_r;
+      head_req_r <= back_req_r;
+    end else if (head_from_input) begin
+      head_trk_r <= i_req_trk;
+      head_req_r <= i_req;
+    end
+    if (back_from_input) begin
+      back_trk_r <= i_req_trk;
+      back_req_r <= i_req;
+    end
+  end
+
+  // Candidate blocks for the next cycle
+  always_ff @(posedge i_clk) begin
+    head_block_r <= blocked_next(line_of(head_req_next));
+    rpl_block_r <= blocked_next(line_of(rpl_req_next));
+    maint_block_r <= blocked_next(
+        o_maint_ready ? line_addr_t'(i_maint_set[SLC_SET_W-1:0]) : maint_addr
+    );
+  end
 
   // A maintenance command goes first. It launches at most once per pass
   // result, so it cannot hold the pipeline. The ingress head gets at least
@@ -514,7 +506,10 @@ module th_tracker
   logic      maint_first;
   req_flit_t maint_req;
 
-  assign maint_first = (maint_state_r == MAINT_READY) && !maint_blocked;
+  assign maint_first = maint_ready && !maint_block_r;
+  assign ing_held    = maint_hold_r && (line_of(head_req_r) == maint_hold_addr_r);
+  assign ing_ok      = head_valid_r && !head_block_r && !ing_held;
+  assign rpl_ok      = rpl_valid && !rpl_block_r;
 
   always_comb begin
     maint_req        = '0;
@@ -523,20 +518,17 @@ module th_tracker
     maint_req.qos    = SLICE_FLOW_QOS;
   end
 
-  always_comb begin
-    launch_ing   = 1'b0;
-    launch_rpl   = 1'b0;
-    launch_maint = 1'b0;
-    if (i_init_done) begin
-      if (maint_first) begin
-        launch_maint = 1'b1;
-      end else if (rpl_valid && !rpl_blocked && (last_ing_r || !i_req_valid || ing_blocked)) begin
-        launch_rpl = 1'b1;
-      end else if (i_req_valid && !ing_blocked) begin
-        launch_ing = 1'b1;
-      end
-    end
-  end
+  // The data command queue and initialization hold every candidate alike,
+  // so they gate the launch after the choice and never the P0 address.
+  logic choose_rpl;
+  logic choose_ing;
+
+  assign launch_go    = i_init_done && !i_slc_p0_data_block;
+  assign choose_rpl   = !maint_first && rpl_ok && (last_ing_r || !ing_ok);
+  assign choose_ing   = !maint_first && !choose_rpl && ing_ok;
+  assign launch_maint = launch_go && maint_first;
+  assign launch_rpl   = launch_go && choose_rpl;
+  assign launch_ing   = launch_go && choose_ing;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) last_ing_r <= 1'b0;
@@ -547,16 +539,14 @@ module th_tracker
     p0             = '0;
     p0.valid       = launch_ing || launch_rpl || launch_maint;
     p0.maint       = launch_maint;
-    // The maintenance choice is made from flops, so it sits before the late
-    // ingress select and adds no stage to the replay address path.
-    p0.trk         = launch_ing ? i_req_trk : (maint_first ? '0 : rpl_trk);
-    p0.req         = launch_ing ? i_req : (maint_first ? maint_req : rpl_req);
+    p0.trk         = choose_ing ? head_trk_r : (maint_first ? '0 : rpl_trk);
+    p0.req         = choose_ing ? head_req_r : (maint_first ? maint_req : rpl_req);
     p0.replay_flag = launch_rpl ? rpl_replay_flag : (launch_maint && maint_replay_r);
     p0.rsv_valid   = launch_rpl && rpl_rsv_valid;
     p0.rsv_trk     = rpl_rsv_trk;
   end
 
-  assign o_req_ready    = launch_ing;
+  assign o_req_ready    = accept;
   assign o_sf_p0_valid  = p0.valid;
   assign o_sf_p0_addr   = line_of(p0.req);
   assign o_slc_p0_valid = p0.valid;
@@ -660,7 +650,7 @@ module th_tracker
       .i_hz_own            (i_hz_p2_own),
       .i_excl_pass         (i_excl_p2_pass),
       .i_atomic_slot_avail (i_atomic_slot_avail),
-      .i_int_avail         (i_int_avail),
+      .i_int_avail         (i_int_avail && !int_take_p3_r),
       .i_int_trk           (i_int_trk),
       .i_tracker_list_busy (park_tracker_busy),
       .i_wb_avail          (i_mem_wb_avail && (p2_r.maint || !maint_wb_first)),
@@ -679,8 +669,21 @@ module th_tracker
 
   assign int_take_p2 = p2_r.valid && !p2_r.maint && (dec_p2.outcome == OUT_COMMIT) && int_take_dec;
   assign o_slc_p2_read_way = maint_way_r;
-  assign o_int_take = int_take_p2;
-  assign o_hz_p2_victim_valid = p2_r.valid && dec_p2.victim;
+
+  // The internal tracker is taken from th_ingress at P3, from a flop, as the
+  // decision is too late for th_ingress at P2. Its candidate does not move
+  // until the take, so the pass behind it sees no candidate for that cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) int_take_p3_r <= 1'b0;
+    else int_take_p3_r <= int_take_p2;
+  end
+
+  assign o_int_take = int_take_p3_r;
+
+  // th_hazard compares every pass that finds an SF victim, taken or not, and
+  // uses the result only with the P3 victim valid, so the decision stays off
+  // this path.
+  assign o_hz_p2_victim_valid = p2_r.valid && i_sf_p2_victim_valid;
   assign o_hz_p2_victim_addr = i_sf_p2_victim_addr;
 
   // ---------------------------------------------------------------------------
@@ -779,22 +782,28 @@ module th_tracker
   assign o_excl_p3_addr               = line_of(p3_r.req);
   assign o_excl_p3_lpid               = p3_r.req.lpid;
 
-  // snoops: P3 first, deferred victim snoops when P3 sends none
-  assign p3_snoop                     = p3_commit && dec_p3_r.snoop && !snoop_deferred;
-  assign table_snp_ready              = !p3_snoop;
-  assign o_snp_cmd_valid              = p3_snoop || table_snp_valid;
-  assign o_snp_cmd                    = p3_snoop ? dec_p3_r.snp : table_snp;
+  // snoops: P3 first, deferred victim snoops when P3 plans none
+  // The choice looks at the planned P3 snoop only, because th_hazard's late
+  // victim wait would otherwise select the snoop command. A cycle whose P3
+  // snoop is deferred therefore sends none.
+  logic p3_snoop_planned;
+
+  assign p3_snoop_planned      = p3_commit && dec_p3_r.snoop;
+  assign p3_snoop              = p3_snoop_planned && !snoop_deferred;
+  assign table_snp_ready       = !p3_snoop_planned;
+  assign o_snp_cmd_valid       = p3_snoop || (table_snp_valid && !p3_snoop_planned);
+  assign o_snp_cmd             = p3_snoop_planned ? dec_p3_r.snp : table_snp;
 
   // atomic slot
-  assign o_atomic_alloc_valid         = p3_commit && dec_p3_r.atomic_alloc;
-  assign o_atomic_alloc_trk           = p3_r.trk;
-  assign o_atomic_alloc_opcode        = p3_r.req.opcode;
-  assign o_atomic_alloc_size          = p3_r.req.size;
-  assign o_atomic_alloc_offset        = p3_r.req.addr[LINE_OFFSET_W-1:0];
+  assign o_atomic_alloc_valid  = p3_commit && dec_p3_r.atomic_alloc;
+  assign o_atomic_alloc_trk    = p3_r.trk;
+  assign o_atomic_alloc_opcode = p3_r.req.opcode;
+  assign o_atomic_alloc_size   = p3_r.req.size;
+  assign o_atomic_alloc_offset = p3_r.req.addr[LINE_OFFSET_W-1:0];
 
   // line buffers
-  assign o_dbuf_zero_valid            = p3_commit && dec_p3_r.zero_fill;
-  assign o_dbuf_zero_trk              = p3_r.trk;
+  assign o_dbuf_zero_valid     = p3_commit && dec_p3_r.zero_fill;
+  assign o_dbuf_zero_trk       = p3_r.trk;
 
   // ---------------------------------------------------------------------------
   // Table
@@ -810,10 +819,11 @@ module th_tracker
       .i_rst_n                 (i_rst_n),
       .i_home_nid              (i_home_nid),
       .i_alloc_valid           (launch_ing),
-      .i_alloc_trk             (i_req_trk),
+      .i_alloc_trk             (head_trk_r),
       .o_rpl_valid             (rpl_valid),
       .o_rpl_trk               (rpl_trk),
       .o_rpl_req               (rpl_req),
+      .o_rpl_req_next          (rpl_req_next),
       .o_rpl_replay_flag       (rpl_replay_flag),
       .o_rpl_rsv_valid         (rpl_rsv_valid),
       .o_rpl_rsv_trk           (rpl_rsv_trk),
@@ -987,6 +997,43 @@ module th_tracker
   a_one_launch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(launch_ing && launch_rpl));
 
+  // The same-set interlock on the live pipeline and write buffers
+  function automatic logic blocked(line_addr_t addr);
+    logic                 hit;
+    logic [SLC_SET_W-1:0] set;
+    logic [          1:0] bank;
+    set  = slc_set_of(addr);
+    bank = addr[1:0];
+    hit  = i_slc_p0_data_block || i_sf_p0_bank_block[bank] || i_slc_p0_bank_block[bank];
+    // The SLC set index is the low part of the SF set index, so an SLC set
+    // compare covers both arrays.
+    if (p1_r.valid && slc_set_of(line_of(p1_r.req)) == set) hit = 1'b1;
+    if (p2_r.valid && slc_set_of(line_of(p2_r.req)) == set) hit = 1'b1;
+    if (p3_r.valid && slc_set_of(line_of(p3_r.req)) == set) hit = 1'b1;
+    for (int bank_index = 0; bank_index < TAG_BANKS; bank_index++) begin
+      if (i_sf_wbuf_valid[bank_index] && slc_set_of(i_sf_wbuf_addr[bank_index]) == set) hit = 1'b1;
+      if (i_slc_wbuf_valid[bank_index] && slc_set_of(i_slc_wbuf_addr[bank_index]) == set)
+        hit = 1'b1;
+    end
+    if (i_slc_wbuf_spare_valid && slc_set_of(i_slc_wbuf_spare_addr) == set) hit = 1'b1;
+    return hit;
+  endfunction
+
+  a_interlock_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p0.valid |-> !blocked(line_of(p0.req)))
+  else $error("th_tracker: pass launched into a set or bank still in use");
+
+  a_back_behind_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) back_valid_r |-> head_valid_r)
+  else $error("th_tracker: second ingress slot full with the head empty");
+
+  a_head_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_valid_r && !launch_ing |=> head_valid_r && $stable(
+      head_trk_r
+  ))
+  else $error("th_tracker: ingress head lost before its launch");
+
   a_interlock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p0.valid && p1_r.valid |-> slc_set_of(
       line_of(p0.req)
@@ -998,37 +1045,22 @@ module th_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     launch_maint |-> !launch_ing && !launch_rpl);
 
-  a_maint_taken_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_maint_ready |-> maint_state_r == MAINT_IDLE);
-
-  a_maint_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    maint_p3 |-> maint_state_r == MAINT_PIPE);
-
-  a_maint_hold_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    maint_hold_r |-> maint_state_r != MAINT_IDLE);
-
   a_maint_hold_gate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_ing && maint_hold_r |-> line_of(
-      i_req
+      head_req_r
   ) != maint_hold_addr_r);
-
-  a_maint_hold_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_done |=> !maint_hold_r);
 
   a_maint_wb_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mem_wb_take && !p3_r.maint |-> !$past(
       maint_wb_first
   ));
 
-  a_maint_wb_wait_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    maint_wb_wait_r |-> maint_state_r != MAINT_IDLE);
-
   a_victim_tracker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_int_take |-> i_int_avail);
+
+  a_victim_tracker_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_int_take |-> i_int_trk == victim_trk_p3_r)
+  else $error("th_tracker: internal candidate moved before its take");
 
   // Every SLC data write carries a whole line, an allocated way included.
   a_slc_write_whole_line :
@@ -1063,7 +1095,7 @@ module th_tracker
   line_addr_t [NUM_TRACKERS-1:0] trk_line_r;
 
   always_ff @(posedge i_clk) begin
-    if (launch_ing) trk_line_r[i_req_trk] <= line_of(i_req);
+    if (launch_ing) trk_line_r[head_trk_r] <= line_of(head_req_r);
     if (p3_commit && !p3_r.maint && dec_p3_r.victim)
       trk_line_r[victim_trk_p3_r] <= victim_addr_p3_r;
   end
@@ -1088,9 +1120,9 @@ module th_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     maint_p3 && (dec_p3_r.outcome == OUT_COMMIT) && (dec_p3_r.slc_invalidate || dec_p3_r.wb_take)
     |-> !line_held(
-      maint_way_addr_p3_r
+      u_maint.way_addr_p3_r
   ))
-  else $error("th_tracker: maintenance changed line %h held by a tracker", maint_way_addr_p3_r);
+  else $error("th_tracker: maintenance changed line %h held by a tracker", u_maint.way_addr_p3_r);
 
   a_slc_victim_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -18,6 +18,7 @@ module th_trk_table
     output logic      o_rpl_valid,
     output trk_idx_t  o_rpl_trk,
     output req_flit_t o_rpl_req,
+    output req_flit_t o_rpl_req_next,
     output logic      o_rpl_replay_flag,
     output logic      o_rpl_rsv_valid,
     output trk_idx_t  o_rpl_rsv_trk,
@@ -183,9 +184,10 @@ module th_trk_table
   // ---------------------------------------------------------------------------
 
   // The candidate reaches P0 from flops, so the launch choice and the SF and
-  // SLC tag addresses never see the 128-way pick. The pick registers an
-  // index, and the request copy read at the pick arrives with it. An entry
-  // stays in ST_REPLAY until it is launched, so neither goes stale.
+  // SLC tag addresses see neither the 128-way pick nor the store's read. The
+  // pick registers an index, the request copy read at the pick is registered
+  // a cycle later, and only then is the candidate offered. An entry stays in
+  // ST_REPLAY until it is launched, so neither goes stale.
   logic [        N-1:0] replay_req;
   logic [$clog2(N)-1:0] replay_idx;
   logic [$clog2(N)-1:0] replay_read_idx;
@@ -197,8 +199,9 @@ module th_trk_table
   end
 
   th_trk_pick #(
-      .N    (N),
-      .WIDTH(REQ_FLIT_W)
+      .N              (N),
+      .WIDTH          (REQ_FLIT_W),
+      .DATA_REGISTERED(1'b1)
   ) u_replay_pick (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -208,7 +211,8 @@ module th_trk_table
       .o_idx      (replay_idx),
       .o_read_idx (replay_read_idx),
       .i_read_data(i_store_rpl_req),
-      .o_data     (o_rpl_req)
+      .o_data     (o_rpl_req),
+      .o_data_next(o_rpl_req_next)
   );
 
   assign o_store_rpl_trk   = trk_idx_t'(replay_read_idx);
@@ -317,6 +321,7 @@ module th_trk_table
   logic     [         $clog2(N)-1:0] rsp_idx;
   logic     [         $clog2(N)-1:0] rsp_read_idx;
   logic     [NODE_W+TXN_W+QOS_W-1:0] rsp_fields;
+  logic     [NODE_W+TXN_W+QOS_W-1:0] rsp_fields_next;
   node_id_t                          rsp_src_id;
   txn_id_t                           rsp_txn_id;
   qos_t                              rsp_qos;
@@ -335,7 +340,8 @@ module th_trk_table
       .o_idx      (rsp_idx),
       .o_read_idx (rsp_read_idx),
       .i_read_data({i_store_rsp_src_id, i_store_rsp_txn_id, i_store_rsp_qos}),
-      .o_data     (rsp_fields)
+      .o_data     (rsp_fields),
+      .o_data_next(rsp_fields_next)
   );
 
   assign o_store_rsp_trk = trk_idx_t'(rsp_read_idx);
@@ -368,6 +374,7 @@ module th_trk_table
   logic     [         $clog2(N)-1:0] dat_idx;
   logic     [         $clog2(N)-1:0] dat_read_idx;
   logic     [NODE_W+TXN_W+QOS_W-1:0] dat_fields;
+  logic     [NODE_W+TXN_W+QOS_W-1:0] dat_fields_next;
   node_id_t                          dat_src_id;
   txn_id_t                           dat_txn_id;
   qos_t                              dat_qos;
@@ -385,7 +392,8 @@ module th_trk_table
       .o_idx      (dat_idx),
       .o_read_idx (dat_read_idx),
       .i_read_data({i_store_dat_src_id, i_store_dat_txn_id, i_store_dat_qos}),
-      .o_data     (dat_fields)
+      .o_data     (dat_fields),
+      .o_data_next(dat_fields_next)
   );
 
   assign o_store_dat_trk = trk_idx_t'(dat_read_idx);
@@ -415,6 +423,7 @@ module th_trk_table
   logic       [   $clog2(N)-1:0] mem_idx;
   logic       [   $clog2(N)-1:0] mem_read_idx;
   logic       [MEM_FIELDS_W-1:0] mem_fields;
+  logic       [MEM_FIELDS_W-1:0] mem_fields_next;
   line_addr_t                    mem_addr;
   node_id_t                      mem_src_id;
   txn_id_t                       mem_txn_id;
@@ -442,7 +451,8 @@ module th_trk_table
         i_store_mem_qos,
         i_store_mem_exp_comp_ack
       }),
-      .o_data(mem_fields)
+      .o_data(mem_fields),
+      .o_data_next(mem_fields_next)
   );
 
   assign o_store_mem_trk = trk_idx_t'(mem_read_idx);
@@ -485,6 +495,7 @@ module th_trk_table
   logic       [  $clog2(N)-1:0] slc_idx;
   logic       [  $clog2(N)-1:0] slc_read_idx;
   logic       [LINE_ADDR_W-1:0] slc_fields;
+  logic       [LINE_ADDR_W-1:0] slc_fields_next;
   line_addr_t                   slc_addr;
   logic                         slc_fire;
   logic                         slc_is_read;
@@ -501,7 +512,8 @@ module th_trk_table
       .o_idx      (slc_idx),
       .o_read_idx (slc_read_idx),
       .i_read_data(i_store_slc_addr),
-      .o_data     (slc_fields)
+      .o_data     (slc_fields),
+      .o_data_next(slc_fields_next)
   );
 
   assign o_store_slc_trk = trk_idx_t'(slc_read_idx);
@@ -527,6 +539,7 @@ module th_trk_table
   logic       [  $clog2(N)-1:0] snp_idx;
   logic       [  $clog2(N)-1:0] snp_read_idx;
   logic       [SNP_STORE_W-1:0] snp_fields;
+  logic       [SNP_STORE_W-1:0] snp_fields_next;
   line_addr_t                   snp_addr;
   qos_t                         snp_qos;
   node_id_t                     snp_src_id;
@@ -545,7 +558,8 @@ module th_trk_table
       .o_idx      (snp_idx),
       .o_read_idx (snp_read_idx),
       .i_read_data({i_store_snp_addr, i_store_snp_qos, i_store_snp_src_id, i_store_snp_txn_id}),
-      .o_data     (snp_fields)
+      .o_data     (snp_fields),
+      .o_data_next(snp_fields_next)
   );
 
   assign o_store_snp_trk = trk_idx_t'(snp_read_idx);
@@ -612,25 +626,33 @@ module th_trk_table
   // Release
   // ---------------------------------------------------------------------------
 
-  logic [        N-1:0] free_gnt;
   logic [$clog2(N)-1:0] free_idx;
+  logic [$clog2(N)-1:0] free_read_idx;
   logic                 free_fire;
   logic                 free_to_list;
   logic                 free_internal;
+  logic                 free_data;
+  logic                 free_data_next;
 
-  th_rr_arb #(
-      .N(N)
-  ) u_free_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (rdy_free),
-      .i_advance(free_fire),
-      .o_gnt    (free_gnt),
-      .o_gnt_idx(free_idx),
-      .o_valid  (free_fire)
+  // The finished tracker is picked a cycle ahead like every step, so the
+  // release outputs leave from the registered index.
+  th_trk_pick #(
+      .N    (N),
+      .WIDTH(1)
+  ) u_free_pick (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_ready    (rdy_free),
+      .i_take     (free_fire),
+      .o_valid    (free_fire),
+      .o_idx      (free_idx),
+      .o_read_idx (free_read_idx),
+      .i_read_data(1'b0),
+      .o_data     (free_data),
+      .o_data_next(free_data_next)
   );
 
-  // A finished tracker releases its line at once. It returns to th_ingress
+  // A finished tracker releases its line once picked. It returns to th_ingress
   // unless a pass is parked waiting for a tracker, which then gets it.
   assign free_internal    = plan_r[free_idx].internal;
   assign free_to_list     = free_fire && !tracker_list_empty;
@@ -906,7 +928,9 @@ module th_trk_table
   assign o_store_victim_addr  = i_p3_victim_addr;
 
   logic unused_signals;
-  assign unused_signals = ^{free_gnt, atomic_gnt, snp_wr.fwd_nid, snp_wr.fwd_txn_id,
+  assign unused_signals = ^{free_read_idx, free_data, free_data_next, rsp_fields_next,
+                            dat_fields_next, mem_fields_next, slc_fields_next, snp_fields_next,
+                            atomic_gnt, snp_wr.fwd_nid, snp_wr.fwd_txn_id,
                             tracker_list_full, tracker_list_count, free_internal,
                             i_slc_rd_poisoned};
 
