@@ -87,6 +87,11 @@ data keeps the poison with its copy and sends it with every data flit of the
 line. Cluster copies are compared with the model in the words that are not
 poisoned.
 
+An allocating fill answered with an error gives a version that holds the
+memory line with every word poisoned. Its data is still compared, because
+the way holds the line that the fill wrote and only its poison bits mark the
+error.
+
 The checkers are given in the following table.
 
 =====================  ======================================================
@@ -723,8 +728,8 @@ al_<class>                    Each allocation class off and on: allocation, a   
                               hit afterwards and no write down of a dirty way
 al_victim_read,               A full SLC set of dirty lines, and one victim       reduced   248, 249
 al_victim_copy_back           written down on the next allocation
-al_fill_error_read,           An allocating fill answered DERR, poison on the     reduced   250, 251
-al_fill_error_atomic          next hit
+al_fill_error_read,           An allocating fill answered DERR, then a read hit   both      250, 251
+al_fill_error_atomic          of the poisoned line checked against the model                631, 632
 cancel_slc_dirty              WriteUniqueFull without snoops over a dirty SLC     both      255, 637
                               copy, its data cancelled: the copy keeps its
                               value and stays dirty, nothing is written down,
@@ -1176,9 +1181,6 @@ The following are not covered by a test yet:
   to the lines it moves are open. The specification does not define it.
 * Two errors reported in one cycle, and a W1C of VALID in the cycle of a new
   error.
-* A read of a line whose allocating fill was answered with an error. The
-  reference model does not poison such a line, so al_fill_error_read reads
-  it with unchecked requests.
 * A class-3 retry in the workloads of section 9.3 themselves. The 200-cycle
   target is shown by perf_retry_top only (section 7).
 * Write Zero, atomics and WriteUniqueFullStash meet the sequence checker

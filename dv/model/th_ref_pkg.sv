@@ -197,11 +197,13 @@ package th_ref_pkg;
   // become visible from t_early (its data has left the writer) and is
   // serialized no later than t_late (the slice sent its completion). A
   // version whose t_late is still unknown is pending. Poisoned words must be
-  // read back with their poison bit set.
+  // read back with their poison bit set. Their data is compared only when
+  // data_kept is set, because a poisoned fill still holds a known line.
   typedef struct {
     line_addr_t   addr;
     line_t        data;
     line_poison_t poison;
+    logic         data_kept;
     longint       t_early;
     longint       t_late;
     int           writer;
@@ -235,13 +237,14 @@ package th_ref_pkg;
   function automatic int new_version(line_addr_t addr, line_t data, longint t_early, longint t_late,
                                      int writer);
     version_t v;
-    v.addr    = addr;
-    v.data    = data;
-    v.poison  = '0;
-    v.t_early = t_early;
-    v.t_late  = t_late;
-    v.writer  = writer;
-    v.be      = '1;
+    v.addr      = addr;
+    v.data      = data;
+    v.poison    = '0;
+    v.data_kept = 1'b0;
+    v.t_early   = t_early;
+    v.t_late    = t_late;
+    v.writer    = writer;
+    v.be        = '1;
     versions.push_back(v);
     return versions.size() - 1;
   endfunction
@@ -373,7 +376,8 @@ package th_ref_pkg;
       id = line_order[addr][k];
       next_late = (k == order_count - 1) ? t_data + 1 : versions[line_order[addr][k+1]].t_late;
       if (next_late <= t_req) break;
-      if (versions[id].poison == poison && same_words(versions[id].data, data, poison) &&
+      if (versions[id].poison == poison &&
+          same_words(versions[id].data, data, versions[id].data_kept ? '0 : poison) &&
           versions[id].t_early <= t_data) begin
         if (poison != '0) poisoned_reads_checked++;
         return id;
@@ -432,6 +436,19 @@ package th_ref_pkg;
     touch_line(addr);
     id = new_version(addr, current_data(addr), now, now, -1);
     versions[id].poison = current_poison(addr) | mask;
+    line_order[addr].push_back(id);
+    home_version[addr] = id;
+  endfunction
+
+  // An allocating fill answered with an error fills its SLC way with the
+  // memory line and every poison bit set. Later hits return that line, data
+  // included, since the way holds exactly what the fill wrote.
+  function automatic void errored_fill(line_addr_t addr, longint now);
+    int id;
+    touch_line(addr);
+    id = new_version(addr, versions[home_version[addr]].data, now, now, -1);
+    versions[id].poison    = '1;
+    versions[id].data_kept = 1'b1;
     line_order[addr].push_back(id);
     home_version[addr] = id;
   endfunction

@@ -2084,8 +2084,9 @@
   endtask
 
   // An allocating fill whose read returns DERR is written with every poison
-  // bit set, so the next hit returns poison. The requests are raw, because
-  // the cluster model fails on error answers.
+  // bit set, so the next hit returns the memory line poisoned. The errored
+  // request is raw, because the cluster model fails on error answers, and
+  // the hit is an ordinary read checked against the model.
   function automatic int raw_request(int c, req_opcode_e opcode, line_addr_t x, req_size_e size,
                                      logic [5:0] offset, line_t data, line_be_t be);
     req_flit_t r;
@@ -2100,6 +2101,7 @@
     longint           hit_at;
     longint           last;
     int               index;
+    int               already;
     feature_dat_rec_t data     [$];
     line_t            operand;
     line_be_t         be;
@@ -2114,6 +2116,9 @@
       void'(raw_request(1, REQ_READ_ONCE, x, SIZE_64, 6'h00, '0, '0));
     end
     wait_quiet(10000);
+    errored_fill(x, cycle);
+
+    // Errored fill
     index = find_request(1, atomic ? REQ_ATOMIC_LOAD_ADD : REQ_READ_ONCE, x, since);
     if (index >= 0) begin
       data_for(1, log_rx_req[index].flit.txn_id, since, data);
@@ -2121,26 +2126,27 @@
                     $sformatf("%s: errored fill answered with %0d data flits, RespErr %0d, poison %h, expected DERR",
                               what, data.size(), data.size() > 0 ? data[0].flit.resp_err : RESP_ERR_OK,
                               data.size() > 0 ? data[0].flit.poison : '0));
+      if (!atomic && data.size() == 1)
+        feature_check(data[0].flit.data == current_data(x),
+                      $sformatf("%s: errored fill returned %h, expected the memory line %h", what,
+                                data[0].flit.data, current_data(x)));
     end else begin
       feature_check(1'b0, $sformatf("%s: request not seen", what));
     end
 
-    hit_at = cycle;
-    void'(raw_request(2, REQ_READ_ONCE, x, SIZE_64, 6'h00, '0, '0));
+    // Checked hit
+    hit_at  = cycle;
+    already = poisoned_reads_checked;
+    u_cluster.push_cmd(2, request_command(REQ_READ_ONCE, x));
     wait_quiet(10000);
-    index = find_request(2, REQ_READ_ONCE, x, hit_at);
+    feature_check(poisoned_reads_checked == already + 1,
+                  $sformatf("%s: hit after the errored fill not checked as poisoned", what));
+    feature_check(u_cluster.last_data_src[2] == HOME,
+                  $sformatf("%s: hit after the errored fill answered by node %0d", what,
+                            u_cluster.last_data_src[2]));
     feature_check(downstream_at(x, REQ_READ_NO_SNP, hit_at, last) +
                   downstream_at(x, REQ_READ_NO_SNP_SEP, hit_at, last) == 0,
                   $sformatf("%s: read after the errored fill missed the SLC", what));
-    if (index >= 0) begin
-      data_for(2, log_rx_req[index].flit.txn_id, hit_at, data);
-      feature_check(data.size() == 1 && data[0].flit.src_id == HOME &&
-                    data[0].flit.poison == '1,
-                    $sformatf("%s: hit after the errored fill returned %0d flits, poison %h", what,
-                              data.size(), data.size() > 0 ? data[0].flit.poison : '0));
-    end else begin
-      feature_check(1'b0, $sformatf("%s: hit request not seen", what));
-    end
     set_alloc(atomic ? ALLOC_ATOMIC : ALLOC_READ_ONCE, alloc_class_reset(atomic ? ALLOC_ATOMIC :
                                                                          ALLOC_READ_ONCE));
   endtask

@@ -153,8 +153,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 9. No test reproduces the double read of an allocating WriteBackPtl that receives data in state I, which the single read of its pass replaced.
 10. `make acceptance` at 200,000 requests per set with every opcode drawn has not been run. Shards of 20,000 requests on the wide set (seeds 117, 217 and 317) passed on the previous release's RTL with the previous checker, and the hot-set shard 116 failed there only by the checker misfile since fixed.
 11. The ports cannot tell a QoS 0xF request's write down from an SLC victim write-back, because both use the downstream table and QoS 0xF and a slice-bound downstream request carries its own TxnID as ReturnTxnID. A second write by such a request is therefore caught only by the image check. Sending the owning tracker or write-back entry in ReturnTxnID would let the checker file every downstream request.
-12. An allocating fill answered with an error is not modelled by the reference model, so al_fill_error_read reads its line unchecked.
-13. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
-14. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split, after th_trk_table's step completion moved to th_trk_steps.
-15. The synthesized netlist of `make gate` comes from the RTL at the start of this release's work, so the rx_dat register stage, the th_mem split and the request-copy macros have not been through it.
-16. `.ci/run` takes about 48 minutes on an 8-core machine, past the half-hour aim, and about 210 core-minutes of work, so a 2-core machine would need about 105 minutes or more, close to its 120-minute limit. This has not been measured on 2 cores. The mutant stage (eleven slice builds and the baselines) and the two coverage builds of the slice testbench take most of it.
+12. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
+13. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split, after th_trk_table's step completion moved to th_trk_steps.
+14. The synthesized netlist of `make gate` comes from the RTL at the start of this release's work, so the rx_dat register stage, the th_mem split and the request-copy macros have not been through it.
+15. `.ci/run` takes about 48 minutes on an 8-core machine, past the half-hour aim, and about 210 core-minutes of work, so a 2-core machine would need about 105 minutes or more, close to its 120-minute limit. This has not been measured on 2 cores. The mutant stage (eleven slice builds and the baselines) and the two coverage builds of the slice testbench take most of it.
