@@ -26,8 +26,9 @@ Module                   Contents
                          handling, snoop answers and the random request stream
 ``th_tb_subordinate``    Eight DDR and two persistent-memory subordinates with
                          DMT, DWT, ReadNoSnpSep, ReadReceipt, cancellation,
-                         per-address ordering, error injection and a volatile
-                         write buffer that a power failure drops
+                         per-address ordering, error injection, a volatile
+                         write buffer that a power failure drops, and a mode
+                         that answers each write with one CompDBIDResp
 ``th_tb_link_mesh``      One credit link per channel between the slice and
                          every node, with a transit time of 2 to 4 cycles
                          drawn per flit and random credit stalls

@@ -41,6 +41,7 @@ module th_tb_subordinate
   int read_max;
   int err_pct;
   bit write_latency;
+  bit combined_write = 1'b0;
 
   initial begin
     if (!$value$plusargs("SUB_READ_MIN=%d", read_min)) read_min = 60;
@@ -68,6 +69,7 @@ module th_tb_subordinate
     longint       t_ready;
     txn_id_t      dbid;
     bit           data_in;
+    bit           comp_sent;
     bit           cancelled;
     line_t        data;
     line_be_t     be;
@@ -243,6 +245,7 @@ module th_tb_subordinate
 
     op.dbid        = '0;
     op.data_in     = 1'b0;
+    op.comp_sent   = 1'b0;
     op.cancelled   = 1'b0;
     op.data        = '0;
     op.be          = '0;
@@ -294,6 +297,10 @@ module th_tb_subordinate
             req.qos
         );
         dwt_writes++;
+      end else if (combined_write) begin
+        entry.flit = make_rsp(sub, HOME, req.txn_id, RSP_COMP_DBID_RESP, txn_id_t'(dbid),
+                              pick_err(sub), req.qos);
+        ops[id].comp_sent = 1'b1;
       end else begin
         entry.flit =
             make_rsp(sub, HOME, req.txn_id, RSP_DBID_RESP, txn_id_t'(dbid), RESP_ERR_OK, req.qos);
@@ -410,6 +417,10 @@ module th_tb_subordinate
             volatile_buf.delete(addr);
           end
           poison_mem[addr] = op.poison;
+        end
+        if (op.comp_sent) begin
+          writes_done++;
+          return 1'b1;
         end
         // with +SUB_WRITE_LATENCY a write's Comp follows its data by the
         // read latency, as in the measurement conditions
@@ -578,6 +589,12 @@ module th_tb_subordinate
   function automatic void inject(int sub, int count, resp_err_e err);
     inject_count[sub] = count;
     inject_err[sub]   = err;
+  endfunction
+
+  // Answer every write without DWT with one CompDBIDResp in place of
+  // DBIDResp and a later Comp
+  function automatic void combine_write_responses(bit on);
+    combined_write = on;
   endfunction
 
   // Add cycles to every response of one subordinate (index 0 to NUM_SUBS-1)

@@ -687,7 +687,8 @@
 
   // A downstream TxnID is in use from the request until the subordinate's
   // last response, and for DMT until the requester's CompAck to the slice.
-  // Reads owe CompData (unless DMT or Sep) and ReadReceipt, writes owe Comp.
+  // Reads owe CompData (unless DMT or Sep) and ReadReceipt, writes owe Comp
+  // or CompDBIDResp.
   int model_down_owed [256];
 
   initial begin
@@ -705,7 +706,7 @@
       r = rsp_flit_t'(rx_rsp_flit);
       d = dat_flit_t'(rx_dat_flit);
       if (rx_rsp_flitv && r.txn_id >= MEM_TXN_BASE && model_down_owed[r.txn_id] > 0 &&
-          (r.opcode inside {RSP_READ_RECEIPT, RSP_COMP, RSP_COMP_ACK}))
+          (r.opcode inside {RSP_READ_RECEIPT, RSP_COMP, RSP_COMP_DBID_RESP, RSP_COMP_ACK}))
         model_down_owed[r.txn_id]--;
       if (rx_dat_flitv && d.opcode == DAT_COMP_DATA && is_subordinate(d.src_id) &&
           d.txn_id >= MEM_TXN_BASE && model_down_owed[d.txn_id] > 0)
