@@ -414,33 +414,49 @@
     end
   endtask
 
-  // In the victim variant the other clusters keep allocating WriteUniqueFulls
-  // open to fresh lines of the four sets on either side of the maintained
-  // one. Once those sets are full, every write makes a dirty SLC victim, so
-  // the write-back pool is refilled as fast as it drains.
+  // In the victim variant the other clusters keep WriteUniqueFulls with WRITE
+  // allocation open to fresh lines of VICTIM_SETS sets. The sets are filled
+  // with dirty lines before the busy traffic starts, so every later write
+  // makes a dirty SLC victim. Consecutive lines go to consecutive sets, which
+  // spreads them over every tag bank, data bank and DDR subordinate.
+  //
+  // The subordinates answer each write with one CompDBIDResp. With DBIDResp
+  // and Comp apart, every victim would take two rx_rsp flits, which holds the
+  // victims to one per two cycles before any other response is counted.
+  //
+  // +VICTIM_CLASSES spreads the writing clusters over QoS classes. Class 0
+  // alone can hold only 20 of the 28 request trackers of the reduced build,
+  // and the retries of its other writes take rx_req and tx_rsp slots.
   localparam int VICTIM_FIRST_CLUSTER = 2 + BUSY_LINE_CLUSTERS;
-  localparam int VICTIM_OPEN          = 2;
+  localparam int VICTIM_FIRST_SET     = 64;
+
+  int victim_sets;
+  int victim_open;
+  int victim_classes;
+
+  initial begin
+    if (!$value$plusargs("VICTIM_SETS=%d", victim_sets)) victim_sets = 32;
+    if (!$value$plusargs("VICTIM_OPEN=%d", victim_open)) victim_open = 1;
+    if (!$value$plusargs("VICTIM_CLASSES=%d", victim_classes)) victim_classes = 1;
+  end
 
   bit     victim_traffic = 1'b0;
-  int     victim_set;
   int     victim_serial;
   longint victim_window_start;
   longint victim_window_end;
   int     victim_writes;
+  int     window_flits [5];
 
   function automatic line_addr_t victim_line(int serial);
-    int distance;
-    distance = 1 + (serial % 4);
-    if ((serial / 4) % 2 == 1) distance = -distance;
-    return slc_line(victim_set + distance, 5000 + serial);
+    return slc_line(VICTIM_FIRST_SET + serial % victim_sets, 16'h5000 + serial / victim_sets);
   endfunction
 
   task automatic victim_feed();
     victim_serial = 0;
     while (victim_traffic) begin
       for (int c = VICTIM_FIRST_CLUSTER; c < num_clusters; c++)
-      if (u_cluster.active_txns[c] + u_cluster.cmd_q[c].size() < VICTIM_OPEN) begin
-        run(c, CMD_WRITE_UNIQUE_FULL, victim_line(victim_serial));
+      if (u_cluster.active_txns[c] + u_cluster.cmd_q[c].size() < victim_open) begin
+        run(c, CMD_WRITE_UNIQUE_FULL, victim_line(victim_serial), qos_t'((c % victim_classes) << 2));
         victim_serial++;
       end
       @(posedge clk);
@@ -448,15 +464,21 @@
   endtask
 
   // Downstream writes of the slice's own flows other than the maintained
-  // line, inside the measured window
+  // line, and the flits of each channel, inside the measured window
   always @(posedge clk) begin
-    if (rst_n && victim_traffic && cycle >= victim_window_start && cycle < victim_window_end &&
-        tx_req_flitv) begin
-      req_flit_t r;
-      r = req_flit_t'(tx_req_flit);
-      if (r.opcode == REQ_WRITE_NO_SNP_FULL && r.qos == 4'hF &&
-          r.addr[PA_W-1:LINE_OFFSET_W] != maint_busy_x)
-        victim_writes++;
+    if (rst_n && victim_traffic && cycle >= victim_window_start && cycle < victim_window_end) begin
+      if (tx_req_flitv) begin
+        req_flit_t r;
+        r = req_flit_t'(tx_req_flit);
+        if (r.opcode == REQ_WRITE_NO_SNP_FULL && r.qos == 4'hF &&
+            r.addr[PA_W-1:LINE_OFFSET_W] != maint_busy_x)
+          victim_writes++;
+      end
+      window_flits[0] += int'(rx_req_flitv);
+      window_flits[1] += int'(tx_rsp_flitv);
+      window_flits[2] += int'(rx_rsp_flitv);
+      window_flits[3] += int'(rx_dat_flitv);
+      window_flits[4] += int'(tx_dat_flitv);
     end
   end
 
@@ -468,6 +490,7 @@
     longint      go_at;
     longint      done_at;
     int          open_at_done;
+    longint      retries_at_go;
     maint_busy_x = slc_line(36, 700);
     wait_first_credit();
     err_write(IRQ_ENABLE_ADDR, IRQ_MAINT);
@@ -478,14 +501,16 @@
 
     if (victims) begin
       set_alloc(int'(ALLOC_WRITE), 1'b1);
-      victim_set          = set;
+      u_sub.combine_write_responses(1'b1);
       victim_window_start = -1;
       victim_window_end   = -1;
       victim_writes       = 0;
+      foreach (window_flits[i]) window_flits[i] = 0;
       victim_traffic      = 1'b1;
       fork
         victim_feed();
       join_none
+      while (victim_serial < 17 * victim_sets) @(posedge clk);
     end
     busy_line_traffic = 1'b1;
     fork
@@ -495,6 +520,7 @@
     go_at = cycle;
     victim_window_start = go_at;
     victim_window_end   = go_at + MAINT_BUSY_LINE_BOUND;
+    retries_at_go       = u_cluster.retries_seen;
     maint_start(MAINT_CLEAN_INVALIDATE, set, way);
     done_at = -1;
     open_at_done = 0;
@@ -511,6 +537,10 @@
       victim_traffic = 1'b0;
       $display("%s: %0d victim writes sent down in the %0d cycles after GO", test_name,
                victim_writes, MAINT_BUSY_LINE_BOUND);
+      $display("%s: flits in the window: rx_req %0d, tx_rsp %0d, rx_rsp %0d, rx_dat %0d, tx_dat %0d",
+               test_name, window_flits[0], window_flits[1], window_flits[2], window_flits[3],
+               window_flits[4]);
+      $display("%s: %0d RetryAcks in the window", test_name, u_cluster.retries_seen - retries_at_go);
       err_check(victim_writes >= MAINT_BUSY_LINE_BOUND / 2,
                 $sformatf("%0d victim writes in %0d cycles, fewer than one per two cycles",
                           victim_writes, MAINT_BUSY_LINE_BOUND));
