@@ -818,14 +818,33 @@ marked xfail until the maintenance command holds new requests to its line
 at the ingress head.
 
 maint_busy_line_victims runs the same traffic and command with WRITE
-allocation enabled, while the other 24 clusters keep two WriteUniqueFull
-requests each open to fresh lines of the four sets on either side of the
-maintained set. Once those sets are full, every write makes a dirty SLC
-victim. The test checks the same bound, and it also requires at least one
-victim write-back per two cycles in the 2,000 cycles after the write that
-starts the command, so that the condition is known to have been reached.
-The test is marked xfail while new victims can take every freed write-back
-entry ahead of the waiting command.
+allocation enabled. Before the busy traffic starts, the other 24 clusters
+fill SLC sets 64 to 95 with dirty lines, and from then on each keeps one
+WriteUniqueFull open to a fresh line of those sets, so every write makes a
+dirty SLC victim. Consecutive lines go to consecutive sets, and therefore to
+every tag bank, data bank and DDR subordinate in turn. The clusters use the
+four QoS classes in turn, because class 0 alone can hold only 20 of the 28
+request trackers of the reduced build. The subordinates answer each write
+with one CompDBIDResp, which interface section 4.14 allows. With DBIDResp
+and Comp sent apart, every victim takes two rx_rsp flits, so rx_rsp alone
+would hold the victims to one per two cycles before any other response.
+
+Each victim then takes one flit on each of rx_req, tx_rsp, rx_rsp, rx_dat,
+tx_req and tx_dat, one pass and two data bank commands, so the best rate is
+one per cycle. The test checks the same bound, and it also requires at least
+one victim write-back per two cycles in the 2,000 cycles after the write
+that starts the command, so that the condition is known to have been
+reached. The measured rates are given in the following table.
+
+=======  ======================  ===============================  =============
+Build    Victim write-backs in   Flits on rx_req, tx_rsp,         BUSY clear
+         2,000 cycles            rx_rsp, rx_dat, tx_dat
+=======  ======================  ===============================  =============
+Reduced  1,151                   1,176, 1,190, 1,172, 1,168,      151 cycles
+                                 1,163
+Full     1,492                   1,512, 1,515, 1,508, 1,508,      154 cycles
+                                 1,498
+=======  ======================  ===============================  =============
 
 In reset_maint_err a clean-and-invalidate waits behind a ReadShared whose
 CompAck is held for 4,000 cycles, the error log holds a bad-source record

@@ -120,7 +120,7 @@ full-build binary of `make test` with the plusargs of
 | SLC hit under memory-bound load, longest, not retried | at most 160 cycles | 30 cycles over 46 hits (1,763 retried hits waited up to 824), earlier RTL | `make perf` (perf_mem_hit) |
 | 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.295 lines per cycle, earlier RTL | `make perf` (perf_mem_bound) |
 | Copy-backs that evict dirty SLC lines | none | 0.275 data flits per cycle, earlier RTL | `make perf` (perf_copy_back) |
-| Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,000 cycles (microarchitecture 2.6) | 157 cycles on both builds (maint_busy_line); with dirty victims from 24 clusters, 58 cycles (reduced) and 289 cycles (full), but only 572 and 924 victim write-backs in the 2,000 cycles after the command (maint_busy_line_victims, xfail), this RTL | `make test` (maint_busy_line, maint_busy_line_victims) |
+| Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,000 cycles (microarchitecture 2.6) | 157 cycles on both builds (maint_busy_line); with dirty victims from 24 clusters, 151 cycles (reduced) and 154 cycles (full) with 1,151 and 1,492 victim write-backs in the 2,000 cycles after the command (maint_busy_line_victims), this RTL | `make test` (maint_busy_line, maint_busy_line_victims) |
 | Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 per set, every opcode | Not run at that size on this RTL. Earlier RTL, 100,000 per set without atomic, exclusive, zero, stash or persist opcodes: hot set 100,004 requests, 46,193 reads checked; wide set 100,553 requests, 58,371 reads checked, no error | `make acceptance` |
 | Worst slack at 2.22 ns, reduced build | 0 ps | -114.8 ps, earlier RTL (the RTL before the rx_dat register stage), from th_dat_route's link buffer into th_dbuf's line write | `make synth` (reduced build only) |
 | Worst slack at 2.22 ns, units of the data path alone, reduced size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_dat_route +777.4 ps from a register to an output, th_mem +226 ps, th_dbuf +386.4 ps, this RTL | `syn/synth.sh` per unit |
@@ -145,7 +145,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 1. The block has not been synthesized whole on this RTL. The last figures, -114.8 ps (reduced) and -173.8 ps (full), predate the rx_dat register stage, which brings th_dat_route, th_mem and th_dbuf above +200 ps alone at the reduced size. The data-path units have not been synthesized alone at the full size.
 2. th_tracker misses the clock alone at the reduced size by 449.5 ps. A registered P0 choice, registered free pick and an internal tracker taken at P3 from a flop brought it to +156.2 ps, but with them model_last_tracker 49 and copy_back_conflicts 57 wrote a line buffer that was not allocated (th_dbuf's a_write_allocated), so they were taken out again. The fault lies in the free pick or the P3 take, which were not separated. The full-size th_tracker was not synthesized.
 3. `make pnr` has laid out only th_rsp_tx, th_rsp_route and th_regs. The other thirteen units of the reduced build were not run.
-4. maint_busy_line_victims (xfail) clears BUSY within its bound, but its traffic makes fewer victim write-backs in the 2,000 cycles after the command than the one per two cycles the test requires (572 on the reduced build and 924 on the full build). Dirty victims in nearly every cycle are therefore not yet shown, and the write-back entry rule for a waiting set/way command is checked only under that lighter load. A set/way command that finds its way locked also holds new requests to that line at the ingress head, with the requests behind them, for at most the bound of microarchitecture section 2.6.
+4. A set/way command that finds its way locked holds new requests to that line at the ingress head, with the requests behind them, for at most the bound of microarchitecture section 2.6.
 5. The workloads of interface section 9.3 never retry a class-3 request. The 200-cycle class-3 bound is shown only by perf_retry_top, which keeps one class-3 request per cluster open.
 6. No performance workload has been run on this RTL, and perf_mix_spill has never been run. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound because every new request of a class with waiting retries is itself retried (0.295 lines per cycle on earlier RTL). A rule that accepted new requests past waiting retries while their class had room was built and taken out again, because design review finding R30 showed that it could give a freed tracker to a new request ahead of a grant held back by a busy response register. The rule that remains, which accepts a new request past waiting retries only while its class room exceeds the pending retries by two, has the same flaw in a narrower window, because the room counts reservations and not free trackers (R30, high, not fixed and not yet tested). Requiring more than two free trackers in the pool as well is the proposed fix.
 7. `make formal` bounds two proofs (ingress pool to depth 8, LPID monitor to depth 12) because k-induction did not finish, and the SF locked-way mask of a set/way pass is not checked by the th_hazard proof.
