@@ -26,8 +26,9 @@ Module                   Contents
                          handling, snoop answers and the random request stream
 ``th_tb_subordinate``    Eight DDR and two persistent-memory subordinates with
                          DMT, DWT, ReadNoSnpSep, ReadReceipt, cancellation,
-                         per-address ordering, error injection and a volatile
-                         write buffer that a power failure drops
+                         per-address ordering, error injection, a volatile
+                         write buffer that a power failure drops, and a mode
+                         that answers each write with one CompDBIDResp
 ``th_tb_link_mesh``      One credit link per channel between the slice and
                          every node, with a transit time of 2 to 4 cycles
                          drawn per flit and random credit stalls
@@ -86,6 +87,11 @@ with the line in the SLC and in memory. A cluster that receives poisoned
 data keeps the poison with its copy and sends it with every data flit of the
 line. Cluster copies are compared with the model in the words that are not
 poisoned.
+
+An allocating fill answered with an error gives a version that holds the
+memory line with every word poisoned. Its data is still compared, because
+the way holds the line that the fill wrote and only its poison bits mark the
+error.
 
 The checkers are given in the following table.
 
@@ -714,8 +720,8 @@ al_<class>                    Each allocation class off and on: allocation, a   
                               hit afterwards and no write down of a dirty way
 al_victim_read,               A full SLC set of dirty lines, and one victim       reduced   248, 249
 al_victim_copy_back           written down on the next allocation
-al_fill_error_read,           An allocating fill answered DERR, poison on the     reduced   250, 251
-al_fill_error_atomic          next hit
+al_fill_error_read,           An allocating fill answered DERR, then a read hit   both      250, 251
+al_fill_error_atomic          of the poisoned line checked against the model                631, 632
 cancel_slc_dirty              WriteUniqueFull without snoops over a dirty SLC     both      255, 637
                               copy, its data cancelled: the copy keeps its
                               value and stays dirty, nothing is written down,
@@ -801,15 +807,33 @@ microarchitecture section 2.6, 2,000 cycles for the six clusters on the line,
 while requests are still open.
 
 maint_busy_line_victims runs the same traffic and command with WRITE
-allocation enabled, while the other 24 clusters keep two WriteUniqueFull
-requests each open to fresh lines of the four sets on either side of the
-maintained set. Once those sets are full, every write makes a dirty SLC
-victim. The test checks the same bound, and it also requires at least one
-victim write-back per two cycles in the 2,000 cycles after the write that
-starts the command, so that the condition is known to have been reached.
-The test is marked xfail because its traffic makes fewer victim write-backs
-than that in the 2,000 cycles, so BUSY clears within the bound but dirty
-victims in nearly every cycle are not yet shown.
+allocation enabled. Before the busy traffic starts, the other 24 clusters
+fill SLC sets 64 to 95 with dirty lines, and from then on each keeps one
+WriteUniqueFull open to a fresh line of those sets, so every write makes a
+dirty SLC victim. Consecutive lines go to consecutive sets, and therefore to
+every tag bank, data bank and DDR subordinate in turn. The clusters use the
+four QoS classes in turn, because class 0 alone can hold only 20 of the 28
+request trackers of the reduced build. The subordinates answer each write
+with one CompDBIDResp, which interface section 4.14 allows. With DBIDResp
+and Comp sent apart, every victim takes two rx_rsp flits, so rx_rsp alone
+would hold the victims to one per two cycles before any other response.
+
+Each victim then takes one flit on each of rx_req, tx_rsp, rx_rsp, rx_dat,
+tx_req and tx_dat, one pass and two data bank commands, so the best rate is
+one per cycle. The test checks the same bound, and it also requires at least
+one victim write-back per two cycles in the 2,000 cycles after the write
+that starts the command, so that the condition is known to have been
+reached. The measured rates are given in the following table.
+
+=======  ======================  ===============================  =============
+Build    Victim write-backs in   Flits on rx_req, tx_rsp,         BUSY clear
+         2,000 cycles            rx_rsp, rx_dat, tx_dat
+=======  ======================  ===============================  =============
+Reduced  1,151                   1,176, 1,190, 1,172, 1,168,      151 cycles
+                                 1,163
+Full     1,492                   1,512, 1,515, 1,508, 1,508,      154 cycles
+                                 1,498
+=======  ======================  ===============================  =============
 
 In reset_maint_err a clean-and-invalidate waits behind a ReadShared whose
 CompAck is held for 4,000 cycles, the error log holds a bad-source record
@@ -1190,9 +1214,6 @@ The following are not covered by a test yet:
   to the lines it moves are open. The specification does not define it.
 * Two errors reported in one cycle, and a W1C of VALID in the cycle of a new
   error.
-* A read of a line whose allocating fill was answered with an error. The
-  reference model does not poison such a line, so al_fill_error_read reads
-  it with unchecked requests.
 * A class-3 retry in the workloads of section 9.3 themselves. The 200-cycle
   target is shown by perf_retry_top only (section 7).
 * Write Zero, atomics and WriteUniqueFullStash meet the sequence checker

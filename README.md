@@ -124,7 +124,7 @@ full-build binary of `make test` with the plusargs of
 | SLC hit under memory-bound load, longest, not retried | at most 160 cycles | 30 cycles over 46 hits (1,763 retried hits waited up to 824), earlier RTL | `make perf` (perf_mem_hit) |
 | 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.295 lines per cycle, 1.00 retries per accepted request, 32.1 of 64 downstream entries busy, this RTL | `make perf` (perf_mem_bound) |
 | Copy-backs that evict dirty SLC lines | none | 0.275 data flits per cycle, earlier RTL | `make perf` (perf_copy_back) |
-| Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,000 cycles (microarchitecture 2.6) | 157 cycles on both builds (maint_busy_line); with dirty victims from 24 clusters, 58 cycles (reduced) and 289 cycles (full), but only 572 and 924 victim write-backs in the 2,000 cycles after the command (maint_busy_line_victims, xfail), this RTL | `make test` (maint_busy_line, maint_busy_line_victims) |
+| Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,000 cycles (microarchitecture 2.6) | 157 cycles on both builds (maint_busy_line); with dirty victims from 24 clusters, 151 cycles (reduced) and 154 cycles (full) with 1,151 and 1,492 victim write-backs in the 2,000 cycles after the command (maint_busy_line_victims), this RTL | `make test` (maint_busy_line, maint_busy_line_victims) |
 | Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 per set, every opcode | Not run at that size on this RTL. Earlier RTL, 100,000 per set without atomic, exclusive, zero, stash or persist opcodes: hot set 100,004 requests, 46,193 reads checked; wide set 100,553 requests, 58,371 reads checked, no error | `make acceptance` |
 | Worst slack at 2.22 ns, reduced build | 0 ps | -114.8 ps, earlier RTL (the RTL before the rx_dat register stage), from th_dat_route's link buffer into th_dbuf's line write | `make synth` (reduced build only) |
 | Worst slack at 2.22 ns, units of the data path alone, reduced size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_dat_route +777.4 ps from a register to an output, th_mem +226 ps, th_dbuf +386.4 ps, this RTL | `syn/synth.sh` per unit |
@@ -149,13 +149,12 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 1. The block has not been synthesized whole on this RTL. The last figures, -114.8 ps (reduced) and -173.8 ps (full), predate the rx_dat register stage, which brings th_dat_route, th_mem and th_dbuf above +200 ps alone at the reduced size. The data-path units have not been synthesized alone at the full size.
 2. th_tracker meets the clock alone at the reduced size with +156.9 ps, short of the 200 ps aim. The three closest paths run from an input port to an output port (`i_dbuf_full` into `o_mem_cmd`, the data command queue's hold into the P0 valid and th_hazard's victim wait into the snoop command valid). The full-size th_tracker was not synthesized. With the internal tracker taken at P3, a pass right behind a taking pass parks on trackers, and its effect on the performance workloads has not been measured.
 3. `make pnr` has laid out only th_rsp_tx, th_rsp_route and th_regs. The other thirteen units of the reduced build were not run.
-4. maint_busy_line_victims (xfail) clears BUSY within its bound, but its traffic makes fewer victim write-backs in the 2,000 cycles after the command than the one per two cycles the test requires (572 on the reduced build and 924 on the full build). Dirty victims in nearly every cycle are therefore not yet shown, and the write-back entry rule for a waiting set/way command is checked only under that lighter load. A set/way command that finds its way locked also holds new requests to that line at the ingress head, with the requests behind them, for at most the bound of microarchitecture section 2.6.
+4. A set/way command that finds its way locked holds new requests to that line at the ingress head, with the requests behind them, for at most the bound of microarchitecture section 2.6.
 5. The workloads of interface section 9.3 never retry a class-3 request. The 200-cycle class-3 bound is shown only by perf_retry_top, which keeps one class-3 request per cluster open.
 6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle, because every new request is retried once. New requests pass waiting retries while more than four trackers are free for their class (review finding R30), but in this workload about 41 or more of the 80 trackers that class 0 may hold are held for granted retries whose re-sends wait in the mesh for rx_req credits behind new requests, so none is free beyond those held. The held count is inferred from the measured figures and was not probed. The spill mix (perf_mix_spill) misses its 0.85 target at 0.704 lines per cycle, limited by the 64-entry downstream table with no retry. perf_mix, perf_mem_hit and perf_copy_back have not been run on this RTL.
 8. The message model checks ReadUnique, CleanUnique and WriteUniqueFull in separate configurations to stay under the 300-second limit of `make model`, so no two of them meet on one line in a model run (`doc/protocol_model.rst` section 4). th_protocol_write took 226 s, and at the rate of an earlier run under load 30 to 33 it would miss the limit.
 9. No test reproduces the double read of an allocating WriteBackPtl that receives data in state I, which the single read of its pass replaced.
 10. `make acceptance` at 200,000 requests per set with every opcode drawn has not been run. Shards of 20,000 requests on the wide set (seeds 117, 217 and 317) passed on the previous release's RTL with the previous checker, and the hot-set shard 116 failed there only by the checker misfile since fixed.
-11. An allocating fill answered with an error is not modelled by the reference model, so al_fill_error_read reads its line unchecked.
 12. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
 13. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split. th_tracker kept its size when the maintenance command moved to th_trk_maint, but th_trk_table grew by about 20 lines with the registered free pick and the look-ahead read of every pick.
 14. The synthesized netlist of `make gate` comes from the RTL at the start of this release's work, so the rx_dat register stage, the th_mem split, the request-copy macros and the owner fields of ReturnTxnID and FwdNID have not been through it.
