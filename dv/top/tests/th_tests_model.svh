@@ -345,8 +345,11 @@
     wait_quiet(5000);
     value = current_data(x);
     model_fill_sf(set, sf_ways - 1, 10, 8);
+    // The SF victim is pseudo-random among the unlocked ways, so each read
+    // picks X with probability 1/SF_WAYS. Reads go on until X is chosen, up
+    // to 8 x SF_WAYS, which misses X with probability below 1e-3.
     tag = 100;
-    while (u_cluster.peek_state(1, x) != CS_I && tag < 100 + 2 * sf_ways) begin
+    while (u_cluster.peek_state(1, x) != CS_I && tag < 100 + 8 * sf_ways) begin
       run(8 + (tag % 16), CMD_READ_SHARED, sf_line(set, tag));
       wait_quiet(5000);
       tag++;
