@@ -823,16 +823,17 @@ tx_req and tx_dat, one pass and two data bank commands, so the best rate is
 one per cycle. The test checks the same bound, and it also requires at least
 one victim write-back per two cycles in the 2,000 cycles after the write
 that starts the command, so that the condition is known to have been
-reached. The measured rates are given in the following table.
+reached. The rates measured in ``.ci/run`` on this release are given in the
+following table.
 
 =======  ======================  ===============================  =============
 Build    Victim write-backs in   Flits on rx_req, tx_rsp,         BUSY clear
          2,000 cycles            rx_rsp, rx_dat, tx_dat
 =======  ======================  ===============================  =============
-Reduced  1,151                   1,176, 1,190, 1,172, 1,168,      151 cycles
-                                 1,163
-Full     1,492                   1,512, 1,515, 1,508, 1,508,      154 cycles
-                                 1,498
+Reduced  1,127                   1,211, 1,269, 1,147, 1,143,      178 cycles
+                                 1,134
+Full     1,432                   1,451, 1,454, 1,450, 1,449,      208 cycles
+                                 1,442
 =======  ======================  ===============================  =============
 
 In reset_maint_err a clean-and-invalidate waits behind a ReadShared whose
@@ -981,10 +982,10 @@ checker runs with no flow reported only.
 The target prints one row per shard and the requests, reads checked and
 transactions sequence-checked summed over the shards that passed, and it
 fails unless every shard printed ``PASS``. ``make acceptance-report`` prints
-the table again from the logs in ``build/accept``. The target has not been
-run at 200,000 requests per set on this release's RTL, and the latest figures
-are in the README's measured results. Earlier acceptance runs, all on
-earlier RTL, are given in the following table. The runs of 100,000 requests
+the table again from the logs in ``build/accept``. The target passed at
+200,000 requests per set on the RTL at the start of this release's closing
+work, and its figures are in the README's measured results. Earlier
+acceptance runs, all on earlier RTL, are given in the following table. The runs of 100,000 requests
 drew no feature, persist or exclusive requests.
 
 ==========================  ===========  =======  ================================================
@@ -1530,11 +1531,8 @@ rtl/th_ram_1r1w.sv  Functions tile_count and  Constant functions, called only
 ------------
 
 The figures below come from the coverage run inside ``.ci/run`` on a clean
-clone of this release before the acceptance rule of review finding R30 was
-taken out (346 runs of the unit and top-level lists on both builds). Five
-runs of the th_trk_pick unit test failed to build there, because the test
-still drove a port of a tracker change that had been taken out, and their
-data is not merged. Only passing runs add their points.
+clone of this release (353 runs of the unit and top-level lists on both
+builds, every one passing). Only passing runs add their points.
 
 ============  ================  ======  ================  ======  ======
 Unit          Line points       %       Branch points     %       90%
@@ -1546,18 +1544,18 @@ th_dbuf       69 / 69           100.0%  46 / 46           100.0%  met
 th_excl       17 / 17           100.0%  34 / 34           100.0%  met
 th_hazard     148 / 148         100.0%  102 / 102         100.0%  met
 th_home       27 / 27           100.0%  39 / 41           95.1%   met
-th_ingress    238 / 238         100.0%  241 / 241         100.0%  met
-th_mem        170 / 175         97.1%   117 / 117         100.0%  met
+th_ingress    239 / 239         100.0%  244 / 244         100.0%  met
+th_mem        171 / 176         97.2%   116 / 116         100.0%  met
 th_mem_pool   29 / 29           100.0%  33 / 33           100.0%  met
 th_regs       140 / 140         100.0%  161 / 161         100.0%  met
 th_sf         37 / 37           100.0%  27 / 27           100.0%  met
 th_slc        115 / 115         100.0%  98 / 98           100.0%  met
-th_snoop      89 / 89           100.0%  76 / 76           100.0%  met
+th_snoop      91 / 91           100.0%  76 / 76           100.0%  met
 th_tag_array  17 / 17           100.0%  37 / 37           100.0%  met
-th_tracker    498 / 503         99.0%   700 / 712         98.3%   met
+th_tracker    510 / 512         99.6%   729 / 733         99.5%   met
 ============  ================  ======  ================  ======  ======
 
-87 line and 291 branch records fell in excluded regions.
+96 line and 317 branch records fell in excluded regions.
 
 The points that no run reached are grouped by cause in the following table.
 The table was made from an earlier run, on the RTL before the tracker's pick

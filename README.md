@@ -115,30 +115,30 @@ full-build binary of `make test` with the plusargs of
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Uncontended SLC read hit, request flit to CompData | at most 14 cycles | 14 cycles, this RTL (13 cycles before the ingress head register) | `make test` (slc_hit_latency) |
-| DCT forwarding snoop, request flit to snoop flit, alone and during a 31-target invalidation | at most 8 cycles | 8 cycles, this RTL | `make test` (dct_latency) |
+| Uncontended SLC read hit, request flit to CompData | at most 14 cycles | 14 cycles, this RTL (13 cycles before the register on the ingress head) | `make test` (slc_hit_latency) |
+| DCT forwarding snoop, request flit to snoop flit, alone and during a 31-target invalidation | at most 8 cycles | 8 cycles alone and 8 during the invalidation, this RTL | `make test` (dct_latency) |
 | 50/50 read/write mix, SLC-resident hot set, lines at the requesters | at least 0.85 lines per cycle | 0.975 lines per cycle, earlier RTL | `make perf` (perf_mix) |
-| 50/50 read/write mix over twice the SLC, misses and dirty victims reaching the subordinates | at least 0.85 lines per cycle | 0.704 lines per cycle, no retry, 62.9 of 64 downstream entries busy, this RTL | `make perf` (perf_mix_spill) |
-| Longest wait from first retry, classes 0, 1 and 2, hot set, wide set and single-line convoy | 1,500 cycles | 165, 145, 142 (hot); 159, 156, 155 (wide); 616, 229, 190 (convoy), this RTL | `make perf` (perf_retry_hot, perf_retry_wide, perf_retry_convoy) |
-| Longest wait from first retry, class 3, every cluster keeping one class-3 request open | 200 cycles | 135 cycles over 323 class-3 retries (classes 0 to 2: 153, 149, 148), this RTL | `make perf` (perf_retry_top) |
+| 50/50 read/write mix over twice the SLC, misses and dirty victims reaching the subordinates | at least 0.85 lines per cycle | 0.704 lines per cycle, no retry, 62.9 of 64 downstream entries busy, RTL with the acceptance rule of R30 and before the tracker timing changes | `make perf` (perf_mix_spill) |
+| Longest wait from first retry, classes 0, 1 and 2, hot set, wide set and single-line convoy | 1,500 cycles | 165, 145, 142 (hot); 159, 156, 155 (wide); 616, 229, 190 (convoy), RTL with the acceptance rule of R30 and before the tracker timing changes | `make perf` (perf_retry_hot, perf_retry_wide, perf_retry_convoy) |
+| Longest wait from first retry, class 3, every cluster keeping one class-3 request open | 200 cycles | 135 cycles over 323 class-3 retries (classes 0 to 2: 153, 149, 148), RTL with the acceptance rule of R30 and before the tracker timing changes | `make perf` (perf_retry_top) |
 | SLC hit under memory-bound load, longest, not retried | at most 160 cycles | 30 cycles over 46 hits (1,763 retried hits waited up to 824), earlier RTL | `make perf` (perf_mem_hit) |
-| 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.295 lines per cycle, 1.00 retries per accepted request, 32.1 of 64 downstream entries busy, this RTL | `make perf` (perf_mem_bound) |
+| 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.295 lines per cycle, 1.00 retries per accepted request, 32.1 of 64 downstream entries busy, RTL with the acceptance rule of R30 and before the tracker timing changes | `make perf` (perf_mem_bound) |
 | Copy-backs that evict dirty SLC lines | none | 0.275 data flits per cycle, earlier RTL | `make perf` (perf_copy_back) |
-| Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,000 cycles (microarchitecture 2.6) | 157 cycles on both builds (maint_busy_line); with dirty victims from 24 clusters, 151 cycles (reduced) and 154 cycles (full) with 1,151 and 1,492 victim write-backs in the 2,000 cycles after the command (maint_busy_line_victims), this RTL | `make test` (maint_busy_line, maint_busy_line_victims) |
-| Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 per set, every opcode | Not run at that size on this RTL. Earlier RTL, 100,000 per set without atomic, exclusive, zero, stash or persist opcodes: hot set 100,004 requests, 46,193 reads checked; wide set 100,553 requests, 58,371 reads checked, no error | `make acceptance` |
-| Worst slack at 2.22 ns, reduced build | 0 ps | -114.8 ps, earlier RTL (the RTL before the rx_dat register stage), from th_dat_route's link buffer into th_dbuf's line write | `make synth` (reduced build only) |
+| Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,000 cycles (microarchitecture 2.6) | 193 cycles (reduced) and 166 cycles (full) (maint_busy_line); with dirty victims from 24 clusters, 178 cycles (reduced) and 208 cycles (full), with 1,127 and 1,432 victim write-backs in the 2,000 cycles after the command against the one per two cycles the test requires (maint_busy_line_victims), this RTL | `make test` (maint_busy_line, maint_busy_line_victims) |
+| Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 per set, every opcode | pass: 200,016 requests on the hot set (four shards of 50,004) and 202,211 on the wide set, 149,708 reads checked, 803,500 transactions sequence-checked, SF superset and final image clean in every shard, on the RTL at the start of this release's closing work (known issue 9) | `make acceptance` |
+| Worst slack at 2.22 ns, reduced build | 0 ps (aim 200 ps before placement) | +3.8 ps, th_atomic's ALU into its result FIFO, on the RTL at the start of this release's closing work (known issue 1) | `make synth` (reduced build) |
 | Worst slack at 2.22 ns, units of the data path alone, reduced size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_dat_route +777.4 ps from a register to an output, th_mem +226 ps, th_dbuf +386.4 ps, this RTL | `syn/synth.sh` per unit |
 | Worst slack at 2.22 ns, tracker units alone, with the SDC's port budgets | 0 ps | th_tracker +156.9 ps at the reduced size, from the line buffer's full flag into the downstream command opcode; th_trk_store +892.3 ps reduced and +354.3 ps full (17 register-file macros), this RTL | `syn/synth.sh` per unit |
-| Worst slack at 2.22 ns, full build | 0 ps | -173.8 ps, earlier RTL | `make synth` |
-| Reduced build size | 50,000 cells per unit | 417,113 cells, 67,426 flops, 155 macros, earlier RTL; every unit under the limit | `make synth` (reduced build only) |
-| Full build size | | 860,617 cells, 124,183 flops, 405 macros, earlier RTL | `make synth` |
-| Layout, reduced build, unit by unit | every net routed, no DRC, no negative slack at WC and BC | th_rsp_tx (483 cells): setup +152.4 ps, hold +31.2 ps; th_rsp_route (2,492 cells): +669.3 ps, +44.2 ps; th_regs (8,587 cells): +129.9 ps, +19.9 ps; each with 0 DRC and 0 unrouted nets, on this release's RTL of those units. The other 13 units were not laid out | `make pnr UNIT=...` |
-| Synthesized reduced netlist from X in Icarus | every control output known after reset, one transaction correct | pass after 204 cycles: ID, BUILD and CTRL registers and one ReadShared served from memory, on the netlist of the RTL before the rx_dat register stage (earlier RTL) | `make gate` |
+| Worst slack at 2.22 ns, full build | 0 ps | -401.5 ps (TNS -137,939 ps), from a th_ingress register through the P0 launch into an SF tag macro's address, on the RTL of the reduced-build row (known issue 1) | `make synth` |
+| Reduced build size | 50,000 cells per unit | 422,606 cells, 68,720 flops, 155 macros; largest unit th_slc at 48,068 cells, on the RTL of the row above | `make synth` (reduced build) |
+| Full build size | | 716,660 cells, 109,191 flops, 422 macros; largest units th_tracker 147,956 cells, th_dbuf 107,219, th_hazard 91,847 and th_snoop 88,101, on the RTL of the row above | `make synth` |
+| Layout, reduced build, unit by unit | every net routed, no DRC, no negative slack at WC and BC | th_rsp_tx (483 cells): setup +152.4 ps, hold +31.2 ps; th_rsp_route (2,492 cells): +669.3 ps, +44.2 ps; th_regs (8,587 cells): +129.9 ps, +19.9 ps; th_excl (17,290 cells): +106.4 ps, +15.0 ps; each with 0 DRC and 0 unrouted nets, on this release's RTL of those units (known issue 3) | `make pnr UNIT=...` |
+| Synthesized reduced netlist from X in Icarus | every control output known after reset, one transaction correct | pass after 205 cycles: ID, BUILD and CTRL registers and one ReadShared served from memory, on the netlist of the reduced-build row above | `make gate` |
 | `make formal` | every proof and mirror passes | 8 of 8 rows pass: th_hazard proved by PDR at two trackers with the maintenance input driven and its cover reached, every proof unbounded (the ingress pool by k-induction at k = 2, the rest by PDR), this RTL, with the ingress pool, LPID monitor and th_hazard rows run again alone after their change | `make formal` |
-| Line and branch coverage per unit | 90% | met by every unit: lowest th_home at 95.1% of branches and th_mem at 97.1% of lines, th_tracker at 99.0% of lines and 98.3% of branches, in `.ci/run` on a clean clone of this release before the acceptance rule of R30 was taken out | `make coverage` in `make ci` |
-| Mutants | every row killed or proved equivalent, at most two waived | 32 live rows on this RTL: 26 killed, 4 proved equivalent (m03, m12, m22, m28), 2 waived (m04, m18), none surviving, in 27 minutes. m38 and m39 restore the faults of m07 and m36, dropped unrun, and m37 is killed by mt_wb_park from a zero initial state | `make mutants` in `make ci` |
-| `.ci/run` on a clean clone, 8-core machine | half an hour | not measured since the mutant rows run beside the coverage stage on its slice builds. Before that, about 48 minutes: lint, elaboration, coverage with every test, and formal in 20 min 40 s (346 runs, the last 7 minutes shared with two slice builds), then `make mutants` in 27 minutes, run apart on this RTL because the first run stopped on five th_trk_pick unit builds, since fixed | `.ci/run` |
-| `.ci/run` on a 2-core machine | 120 minutes | not measured. Before the mutant rows moved beside the coverage stage, the two stages took 108 and 102 core-minutes of user time on 8 cores | `.ci/run` |
+| Line and branch coverage per unit | 90% | met by every unit: lowest th_home at 95.1% of branches and th_mem at 97.2% of lines, th_tracker at 99.6% of lines and 99.5% of branches, in `.ci/run` on a clean clone of this RTL (353 runs, every one passing) | `make coverage` in `make ci` |
+| Mutants | every row killed or proved equivalent, at most two waived | 32 live rows on this RTL: 26 killed, 4 proved equivalent (m03, m12, m22, m28), 2 waived (m04, m18), none surviving, scored against the unmutated runs of the coverage stage. m38 and m39 restore the faults of m07 and m36, dropped unrun, and m37 is killed by mt_wb_park from a zero initial state | `make ci` (`make mutants` alone runs its own baselines) |
+| `.ci/run` on a clean clone, 8-core machine | half an hour | 13 min 19 s with a warm compiler cache, this RTL: lint, elaboration, 353 test runs with coverage, formal and 32 mutant rows (14 minutes of row time beside the rest), with a full-build synthesis and one unit layout running on the same machine. A run on an empty cache was not timed alone (known issue 13) | `.ci/run` |
+| `.ci/run` on a 2-core machine | 120 minutes | not measured (known issue 13) | `.ci/run` |
 | Murphi models | no error, each under 300 s | message model in six configurations: th_protocol 691,416 states in 45 s, th_protocol_clean 614,362 in 38 s, th_protocol_write 5,166,952 in 226 s, th_protocol_retry 3,263,736 in 92 s, th_protocol_retry_clean 4,067,074 in 100 s, th_protocol_retry_write 3,181,372 in 60 s, each alone at load 10 to 200, no error; pipeline models, unchanged and not rerun, 300,546 states in 26 s and 631,582 in 64 s | `make model` (`MODEL_ONLY` naming one model) |
 
 ## Known issues
@@ -146,16 +146,18 @@ full-build binary of `make test` with the plusargs of
 Each line gives the issue and its reason. Each failing test is listed as
 xfail in `dv/tests/cases/top_tests.txt` with its reason.
 
-1. The block has not been synthesized whole on this RTL. The last figures, -114.8 ps (reduced) and -173.8 ps (full), predate the rx_dat register stage, which brings th_dat_route, th_mem and th_dbuf above +200 ps alone at the reduced size. The data-path units have not been synthesized alone at the full size.
-2. th_tracker meets the clock alone at the reduced size with +156.9 ps, short of the 200 ps aim. The three closest paths run from an input port to an output port (`i_dbuf_full` into `o_mem_cmd`, the data command queue's hold into the P0 valid and th_hazard's victim wait into the snoop command valid). The full-size th_tracker was not synthesized. With the internal tracker taken at P3, a pass right behind a taking pass parks on trackers, and its effect on the performance workloads has not been measured.
-3. `make pnr` has laid out only th_rsp_tx, th_rsp_route and th_regs. The other thirteen units of the reduced build were not run.
-4. A set/way command that finds its way locked holds new requests to that line at the ingress head, with the requests behind them, for at most the bound of microarchitecture section 2.6.
+1. The block was synthesized whole only on the RTL at the start of this release's closing work, before the copy-back allocation rule, the acceptance rule of review finding R30, the owner fields of ReturnTxnID, FwdNID and FwdTxnID and the tracker timing changes. There the reduced build meets 2,220 ps by only 3.8 ps before placement, short of the 200 ps aim, on th_atomic's ALU into its result FIFO. The full build misses it by 401.5 ps (TNS -137,939 ps), from a th_ingress register through the P0 launch into an SF tag macro's address, which the registered P0 choice of issue 2 is meant to cut but which has not been synthesized again. Of the later changes only th_tracker was synthesized again (issue 2), and th_mem, th_snoop and th_trk_table were not.
+2. th_tracker meets the clock alone at the reduced size with +156.9 ps, short of the 200 ps aim. The three closest paths run from an input port to an output port (`i_dbuf_full` into `o_mem_cmd`, the data command queue's hold into the P0 valid and th_hazard's victim wait into the snoop command valid), and each needs a change in the unit on the other side. The full-size th_tracker was not synthesized. With the internal tracker taken at P3 from a flop, a pass right behind a taking pass parks on trackers, and its effect on the performance workloads has not been measured. The register on the ingress head adds a cycle, so the uncontended SLC hit and the DCT snoop now take 14 and 8 cycles, exactly their limits.
+3. `make pnr` has laid out th_rsp_tx, th_rsp_route, th_regs and th_excl, each clean at both corners. th_dat_tx first stopped at pin placement, because its 1,940 ports did not fit around a die at 40% utilization, so `syn/config.mk` now sizes its die at 30%; the second run {DATTX}. th_hazard and th_atomic were started and stopped to leave memory for the test builds, and the other nine units (th_snoop, th_sf, th_dat_route, th_ingress, th_mem, th_dbuf, th_tracker, th_trk_store, th_slc) have not been laid out. Routing took 2 h 45 min for th_excl's 17,290 cells on a shared machine.
+4. A set/way command that finds its way locked holds new requests to that line at the ingress head, with the requests behind them, for at most the bound of microarchitecture section 2.6. maint_busy_line_victims now makes more than one dirty victim per two cycles, but no run has shown that the command found the write-back pool empty, so the rule that gives a waiting command the next free write-back entry may still be unexercised.
 5. The workloads of interface section 9.3 never retry a class-3 request. The 200-cycle class-3 bound is shown only by perf_retry_top, which keeps one class-3 request per cluster open.
-6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle, because every new request is retried once. New requests pass waiting retries while more than four trackers are free for their class (review finding R30), but in this workload about 41 or more of the 80 trackers that class 0 may hold are held for granted retries whose re-sends wait in the mesh for rx_req credits behind new requests, so none is free beyond those held. The held count is inferred from the measured figures and was not probed. The spill mix (perf_mix_spill) misses its 0.85 target at 0.704 lines per cycle, limited by the 64-entry downstream table with no retry. perf_mix, perf_mem_hit and perf_copy_back have not been run on this RTL.
-8. The message model checks ReadUnique, CleanUnique and WriteUniqueFull in separate configurations to stay under the 300-second limit of `make model`, so no two of them meet on one line in a model run (`doc/protocol_model.rst` section 4). th_protocol_write took 226 s, and at the rate of an earlier run under load 30 to 33 it would miss the limit.
-9. No test reproduces the double read of an allocating WriteBackPtl that receives data in state I, which the single read of its pass replaced.
-10. `make acceptance` at 200,000 requests per set with every opcode drawn has not been run. Shards of 20,000 requests on the wide set (seeds 117, 217 and 317) passed on the previous release's RTL with the previous checker, and the hot-set shard 116 failed there only by the checker misfile since fixed.
-12. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
-13. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split. th_tracker kept its size when the maintenance command moved to th_trk_maint, but th_trk_table grew by about 20 lines with the registered free pick and the look-ahead read of every pick.
-14. The synthesized netlist of `make gate` comes from the RTL at the start of this release's work, so the rx_dat register stage, the th_mem split, the request-copy macros and the owner fields of ReturnTxnID and FwdNID have not been through it.
-15. `.ci/run` has not been timed since the mutant rows were moved beside the coverage stage and built from its compiled objects, and it has never been run on 2 cores. Before the move it took about 48 minutes on an 8-core machine and about 210 core-minutes, close to the 120-minute limit of a 2-core machine. A mutant now compiles only the few C++ files that its fault changes (two of 187 for m35 on the reduced build with the coverage flags) after a Verilator front end of 62 to 70 s of CPU time and 1.0 GB, measured on the shared machine.
+6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle, because every new request is retried once. New requests pass waiting retries while more than four trackers are free for their class (review finding R30), but in this workload about 41 or more of the 80 trackers that class 0 may hold are held for granted retries whose re-sends wait in the mesh for rx_req credits behind new requests, so none is free beyond those held. The held count is inferred from the measured figures and was not probed. The spill mix (perf_mix_spill) misses its 0.85 target at 0.704 lines per cycle, limited by the 64-entry downstream table with no retry. These figures come from the RTL with the R30 rule and before the tracker timing changes, and perf_mix, perf_mem_hit and perf_copy_back have not been run since earlier RTL.
+7. The message model checks ReadUnique, CleanUnique and WriteUniqueFull in separate configurations to stay under the 300-second limit of `make model`, so no two of them meet on one line in a model run (`doc/protocol_model.rst` section 4). th_protocol_write took 226 s, and at the rate of an earlier run under load 30 to 33 it would miss the limit.
+8. No test reproduces the double read of an allocating WriteBackPtl that receives data in state I, which the single read of its pass replaced.
+9. `make acceptance` (200,000 requests per set, every opcode) passed on the RTL at the start of this release's closing work and has not been repeated on this RTL. The copy-back allocation rule, the R30 rule, the owner fields and the tracker timing changes have been through the test lists only.
+10. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
+11. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split. th_tracker kept its size when the maintenance command moved to th_trk_maint, but th_trk_table grew by about 20 lines with the registered free pick and the look-ahead read of every pick.
+12. The netlist of `make gate` is that of issue 1, so the changes listed there have not been through the gate-level check.
+13. `.ci/run` took 13 min 19 s on an 8-core machine with a warm compiler cache. A new machine starts with an empty cache, and a run on an empty cache was not timed apart from other work, so the figure for a clean CI machine is not known. It has never been run on 2 cores. The mutant rows now build beside the coverage stage from its compiled objects, so only the C++ files that a fault changes are compiled.
+14. The reference model's LPID monitor (`dv/model/th_ref_feature_pkg.sv`) ignores every write from the same cluster, while interface section 4.11 clears the monitor entries of every other LPID. A plain WriteNoSnp from one LPID of a cluster followed by an exclusive WriteNoSnp from another LPID of that cluster would be expected to pass when it must fail. No test has met the case.
+15. The owner fields that slice-bound ReturnTxnID and every snoop's FwdNID and FwdTxnID now carry change the interface, and have not had the independent review that the design review gives architecture changes. The testbench's home stub (`dv/top/th_tb_home_stub.sv`, built only with `TB_HOME_STUB` and run by no test line) still sends the old fields.
