@@ -984,7 +984,9 @@ transactions sequence-checked summed over the shards that passed, and it
 fails unless every shard printed ``PASS``. ``make acceptance-report`` prints
 the table again from the logs in ``build/accept``. The target passed at
 200,000 requests per set on the RTL at the start of this release's closing
-work, and its figures are in the README's measured results. Earlier
+work, and its shards, run by hand with the same seeds and plusargs on the
+coverage builds of ``.ci/run``, passed on this release's RTL. The figures
+are in the README's measured results. Earlier
 acceptance runs, all on earlier RTL, are given in the following table. The runs of 100,000 requests
 drew no feature, persist or exclusive requests.
 

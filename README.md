@@ -125,7 +125,7 @@ full-build binary of `make test` with the plusargs of
 | 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.295 lines per cycle, 1.00 retries per accepted request, 32.1 of 64 downstream entries busy, RTL with the acceptance rule of R30 and before the tracker timing changes | `make perf` (perf_mem_bound) |
 | Copy-backs that evict dirty SLC lines | none | 0.275 data flits per cycle, earlier RTL | `make perf` (perf_copy_back) |
 | Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,000 cycles (microarchitecture 2.6) | 193 cycles (reduced) and 166 cycles (full) (maint_busy_line); with dirty victims from 24 clusters, 178 cycles (reduced) and 208 cycles (full), with 1,127 and 1,432 victim write-backs in the 2,000 cycles after the command against the one per two cycles the test requires (maint_busy_line_victims), this RTL | `make test` (maint_busy_line, maint_busy_line_victims) |
-| Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 per set, every opcode | pass: 200,016 requests on the hot set (four shards of 50,004) and 202,211 on the wide set, 149,708 reads checked, 803,500 transactions sequence-checked, SF superset and final image clean in every shard, on the RTL at the start of this release's closing work (known issue 9) | `make acceptance` |
+| Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 per set, every opcode | pass on this RTL: 200,016 requests on the hot set and 202,209 on the wide set (four shards of about 50,000 each), 150,314 reads checked and 803,040 transactions sequence-checked, SF superset and final image clean in every shard. The shards of `make acceptance` were run by hand, with its seeds and plusargs, on the slice builds of `.ci/run`, which carry coverage points. The target itself passed on the RTL at the start of this release's closing work | `make acceptance` |
 | Worst slack at 2.22 ns, reduced build | 0 ps (aim 200 ps before placement) | +3.8 ps, th_atomic's ALU into its result FIFO, on the RTL at the start of this release's closing work (known issue 1) | `make synth` (reduced build) |
 | Worst slack at 2.22 ns, units of the data path alone, reduced size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_dat_route +777.4 ps from a register to an output, th_mem +226 ps, th_dbuf +386.4 ps, this RTL | `syn/synth.sh` per unit |
 | Worst slack at 2.22 ns, tracker units alone, with the SDC's port budgets | 0 ps | th_tracker +156.9 ps at the reduced size, from the line buffer's full flag into the downstream command opcode; th_trk_store +892.3 ps reduced and +354.3 ps full (17 register-file macros), this RTL | `syn/synth.sh` per unit |
@@ -154,7 +154,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle, because every new request is retried once. New requests pass waiting retries while more than four trackers are free for their class (review finding R30), but in this workload about 41 or more of the 80 trackers that class 0 may hold are held for granted retries whose re-sends wait in the mesh for rx_req credits behind new requests, so none is free beyond those held. The held count is inferred from the measured figures and was not probed. The spill mix (perf_mix_spill) misses its 0.85 target at 0.704 lines per cycle, limited by the 64-entry downstream table with no retry. These figures come from the RTL with the R30 rule and before the tracker timing changes, and perf_mix, perf_mem_hit and perf_copy_back have not been run since earlier RTL.
 7. The message model checks ReadUnique, CleanUnique and WriteUniqueFull in separate configurations to stay under the 300-second limit of `make model`, so no two of them meet on one line in a model run (`doc/protocol_model.rst` section 4). th_protocol_write took 226 s, and at the rate of an earlier run under load 30 to 33 it would miss the limit.
 8. No test reproduces the double read of an allocating WriteBackPtl that receives data in state I, which the single read of its pass replaced.
-9. `make acceptance` (200,000 requests per set, every opcode) passed on the RTL at the start of this release's closing work and has not been repeated on this RTL. The copy-back allocation rule, the R30 rule, the owner fields and the tracker timing changes have been through the test lists only.
+9. `make acceptance` itself was last run whole on the RTL at the start of this release's closing work. On this RTL its shards were run by hand on the coverage builds of `.ci/run`, which differ from its own -O1 builds only by the coverage points.
 10. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
 11. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split. th_tracker kept its size when the maintenance command moved to th_trk_maint, but th_trk_table grew by about 20 lines with the registered free pick and the look-ahead read of every pick.
 12. The netlist of `make gate` is that of issue 1, so the changes listed there have not been through the gate-level check.
