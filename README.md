@@ -76,7 +76,7 @@ builds use it to share compiled objects.
 | `make mutants-prove` | The equivalence proofs of the mutant rows listed as equivalent, alone (`make mutants` runs them too) |
 | `make mutants-check` | Lists the mutant rows whose old text has moved or is gone from the RTL, without building (`dv/mutants/run.sh --repoint` writes the new lines into the table) |
 | `make model` | The Murphi models (outside CI, needs the Debian package `rumur`) |
-| `make synth` | Both builds synthesized for ASAP7 with the platform's fake SRAM and register-file macros and a pre-placement timing estimate (outside CI, about 80 minutes) |
+| `make synth` | Both builds synthesized for ASAP7 with the platform's fake SRAM and register-file macros and a pre-placement timing estimate (outside CI, about 38 minutes for the reduced build and 60 for the full build on a shared machine) |
 | `make pnr` | The stock OpenROAD flow in `$FLOW_HOME` on every unit of the reduced build (`th_home_reduced`), one after another, from `syn/config.mk` and `syn/constraints.sdc`, then the table of `syn/pnr_table.py`: cells, macros, area, setup slack and TNS at WC, hold slack at BC, router DRC count and unrouted nets, with every unit failing on negative setup or hold slack at either corner (outside CI). `make pnr UNIT=th_regs` lays out one unit |
 | `make gate` | The reduced build synthesized as for `make synth`, then `dv/gate/tb_gate.sv` in Icarus Verilog on the netlist with the platform's ASAP7 cell models and the macro models of `dv/macros/`, from unknown state: it fails if any valid, credit, APB ready or error, or interrupt output is X or Z from the second reset cycle on, and it checks the ID, BUILD and CTRL registers and one ReadShared served from memory against the specification (outside CI) |
 
@@ -132,7 +132,7 @@ full-build binary of `make test` with the plusargs of
 | Worst slack at 2.22 ns, full build | 0 ps | -401.5 ps (TNS -137,939 ps), from a th_ingress register through the P0 launch into an SF tag macro's address, on the RTL of the reduced-build row (known issue 1) | `make synth` |
 | Reduced build size | 50,000 cells per unit | 422,606 cells, 68,720 flops, 155 macros; largest unit th_slc at 48,068 cells, on the RTL of the row above | `make synth` (reduced build) |
 | Full build size | | 716,660 cells, 109,191 flops, 422 macros; largest units th_tracker 147,956 cells, th_dbuf 107,219, th_hazard 91,847 and th_snoop 88,101, on the RTL of the row above | `make synth` |
-| Layout, reduced build, unit by unit | every net routed, no DRC, no negative slack at WC and BC | th_rsp_tx (483 cells): setup +152.4 ps, hold +31.2 ps; th_rsp_route (2,492 cells): +669.3 ps, +44.2 ps; th_regs (8,587 cells): +129.9 ps, +19.9 ps; th_excl (17,290 cells): +106.4 ps, +15.0 ps; each with 0 DRC and 0 unrouted nets, on this release's RTL of those units (known issue 3) | `make pnr UNIT=...` |
+| Layout, reduced build, unit by unit | every net routed, no DRC, no negative slack at WC and BC | th_rsp_tx (483 cells): setup +152.4 ps, hold +31.2 ps; th_rsp_route (2,492 cells): +669.3 ps, +44.2 ps; th_regs (8,587 cells): +129.9 ps, +19.9 ps; th_excl (17,290 cells): +106.4 ps, +15.0 ps; th_dat_tx (6,597 cells, die sized for its ports): +108.9 ps, +11.2 ps; each with 0 DRC and 0 unrouted nets, on this release's RTL of those units (known issue 3) | `make pnr UNIT=...` |
 | Synthesized reduced netlist from X in Icarus | every control output known after reset, one transaction correct | pass after 205 cycles: ID, BUILD and CTRL registers and one ReadShared served from memory, on the netlist of the reduced-build row above | `make gate` |
 | `make formal` | every proof and mirror passes | 8 of 8 rows pass: th_hazard proved by PDR at two trackers with the maintenance input driven and its cover reached, every proof unbounded (the ingress pool by k-induction at k = 2, the rest by PDR), this RTL, with the ingress pool, LPID monitor and th_hazard rows run again alone after their change | `make formal` |
 | Line and branch coverage per unit | 90% | met by every unit: lowest th_home at 95.1% of branches and th_mem at 97.2% of lines, th_tracker at 99.6% of lines and 99.5% of branches, in `.ci/run` on a clean clone of this RTL (353 runs, every one passing) | `make coverage` in `make ci` |
@@ -148,7 +148,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 
 1. The block was synthesized whole only on the RTL at the start of this release's closing work, before the copy-back allocation rule, the acceptance rule of review finding R30, the owner fields of ReturnTxnID, FwdNID and FwdTxnID and the tracker timing changes. There the reduced build meets 2,220 ps by only 3.8 ps before placement, short of the 200 ps aim, on th_atomic's ALU into its result FIFO. The full build misses it by 401.5 ps (TNS -137,939 ps), from a th_ingress register through the P0 launch into an SF tag macro's address, which the registered P0 choice of issue 2 is meant to cut but which has not been synthesized again. Of the later changes only th_tracker was synthesized again (issue 2), and th_mem, th_snoop and th_trk_table were not.
 2. th_tracker meets the clock alone at the reduced size with +156.9 ps, short of the 200 ps aim. The three closest paths run from an input port to an output port (`i_dbuf_full` into `o_mem_cmd`, the data command queue's hold into the P0 valid and th_hazard's victim wait into the snoop command valid), and each needs a change in the unit on the other side. The full-size th_tracker was not synthesized. With the internal tracker taken at P3 from a flop, a pass right behind a taking pass parks on trackers, and its effect on the performance workloads has not been measured. The register on the ingress head adds a cycle, so the uncontended SLC hit and the DCT snoop now take 14 and 8 cycles, exactly their limits.
-3. `make pnr` has laid out th_rsp_tx, th_rsp_route, th_regs and th_excl, each clean at both corners. th_dat_tx first stopped at pin placement, because its 1,940 ports did not fit around a die at 40% utilization, so `syn/config.mk` now sizes its die at 30%; the second run {DATTX}. th_hazard and th_atomic were started and stopped to leave memory for the test builds, and the other nine units (th_snoop, th_sf, th_dat_route, th_ingress, th_mem, th_dbuf, th_tracker, th_trk_store, th_slc) have not been laid out. Routing took 2 h 45 min for th_excl's 17,290 cells on a shared machine.
+3. `make pnr` has laid out th_rsp_tx, th_rsp_route, th_regs, th_excl and th_dat_tx, each clean at both corners. th_dat_tx first stopped at pin placement, because its 1,940 ports did not fit around a die at 40% utilization, so `syn/config.mk` now sizes its die at 30%. th_hazard and th_atomic were started and stopped to leave memory for the test builds, and the other nine units (th_snoop, th_sf, th_dat_route, th_ingress, th_mem, th_dbuf, th_tracker, th_trk_store, th_slc) have not been laid out. Routing took 2 h 45 min for th_excl's 17,290 cells on a shared machine.
 4. A set/way command that finds its way locked holds new requests to that line at the ingress head, with the requests behind them, for at most the bound of microarchitecture section 2.6. maint_busy_line_victims now makes more than one dirty victim per two cycles, but no run has shown that the command found the write-back pool empty, so the rule that gives a waiting command the next free write-back entry may still be unexercised.
 5. The workloads of interface section 9.3 never retry a class-3 request. The 200-cycle class-3 bound is shown only by perf_retry_top, which keeps one class-3 request per cluster open.
 6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle, because every new request is retried once. New requests pass waiting retries while more than four trackers are free for their class (review finding R30), but in this workload about 41 or more of the 80 trackers that class 0 may hold are held for granted retries whose re-sends wait in the mesh for rx_req credits behind new requests, so none is free beyond those held. The held count is inferred from the measured figures and was not probed. The spill mix (perf_mix_spill) misses its 0.85 target at 0.704 lines per cycle, limited by the 64-entry downstream table with no retry. These figures come from the RTL with the R30 rule and before the tracker timing changes, and perf_mix, perf_mem_hit and perf_copy_back have not been run since earlier RTL.
