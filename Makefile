@@ -137,7 +137,11 @@ perf-report:
 	@echo "Sep or DCT) and the write data that they send (to the slice or by DWT), over a window of"
 	@echo "20,000 cycles after warm-up. Lines at the slice ports are counted as in section 9.2 of"
 	@echo "the interface specification. Retry waits run from the first RetryAck on tx_rsp to the"
-	@echo "re-sent request on rx_req. Logs are in $(PERF_DIR)."
+	@echo "re-sent request on rx_req. Grants awaiting re-send count, every cycle of the window, the"
+	@echo "PCrdGrants sent on tx_rsp whose re-sent request has not reached rx_req. Grant to re-send"
+	@echo "is the mean wait of the re-sends that arrived in the window, then its three parts (response"
+	@echo "mesh to the cluster, in the cluster, request mesh to rx_req), then the new requests that"
+	@echo "reached rx_req while the re-send was in the request mesh. Logs are in $(PERF_DIR)."
 	@echo
 	@echo "Slice probes over the window (passing runs only):"
 	@$(PERF_LIST) | while read -r name seed args; do \

@@ -127,6 +127,139 @@
   end
 
   // ---------------------------------------------------------------------------
+  // Granted retries awaiting re-send
+  // ---------------------------------------------------------------------------
+
+  // A PCrdGrant sent on tx_rsp holds a tracker until its re-sent request
+  // (AllowRetry 0) reaches rx_req. A cluster re-sends the grants of one class
+  // in the order it receives them, and the mesh keeps each source's order, so
+  // every re-send is paired with the oldest open grant of its cluster and
+  // class. The wait is split at the cluster's mesh ports into the response
+  // transit, the time in the cluster and the time in the request mesh.
+  typedef struct {
+    longint granted;
+    longint delivered;
+    longint left;
+    longint new_before;
+  } perf_grant_t;
+
+  perf_grant_t perf_grant_q        [NUM_CLUSTERS] [NUM_QOS_CLASSES] [$];
+  longint      perf_new_arrived;
+  longint      perf_grant_open     [NUM_QOS_CLASSES];
+  longint      perf_grant_sent     [NUM_QOS_CLASSES];
+  longint      perf_grant_held_sum [NUM_QOS_CLASSES];
+  longint      perf_grant_held_max [NUM_QOS_CLASSES];
+  longint      perf_grant_resends  [NUM_QOS_CLASSES];
+  longint      perf_grant_wait_sum [NUM_QOS_CLASSES];
+  longint      perf_grant_rsp_sum  [NUM_QOS_CLASSES];
+  longint      perf_grant_cl_sum   [NUM_QOS_CLASSES];
+  longint      perf_grant_mesh_sum [NUM_QOS_CLASSES];
+  longint      perf_grant_new_sum  [NUM_QOS_CLASSES];
+
+  task automatic perf_grant_clear();
+    for (int k = 0; k < int'(NUM_QOS_CLASSES); k++) begin
+      perf_grant_sent[k]     = 0;
+      perf_grant_held_sum[k] = 0;
+      perf_grant_held_max[k] = 0;
+      perf_grant_resends[k]  = 0;
+      perf_grant_wait_sum[k] = 0;
+      perf_grant_rsp_sum[k]  = 0;
+      perf_grant_cl_sum[k]   = 0;
+      perf_grant_mesh_sum[k] = 0;
+      perf_grant_new_sum[k]  = 0;
+    end
+  endtask
+
+  initial begin
+    perf_new_arrived = 0;
+    for (int k = 0; k < int'(NUM_QOS_CLASSES); k++) perf_grant_open[k] = 0;
+    perf_grant_clear();
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      perf_new_arrived = 0;
+      for (int k = 0; k < int'(NUM_QOS_CLASSES); k++) begin
+        perf_grant_open[k] = 0;
+        for (int c = 0; c < num_clusters; c++) perf_grant_q[c][k].delete();
+      end
+    end else begin
+      rsp_flit_t   a;
+      req_flit_t   r;
+      perf_grant_t entry;
+      int          k;
+      a = rsp_flit_t'(tx_rsp_flit);
+      r = req_flit_t'(rx_req_flit);
+
+      // grant leaves the slice
+      if (tx_rsp_flitv && a.opcode == RSP_PCRD_GRANT && is_cluster(a.tgt_id)) begin
+        k                = int'(a.qos[3:2]);
+        entry.granted    = cycle;
+        entry.delivered  = -1;
+        entry.left       = -1;
+        entry.new_before = 0;
+        perf_grant_q[a.tgt_id][k].push_back(entry);
+        perf_grant_open[k]++;
+        if (perf_counting) perf_grant_sent[k]++;
+      end
+
+      // grant reaches the cluster, re-send leaves it
+      for (int c = 0; c < num_clusters; c++) begin
+        rsp_flit_t got;
+        req_flit_t out;
+        got = rsp_flit_t'(rsp_out_flit[c]);
+        out = req_flit_t'(req_in_flit[c]);
+        if (rsp_out_valid[c] && got.opcode == RSP_PCRD_GRANT) begin
+          k = int'(got.qos[3:2]);
+          for (int i = 0; i < perf_grant_q[c][k].size(); i++) begin
+            if (perf_grant_q[c][k][i].delivered < 0) begin
+              perf_grant_q[c][k][i].delivered = cycle;
+              break;
+            end
+          end
+        end
+        if (req_in_valid[c] && out.tgt_id == HOME && !out.allow_retry) begin
+          k = int'(out.qos[3:2]);
+          for (int i = 0; i < perf_grant_q[c][k].size(); i++) begin
+            if (perf_grant_q[c][k][i].left < 0 && perf_grant_q[c][k][i].delivered >= 0) begin
+              perf_grant_q[c][k][i].left       = cycle;
+              perf_grant_q[c][k][i].new_before = perf_new_arrived;
+              break;
+            end
+          end
+        end
+      end
+
+      // re-send or new request reaches the slice
+      if (rx_req_flitv && is_cluster(r.src_id) && r.allow_retry) perf_new_arrived++;
+      if (rx_req_flitv && is_cluster(r.src_id) && !r.allow_retry) begin
+        k = int'(r.qos[3:2]);
+        if (perf_grant_q[r.src_id][k].size() > 0) begin
+          entry = perf_grant_q[r.src_id][k].pop_front();
+          perf_grant_open[k]--;
+          if (perf_counting && entry.left >= 0) begin
+            perf_grant_resends[k]++;
+            perf_grant_wait_sum[k] += cycle - entry.granted;
+            perf_grant_rsp_sum[k]  += entry.delivered - entry.granted;
+            perf_grant_cl_sum[k]   += entry.left - entry.delivered;
+            perf_grant_mesh_sum[k] += cycle - entry.left;
+            perf_grant_new_sum[k]  += perf_new_arrived - entry.new_before;
+          end
+        end
+      end
+
+      // held count every cycle of the window
+      if (perf_counting) begin
+        for (k = 0; k < int'(NUM_QOS_CLASSES); k++) begin
+          perf_grant_held_sum[k] += perf_grant_open[k];
+          if (perf_grant_open[k] > perf_grant_held_max[k])
+            perf_grant_held_max[k] = perf_grant_open[k];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Slice probes
   // ---------------------------------------------------------------------------
 
@@ -508,6 +641,7 @@
     perf_mem_write_lines = 0;
     perf_copy_backs      = 0;
     probe_clear();
+    perf_grant_clear();
     perf_counting = 1'b1;
     repeat (PERF_WINDOW) @(posedge clk);
     perf_counting = 1'b0;
@@ -525,18 +659,51 @@
     return $sformatf("%.3f lines/cycle", real'(count) / real'(PERF_WINDOW));
   endfunction
 
-  // Rows every workload prints beside its own
-  function automatic void perf_plan_common(string workload);
+  function automatic string perf_held_figure(string workload, int cls);
+    return $sformatf("Grants awaiting re-send, class %0d, %s", cls, workload);
+  endfunction
+
+  function automatic string perf_resend_figure(string workload, int cls);
+    return $sformatf("Grant to re-send, class %0d, %s", cls, workload);
+  endfunction
+
+  function automatic string perf_mean(longint sum, longint count);
+    return $sformatf("%.1f", real'(sum) / real'(count));
+  endfunction
+
+  // Rows every workload prints beside its own, with the grant rows of each
+  // class that the workload draws
+  function automatic void perf_plan_common(string workload, int classes = 1);
     perf_plan($sformatf("Lines at the requesters, %s", workload), "not a target");
     perf_plan($sformatf("Lines at the slice ports, %s", workload), "not a target");
     perf_plan($sformatf("Mean tracker occupancy, %s", workload), "not a target");
+    for (int cls = 0; cls < classes; cls++) begin
+      perf_plan(perf_held_figure(workload, cls), "not a target");
+      perf_plan(perf_resend_figure(workload, cls), "not a target");
+    end
   endfunction
 
-  function automatic void perf_report_common(string workload);
+  function automatic void perf_report_common(string workload, int classes = 1);
     perf_info($sformatf("Lines at the requesters, %s", workload), perf_rate(perf_lines));
     perf_info($sformatf("Lines at the slice ports, %s", workload), perf_rate(perf_port_lines));
     perf_info($sformatf("Mean tracker occupancy, %s", workload),
               $sformatf("%.1f of %0d", real'(probe_trackers) / real'(PERF_WINDOW), NUM_TRACKERS));
+    for (int cls = 0; cls < classes; cls++) begin
+      perf_info(perf_held_figure(workload, cls),
+                $sformatf("mean %.1f, most %0d (%0d grants)",
+                          real'(perf_grant_held_sum[cls]) / real'(PERF_WINDOW),
+                          perf_grant_held_max[cls], perf_grant_sent[cls]));
+      if (perf_grant_resends[cls] == 0)
+        perf_info(perf_resend_figure(workload, cls), "no re-send in the window");
+      else
+        perf_info(perf_resend_figure(workload, cls),
+                  $sformatf("%s cycles (%s, %s, %s), %s new ahead",
+                            perf_mean(perf_grant_wait_sum[cls], perf_grant_resends[cls]),
+                            perf_mean(perf_grant_rsp_sum[cls], perf_grant_resends[cls]),
+                            perf_mean(perf_grant_cl_sum[cls], perf_grant_resends[cls]),
+                            perf_mean(perf_grant_mesh_sum[cls], perf_grant_resends[cls]),
+                            perf_mean(perf_grant_new_sum[cls], perf_grant_resends[cls])));
+    end
   endfunction
 
   // Hot set warm-up: every line read unique, stored to and written back, so
@@ -688,7 +855,7 @@
                                  logic top_always = 1'b0);
     real per_cycle;
     perf_plan_waits(workload);
-    perf_plan_common(workload);
+    perf_plan_common(workload, NUM_QOS_CLASSES);
     perf_setup(workload);
     if (hot && $test$plusargs("HOT_WARM")) perf_warm_hot();
     perf_mix        = mix;
@@ -699,7 +866,7 @@
     perf_measure(per_cycle);
     if (top_always && perf_resent[3] == 0) case_fail("no class-3 request was retried");
     perf_report_waits(workload);
-    perf_report_common(workload);
+    perf_report_common(workload, NUM_QOS_CLASSES);
     finish();
   endtask
 
