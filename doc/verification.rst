@@ -1071,6 +1071,20 @@ runs from the first RetryAck of a request on tx_rsp to its re-send with
 AllowRetry clear on rx_req, which the slice always accepts. A class that was
 never retried is reported as not shown rather than as a wait of zero.
 
+Every workload also reports, for each QoS class that it draws, the granted
+retries whose re-send has not arrived. The count rises with each PCrdGrant
+on tx_rsp and falls with each re-sent request on rx_req, and it is sampled in
+every cycle of the window for its mean and largest value. Each re-send is
+paired with the oldest open grant of its cluster and class, because a cluster
+re-sends in the order of its grants and the mesh keeps each source's order.
+The mean wait from grant to re-send is split at the cluster's mesh ports into
+the response transit, the time in the cluster and the time in the request
+mesh, and the new requests that reached rx_req while the re-send was in the
+request mesh are counted beside it. These rows read only the slice ports and
+the testbench's own mesh ports. The count starts when the grant leaves on
+tx_rsp, so it leaves out the cycles in which the slice holds the tracker
+before the flit is sent.
+
 The workloads follow section 9.3, with the points given in the following
 table.
 
@@ -1116,97 +1130,82 @@ Every run uses the subordinate latency of section 9.2 for reads and writes
 line, and no credit stalls. DWT is left enabled in every run. The mesh model
 delivers every flit 2 to 4 cycles after it is sent, as section 9.2 requires.
 
-No workload has been run on this release's RTL, and perf_mix_spill has never
-been run. The figures of the last runs, on earlier RTL, are given with their
-make targets in the README's measured results. With every sequence check on
-and the checker that settles snoops by DBID, perf_retry_hot (seed 63),
-perf_retry_wide (seed 64) and perf_retry_top (seed 68) passed on the full
-build of earlier RTL with no sequence error. The workloads of section 9.3
-never retry class 3, because one class-3 request per cluster and a 10% share
-seldom fill the class-3 reservation, so the class-3 target is shown by
-perf_retry_top alone.
+Every workload was run once on this release's RTL, three at a time, on one
+full-build binary compiled at the default -O1 with every sequence check on,
+and every run passed. The binary was built with
+``BUILD_DIR=build/perf dv/run_tests.sh --build-top full``, and each workload
+was run with the plusargs of ``perf_tests.txt``, for example
+``build/perf/top_full/sim +verilator+rand+reset+2 +verilator+seed+62
++TEST=perf_mem_bound +WATCHDOG=2000000 +SUB_WRITE_LATENCY``. The figures are
+given in the following table.
 
 ==================  ====  ================================  =================  ==========  ==========
 Workload            Seed  Figure                            Target             Measured    Result
 ==================  ====  ================================  =================  ==========  ==========
-perf_mix            61    50/50 mix, lines per cycle        at least 0.85      0.971       met
-perf_retry_hot      63    Longest retry wait, classes 0     1,500 and 200      165, 145,   met for
-                          to 2 and class 3                  cycles             142, none   0 to 2
-perf_retry_wide     64    Longest retry wait, classes 0     1,500 and 200      159, 156,   met for
-                          to 2 and class 3                  cycles             155, none   0 to 2
-perf_retry_convoy   65    Longest retry wait, classes 0     1,500 and 200      616, 229,   met for
-                          to 2 and class 3                  cycles             190, none   0 to 2
-perf_retry_top      68    Longest retry wait, classes 0     1,500 and 200      153, 149,   met
-                          to 2 and class 3                  cycles             148, 135
-perf_mem_hit        66    SLC hit not retried, longest      at most 160        30 (46      met
+perf_mix            61    50/50 mix, lines per cycle        at least 0.85      0.866       met
+perf_retry_hot      63    Longest retry wait, classes 0     1,500 and 200      173, 171,   met for
+                          to 2 and class 3                  cycles             171, none   0 to 2
+perf_retry_wide     64    Longest retry wait, classes 0     1,500 and 200      166, 159,   met
+                          to 2 and class 3                  cycles             154, 87
+perf_retry_convoy   65    Longest retry wait, classes 0     1,500 and 200      685, 257,   met for
+                          to 2 and class 3                  cycles             220, none   0 to 2
+perf_retry_top      68    Longest retry wait, classes 0     1,500 and 200      135, 133,   met
+                          to 2 and class 3                  cycles             134, 120
+perf_mem_hit        66    SLC hit not retried, longest      at most 160        31 (78      met
                                                             cycles             hits)
 perf_mem_bound      62    50/50 mix, lines per cycle        none (bound 0.71)  0.295       none
-perf_copy_back      67    Copy-back data flits per cycle    none               0.275       none
-perf_mix_spill      69    50/50 mix, lines per cycle        at least 0.85      0.704       missed
+perf_copy_back      67    Copy-back data flits per cycle    none               0.269       none
+perf_mix_spill      69    50/50 mix, lines per cycle        at least 0.85      0.697       missed
 ==================  ====  ================================  =================  ==========  ==========
 
-Class-3 requests were retried only in perf_retry_top, where 323 of them
-waited at most 135 cycles, inside the 200-cycle target. The workloads of
-section 9.3 never retry class 3, because one class-3 request per cluster and
-a 10% share seldom fill the class-3 reservation. The retries per class
-(0 to 2) were 830, 629 and 484 on the hot set, 1,007, 781 and 569 on the wide
-set, 3,053, 2,215 and 1,660 in the convoy and 917, 673 and 473 in
-perf_retry_top. In perf_mem_hit only 46 hits of the reading clusters were
-not retried, and the 1,763 retried hits waited up to 824 cycles, for the
-reason given at the end of this section.
+Class-3 requests were retried in perf_retry_top, where 326 of them waited
+at most 120 cycles, and twice in perf_retry_wide, at most 87 cycles, both
+inside the 200-cycle target. The hot set and the convoy retried no class-3
+request. The retries per class (0 to 2) were 668, 538 and 378 on the hot
+set, 904, 688 and 512 on the wide set, 2,961, 2,282 and 1,641 in the convoy
+and 803, 594 and 398 in perf_retry_top. In perf_mem_hit only 78 hits of the
+reading clusters were not retried, and the 1,896 retried hits waited up to
+642 cycles, for the reason given at the end of this section.
 
-With every sequence check on and the checker that settles snoops by DBID,
-perf_retry_hot (seed 63), perf_retry_wide (seed 64) and perf_retry_top (seed
-68) passed on the full build of this release with no sequence error. Their
-figures from those runs are not in the table.
-
-The perf_retry_*, perf_mem_bound and perf_mix_spill rows were measured on
-the RTL with the acceptance rule of review finding R30 (interface section
-7.2), each once and three at a time, on one full-build binary compiled at
-the default -O1. The binary was built with
-``BUILD_DIR=build/perf dv/run_tests.sh --build-top full``, and each workload
-was run with the plusargs of ``perf_tests.txt``, for example
-``build/perf/top_full/sim +verilator+rand+reset+2 +verilator+seed+62
-+TEST=perf_mem_bound +WATCHDOG=2000000 +SUB_WRITE_LATENCY``. The perf_mix
-row was measured on earlier RTL with the allocation classes, the SLC data
-command queue and the spare tag write-buffer row, and the perf_mem_hit and
-perf_copy_back rows on the RTL before those changes.
-
-On earlier RTL the 50/50 mix on the hot set was limited by the rate at which
-the main pipeline launches requests, not by trackers, retries, memory or link
+The 50/50 mix on the hot set is limited by the rate at which the main
+pipeline launches requests, not by trackers, retries, memory or link
 credits. In the run of ``perf_mix`` (seed 61) requests wait in the mesh for
-an rx_req credit in almost every cycle of the window, no RetryAck is sent,
-18.4 of 128 trackers are busy on average and no downstream entry is used. P0
-launches 0.971 requests per cycle. The ingress stage is held in 2.0% of
-cycles by a full tag write buffer, 0.5% by a pass to the same set in flight
-and 0.3% by the SLC data queue.
+an rx_req credit in every cycle of the window, no RetryAck is sent, 19.1 of
+128 trackers are busy on average and no downstream entry is used. P0
+launches 0.866 requests per cycle, against 0.971 on earlier RTL. The
+ingress stage is held in 13.2% of cycles by a pass to the same set in
+flight (0.5% on earlier RTL), 0.1% by the SLC data queue and never by a full
+tag write buffer, and replays launch 0.001 times per cycle.
 
 The memory-bound mix stays far below its Little's-law bound because every
 new request is retried once. In the run of ``perf_mem_bound`` (seed 62)
-0.295 RetryAck and 0.296 accepted requests were counted per cycle, so 1.00
-retries per accepted request (6,596 retries over 6,725 requests in the whole
-run), with 35.0 of 128 trackers busy on average (51 at most) and 32.1 of 64
-downstream entries (47 at most). The worst request took 1,062 cycles. The
-workload prints no retry wait per class. A new request is retried only while
-its class room or the free trackers are four or fewer. Every request of the
-mix is of class 0, which may hold 80 trackers (its reservation of 8 and the
-shared 72). With 35 trackers busy and no internal flow, the room can fall to
-four only when about 41 or more trackers are held for granted retries, so no
-tracker was free for the class beyond those held when new requests were
-retried. The held trackers wait for
-re-sends that queue in the mesh for rx_req credits behind new requests, and
-each new request in turn needs a RetryAck in the response register that the
-grants also use. The receive buffer head was held in 40.9% of cycles, and a
-request waited for an rx_req credit in every cycle of the window. The held
-count was inferred from these figures and was not probed.
+0.296 RetryAck and 0.296 accepted requests were counted per cycle, so 1.00
+retries per accepted request (6,607 retries over 6,733 requests in the whole
+run), with 35.5 of 128 trackers busy on average (52 at most) and 32.0 of 64
+downstream entries (46 at most). The worst request took 1,055 cycles. A new
+request is retried only while its class room or the free trackers are four
+or fewer. Every request of the mix is of class 0, which may hold 80
+trackers (its reservation of 8 and the shared 72). The grant rows show
+40.2 class-0 grants awaiting their re-send on average (57 at most), so with
+the 35.5 busy trackers the class stayed at its four-tracker margin, as had
+been inferred on earlier RTL. A re-send reached rx_req 136.0 cycles after
+its grant on average. Of these, 3.0 cycles were the response transit and
+1.0 the cluster, and 131.9 were spent in the request mesh, while 39.5 new
+requests reached rx_req ahead of it. The request link carried 0.591 flits
+per cycle, half of them new requests that were retried, a request waited for
+an rx_req credit in every cycle of the window, and the receive buffer head
+was held in 40.9% of cycles. Each new request needs a RetryAck in the
+response register that the grants also use, and a tracker response waited
+for tx_rsp in 14.9% of cycles. perf_mem_hit shows the same pattern, with
+47.2 class-0 grants awaiting their re-send and 150.6 cycles from grant to
+re-send.
 
-The spill mix (``perf_mix_spill``, seed 69) reached 0.704 lines per cycle
+The spill mix (``perf_mix_spill``, seed 69) reached 0.697 lines per cycle
 against the 0.85 target, with no RetryAck. It is limited by the downstream
 table, with 62.9 of 64 entries busy on average, the downstream command held
-in 39.4% of cycles and 37.4 of 128 trackers busy. Half of the passes hit the
-SLC (50.2% of 14,082), 3,586 lines were read from memory and 7,080 written
-to it in the window, and the worst request took 581 cycles. This workload
-prints no retry wait either.
+in 38.3% of cycles and 38.6 of 128 trackers busy. Half of the passes hit the
+SLC (49.5% of 13,930), 3,546 lines were read from memory and 7,112 written
+to it in the window, and the worst request took 568 cycles.
 
 8. Not Yet Covered
 ==================
@@ -1217,8 +1216,9 @@ The following are not covered by a test yet:
   to the lines it moves are open. The specification does not define it.
 * Two errors reported in one cycle, and a W1C of VALID in the cycle of a new
   error.
-* A class-3 retry in the workloads of section 9.3 themselves. The 200-cycle
-  target is shown by perf_retry_top only (section 7).
+* Class-3 retries in the workloads of section 9.3 themselves. Only two
+  arose, in perf_retry_wide, so the 200-cycle target rests mainly on
+  perf_retry_top (section 7).
 * Write Zero, atomics and WriteUniqueFullStash meet the sequence checker
   only in the feature tests and in the random lines that draw them.
 * A cancel that a subordinate starts on its own. The interface specification

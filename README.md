@@ -109,21 +109,23 @@ Each figure names the target that produced it and says whether it was
 measured on this release's RTL. Timing and size come from ASAP7 synthesis
 with a pre-placement estimate at the slow corner and no wire load. Rows
 marked "earlier RTL" were measured on earlier releases and have not been
-measured again. The performance figures were taken by hand on the
-full-build binary of `make test` with the plusargs of
-`dv/tests/cases/perf_tests.txt`, as `make perf` runs them.
+measured again. The performance figures of this RTL were taken by hand on
+one full-build binary, built as `make perf` builds it, by running every
+workload of `dv/tests/cases/perf_tests.txt` with its seed and plusargs, three
+at a time, and printing the table with `make perf-report`. Every workload
+passed.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Uncontended SLC read hit, request flit to CompData | at most 14 cycles | 14 cycles, this RTL (13 cycles before the register on the ingress head) | `make test` (slc_hit_latency) |
 | DCT forwarding snoop, request flit to snoop flit, alone and during a 31-target invalidation | at most 8 cycles | 8 cycles alone and 8 during the invalidation, this RTL | `make test` (dct_latency) |
-| 50/50 read/write mix, SLC-resident hot set, lines at the requesters | at least 0.85 lines per cycle | 0.975 lines per cycle, earlier RTL | `make perf` (perf_mix) |
-| 50/50 read/write mix over twice the SLC, misses and dirty victims reaching the subordinates | at least 0.85 lines per cycle | 0.704 lines per cycle, no retry, 62.9 of 64 downstream entries busy, RTL with the acceptance rule of R30 and before the tracker timing changes | `make perf` (perf_mix_spill) |
-| Longest wait from first retry, classes 0, 1 and 2, hot set, wide set and single-line convoy | 1,500 cycles | 165, 145, 142 (hot); 159, 156, 155 (wide); 616, 229, 190 (convoy), RTL with the acceptance rule of R30 and before the tracker timing changes | `make perf` (perf_retry_hot, perf_retry_wide, perf_retry_convoy) |
-| Longest wait from first retry, class 3, every cluster keeping one class-3 request open | 200 cycles | 135 cycles over 323 class-3 retries (classes 0 to 2: 153, 149, 148), RTL with the acceptance rule of R30 and before the tracker timing changes | `make perf` (perf_retry_top) |
-| SLC hit under memory-bound load, longest, not retried | at most 160 cycles | 30 cycles over 46 hits (1,763 retried hits waited up to 824), earlier RTL | `make perf` (perf_mem_hit) |
-| 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.295 lines per cycle, 1.00 retries per accepted request, 32.1 of 64 downstream entries busy, RTL with the acceptance rule of R30 and before the tracker timing changes | `make perf` (perf_mem_bound) |
-| Copy-backs that evict dirty SLC lines | none | 0.275 data flits per cycle, earlier RTL | `make perf` (perf_copy_back) |
+| 50/50 read/write mix, SLC-resident hot set, lines at the requesters | at least 0.85 lines per cycle | 0.866 lines per cycle, this RTL (0.975 on earlier RTL) | `make perf` (perf_mix) |
+| 50/50 read/write mix over twice the SLC, misses and dirty victims reaching the subordinates | at least 0.85 lines per cycle | 0.697 lines per cycle, no retry, 62.9 of 64 downstream entries busy, this RTL (missed, known issue 6) | `make perf` (perf_mix_spill) |
+| Longest wait from first retry, classes 0, 1 and 2, hot set, wide set and single-line convoy | 1,500 cycles | 173, 171, 171 (hot); 166, 159, 154 (wide); 685, 257, 220 (convoy), this RTL | `make perf` (perf_retry_hot, perf_retry_wide, perf_retry_convoy) |
+| Longest wait from first retry, class 3 | 200 cycles | 120 cycles over 326 class-3 retries with every cluster keeping one class-3 request open (classes 0 to 2: 135, 133, 134), and 87 cycles over 2 class-3 retries on the wide set, this RTL (known issue 5) | `make perf` (perf_retry_top, perf_retry_wide) |
+| SLC hit under memory-bound load, longest, not retried | at most 160 cycles | 31 cycles over 78 hits (1,896 retried hits waited up to 642), this RTL | `make perf` (perf_mem_hit) |
+| 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.295 lines per cycle, 1.00 retries per accepted request, 32.0 of 64 downstream entries busy, 40.2 class-0 grants awaiting their re-send on average (57 at most), this RTL (known issue 6) | `make perf` (perf_mem_bound) |
+| Copy-backs that evict dirty SLC lines | none | 0.269 data flits per cycle, this RTL (0.275 on earlier RTL) | `make perf` (perf_copy_back) |
 | Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,000 cycles (microarchitecture 2.6) | 193 cycles (reduced) and 166 cycles (full) (maint_busy_line); with dirty victims from 24 clusters, 178 cycles (reduced) and 208 cycles (full), with 1,127 and 1,432 victim write-backs in the 2,000 cycles after the command against the one per two cycles the test requires (maint_busy_line_victims), this RTL | `make test` (maint_busy_line, maint_busy_line_victims) |
 | Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 per set, every opcode | pass on this RTL: 200,016 requests on the hot set and 202,209 on the wide set (four shards of about 50,000 each), 150,314 reads checked and 803,040 transactions sequence-checked, SF superset and final image clean in every shard. The shards of `make acceptance` were run by hand, with its seeds and plusargs, on the slice builds of `.ci/run`, which carry coverage points. The target itself passed on the RTL at the start of this release's closing work | `make acceptance` |
 | Worst slack at 2.22 ns, reduced build | 0 ps (aim 200 ps before placement) | +3.8 ps, th_atomic's ALU into its result FIFO, on the RTL at the start of this release's closing work (known issue 1) | `make synth` (reduced build) |
@@ -147,11 +149,11 @@ Each line gives the issue and its reason. Each failing test is listed as
 xfail in `dv/tests/cases/top_tests.txt` with its reason.
 
 1. The block was synthesized whole only on the RTL at the start of this release's closing work, before the copy-back allocation rule, the acceptance rule of review finding R30, the owner fields of ReturnTxnID, FwdNID and FwdTxnID and the tracker timing changes. There the reduced build meets 2,220 ps by only 3.8 ps before placement, short of the 200 ps aim, on th_atomic's ALU into its result FIFO. The full build misses it by 401.5 ps (TNS -137,939 ps), from a th_ingress register through the P0 launch into an SF tag macro's address, which the registered P0 choice of issue 2 is meant to cut but which has not been synthesized again. Of the later changes only th_tracker was synthesized again (issue 2), and th_mem, th_snoop and th_trk_table were not.
-2. th_tracker meets the clock alone at the reduced size with +156.9 ps, short of the 200 ps aim. The three closest paths run from an input port to an output port (`i_dbuf_full` into `o_mem_cmd`, the data command queue's hold into the P0 valid and th_hazard's victim wait into the snoop command valid), and each needs a change in the unit on the other side. The full-size th_tracker was not synthesized. With the internal tracker taken at P3 from a flop, a pass right behind a taking pass parks on trackers, and its effect on the performance workloads has not been measured. The register on the ingress head adds a cycle, so the uncontended SLC hit and the DCT snoop now take 14 and 8 cycles, exactly their limits.
+2. th_tracker meets the clock alone at the reduced size with +156.9 ps, short of the 200 ps aim. The three closest paths run from an input port to an output port (`i_dbuf_full` into `o_mem_cmd`, the data command queue's hold into the P0 valid and th_hazard's victim wait into the snoop command valid), and each needs a change in the unit on the other side. The full-size th_tracker was not synthesized. With the internal tracker taken at P3 from a flop, a pass right behind a taking pass parks on trackers. On this RTL perf_mix fell to 0.866 lines per cycle from 0.975 on earlier RTL, with 0.001 replays launched per cycle and the ingress stage held by a pass to the same set in 13.2% of cycles (0.5% on earlier RTL), but no run separates the effect of this change. The register on the ingress head adds a cycle, so the uncontended SLC hit and the DCT snoop now take 14 and 8 cycles, exactly their limits.
 3. `make pnr` has laid out th_rsp_tx, th_rsp_route, th_regs, th_excl and th_dat_tx, each clean at both corners. th_dat_tx first stopped at pin placement, because its 1,940 ports did not fit around a die at 40% utilization, so `syn/config.mk` now sizes its die at 30%. th_hazard and th_atomic were started and stopped to leave memory for the test builds, and the other nine units (th_snoop, th_sf, th_dat_route, th_ingress, th_mem, th_dbuf, th_tracker, th_trk_store, th_slc) have not been laid out. Routing took 2 h 45 min for th_excl's 17,290 cells on a shared machine.
 4. A set/way command that finds its way locked holds new requests to that line at the ingress head, with the requests behind them, for at most the bound of microarchitecture section 2.6. maint_busy_line_victims now makes more than one dirty victim per two cycles, but no run has shown that the command found the write-back pool empty, so the rule that gives a waiting command the next free write-back entry may still be unexercised.
-5. The workloads of interface section 9.3 never retry a class-3 request. The 200-cycle class-3 bound is shown only by perf_retry_top, which keeps one class-3 request per cluster open.
-6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle, because every new request is retried once. New requests pass waiting retries while more than four trackers are free for their class (review finding R30), but in this workload about 41 or more of the 80 trackers that class 0 may hold are held for granted retries whose re-sends wait in the mesh for rx_req credits behind new requests, so none is free beyond those held. The held count is inferred from the measured figures and was not probed. The spill mix (perf_mix_spill) misses its 0.85 target at 0.704 lines per cycle, limited by the 64-entry downstream table with no retry. These figures come from the RTL with the R30 rule and before the tracker timing changes, and perf_mix, perf_mem_hit and perf_copy_back have not been run since earlier RTL.
+5. The workloads of interface section 9.3 seldom retry a class-3 request. On this RTL perf_retry_wide retried two, the longer waiting 87 cycles, and perf_retry_hot and perf_retry_convoy retried none. The 200-cycle class-3 bound is therefore shown mainly by perf_retry_top, which keeps one class-3 request per cluster open and retried 326 of them, each accepted within 120 cycles.
+6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle on this RTL, because every new request is retried once (1.00 RetryAck per accepted request). New requests pass waiting retries only while more than four trackers are free for their class (review finding R30). The testbench now counts at the slice ports the PCrdGrants whose re-sent request has not reached rx_req. Class 0, the only class of the mix, may hold 80 trackers. On average 40.2 of them (57 at most) were held for such grants beside 35.5 busy trackers, so the class stayed at its four-tracker margin. A re-send reached rx_req 136.0 cycles after its grant on average, 131.9 of them in the request mesh, while 39.5 new requests reached rx_req ahead of it. The request link carried 0.591 flits per cycle, half of them new requests that were retried, and a request waited for an rx_req credit in every cycle of the window. This confirms the cause that was earlier inferred from the other figures. perf_mem_hit shows the same pattern (47.2 class-0 grants awaiting re-send, 150.6 cycles from grant to re-send), so its retried hits waited up to 642 cycles. The spill mix (perf_mix_spill) misses its 0.85 target at 0.697 lines per cycle on this RTL, with no retry, limited by the 64-entry downstream table (62.9 entries busy on average and the downstream command held in 38.3% of cycles).
 7. The message model checks ReadUnique, CleanUnique and WriteUniqueFull in separate configurations to stay under the 300-second limit of `make model`, so no two of them meet on one line in a model run (`doc/protocol_model.rst` section 4). th_protocol_write took 226 s, and at the rate of an earlier run under load 30 to 33 it would miss the limit.
 8. No test reproduces the double read of an allocating WriteBackPtl that receives data in state I, which the single read of its pass replaced.
 9. `make acceptance` itself was last run whole on the RTL at the start of this release's closing work. On this RTL its shards were run by hand on the coverage builds of `.ci/run`, which differ from its own -O1 builds only by the coverage points.
