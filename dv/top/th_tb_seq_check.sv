@@ -1485,11 +1485,14 @@ module th_tb_seq_check
                  now, s.opcode.name(), s.tgt_id, s.txn_id, s.fwd_nid, s.fwd_txn_id, s.qos);
 
       // owner: FwdNID and FwdTxnID name the request, or the slice for a flow
-      // of its own, whose fan-out continues on the tracker until it is done
+      // of its own, whose fan-out continues on the tracker until it is done.
+      // A flow of the slice that has let its line go is done, so a later
+      // snoop of the tracker on that line starts a new flow (6.1).
       t = null;
       if (s.fwd_nid == HOME) begin
         if (by_tracker.exists(k) && by_tracker[k].internal && !by_tracker[k].closed &&
-            by_tracker[k].line == s.addr && by_tracker[k].ops.size() == 0)
+            by_tracker[k].line == s.addr && by_tracker[k].ops.size() == 0 &&
+            !has_released(by_tracker[k]))
           t = by_tracker[k];
         else begin
           t = new_txn("BackInvalidation", s.addr);
