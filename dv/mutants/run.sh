@@ -465,8 +465,10 @@ else
   done <"$build/tests.txt" >"$build/baseline_jobs.txt"
   awk '{ tests[$1] = tests[$1] " " $2 } END { for (v in tests) print "--baseline-top " v tests[v] }' \
     "$build/top_tests.txt" >>"$build/baseline_jobs.txt"
-  # Top-level builds are the long ones, so they start first
-  LC_ALL=C sort -r "$build/baseline_jobs.txt" | xargs -P "$jobs" -L 1 "$0" >>"$build/baseline.tsv"
+  # Top-level builds are the long ones, so they start first. xargs runs its
+  # command once even on empty input unless -r is given, and run.sh with no
+  # arguments runs the whole table.
+  LC_ALL=C sort -r "$build/baseline_jobs.txt" | xargs -r -P "$jobs" -L 1 "$0" >>"$build/baseline.tsv"
 fi
 
 # Jobs read the copied table, so the table can be edited during a run
@@ -505,7 +507,7 @@ if [[ $mode != score ]]; then
       done
     sed 's/^/3 --prove /' "$build/prove_ids.txt"
     sed 's/^/4 --waived /' "$build/waived_ids.txt"
-  } | if [[ -n ${AFTER_BUILDS:-} ]]; then sed 's/^[01] /5&/'; else cat; fi | sort -k1,1n -s | cut -d' ' -f2- | xargs -P "$jobs" -L 1 "$0" >"$build/results.tsv"
+  } | if [[ -n ${AFTER_BUILDS:-} ]]; then sed 's/^[01] /5&/'; else cat; fi | sort -k1,1n -s | cut -d' ' -f2- | xargs -r -P "$jobs" -L 1 "$0" >"$build/results.tsv"
 fi
 
 if [[ $mode == rows ]]; then
@@ -552,6 +554,13 @@ echo "line gone $(count line-gone), timed out $(count timeout), proof failed $(c
   "not run $(count no-baseline), failing baselines $baseline_bad, $minutes minutes"
 if [[ $waived_rows -gt $max_waived ]]; then
   echo "run.sh: $waived_rows rows of $table are waived, at most $max_waived may be"
+  bad=$((bad + 1))
+fi
+
+# A live row with no result, for example from a job that died, fails the run
+unscored=$(cut -f1 "$rows" | sort | comm -23 - <(cut -f1 "$build/scored.tsv" | sort))
+if [[ -n $unscored ]]; then
+  echo "run.sh: no result for" $unscored
   bad=$((bad + 1))
 fi
 [[ $bad -eq 0 && $baseline_bad -eq 0 ]]
