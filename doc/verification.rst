@@ -1302,8 +1302,8 @@ Slice builds are queued through ``memjob`` at 10 GB each and unit builds at
 start first, because their builds are the long ones, and the rows of the
 reduced build come before those of the full build. The run prints one
 line per row and the counts, and fails on a row that is not killed, proved
-or waived, on a failing unmutated test, or when more than two rows of the
-table are waived.
+or waived, on a live row with no result, on a failing unmutated test, or
+when more than two rows of the table are waived.
 
 In ``make ci`` the rows run beside the coverage stage and take its runs as
 the unmutated ones, so neither build variant is built a second time.
@@ -1345,14 +1345,19 @@ or by a waiver with its reason, and at most two rows may be waived.
 ``gate/`` and runs the row's eqy file or Yosys script. eqy stopped in its
 partition step on th_mem and th_tracker, so those proofs call the Yosys
 equivalence passes (``equiv_make``, ``equiv_simple``, ``equiv_induct``)
-directly. With every register matched by name, a passing ``equiv_status``
-holds from reset on, not only to a depth. eqy proves each partition of
-m03 by k-induction at depth 4 (SymbiYosys ``mode prove``). A purely
-combinational unit is compared by a miter and Yosys's ``sat`` pass. On the
-shared machine the proofs took 340 s (m03), 17 s (m12), 177 s (m22) and
-145 s (m28), each under 0.3 GB, as measured with ``/usr/bin/time`` around
-``prove.sh``, so ``make mutants`` runs them. The proofs are given in the
-following table.
+directly. Every register is matched by name except those named in the
+table below, whose values ``equiv_simple`` traces back to matched signals,
+so a passing ``equiv_status`` holds from reset on, not only to a depth. eqy
+proves each partition of m03 by k-induction at depth 4 (SymbiYosys
+``mode prove``). A purely
+combinational unit is compared by a miter and Yosys's ``sat`` pass. A
+proof that fails or ends undecided fails its row, because
+``equiv_status -assert`` stops on any unproven cell, ``sat -verify`` stops
+on a counterexample and eqy exits with an error unless every partition
+passes. On the shared machine ``make mutants-prove`` took 314 s (m03), 9 s
+(m12), 65 s (m18), 67 s (m22) and 56 s (m28), under 0.3 GB in all, as
+measured with ``/usr/bin/time``, so ``make mutants`` and ``make ci`` run
+them. The proofs are given in the following table.
 
 =====  ====================  ===============================================
 Row    Proof                 Scope and assumptions
@@ -1364,6 +1369,11 @@ m12    ``m12.ys``            th_trk_decide at SF_SETS=8, SLC_SETS=4, once
                              with i_hz_own clear and once with i_hz_match
                              clear, together with the th_hazard proof of
                              section 11
+m18    ``m18.ys``            th_tracker and th_hazard joined as in th_home
+                             (``m18_pair.sv``) at NUM_TRACKERS=8,
+                             INTERNAL_TRACKERS=2, WB_ENTRIES=2, SF_SETS=8,
+                             SLC_SETS=4, with th_hazard's P2 own flag and
+                             th_tracker's P3 copy of it unmatched
 m22    ``m22.ys``            th_mem at NUM_TRACKERS=8, WB_ENTRIES=2, for
                              responses whose opcode the interface lets a
                              subordinate or requester send (interface
@@ -1393,21 +1403,36 @@ m22 holds only for the responses that the interface allows. A subordinate
 that sends another opcode is outside the specification, and no test sends
 one.
 
-Two rows are waived. m18 sets th_hazard's P2 own flag at reset, and the
-tracker reads that flag only while a pass is in P2, so the changed value
-never reaches the slice's ports. m04 makes an atomic result wait for line
-buffer port 2 while SLC read data goes to the write-back pool, which does not
-use that port. th_atomic holds the result until it is granted, so only the
-cycle of the write moves. Neither waiver was proved by a tool, and neither
-row is run.
+m18 sets th_hazard's P2 own flag during reset, so the flag differs until
+the first clock edge after reset, while no pass is in P2. The flag goes only
+to th_tracker, which reads it beside the P2 match flag, also cleared by
+reset, and copies it to P3, where it is used only with a valid pass. The
+wrapper ``m18_pair.sv`` joins th_tracker and th_hazard as th_home does and
+brings out every port that leaves the pair there. The flag, the P3 copy and
+the wires that carry the flag are left unmatched (``m18_unmatched.txt``),
+and ``m18.ys`` proves the pair unchanged with every other register and
+every output matched. The same script fails when the flag's value outside
+reset is changed as well, so the unmatched signals do not hide a
+difference (run by hand with Yosys). m18 was waived until this proof was
+written.
+
+One row is waived. m04 makes an atomic result wait for line buffer port 2
+while SLC read data goes to the write-back pool, which does not use that
+port. th_atomic holds the result until it is granted, so the data and their
+order are unchanged and only the cycle of the write moves. No equivalence
+proof applies, because the cycle does change, and no test can observe it
+at the ports, because the specification gives no latency for an atomic.
+The waiver was not proved by a tool, and the row is not run.
 
 9.3 Results
 -----------
 
-The whole table was run on this RTL by ``make mutants`` in 27 minutes, with
-the four proofs, after every unmutated test of the table passed. The
-mutants' slice builds were compiled at -O0. The results are given in the
-following table.
+The whole table was last scored by ``make ci`` in ``.ci/run`` on this RTL,
+against the unmutated runs of its coverage stage, while m18 was still
+waived. m37 and m39 were then run again alone by ``dv/mutants/run.sh m37
+m39``, with their own unmutated runs and slice builds at -O0, and the five
+proofs by ``make mutants-prove``. Each check in the following table is the
+one that failed in the last run of its row.
 
 =====  ===========  ====================  ===========  ==============================================
 Row    Unit         Test                  Result       Check that failed, or note
@@ -1423,7 +1448,7 @@ m13    th_tracker   mt_tag_scrub_miss     killed       Flipped tag bit not scrub
 m14    th_tracker   random_hot            killed       No legal sequence for a ReadOnce (Sep)
 m15    th_tracker   mt_zero_clean_slc     killed       SLC still holds the line after WriteUniqueZero
 m16    th_atomic    atomic                killed       Assertion a_outstanding_bound in th_atomic
-m18    th_hazard    tb_th_hazard          waived       Not run, see section 9.2
+m18    th_hazard    (proof)               proved       Yosys, m18.ys, with th_tracker
 m19    th_ingress   tb_th_ingress         killed       Good request sent to the error responder
 m20    th_ingress   tb_th_ingress         killed       PCrdGrant class differs from the model
 m21    th_mem       mem                   killed       Assertion a_rsp_expected in th_mem
@@ -1441,12 +1466,12 @@ m32    th_tracker   rs_sharers_slc_dirty  killed       Traffic not finished (dra
 m33    th_hazard    hazard                killed       Unexpected wake (tb_th_hazard)
 m34    th_ingress   ingress               killed       Retry counter differs from the model
 m35    th_tracker   at_ops                killed       Assertion in th_rr_arb
-m37    th_tracker   mt_wb_park            killed       Traffic not finished within 20,000 cycles
+m37    th_tracker   mt_wb_park            killed       16 requests open after 20,000 cycles
 m38    th_mem       mem                   killed       Error events due and never seen
 m39    th_tracker   mt_slc_counts         killed       PERF3 not moved by a ReadShared miss
 =====  ===========  ====================  ===========  ==============================================
 
-Of the 32 live rows, 26 are killed, 4 are proved equivalent and 2 are
+Of the 32 live rows, 26 are killed, 5 are proved equivalent and 1 is
 waived. No row survived, none failed to build and no line is gone.
 
 m37 was failed earlier by model_wb_victim only through the random initial
@@ -1460,7 +1485,7 @@ parked on the list and that the list is empty once all is written, and then
 evicts one more dirty line. With m37 the list stays busy after the drain,
 because the parked tracker's reason still reads PARK_WB, so the last victim
 parks with nothing left to wake it, and the cycle watchdog ends the run
-(seed 406, zero initial state).
+(seed 406, zero initial state), with 16 requests left open.
 
 Each directed test in ``dv/top/tests/th_tests_mutant.svh`` checks the
 behaviour that its row breaks, with expected values from the specification,

@@ -136,7 +136,7 @@ full-build binary of `make test` with the plusargs of
 | Synthesized reduced netlist from X in Icarus | every control output known after reset, one transaction correct | pass after 205 cycles: ID, BUILD and CTRL registers and one ReadShared served from memory, on the netlist of the reduced-build row above | `make gate` |
 | `make formal` | every proof and mirror passes | 8 of 8 rows pass: th_hazard proved by PDR at two trackers with the maintenance input driven and its cover reached, every proof unbounded (the ingress pool by k-induction at k = 2, the rest by PDR), this RTL, with the ingress pool, LPID monitor and th_hazard rows run again alone after their change | `make formal` |
 | Line and branch coverage per unit | 90% | met by every unit: lowest th_home at 95.1% of branches and th_mem at 97.2% of lines, th_tracker at 99.6% of lines and 99.5% of branches, in `.ci/run` on a clean clone of this RTL (353 runs, every one passing) | `make coverage` in `make ci` |
-| Mutants | every row killed or proved equivalent, at most two waived | 32 live rows on this RTL: 26 killed, 4 proved equivalent (m03, m12, m22, m28), 2 waived (m04, m18), none surviving, scored against the unmutated runs of the coverage stage. m38 and m39 restore the faults of m07 and m36, dropped unrun, and m37 is killed by mt_wb_park from a zero initial state | `make ci` (`make mutants` alone runs its own baselines) |
+| Mutants | every row killed or proved equivalent, at most two waived | 32 live rows on this RTL: 26 killed, 5 proved equivalent (m03, m12, m18, m22, m28), 1 waived (m04), none surviving. `.ci/run` scored the whole table against the unmutated runs of the coverage stage while m18 was still waived, and m37, m39 and the five proofs were run again alone afterwards (`dv/mutants/run.sh m37 m39`, `make mutants-prove`). m38 and m39 restore the faults of m07 and m36, dropped unrun, and m37 is killed by mt_wb_park from a zero initial state | `make ci` (`make mutants` alone runs its own baselines) |
 | `.ci/run` on a clean clone, 8-core machine | half an hour | 13 min 19 s with a warm compiler cache, this RTL: lint, elaboration, 353 test runs with coverage, formal and 32 mutant rows (14 minutes of row time beside the rest), with a full-build synthesis and one unit layout running on the same machine. A run on an empty cache was not timed alone (known issue 13) | `.ci/run` |
 | `.ci/run` on a 2-core machine | 120 minutes | not measured (known issue 13) | `.ci/run` |
 | Murphi models | no error, each under 300 s | message model in six configurations: th_protocol 691,416 states in 45 s, th_protocol_clean 614,362 in 38 s, th_protocol_write 5,166,952 in 226 s, th_protocol_retry 3,263,736 in 92 s, th_protocol_retry_clean 4,067,074 in 100 s, th_protocol_retry_write 3,181,372 in 60 s, each alone at load 10 to 200, no error; pipeline models, unchanged and not rerun, 300,546 states in 26 s and 631,582 in 64 s | `make model` (`MODEL_ONLY` naming one model) |
