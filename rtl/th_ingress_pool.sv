@@ -395,10 +395,16 @@ module th_ingress_pool
   // Free trackers not offered to internal flows, the fresh candidate included.
   // A refill of the fresh candidate moves a tracker without changing the count.
   count_t spare_r;
+  count_t spare_kept;
+  count_t spare_taken;
   count_t spare_nxt;
 
-  assign spare_nxt = spare_r + count_t'(i_trk_free_valid) + count_t'(i_held_drop) -
-      count_t'(int_fill) - count_t'(i_fresh_take);
+  // The take arrives late from the ingress head, so both sums are formed
+  // ahead of it and the take only selects one.
+  assign spare_kept = spare_r + count_t'(i_trk_free_valid) + count_t'(i_held_drop) -
+      count_t'(int_fill);
+  assign spare_taken = spare_kept - count_t'(1);
+  assign spare_nxt = i_fresh_take ? spare_taken : spare_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) spare_r <= count_t'(NUM_TRACKERS);
