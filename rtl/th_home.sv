@@ -277,6 +277,8 @@ module th_home
   wb_idx_t mem_wb_idx;
   logic mem_wb_take;
   line_addr_t mem_wb_addr;
+  logic mem_wb_maint;
+  logic mem_wb_maint_done;
   logic [MEM_EVT_PORTS-1:0] mem_evt_valid;
   mem_evt_t [MEM_EVT_PORTS-1:0] mem_evt;
   logic mem_rsp_valid;
@@ -690,6 +692,8 @@ module th_home
       .i_mem_wb_idx                (mem_wb_idx),
       .o_mem_wb_take               (mem_wb_take),
       .o_mem_wb_addr               (mem_wb_addr),
+      .o_mem_wb_maint              (mem_wb_maint),
+      .i_mem_wb_maint_done         (mem_wb_maint_done),
       .i_mem_evt_valid             (mem_evt_valid),
       .i_mem_evt                   (mem_evt),
       .o_dbuf_clear_valid          (dbuf_clear_valid),
@@ -1020,6 +1024,8 @@ module th_home
       .o_wb_idx          (mem_wb_idx),
       .i_wb_take         (mem_wb_take),
       .i_wb_addr         (mem_wb_addr),
+      .i_wb_maint        (mem_wb_maint),
+      .o_wb_maint_done   (mem_wb_maint_done),
       .i_wb_fill_valid   (slc_rd_valid && slc_rd_to_wb),
       .i_wb_fill         (slc_rd_wb),
       .i_wb_fill_data    (slc_rd_data),

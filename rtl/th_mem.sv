@@ -26,6 +26,10 @@ module th_mem
     output wb_idx_t    o_wb_idx,
     input  logic       i_wb_take,
     input  line_addr_t i_wb_addr,
+    input  logic       i_wb_maint,
+
+    // the set/way command's write-back has had its subordinate's Comp
+    output logic o_wb_maint_done,
 
     // victim data from the SLC data banks
     input logic         i_wb_fill_valid,
@@ -341,7 +345,7 @@ module th_mem
   end
 
   // DMT, DWT and ReadNoSnpSep answer the requester directly. A request that
-  // answers the slice names its owner in ReturnTxnID instead: the tracker, or
+  // answers the slice names its issuer in ReturnTxnID instead: the tracker, or
   // the write-back entry, whose value is already in the write-back command.
   logic to_requester;
   logic keep_return;
@@ -767,6 +771,45 @@ module th_mem
   assign o_wb_release       = wb_release_idx;
 
   // ---------------------------------------------------------------------------
+  // Set/way write-back completion
+  // ---------------------------------------------------------------------------
+
+  // The set/way command's write-back is followed past the release of its
+  // pool entry to the end of its downstream entry, so that BUSY clears only
+  // after the subordinate's Comp. One command runs at a time.
+  logic                    maint_pooled_r;
+  wb_idx_t                 maint_wb_r;
+  logic                    maint_issued_r;
+  logic    [MEM_IDX_W-1:0] maint_entry_r;
+  logic                    maint_done_r;
+  logic                    maint_issue;
+  logic                    maint_complete;
+
+  assign maint_issue    = issue_wb && maint_pooled_r && (pool_pick_idx == maint_wb_r);
+  assign maint_complete = maint_issued_r && done[maint_entry_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      maint_pooled_r <= 1'b0;
+      maint_issued_r <= 1'b0;
+      maint_done_r   <= 1'b0;
+    end else begin
+      maint_done_r <= maint_complete;
+      if (i_wb_take && i_wb_maint) maint_pooled_r <= 1'b1;
+      else if (maint_issue) maint_pooled_r <= 1'b0;
+      if (maint_issue) maint_issued_r <= 1'b1;
+      else if (maint_complete) maint_issued_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_wb_take && i_wb_maint) maint_wb_r <= o_wb_idx;
+    if (maint_issue) maint_entry_r <= free_idx_r;
+  end
+
+  assign o_wb_maint_done = maint_done_r;
+
+  // ---------------------------------------------------------------------------
   // Error lanes
   // ---------------------------------------------------------------------------
 
@@ -874,6 +917,15 @@ module th_mem
     req_valid_r && !link_ready |=> req_valid_r && $stable(
       req_flit_r
   ));
+
+  a_maint_wb_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wb_take && i_wb_maint |-> !maint_pooled_r && !maint_issued_r)
+  else $error("th_mem: second set/way write-back while one is under way");
+
+  a_maint_wb_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    maint_issued_r |-> valid_r[maint_entry_r] && is_wb_r[maint_entry_r]);
 
   // No row is read in the cycle it is written
   a_row_no_collide :

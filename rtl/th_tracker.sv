@@ -190,6 +190,8 @@ module th_tracker
     input  wb_idx_t                        i_mem_wb_idx,
     output logic                           o_mem_wb_take,
     output line_addr_t                     o_mem_wb_addr,
+    output logic                           o_mem_wb_maint,
+    input  logic                           i_mem_wb_maint_done,
     input  logic       [MEM_EVT_PORTS-1:0] i_mem_evt_valid,
     input  mem_evt_t   [MEM_EVT_PORTS-1:0] i_mem_evt,
 
@@ -371,8 +373,10 @@ module th_tracker
       .i_launch     (launch_maint),
       .i_p3_valid   (maint_p3),
       .i_p3_outcome (dec_p3_r.outcome),
+      .i_p3_wb_take (dec_p3_r.wb_take),
       .i_release    (release_valid || i_hz_wb_release_valid),
       .i_p2_way_addr(i_slc_p2_read_addr),
+      .i_wb_done    (i_mem_wb_maint_done),
       .o_ready      (maint_ready),
       .o_replay     (maint_replay_r),
       .o_op         (maint_op_r),
@@ -772,6 +776,7 @@ module th_tracker
   // write-back pool
   assign o_mem_wb_take                = p3_commit && dec_p3_r.wb_take;
   assign o_mem_wb_addr                = dec_p3_r.wb_addr;
+  assign o_mem_wb_maint               = p3_r.maint;
 
   // exclusive monitor
   assign o_excl_p3_valid              = p3_request;

@@ -23,8 +23,12 @@ module th_trk_maint
     input logic       i_launch,
     input logic       i_p3_valid,
     input outcome_e   i_p3_outcome,
+    input logic       i_p3_wb_take,
     input logic       i_release,
     input line_addr_t i_p2_way_addr,
+
+    // ---- th_mem: the command's write-back has had its Comp
+    input logic i_wb_done,
 
     // ---- command state
     output logic                              o_ready,
@@ -39,11 +43,12 @@ module th_trk_maint
 
   localparam int unsigned SLC_SET_W = $clog2(SLC_SETS);
 
-  typedef enum logic [1:0] {
-    MAINT_IDLE  = 2'd0,
-    MAINT_READY = 2'd1,
-    MAINT_PIPE  = 2'd2,
-    MAINT_SLEEP = 2'd3
+  typedef enum logic [2:0] {
+    MAINT_IDLE  = 3'd0,
+    MAINT_READY = 3'd1,
+    MAINT_PIPE  = 3'd2,
+    MAINT_SLEEP = 3'd3,
+    MAINT_DRAIN = 3'd4
   } maint_state_e;
 
   maint_state_e                 state_r;
@@ -55,6 +60,7 @@ module th_trk_maint
   logic                         replay_nxt;
   logic                         woken_r;
   logic                         woken_nxt;
+  logic                         commit;
 
   // ---------------------------------------------------------------------------
   // Command state
@@ -63,8 +69,13 @@ module th_trk_maint
   // Any release can unlock the way or free a write-back entry, so every one
   // wakes a waiting command. One that falls while the pass is in flight is
   // kept, because the pass read the state before it.
+  //
+  // A commit that took a write-back entry finishes only when th_mem reports
+  // the subordinate's Comp for that write, so BUSY never clears while the
+  // line is still on its way to memory.
+  assign commit        = i_p3_valid && (i_p3_outcome == OUT_COMMIT);
   assign o_maint_ready = (state_r == MAINT_IDLE) && i_maint_valid;
-  assign o_maint_done  = i_p3_valid && (i_p3_outcome == OUT_COMMIT);
+  assign o_maint_done  = (commit && !i_p3_wb_take) || ((state_r == MAINT_DRAIN) && i_wb_done);
 
   always_comb begin
     state_nxt  = state_r;
@@ -82,7 +93,7 @@ module th_trk_maint
       MAINT_PIPE: begin
         if (i_p3_valid) begin
           case (i_p3_outcome)
-            OUT_COMMIT: state_nxt = MAINT_IDLE;
+            OUT_COMMIT: state_nxt = i_p3_wb_take ? MAINT_DRAIN : MAINT_IDLE;
             OUT_SCRUB: begin
               state_nxt  = MAINT_READY;
               replay_nxt = 1'b1;
@@ -90,6 +101,9 @@ module th_trk_maint
             default: state_nxt = woken_nxt ? MAINT_READY : MAINT_SLEEP;
           endcase
         end
+      end
+      MAINT_DRAIN: begin
+        if (i_wb_done) state_nxt = MAINT_IDLE;
       end
       default: begin
         if (i_release) state_nxt = MAINT_READY;
@@ -132,7 +146,7 @@ module th_trk_maint
   // ---------------------------------------------------------------------------
 
   // A pass that finds WAY locked keeps the line held in WAY, and new requests
-  // to that line wait at the ingress head until the command finishes. Replays
+  // to that line wait at the ingress head until the command commits. Replays
   // and woken waiters still launch, so the chain on the line drains and the
   // way unlocks even under unbroken traffic.
   logic       hold_r;
@@ -150,7 +164,7 @@ module th_trk_maint
     if (!i_rst_n) begin
       hold_r      <= 1'b0;
       hold_addr_r <= '0;
-    end else if (o_maint_done) begin
+    end else if (commit) begin
       hold_r <= 1'b0;
     end else if (locked_p3) begin
       hold_r      <= 1'b1;
@@ -197,7 +211,18 @@ module th_trk_maint
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r |-> state_r != MAINT_IDLE);
 
   a_maint_hold_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_done |=> !hold_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |=> !hold_r);
+
+  a_maint_wb_done_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_done |-> state_r == MAINT_DRAIN)
+  else $error("th_trk_maint: write-back completion with no command waiting for it");
+
+  a_maint_drain_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == MAINT_DRAIN |-> !hold_r && !wb_wait_r && !i_p3_valid);
+
+  a_maint_done_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_done |=> state_r == MAINT_IDLE);
 
   a_maint_wb_wait_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_wait_r |-> state_r != MAINT_IDLE);
