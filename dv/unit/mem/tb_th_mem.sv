@@ -48,6 +48,8 @@ module tb_th_mem #(
   wb_idx_t                            wb_idx;
   logic                               wb_take = 1'b0;
   line_addr_t                         wb_addr = '0;
+  logic                               wb_maint = 1'b0;
+  logic                               wb_maint_done;
   logic                               wb_fill_valid = 1'b0;
   wb_idx_t                            wb_fill = '0;
   line_data_t                         wb_fill_data = '0;
@@ -93,6 +95,8 @@ module tb_th_mem #(
       .o_wb_idx          (wb_idx),
       .i_wb_take         (wb_take),
       .i_wb_addr         (wb_addr),
+      .i_wb_maint        (wb_maint),
+      .o_wb_maint_done   (wb_maint_done),
       .i_wb_fill_valid   (wb_fill_valid),
       .i_wb_fill         (wb_fill),
       .i_wb_fill_data    (wb_fill_data),
@@ -153,6 +157,7 @@ module tb_th_mem #(
     logic        data_err;
     logic        data_seen;
     logic        rcpt_err;
+    logic        maint;
     longint      issued_at;
   } txn_t;
 
@@ -166,6 +171,7 @@ module tb_th_mem #(
 
   typedef struct {
     line_addr_t   addr;
+    logic         maint;
     logic         filled;
     logic         issued;
     line_data_t   data;
@@ -203,6 +209,13 @@ module tb_th_mem #(
   mem_cmd_t   taken_cmds [$];
   logic       rd_pending = 1'b0;
   int         rd_pending_wb;
+
+  // The set/way write-back is reported one cycle after its entry ends: a
+  // cycle after its data is sent, or two after its last response is driven.
+  logic       maint_open = 1'b0;
+  int         maint_txn = -1;
+  int         maint_done_due = -1;
+  int         maint_dones = 0;
   longint     credit_due [$];
 
   function automatic void fail(string msg);
@@ -439,6 +452,7 @@ module tb_th_mem #(
       wb_model[found].issued = 1'b1;
       t.source     = SRC_WB;
       t.wb         = found;
+      t.maint      = wb_model[found].maint;
       t.cmd        = '0;
       t.cmd.qos    = 4'hF;
       t.opcode     = REQ_WRITE_NO_SNP_FULL;
@@ -467,6 +481,7 @@ module tb_th_mem #(
     t.ack_left  = t.opcode == REQ_READ_NO_SNP && t.cmd.dmt && t.cmd.exp_comp_ack;
     t.data_err  = 1'b0;
     txns[txn]   = t;
+    if (t.maint) maint_txn = txn;
     answer(txn);
     txns[txn].rsp_left = count_rsp(txn);
     if (txns[txn].ack_left) txns[txn].rsp_left--;
@@ -721,6 +736,19 @@ module tb_th_mem #(
     if (evt_valid[2] !== exp_valid || (exp_valid && evt[2] !== exp_evt))
       fail("accepted event differs");
 
+    // set/way write-back completion
+    if (wb_maint_done !== (int'(cycle) == maint_done_due))
+      fail($sformatf("set/way write-back completion %b, expected at cycle %0d", wb_maint_done,
+                     maint_done_due));
+    if (wb_maint_done) begin
+      maint_open = 1'b0;
+      maint_dones++;
+    end
+    if (maint_txn >= 0 && txns[maint_txn].comp_sent && txns[maint_txn].data_sent) begin
+      maint_done_due = int'(cycle) + ((rsp_valid && rsp_txn == maint_txn) ? 2 : 1);
+      maint_txn = -1;
+    end
+
     // commands taken
     if (cmd_valid && cmd_ready) begin
       taken_cmds.push_back(cmd_queue.pop_front());
@@ -781,7 +809,8 @@ module tb_th_mem #(
     int waited;
     waited = 0;
     while (cmd_queue.size() > 0 || taken_cmds.size() > 0 || txns.size() > 0 || timed.size() > 0
-           || fill_queue.size() > 0 || wb_model.size() > 0 || err_expect.size() > 0 || rd_pending) begin
+           || fill_queue.size() > 0 || wb_model.size() > 0 || err_expect.size() > 0 || rd_pending
+           || maint_open) begin
       @(posedge clk);
       waited++;
       if (waited > limit) begin
@@ -796,8 +825,9 @@ module tb_th_mem #(
     if (txns.size() != 0) fail("transaction left open");
   endtask
 
-  // A victim line taken into the write-back pool at P3 and filled later
-  task automatic victim(line_addr_t addr, line_poison_t poison);
+  // A victim line taken into the write-back pool at P3 and filled later, or
+  // the write-back of a set/way command
+  task automatic victim(line_addr_t addr, line_poison_t poison, logic maint = 1'b0);
     wb_model_t m;
     @(posedge clk);
     #2;
@@ -806,6 +836,7 @@ module tb_th_mem #(
       #2;
     end
     m.addr   = addr;
+    m.maint  = maint;
     m.filled = 1'b0;
     m.issued = 1'b0;
     m.data   = pattern(addr, 77);
@@ -813,11 +844,14 @@ module tb_th_mem #(
     if (wb_model.exists(int'(wb_idx))) fail("write-back index handed out twice");
     wb_model[int'(wb_idx)] = m;
     fill_queue.push_back(int'(wb_idx));
-    wb_take = 1'b1;
-    wb_addr = addr;
+    wb_take  = 1'b1;
+    wb_addr  = addr;
+    wb_maint = maint;
+    if (maint) maint_open = 1'b1;
     @(posedge clk);
     #2;
-    wb_take = 1'b0;
+    wb_take  = 1'b0;
+    wb_maint = 1'b0;
   endtask
 
   function automatic line_addr_t ddr_line(int n);
@@ -891,7 +925,7 @@ module tb_th_mem #(
     line_poison_t poison;
     for (int i = 0; i < int'(WB_ENTRIES) + 4; i++) begin
       poison = (i == 3) ? 8'h04 : 8'h00;
-      victim(ddr_line(300 + i), poison);
+      victim(ddr_line(300 + i), poison, i == 5);
     end
     settle(6000);
   endtask
@@ -913,6 +947,7 @@ module tb_th_mem #(
       if (avail_seen) begin
         if (wb_model.exists(int'(wb_idx))) fail("write-back index handed out twice");
         m.addr   = ddr_line(900 + c);
+        m.maint  = 1'b0;
         m.filled = 1'b0;
         m.issued = 1'b0;
         m.data   = pattern(m.addr, 78);
@@ -1022,7 +1057,7 @@ module tb_th_mem #(
           send(make_cmd(REQ_WRITE_NO_SNP_PTL, addr, 1'b0, $urandom_range(1), 1'b0));
           send(make_cmd(REQ_CLEAN_SHARED_PERSIST_SEP, addr, 1'b0, 1'b0, 1'b0));
         end
-        8: victim(addr, '0);
+        8: victim(addr, '0, !maint_open);
         default: repeat ($urandom_range(3)) @(posedge clk);
       endcase
       if (cmd_queue.size() > 16) @(posedge clk);
@@ -1078,10 +1113,11 @@ module tb_th_mem #(
       fail($sformatf("counted %0d reads and %0d writes, expected %0d and %0d", cnt_reads,
                      cnt_writes, exp_reads, exp_writes));
     if (pool_checks == 0 || wb_drains == 0) fail("no write-back drained");
+    if (maint_dones < 2) fail($sformatf("%0d set/way write-backs completed", maint_dones));
     $display("tb_th_mem: %0d requests, %0d commands, %0d persist CMOs (%0d split, %0d joined)",
              flits_seen, cmds_taken, persist_cmos, persist_split, persist_joined);
-    $display("tb_th_mem: %0d write-backs drained, %0d errors logged, %0d cycles checked", wb_drains,
-             errors_seen, checks);
+    $display("tb_th_mem: %0d write-backs drained (%0d of set/way commands), %0d errors logged, %0d cycles checked",
+             wb_drains, maint_dones, errors_seen, checks);
     $display("PASS tb_th_mem");
     $finish;
   end
