@@ -990,7 +990,9 @@ module th_tb_cluster
       cls = qos_class(f.qos);
       grants_seen++;
       if (f.src_id != HOME) fail(c, "PCrdGrant not from the slice");
-      if (f.pcrd_type != 1'b0 || f.txn_id != '0 || f.qos[1:0] != 2'b00) fail(c, "PCrdGrant fields");
+      if (f.pcrd_type != 1'b0 || f.txn_id != '0 || f.qos[1:0] != 2'b00 || f.dbid != '0 ||
+          f.resp != RESP_I || f.resp_err != RESP_ERR_OK || f.fwd_state != RESP_I)
+        fail(c, "PCrdGrant fields");
       if (retry_q[c][cls].size() <= grants[c][cls])
         fail(c, $sformatf("PCrdGrant for class %0d with no retried request waiting", cls));
       grants[c][cls]++;
@@ -1018,6 +1020,9 @@ module th_tb_cluster
             txn[c][idx].got_data || txn[c][idx].got_sep)
           fail(c, "RetryAck for a request that cannot be retried");
         if (f.qos != txn[c][idx].req.qos) fail(c, "RetryAck QoS differs from the request");
+        if (f.pcrd_type != 1'b0 || f.dbid != '0 || f.resp != RESP_I || f.resp_err != RESP_ERR_OK ||
+            f.fwd_state != RESP_I)
+          fail(c, "RetryAck fields");
         txn[c][idx].retried = 1'b1;
         retries_seen++;
         retry_q[c][qos_class(txn[c][idx].req.qos)].push_back(idx);
