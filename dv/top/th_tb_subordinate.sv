@@ -106,6 +106,7 @@ module th_tb_subordinate
   // extra latency: every response of a node, or the next operation of a line
   int         extra_delay [NUM_SUBS];
   int         line_hold   [line_addr_t];
+  int         comp_hold   [line_addr_t];
 
   // power failure
   longint     drop_cycle;
@@ -426,6 +427,10 @@ module th_tb_subordinate
         // read latency, as in the measurement conditions
         entry.due = i_cycle + $urandom_range(8, 2) + extra_delay[sub];
         if (write_latency) entry.due = i_cycle + $urandom_range(read_max, read_min) + extra_delay[sub];
+        if (comp_hold.exists(addr)) begin
+          entry.due += comp_hold[addr];
+          comp_hold.delete(addr);
+        end
         entry.flit = make_rsp(sub, HOME, op.req.txn_id, RSP_COMP, '0, pick_err(sub), op.req.qos);
         entry.dwt_requester = op.req.do_dwt ?
             dwt_key(int'(op.req.return_nid), int'(op.req.return_txn_id)) : -1;
@@ -469,6 +474,7 @@ module th_tb_subordinate
     ops.delete();
     line_ops.delete();
     line_hold.delete();
+    comp_hold.delete();
     next_op = 0;
     for (int s = 0; s < num_subs; s++) begin
       for (int d = 0; d < int'(NUM_DBIDS); d++) dbid_op[s][d] = -1;
@@ -606,6 +612,11 @@ module th_tb_subordinate
   function automatic void hold_line(line_addr_t addr, int cycles);
     if (cycles == 0) line_hold.delete(addr);
     else line_hold[addr] = cycles;
+  endfunction
+
+  // Add cycles between the data and the Comp of the next write of one line
+  function automatic void hold_write_comp(line_addr_t addr, int cycles);
+    comp_hold[addr] = cycles;
   endfunction
 
   // Subordinate index of a line under the memory map in force

@@ -35,6 +35,8 @@
     longint      cycle;
     req_opcode_e opcode;
     qos_t        qos;
+    node_id_t    return_nid;
+    txn_id_t     return_txn_id;
   } maint_down_t;
 
   bit          maint_watch = 1'b0;
@@ -44,12 +46,14 @@
     if (rst_n && maint_watch && tx_req_flitv) begin
       req_flit_t r;
       r = req_flit_t'(tx_req_flit);
-      maint_down[r.addr[PA_W-1:LINE_OFFSET_W]].push_back('{cycle, r.opcode, r.qos});
+      maint_down[r.addr[PA_W-1:LINE_OFFSET_W]].push_back('{cycle, r.opcode, r.qos, r.return_nid,
+                                                           r.return_txn_id});
     end
   end
 
   // Writes of line x sent downstream since a cycle. A write of the slice's
-  // own flow must be a WriteNoSnpFull with QoS 0xF.
+  // own flow must be a WriteNoSnpFull with QoS 0xF that names a write-back
+  // entry (0xC0 to 0xC0 + WB_ENTRIES - 1) in ReturnTxnID.
   function automatic int maint_writes(line_addr_t x, longint since, string what);
     int writes;
     writes = 0;
@@ -63,6 +67,11 @@
                             maint_down[x][i].opcode));
         err_check(maint_down[x][i].qos == 4'hF,
                   $sformatf("%s: write of %h with QoS %h", what, x, maint_down[x][i].qos));
+        err_check(maint_down[x][i].return_nid == HOME &&
+                  maint_down[x][i].return_txn_id >= WB_TXN_BASE &&
+                  maint_down[x][i].return_txn_id < WB_TXN_BASE + txn_id_t'(WB_ENTRIES),
+                  $sformatf("%s: write of %h with ReturnNID %0d and ReturnTxnID %h", what, x,
+                            maint_down[x][i].return_nid, maint_down[x][i].return_txn_id));
       end else begin
         err_check(1'b0, $sformatf("%s: downstream opcode %0h for %h", what,
                                   maint_down[x][i].opcode, x));
@@ -382,11 +391,13 @@
   // maint_busy_line: a command on a line under unbroken traffic
   // ---------------------------------------------------------------------------
 
-  // BUSY must clear within 200 cycles per cluster on the line plus 800,
-  // while the traffic keeps running. New requests to the line are held at
-  // the ingress head meanwhile, so the feed stays ahead of the slice.
+  // BUSY must clear within 200 cycles per cluster on the line plus 800, and
+  // 320 more for the write-back, while the traffic keeps running. New
+  // requests to the line are held at the ingress head meanwhile, so the feed
+  // stays ahead of the slice.
   localparam int     BUSY_LINE_CLUSTERS    = 6;
-  localparam longint MAINT_BUSY_LINE_BOUND = 200 * (BUSY_LINE_CLUSTERS + 4);
+  localparam longint MAINT_VICTIM_WINDOW   = 200 * (BUSY_LINE_CLUSTERS + 4);
+  localparam longint MAINT_BUSY_LINE_BOUND = MAINT_VICTIM_WINDOW + 320;
 
   bit         busy_line_traffic = 1'b0;
   line_addr_t maint_busy_x;
@@ -519,7 +530,7 @@
     repeat (500) @(posedge clk);
     go_at = cycle;
     victim_window_start = go_at;
-    victim_window_end   = go_at + MAINT_BUSY_LINE_BOUND;
+    victim_window_end   = go_at + MAINT_VICTIM_WINDOW;
     retries_at_go       = u_cluster.retries_seen;
     maint_start(MAINT_CLEAN_INVALIDATE, set, way);
     done_at = -1;
@@ -536,14 +547,14 @@
       while (cycle < victim_window_end) @(posedge clk);
       victim_traffic = 1'b0;
       $display("%s: %0d victim writes sent down in the %0d cycles after GO", test_name,
-               victim_writes, MAINT_BUSY_LINE_BOUND);
+               victim_writes, MAINT_VICTIM_WINDOW);
       $display("%s: flits in the window: rx_req %0d, tx_rsp %0d, rx_rsp %0d, rx_dat %0d, tx_dat %0d",
                test_name, window_flits[0], window_flits[1], window_flits[2], window_flits[3],
                window_flits[4]);
       $display("%s: %0d RetryAcks in the window", test_name, u_cluster.retries_seen - retries_at_go);
-      err_check(victim_writes >= MAINT_BUSY_LINE_BOUND / 2,
+      err_check(victim_writes >= MAINT_VICTIM_WINDOW / 2,
                 $sformatf("%0d victim writes in %0d cycles, fewer than one per two cycles",
-                          victim_writes, MAINT_BUSY_LINE_BOUND));
+                          victim_writes, MAINT_VICTIM_WINDOW));
     end
 
     if (done_at < 0)
@@ -571,6 +582,146 @@
     end else begin
       read_back_all();
     end
+    err_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // maint_busy_wb: BUSY until the write-back's Comp
+  // ---------------------------------------------------------------------------
+
+  // A clean and a clean-and-invalidate of a dirty line, with the Comp of
+  // each write-back held at the subordinate for MAINT_COMP_HOLD cycles after
+  // its data. BUSY and IRQ_STATUS.MAINT must stay clear of the finish while
+  // the Comp is owed, also after the data has left the slice, and BUSY must
+  // clear within the 8 cycles of microarchitecture section 2.6 after it
+  // reaches rx_rsp. One APB read is added to that bound, because a poll
+  // sees the bit a few cycles before it returns.
+  localparam int     MAINT_COMP_HOLD  = 400;
+  localparam longint MAINT_COMP_BOUND = 8 + 4;
+
+  bit         wb_watch = 1'b0;
+  line_addr_t wb_line;
+  txn_id_t    wb_txn;
+  node_id_t   wb_node;
+  txn_id_t    wb_dbid;
+  longint     wb_sent_at;
+  longint     wb_dbid_at;
+  longint     wb_data_at;
+  longint     wb_comp_at;
+
+  // The write of wb_line, its DBIDResp, its data and its Comp at the ports
+  always @(posedge clk) begin
+    if (rst_n && wb_watch && wb_comp_at < 0) begin
+      if (tx_req_flitv) begin
+        req_flit_t r;
+        r = req_flit_t'(tx_req_flit);
+        if (r.addr[PA_W-1:LINE_OFFSET_W] == wb_line &&
+            r.opcode inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL}) begin
+          err_check(wb_sent_at < 0, $sformatf("second write of %h", wb_line));
+          wb_sent_at = cycle;
+          wb_txn     = r.txn_id;
+          wb_node    = r.tgt_id;
+        end
+      end
+      if (rx_rsp_flitv && wb_sent_at >= 0) begin
+        rsp_flit_t p;
+        p = rsp_flit_t'(rx_rsp_flit);
+        if (p.txn_id == wb_txn && p.src_id == wb_node) begin
+          if (p.opcode inside {RSP_DBID_RESP, RSP_COMP_DBID_RESP}) begin
+            wb_dbid    = p.dbid;
+            wb_dbid_at = cycle;
+          end
+          if (p.opcode inside {RSP_COMP, RSP_COMP_DBID_RESP}) wb_comp_at = cycle;
+        end
+      end
+      if (tx_dat_flitv && wb_dbid_at >= 0 && wb_data_at < 0) begin
+        dat_flit_t d;
+        d = dat_flit_t'(tx_dat_flit);
+        if (d.tgt_id == wb_node && d.txn_id == wb_dbid) wb_data_at = cycle;
+      end
+    end
+  end
+
+  task automatic test_maint_busy_wb();
+    line_addr_t  x;
+    logic        dirty;
+    int          way;
+    int          set;
+    logic [31:0] value;
+    logic [31:0] status;
+    line_t       latest;
+    line_t       memory_before;
+    longint      since;
+    longint      cleared_at;
+    int          polls_owed;
+    string       what;
+    maint_watch = 1'b1;
+    wait_first_credit();
+    err_write(IRQ_ENABLE_ADDR, IRQ_MAINT);
+    for (int k = 0; k < 2; k++) begin
+      logic [1:0] op;
+      op   = (k == 0) ? MAINT_CLEAN : MAINT_CLEAN_INVALIDATE;
+      what = $sformatf("%s with the write-back's Comp held", maint_name(op));
+      x    = slc_line(44, 1100 + k);
+      make_slc_dirty(1, x);
+      way = u_check.slc_way(x, dirty);
+      if (way < 0 || !dirty) $fatal(1, "%s: %s: line %h not dirty in the SLC", test_name, what, x);
+      set           = u_check.slc_set_of(x);
+      latest        = current_data(x);
+      memory_before = u_sub.peek(x);
+
+      wb_line    = x;
+      wb_sent_at = -1;
+      wb_dbid_at = -1;
+      wb_data_at = -1;
+      wb_comp_at = -1;
+      wb_watch   = 1'b1;
+      u_sub.hold_write_comp(x, MAINT_COMP_HOLD);
+      since = cycle;
+      maint_start(op, set, way);
+
+      // Poll until BUSY clears. Every poll that returns before the Comp has
+      // reached the slice must see BUSY, and no finish in IRQ_STATUS.
+      cleared_at = -1;
+      polls_owed = 0;
+      while (cleared_at < 0) begin
+        u_apb.read(MAINT_REG_ADDR, value);
+        if ((value & MAINT_BUSY) == 0) begin
+          cleared_at = cycle;
+        end else if (wb_data_at >= 0 && wb_comp_at < 0) begin
+          polls_owed++;
+          if (polls_owed == 1) begin
+            u_apb.read(IRQ_STATUS_ADDR, status);
+            if (wb_comp_at < 0)
+              err_check((status & IRQ_MAINT) == 0,
+                        $sformatf("%s: IRQ_STATUS %h with MAINT while the Comp is owed", what,
+                                  status));
+          end
+        end
+        if (cycle - since > MAINT_BOUND)
+          $fatal(1, "%s: %s: BUSY still set after %0d cycles", test_name, what, cycle - since);
+      end
+      $display("%s: %s: write sent %0d, data %0d, Comp %0d, BUSY read clear %0d cycles after GO",
+               test_name, what, wb_sent_at - since, wb_data_at - since, wb_comp_at - since,
+               cleared_at - since);
+      err_check(wb_comp_at >= 0 && wb_comp_at < cleared_at,
+                $sformatf("%s: BUSY read clear %0d cycles after GO, before the Comp of the write-back",
+                          what, cleared_at - since));
+      err_check(wb_data_at >= 0 && polls_owed > 0,
+                $sformatf("%s: no poll between the write-back's data (%0d) and its Comp", what,
+                          wb_data_at));
+      if (wb_comp_at >= 0)
+        err_check(cleared_at - wb_comp_at <= MAINT_COMP_BOUND,
+                  $sformatf("%s: BUSY read clear %0d cycles after the Comp, bound %0d", what,
+                            cleared_at - wb_comp_at, MAINT_COMP_BOUND));
+      wb_watch = 1'b0;
+
+      maint_wait_done(op, set, way, what);
+      maint_check_line(op, x, way, 1'b1, latest, memory_before, since, what);
+      maint_read_after(op, x, 2, what);
+    end
+    read_back_all();
+    maint_watch = 1'b0;
     err_finish();
   endtask
 
@@ -699,3 +850,4 @@
   initial begin select_test("maint_busy_line");        test_maint_busy_line();                end
   initial begin select_test("reset_maint_err");        test_reset_maint_err();                end
   initial begin select_test("maint_busy_line_victims"); test_maint_busy_line(1'b1); end
+  initial begin select_test("maint_busy_wb");          test_maint_busy_wb();                  end
