@@ -70,9 +70,9 @@ module th_trk_maint
   // wakes a waiting command. One that falls while the pass is in flight is
   // kept, because the pass read the state before it.
   //
-  // A commit that took a write-back entry finishes only when th_mem reports
-  // the subordinate's Comp for that write, so BUSY never clears while the
-  // line is still on its way to memory.
+  // A commit that took a write-back entry finishes when th_mem reports the
+  // subordinate's Comp for that write, so that BUSY stays set until the
+  // cleaned line has left the slice.
   assign commit        = i_p3_valid && (i_p3_outcome == OUT_COMMIT);
   assign o_maint_ready = (state_r == MAINT_IDLE) && i_maint_valid;
   assign o_maint_done  = (commit && !i_p3_wb_take) || ((state_r == MAINT_DRAIN) && i_wb_done);
