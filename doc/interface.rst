@@ -138,7 +138,7 @@ TxnID             8      [112:105]   Transaction ID of the sender
 ReturnNID         7      [104:98]    Downstream only, node that receives data
                                      or DBIDResp (DMT, DWT)
 ReturnTxnID       8      [97:90]     Downstream only, TxnID used toward
-                                     ReturnNID, or the owner when ReturnNID
+                                     ReturnNID, or the issuer when ReturnNID
                                      is the slice (2.9)
 StashNID          7      [89:83]     Stash target
 StashNIDValid     1      [82]        StashNID is meaningful
@@ -482,18 +482,22 @@ directly.
 Value           Meaning
 ==============  ==============================================================
 0x00 to 0x7F    Tracker index (0 to NUM_TRACKERS-1). Used as the DBID of every
-                response and CompData the slice sends, as the TxnID of every
-                snoop and as the ReturnTxnID of a tracker's slice-bound
-                downstream requests
+                response and CompData the slice sends for a transaction, as
+                the TxnID of every snoop and as the ReturnTxnID of a
+                tracker's slice-bound downstream requests
 0x80 to 0xBF    0x80 plus the downstream table index. Used as the TxnID of
                 every downstream request, and therefore as the DBID in a
                 subordinate's DMT CompData, so that the requester's CompAck
                 reaches the downstream table
 0xC0 to 0xDF    0xC0 plus the write-back entry (0 to WB_ENTRIES-1). Used only
-                as the ReturnTxnID of an SLC victim write-back
+                as the ReturnTxnID of a write-back, which writes down an SLC
+                victim or a way cleaned by a set/way command (section 8)
 0xFF            DBID of the error responder (section 3), in its Comp and
                 CompDBIDResp alike
 ==============  ==============================================================
+
+WB_ENTRIES is 32 in the full build and 16 in the reduced build, so the
+write-back values end at 0xDF and 0xCF.
 
 The field rules of every message are given in the following table. R is the
 requester, H the slice, C a snooped cluster and S the subordinate.
@@ -503,6 +507,10 @@ Message              TgtID  TxnID         DBID          Other fields
 ===================  =====  ============  ============  =========================
 R to H request       H      R's own       n/a           AllowRetry 1 on first send
 H to R response      R      R's           tracker       RespErr, Resp
+H to R RetryAck      R      R's           0             RespErr OK, Resp I, QoS
+                                                        of the request
+H to R PCrdGrant     R      0             0             RespErr OK, Resp I, QoS
+                                                        {class, 2'b00}
 H to R CompData      R      R's           tracker       HomeNID H, BE all ones
                                                         except atomics (4.10)
 R to H write data    H      H's DBID      n/a           BE, Poison
@@ -513,7 +521,7 @@ H to C snoop         C      tracker       n/a           FwdNID R and FwdTxnID R'
 C to H snoop resp.   H      snoop's       n/a
 C to R DCT CompData  R      FwdTxnID      snoop TxnID   HomeNID H
 H to S request       S      0x80+idx      n/a           ReturnNID, ReturnTxnID R's
-                                                        TxnID or the owner
+                                                        TxnID or the issuer
 S to H response      H      0x80+idx      S's own       Resp, RespErr
 S to H CompData      H      0x80+idx      any           ReturnNID was H
 S to R DMT CompData  R      R's           0x80+idx      HomeNID H, Resp UC
@@ -525,30 +533,37 @@ and every snoop and every response DBID of that transaction carry its index.
 The internal trackers of section 7.1 are taken from the free trackers like
 any other, so no index range is set aside for them.
 
-Every snoop names the transaction it serves in FwdNID and FwdTxnID. A snoop
-of a request carries R and R's TxnID, whether it forwards or not. A snoop of
-an internal tracker (back-invalidation) carries the slice's own node ID in
-FwdNID, 0 in FwdTxnID and QoS 0xF. A cluster acts on FwdNID and FwdTxnID only
-in a forwarding snoop, and always answers with the snoop's TxnID.
+FwdNID and FwdTxnID give the request that started the flow, as R sent it. A
+snoop of a request carries R and R's TxnID, whether it forwards or not. A
+snoop of an internal tracker (back-invalidation) carries the slice's own node
+ID in FwdNID, 0 in FwdTxnID and QoS 0xF, whether it is sent at the pass or
+deferred. The pair does not identify a transaction. Two back-invalidations
+both carry the slice and 0, and a stash snoop, which follows Comp (section
+4.7), can carry the same pair as a later request of R that reuses the TxnID.
+The snoop's TxnID identifies the transaction. A cluster acts on FwdNID and
+FwdTxnID only in a forwarding snoop, and always answers with the snoop's
+TxnID.
 
 A downstream request whose ReturnNID is R (DMT, ReadNoSnpSep, DWT) carries
 R's TxnID in ReturnTxnID. A request whose ReturnNID is the slice carries its
-owner there instead, as given in the following table. The subordinate does
+issuer there instead, as given in the following table. The subordinate does
 not use this value, because it answers the slice with the downstream TxnID.
 
-=======================================  =====================================
-Owner                                    ReturnTxnID
-=======================================  =====================================
-Tracker k, of a request or internal      k
-Write-back entry e of an SLC victim      0xC0 + e
-=======================================  =====================================
+============================================  ================================
+Issuer                                        ReturnTxnID
+============================================  ================================
+Tracker k, of a request or internal           k
+Write-back entry e, of an SLC victim or a     0xC0 + e
+set/way clean
+============================================  ================================
 
 A tracker sends its downstream requests between its pass and its release,
 so a slice-bound request with ReturnTxnID k belongs to the transaction that
 holds tracker k when it is sent. Note that such a request can leave before
 the first snoop or response that names the tracker, for example the write
-down of a WriteNoSnpZero while its CompDBIDResp waits on tx_rsp. An SLC
-victim write-back is sent while no transaction holds the line (section 6.2).
+down of a WriteNoSnpZero while its CompDBIDResp waits on tx_rsp. A
+write-back is sent while no transaction holds the line (section 6.2), and it
+is always a WriteNoSnpFull with QoS 0xF.
 
 3. Request Checks and Errors
 ============================
@@ -726,10 +741,14 @@ to a shared or once read is written to the SLC copy if the line is an SLC
 hit, otherwise written down.
 Dirty data returned to a unique read is handed to R with grant UD and not
 written. A once read or ReadNoSnp served by DMT receives the subordinate's
-CompData with Resp UC and keeps no copy, because its grant is I. A requester
-whose MakeReadUnique completes while it still holds its copy keeps its own
-bytes and ignores the CompData bytes. It ends in UD if its copy was SD or UD,
-otherwise in UC. A read allocates in the SLC only on a miss, only when its
+CompData with Resp UC and keeps no copy, because its grant is I. A unique
+read ends in the state of its grant, UC for CompData Resp UC and UD for Resp
+UC_PD, and takes the CompData bytes. The exception is a MakeReadUnique
+requester that still holds its copy dirty (SD or UD) when the CompData
+arrives. It keeps its own bytes, which no other source holds, ignores the
+CompData bytes and ends in UD. A MakeReadUnique requester that held its copy
+SC therefore ends in UD when the owner's dirty data is passed to it, by DCT or
+through the slice. A read allocates in the SLC only on a miss, only when its
 class is enabled (section 8) and only when it sends no snoop. A read that
 snoops can receive its line from the owner by DCT, which the slice never
 sees. An allocated way is filled with the line the requester receives.
@@ -1203,8 +1222,8 @@ The sequence is given in the following table.
 Step  From    To        Message         Key fields
 ====  ======  ========  ==============  ======================================
 1     R       H         any request     TxnID t, AllowRetry 1, QoS q
-2     H       R         RetryAck        TxnID t, PCrdType 0, QoS q
-3     H       R         PCrdGrant       TxnID 0, PCrdType 0, QoS
+2     H       R         RetryAck        TxnID t, DBID 0, PCrdType 0, QoS q
+3     H       R         PCrdGrant       TxnID 0, DBID 0, PCrdType 0, QoS
                                         {class, 2'b00}
 4     R       H         same request    AllowRetry 0, PCrdType 0, QoS class
                                         as granted
@@ -1384,14 +1403,22 @@ New request while retries wait   A freed tracker goes to a waiting retry
 Set/way maintenance racing       The maintenance command is serialized with
 traffic                          the requests to the line held in that way,
                                  like a request. Traffic before it sees the
-                                 old state, traffic after it the new state
+                                 old state, traffic after it the new state.
+                                 While the command waits for transactions on
+                                 that line, a new request to the line waits
+                                 at the head of the request receive buffer,
+                                 and every request behind it waits too, for
+                                 at most the bound of section 8. The bounds
+                                 of sections 7.3 and 9.1 do not cover this
+                                 wait
 SLC victim and a line with a     Never meet. A line with a transaction in
 transaction in flight            flight is never chosen as an SLC victim, so a
                                  write-back of an SLC victim follows the last
                                  response of every earlier transaction on the
                                  line
-Write-back of an SLC victim and  The later request waits until S has accepted
-a later request to that line     the write-back and its data has been sent
+Write-back of an SLC victim or   The later request waits until S has accepted
+of a set/way clean and a later   the write-back and its data has been sent
+request to that line
 SF victim line with an SLC       The back-invalidation waits until S has
 write-back in flight             accepted the write-back, then snoops
 Reset in mid-traffic             Every transaction is dropped. Partners are
@@ -1406,9 +1433,9 @@ Reset in mid-traffic             Every transaction is dropped. Partners are
 ----------------------
 
 Of the NUM_TRACKERS trackers, INTERNAL_TRACKERS are never given to requests
-and serve back-invalidation and maintenance flows. The rest form the ingress
-pool. Each QoS class has a reservation that only that class may use, and the
-remainder of the pool is shared by all classes. A class fills its own
+and serve back-invalidation flows. A set/way command takes no tracker. The
+rest form the ingress pool. Each QoS class has a reservation that only that
+class may use, and the remainder of the pool is shared by all classes. A class fills its own
 reservation first and takes shared trackers beyond it. A freed tracker of a
 class goes back to the shared part while the class holds more than its
 reservation, so the reserved part in use by a class is always the smaller of
@@ -1565,9 +1592,19 @@ Retry age limit                Cycles after RetryAck at which a retry becomes
 Persistent-memory windows and  Select the subordinate node of each line
 DDR interleave
 Set/way maintenance            Clean, invalidate or clean-and-invalidate one
-                               SLC set and way. Busy is set when the command
-                               is written and clears when its flow ends.
-                               Commands wait for the tag sweep
+                               SLC set and way. Commands wait for the tag
+                               sweep. A clean of a dirty way writes the line
+                               down as one write-back (section 2.9). BUSY is
+                               set when the command is written. It clears,
+                               and IRQ_STATUS.MAINT is set, at the pass that
+                               changes the way without a write-back or finds
+                               nothing to change. After a write-back both
+                               happen once S's Comp for it has reached
+                               rx_rsp and its data has left on tx_dat,
+                               within 8 cycles of the later of the two. For
+                               C clusters with a request open to the line,
+                               BUSY clears within 200 (C + 4) + 320 cycles
+                               of the write
 Error log and counts           The first error since the log was cleared is
                                held with its type, line address and SrcID.
                                Corrected and uncorrected events are counted
@@ -1633,8 +1670,9 @@ bounds of section 7.3 instead.
 --------------------------
 
 Every subordinate model draws one latency per request, uniform over 60 to
-120 cycles, from the request (or, for a write, its data) to its first
-response. ReadReceipt follows the data within 4 cycles. Mesh links deliver
+120 cycles. For a read it runs from the request to the data, and ReadReceipt
+follows the data within 4 cycles. A write gets DBIDResp 2 to 6 cycles after
+the request, and its latency runs from the data to Comp. Mesh links deliver
 each flit 2 to 4 cycles after it is sent and return credits without extra
 stalls in measurement runs. Every cluster keeps at most 8 requests
 outstanding and at most one per line. Seeds are chosen by the testbench and

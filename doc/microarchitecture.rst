@@ -348,7 +348,7 @@ invalidate, no write-back entry free    write-back release, which it takes
 WAY dirty, OP clean or clean and        Write-back entry taken as for a dirty
 invalidate                              SLC victim. WAY marked clean (clean) or
                                         invalidated (clean and invalidate),
-                                        finished
+                                        finished after the write-back's Comp
 ======================================  ========================================
 
 An invalid way is finished before the lock is looked at, because tags change
@@ -373,8 +373,11 @@ launched within 40 more. When C clusters keep at most one request each to
 the line, at most C requests, one SF victim tracker and one write-back entry
 are on it when the hold is set. After they drain, one more SF victim tracker
 can lock WAY, since the SF entry it removes cannot return while the line is
-held, and a dirty line can wait for one write-back entry. BUSY therefore
-clears within 200 (C + 4) cycles of the write that starts the command. The
+held, and a dirty line can wait for one write-back entry. The command
+therefore commits within 200 (C + 4) cycles of the write that starts it, and
+the line hold lasts at most that long. A write-back then waits at most H for
+a downstream entry and takes at most H more to its Comp, which gives the
+BUSY bound of interface section 8, 200 (C + 4) + 320 cycles. The
 maint_busy_line test checks this bound.
 
 A command that finds no write-back entry is given the next one. From the P3
@@ -388,11 +391,17 @@ or a tag error ends the rule, so the victims of transactions on the line are
 never held behind the command. Passes parked meanwhile are woken by each
 release, and the command's own entry is released in turn.
 
-The finish is reported to th_regs at P3 of the pass that commits. The
-write-back entry then holds the line address in th_hazard until the
-subordinate has accepted the write and the data has been sent, and its data
-is read from the data bank ahead of any later write to the way. A request
-that passes after the command therefore sees the new SLC state and waits
+A pass that commits without a write-back reports the finish to th_regs at
+its P3. A pass that takes a write-back entry marks the take for th_mem, and
+th_trk_maint waits in its drain state. th_mem follows the write past the
+release of its pool entry to the end of its downstream entry, when the
+subordinate's Comp has been received and the data sent, and reports it one
+cycle later. th_regs registers the finish, so BUSY clears and
+IRQ_STATUS.MAINT is set two cycles after the report. The line hold ends at
+the commit. The write-back entry holds the line address in th_hazard until
+the subordinate has accepted the write and the data has been sent, and its
+data is read from the data bank ahead of any later write to the way. A
+request that passes after the command therefore sees the new SLC state and waits
 for the write-back like behind any SLC victim. The entry made by a clean
 records WAY, because its line stays there. The way is then locked until the
 write has left, so no other line can take it, and an SF victim tracker of the
@@ -1099,6 +1108,12 @@ ReadReceipt error that arrives before the data or in the same cycle is held
 with the entry and logged with the data, and a ReadReceipt error after good
 data is logged at the receipt.
 
+A pool entry is released when its data is sent, before the subordinate's
+Comp. The entry taken by a set/way command is marked at the take, and th_mem
+keeps the pool entry and then the downstream entry that carries it in two
+registers, so that it can report the end of that downstream entry to
+th_trk_maint (section 2.6). One command runs at a time.
+
 th_mem was synthesized alone with ``syn/synth.sh`` at the reduced size, with
 ``SYN_PARAMS="-G WB_ENTRIES=16 -G NUM_TRACKERS=32"``. The results are given
 in the following table, where the cells include th_mem_pool and the macros.
@@ -1279,7 +1294,9 @@ th_snoop keeps the fields of each tracker's snoop command in a table of one
 68-bit row per tracker (opcode, line address, RetToSrc, DoNotGoToSD, QoS,
 FwdNID and FwdTxnID), behind the two-port RAM wrapper ``th_ram_1r1w``. Every
 snoop carries the row's FwdNID and FwdTxnID, so the multicast send stage
-holds the whole row. The
+holds the whole row. A request's command writes the row with the request's
+SrcID, TxnID and QoS. A victim command writes the slice's node ID, 0 and 0xF,
+whether it is sent at P3 or deferred (section 3.12). The
 full build's 128 rows take two fakeregfile_128x64 macros, and the reduced
 build's 32 rows (2,176 bits) stay in flip-flops inside the wrapper. Every
 command writes its row. The table is read once per cycle at most, and the
@@ -1337,8 +1354,10 @@ Worst slack, flip-flop to output port     +777 ps
 5. Ordering and Flow Control
 ============================
 
-th_hazard holds one address per tracker and per write-back entry, with the
-state owner or waiter, a next pointer, a tail flag and the way record. A
+th_hazard holds one address per tracker and per write-back entry (160
+entries in the full build, 48 in the reduced build), with the state owner or
+waiter, a next pointer, a tail flag and the way record. Owner here means the
+entry that holds the line, not the SF owner of interface section 4.1. A
 matching pass links behind the tail without touching the tags. When an owner
 frees, its first waiter becomes owner at once, inherits the record and
 replays. An ordered write gets DBIDRespOrd when it becomes owner and
@@ -1395,14 +1414,21 @@ each way. With 64 downstream entries and a mean subordinate latency of 90
 cycles, traffic that reaches memory is held to about 0.71 lines per cycle by
 Little's law, so the 0.85 target is met by SLC-served traffic. 128 trackers
 held for about 110 cycles each support about 1.16 transactions per cycle. A
-write-back entry lives about 20 cycles, so 32 entries carry more than one
-dirty victim per cycle.
+write-back entry lives about 20 cycles while a downstream entry is free,
+because the subordinate's DBIDResp comes 2 to 6 cycles after the request
+(interface section 9.2) and the entry is released when its data is sent, so
+32 entries carry more than one dirty victim per cycle. When every downstream
+entry is held by reads, a victim waits for one to free, and the pool then
+drains at the rate of downstream frees.
 
-The widest logic per stage is a 128-entry 42-bit CAM compare, a 76-bit SECDED
-syndrome beside a 30-bit tag compare, a 128-way round-robin pick, a 64-bit
-add, or the line buffer's one-hot AND-OR select of 128 bits of merge state
-from 128 lines followed by a two-bit rank compare. The atomic ALU takes three stages, and AtomicCompare at 32 bytes
-compares 16 bytes.
+The widest logic per stage is the hazard CAM at P1, which compares the
+pass's line with 160 entries of 42 bits (48 in the reduced build) beside
+their SF and SLC set fields, with a second line compare of every entry at the
+P2 victim port. The other wide stages hold a 76-bit SECDED syndrome beside a
+30-bit tag compare, a 128-way round-robin pick, a 64-bit add, or the line
+buffer's one-hot AND-OR select of 128 bits of merge state from 128 lines
+followed by a two-bit rank compare. The atomic ALU takes three stages, and
+AtomicCompare at 32 bytes compares 16 bytes.
 
 7. Configuration
 ================

@@ -440,14 +440,16 @@ behind BUSY. It is presented to the pipeline once initialization has finished
 and is taken exactly once.
 
 The flow is finished at the pipeline pass that changes the way or finds
-nothing to change. A pass that finds the line in the way held by a
-transaction in flight changes nothing and is repeated after that
-transaction. From then on, new requests to that line are not started until
-the command finishes, so BUSY clears within the bound given in section 2.6
-of the microarchitecture specification even under unbroken traffic.
-A dirty line that is cleaned is written down with QoS 0xF. Its write is
-still in flight when BUSY clears, and every later request to the line waits
-until the subordinate has accepted it.
+nothing to change, unless that pass cleans a dirty line. A pass that finds
+the line in the way held by a transaction in flight changes nothing and is
+repeated after that transaction. From then on, new requests to that line are
+not started until the pass that changes the way, so BUSY clears within the
+bound given in section 8 of the interface specification even under unbroken
+traffic. A dirty line that is cleaned is written down with QoS 0xF, and the
+flow is finished once the subordinate's Comp for that write has reached the
+slice and its data has been sent. BUSY clear therefore means that the line
+has left the slice. Every later request to the line waits until the
+subordinate has accepted the write.
 
 6. Error Log
 ============
