@@ -397,8 +397,8 @@ th_trk_maint waits in its drain state. th_mem follows the write past the
 release of its pool entry to the end of its downstream entry, when the
 subordinate's Comp has been received and the data sent, and reports it one
 cycle later. th_regs registers the finish, so BUSY clears and
-IRQ_STATUS.MAINT is set two cycles after the report. The line hold ends at
-the commit. The write-back entry holds the line address in th_hazard until
+IRQ_STATUS.MAINT is set two cycles after the report, which maint_busy_wb
+checks at the ports. The line hold ends at the commit. The write-back entry holds the line address in th_hazard until
 the subordinate has accepted the write and the data has been sent, and its
 data is read from the data bank ahead of any later write to the way. A
 request that passes after the command therefore sees the new SLC state and waits
@@ -1429,6 +1429,15 @@ P2 victim port. The other wide stages hold a 76-bit SECDED syndrome beside a
 buffer's one-hot AND-OR select of 128 bits of merge state from 128 lines
 followed by a two-bit rank compare. The atomic ALU takes three stages, and
 AtomicCompare at 32 bytes compares 16 bytes.
+
+th_hazard was synthesized alone at the full size with ``syn/synth.sh`` and
+the port budgets of ``syn/constraints.sdc``, giving 90,753 cells and 10,163
+flip-flops. Every path into a flip-flop, the P1 compare and the P2 victim
+compare included, meets 2.22 ns with at least +379.1 ps before placement.
+The one failing path runs from an input port to an output port, from
+``i_p3_wb_addr`` through the write-back address compare to
+``o_p3_victim_waits`` (-68.0 ps), because the budgets leave such a path 20%
+of the period. The reduced size was not synthesized alone.
 
 7. Configuration
 ================

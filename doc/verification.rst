@@ -525,6 +525,9 @@ maint_busy_line         A clean-and-invalidate on a line that six clusters   bot
                         keep busy, against the bound of section 5.1. The               654, 655
                         variant maint_busy_line_victims adds dirty SLC
                         victims in nearly every cycle
+maint_busy_wb           A clean and a clean-and-invalidate of a dirty line   both      670, 671
+                        with the write-back's Comp held: BUSY set until
+                        the Comp, then clear within 8 cycles
 reg_fields_effect       ID, BUILD, APB rules, the error record, CE_COUNT,    both      526, 527
                         UE_COUNT, IRQ_ENABLE, IRQ_STATUS and PERF0 to 7
                         (section 5.2)
@@ -764,7 +767,8 @@ and write MAINT with GO. A command must clear BUSY within 5,000 cycles with
 ERROR clear and OP, SET and WAY still readable, and it must set
 IRQ_STATUS.MAINT and ``o_irq`` once. The state that each command must leave
 is given in the following table, where a write is a downstream WriteNoSnpFull
-of the line with QoS 0xF.
+of the line with QoS 0xF, ReturnNID the slice and a write-back ReturnTxnID
+(0xC0 to 0xC0 + WB_ENTRIES - 1).
 
 =====================  ==========================  ==========================
 Command                Clean line                  Dirty line
@@ -803,8 +807,8 @@ of the SLC (ReadUnique with a store and WriteBackFull, ReadShared with
 Evict, and WriteUniqueFull), and their command queues are topped up every
 cycle until BUSY clears. A clean-and-invalidate of the line's way is
 written 500 cycles into the traffic. BUSY must clear within the bound of
-microarchitecture section 2.6, 2,000 cycles for the six clusters on the line,
-while requests are still open.
+interface section 8, 2,320 cycles for the six clusters on the line, while
+requests are still open.
 
 maint_busy_line_victims runs the same traffic and command with WRITE
 allocation enabled. Before the busy traffic starts, the other 24 clusters
@@ -823,18 +827,28 @@ tx_req and tx_dat, one pass and two data bank commands, so the best rate is
 one per cycle. The test checks the same bound, and it also requires at least
 one victim write-back per two cycles in the 2,000 cycles after the write
 that starts the command, so that the condition is known to have been
-reached. The rates measured in ``.ci/run`` on this release are given in the
-following table.
+reached. The rates measured on the ``make test`` builds of this release are
+given in the following table.
 
 =======  ======================  ===============================  =============
 Build    Victim write-backs in   Flits on rx_req, tx_rsp,         BUSY clear
          2,000 cycles            rx_rsp, rx_dat, tx_dat
 =======  ======================  ===============================  =============
-Reduced  1,127                   1,211, 1,269, 1,147, 1,143,      178 cycles
-                                 1,134
-Full     1,432                   1,451, 1,454, 1,450, 1,449,      208 cycles
-                                 1,442
+Reduced  1,147                   1,213, 1,259, 1,162, 1,163,      202 cycles
+                                 1,154
+Full     1,442                   1,462, 1,464, 1,462, 1,462,      238 cycles
+                                 1,453
 =======  ======================  ===============================  =============
+
+In maint_busy_wb a dirty line is cleaned, and then another is cleaned and
+invalidated, while the subordinate holds the Comp of each write-back for 400
+cycles after its data. MAINT is polled from the write that starts the
+command. Every poll that returns before the Comp reaches rx_rsp must read
+BUSY set, at least one of them after the data has left on tx_dat, and
+IRQ_STATUS.MAINT must then be clear. BUSY must read clear within 12 cycles
+of the Comp, which is the 8 cycles of interface section 8 and one APB read.
+The write must be the one write-back that section 5.1 requires, and the
+line state and a later read are checked as there.
 
 In reset_maint_err a clean-and-invalidate waits behind a ReadShared whose
 CompAck is held for 4,000 cycles, the error log holds a bad-source record
