@@ -318,3 +318,114 @@ MakeInvalid drops the owner's copy,              (interface section 4.8)        
 and the SLC then holds a clean line                                             initial state differs
 that differs from memory
 =====================================  ========  =============================  ==============================
+
+5. Review of the Transaction ID Fields
+======================================
+
+The interface and microarchitecture specifications were reviewed again after
+slice-bound downstream requests began to name their issuer in ReturnTxnID and
+every snoop its request in FwdNID and FwdTxnID. The review worked cases at
+both sizes from the requirements and the two specifications alone. Its
+findings are given in the following table. Severity is as in section 1, and
+low when a value cannot be decided from the specification but no data or
+bookkeeping is lost. The coverage column gives the tests that exist, with
+their result on this RTL.
+
+====  ==============================  ========  ==============================  ==============================
+ID    Failing case                    Severity  Fix                             Coverage
+====  ==============================  ========  ==============================  ==============================
+R31   Cluster 1 holds line L SC and   high      Specification. A unique read    None yet.
+      cluster 2 holds it SD. With               ends in the state of its grant  mru_sc_owner_sd_dct and
+      DCT, cluster 2 forwards                   (UD for Resp UC_PD) and takes   mru_sc_owner_sd_nodct are to
+      CompData UC_PD to cluster 1's             the CompData bytes, except a    be added
+      MakeReadUnique, and without               MakeReadUnique requester that
+      DCT the slice grants UD. The              still holds its copy SD or UD,
+      interface had cluster 1 end in            which keeps its own bytes and
+      UC with its own bytes, so a               ends in UD (interface section
+      silent drop or WriteEvictFull             4.2). The RTL already grants
+      would lose cluster 2's dirty              UC_PD when dirty data is
+      bytes                                     passed, and the cluster model
+                                                takes its state from the grant
+R32   A set/way clean of a dirty way  medium    The write-back entry of a       maint_clean and
+      sends WriteNoSnpFull with                 set/way clean is named as an    maint_clean_invalidate (both
+      ReturnTxnID 0xC0 + e, which               issuer of 0xC0 + e (interface   builds) and maint_busy_wb
+      the interface reserved for                section 2.9), a set/way         check that the write is one
+      SLC victims. Internal                     command takes no tracker        WriteNoSnpFull with QoS 0xF,
+      trackers were said to serve               (section 7.1) and the           ReturnNID H and ReturnTxnID in
+      maintenance, and no section               write-back is named in section  0xC0 to 0xC0 + WB_ENTRIES - 1.
+      said what a clean sends                   8                               Pass
+      downstream
+R33   BUSY cleared at the pass that   medium    RTL. th_mem follows the         maint_busy_wb (both builds)
+      commits a set/way clean,                  command's write-back to the     holds the Comp of each
+      while the write-back could                end of its downstream entry,    write-back 400 cycles after
+      still wait about 120 cycles               and th_trk_maint finishes the   its data, and every poll
+      for a downstream entry.                   command there. BUSY clears and  before the Comp must read BUSY
+      Software that sees BUSY clear             IRQ_STATUS.MAINT is set within  set and no MAINT interrupt.
+      and then resets the slice                 8 cycles after the              mem and mem_full check the
+      loses up to WB_ENTRIES lines              subordinate's Comp and the      completion report cycle by
+                                                data. The BUSY bound grows by   cycle. Pass
+                                                320 cycles (interface section
+                                                8, microarchitecture 2.6)
+R34   RetryAck and PCrdGrant have no  medium    Rows for both in the field      retry and every test that
+      tracker, but the field table              table of interface section      retries: the cluster model
+      gave every slice response the             2.9, with DBID 0, RespErr OK    checks these fields on every
+      tracker as DBID, and no                   and Resp I, as the RTL sends    RetryAck and PCrdGrant. Pass
+      section gave their DBID, Resp
+      or RespErr
+R35   A set/way command that finds    high      No fix in this release,         None yet. maint_busy_line
+      its way locked holds new                  because th_ingress is being     measures the hold on its own
+      requests to that line at the              laid out. The wait is stated    line only
+      head of the request receive               in interface section 6.2, and
+      buffer. An SLC hit to another             the bounds of sections 7.3 and
+      line queued behind one of                 9.1 are said not to cover it.
+      them waits out the hold,                  README known issue 4 gives the
+      about 400 cycles behind two               exposure
+      WriteUniquePtl misses on the
+      line and up to 200 (C + 4)
+      cycles for C clusters on it,
+      past the 160-cycle hit bound
+      and the retry bounds
+R36   The write-back ReturnTxnIDs     low       Interface section 2.9 gives     maint_clean,
+      end at 0xC0 + WB_ENTRIES - 1,             WB_ENTRIES, 32 in the full      maint_clean_invalidate and
+      but the interface did not                 build and 16 in the reduced     maint_busy_wb on the reduced
+      give WB_ENTRIES, so a checker             build                           build, and mem at 16 entries,
+      of the reduced build could                                                check the range. Pass
+      not reject 0xD0 to 0xDF
+R37   FwdNID and FwdTxnID were said   low       The pair gives the request      None yet
+      to name the transaction, but              that started the flow, and the
+      two back-invalidations both               snoop's TxnID identifies the
+      carry the slice and 0, and a              transaction (interface section
+      stash snoop after Comp can                2.9)
+      carry the pair of a later
+      request that reuses the TxnID
+R38   A back-invalidation snoop sent  low       Microarchitecture section 4.2   bi_conflict and every test
+      at P3 had no stated source                states that a victim command    with back-invalidations: the
+      for its FwdNID, FwdTxnID and              writes the slice's node ID, 0   sequence checker fails a slice
+      QoS, and the P3 decision                  and 0xF, sent at P3 or          flow snoop with another
+      holds the triggering                      deferred, as th_trk_decide      FwdTxnID or QoS, and a snoop
+      request's                                 does                            that names no open request on
+                                                                                its line. Pass
+R39   The stage budget counted a      low       Microarchitecture sections 5    Synthesis of th_hazard alone
+      128-entry CAM, while                      and 6 give 160 entries (48      at the full size
+      th_hazard compares 160                    reduced) compared at P1 and at  (microarchitecture section 6):
+      entries at the full size, at              the P2 victim port              every path into a flip-flop,
+      P1 and at the P2 victim port                                              P1 included, has +379.1 ps or
+                                                                                more. A port-to-port path of
+                                                                                P3 fails by 68.0 ps at the
+                                                                                unit budgets
+R40   "Owner" meant the SF owner,     low       The ReturnTxnID value is        None (a change of wording)
+      the issuer of a slice-bound               called the issuer (interface
+      downstream request and the                sections 2.1 and 2.9), and
+      holder of a hazard chain, so              microarchitecture section 5
+      "the owner when ReturnNID is              says that its owner is the
+      the slice" could be read as               entry that holds the line
+      the SF owner's node
+R41   The subordinate latency was     low       Interface section 9.2 states    None yet. The workloads of
+      drawn to a write's first                  the model: DBIDResp 2 to 6      ``make perf`` use this model
+      response, which is DBIDResp               cycles after the request, and   and were not run on this
+      and comes before the data, so             the drawn latency from the      change
+      the model could not be built              data to Comp
+      as written, and write-back
+      entries would live 60 to 120
+      cycles rather than about 20
+====  ==============================  ========  ==============================  ==============================

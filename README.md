@@ -31,7 +31,7 @@ here is in the known-issues list below.
 |---|---|
 | Channels | Seven credit-flow-controlled mesh ports (8-deep receive buffers, 15-credit transmitters), APB4 registers, error interrupt |
 | Front end | Request checks, error responder for malformed and non-cluster requests with a 1,024-cycle write-data time-out, QoS reservations with hardware floors, RetryAck and PCrdGrant from a retry store that keeps every retry with its own stamp in one queue per class and grants the oldest aged retry of any class first, the grant chosen a cycle ahead, a two-entry queue in front of P0 |
-| Pipeline | P0 to P3 with the same-set interlock, bank write buffers with a shared spare row, locked-way masks, SF back-invalidation, dirty SLC victims through the write-back pool, write-back entries that take their line's way record from their first waiter, parking on internal trackers, write-back entries, SF ways and atomic slots, tag scrub and replay, set/way maintenance (clean, invalidate, clean and invalidate) as a pipeline pass that needs no tracker, holds new requests to its way's line while it waits and takes the next free write-back entry ahead of new SLC victims |
+| Pipeline | P0 to P3 with the same-set interlock, bank write buffers with a shared spare row, locked-way masks, SF back-invalidation, dirty SLC victims through the write-back pool, write-back entries that take their line's way record from their first waiter, parking on internal trackers, write-back entries, SF ways and atomic slots, tag scrub and replay, set/way maintenance (clean, invalidate, clean and invalidate) as a pipeline pass that needs no tracker, holds new requests to its way's line while it waits, takes the next free write-back entry ahead of new SLC victims and clears BUSY only after the subordinate's Comp for its write-back |
 | Flows | Shared, unique and once reads with DCT and its fallback, DMT and ReadNoSnpSep; WriteUnique and WriteNoSnp, full and partial, with DWT, ordered writes and WriteDataCancel; WriteNoSnpZero and WriteUniqueZero; WriteUniqueFullStash; WriteBackFull, WriteBackPtl, WriteCleanFull, WriteEvictFull and WriteEvictOrEvict; MakeUnique, Evict, StashOnceUnique and StashOnceShared; CleanUnique, CleanShared and CleanInvalid, with Comp sent once dirty data written down has left; MakeInvalid; CleanSharedPersist and CleanSharedPersistSep; every combined write-plus-CMO form with CompCMO, Persist or CompPersist as the specification fixes; AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare with the eight operations at every size, the old line built from snooped dirty data, the SLC or memory in either arrival order of snoop data and operand; snoopable exclusives decided on the SF and non-snoopable exclusives on the 64-LPID monitor |
 | Storage | SF and SLC tags with SECDED and scrub, SLC data in 16 banks with SECDED over data and poison, PLRU and partition masks, allocation per request class (READ, READ_ONCE, WRITE, COPY_BACK, WRITE_EVICT, ATOMIC, STASH, CMO), line buffers in masked register-file macros with byte parity and a write-to-read bypass, the snoop command table in a register-file macro |
 | Errors | Every error source of the register map logged with its line address on a lane of its own (SF and SLC tags, SLC data, write-back pool, subordinate responses including DMT reads by ReadReceipt and DWT writes, WriteDataCancel, malformed and non-cluster requests, line-buffer parity on both read ports), with counts, first-error record, overflow and interrupt; a subordinate RespErr passed in the requester's CompData or last response; after WriteDataCancel the requester's bytes have no effect and only dirty snoop data is written; way partitioning in four groups |
@@ -124,10 +124,12 @@ full-build binary of `make test` with the plusargs of
 | SLC hit under memory-bound load, longest, not retried | at most 160 cycles | 30 cycles over 46 hits (1,763 retried hits waited up to 824), earlier RTL | `make perf` (perf_mem_hit) |
 | 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.295 lines per cycle, 1.00 retries per accepted request, 32.1 of 64 downstream entries busy, RTL with the acceptance rule of R30 and before the tracker timing changes | `make perf` (perf_mem_bound) |
 | Copy-backs that evict dirty SLC lines | none | 0.275 data flits per cycle, earlier RTL | `make perf` (perf_copy_back) |
-| Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,000 cycles (microarchitecture 2.6) | 193 cycles (reduced) and 166 cycles (full) (maint_busy_line); with dirty victims from 24 clusters, 178 cycles (reduced) and 208 cycles (full), with 1,127 and 1,432 victim write-backs in the 2,000 cycles after the command against the one per two cycles the test requires (maint_busy_line_victims), this RTL | `make test` (maint_busy_line, maint_busy_line_victims) |
+| Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,320 cycles (interface section 8) | 232 cycles (reduced) and 202 cycles (full) (maint_busy_line); with dirty victims from 24 clusters, 202 cycles (reduced) and 238 cycles (full), with 1,147 and 1,442 victim write-backs in the 2,000 cycles after the command against the one per two cycles the test requires (maint_busy_line_victims), this RTL on the `make test` builds | `make test` (maint_busy_line, maint_busy_line_victims) |
+| Set/way clean of a dirty line whose write-back Comp is held 400 cycles | BUSY set until the Comp reaches rx_rsp, then clear within 8 cycles (interface section 8) | BUSY set at every poll before the Comp, and read clear 6 to 8 cycles after it, APB read included, on both builds, this RTL | `make test` (maint_busy_wb) |
 | Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 per set, every opcode | pass on this RTL: 200,016 requests on the hot set and 202,209 on the wide set (four shards of about 50,000 each), 150,314 reads checked and 803,040 transactions sequence-checked, SF superset and final image clean in every shard. The shards of `make acceptance` were run by hand, with its seeds and plusargs, on the slice builds of `.ci/run`, which carry coverage points. The target itself passed on the RTL at the start of this release's closing work | `make acceptance` |
 | Worst slack at 2.22 ns, reduced build | 0 ps (aim 200 ps before placement) | +3.8 ps, th_atomic's ALU into its result FIFO, on the RTL at the start of this release's closing work (known issue 1) | `make synth` (reduced build) |
 | Worst slack at 2.22 ns, units of the data path alone, reduced size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_dat_route +777.4 ps from a register to an output, th_mem +226 ps, th_dbuf +386.4 ps, this RTL | `syn/synth.sh` per unit |
+| Worst slack at 2.22 ns, th_hazard alone at the full size, with the SDC's port budgets | 0 ps | +379.1 ps on every path into a flip-flop, P1 compare included; -68.0 ps on the port-to-port path from `i_p3_wb_addr` to `o_p3_victim_waits` (known issue 2), 90,753 cells, this RTL | `syn/synth.sh` per unit |
 | Worst slack at 2.22 ns, tracker units alone, with the SDC's port budgets | 0 ps | th_tracker +156.9 ps at the reduced size, from the line buffer's full flag into the downstream command opcode; th_trk_store +892.3 ps reduced and +354.3 ps full (17 register-file macros), this RTL | `syn/synth.sh` per unit |
 | Worst slack at 2.22 ns, full build | 0 ps | -401.5 ps (TNS -137,939 ps), from a th_ingress register through the P0 launch into an SF tag macro's address, on the RTL of the reduced-build row (known issue 1) | `make synth` |
 | Reduced build size | 50,000 cells per unit | 422,606 cells, 68,720 flops, 155 macros; largest unit th_slc at 48,068 cells, on the RTL of the row above | `make synth` (reduced build) |
@@ -147,9 +149,9 @@ Each line gives the issue and its reason. Each failing test is listed as
 xfail in `dv/tests/cases/top_tests.txt` with its reason.
 
 1. The block was synthesized whole only on the RTL at the start of this release's closing work, before the copy-back allocation rule, the acceptance rule of review finding R30, the owner fields of ReturnTxnID, FwdNID and FwdTxnID and the tracker timing changes. There the reduced build meets 2,220 ps by only 3.8 ps before placement, short of the 200 ps aim, on th_atomic's ALU into its result FIFO. The full build misses it by 401.5 ps (TNS -137,939 ps), from a th_ingress register through the P0 launch into an SF tag macro's address, which the registered P0 choice of issue 2 is meant to cut but which has not been synthesized again. Of the later changes only th_tracker was synthesized again (issue 2), and th_mem, th_snoop and th_trk_table were not.
-2. th_tracker meets the clock alone at the reduced size with +156.9 ps, short of the 200 ps aim. The three closest paths run from an input port to an output port (`i_dbuf_full` into `o_mem_cmd`, the data command queue's hold into the P0 valid and th_hazard's victim wait into the snoop command valid), and each needs a change in the unit on the other side. The full-size th_tracker was not synthesized. With the internal tracker taken at P3 from a flop, a pass right behind a taking pass parks on trackers, and its effect on the performance workloads has not been measured. The register on the ingress head adds a cycle, so the uncontended SLC hit and the DCT snoop now take 14 and 8 cycles, exactly their limits.
+2. th_tracker meets the clock alone at the reduced size with +156.9 ps, short of the 200 ps aim. The three closest paths run from an input port to an output port (`i_dbuf_full` into `o_mem_cmd`, the data command queue's hold into the P0 valid and th_hazard's victim wait into the snoop command valid), and each needs a change in the unit on the other side. The full-size th_tracker was not synthesized. With the internal tracker taken at P3 from a flop, a pass right behind a taking pass parks on trackers, and its effect on the performance workloads has not been measured. The register on the ingress head adds a cycle, so the uncontended SLC hit and the DCT snoop now take 14 and 8 cycles, exactly their limits. th_hazard alone at the full size fails its port budgets by 68.0 ps on the path from `i_p3_wb_addr` through the write-back address compare to `o_p3_victim_waits`, which the unit budgets leave 20% of the period and which is timed whole only in the synthesized block.
 3. `make pnr` has laid out th_rsp_tx, th_rsp_route, th_regs, th_excl and th_dat_tx, each clean at both corners. th_dat_tx first stopped at pin placement, because its 1,940 ports did not fit around a die at 40% utilization, so `syn/config.mk` now sizes its die at 30%. th_hazard and th_atomic were started and stopped to leave memory for the test builds, and the other nine units (th_snoop, th_sf, th_dat_route, th_ingress, th_mem, th_dbuf, th_tracker, th_trk_store, th_slc) have not been laid out. Routing took 2 h 45 min for th_excl's 17,290 cells on a shared machine.
-4. A set/way command that finds its way locked holds new requests to that line at the ingress head, with the requests behind them, for at most the bound of microarchitecture section 2.6. maint_busy_line_victims now makes more than one dirty victim per two cycles, but no run has shown that the command found the write-back pool empty, so the rule that gives a waiting command the next free write-back entry may still be unexercised.
+4. A set/way command that finds its way locked holds new requests to that line at the head of the request receive buffer until it commits, and every request behind them waits too, whatever its line, re-sent retries included (design review finding R35, no fix in this release because th_ingress is being laid out). The hold ends within 200 (C + 4) cycles of the write that starts the command, for C clusters with a request open to the line, which is 2,000 cycles at C = 6 and 7,200 at C = 32 (microarchitecture section 2.6). While it lasts, an SLC read hit that is not retried can exceed the 160-cycle bound of interface section 9.1, and a retried request the 200-cycle class-3 and 1,500-cycle bounds of sections 7.3 and 9.1, each by at most the length of the hold. The 14-cycle hit and 8-cycle DCT targets are measured on an idle slice and are not affected. maint_busy_line_victims now makes more than one dirty victim per two cycles, but no run has shown that the command found the write-back pool empty, so the rule that gives a waiting command the next free write-back entry may still be unexercised.
 5. The workloads of interface section 9.3 never retry a class-3 request. The 200-cycle class-3 bound is shown only by perf_retry_top, which keeps one class-3 request per cluster open.
 6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle, because every new request is retried once. New requests pass waiting retries while more than four trackers are free for their class (review finding R30), but in this workload about 41 or more of the 80 trackers that class 0 may hold are held for granted retries whose re-sends wait in the mesh for rx_req credits behind new requests, so none is free beyond those held. The held count is inferred from the measured figures and was not probed. The spill mix (perf_mix_spill) misses its 0.85 target at 0.704 lines per cycle, limited by the 64-entry downstream table with no retry. These figures come from the RTL with the R30 rule and before the tracker timing changes, and perf_mix, perf_mem_hit and perf_copy_back have not been run since earlier RTL.
 7. The message model checks ReadUnique, CleanUnique and WriteUniqueFull in separate configurations to stay under the 300-second limit of `make model`, so no two of them meet on one line in a model run (`doc/protocol_model.rst` section 4). th_protocol_write took 226 s, and at the rate of an earlier run under load 30 to 33 it would miss the limit.
@@ -160,4 +162,4 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 12. The netlist of `make gate` is that of issue 1, so the changes listed there have not been through the gate-level check.
 13. `.ci/run` took 13 min 19 s on an 8-core machine with a warm compiler cache. A new machine starts with an empty cache, and a run on an empty cache was not timed apart from other work, so the figure for a clean CI machine is not known. It has never been run on 2 cores. The mutant rows now build beside the coverage stage from its compiled objects, so only the C++ files that a fault changes are compiled.
 14. The reference model's LPID monitor (`dv/model/th_ref_feature_pkg.sv`) ignores every write from the same cluster, while interface section 4.11 clears the monitor entries of every other LPID. A plain WriteNoSnp from one LPID of a cluster followed by an exclusive WriteNoSnp from another LPID of that cluster would be expected to pass when it must fail. No test has met the case.
-15. The owner fields that slice-bound ReturnTxnID and every snoop's FwdNID and FwdTxnID now carry change the interface, and have not had the independent review that the design review gives architecture changes. The testbench's home stub (`dv/top/th_tb_home_stub.sv`, built only with `TB_HOME_STUB` and run by no test line) still sends the old fields.
+15. The issuer fields that slice-bound ReturnTxnID and every snoop's FwdNID and FwdTxnID now carry have had an independent review, whose findings are R31 to R41 of `doc/design_review.rst` section 5. Finding R31 (the state after a MakeReadUnique from SC while another cluster holds the line SD) was a fault of the specification only and has no directed test yet. The testbench's home stub (`dv/top/th_tb_home_stub.sv`, built only with `TB_HOME_STUB` and run by no test line) still sends the old fields.
