@@ -20,6 +20,9 @@ const
   CLEAN_UNIQUES     : false;
   WRITE_UNIQUES     : false;
 
+  -- age of the last serialized write
+  LATEST            : 0;
+
 -- =============================================================================
 -- Types
 -- =============================================================================
@@ -29,7 +32,9 @@ type
   Line    : 0..NUM_LINES - 1;
   Tracker : scalarset(NUM_TRACKERS);
 
-  -- NUM_VALUES itself stands for bytes left by a previous occupant of an SLC way
+  -- A value counts the writes to its line since it was written, up to
+  -- NUM_VALUES - 1, so LATEST is always the last serialized write. NUM_VALUES
+  -- itself stands for bytes left by a previous occupant of an SLC way.
   Value   : 0..NUM_VALUES;
   Depth   : 0..NUM_TRACKERS;
   Count   : 0..NUM_LINES;
@@ -137,7 +142,6 @@ var
   slc     : SlcEntry;
   wb      : WbEntry;
   mem     : array [Line] of Value;
-  latest  : array [Line] of Value;
   stopped : boolean;
 
 -- =============================================================================
@@ -158,9 +162,23 @@ begin
   return n;
 end;
 
-function NextValue(v : Value) : Value;
+function Older(v : Value) : Value;
 begin
-  if v = NUM_VALUES - 1 then return 0; else return v + 1; end;
+  if v < NUM_VALUES - 1 then return v + 1; else return v; end;
+end;
+
+-- a write ages every copy of its line, including copies in flight
+procedure Serialize(a : Line);
+begin
+  for c : Cluster do
+    if cache[c][a].state != I then cache[c][a].data := Older(cache[c][a].data); end;
+    if rsp_ch[c][a].valid & rsp_ch[c][a].kind = CompData then
+      rsp_ch[c][a].data := Older(rsp_ch[c][a].data);
+    end;
+  end;
+  if slc.valid & slc.tag = a then slc.data := Older(slc.data); end;
+  if wb.valid & wb.addr = a then wb.data := Older(wb.data); end;
+  if !isundefined(mem[a]) then mem[a] := Older(mem[a]); end;
 end;
 
 function IsDirty(s : CacheState) : boolean;
@@ -271,9 +289,10 @@ end;
 
 function Quiet() : boolean;
 begin
-  return !InFlight() & !wb.valid
+  return !wb.valid
          & forall t : Tracker do trk[t].state != TBusy end
-         & forall c : Cluster do forall a : Line do cache[c][a].pending = NoOp end end;
+         & forall c : Cluster do forall a : Line do cache[c][a].pending = NoOp end end
+         & !InFlight();
 end;
 
 -- =============================================================================
@@ -355,13 +374,36 @@ procedure IdleFields(t : Tracker);
 var op : Opcode;
 begin
   op := trk[t].op;
-  if NoSnoops(t) then
+
+  -- SnpMakeInvalid is answered without data, so a WriteUniqueFull never
+  -- reads the owner
+  if NoSnoops(t) | op = WriteUniqueFull then
     undefine trk[t].has_own;
     undefine trk[t].owner;
-    if op != WriteUniqueFull & !IsCopyBack(op) then undefine trk[t].slc_held; end;
+  end;
+  if NoSnoops(t) & op != WriteUniqueFull & !IsCopyBack(op) then
+    undefine trk[t].slc_held;
   end;
   if !trk[t].serve & !trk[t].forward then undefine trk[t].grant; end;
   if !IsCopyBack(op) | !trk[t].want_data then undefine trk[t].slc_new; end;
+  if !trk[t].want_ack & !trk[t].serve & !(trk[t].expect_cb & trk[t].want_data) then
+    undefine trk[t].cluster;
+  end;
+end;
+
+-- Memory behind a dirty SLC way is left undefined unless a new way still
+-- awaits its fill from memory. The way is written back through the
+-- write-back entry before its line is read again.
+procedure IdleMemory();
+begin
+  if slc.valid & slc.dirty
+     & !exists t : Tracker do
+          trk[t].state = TBusy & trk[t].running & trk[t].addr = slc.tag
+          & IsCopyBack(trk[t].op) & trk[t].want_data & trk[t].slc_new
+        end
+  then
+    undefine mem[slc.tag];
+  end;
 end;
 
 -- SLC allocation for line a, dirty victims go to the write-back entry
@@ -419,9 +461,33 @@ end;
 -- Home receive
 -- =============================================================================
 
+-- The fallback or deferred response leaves as the last snoop answer arrives.
+-- The line is locked, so its home value cannot change in between.
+procedure Respond(t : Tracker);
+var m : Message; c : Cluster; a : Line;
+begin
+  c := trk[t].cluster;
+  a := trk[t].addr;
+  undefine m;
+  m.valid   := true;
+  m.cluster := c;
+  m.addr    := a;
+  m.txn     := t;
+  if trk[t].op = CleanUnique then
+    m.kind := Comp;
+  else
+    m.kind  := CompData;
+    m.state := trk[t].grant;
+    m.data  := HomeValue(a);
+  end;
+  if rsp_ch[c][a].valid then error "response channel overrun"; end;
+  rsp_ch[c][a] := m;
+  trk[t].serve := false;
+end;
+
 -- a tracker frees once its plan has nothing left to wait for
 procedure TryComplete(t : Tracker);
-var a : Line; v : Value;
+var a : Line;
 begin
   if trk[t].running & !trk[t].serve & !trk[t].forward & NoSnoops(t)
      & !trk[t].want_data & !trk[t].want_ack then
@@ -429,9 +495,8 @@ begin
 
     -- WriteUniqueFull is serialized here, after every snoop has completed
     if trk[t].op = WriteUniqueFull then
-      v := NextValue(latest[a]);
-      latest[a] := v;
-      WriteHome(t, v);
+      Serialize(a);
+      WriteHome(t, LATEST);
     end;
 
     Dequeue(t);
@@ -500,8 +565,10 @@ begin
       end;
 
     endswitch;
+    if trk[t].serve & NoSnoops(t) then Respond(t); end;
     IdleFields(t);
     TryComplete(t);
+    IdleMemory();
   end;
 
 -- =============================================================================
@@ -599,6 +666,18 @@ end;
 -- Main pipeline pass
 -- =============================================================================
 
+procedure SnoopVictim(t : Tracker);
+begin
+  trk[t].running := true;
+  for d : Cluster do
+    if trk[t].snoop[d] then
+      SendSnoop(SnpCleanInvalid, d, trk[t].addr, t, false, d);
+    end;
+  end;
+  IdleFields(t);
+  TryComplete(t);
+end;
+
 procedure Pass(t : Tracker; u : Tracker; alloc : boolean);
 var
   c      : Cluster;
@@ -624,7 +703,12 @@ begin
 
   -- SF allocation, valid victim handed to an internal tracker
   if NeedsSf(op) & !sf_hit then
-    if sf.valid then StartVictim(u, sf.tag); end;
+    -- The victim snoops at once unless the write-back entry holds its line.
+    -- Sending later only delays messages that are delivered in any order.
+    if sf.valid then
+      StartVictim(u, sf.tag);
+      if Owner(u) then SnoopVictim(u); end;
+    end;
     ClearSf();
     sf.valid   := true;
     sf.tag     := a;
@@ -732,6 +816,7 @@ begin
     error "pass for an unexpected opcode";
   endswitch;
   IdleFields(t);
+  IdleMemory();
 end;
 
 -- resources a pass needs, it parks (stays queued) without them
@@ -792,7 +877,6 @@ begin
     sf_rec[a]  := false;
     slc_rec[a] := false;
     mem[a]     := 0;
-    latest[a]  := 0;
   end;
   ClearSf();
   undefine slc;
@@ -888,9 +972,9 @@ ruleset c : Cluster; a : Line do
     & (cache[c][a].state = UC | cache[c][a].state = UD)
   ==>
   begin
-    latest[a] := NextValue(latest[a]);
+    Serialize(a);
     cache[c][a].state := UD;
-    cache[c][a].data  := latest[a];
+    cache[c][a].data  := LATEST;
   end;
 
   rule "re-send with AllowRetry clear"
@@ -925,7 +1009,7 @@ begin
       if cache[c][a].pending != ReadShared & cache[c][a].pending != ReadUnique then
         error "CompData without a read";
       end;
-      if m.data != latest[a] then error "read returns a value other than the latest write"; end;
+      if m.data != LATEST then error "read returns a value other than the latest write"; end;
       if a = TARGET_LINE then
         cache[c][a].state := m.state;
         cache[c][a].data  := m.data;
@@ -1204,28 +1288,7 @@ ruleset t : Tracker do
     trk[t].state = TBusy & trk[t].op = Victim & !trk[t].running & Owner(t)
   ==>
   begin
-    trk[t].running := true;
-    for d : Cluster do
-      if trk[t].snoop[d] then
-        SendSnoop(SnpCleanInvalid, d, trk[t].addr, t, false, d);
-      end;
-    end;
-    IdleFields(t);
-    TryComplete(t);
-  end;
-
-  rule "fallback or deferred response"
-    trk[t].state = TBusy & trk[t].running & trk[t].serve & NoSnoops(t)
-  ==>
-  begin
-    trk[t].serve := false;
-    if trk[t].op = CleanUnique then
-      SendTxn(Comp, trk[t].cluster, trk[t].addr, t);
-    else
-      SendData(CompData, trk[t].cluster, trk[t].addr, t, trk[t].grant,
-               HomeValue(trk[t].addr));
-    end;
-    IdleFields(t);
+    SnoopVictim(t);
   end;
 
 end;
@@ -1261,7 +1324,7 @@ invariant "single writer or multiple readers"
 invariant "every cached copy holds the latest value"
   forall a : Line do
     forall c : Cluster do
-      cache[c][a].state != I -> cache[c][a].data = latest[a]
+      cache[c][a].state != I -> cache[c][a].data = LATEST
     end
   end;
 
@@ -1297,7 +1360,7 @@ invariant "memory image at quiescence"
   Quiet() ->
     forall a : Line do
       (forall c : Cluster do !IsDirty(cache[c][a].state) end
-         -> HomeValue(a) = latest[a])
+         -> HomeValue(a) = LATEST)
       & ((slc.valid & slc.tag = a & !slc.dirty) -> mem[a] = slc.data)
     end;
 
@@ -1312,8 +1375,14 @@ invariant "SF owner exact at quiescence"
 
 -- Once the clusters stop issuing, stores and evictions included, the slice
 -- must drain. A state with work left and no rule to fire is a deadlock.
+-- The clusters stop only where nothing is in flight, no re-send is due and
+-- the write-back entry is empty. Each of these leaves a rule to fire after the
+-- stop, so every state in which only the clusters could move is still reached.
 rule "clusters stop"
-  !stopped
+  !stopped & !wb.valid & !InFlight()
+  & forall c : Cluster do
+      forall a : Line do !(cache[c][a].retried & credits[c] > 0) end
+    end
 ==>
 begin
   stopped := true;
