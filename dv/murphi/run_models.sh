@@ -11,10 +11,11 @@ only=${MODEL_ONLY:-}
 mkdir -p "$out"
 
 # Message model configurations. Each issues ReadShared and WriteBackFull to
-# the target line, and one of ReadUnique, CleanUnique or WriteUniqueFull.
-# The retry configurations have two trackers, which leave one to ingress, so
-# a second request is always retried, reads of the target line allocate in
-# the SLC, and WriteCleanFull and WriteEvictFull are issued.
+# the target line, and one of ReadUnique, CleanUnique or WriteUniqueFull, or
+# all three in the _all configurations. The retry configurations have two
+# trackers, which leave one to ingress, so a second request is always
+# retried, reads of the target line allocate in the SLC, and WriteCleanFull
+# and WriteEvictFull are issued.
 derive() {
   local name=$1
   shift
@@ -27,14 +28,18 @@ derive() {
 no_read=(-e 's/^\(  READ_UNIQUES *: *\)true;/\1false;/')
 clean=("${no_read[@]}" -e 's/^\(  CLEAN_UNIQUES *: *\)false;/\1true;/')
 write=("${no_read[@]}" -e 's/^\(  WRITE_UNIQUES *: *\)false;/\1true;/')
+all=(-e 's/^\(  CLEAN_UNIQUES *: *\)false;/\1true;/'
+     -e 's/^\(  WRITE_UNIQUES *: *\)false;/\1true;/')
 retry=(-e 's/^\(  NUM_TRACKERS *: *\)3;/\12;/'
        -e 's/^\(  TARGET_READ_ALLOC *: *\)false;/\1true;/'
        -e 's/^\(  CLEAN_COPYBACKS *: *\)false;/\1true;/')
 derive th_protocol_clean "${clean[@]}"
 derive th_protocol_write "${write[@]}"
+derive th_protocol_all "${all[@]}"
 derive th_protocol_retry "${retry[@]}"
 derive th_protocol_retry_clean "${retry[@]}" "${clean[@]}"
 derive th_protocol_retry_write "${retry[@]}" "${write[@]}"
+derive th_protocol_retry_all "${retry[@]}" "${all[@]}"
 
 # Second configuration of the pipeline model: set 0 alone with three lines
 # on two SF ways, so SF victims occur, and with plain reads that leave an SLC
@@ -50,8 +55,8 @@ fi
 
 passed=0
 failed=0
-messages=(th_protocol_clean th_protocol_write th_protocol_retry th_protocol_retry_clean
-          th_protocol_retry_write)
+messages=(th_protocol_clean th_protocol_write th_protocol_all th_protocol_retry
+          th_protocol_retry_clean th_protocol_retry_write th_protocol_retry_all)
 for model in "$here/th_protocol.m" "${messages[@]/#/$out/}" \
              "$here/th_pipeline.m" "$out/th_pipeline_one_set.m"; do
   model=${model%.m}.m
