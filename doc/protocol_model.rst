@@ -7,7 +7,7 @@ Protocol Model
 
 The coherence protocol and the main pipeline are checked in Murphi with
 rumur. Two models are kept in
-``dv/murphi/``. The message model is run in six configurations and the
+``dv/murphi/``. The message model is run in eight configurations and the
 pipeline model in two:
 
 * ``th_protocol.m`` is a message-level model of two clusters, the snoop
@@ -50,19 +50,24 @@ SF entry holds presence and owner, where the owner is the cluster that may
 hold the line unique or dirty. The write-back entry holds its line in the
 hazard table until its memory write is done.
 
-Data is a value per line that every write advances (0 or 1). A third value
-marks bytes left in an SLC way by its previous occupant. Every read checks
-the value it returns against the last serialized write.
+Data is held as its age, which is 0 for the last serialized write of its
+line and 1 for any older value. Each write ages every other copy of its line
+in the clusters, the SLC, memory, the write-back entry and CompData in
+flight. A third value marks bytes left in an SLC way by its previous
+occupant. Every read checks that it returns age 0. States that differ only
+in the value written are therefore one state, and a value two writes old is
+never taken for the latest.
 
 Each configuration of the message model issues ReadShared, stores and
-WriteBackFull to line 0, and exactly one of ReadUnique, CleanUnique and
-WriteUniqueFull. The retry configurations differ from the others in their
-trackers and in the requests listed in the following table, which gives the
-sizes of the message model.
+WriteBackFull to line 0. The all configurations add ReadUnique, CleanUnique
+and WriteUniqueFull together, and each other configuration adds one of them.
+The retry configurations differ from the others in their trackers and in
+the requests listed in the following table, which gives the sizes of the
+message model.
 
 ===============================  ========================  ========================
-Parameter                        Main, clean, write        Retry, retry clean,
-                                                           retry write
+Parameter                        Main, clean, write, all   Retry, retry clean,
+                                                           retry write, retry all
 ===============================  ========================  ========================
 Clusters                         2                         2
 Lines                            2                         2
@@ -70,11 +75,17 @@ SF entries, SLC ways             1, 1                      1, 1
 Trackers (internal)              3 (1)                     2 (1)
 Write-back entries               1                         1
 Outstanding requests, at most    2                         2
-Third request type to line 0     ReadUnique, CleanUnique,  ReadUnique, CleanUnique,
-                                 WriteUniqueFull           WriteUniqueFull
+Further requests to line 0       ReadUnique, CleanUnique,  ReadUnique, CleanUnique,
+                                 WriteUniqueFull, or all   WriteUniqueFull, or all
+                                 three                     three
 Target line reads allocate       no                        yes
 WriteCleanFull, WriteEvictFull   no                        yes
 ===============================  ========================  ========================
+
+A cluster holds at most one request per line, and at most two requests are
+outstanding in all, so in the all configurations any two of the three
+request types meet on line 0, in either order and with the third one in the
+line's history.
 
 Line 1 carries ReadShared only, and the requester drops its copy as it
 arrives. This is enough to take line 0's SF entry and SLC way as victims at
@@ -82,11 +93,24 @@ any point, and it keeps the state count within the time limit. With one
 ingress tracker the retry configurations retry every second request, and
 the re-sent request uses the tracker that its PCrdGrant reserved.
 
-A tracker field that no later step of its plan reads is left undefined: the
-owner seen at the pass and the SLC way flag once every snoop has answered,
-the grant once no CompData is left to send, and the new-way flag unless
-copy-back data is still due. rumur reports a read of an undefined field as
-an error, so a field left undefined too early cannot go unnoticed.
+A field that no later step reads is left undefined. In a tracker these are
+the owner seen at the pass once every snoop has answered (at once for a
+WriteUniqueFull, whose SnpMakeInvalid is answered without data), the SLC
+way flag once every snoop has answered, the grant once no CompData is left
+to send, the new-way flag unless copy-back data is still due, and the
+requester once no CompAck, response or listed copy-back is outstanding.
+Memory behind a dirty SLC way is left undefined unless a new way still
+awaits its fill from memory, because the way is written back through the
+write-back entry before memory is read again. rumur reports a read of an
+undefined field as an error, so a field left undefined too early cannot go
+unnoticed.
+
+Two home steps are taken within the step that enables them. A victim
+tracker sends its snoops in the pass that hands it the victim, unless the
+write-back entry holds the victim line, and a fallback or deferred response
+leaves with the last snoop answer. A later send would only delay a message
+that is delivered in any order, and the locked line keeps its home value
+meanwhile.
 
 Messages to clusters travel in one slot per source, target and transaction
 on each channel and are delivered in any order. Messages to the home take
@@ -138,51 +162,77 @@ error, so a field left undefined too early cannot go unnoticed.
 rumur is the Debian package ``rumur`` (version 2025.02.02), deadlock
 detection is set to ``stuck``, and each verifier runs on the 8 hardware
 threads of the shared 8-core machine. The load average from other builds is
-given with each result, because the time grows with it.
+given with the results, because the time grows with it.
 
 The pipeline model was cut down from the sizes of its first version, which
 had a fourth line in set 0 of the main configuration and all four request
 types on every line of the one-set configuration. At those sizes it reached
 9,739,840 and 5,585,711 states and took 605 s and 415 s under a load average
-of 17 to 19, and 1,396 s and 584 s under 25 to 33. The results at the present
-sizes are given in the following table. Each verifier was built and run with
-the commands of ``make model`` (``dv/murphi/run_models.sh``) and timed with
-``time``.
+of 17 to 19, and 1,396 s and 584 s under 25 to 33. Its results at the
+present sizes are given with those of the message model below.
 
-=========================  ===========  ===========  ========  ========  ======
-Model                      States       Rules fired  Time (s)  Load      Result
-=========================  ===========  ===========  ========  ========  ======
-th_pipeline                    300,546    1,066,447  26        21 to 24  pass
-th_pipeline_one_set            631,582    2,401,526  64        17 to 23  pass
-=========================  ===========  ===========  ========  ========  ======
-
-The message model first held every request type in one configuration,
-with ReadUnique, CleanUnique and WriteUniqueFull all issued to line 0. At
-that size th_protocol reached 10,908,084 states in 318 s and the retry
+The message model first held every request type in one configuration.
+At that size th_protocol reached 10,908,084 states in 318 s and the retry
 configuration 10,230,628 states in 290 s, under a load average of 13 to 18,
-and a run under a load average of 30 to 33 stopped at the limit after
-2,060,000 states. Leaving the idle tracker fields undefined (section 1.1)
-removed less than 3% of the states (10,621,652). Each configuration now
-issues one of the three request types, which cut the state count by a
-factor of 2 to 18. The results at the present sizes are given in the
-following table. Each verifier was built and run by ``make model``
-(``MODEL_ONLY`` naming one model, one model at a time), and the load average was read with ``uptime`` during the run.
+so each configuration was limited to one of ReadUnique, CleanUnique and
+WriteUniqueFull. The largest of those, th_protocol_write, then reached
+5,166,952 states in 226 s and th_protocol 691,416 states.
 
-=========================  ===========  ===========  ========  ==========  ======
-Model                      States       Rules fired  Time (s)  Load        Result
-=========================  ===========  ===========  ========  ==========  ======
-th_protocol                    691,416    2,662,589  45        14 to 20    pass
-th_protocol_clean              614,362    2,349,120  38        20 to 24    pass
-th_protocol_write            5,166,952   22,722,160  226       15 to 200   pass
-th_protocol_retry            3,263,736   12,351,981  92        16 to 35    pass
-th_protocol_retry_clean      4,067,074   15,380,488  100       13 to 30    pass
-th_protocol_retry_write      3,181,372   12,168,180  60        10 to 50    pass
-=========================  ===========  ===========  ========  ==========  ======
+rumur reports states and rules fired only. A profile under ``perf`` of the
+th_protocol verifier at 153,382 states (see the table below) put about 30%
+of its time in symmetry canonicalization and 20% in the invariants.
+Exhaustive symmetry reduction found 684,556 states against the 691,416 of
+the default heuristic, at five times the run time, so the clusters and
+trackers were already reduced as far as scalarsets allow. The two lines are
+not symmetric, because line 0 takes every request type and line 1 only
+ReadShared. Every channel holds one message per source, target and
+transaction, which is all the protocol has in flight, and a chain holds at
+most one entry per tracker, so no queue bound was cut. The state space was
+cut instead by the steps of section 1.1 and section 3 listed in the
+following table, each keeping the steps above it. The all three column is
+the configuration that became th_protocol_all, and the steps were run with
+the rumur options and compiler flags of ``make model`` under load averages
+of 27 to 50.
 
-th_protocol_write is the largest and has the least margin. At the rate of
-the run under a load average of 30 to 33 (about 7,000 states a second) it
-would pass the limit, so the limit holds on a busy machine but not on every
-machine.
+==============================================  ===========  =================  ==========
+Step                                            th_protocol  th_protocol_write  All three
+==============================================  ===========  =================  ==========
+Before this cut                                     691,416          5,166,952  10,621,652
+Data counted from the last write, modulo 2          345,744          2,583,476  not run
+Requester left undefined                            345,744            not run  not run
+Victim snoops in the pass, response with the        258,072            not run  not run
+last snoop answer
+Memory behind a dirty SLC way left undefined        183,752          1,376,752   2,865,262
+Age held at 1 instead of counting modulo 2          153,382          1,138,458  not run
+Owner of a WriteUniqueFull left undefined           not run          1,057,378   2,270,398
+Clusters stop with nothing in flight                 92,350            599,876   1,292,959
+==============================================  ===========  =================  ==========
+
+The results at the present sizes are given in the following table. The
+whole of ``dv/murphi/run_models.sh`` was run once, one model after another,
+under ``nice -n 5`` and with a virtual memory limit of 3 GB (``ulimit -v``,
+because rumur has no memory option). The load average, sampled every 10 s,
+was 25 to 37 during the run, and the run took 8 minutes including the
+generation and compilation of every verifier.
+
+=========================  ===========  ===========  ========  ======
+Model                      States       Rules fired  Time (s)  Result
+=========================  ===========  ===========  ========  ======
+th_protocol                     92,350      336,117  7         pass
+th_protocol_clean               78,454      283,210  5         pass
+th_protocol_write              599,876    2,438,434  34        pass
+th_protocol_all              1,292,959    5,145,877  79        pass
+th_protocol_retry              474,327    1,618,964  18        pass
+th_protocol_retry_clean        589,941    2,040,897  23        pass
+th_protocol_retry_write        453,496    1,558,629  19        pass
+th_protocol_retry_all        1,627,418    5,651,033  60        pass
+th_pipeline                    300,546    1,066,447  13        pass
+th_pipeline_one_set            631,582    2,401,526  26        pass
+=========================  ===========  ===========  ========  ======
+
+th_protocol_all has the least margin. Beside another verifier under a load
+average of 42, where it was given less than one core of its eight threads,
+it took 138 s (90 s of processor time).
 
 A model that does not finish within the limit is reported as a failure.
 
@@ -222,6 +272,10 @@ any point. From then on they issue no requests, stores or evictions, and
 the slice must drain. A drained state has a rule of its own, so rumur's
 ``stuck`` detection reports any state that still holds work and has no rule
 to fire. This finds every state from which no further progress is possible.
+In the message model the clusters stop only in a state with no message or
+PCrdGrant in flight, no re-send due and the write-back entry empty. Each of
+these leaves a rule to fire, so every state in which only the clusters
+could move still has its stopped copy reached directly.
 It does not by itself exclude a cycle that never drains. The only cycles
 after the stop are replays, and each replay either commits or parks on a
 resource whose release wakes it, so no such cycle exists in these models.
@@ -236,14 +290,13 @@ The models do not cover the following:
 * Line 1 as the line under DCT or copy-back, and ReadShared from a cluster
   holding line 1 (the two lines are handled by identical logic).
 * ReadShared and ReadUnique of line 0 allocating in the SLC in the main,
-  clean and write configurations (covered by the retry configurations).
-* Two of ReadUnique, CleanUnique and WriteUniqueFull on line 0 at once,
-  because each configuration issues only one of them. A CleanUnique is
-  never overtaken by the other cluster's ReadUnique or WriteUniqueFull, and
-  a WriteUniqueFull never meets a ReadUnique forwarding snoop. Each of the
-  three meets ReadShared with and without DCT, stores, WriteBackFull, SF and
-  SLC victims and the write-back entry, and a CleanUnique meets the other
-  cluster's CleanUnique.
+  clean, write and all configurations (covered by the retry
+  configurations).
+* All three of ReadUnique, CleanUnique and WriteUniqueFull outstanding on
+  line 0 at once, which needs a third cluster.
+* Two older values of a line told apart. The check that a clean SLC copy
+  equals memory passes when both hold older values, which happens only
+  while a cluster holds the line dirty and before either is read.
 * Partial writes, byte enables, poison, atomics, exclusives, CMOs, persist,
   DWT and DMT as distinct flows. DWT and DMT are modelled as the home
   writing or reading memory.
@@ -494,7 +547,7 @@ depends only on timing. Fix: rule 11.
 6.9 Planted faults
 ------------------
 
-Four faults were planted once each and then removed. The faults and the
+Six faults were planted once each and then removed. The faults and the
 checks that caught them are listed in the following table.
 
 =====================================================  ====================================
@@ -504,7 +557,14 @@ ReadUnique skips the invalidation of other sharers     SF superset of cached cop
 An owner forwarding SnpSharedFwd stays UC              single writer or multiple readers
 The home reads memory when the SLC holds the line      memory image at quiescence
 The interlock ignores the bank write buffer            tags at P1 include every decision
+A ReadUnique parks for good on a dirty SLC way         deadlock
+A victim tracker behind the write-back entry never     deadlock
+snoops once the clusters have stopped
 =====================================================  ====================================
+
+The last two faults were planted in the main configuration of the message
+model after the clusters were limited to stopping with nothing in flight,
+and each was also caught with the clusters free to stop at any point.
 
 Together with sections 6.1 to 6.8 this shows that the following checks can
 fail: single writer or multiple readers, SF superset, memory image,
