@@ -1373,6 +1373,59 @@ invariant "SF owner exact at quiescence"
       end
     end;
 
+-- =============================================================================
+-- Meetings on the target line
+-- =============================================================================
+
+-- A plan of op x is in progress on the target line while a request of op y
+-- is outstanding there. With one ingress tracker the second request is
+-- always retried, so in the retry configurations it never holds a tracker.
+function Meet(x : Opcode; y : Opcode) : boolean;
+begin
+  return (exists t : Tracker do
+            trk[t].state = TBusy & trk[t].op = x & trk[t].running
+            & trk[t].addr = TARGET_LINE
+          end)
+         & exists c : Cluster do cache[c][TARGET_LINE].pending = y end;
+end;
+
+-- A configuration without both request types hits these trivially, because
+-- rumur reports a cover that is never hit as an error.
+cover "ReadUnique in progress, CleanUnique outstanding"
+  !(READ_UNIQUES & CLEAN_UNIQUES) | Meet(ReadUnique, CleanUnique);
+
+cover "CleanUnique in progress, ReadUnique outstanding"
+  !(READ_UNIQUES & CLEAN_UNIQUES) | Meet(CleanUnique, ReadUnique);
+
+cover "ReadUnique in progress, WriteUniqueFull outstanding"
+  !(READ_UNIQUES & WRITE_UNIQUES) | Meet(ReadUnique, WriteUniqueFull);
+
+cover "WriteUniqueFull in progress, ReadUnique outstanding"
+  !(READ_UNIQUES & WRITE_UNIQUES) | Meet(WriteUniqueFull, ReadUnique);
+
+cover "CleanUnique in progress, WriteUniqueFull outstanding"
+  !(CLEAN_UNIQUES & WRITE_UNIQUES) | Meet(CleanUnique, WriteUniqueFull);
+
+cover "WriteUniqueFull in progress, CleanUnique outstanding"
+  !(CLEAN_UNIQUES & WRITE_UNIQUES) | Meet(WriteUniqueFull, CleanUnique);
+
+-- a CleanUnique whose copy another request invalidated before its pass
+cover "Comp to a CleanUnique that lost its copy"
+  !(CLEAN_UNIQUES & (READ_UNIQUES | WRITE_UNIQUES))
+  | exists c : Cluster do
+      rsp_ch[c][TARGET_LINE].valid & rsp_ch[c][TARGET_LINE].kind = Comp
+      & cache[c][TARGET_LINE].state = I
+    end;
+
+cover "SnpUniqueFwd in flight beside a WriteUniqueFull"
+  !(READ_UNIQUES & WRITE_UNIQUES)
+  | (exists t : Tracker do
+       exists c : Cluster do
+         snp_ch[t][c].valid & snp_ch[t][c].kind = SnpUniqueFwd
+       end
+     end
+     & exists c : Cluster do cache[c][TARGET_LINE].pending = WriteUniqueFull end);
+
 -- Once the clusters stop issuing, stores and evictions included, the slice
 -- must drain. A state with work left and no rule to fire is a deadlock.
 -- The clusters stop only where nothing is in flight, no re-send is due and
