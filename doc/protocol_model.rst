@@ -85,7 +85,10 @@ WriteCleanFull, WriteEvictFull   no                        yes
 A cluster holds at most one request per line, and at most two requests are
 outstanding in all, so in the all configurations any two of the three
 request types meet on line 0, in either order and with the third one in the
-line's history.
+line's history. In th_protocol_all both requests can hold trackers, one
+running its plan and the other waiting for the line. In
+th_protocol_retry_all the second request is always retried, so it meets the
+first as a retried or re-sent request.
 
 Line 1 carries ReadShared only, and the requester drops its copy as it
 arrives. This is enough to take line 0's SF entry and SLC way as victims at
@@ -212,7 +215,7 @@ The results at the present sizes are given in the following table. The
 whole of ``dv/murphi/run_models.sh`` was run once, one model after another,
 under ``nice -n 5`` and with a virtual memory limit of 3 GB (``ulimit -v``,
 because rumur has no memory option). The load average, sampled every 10 s,
-was 25 to 37 during the run, and the run took 8 minutes including the
+was 27 to 37 during the run, and the run took 8.5 minutes including the
 generation and compilation of every verifier.
 
 =========================  ===========  ===========  ========  ======
@@ -220,19 +223,19 @@ Model                      States       Rules fired  Time (s)  Result
 =========================  ===========  ===========  ========  ======
 th_protocol                     92,350      336,117  7         pass
 th_protocol_clean               78,454      283,210  5         pass
-th_protocol_write              599,876    2,438,434  34        pass
-th_protocol_all              1,292,959    5,145,877  79        pass
-th_protocol_retry              474,327    1,618,964  18        pass
-th_protocol_retry_clean        589,941    2,040,897  23        pass
-th_protocol_retry_write        453,496    1,558,629  19        pass
-th_protocol_retry_all        1,627,418    5,651,033  60        pass
-th_pipeline                    300,546    1,066,447  13        pass
-th_pipeline_one_set            631,582    2,401,526  26        pass
+th_protocol_write              599,876    2,438,434  37        pass
+th_protocol_all              1,292,959    5,145,877  103       pass
+th_protocol_retry              474,327    1,618,964  20        pass
+th_protocol_retry_clean        589,941    2,040,897  26        pass
+th_protocol_retry_write        453,496    1,558,629  17        pass
+th_protocol_retry_all        1,627,418    5,651,033  67        pass
+th_pipeline                    300,546    1,066,447  10        pass
+th_pipeline_one_set            631,582    2,401,526  21        pass
 =========================  ===========  ===========  ========  ======
 
-th_protocol_all has the least margin. Beside another verifier under a load
-average of 42, where it was given less than one core of its eight threads,
-it took 138 s (90 s of processor time).
+th_protocol_all has the least margin. Beside th_protocol_retry_all under a
+load average of 33 to 40, where it was given less than one core for its
+eight threads, it took 148 s (98 s of processor time).
 
 A model that does not finish within the limit is reported as a failure.
 
@@ -266,6 +269,28 @@ No victim in use                    both         checked when a victim is chosen
 Dirty data under a dirty tag        pipeline     victim writes to its SLC copy
 Deadlock                            both         see below
 ==================================  ===========  =========================================
+
+The message model also carries the cover properties listed in the following
+table, and rumur fails a run in which a cover is never reached. A
+configuration that lacks one of the request types named in a cover reaches
+it trivially.
+
+==============================================  ==============================
+Cover                                           Reached in
+==============================================  ==============================
+A plan of ReadUnique, CleanUnique or            th_protocol_all,
+WriteUniqueFull in progress on line 0 while     th_protocol_retry_all
+another of the three is outstanding there
+(six covers, one per ordered pair)
+Comp sent to a CleanUnique whose copy was       th_protocol_all,
+invalidated before its pass                     th_protocol_retry_all
+SnpUniqueFwd in flight while a                  th_protocol_all,
+WriteUniqueFull is outstanding                  th_protocol_retry_all
+==============================================  ==============================
+
+A stricter form of the six pair covers, in which the second request holds a
+tracker, was reached in th_protocol_all. It is not kept, because
+th_protocol_retry_all cannot reach it.
 
 Deadlock is checked by letting the clusters, or the request source, stop at
 any point. From then on they issue no requests, stores or evictions, and

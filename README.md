@@ -139,7 +139,7 @@ full-build binary of `make test` with the plusargs of
 | Mutants | every row killed or proved equivalent, at most two waived | 32 live rows on this RTL: 26 killed, 4 proved equivalent (m03, m12, m22, m28), 2 waived (m04, m18), none surviving, scored against the unmutated runs of the coverage stage. m38 and m39 restore the faults of m07 and m36, dropped unrun, and m37 is killed by mt_wb_park from a zero initial state | `make ci` (`make mutants` alone runs its own baselines) |
 | `.ci/run` on a clean clone, 8-core machine | half an hour | 13 min 19 s with a warm compiler cache, this RTL: lint, elaboration, 353 test runs with coverage, formal and 32 mutant rows (14 minutes of row time beside the rest), with a full-build synthesis and one unit layout running on the same machine. A run on an empty cache was not timed alone (known issue 13) | `.ci/run` |
 | `.ci/run` on a 2-core machine | 120 minutes | not measured (known issue 13) | `.ci/run` |
-| Murphi models | no error, each under 300 s | message model in eight configurations, one model at a time under `nice -n 5` at load 25 to 37: th_protocol 92,350 states in 7 s, th_protocol_clean 78,454 in 5 s, th_protocol_write 599,876 in 34 s, th_protocol_all (ReadUnique, CleanUnique and WriteUniqueFull together) 1,292,959 in 79 s, th_protocol_retry 474,327 in 18 s, th_protocol_retry_clean 589,941 in 23 s, th_protocol_retry_write 453,496 in 19 s, th_protocol_retry_all 1,627,418 in 60 s, no error; pipeline models, unchanged, 300,546 states in 13 s and 631,582 in 26 s | `dv/murphi/run_models.sh build/model`, as `make model` runs it |
+| Murphi models | no error, each under 300 s | message model in eight configurations, one model at a time under `nice -n 5` at load 27 to 37: th_protocol 92,350 states in 7 s, th_protocol_clean 78,454 in 5 s, th_protocol_write 599,876 in 37 s, th_protocol_all (ReadUnique, CleanUnique and WriteUniqueFull together) 1,292,959 in 103 s, th_protocol_retry 474,327 in 20 s, th_protocol_retry_clean 589,941 in 26 s, th_protocol_retry_write 453,496 in 17 s, th_protocol_retry_all 1,627,418 in 67 s, no error and every cover reached; pipeline models, unchanged, 300,546 states in 10 s and 631,582 in 21 s | `dv/murphi/run_models.sh build/model`, as `make model` runs it |
 
 ## Known issues
 
@@ -152,7 +152,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 4. A set/way command that finds its way locked holds new requests to that line at the ingress head, with the requests behind them, for at most the bound of microarchitecture section 2.6. maint_busy_line_victims now makes more than one dirty victim per two cycles, but no run has shown that the command found the write-back pool empty, so the rule that gives a waiting command the next free write-back entry may still be unexercised.
 5. The workloads of interface section 9.3 never retry a class-3 request. The 200-cycle class-3 bound is shown only by perf_retry_top, which keeps one class-3 request per cluster open.
 6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle, because every new request is retried once. New requests pass waiting retries while more than four trackers are free for their class (review finding R30), but in this workload about 41 or more of the 80 trackers that class 0 may hold are held for granted retries whose re-sends wait in the mesh for rx_req credits behind new requests, so none is free beyond those held. The held count is inferred from the measured figures and was not probed. The spill mix (perf_mix_spill) misses its 0.85 target at 0.704 lines per cycle, limited by the 64-entry downstream table with no retry. These figures come from the RTL with the R30 rule and before the tracker timing changes, and perf_mix, perf_mem_hit and perf_copy_back have not been run since earlier RTL.
-7. The message model meets ReadUnique, CleanUnique and WriteUniqueFull on one line two at a time, because its two clusters hold at most two requests, and three at once would need a third cluster (`doc/protocol_model.rst` section 4). Its slowest configuration, th_protocol_all, took 79 s alone at load 25 to 37 and 138 s beside another verifier at load 42, which leaves the 300-second limit of `make model` a margin of about two on a busy machine.
+7. The message model meets ReadUnique, CleanUnique and WriteUniqueFull on one line two at a time, because its two clusters hold at most two requests, and three at once would need a third cluster (`doc/protocol_model.rst` section 4). Its slowest configuration, th_protocol_all, took 103 s alone at load 27 to 37 and 148 s beside another verifier at load 33 to 40, which leaves the 300-second limit of `make model` a margin of about two on a busy machine.
 8. No test reproduces the double read of an allocating WriteBackPtl that receives data in state I, which the single read of its pass replaced.
 9. `make acceptance` itself was last run whole on the RTL at the start of this release's closing work. On this RTL its shards were run by hand on the coverage builds of `.ci/run`, which differ from its own -O1 builds only by the coverage points.
 10. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
