@@ -143,7 +143,7 @@ passed.
 | Mutants | every row killed or proved equivalent, at most two waived | 32 live rows on this RTL: 26 killed, 5 proved equivalent (m03, m12, m18, m22, m28), 1 waived (m04), none surviving. `.ci/run` scored the whole table against the unmutated runs of the coverage stage while m18 was still waived, and m37, m39 and the five proofs were run again alone afterwards (`dv/mutants/run.sh m37 m39`, `make mutants-prove`). m38 and m39 restore the faults of m07 and m36, dropped unrun, and m37 is killed by mt_wb_park from a zero initial state | `make ci` (`make mutants` alone runs its own baselines) |
 | `.ci/run` on a clean clone, 8-core machine | half an hour | 13 min 19 s with a warm compiler cache, this RTL: lint, elaboration, 353 test runs with coverage, formal and 32 mutant rows (14 minutes of row time beside the rest), with a full-build synthesis and one unit layout running on the same machine. A run on an empty cache was not timed alone (known issue 13) | `.ci/run` |
 | `.ci/run` on a 2-core machine | 120 minutes | not measured (known issue 13) | `.ci/run` |
-| Murphi models | no error, each under 300 s | message model in six configurations: th_protocol 691,416 states in 45 s, th_protocol_clean 614,362 in 38 s, th_protocol_write 5,166,952 in 226 s, th_protocol_retry 3,263,736 in 92 s, th_protocol_retry_clean 4,067,074 in 100 s, th_protocol_retry_write 3,181,372 in 60 s, each alone at load 10 to 200, no error; pipeline models, unchanged and not rerun, 300,546 states in 26 s and 631,582 in 64 s | `make model` (`MODEL_ONLY` naming one model) |
+| Murphi models | no error, each under 300 s | message model in eight configurations, one model at a time under `nice -n 5` at load 27 to 37: th_protocol 92,350 states in 7 s, th_protocol_clean 78,454 in 5 s, th_protocol_write 599,876 in 37 s, th_protocol_all (ReadUnique, CleanUnique and WriteUniqueFull together) 1,292,959 in 103 s, th_protocol_retry 474,327 in 20 s, th_protocol_retry_clean 589,941 in 26 s, th_protocol_retry_write 453,496 in 17 s, th_protocol_retry_all 1,627,418 in 67 s, no error and every cover reached; pipeline models, unchanged, 300,546 states in 10 s and 631,582 in 21 s | `dv/murphi/run_models.sh build/model`, as `make model` runs it |
 
 ## Known issues
 
@@ -156,7 +156,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 4. A set/way command that finds its way locked holds new requests to that line at the head of the request receive buffer until it commits, and every request behind them waits too, whatever its line, re-sent retries included (design review finding R35, no fix in this release because th_ingress is being laid out). The hold ends within 200 (C + 4) cycles of the write that starts the command, for C clusters with a request open to the line, which is 2,000 cycles at C = 6 and 7,200 at C = 32 (microarchitecture section 2.6). While it lasts, an SLC read hit that is not retried can exceed the 160-cycle bound of interface section 9.1, and a retried request the 200-cycle class-3 and 1,500-cycle bounds of sections 7.3 and 9.1, each by at most the length of the hold. The 14-cycle hit and 8-cycle DCT targets are measured on an idle slice and are not affected. maint_busy_line_victims now makes more than one dirty victim per two cycles, but no run has shown that the command found the write-back pool empty, so the rule that gives a waiting command the next free write-back entry may still be unexercised.
 5. The workloads of interface section 9.3 seldom retry a class-3 request. On this RTL perf_retry_wide retried two, the longer waiting 87 cycles, and perf_retry_hot and perf_retry_convoy retried none. The 200-cycle class-3 bound is therefore shown mainly by perf_retry_top, which keeps one class-3 request per cluster open and retried 326 of them, each accepted within 120 cycles.
 6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle on this RTL, because every new request is retried once (1.00 RetryAck per accepted request). New requests pass waiting retries only while more than four trackers are free for their class (review finding R30). The testbench now counts at the slice ports the PCrdGrants whose re-sent request has not reached rx_req. Class 0, the only class of the mix, may hold 80 trackers. On average 40.2 of them (57 at most) were held for such grants beside 35.5 busy trackers, so the class stayed at its four-tracker margin. A re-send reached rx_req 136.0 cycles after its grant on average, 131.9 of them in the request mesh, while 39.5 new requests reached rx_req ahead of it. The request link carried 0.591 flits per cycle, half of them new requests that were retried, and a request waited for an rx_req credit in every cycle of the window. This confirms the cause that was earlier inferred from the other figures. perf_mem_hit shows the same pattern (47.2 class-0 grants awaiting re-send, 150.6 cycles from grant to re-send), so its retried hits waited up to 642 cycles. The spill mix (perf_mix_spill) misses its 0.85 target at 0.697 lines per cycle on this RTL, with no retry, limited by the 64-entry downstream table (62.9 entries busy on average and the downstream command held in 38.3% of cycles).
-7. The message model checks ReadUnique, CleanUnique and WriteUniqueFull in separate configurations to stay under the 300-second limit of `make model`, so no two of them meet on one line in a model run (`doc/protocol_model.rst` section 4). th_protocol_write took 226 s, and at the rate of an earlier run under load 30 to 33 it would miss the limit.
+7. The message model meets ReadUnique, CleanUnique and WriteUniqueFull on one line two at a time, because its two clusters hold at most two requests, and three at once would need a third cluster (`doc/protocol_model.rst` section 4). Its slowest configuration, th_protocol_all, took 103 s alone at load 27 to 37 and 148 s beside another verifier at load 33 to 40, which leaves the 300-second limit of `make model` a margin of about two on a busy machine.
 8. No test reproduces the double read of an allocating WriteBackPtl that receives data in state I, which the single read of its pass replaced.
 9. `make acceptance` itself was last run whole on the RTL at the start of this release's closing work. On this RTL its shards were run by hand on the coverage builds of `.ci/run`, which differ from its own -O1 builds only by the coverage points.
 10. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
