@@ -23,7 +23,7 @@ module th_trk_pick #(
 
   logic             valid_r;
   logic [IDX_W-1:0] idx_r;
-  logic [    N-1:0] held;
+  logic [    N-1:0] held_r;
   logic [    N-1:0] request;
   logic [    N-1:0] gnt;
   logic [IDX_W-1:0] gnt_idx;
@@ -38,13 +38,10 @@ module th_trk_pick #(
   // ---------------------------------------------------------------------------
 
   // The held entry is kept out of the pick, so the entry taken in this cycle
-  // cannot be chosen again before its step clears at the next edge.
-  always_comb begin
-    held = '0;
-    if (valid_r) held[idx_r] = 1'b1;
-  end
-
-  assign request = i_ready & ~held;
+  // cannot be chosen again before its step clears at the next edge. Its mask
+  // is the registered one-hot grant, which keeps an index decoder off the
+  // path into the store's read address.
+  assign request = i_ready & ~held_r;
 
   th_rr_arb #(
       .N(N)
@@ -65,10 +62,13 @@ module th_trk_pick #(
   // An entry whose step stopped being ready while it was held (a cancelled
   // write drops its write steps) is dropped without issue. With
   // DATA_REGISTERED the entry is offered only once its fields sit in data_r,
-  // a cycle after the load, so no user logic hangs on the store's read.
+  // a cycle after the load, so no user logic hangs on the store's read. The
+  // ready bit of the held entry is read through the one-hot mask, because an
+  // index multiplexer here sat on the path from the replay pick to the P0
+  // choice and the tag addresses.
   logic held_valid;
 
-  assign held_valid = valid_r && i_ready[idx_r];
+  assign held_valid = |(i_ready & held_r);
   assign o_valid    = held_valid && (!DATA_REGISTERED || !load_r);
   assign o_idx      = idx_r;
   assign load       = !held_valid || i_take;
@@ -81,12 +81,14 @@ module th_trk_pick #(
     if (!i_rst_n) begin
       valid_r <= 1'b0;
       idx_r   <= '0;
+      held_r  <= '0;
       load_r  <= 1'b0;
     end else begin
       load_r <= load;
       if (load) begin
         valid_r <= gnt_valid;
         idx_r   <= gnt_idx;
+        held_r  <= gnt_valid ? gnt : '0;
       end
     end
   end
@@ -109,9 +111,6 @@ module th_trk_pick #(
     data_r <= read_data;
   end
 
-  logic unused_gnt;
-  assign unused_gnt = ^gnt;
-
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -126,6 +125,11 @@ module th_trk_pick #(
       idx_r
   ))))
   else $error("th_trk_pick: entry %0d picked again after its take", $past(idx_r));
+
+  a_held_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_r == (valid_r ? (N'(1) << idx_r) : '0))
+  else $error("th_trk_pick: held mask does not match the held index");
 
   a_held_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> int'(idx_r) < int'(N))
