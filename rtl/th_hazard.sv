@@ -60,6 +60,7 @@ module th_hazard
     input logic       i_p3_wb_valid,
     input wb_idx_t    i_p3_wb,
     input line_addr_t i_p3_wb_addr,
+    input logic       i_p3_wb_on_victim,      // the entry's line is the SF victim's line
     input logic       i_p3_wb_slc_way_valid,  // line stays in the SLC (set/way clean)
     input way_t       i_p3_wb_slc_way,
 
@@ -425,8 +426,9 @@ module th_hazard
 
   // The SLC victim and the SF victim of one pass can be the same line. The
   // write-back goes first, so the victim tracker queues behind the new entry.
-  assign victim_behind_wb = i_p3_victim_valid && i_p3_wb_valid &&
-      (i_p3_wb_addr == p3_victim_addr_r);
+  // th_tracker compares the two lines at P2 and registers the result, which
+  // keeps a line compare off the path to o_p3_victim_waits.
+  assign victim_behind_wb = i_p3_victim_valid && i_p3_wb_valid && i_p3_wb_on_victim;
   assign victim_gone = p3_victim_gone_r || released(p3_victim_tail_r);
   assign victim_waiter_insert = i_p3_victim_valid &&
       ((p3_victim_match_r && !victim_gone) || victim_behind_wb);
@@ -434,7 +436,8 @@ module th_hazard
   assign victim_wake = i_p3_victim_valid && p3_victim_match_r && victim_gone && !victim_behind_wb;
   assign victim_link = victim_behind_wb ? wb_idx : p3_victim_tail_r;
 
-  assign o_p3_victim_waits = (p3_victim_valid_r && p3_victim_match_r) || victim_behind_wb;
+  assign o_p3_victim_waits = p3_victim_valid_r &&
+      (p3_victim_match_r || (i_p3_wb_valid && i_p3_wb_on_victim));
 
   // The creating pass read the SF set of its own line, which can differ from
   // the victim line's SF set, so a write-back entry takes its record from its
@@ -797,6 +800,11 @@ module th_hazard
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_p3_valid && i_p3_victim_valid) |-> (p3_victim_addr_r != i_p3_addr))
   else $error("th_hazard: victim line is the pass's own line");
+
+  a_wb_on_victim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_p3_victim_valid && i_p3_wb_valid) |-> (i_p3_wb_on_victim == (i_p3_wb_addr == p3_victim_addr_r)))
+  else $error("th_hazard: write-back and victim line flag disagrees with the lines");
 
   a_wb_line_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -232,6 +232,7 @@ module th_home
   logic hz_p3_wb_valid;
   wb_idx_t hz_p3_wb;
   line_addr_t hz_p3_wb_addr;
+  logic hz_p3_wb_on_victim;
   logic hz_p3_wb_slc_way_valid;
   way_t hz_p3_wb_slc_way;
   logic hz_trk_release_valid;
@@ -658,6 +659,7 @@ module th_home
       .o_hz_p3_wb_valid            (hz_p3_wb_valid),
       .o_hz_p3_wb                  (hz_p3_wb),
       .o_hz_p3_wb_addr             (hz_p3_wb_addr),
+      .o_hz_p3_wb_on_victim        (hz_p3_wb_on_victim),
       .o_hz_p3_wb_slc_way_valid    (hz_p3_wb_slc_way_valid),
       .o_hz_p3_wb_slc_way          (hz_p3_wb_slc_way),
       .o_hz_trk_release_valid      (hz_trk_release_valid),
@@ -841,6 +843,7 @@ module th_home
       .i_p3_wb_valid            (hz_p3_wb_valid),
       .i_p3_wb                  (hz_p3_wb),
       .i_p3_wb_addr             (hz_p3_wb_addr),
+      .i_p3_wb_on_victim        (hz_p3_wb_on_victim),
       .i_p3_wb_slc_way_valid    (hz_p3_wb_slc_way_valid),
       .i_p3_wb_slc_way          (hz_p3_wb_slc_way),
       .i_trk_release_valid      (hz_trk_release_valid),

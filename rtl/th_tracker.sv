@@ -152,6 +152,7 @@ module th_tracker
     output logic                      o_hz_p3_wb_valid,
     output wb_idx_t                   o_hz_p3_wb,
     output line_addr_t                o_hz_p3_wb_addr,
+    output logic                      o_hz_p3_wb_on_victim,
     output logic                      o_hz_p3_wb_slc_way_valid,
     output way_t                      o_hz_p3_wb_slc_way,
     output logic                      o_hz_trk_release_valid,
@@ -691,12 +692,14 @@ module th_tracker
   // ---------------------------------------------------------------------------
 
   logic p3_own_r;
+  logic wb_on_victim_p3_r;
 
   always_ff @(posedge i_clk) begin
-    p3_own_r         <= i_hz_p2_own;
-    dec_p3_r         <= dec_p2;
-    victim_trk_p3_r  <= victim_trk_p2;
-    victim_addr_p3_r <= i_sf_p2_victim_addr;
+    p3_own_r          <= i_hz_p2_own;
+    dec_p3_r          <= dec_p2;
+    victim_trk_p3_r   <= victim_trk_p2;
+    victim_addr_p3_r  <= i_sf_p2_victim_addr;
+    wb_on_victim_p3_r <= dec_p2.wb_addr == i_sf_p2_victim_addr;
   end
 
   logic p3_scrub;
@@ -762,6 +765,7 @@ module th_tracker
   assign o_hz_p3_wb_valid             = p3_commit && dec_p3_r.wb_take;
   assign o_hz_p3_wb                   = i_mem_wb_idx;
   assign o_hz_p3_wb_addr              = dec_p3_r.wb_addr;
+  assign o_hz_p3_wb_on_victim         = wb_on_victim_p3_r;
   // A set/way clean keeps its line in the way, so its write-back entry locks
   // the way like any owner until the write has left.
   assign o_hz_p3_wb_slc_way_valid     = p3_r.maint && !dec_p3_r.slc_invalidate;

@@ -424,6 +424,7 @@ module th_fv_hazard
       .i_p3_wb_valid            (wb || maint_wb),
       .i_p3_wb                  (wb_idx_t'(0)),
       .i_p3_wb_addr             (addr_of(maint_wb ? maint_wb_line : wb_line)),
+      .i_p3_wb_on_victim        ((maint_wb ? maint_wb_line : wb_line) == p3_victim_line_r),
       .i_p3_wb_slc_way_valid    (maint_wb && maint_wb_keep),
       .i_p3_wb_slc_way          (slc_home[maint_wb_line]),
       .i_trk_release_valid      (trk_release),

@@ -78,6 +78,7 @@ module tb_th_hazard
   logic                      p3_wb_valid;
   wb_idx_t                   p3_wb;
   line_addr_t                p3_wb_addr;
+  logic                      p3_wb_on_victim;
   logic                      trk_release_valid;
   trk_idx_t                  trk_release;
   logic                      wb_release_valid;
@@ -125,6 +126,7 @@ module tb_th_hazard
       .i_p3_wb_valid            (p3_wb_valid),
       .i_p3_wb                  (p3_wb),
       .i_p3_wb_addr             (p3_wb_addr),
+      .i_p3_wb_on_victim        (p3_wb_on_victim),
       .i_p3_wb_slc_way_valid    (1'b0),
       .i_p3_wb_slc_way          ('0),
       .i_trk_release_valid      (trk_release_valid),
@@ -554,6 +556,7 @@ module tb_th_hazard
     p3_wb_valid = 0;
     p3_wb = '0;
     p3_wb_addr = '0;
+    p3_wb_on_victim = 0;
     trk_release_valid = 0;
     trk_release = '0;
     wb_release_valid = 0;
@@ -703,6 +706,7 @@ module tb_th_hazard
           p3_wb_valid = 1;
           p3_wb = wb_idx_t'(stage3.wb_idx);
           p3_wb_addr = line_addr[stage3.wb_line];
+          p3_wb_on_victim = stage3.victim && (stage3.wb_line == stage3.victim_line);
         end else begin
           stage3.wb = 0;
         end
