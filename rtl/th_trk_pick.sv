@@ -128,7 +128,7 @@ module th_trk_pick #(
 
   a_held_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      held_r == (valid_r ? (N'(1) << idx_r) : '0))
+      held_r == (valid_r ? ({{(N - 1) {1'b0}}, 1'b1} << idx_r) : '0))
   else $error("th_trk_pick: held mask does not match the held index");
 
   a_held_in_range :
