@@ -13,23 +13,26 @@ module th_hazard
     input logic i_clk,
     input logic i_rst_n,
 
-    // P1: address compare and set compares for the pass (registered into P2)
-    input logic       i_p1_valid,
-    input line_addr_t i_p1_addr,
-    input trk_idx_t   i_p1_trk,
-    input logic       i_p1_maint,  // set/way pass: no line compare, every line of the set locks
+    // P0: the pass launched this cycle, registered here for the P1 compare
+    input logic       i_p0_valid,
+    input line_addr_t i_p0_addr,
+    input trk_idx_t   i_p0_trk,
+    input logic       i_p0_maint,  // set/way pass: no line compare, every line of the set locks
 
-    // P2 results. "Other" means entries whose line differs from the pass's line,
-    // so a pass never locks itself out of its own line's ways.
+    // P1 results for th_sf and th_slc, which register them into P2. "Other"
+    // means entries whose line differs from the pass's line, so a pass never
+    // locks itself out of its own line's ways.
+    output logic [SF_WAYS-1:0] o_p1_sf_lock,  // SF set ways recorded by owners of other lines
+    output logic [SLC_WAYS-1:0] o_p1_slc_lock,  // same for the SLC set
+    output logic o_p1_own_sf_way_valid,  // the pass's tracker owns its line and holds an SF way
+    output way_t o_p1_own_sf_way,
+
+    // P2 results
     output logic o_p2_match,  // another tracker or write-back entry owns this line
     output hz_idx_t o_p2_tail,  // tail of the line's chain
     output logic o_p2_own,  // the pass's tracker is already owner (woken pass)
-    output logic o_p2_own_sf_way_valid,
-    output way_t o_p2_own_sf_way,
     output logic o_p2_own_slc_way_valid,
     output way_t o_p2_own_slc_way,
-    // ways of the pass's SF set and SLC set recorded by owners of other lines
-    output logic [SF_WAYS-1:0] o_p2_sf_lock,
     output logic [SLC_WAYS-1:0] o_p2_slc_lock,
 
     // P2: chosen SF victim line, compared with the table and registered into P3
@@ -226,6 +229,29 @@ module th_hazard
   // P1 compare
   // ---------------------------------------------------------------------------
 
+  // The pass is registered here rather than in th_tracker, so the masks
+  // leave this unit from its own flops and th_sf and th_slc can register
+  // them.
+  logic       p1_valid_r;
+  line_addr_t p1_addr_r;
+  trk_idx_t   p1_trk_r;
+  logic       p1_maint_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_valid_r <= 1'b0;
+      p1_maint_r <= 1'b0;
+    end else begin
+      p1_valid_r <= i_p0_valid;
+      p1_maint_r <= i_p0_valid && i_p0_maint;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    p1_addr_r <= i_p0_addr;
+    p1_trk_r  <= i_p0_trk;
+  end
+
   entry_vec_t line_hit;
   entry_vec_t sf_lock_hit;
   entry_vec_t slc_lock_hit;
@@ -242,12 +268,12 @@ module th_hazard
 
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      line_hit[e] = entry_valid_r[e] && !i_p1_maint && (entry_addr_r[e] == i_p1_addr);
-      self_onehot[e] = (hz_idx_t'(i_p1_trk) == hz_idx_t'(e));
+      line_hit[e] = entry_valid_r[e] && !p1_maint_r && (entry_addr_r[e] == p1_addr_r);
+      self_onehot[e] = (hz_idx_t'(p1_trk_r) == hz_idx_t'(e));
       sf_lock_hit[e] = entry_valid_r[e] && entry_owner_r[e] && entry_sf_valid_r[e] &&
-          !line_hit[e] && (entry_addr_r[e][SF_SET_W-1:0] == i_p1_addr[SF_SET_W-1:0]);
+          !line_hit[e] && (entry_addr_r[e][SF_SET_W-1:0] == p1_addr_r[SF_SET_W-1:0]);
       slc_lock_hit[e] = entry_valid_r[e] && entry_owner_r[e] && entry_slc_valid_r[e] &&
-          !line_hit[e] && (entry_addr_r[e][SLC_SET_W-1:0] == i_p1_addr[SLC_SET_W-1:0]);
+          !line_hit[e] && (entry_addr_r[e][SLC_SET_W-1:0] == p1_addr_r[SLC_SET_W-1:0]);
     end
 
     p1_match = |(line_hit & entry_owner_r & ~self_onehot);
@@ -285,8 +311,6 @@ module th_hazard
   hz_idx_t p2_tail_r;
   logic p2_tail_gone_r;
   logic p2_own_r;
-  logic p2_own_sf_valid_r;
-  way_t p2_own_sf_way_r;
   logic p2_own_slc_valid_r;
   way_t p2_own_slc_way_r;
   logic [SF_WAYS-1:0] p2_sf_lock_r;
@@ -298,37 +322,36 @@ module th_hazard
       p2_match_r         <= 1'b0;
       p2_tail_gone_r     <= 1'b0;
       p2_own_r           <= 1'b0;
-      p2_own_sf_valid_r  <= 1'b0;
       p2_own_slc_valid_r <= 1'b0;
       p2_sf_lock_r       <= '0;
       p2_slc_lock_r      <= '0;
     end else begin
-      p2_valid_r         <= i_p1_valid;
-      p2_match_r         <= i_p1_valid && p1_match;
+      p2_valid_r         <= p1_valid_r;
+      p2_match_r         <= p1_valid_r && p1_match;
       p2_tail_gone_r     <= released(p1_tail);
-      p2_own_r           <= i_p1_valid && p1_own;
-      p2_own_sf_valid_r  <= i_p1_valid && p1_own_sf_valid;
-      p2_own_slc_valid_r <= i_p1_valid && p1_own_slc_valid;
-      p2_sf_lock_r       <= i_p1_valid ? p1_sf_lock : '0;
-      p2_slc_lock_r      <= i_p1_valid ? p1_slc_lock : '0;
+      p2_own_r           <= p1_valid_r && p1_own;
+      p2_own_slc_valid_r <= p1_valid_r && p1_own_slc_valid;
+      p2_sf_lock_r       <= o_p1_sf_lock;
+      p2_slc_lock_r      <= o_p1_slc_lock;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    p2_trk_r         <= i_p1_trk;
+    p2_trk_r         <= p1_trk_r;
     p2_tail_r        <= p1_tail;
-    p2_own_sf_way_r  <= p1_own_sf_way;
     p2_own_slc_way_r <= p1_own_slc_way;
   end
+
+  assign o_p1_sf_lock           = p1_valid_r ? p1_sf_lock : '0;
+  assign o_p1_slc_lock          = p1_valid_r ? p1_slc_lock : '0;
+  assign o_p1_own_sf_way_valid  = p1_valid_r && p1_own_sf_valid;
+  assign o_p1_own_sf_way        = p1_own_sf_way;
 
   assign o_p2_match             = p2_match_r;
   assign o_p2_tail              = p2_tail_r;
   assign o_p2_own               = p2_own_r;
-  assign o_p2_own_sf_way_valid  = p2_own_sf_valid_r;
-  assign o_p2_own_sf_way        = p2_own_sf_way_r;
   assign o_p2_own_slc_way_valid = p2_own_slc_valid_r;
   assign o_p2_own_slc_way       = p2_own_slc_way_r;
-  assign o_p2_sf_lock           = p2_sf_lock_r;
   assign o_p2_slc_lock          = p2_slc_lock_r;
 
   // ---------------------------------------------------------------------------
@@ -813,10 +836,10 @@ module th_hazard
 
   // A set/way pass carries no tracker, so its index is not checked
   a_p1_not_waiter :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p1_valid && !i_p1_maint |-> !(entry_bit(
-      entry_valid_r, hz_idx_t'(i_p1_trk)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_valid_r && !p1_maint_r |-> !(entry_bit(
+      entry_valid_r, hz_idx_t'(p1_trk_r)
   ) && !entry_bit(
-      entry_owner_r, hz_idx_t'(i_p1_trk)
+      entry_owner_r, hz_idx_t'(p1_trk_r)
   )))
   else $error("th_hazard: pass launched for a tracker that is still waiting");
 

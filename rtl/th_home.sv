@@ -123,8 +123,6 @@ module th_home
   cluster_t sf_p2_owner;
   logic sf_p2_err_single;
   logic sf_p2_err_double;
-  logic sf_p2_own_way_valid;
-  way_t sf_p2_own_way;
   logic sf_p2_alloc_avail;
   way_t sf_p2_alloc_way;
   logic sf_p2_victim_valid;
@@ -157,7 +155,7 @@ module th_home
   logic slc_p2_err_single;
   logic slc_p2_err_double;
   logic [SLC_WAYS-1:0] slc_p2_lock;
-  pgroup_t slc_p2_pgroup;
+  pgroup_t slc_p1_pgroup;
   logic slc_p2_alloc_avail;
   way_t slc_p2_alloc_way;
   logic slc_p2_victim_valid;
@@ -180,7 +178,7 @@ module th_home
   logic slc_p2_read_valid;
   logic slc_p2_read_dirty;
   line_addr_t slc_p2_read_addr;
-  logic hz_p1_maint;
+  logic hz_p0_maint;
 
   // SLC data
   logic slc_p3_data_valid;
@@ -202,17 +200,18 @@ module th_home
   trk_idx_t slc_wr_done_trk;
 
   // hazard
-  logic hz_p1_valid;
-  line_addr_t hz_p1_addr;
-  trk_idx_t hz_p1_trk;
+  logic hz_p0_valid;
+  line_addr_t hz_p0_addr;
+  trk_idx_t hz_p0_trk;
+  logic [SF_WAYS-1:0] hz_p1_sf_lock;
+  logic [SLC_WAYS-1:0] hz_p1_slc_lock;
+  logic hz_p1_own_sf_way_valid;
+  way_t hz_p1_own_sf_way;
   logic hz_p2_match;
   hz_idx_t hz_p2_tail;
   logic hz_p2_own;
-  logic hz_p2_own_sf_way_valid;
-  way_t hz_p2_own_sf_way;
   logic hz_p2_own_slc_way_valid;
   way_t hz_p2_own_slc_way;
-  logic [SF_WAYS-1:0] hz_p2_sf_lock;
   logic hz_p2_victim_valid;
   line_addr_t hz_p2_victim_addr;
   logic hz_p3_valid;
@@ -563,8 +562,6 @@ module th_home
       .i_sf_p2_owner               (sf_p2_owner),
       .i_sf_p2_err_single          (sf_p2_err_single),
       .i_sf_p2_err_double          (sf_p2_err_double),
-      .o_sf_p2_own_way_valid       (sf_p2_own_way_valid),
-      .o_sf_p2_own_way             (sf_p2_own_way),
       .i_sf_p2_alloc_avail         (sf_p2_alloc_avail),
       .i_sf_p2_alloc_way           (sf_p2_alloc_way),
       .i_sf_p2_victim_valid        (sf_p2_victim_valid),
@@ -593,7 +590,7 @@ module th_home
       .i_slc_p2_hit_dirty          (slc_p2_hit_dirty),
       .i_slc_p2_err_single         (slc_p2_err_single),
       .i_slc_p2_err_double         (slc_p2_err_double),
-      .o_slc_p2_pgroup             (slc_p2_pgroup),
+      .o_slc_p1_pgroup             (slc_p1_pgroup),
       .i_slc_p2_alloc_avail        (slc_p2_alloc_avail),
       .i_slc_p2_alloc_way          (slc_p2_alloc_way),
       .i_slc_p2_victim_valid       (slc_p2_victim_valid),
@@ -628,16 +625,14 @@ module th_home
       .i_slc_rd_poison             (slc_rd_poison),
       .i_slc_wr_done_valid         (slc_wr_done_valid),
       .i_slc_wr_done_trk           (slc_wr_done_trk),
-      .o_hz_p1_valid               (hz_p1_valid),
-      .o_hz_p1_addr                (hz_p1_addr),
-      .o_hz_p1_trk                 (hz_p1_trk),
-      .o_hz_p1_maint               (hz_p1_maint),
+      .o_hz_p0_valid               (hz_p0_valid),
+      .o_hz_p0_addr                (hz_p0_addr),
+      .o_hz_p0_trk                 (hz_p0_trk),
+      .o_hz_p0_maint               (hz_p0_maint),
       .i_hz_p2_slc_lock            (slc_p2_lock),
       .i_hz_p2_match               (hz_p2_match),
       .i_hz_p2_tail                (hz_p2_tail),
       .i_hz_p2_own                 (hz_p2_own),
-      .i_hz_p2_own_sf_way_valid    (hz_p2_own_sf_way_valid),
-      .i_hz_p2_own_sf_way          (hz_p2_own_sf_way),
       .i_hz_p2_own_slc_way_valid   (hz_p2_own_slc_way_valid),
       .i_hz_p2_own_slc_way         (hz_p2_own_slc_way),
       .o_hz_p2_victim_valid        (hz_p2_victim_valid),
@@ -811,18 +806,19 @@ module th_home
   ) u_hazard (
       .i_clk                    (i_clk),
       .i_rst_n                  (i_rst_n),
-      .i_p1_valid               (hz_p1_valid),
-      .i_p1_addr                (hz_p1_addr),
-      .i_p1_trk                 (hz_p1_trk),
-      .i_p1_maint               (hz_p1_maint),
+      .i_p0_valid               (hz_p0_valid),
+      .i_p0_addr                (hz_p0_addr),
+      .i_p0_trk                 (hz_p0_trk),
+      .i_p0_maint               (hz_p0_maint),
+      .o_p1_sf_lock             (hz_p1_sf_lock),
+      .o_p1_slc_lock            (hz_p1_slc_lock),
+      .o_p1_own_sf_way_valid    (hz_p1_own_sf_way_valid),
+      .o_p1_own_sf_way          (hz_p1_own_sf_way),
       .o_p2_match               (hz_p2_match),
       .o_p2_tail                (hz_p2_tail),
       .o_p2_own                 (hz_p2_own),
-      .o_p2_own_sf_way_valid    (hz_p2_own_sf_way_valid),
-      .o_p2_own_sf_way          (hz_p2_own_sf_way),
       .o_p2_own_slc_way_valid   (hz_p2_own_slc_way_valid),
       .o_p2_own_slc_way         (hz_p2_own_slc_way),
-      .o_p2_sf_lock             (hz_p2_sf_lock),
       .o_p2_slc_lock            (slc_p2_lock),
       .i_p2_victim_valid        (hz_p2_victim_valid),
       .i_p2_victim_addr         (hz_p2_victim_addr),
@@ -872,9 +868,9 @@ module th_home
       .o_p2_owner             (sf_p2_owner),
       .o_p2_err_single        (sf_p2_err_single),
       .o_p2_err_double        (sf_p2_err_double),
-      .i_p2_lock              (hz_p2_sf_lock),
-      .i_p2_own_way_valid     (sf_p2_own_way_valid),
-      .i_p2_own_way           (sf_p2_own_way),
+      .i_p1_lock              (hz_p1_sf_lock),
+      .i_p1_own_way_valid     (hz_p1_own_sf_way_valid),
+      .i_p1_own_way           (hz_p1_own_sf_way),
       .o_p2_alloc_avail       (sf_p2_alloc_avail),
       .o_p2_alloc_way         (sf_p2_alloc_way),
       .o_p2_victim_valid      (sf_p2_victim_valid),
@@ -915,8 +911,8 @@ module th_home
       .o_p2_hit_dirty    (slc_p2_hit_dirty),
       .o_p2_err_single   (slc_p2_err_single),
       .o_p2_err_double   (slc_p2_err_double),
-      .i_p2_lock         (slc_p2_lock),
-      .i_p2_pgroup       (slc_p2_pgroup),
+      .i_p1_lock         (hz_p1_slc_lock),
+      .i_p1_pgroup       (slc_p1_pgroup),
       .o_p2_alloc_avail  (slc_p2_alloc_avail),
       .o_p2_alloc_way    (slc_p2_alloc_way),
       .o_p2_victim_valid (slc_p2_victim_valid),

@@ -28,10 +28,11 @@ module th_sf
     output logic      o_p2_err_double,   // some entry had an uncorrectable error
 
     // P2: allocation on a miss. The inherited record wins, then an unlocked
-    // invalid way, then a pseudo-random unlocked valid way (the victim).
-    input logic [SF_WAYS-1:0] i_p2_lock,
-    input logic i_p2_own_way_valid,
-    input way_t i_p2_own_way,
+    // invalid way, then a pseudo-random unlocked valid way (the victim). The
+    // locked ways and the record come from th_hazard at P1.
+    input logic [SF_WAYS-1:0] i_p1_lock,
+    input logic i_p1_own_way_valid,
+    input way_t i_p1_own_way,
     output logic o_p2_alloc_avail,
     output way_t o_p2_alloc_way,
     output logic o_p2_victim_valid,  // the allocated way holds another valid line
@@ -245,6 +246,26 @@ module th_sf
   // P2: allocation
   // ---------------------------------------------------------------------------
 
+  // The locked ways and the record are registered here, so the allocation
+  // and the victim's fields start at flops of this unit.
+  logic [SF_WAYS-1:0] p2_lock_r;
+  logic               p2_own_way_valid_r;
+  way_t               p2_own_way_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p2_lock_r          <= '0;
+      p2_own_way_valid_r <= 1'b0;
+    end else begin
+      p2_lock_r          <= i_p1_lock;
+      p2_own_way_valid_r <= i_p1_own_way_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    p2_own_way_r <= i_p1_own_way;
+  end
+
   localparam int unsigned LFSR_W = 16;
   localparam logic [LFSR_W-1:0] LFSR_SEED = 16'hACE1;
 
@@ -269,7 +290,7 @@ module th_sf
   entry_t               alloc_entry;
 
   assign random_start   = lfsr_r[WAY_W-1:0];
-  assign unlocked       = ~i_p2_lock;
+  assign unlocked       = ~p2_lock_r;
   assign free_ways      = unlocked & ~p2_way_valid_r;
 
   // Pseudo-random pick: the first unlocked way at or above the LFSR start,
@@ -279,14 +300,14 @@ module th_sf
   assign random_way     = |upper_unlocked ? first_way(upper_unlocked) : first_way(unlocked);
 
   always_comb begin
-    if (i_p2_own_way_valid) alloc_way = i_p2_own_way;
+    if (p2_own_way_valid_r) alloc_way = p2_own_way_r;
     else if (|free_ways) alloc_way = first_way(free_ways);
     else alloc_way = random_way;
   end
 
   assign alloc_entry             = p2_row_r[alloc_way].data;
 
-  assign o_p2_alloc_avail        = i_p2_own_way_valid || (|unlocked);
+  assign o_p2_alloc_avail        = p2_own_way_valid_r || (|unlocked);
   assign o_p2_alloc_way          = alloc_way;
   assign o_p2_victim_valid       = o_p2_alloc_avail && !p2_hit_r && p2_way_valid_r[alloc_way];
   assign o_p2_victim_addr        = {alloc_entry.tag, p2_addr_r[SET_W-1:0]};
@@ -378,7 +399,7 @@ module th_sf
 
   a_victim_unlocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (p2_valid_r && !i_p2_own_way_valid && o_p2_alloc_avail) |-> !i_p2_lock[alloc_way])
+      (p2_valid_r && !p2_own_way_valid_r && o_p2_alloc_avail) |-> !p2_lock_r[alloc_way])
   else $error("th_sf: locked way chosen");
 
   a_lfsr_nonzero :

@@ -36,8 +36,9 @@ module th_slc
     output logic o_p2_err_double,
 
     // P2: allocation. Invalid unlocked way in the group's mask, else PLRU unlocked way in the mask.
-    input  logic       [SLC_WAYS-1:0] i_p2_lock,
-    input  pgroup_t                   i_p2_pgroup,
+    // The locked ways and the partition group are given at P1.
+    input  logic       [SLC_WAYS-1:0] i_p1_lock,
+    input  pgroup_t                   i_p1_pgroup,
     output logic                      o_p2_alloc_avail,
     output way_t                      o_p2_alloc_way,
     output logic                      o_p2_victim_valid,
@@ -320,6 +321,7 @@ module th_slc
   // P2: allocation
   // ---------------------------------------------------------------------------
 
+  way_mask_t allowed_r;
   way_mask_t allowed;
   way_mask_t allowed_free;
   way_mask_t free_pick;
@@ -328,7 +330,14 @@ module th_slc
   way_t      alloc_way;
   tag_t      victim_tag;
 
-  assign allowed      = i_cfg.part_mask[i_p2_pgroup] & ~i_p2_lock;
+  // The ways the pass may take are registered at P1, so the allocation and
+  // the victim's fields start at flops of this unit.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) allowed_r <= '0;
+    else allowed_r <= i_cfg.part_mask[i_p1_pgroup] & ~i_p1_lock;
+  end
+
+  assign allowed      = allowed_r;
   assign allowed_free = allowed & ~p2_way_valid_r;
 
   // PLRU walk restricted to the allowed ways, flattened per way: a way is

@@ -50,8 +50,6 @@ module th_tracker
     input  cluster_t                   i_sf_p2_owner,
     input  logic                       i_sf_p2_err_single,
     input  logic                       i_sf_p2_err_double,
-    output logic                       o_sf_p2_own_way_valid,
-    output way_t                       o_sf_p2_own_way,
     input  logic                       i_sf_p2_alloc_avail,
     input  way_t                       i_sf_p2_alloc_way,
     input  logic                       i_sf_p2_victim_valid,
@@ -82,7 +80,7 @@ module th_tracker
     input  logic                       i_slc_p2_hit_dirty,
     input  logic                       i_slc_p2_err_single,
     input  logic                       i_slc_p2_err_double,
-    output pgroup_t                    o_slc_p2_pgroup,
+    output pgroup_t                    o_slc_p1_pgroup,
     input  logic                       i_slc_p2_alloc_avail,
     input  way_t                       i_slc_p2_alloc_way,
     input  logic                       i_slc_p2_victim_valid,
@@ -121,16 +119,14 @@ module th_tracker
     input  trk_idx_t      i_slc_wr_done_trk,
 
     // ---- th_hazard
-    output logic                      o_hz_p1_valid,
-    output line_addr_t                o_hz_p1_addr,
-    output trk_idx_t                  o_hz_p1_trk,
-    output logic                      o_hz_p1_maint,
+    output logic                      o_hz_p0_valid,
+    output line_addr_t                o_hz_p0_addr,
+    output trk_idx_t                  o_hz_p0_trk,
+    output logic                      o_hz_p0_maint,
     input  logic       [SLC_WAYS-1:0] i_hz_p2_slc_lock,
     input  logic                      i_hz_p2_match,
     input  hz_idx_t                   i_hz_p2_tail,
     input  logic                      i_hz_p2_own,
-    input  logic                      i_hz_p2_own_sf_way_valid,
-    input  way_t                      i_hz_p2_own_sf_way,
     input  logic                      i_hz_p2_own_slc_way_valid,
     input  way_t                      i_hz_p2_own_slc_way,
     output logic                      o_hz_p2_victim_valid,
@@ -593,10 +589,10 @@ module th_tracker
     p3_r.rsv_trk     <= p2_r.rsv_trk;
   end
 
-  assign o_hz_p1_valid = p1_r.valid;
-  assign o_hz_p1_addr = line_of(p1_r.req);
-  assign o_hz_p1_trk = p1_r.trk;
-  assign o_hz_p1_maint = p1_r.maint;
+  assign o_hz_p0_valid = p0.valid;
+  assign o_hz_p0_addr = line_of(p0.req);
+  assign o_hz_p0_trk = p0.trk;
+  assign o_hz_p0_maint = p0.maint;
   assign o_excl_p1_valid = p1_r.valid && !p1_r.maint;
   assign o_excl_p1_addr = line_of(p1_r.req);
   assign o_excl_p1_src = p1_r.req.src_id;
@@ -606,9 +602,7 @@ module th_tracker
   // P2: decision
   // ---------------------------------------------------------------------------
 
-  assign o_sf_p2_own_way_valid = i_hz_p2_own && i_hz_p2_own_sf_way_valid;
-  assign o_sf_p2_own_way = i_hz_p2_own_sf_way;
-  assign o_slc_p2_pgroup = p2_r.req.pgroup;
+  assign o_slc_p1_pgroup = p1_r.req.pgroup;
   assign o_excl_p2_excl = p2_r.valid && p2_r.req.excl;
   // SnpAttr is not used: the opcode says which monitor decides.
   assign o_excl_p2_snoopable   = !(p2_r.req.opcode inside {REQ_READ_NO_SNP, REQ_WRITE_NO_SNP_FULL,

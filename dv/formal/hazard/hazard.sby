@@ -5,7 +5,7 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 11
+cover: depth 13
 
 [engines]
 prove: abc pdr

@@ -136,6 +136,10 @@ module th_fv_hazard
   logic                      hz_p2_match;
   hz_idx_t                   hz_p2_tail;
   logic                      hz_p2_own;
+  logic       [ SF_WAYS-1:0] hz_p1_sf_lock;
+  logic       [SLC_WAYS-1:0] hz_p1_slc_lock;
+  logic                      hz_p1_own_sf_way_valid;
+  way_t                      hz_p1_own_sf_way;
   logic                      hz_p2_own_sf_way_valid;
   way_t                      hz_p2_own_sf_way;
   logic                      hz_p2_own_slc_way_valid;
@@ -210,43 +214,70 @@ module th_fv_hazard
     wake_distinct = !(hz_wake_valid[0] && hz_wake_valid[1] && (hz_wake_trk[0] == hz_wake_trk[1]));
   end
 
-  // P1 launch: a new pass of an idle tracker, the replay of a woken owner, or
-  // a set/way maintenance pass. No pass enters while one of the same SF or SLC
-  // set is in P2 or P3.
-  logic  launch;
-  logic  launch_pass;
-  logic  launch_maint;
+  // P1: the pass launched in the cycle before
+  logic   launch;
+  logic   launch_pass;
+  logic   launch_maint;
   entry_t launch_trk;
-  line_t launch_line;
-  logic  launch_replay;
+  line_t  launch_line;
+  logic   launch_replay;
+
+  // P0 launch: a new pass of an idle tracker, the replay of a woken owner, or
+  // a set/way maintenance pass. No pass enters while one of the same SF or SLC
+  // set will be in P2 or P3 when it reaches P1, and a tracker launched in the
+  // cycle before is not launched again.
+  logic   launch0;
+  logic   launch0_pass;
+  logic   launch0_maint;
+  entry_t launch0_trk;
+  line_t  launch0_line;
+  logic   launch0_replay;
 
   always_comb begin
-    launch_trk    = i_stim[4:3];
-    launch_replay = i_stim[5];
-    launch_maint  = i_stim[21];
-    launch        = 1'b0;
-    launch_line   = i_stim[2:1];
+    launch0_trk    = i_stim[4:3];
+    launch0_replay = i_stim[5];
+    launch0_maint  = i_stim[21];
+    launch0        = 1'b0;
+    launch0_line   = i_stim[2:1];
 
     // A maintenance pass names its SLC set through line 0 (set 0) or line 3
     // (set 1). It needs no tracker, so its tracker index is left free.
-    if (launch_maint) begin
-      launch        = i_stim[0];
-      launch_line   = i_stim[22] ? 2'd3 : 2'd0;
-      launch_replay = 1'b0;
-    end else if (i_stim[0] && (int'(launch_trk) < NUM_TRACKERS)) begin
-      if (launch_replay) begin
-        launch = (m_state[launch_trk] == TRK_WOKEN) && (m_seen[launch_trk] || wake_now[launch_trk]);
-        launch_line = m_line[launch_trk];
+    if (launch0_maint) begin
+      launch0        = i_stim[0];
+      launch0_line   = i_stim[22] ? 2'd3 : 2'd0;
+      launch0_replay = 1'b0;
+    end else if (i_stim[0] && (int'(launch0_trk) < NUM_TRACKERS) &&
+                 !(launch_pass && (launch_trk == launch0_trk))) begin
+      if (launch0_replay) begin
+        launch0 = (m_state[launch0_trk] == TRK_WOKEN) &&
+            (m_seen[launch0_trk] || wake_now[launch0_trk]);
+        launch0_line = m_line[launch0_trk];
       end else begin
-        launch = (m_state[launch_trk] == TRK_IDLE);
+        launch0 = (m_state[launch0_trk] == TRK_IDLE);
       end
     end
-    if ((p2_valid_r && same_slc_set(launch_line, p2_line_r)) ||
-        (p3_valid_r && same_slc_set(launch_line, p3_line_r))) begin
-      launch = 1'b0;
+    if ((launch && same_slc_set(launch0_line, launch_line)) ||
+        (p2_valid_r && same_slc_set(launch0_line, p2_line_r))) begin
+      launch0 = 1'b0;
     end
-    launch_pass = launch && !launch_maint;
+    launch0_pass = launch0 && !launch0_maint;
   end
+
+  // The P1 pass is the copy of the P0 inputs that th_hazard registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      launch       <= 1'b0;
+      launch_maint <= 1'b0;
+    end else begin
+      launch       <= launch0;
+      launch_maint <= launch0 && launch0_maint;
+    end
+    launch_trk    <= launch0_trk;
+    launch_line   <= launch0_line;
+    launch_replay <= launch0_replay;
+  end
+
+  assign launch_pass = launch && !launch_maint;
 
   // Maintenance address: SET in the SLC set bits, zero above
   function automatic line_addr_t maint_addr_of(line_t line);
@@ -314,6 +345,7 @@ module th_fv_hazard
     victim = p2_valid_r && (p2_insert_r || p2_replay_r) && i_stim[10] && (p2_line_r <= 2'd1) &&
         (int'(victim_trk) < NUM_TRACKERS) && (m_state[victim_trk] == TRK_IDLE) &&
         !(launch_pass && (launch_trk == victim_trk)) &&
+        !(launch0_pass && (launch0_trk == victim_trk)) &&
         ((members[victim_line] == 0) ||
          ((members[victim_line] == 1) && !m_sf_valid[head[victim_line]]));
   end
@@ -375,6 +407,7 @@ module th_fv_hazard
     trk_release = i_stim[17] && (int'(trk_release_idx) < NUM_TRACKERS) &&
         (m_state[trk_release_idx] == TRK_OWNER) &&
         !(launch_pass && (launch_trk == trk_release_idx)) &&
+        !(launch0_pass && (launch0_trk == trk_release_idx)) &&
         !(p2_valid_r && !p2_maint_r && (p2_trk_r == trk_release_idx)) &&
         !(p3_pass && (p3_trk_r == trk_release_idx));
     wb_release = i_stim[20] && m_valid[WB_ENTRY];
@@ -392,18 +425,19 @@ module th_fv_hazard
   ) u_hazard (
       .i_clk                    (i_clk),
       .i_rst_n                  (i_rst_n),
-      .i_p1_valid               (launch),
-      .i_p1_addr                (launch_maint ? maint_addr_of(launch_line) : addr_of(launch_line)),
-      .i_p1_trk                 (trk_idx_t'(launch_trk)),
-      .i_p1_maint               (launch_maint),
+      .i_p0_valid               (launch0),
+      .i_p0_addr                (launch0_maint ? maint_addr_of(launch0_line) : addr_of(launch0_line)),
+      .i_p0_trk                 (trk_idx_t'(launch0_trk)),
+      .i_p0_maint               (launch0_maint),
+      .o_p1_sf_lock             (hz_p1_sf_lock),
+      .o_p1_slc_lock            (hz_p1_slc_lock),
+      .o_p1_own_sf_way_valid    (hz_p1_own_sf_way_valid),
+      .o_p1_own_sf_way          (hz_p1_own_sf_way),
       .o_p2_match               (hz_p2_match),
       .o_p2_tail                (hz_p2_tail),
       .o_p2_own                 (hz_p2_own),
-      .o_p2_own_sf_way_valid    (hz_p2_own_sf_way_valid),
-      .o_p2_own_sf_way          (hz_p2_own_sf_way),
       .o_p2_own_slc_way_valid   (hz_p2_own_slc_way_valid),
       .o_p2_own_slc_way         (hz_p2_own_slc_way),
-      .o_p2_sf_lock             (hz_p2_sf_lock),
       .o_p2_slc_lock            (hz_p2_slc_lock),
       .i_p2_victim_valid        (victim),
       .i_p2_victim_addr         (addr_of(victim_line)),
@@ -434,6 +468,13 @@ module th_fv_hazard
       .o_wake_valid             (hz_wake_valid),
       .o_wake_trk               (hz_wake_trk)
   );
+
+  // The SF masks and record leave th_hazard at P1 and are checked at P2
+  always_ff @(posedge i_clk) begin
+    hz_p2_sf_lock          <= hz_p1_sf_lock;
+    hz_p2_own_sf_way_valid <= hz_p1_own_sf_way_valid;
+    hz_p2_own_sf_way       <= hz_p1_own_sf_way;
+  end
 
   // ---------------------------------------------------------------------------
   // Reference update

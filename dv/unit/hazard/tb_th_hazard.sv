@@ -47,17 +47,18 @@ module tb_th_hazard
   // Device under test
   // ---------------------------------------------------------------------------
 
-  logic                      p1_valid;
-  line_addr_t                p1_addr;
-  trk_idx_t                  p1_trk;
+  logic                      p0_valid;
+  line_addr_t                p0_addr;
+  trk_idx_t                  p0_trk;
+  logic       [ SF_WAYS-1:0] p1_sf_lock;
+  logic       [SLC_WAYS-1:0] p1_slc_lock;
+  logic                      p1_own_sf_way_valid;
+  way_t                      p1_own_sf_way;
   logic                      p2_match;
   hz_idx_t                   p2_tail;
   logic                      p2_own;
-  logic                      p2_own_sf_way_valid;
-  way_t                      p2_own_sf_way;
   logic                      p2_own_slc_way_valid;
   way_t                      p2_own_slc_way;
-  logic       [ SF_WAYS-1:0] p2_sf_lock;
   logic       [SLC_WAYS-1:0] p2_slc_lock;
   logic                      p2_victim_valid;
   line_addr_t                p2_victim_addr;
@@ -94,18 +95,19 @@ module tb_th_hazard
   ) u_dut (
       .i_clk                    (clk),
       .i_rst_n                  (rst_n),
-      .i_p1_valid               (p1_valid),
-      .i_p1_addr                (p1_addr),
-      .i_p1_trk                 (p1_trk),
-      .i_p1_maint               (1'b0),
+      .i_p0_valid               (p0_valid),
+      .i_p0_addr                (p0_addr),
+      .i_p0_trk                 (p0_trk),
+      .i_p0_maint               (1'b0),
+      .o_p1_sf_lock             (p1_sf_lock),
+      .o_p1_slc_lock            (p1_slc_lock),
+      .o_p1_own_sf_way_valid    (p1_own_sf_way_valid),
+      .o_p1_own_sf_way          (p1_own_sf_way),
       .o_p2_match               (p2_match),
       .o_p2_tail                (p2_tail),
       .o_p2_own                 (p2_own),
-      .o_p2_own_sf_way_valid    (p2_own_sf_way_valid),
-      .o_p2_own_sf_way          (p2_own_sf_way),
       .o_p2_own_slc_way_valid   (p2_own_slc_way_valid),
       .o_p2_own_slc_way         (p2_own_slc_way),
-      .o_p2_sf_lock             (p2_sf_lock),
       .o_p2_slc_lock            (p2_slc_lock),
       .i_p2_victim_valid        (p2_victim_valid),
       .i_p2_victim_addr         (p2_victim_addr),
@@ -136,6 +138,18 @@ module tb_th_hazard
       .o_wake_valid             (wake_valid),
       .o_wake_trk               (wake_trk)
   );
+
+  // The SF masks and record leave the unit at P1 for th_sf to register, so
+  // they are registered here and checked with the P2 results.
+  logic [SF_WAYS-1:0] p2_sf_lock;
+  logic               p2_own_sf_way_valid;
+  way_t               p2_own_sf_way;
+
+  always_ff @(posedge clk) begin
+    p2_sf_lock          <= p1_sf_lock;
+    p2_own_sf_way_valid <= p1_own_sf_way_valid;
+    p2_own_sf_way       <= p1_own_sf_way;
+  end
 
   // ---------------------------------------------------------------------------
   // Lines
@@ -324,7 +338,7 @@ module tb_th_hazard
     bit victim_chain_at_p2;
   } pass_t;
 
-  pass_t stage1, stage2, stage3;
+  pass_t stage0, stage1, stage2, stage3;
   pass_t launch_q[$];
 
   // Releases requested by directed tests, issued as soon as legal
@@ -535,9 +549,9 @@ module tb_th_hazard
   // ---------------------------------------------------------------------------
 
   task automatic idle_inputs();
-    p1_valid = 0;
-    p1_addr = '0;
-    p1_trk = '0;
+    p0_valid = 0;
+    p0_addr = '0;
+    p0_trk = '0;
     p2_victim_valid = 0;
     p2_victim_addr = '0;
     p3_valid = 0;
@@ -565,7 +579,8 @@ module tb_th_hazard
 
   function automatic bit releasable_trk(int t);
     if (trk_state[t] != TRK_OWNER) return 0;
-    if ((stage1.valid && stage1.trk == t) || (stage2.valid && stage2.trk == t) ||
+    if ((stage0.valid && stage0.trk == t) || (stage1.valid && stage1.trk == t) ||
+        (stage2.valid && stage2.trk == t) ||
         (stage3.valid && stage3.trk == t))
       return 0;
     return 1;
@@ -592,7 +607,7 @@ module tb_th_hazard
   endtask
 
   task automatic cycle_body();
-    pass_t next1;
+    pass_t next0;
     int rel_trk;
     int rel_wb;
 
@@ -604,28 +619,30 @@ module tb_th_hazard
     // shift the pipeline
     stage3 = stage2;
     stage2 = stage1;
-    stage1 = empty_pass();
+    stage1 = stage0;
+    stage0 = empty_pass();
+    if (stage1.valid) compute_p1_view(stage1);
 
-    // launch at P1 under the same-set interlock
-    next1  = empty_pass();
+    // launch at P0 under the same-set interlock with the passes that will
+    // be in P2 and P3 when this one is in P1
+    next0 = empty_pass();
     if (launch_q.size() != 0) begin
-      if (!sets_clash(launch_q[0].line, stage2) && !sets_clash(launch_q[0].line, stage3)) begin
-        next1 = launch_q.pop_front();
-        next1.valid = 1;
+      if (!sets_clash(launch_q[0].line, stage1) && !sets_clash(launch_q[0].line, stage2)) begin
+        next0 = launch_q.pop_front();
+        next0.valid = 1;
       end
     end else if (random_mode && $urandom_range(3) != 0) begin
-      next1 = random_pass();
-      if (next1.valid && (sets_clash(next1.line, stage2) || sets_clash(next1.line, stage3))) begin
-        next1.valid = 0;
+      next0 = random_pass();
+      if (next0.valid && (sets_clash(next0.line, stage1) || sets_clash(next0.line, stage2))) begin
+        next0.valid = 0;
       end
     end
-    if (next1.valid) begin
-      stage1 = next1;
-      trk_state[stage1.trk] = TRK_PIPE;
-      compute_p1_view(stage1);
-      p1_valid = 1;
-      p1_addr  = line_addr[stage1.line];
-      p1_trk   = trk_idx_t'(stage1.trk);
+    if (next0.valid) begin
+      stage0 = next0;
+      trk_state[stage0.trk] = TRK_PIPE;
+      p0_valid = 1;
+      p0_addr  = line_addr[stage0.line];
+      p0_trk   = trk_idx_t'(stage0.trk);
     end
 
     // P2: victim choice and its compare. A victim line is unlocked: it holds
@@ -819,7 +836,7 @@ module tb_th_hazard
   task automatic run_until_quiet(int limit);
     int waited;
     waited = 0;
-    while ((launch_q.size() != 0 || stage1.valid || stage2.valid || stage3.valid ||
+    while ((launch_q.size() != 0 || stage0.valid || stage1.valid || stage2.valid || stage3.valid ||
             forced_trk_release.size() != 0 || forced_wb_release.size() != 0 ||
             wake_due.size() != 0) && waited < limit) begin
       run_cycle();
@@ -833,6 +850,7 @@ module tb_th_hazard
     driving = 0;
     rst_n = 0;
     idle_inputs();
+    stage0 = empty_pass();
     stage1 = empty_pass();
     stage2 = empty_pass();
     stage3 = empty_pass();
@@ -1002,6 +1020,7 @@ module tb_th_hazard
     p = new_pass(16, line, 0, 0, 0, 0);
     p.insert = 0;
     launch_q.push_back(p);
+    run_cycle();
     run_cycle();
     if (!stage1.valid || stage1.trk != 16) $fatal(1, "tb_th_hazard: probe not launched");
     @(posedge clk);

@@ -60,9 +60,9 @@ module tb_th_sf;
   cluster_t                   p2_owner;
   logic                       p2_err_single;
   logic                       p2_err_double;
-  logic       [  SF_WAYS-1:0] p2_lock;
-  logic                       p2_own_way_valid;
-  way_t                       p2_own_way;
+  logic       [  SF_WAYS-1:0] p1_lock;
+  logic                       p1_own_way_valid;
+  way_t                       p1_own_way;
   logic                       p2_alloc_avail;
   way_t                       p2_alloc_way;
   logic                       p2_victim_valid;
@@ -98,9 +98,9 @@ module tb_th_sf;
       .o_p2_owner             (p2_owner),
       .o_p2_err_single        (p2_err_single),
       .o_p2_err_double        (p2_err_double),
-      .i_p2_lock              (p2_lock),
-      .i_p2_own_way_valid     (p2_own_way_valid),
-      .i_p2_own_way           (p2_own_way),
+      .i_p1_lock              (p1_lock),
+      .i_p1_own_way_valid     (p1_own_way_valid),
+      .i_p1_own_way           (p1_own_way),
       .o_p2_alloc_avail       (p2_alloc_avail),
       .o_p2_alloc_way         (p2_alloc_way),
       .o_p2_victim_valid      (p2_victim_valid),
@@ -185,15 +185,23 @@ module tb_th_sf;
   // ---------------------------------------------------------------------------
 
   typedef struct {
-    logic       valid;
-    line_addr_t addr;
-    logic       commit;
-    logic       write;
-    logic       scrub;
-    way_t       way;
-    logic       entry_valid;
-    entry_t     entry;
+    logic                   valid;
+    line_addr_t             addr;
+    logic                   commit;
+    logic                   write;
+    logic                   scrub;
+    way_t                   way;
+    logic                   entry_valid;
+    entry_t                 entry;
+    logic     [SF_WAYS-1:0] lock;
+    logic                   own_way_valid;
+    way_t                   own_way;
   } pass_t;
+
+  // Locked ways and inherited record of the pass in P2, given to the unit at P1
+  logic [SF_WAYS-1:0] p2_lock;
+  logic               p2_own_way_valid;
+  way_t               p2_own_way;
 
   pass_t                     stage1;
   pass_t                     stage2;
@@ -235,6 +243,9 @@ module tb_th_sf;
     pass.way         = '0;
     pass.entry_valid = 1'b0;
     pass.entry       = '0;
+    pass.lock          = '0;
+    pass.own_way_valid = 1'b0;
+    pass.own_way       = '0;
     return pass;
   endfunction
 
@@ -513,25 +524,30 @@ module tb_th_sf;
       );
     p3_commit_now    = stage3.valid && (stage3.write || stage3.scrub);
 
-    // P2
-    p2_lock          = '0;
-    p2_own_way_valid = 1'b0;
-    p2_own_way       = '0;
-    if (stage2.valid) begin
+    // P2, with the locked ways and record given at P1
+    p2_lock          = stage2.lock;
+    p2_own_way_valid = stage2.own_way_valid;
+    p2_own_way       = stage2.own_way;
+
+    // P1
+    if (stage1.valid) begin
       case ($urandom_range(
           19
       ))
-        0:       p2_lock = '1;
-        1, 2, 3: p2_lock = SF_WAYS'($urandom()) | SF_WAYS'($urandom());
-        4, 5, 6: p2_lock = SF_WAYS'($urandom()) & SF_WAYS'($urandom());
-        default: p2_lock = '0;
+        0:       stage1.lock = '1;
+        1, 2, 3: stage1.lock = SF_WAYS'($urandom()) | SF_WAYS'($urandom());
+        4, 5, 6: stage1.lock = SF_WAYS'($urandom()) & SF_WAYS'($urandom());
+        default: stage1.lock = '0;
       endcase
       if ($urandom_range(9) == 0) begin
-        p2_own_way_valid = 1'b1;
-        p2_own_way       = way_t'($urandom_range(SF_WAYS - 1));
+        stage1.own_way_valid = 1'b1;
+        stage1.own_way       = way_t'($urandom_range(SF_WAYS - 1));
         inherited++;
       end
     end
+    p1_lock          = stage1.lock;
+    p1_own_way_valid = stage1.own_way_valid;
+    p1_own_way       = stage1.own_way;
     #1;
     if (stage2.valid) check_p2(stage2, decide_freely);
     else if (err.valid !== 1'b0) $fatal(1, "tb_th_sf: error event without a pass");
@@ -613,8 +629,13 @@ module tb_th_sf;
       p0_valid = 1'b1;
       p0_addr  = line_of('1, set);
       @(negedge clk);
-      p0_valid = 1'b0;
+      p0_valid         = 1'b0;
+      p1_lock          = '1;
+      p1_own_way_valid = pass > 0;
+      p1_own_way       = way_t'(pass - 1);
       @(negedge clk);
+      p1_lock          = '0;
+      p1_own_way_valid = 1'b0;
       p2_lock          = '1;
       p2_own_way_valid = pass > 0;
       p2_own_way       = way_t'(pass - 1);
@@ -706,6 +727,9 @@ module tb_th_sf;
     rst_n            = 1'b0;
     p0_valid         = 1'b0;
     p0_addr          = '0;
+    p1_lock          = '0;
+    p1_own_way_valid = 1'b0;
+    p1_own_way       = '0;
     p2_lock          = '0;
     p2_own_way_valid = 1'b0;
     p2_own_way       = '0;

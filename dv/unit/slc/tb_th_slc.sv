@@ -74,8 +74,8 @@ module tb_th_slc;
   logic                          p2_hit_dirty;
   logic                          p2_err_single;
   logic                          p2_err_double;
-  way_mask_t                     p2_lock;
-  pgroup_t                       p2_pgroup;
+  way_mask_t                     p1_lock;
+  pgroup_t                       p1_pgroup;
   logic                          p2_alloc_avail;
   way_t                          p2_alloc_way;
   logic                          p2_victim_valid;
@@ -138,8 +138,8 @@ module tb_th_slc;
       .o_p2_hit_dirty    (p2_hit_dirty),
       .o_p2_err_single   (p2_err_single),
       .o_p2_err_double   (p2_err_double),
-      .i_p2_lock         (p2_lock),
-      .i_p2_pgroup       (p2_pgroup),
+      .i_p1_lock         (p1_lock),
+      .i_p1_pgroup       (p1_pgroup),
       .o_p2_alloc_avail  (p2_alloc_avail),
       .o_p2_alloc_way    (p2_alloc_way),
       .o_p2_victim_valid (p2_victim_valid),
@@ -388,7 +388,14 @@ module tb_th_slc;
     way_t       exp_sfv_way;
     logic       exp_sfv_dirty;
     logic       sfv_set_dirty;
+    way_mask_t  lock;
+    way_mask_t  group_mask;
   } pass_t;
+
+  // Locked ways and partition mask of the pass in P2, as the unit registered
+  // them at P1
+  way_mask_t p2_lock;
+  way_mask_t p2_group_mask;
 
   pass_t       stage1;
   pass_t       stage2;
@@ -515,13 +522,13 @@ module tb_th_slc;
       err_expected[err_key(exp_double?ERR_SLC_TAG_UE : ERR_SLC_TAG_CE, pass.addr)]++;
 
     // Allocation within the group's mask, unlocked
-    allowed   = cfg.part_mask[p2_pgroup] & ~p2_lock;
+    allowed   = p2_group_mask & ~p2_lock;
     free_ways = '0;
     for (int w = 0; w < SLC_WAYS; w++) free_ways[w] = allowed[w] && !way_valid(set, w);
     if (p2_alloc_avail !== (allowed != '0))
       $fatal(1, "tb_th_slc: alloc avail %b with allowed %h", p2_alloc_avail, allowed);
-    if (cfg.part_mask[p2_pgroup] == '0) empty_group_passes++;
-    if (exp_hit && !cfg.part_mask[p2_pgroup][hit_way]) hits_outside_mask++;
+    if (p2_group_mask == '0) empty_group_passes++;
+    if (exp_hit && !p2_group_mask[hit_way]) hits_outside_mask++;
     exp_way = 0;
     if (allowed == '0) begin
       masked_out++;
@@ -932,20 +939,29 @@ module tb_th_slc;
       end
     end
 
-    // P2
-    p2_lock      = '0;
-    p2_pgroup    = pgroup_t'($urandom());
-    p2_sfv_valid = 1'b0;
-    p2_sfv_addr  = line_addr_t'({$urandom(), $urandom()});
-    if (stage2.valid) begin
+    // P1: locked ways and partition group, and the group's mask as the unit
+    // registers it
+    p1_lock   = '0;
+    p1_pgroup = pgroup_t'($urandom());
+    if (stage1.valid) begin
       case ($urandom_range(
           9
       ))
-        0:       p2_lock = '1;
-        1, 2:    p2_lock = way_mask_t'($urandom()) | way_mask_t'($urandom());
-        3, 4, 5: p2_lock = way_mask_t'($urandom()) & way_mask_t'($urandom());
-        default: p2_lock = '0;
+        0:       p1_lock = '1;
+        1, 2:    p1_lock = way_mask_t'($urandom()) | way_mask_t'($urandom());
+        3, 4, 5: p1_lock = way_mask_t'($urandom()) & way_mask_t'($urandom());
+        default: p1_lock = '0;
       endcase
+      stage1.lock       = p1_lock;
+      stage1.group_mask = cfg.part_mask[p1_pgroup];
+    end
+
+    // P2
+    p2_lock       = stage2.lock;
+    p2_group_mask = stage2.group_mask;
+    p2_sfv_valid  = 1'b0;
+    p2_sfv_addr   = line_addr_t'({$urandom(), $urandom()});
+    if (stage2.valid) begin
       if ($urandom_range(2) == 0) begin
         set              = stage2.addr[SET_W-1:0];
         stage2.sfv_valid = 1'b1;
@@ -1186,7 +1202,7 @@ module tb_th_slc;
     if (p0_bank_block != '0 || p0_data_block)
       $fatal(1, "tb_th_slc: not idle for the ordering case");
     p2_sfv_valid = 1'b0;
-    p2_lock      = '0;
+    p1_lock      = '0;
     p0_valid     = 1'b1;
     p0_addr      = line_of(tag_t'(7), set);
     @(negedge clk);
@@ -1283,7 +1299,7 @@ module tb_th_slc;
     end
 
     p2_sfv_valid = 1'b0;
-    p2_lock      = '0;
+    p1_lock      = '0;
     for (int c = 0; c < 10; c++) begin
       @(negedge clk);
       check_data_outputs();
@@ -1370,7 +1386,7 @@ module tb_th_slc;
     tag_pipe[1]      = '0;
     both_lanes       = 0;
     p2_sfv_valid     = 1'b0;
-    p2_lock          = '0;
+    p1_lock          = '0;
     p3_valid         = 1'b0;
     p3_data_valid    = 1'b0;
     dbuf_pending     = 1'b0;
@@ -1479,8 +1495,10 @@ module tb_th_slc;
     cfg              = '0;
     p0_valid         = 1'b0;
     p0_addr          = '0;
+    p1_lock          = '0;
+    p1_pgroup        = '0;
     p2_lock          = '0;
-    p2_pgroup        = '0;
+    p2_group_mask    = '0;
     p2_sfv_valid     = 1'b0;
     p2_sfv_addr      = '0;
     p3_valid         = 1'b0;
