@@ -77,11 +77,13 @@ P0     th_tracker picks one candidate and drives the SF and SLC P0 valid and
        the same cycle. A bank that reports a block (its write buffer must
        drain) is not launched into
 P1     RAM outputs valid. SECDED syndromes and per-way tag compare in
-       parallel. Hazard CAM and exclusive monitor compare. Results registered
-       into P2
+       parallel. Hazard CAM, from th_hazard's own copy of the P0 address,
+       and exclusive monitor compare. Results registered into P2, the SF
+       and SLC lock masks, the SF way record and the partition mask in
+       th_sf and th_slc
 P2     Decision table on opcode, SF state, SLC state, hazard, locked ways,
-       exclusive result and victim resources. Lock masks, the inherited way
-       record, the partition group and the SF victim address are
+       exclusive result and victim resources. The SF and SLC allocations
+       start at flip-flops of their own units, and the SF victim address is
        combinational within P2
 P3     The registered decision drives every commit: tag rows into the bank
        write buffers, hazard insert, victim hand-off, plan write, SLC data
@@ -156,6 +158,33 @@ pseudo-random unlocked way, and parks the pass if every way is locked. The
 SLC picks an unlocked invalid way within the partition mask, else the PLRU
 unlocked way in the mask, and otherwise does not allocate.
 
+th_hazard registers the P0 address itself, so the masks and the pass's own
+SF way record leave it from its P1 logic, and th_sf and th_slc register
+them into P2. th_slc registers the partition mask of the pass's group with
+them. The way choices and the victim fields at the unit outputs therefore
+start at flip-flops of th_sf and th_slc. A partition mask written by
+software applies to the passes that reach P1 after the write.
+
+th_hazard, th_sf and th_slc were synthesized alone with ``syn/synth.sh`` at
+the full size with no override. The results are given in the following
+table, where the slack is a pre-placement estimate at the slow corner with
+the unit port budgets of ``syn/constraints.sdc``.
+
+==================================  =========  =========  =========
+Result                              th_hazard  th_sf      th_slc
+==================================  =========  =========  =========
+Cells                               91,331     64,963     52,355
+Flip-flops                          10,193     7,590      6,700
+RAM macros                          0          80         264
+Worst setup slack before placement  +344.4 ps  +39.1 ps   +113.5 ps
+==================================  =========  =========  =========
+
+The worst paths run from ``i_p3_wb_valid`` to ``o_p3_victim_waits`` in
+th_hazard, from ``i_p0_addr`` to a tag macro's address in th_sf and from
+``i_p2_read_way`` to ``o_p2_read_addr`` in th_slc. The th_sf path ends on the
+20 macros of one tag bank, which the estimate drives from a single gate with
+no buffer tree.
+
 A valid SF victim takes an internal tracker at P2, which becomes owner of
 the victim line at P3. At P2 the line address of any SF victim that the pass finds is
 also compared with every hazard entry on a second port of th_hazard, and the
@@ -165,7 +194,9 @@ behind that entry, which completes without needing any other transaction.
 A dirty SLC victim gets a write-back entry at P3. Its data is read from the
 data bank ahead of any write to the way, and the entry holds the address in
 the hazard table until the subordinate has accepted the write and the data
-has been sent.
+has been sent. When that line is also the pass's SF victim, the victim
+tracker waits behind the new entry. th_tracker compares the two lines at P2
+and hands the registered result to th_hazard at P3.
 
 A write-back entry starts without a way record, because the pass that
 creates it has read only its own SF set, and an SF set holds half the lines
@@ -413,7 +444,10 @@ entry's request copy at the pick, so the copy arrives in the next cycle with
 the registered index.
 The entry's own fields are read from the index in the next cycle, when the
 command is offered. The held entry is left out of the next pick, so an entry
-whose command is taken is not offered again before its step has cleared. An
+whose command is taken is not offered again before its step has cleared.
+The held entry is kept as the registered one-hot grant, and its ready bit
+is read through that mask, so no index decoder or 128-way multiplexer lies
+between a pick's flops and the store's read address or the P0 choice. An
 entry that stops being ready while it is held (a cancelled write drops its
 write steps) is dropped without issue, and a new pick is made. A deferred
 snoop keeps its opcode, targets, RetToSrc and DoNotGoToSD in the tracker and
@@ -1179,21 +1213,25 @@ estimate at the slow corner with the unit port budgets of
 Result                              th_tracker  th_tracker  th_trk_store  th_trk_store
                                     reduced     full        reduced       full
 ==================================  ==========  ==========  ============  ============
-Cells                               43,813      Not run     41,542        5,840
-Flip-flops                          6,569       Not run     4,512         322
-Register-file macros                0           Not run     0             17
-Worst setup slack before placement  +156.9 ps   Not run     +892.3 ps     +354.3 ps
+Cells                               43,813      154,718     41,542        5,854
+Flip-flops                          6,569       22,253      4,512         322
+Register-file macros                0           0           0             17
+Worst setup slack before placement  +156.9 ps   +60.8 ps    +892.3 ps     +351.9 ps
 ==================================  ==========  ==========  ============  ============
 
-th_tracker has not been synthesized at the full size since the P0 choice
-and the free pick were registered, so its full-size timing is not known.
 The P0 choice, the picks, the free pick and the internal tracker take start
-at flip-flops. In the reduced build the paths closest to the period run from
-an input port to an output port through a few gates: the line buffer's full
-flag into the downstream command opcode (``i_dbuf_full`` to ``o_mem_cmd``,
-+156.9 ps), the data command queue's hold into the P0 valid (+184.3 ps) and
-th_hazard's victim wait into the snoop command valid (+195.0 ps). The
-th_tracker figures include th_trk_maint.
+at flip-flops, and each pick holds its entry as a one-hot mask (section 3).
+In both sizes the paths closest to the period run from an input port to an
+output port through a few gates: the line buffer's full flag into the
+downstream command opcode (``i_dbuf_full`` to ``o_mem_cmd``, +156.9 ps
+reduced and +60.8 ps full), the data command queue's hold into the P0 valid
+(+184.3 ps reduced, +190.4 ps full) and th_hazard's victim wait into the
+snoop command valid (+195.0 ps reduced, +191.5 ps full). The closest path
+from a flop is the downstream pick into the store's read index
+(``o_store_mem_trk``, +146.3 ps full). The reduced column was taken before
+the one-hot masks, and the full column after them. The th_tracker figures
+include th_trk_maint, and the th_trk_store figures are from the same RTL as
+th_tracker's full column.
 
 4. Storage
 ==========
@@ -1444,12 +1482,13 @@ Unit            Port groups
 th_ingress      rx_req link, accepted request to P0 with its tracker index,
                 tracker frees, internal allocation at P2, tx_rsp requests
                 (RetryAck, PCrdGrant, error responder), dropped error data
-th_sf, th_slc   P0 launch with bank blocks and write-buffer sets, P2 lookup
-                and allocation results, P3 commit. th_slc adds the SF victim
+th_sf, th_slc   P0 launch with bank blocks and write-buffer sets, P1 lock
+                masks (and the partition group or SF record), P2 lookup and
+                allocation results, P3 commit. th_slc adds the SF victim
                 copy lookup, data commands, line buffer and write-back pool
                 data
-th_hazard       P1 compare, P2 match, tail, own record and lock masks, P2
-                victim address, P3 insert, victim and write-back entry
+th_hazard       P0 pass, P1 lock masks and own SF record, P2 match, tail,
+                own SLC record and SLC lock mask, P2 victim address, P3 insert, victim and write-back entry
                 insert, releases and wake-ups
 th_tracker      All of the above from the other side, plus snoop commands,
                 downstream commands and events, line buffer control, atomic

@@ -1710,7 +1710,8 @@ th_fv_excl          Passes flow through P1 to P3 one per cycle, never two to
                     exactly when its LPID's entry holds its line, judged after
                     the update of the pass in P3. Between two exclusive loads
                     to a line at most one exclusive store to it passes
-th_fv_hazard        Passes flow through P1 to P3 under the same-set interlock,
+th_fv_hazard        Passes are launched at P0, which th_hazard registers, and
+                    flow through P1 to P3 under the same-set interlock,
                     with releases, SF victims and write-back entries in any
                     cycle. The reference keeps each line's entries as a queue
                     in arrival order. Match, own and tail at P2 agree with the
@@ -1743,9 +1744,10 @@ a grant that the consumer leaves in place does not move the arbiter on.
 The results of one run of ``make formal`` (``dv/formal/run.sh``) are given
 in the following table. The time is the SymbiYosys run alone, on one core of
 the shared machine. The fifo, link and rr_arb rows are from a run of every
-row under a load average of about 22. The ingress_pool, excl, hazard and
-hazard_cover rows are from a later run of those rows alone, under a load
-average of 20 to 35.
+row under a load average of about 22. The ingress_pool and excl rows are
+from a later run of those rows alone, under a load average of 20 to 35. The
+hazard and hazard_cover rows are from a run of those two rows alone after
+th_hazard took its pass at P0, under a load average of about 30.
 
 ====================  ==================================  ==============  ===========  ======  ======
 Proof                 Unit and size                       Property        Method       Result  Time
@@ -1762,11 +1764,11 @@ ingress_pool          th_ingress_pool, 6 trackers, 1      Ownership,      Prove 
                       internal, floors 1, 1, 1, 1         floors,
                                                           bookkeeping
 excl                  th_excl, 3 LPIDs, 2 lines           Monitor, race   Prove (PDR)  PASS    130 s
-hazard                th_hazard, 2 trackers, 1 write-     Owner, order,   Prove (PDR)  PASS    113 s
+hazard                th_hazard, 2 trackers, 1 write-     Owner, order,   Prove (PDR)  PASS    74 s
                       back entry, 4 SF sets, 2 SLC sets,  wake, records,
                       4 lines, maintenance passes         victim,
                                                           maintenance
-hazard_cover          th_hazard as above                  Hand-off, kept  Cover, 11    PASS    29 s
+hazard_cover          th_hazard as above                  Hand-off, kept  Cover, 13    PASS    19 s
                                                           way and
                                                           maintenance
                                                           SF lock
@@ -1816,9 +1818,9 @@ th_hazard        The SF lock compare leaves out entries at the       ``p_maint``
 ===============  ==================================================  ==============  ====
 
 The cover task reaches the first waiter inheriting the SF way that a
-write-back entry took from it at step 10, a pass locked out of the SLC
-way that a set/way clean kept at step 6, and a maintenance pass that finds
-an SF way of its set locked at step 6, so the proof cannot hold merely
+write-back entry took from it at step 12, a pass locked out of the SLC
+way that a set/way clean kept at step 7, and a maintenance pass that finds
+an SF way of its set locked at step 7, so the proof cannot hold merely
 because any of them is never reached. Two faults were put into copies of
 th_hazard to check that the maintenance properties can fail. Keeping the
 line compare on a maintenance pass failed ``p_owner`` at step 6, and
