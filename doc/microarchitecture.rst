@@ -1213,25 +1213,24 @@ estimate at the slow corner with the unit port budgets of
 Result                              th_tracker  th_tracker  th_trk_store  th_trk_store
                                     reduced     full        reduced       full
 ==================================  ==========  ==========  ============  ============
-Cells                               43,813      154,718     41,542        5,854
-Flip-flops                          6,569       22,253      4,512         322
+Cells                               44,425      154,718     41,542        5,854
+Flip-flops                          6,802       22,253      4,512         322
 Register-file macros                0           0           0             17
-Worst setup slack before placement  +156.9 ps   +60.8 ps    +892.3 ps     +351.9 ps
+Worst setup slack before placement  +148.0 ps   +60.8 ps    +892.3 ps     +351.9 ps
 ==================================  ==========  ==========  ============  ============
 
 The P0 choice, the picks, the free pick and the internal tracker take start
 at flip-flops, and each pick holds its entry as a one-hot mask (section 3).
-In both sizes the paths closest to the period run from an input port to an
-output port through a few gates: the line buffer's full flag into the
-downstream command opcode (``i_dbuf_full`` to ``o_mem_cmd``, +156.9 ps
-reduced and +60.8 ps full), the data command queue's hold into the P0 valid
-(+184.3 ps reduced, +190.4 ps full) and th_hazard's victim wait into the
-snoop command valid (+195.0 ps reduced, +191.5 ps full). The closest path
-from a flop is the downstream pick into the store's read index
-(``o_store_mem_trk``, +146.3 ps full). The reduced column was taken before
-the one-hot masks, and the full column after them. The th_tracker figures
-include th_trk_maint, and the th_trk_store figures are from the same RTL as
-th_tracker's full column.
+The closest paths run from an input port through a few gates: the line
+buffer's full flag into the downstream command opcode (``i_dbuf_full`` to
+``o_mem_cmd``, +155.8 ps reduced and +60.8 ps full), the data command
+queue's hold into the P0 valid (+164.1 ps and +190.4 ps), th_hazard's
+victim wait into the snoop command valid (+268.9 ps and +191.5 ps) and, at
+the reduced size, th_excl's pass flag into the registered P2 decision
+(+148.0 ps). The closest path from a flop is the downstream pick into the
+store's read index (``o_store_mem_trk``, +303.7 ps and +146.3 ps). The
+th_tracker figures include th_trk_maint. The th_trk_store RTL has not
+changed since its figures were taken.
 
 4. Storage
 ==========
