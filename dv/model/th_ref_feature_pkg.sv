@@ -288,47 +288,71 @@ package th_ref_feature_pkg;
     return listed[requester];
   endfunction
 
-  // Each entry also marks how many versions its line had when it was set,
-  // so that a write seen only as a new version (an immediate write or
-  // copy-back data of another agent) clears it as well.
+  // The monitor is kept as the cycle of each LPID's last exclusive load and,
+  // per line, the writes that clear entries, so that an exclusive store is
+  // judged by what the slice had serialized before its completion left,
+  // whatever order the testbench sees the completions in. A load is placed
+  // at its CompData and a write or store at its completion, both taken from
+  // the slice's transmit ports. The slice holds the line from the pass to
+  // these cycles, so they order a line's events as its passes do.
   typedef struct {
     bit         valid;
     line_addr_t addr;
-    int         mark;
+    longint     since;
   } monitor_entry_t;
 
-  monitor_entry_t monitor[EXCL_LPIDS];
-  int lpid_count = EXCL_LPIDS;
+  typedef struct {
+    longint at;
+    lpid_t  writer;
+    bit     own;
+  } monitor_clear_t;
+
+  monitor_entry_t monitor       [EXCL_LPIDS];
+  monitor_clear_t monitor_clears[line_addr_t][$];
+  int             lpid_count = EXCL_LPIDS;
 
   function automatic void monitor_reset();
     for (int l = 0; l < lpid_count; l++) monitor[l].valid = 1'b0;
+    monitor_clears.delete();
   endfunction
 
   // ReadNoSnp with Excl
-  function automatic void monitor_load(lpid_t lpid, line_addr_t addr);
-    touch_line(addr);
+  function automatic void monitor_load(lpid_t lpid, line_addr_t addr, longint at);
     monitor[lpid].valid = 1'b1;
     monitor[lpid].addr  = addr;
-    monitor[lpid].mark  = line_order[addr].size();
+    monitor[lpid].since = at;
   endfunction
 
-  // WriteNoSnpFull or WriteNoSnpPtl with Excl from a cluster. Versions
-  // written by the same cluster do not clear the entry, because the model
-  // keeps no LPID with a version.
-  function automatic logic monitor_store_passes(lpid_t lpid, line_addr_t addr, int writer);
-    if (!monitor[lpid].valid || monitor[lpid].addr != addr) return 1'b0;
-    touch_line(addr);
-    for (int k = monitor[lpid].mark; k < line_order[addr].size(); k++)
-    if (versions[line_order[addr][k]].writer != writer) return 1'b0;
-    return 1'b1;
+  // A write that can change the line clears the entries of every LPID but
+  // its writer's: requester write data, zero writes, copy-back data passed
+  // dirty and atomics.
+  function automatic void monitor_write(line_addr_t addr, lpid_t writer, longint at);
+    monitor_clear_t clear;
+    clear.at     = at;
+    clear.writer = writer;
+    clear.own    = 1'b0;
+    monitor_clears[addr].push_back(clear);
   endfunction
 
-  // Every write that changes the line clears the entries of all other LPIDs.
-  // A writer without an LPID of its own (a copy-back) passes writer_valid 0.
-  function automatic void monitor_write(line_addr_t addr, logic writer_valid, lpid_t writer);
-    for (int l = 0; l < lpid_count; l++)
-    if (monitor[l].valid && monitor[l].addr == addr && !(writer_valid && lpid_t'(l) == writer))
-      monitor[l].valid = 1'b0;
+  // WriteNoSnpFull or WriteNoSnpPtl with Excl, completed at cycle at. A
+  // passing store also clears its own entry, and a failing one clears
+  // nothing.
+  function automatic logic monitor_store(lpid_t lpid, line_addr_t addr, longint at);
+    monitor_clear_t clear;
+    logic           passes;
+    passes = monitor[lpid].valid && monitor[lpid].addr == addr;
+    if (passes && monitor_clears.exists(addr))
+      foreach (monitor_clears[addr][i])
+      if (monitor_clears[addr][i].at > monitor[lpid].since && monitor_clears[addr][i].at < at &&
+          (monitor_clears[addr][i].own || monitor_clears[addr][i].writer != lpid))
+        passes = 1'b0;
+    if (passes) begin
+      clear.at     = at;
+      clear.writer = lpid;
+      clear.own    = 1'b1;
+      monitor_clears[addr].push_back(clear);
+    end
+    return passes;
   endfunction
 
   function automatic resp_err_e exclusive_resp(logic passes);

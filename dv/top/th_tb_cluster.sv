@@ -792,7 +792,10 @@ module th_tb_cluster
                            txn[c][idx].req.qos
                            ));
         dat_q[c][$].poison = (s == CS_I) ? '0 : held_words(c, addr, be);
-        if (cs_dirty(s)) home_takes_latest(addr);
+        if (cs_dirty(s)) begin
+          home_takes_latest(addr);
+          monitor_write(addr, txn[c][idx].req.lpid, txn[c][idx].t_comp);
+        end
         if (s == CS_I) copy_backs_lost++;
         if (write_clean_form(txn[c][idx].req.opcode) && s != CS_I)
           set_line(c, addr, cs_unique(s) ? CS_UC : CS_SC, image[c][addr]);
@@ -827,7 +830,10 @@ module th_tb_cluster
           else
             txn[c][idx].version =
                 begin_partial_write(addr, c, txn[c][idx].wdata, txn[c][idx].wbe, i_cycle);
-          if (txn[c][idx].t_order >= 0) order_write(txn[c][idx].version, txn[c][idx].t_order);
+          if (txn[c][idx].t_order >= 0) begin
+            order_write(txn[c][idx].version, txn[c][idx].t_order);
+            monitor_write(addr, txn[c][idx].req.lpid, txn[c][idx].t_order);
+          end
         end
       end
       PHASE_NONE:
@@ -970,11 +976,18 @@ module th_tb_cluster
         atomic_order(c, idx, cycle);
       return;
     end
+    if (req.excl && req.opcode == REQ_READ_NO_SNP) begin
+      if (is_data && opcode == int'(DAT_COMP_DATA)) txn[c][idx].t_order = cycle;
+      return;
+    end
     if (is_data || excl_write(req)) return;
     if (txn[c][idx].flow == FLOW_WRITE && txn[c][idx].t_order < 0 &&
         opcode inside {int'(RSP_COMP), int'(RSP_COMP_DBID_RESP)}) begin
       txn[c][idx].t_order = cycle;
-      if (txn[c][idx].version >= 0) order_write(txn[c][idx].version, cycle);
+      if (txn[c][idx].version >= 0) begin
+        order_write(txn[c][idx].version, cycle);
+        monitor_write(txn[c][idx].addr, req.lpid, cycle);
+      end
     end
     if (req.opcode == REQ_MAKE_INVALID && opcode == int'(RSP_COMP))
       apply_make_invalid(txn[c][idx].addr, cycle);
@@ -1807,6 +1820,7 @@ module th_tb_cluster
                commands_skipped, partial_snoop_data);
       $display("cluster races: %0d silent evictions, %0d snoops met a copy-back, %0d copy-backs sent in I, %0d copy-backs provoked",
                silent_evictions, copy_back_races, copy_backs_lost, races_provoked);
+      feature_stats();
     end
   end
 
@@ -1973,6 +1987,14 @@ module th_tb_cluster
     return req.excl && req.opcode inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL};
   endfunction
 
+  function automatic logic monitor_busy(int c, lpid_t lpid);
+    for (int i = 0; i < max_txn; i++)
+    if (txn[c][i].active && txn[c][i].req.excl && txn[c][i].req.lpid == lpid &&
+        txn[c][i].req.opcode inside {REQ_READ_NO_SNP, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL})
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Issue
   // ---------------------------------------------------------------------------
@@ -2007,6 +2029,14 @@ module th_tb_cluster
       skip_command(c);
       return 1'b1;
     end
+
+    // A core has one non-snoopable exclusive open at a time. Two of one
+    // LPID to different lines could pass in the slice in either order, and
+    // that order is not seen at the ports.
+    if (cmd.excl && cmd.opcode inside {REQ_READ_NO_SNP, REQ_WRITE_NO_SNP_FULL,
+                                       REQ_WRITE_NO_SNP_PTL} &&
+        monitor_busy(c, (cmd.lpid != '0) ? cmd.lpid : {cluster_t'(c), 1'b0}))
+      return 1'b0;
 
     idx = free_txn(c);
     if (idx < 0) return 1'b0;
@@ -2074,22 +2104,21 @@ module th_tb_cluster
       if (error != "") fail(c, $sformatf("atomic %0h to %h old value: %s", req.opcode, addr, error));
     end
     requester_done(addr, 1'b0);
-    monitor_write(addr, 1'b1, req.lpid);
+    monitor_write(addr, req.lpid, txn[c][idx].t_order);
     atomics_done++;
     finish_txn(c, idx);
   endfunction
 
   function automatic void zero_done(int c, int idx);
     requester_done(txn[c][idx].addr, 1'b0);
-    monitor_write(txn[c][idx].addr, 1'b1, txn[c][idx].req.lpid);
     zero_writes_done++;
     if (txn[c][idx].req.exp_comp_ack)
       send_comp_ack(c, txn[c][idx].addr, txn[c][idx].comp_dbid, txn[c][idx].req.qos);
     finish_txn(c, idx);
   endfunction
 
-  // A non-snoopable exclusive store passes when its LPID's monitor entry
-  // holds the line, and only a passing store writes.
+  // A non-snoopable exclusive store is judged at its completion, and only a
+  // passing store writes.
   function automatic void excl_write_done(int c, int idx);
     line_addr_t addr;
     req_flit_t  req;
@@ -2097,7 +2126,7 @@ module th_tb_cluster
     int         id;
     addr   = txn[c][idx].addr;
     req    = txn[c][idx].req;
-    passes = monitor_store_passes(req.lpid, addr, c);
+    passes = monitor_store(req.lpid, addr, txn[c][idx].t_comp);
     if (feature_err[c][idx] != exclusive_resp(passes))
       fail(c, $sformatf("exclusive %0h of LPID %0d to %h answered RespErr %0d, model %0s", req.opcode,
                         req.lpid, addr, feature_err[c][idx], passes ? "passes" : "fails"));
@@ -2109,7 +2138,6 @@ module th_tb_cluster
                                  feature_data_sent_at[c][idx]);
       requester_done(addr, 1'b0);
       order_write(id, txn[c][idx].t_comp);
-      monitor_write(addr, 1'b0, req.lpid);
       excl_passed++;
     end else begin
       excl_failed++;
@@ -2294,7 +2322,8 @@ module th_tb_cluster
                           f.src_id));
       if (f.resp_err != RESP_ERR_EXOK)
         fail(c, $sformatf("exclusive ReadNoSnp answered RespErr %0d", f.resp_err));
-      monitor_load(req.lpid, txn[c][idx].addr);
+      if (txn[c][idx].t_order < 0) fail(c, "exclusive ReadNoSnp data never left the slice");
+      monitor_load(req.lpid, txn[c][idx].addr, txn[c][idx].t_order);
       f.resp_err = RESP_ERR_OK;
       return 1'b0;
     end
