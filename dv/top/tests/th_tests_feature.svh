@@ -902,8 +902,6 @@
                   "exclusive ReadNoSnp of LPID 12 not answered EXOK by the slice");
     feature_check(last_resp_err(7, REQ_READ_NO_SNP, x, since, last) == int'(RESP_ERR_EXOK),
                   "exclusive ReadNoSnp of LPID 15 not answered EXOK by the slice");
-    monitor_load(lpid_t'(12), x);
-    monitor_load(lpid_t'(15), x);
 
     store_first               = excl_cmd(REQ_WRITE_NO_SNP_FULL, x, 12);
     store_first.data_given    = 1'b1;
@@ -1333,6 +1331,201 @@
                  request_command(REQ_WRITE_BACK_FULL, FEATURE_BASE + 42'h3410 + line_addr_t'(i)),
                  1'b0, 1'b1,
                  $sformatf("clean WriteBackFull racing the store, trial %0d", i));
+    feature_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Monitor entries of LPIDs that share a cluster
+  // ---------------------------------------------------------------------------
+
+  // Cluster 10 holds LPIDs 20 and 21, cluster 11 holds 22, and cluster 12
+  // reads lines back.
+  localparam int LPID_CLUSTER = 10;
+  localparam int LPID_OTHER_CLUSTER = 11;
+  localparam int LPID_READER = 12;
+  localparam int LPID_A = 20;
+  localparam int LPID_B = 21;
+  localparam int LPID_OTHER = 22;
+  localparam line_addr_t LPID_BASE = FEATURE_BASE + 42'h3500;
+
+  task automatic lpid_load(int c, line_addr_t x, int lpid, string what);
+    longint      since;
+    rsp_opcode_e last;
+    since = cycle;
+    u_cluster.push_cmd(c, excl_cmd(REQ_READ_NO_SNP, x, lpid));
+    wait_quiet(5000);
+    feature_check(last_resp_err(c, REQ_READ_NO_SNP, x, since, last) == int'(RESP_ERR_EXOK),
+                  $sformatf("%s: exclusive ReadNoSnp of LPID %0d not answered EXOK", what, lpid));
+  endtask
+
+  // The expected outcome comes from the test, and the cluster model also
+  // compares the response with the reference model.
+  task automatic lpid_store(int c, line_addr_t x, int lpid, logic passes, string what);
+    longint      since;
+    int          err;
+    line_t       previous;
+    rsp_opcode_e last;
+    cmd_t        store;
+    store             = excl_cmd(REQ_WRITE_NO_SNP_FULL, x, lpid);
+    store.data_given  = 1'b1;
+    store.data        = random_line_value();
+    store.byte_enable = '1;
+    previous          = current_data(x);
+    since             = cycle;
+    u_cluster.push_cmd(c, store);
+    wait_quiet(5000);
+    err = last_resp_err(c, REQ_WRITE_NO_SNP_FULL, x, since, last);
+    feature_check(err == int'(exclusive_resp(passes)),
+                  $sformatf("%s: exclusive store of LPID %0d answered RespErr %0d, expected %0d",
+                            what, lpid, err, exclusive_resp(passes)));
+    feature_check(current_data(x) == (passes ? store.data : previous),
+                  $sformatf("%s: model line after the exclusive store is not the %s", what,
+                            passes ? "store's data" : "line before it"));
+  endtask
+
+  // A plain request of the cluster's other LPID, or of another cluster,
+  // between LPID A's exclusive load and store
+  task automatic lpid_case(line_addr_t x, int c, cmd_t between, logic passes, string what);
+    lpid_load(LPID_CLUSTER, x, LPID_A, what);
+    u_cluster.push_cmd(c, between);
+    wait_quiet(5000);
+    lpid_store(LPID_CLUSTER, x, LPID_A, passes, what);
+    read_back(LPID_READER, x, current_data(x), what);
+  endtask
+
+  function automatic cmd_t lpid_cmd(cmd_t k, int lpid);
+    k.lpid = lpid_t'(lpid);
+    return k;
+  endfunction
+
+  function automatic cmd_t lpid_write(req_opcode_e opcode, line_addr_t x, int lpid);
+    cmd_t k;
+    k             = request_command(opcode, x);
+    k.data_given  = 1'b1;
+    k.data        = random_line_value();
+    k.lpid        = lpid_t'(lpid);
+    k.exp_comp_ack = 1'b0;
+    return k;
+  endfunction
+
+  // The cluster takes the line unique, stores to it when dirty is set and
+  // writes it back under the given LPID, between LPID A's load and store.
+  task automatic lpid_copy_back(line_addr_t x, int lpid, logic dirty, logic passes, string what);
+    longint since;
+    int     state;
+    lpid_load(LPID_CLUSTER, x, LPID_A, what);
+    run_wait(LPID_CLUSTER, CMD_READ_UNIQUE, x);
+    if (dirty) run_wait(LPID_CLUSTER, CMD_STORE, x);
+    since = cycle;
+    u_cluster.push_cmd(LPID_CLUSTER, lpid_cmd(request_command(REQ_WRITE_BACK_FULL, x), lpid));
+    wait_quiet(5000);
+    state = copy_back_state(LPID_CLUSTER, since);
+    feature_check(state == int'(dirty ? RESP_UC_PD : RESP_UC),
+                  $sformatf("%s: copy-back data Resp %0d, expected %0d", what, state,
+                            dirty ? RESP_UC_PD : RESP_UC));
+    feature_check(u_cluster.peek_state(LPID_CLUSTER, x) == CS_I,
+                  $sformatf("%s: cluster still holds the line", what));
+    lpid_store(LPID_CLUSTER, x, LPID_A, passes, what);
+    read_back(LPID_READER, x, current_data(x), what);
+  endtask
+
+  // Writes that clear LPID A's entry, each on a line of its own
+  task automatic test_ex_lpid_clear();
+    line_addr_t x;
+    cmd_t       atomic;
+    feature_start();
+    x = LPID_BASE;
+
+    // plain writes of the other LPID of the same cluster
+    lpid_case(x, LPID_CLUSTER, lpid_write(REQ_WRITE_NO_SNP_FULL, x, LPID_B), 1'b0,
+              "WriteNoSnpFull of the same cluster");
+    x++;
+    lpid_case(x, LPID_CLUSTER, lpid_write(REQ_WRITE_NO_SNP_PTL, x, LPID_B), 1'b0,
+              "WriteNoSnpPtl of the same cluster");
+    x++;
+    lpid_case(x, LPID_CLUSTER, lpid_write(REQ_WRITE_UNIQUE_FULL, x, LPID_B), 1'b0,
+              "WriteUniqueFull of the same cluster");
+    x++;
+    lpid_case(x, LPID_CLUSTER, lpid_write(REQ_WRITE_UNIQUE_PTL, x, LPID_B), 1'b0,
+              "WriteUniquePtl of the same cluster");
+    x++;
+    lpid_case(x, LPID_CLUSTER, lpid_write(REQ_WRITE_NO_SNP_FULL_CLEAN_SH, x, LPID_B), 1'b0,
+              "WriteNoSnpFullCleanSh of the same cluster");
+    x++;
+    lpid_case(x, LPID_CLUSTER, lpid_cmd(request_command(REQ_WRITE_NO_SNP_ZERO, x), LPID_B), 1'b0,
+              "WriteNoSnpZero of the same cluster");
+    x++;
+    atomic = atomic_cmd(REQ_ATOMIC_STORE_ADD, x, SIZE_8, 6'h08, 256'h1);
+    lpid_case(x, LPID_CLUSTER, lpid_cmd(atomic, LPID_B), 1'b0, "AtomicStore of the same cluster");
+    x++;
+
+    // a write of another cluster
+    lpid_case(x, LPID_OTHER_CLUSTER, lpid_write(REQ_WRITE_NO_SNP_PTL, x, LPID_OTHER), 1'b0,
+              "WriteNoSnpPtl of another cluster");
+    x++;
+
+    // copy-back data passed dirty under the other LPID
+    lpid_copy_back(x, LPID_B, 1'b1, 1'b0, "dirty WriteBackFull of the same cluster");
+    x++;
+
+    // a passing exclusive store of the other LPID
+    lpid_load(LPID_CLUSTER, x, LPID_A, "exclusive pair of the same cluster");
+    lpid_load(LPID_CLUSTER, x, LPID_B, "exclusive pair of the same cluster");
+    lpid_store(LPID_CLUSTER, x, LPID_B, 1'b1, "exclusive pair of the same cluster");
+    lpid_store(LPID_CLUSTER, x, LPID_A, 1'b0, "exclusive pair of the same cluster");
+    read_back(LPID_READER, x, current_data(x), "exclusive pair of the same cluster");
+    x++;
+
+    // a passing store clears its own entry
+    lpid_load(LPID_CLUSTER, x, LPID_A, "second store");
+    lpid_store(LPID_CLUSTER, x, LPID_A, 1'b1, "second store");
+    lpid_store(LPID_CLUSTER, x, LPID_A, 1'b0, "second store");
+    read_back(LPID_READER, x, current_data(x), "second store");
+    x++;
+
+    // one entry per LPID, so a load of another line moves it
+    lpid_load(LPID_CLUSTER, x, LPID_A, "entry moved");
+    lpid_load(LPID_CLUSTER, x + 1, LPID_A, "entry moved");
+    lpid_store(LPID_CLUSTER, x, LPID_A, 1'b0, "entry moved");
+    lpid_store(LPID_CLUSTER, x + 1, LPID_A, 1'b1, "entry moved");
+    read_back(LPID_READER, x, current_data(x), "entry moved");
+    read_back(LPID_READER, x + 1, current_data(x + 1), "entry moved");
+    feature_finish();
+  endtask
+
+  // Requests that leave LPID A's entry in place
+  task automatic test_ex_lpid_keep();
+    line_addr_t x;
+    cmd_t       atomic;
+    feature_start();
+    x = LPID_BASE + 42'h40;
+
+    // writes of LPID A itself
+    lpid_case(x, LPID_CLUSTER, lpid_write(REQ_WRITE_NO_SNP_FULL, x, LPID_A), 1'b1,
+              "WriteNoSnpFull of the same LPID");
+    x++;
+    lpid_case(x, LPID_CLUSTER, lpid_write(REQ_WRITE_UNIQUE_PTL, x, LPID_A), 1'b1,
+              "WriteUniquePtl of the same LPID");
+    x++;
+    atomic = atomic_cmd(REQ_ATOMIC_STORE_ADD, x, SIZE_8, 6'h08, 256'h1);
+    lpid_case(x, LPID_CLUSTER, lpid_cmd(atomic, LPID_A), 1'b1, "AtomicStore of the same LPID");
+    x++;
+    lpid_copy_back(x, LPID_A, 1'b1, 1'b1, "dirty WriteBackFull of the same LPID");
+    x++;
+
+    // the other LPID writes another line, or fails its exclusive store
+    lpid_case(x, LPID_CLUSTER, lpid_write(REQ_WRITE_NO_SNP_FULL, x + 1, LPID_B), 1'b1,
+              "WriteNoSnpFull of the same cluster to another line");
+    x += 2;
+    lpid_load(LPID_CLUSTER, x, LPID_A, "failing store of the same cluster");
+    lpid_load(LPID_CLUSTER, x + 1, LPID_B, "failing store of the same cluster");
+    lpid_store(LPID_CLUSTER, x, LPID_B, 1'b0, "failing store of the same cluster");
+    lpid_store(LPID_CLUSTER, x, LPID_A, 1'b1, "failing store of the same cluster");
+    read_back(LPID_READER, x, current_data(x), "failing store of the same cluster");
+    x += 2;
+
+    // copy-back data in a clean state
+    lpid_copy_back(x, LPID_B, 1'b0, 1'b1, "clean WriteBackFull of the same cluster");
     feature_finish();
   endtask
 
@@ -2464,6 +2657,8 @@
   initial begin select_test("stash_once");                  test_stash_once();                                     end
   initial begin select_test("wu_stash");                    test_wu_stash();                                       end
   initial begin select_test("ex_cb_owner");                 test_ex_cb_owner();                                    end
+  initial begin select_test("ex_lpid_clear");               test_ex_lpid_clear();                                  end
+  initial begin select_test("ex_lpid_keep");                test_ex_lpid_keep();                                   end
   initial begin select_test("ps_clean_shared_persist");     persist_cmo_test(REQ_CLEAN_SHARED_PERSIST);            end
   initial begin select_test("ps_clean_shared_persist_sep"); persist_cmo_test(REQ_CLEAN_SHARED_PERSIST_SEP);        end
   initial begin select_test("ps_race_copy_back");           test_ps_race_copy_back();                              end
