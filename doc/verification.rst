@@ -88,6 +88,23 @@ data keeps the poison with its copy and sends it with every data flit of the
 line. Cluster copies are compared with the model in the words that are not
 poisoned.
 
+The non-snoopable exclusive monitor of the model keeps, for each LPID, the
+line and cycle of its last exclusive ReadNoSnp and, for each line, the
+writes that clear entries, each with its writer's LPID and the cycle at
+which it is ordered. A load is placed at the cycle its CompData leaves the
+slice, a write at its order point above, copy-back data passed dirty at its
+CompDBIDResp and an exclusive WriteNoSnp at its completion. Because the
+slice holds a line from the pass to these cycles, they order one line's
+events as its passes do. A store passes when its LPID's last load was to
+its line and no write ordered between that load and the store came from
+another LPID or was a passing exclusive store. Requester write data, zero
+writes, copy-back data in UC_PD or SD_PD, atomics and passing exclusive
+stores are the clearing writes. Stores held in cluster caches, snoop data,
+cancelled writes and MakeInvalid clear nothing until copy-back data passes
+them dirty. The cluster model keeps one non-snoopable exclusive per LPID
+open at a time, as a core does, because the order in which the slice passes
+two of them to different lines is not seen at the ports.
+
 An allocating fill answered with an error gives a version that holds the
 memory line with every word poisoned. Its data is still compared, because
 the way holds the line that the fill wrote and only its poison bits mark the
@@ -702,6 +719,14 @@ ex_ns_broken                  Non-snoopable pair broken by another write        
 ex_cb_owner                   Monitor entries under clean and dirty copy-backs    reduced   217
                               from the SF owner, and a clean copy-back racing
                               the store
+ex_lpid_clear                 Writes of the other LPID of the same cluster, of    both      660, 662
+                              another cluster and passing exclusive stores
+                              clear an entry: every write form, zero write,
+                              atomic and dirty copy-back, a second store and a
+                              load of another line
+ex_lpid_keep                  Writes of the same LPID, writes to another line,    both      661, 663
+                              a failing exclusive store and clean copy-back
+                              data leave the entry
 wz_owner, wz_slc, wz_none     Write Zero over a dirty owner, a dirty SLC copy     reduced   210 to 212
                               and no copies
 stash_once, wu_stash          Stash to a valid cluster, the requester, a          reduced   213, 214
