@@ -99,11 +99,12 @@ events as its passes do. A store passes when its LPID's last load was to
 its line and no write ordered between that load and the store came from
 another LPID or was a passing exclusive store. Requester write data, zero
 writes, copy-back data in UC_PD or SD_PD, atomics and passing exclusive
-stores are the clearing writes. Stores held in cluster caches, snoop data,
-cancelled writes and MakeInvalid clear nothing until copy-back data passes
-them dirty. The cluster model keeps one non-snoopable exclusive per LPID
-open at a time, as a core does, because the order in which the slice passes
-two of them to different lines is not seen at the ports.
+stores are the clearing writes. A store held in a cluster cache clears
+nothing until copy-back data passes it dirty. Snoop data, cancelled writes
+and MakeInvalid clear nothing, and a reset clears every entry. The cluster
+model keeps one non-snoopable exclusive per LPID open at a time, as a core
+does, because the order in which the slice passes two of them to different
+lines is not seen at the ports.
 
 An allocating fill answered with an error gives a version that holds the
 memory line with every word poisoned. Its data is still compared, because
