@@ -772,6 +772,11 @@ random_hot              full      639
 random_wide             full      640
 ======================  ========  ========
 
+Two further random lines add ``+EXCL_PCT=20``, so that exclusive loads and
+stores of both LPIDs of every cluster meet plain writes, zero writes and
+copy-backs: random_wide on the reduced build (seed 664, without the persist
+weight) and random_hot on the full build (seed 665).
+
 In ps_random each of 24 clusters owns one line in each persistent region and
 one in DDR, so that one request is open per line and the model's order of a
 line is its issue order. The subordinates drop every unpersisted line at a

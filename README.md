@@ -159,5 +159,4 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 11. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split. th_tracker kept its size when the maintenance command moved to th_trk_maint, but th_trk_table grew by about 20 lines with the registered free pick and the look-ahead read of every pick.
 12. The netlist of `make gate` is that of issue 1, so the changes listed there have not been through the gate-level check.
 13. `.ci/run` took 13 min 19 s on an 8-core machine with a warm compiler cache. A new machine starts with an empty cache, and a run on an empty cache was not timed apart from other work, so the figure for a clean CI machine is not known. It has never been run on 2 cores. The mutant rows now build beside the coverage stage from its compiled objects, so only the C++ files that a fault changes are compiled.
-14. The reference model's LPID monitor (`dv/model/th_ref_feature_pkg.sv`) ignores every write from the same cluster, while interface section 4.11 clears the monitor entries of every other LPID. A plain WriteNoSnp from one LPID of a cluster followed by an exclusive WriteNoSnp from another LPID of that cluster would be expected to pass when it must fail. No test has met the case.
-15. The owner fields that slice-bound ReturnTxnID and every snoop's FwdNID and FwdTxnID now carry change the interface, and have not had the independent review that the design review gives architecture changes. The testbench's home stub (`dv/top/th_tb_home_stub.sv`, built only with `TB_HOME_STUB` and run by no test line) still sends the old fields.
+14. The owner fields that slice-bound ReturnTxnID and every snoop's FwdNID and FwdTxnID now carry change the interface, and have not had the independent review that the design review gives architecture changes. The testbench's home stub (`dv/top/th_tb_home_stub.sv`, built only with `TB_HOME_STUB` and run by no test line) still sends the old fields.
