@@ -1340,13 +1340,13 @@
 
   // Cluster 10 holds LPIDs 20 and 21, cluster 11 holds 22, and cluster 12
   // reads lines back.
-  localparam int LPID_CLUSTER = 10;
-  localparam int LPID_OTHER_CLUSTER = 11;
-  localparam int LPID_READER = 12;
-  localparam int LPID_A = 20;
-  localparam int LPID_B = 21;
-  localparam int LPID_OTHER = 22;
-  localparam line_addr_t LPID_BASE = FEATURE_BASE + 42'h3500;
+  localparam int         LPID_CLUSTER       = 10;
+  localparam int         LPID_OTHER_CLUSTER = 11;
+  localparam int         LPID_READER        = 12;
+  localparam int         LPID_A             = 20;
+  localparam int         LPID_B             = 21;
+  localparam int         LPID_OTHER         = 22;
+  localparam line_addr_t LPID_BASE          = FEATURE_BASE + 42'h3500;
 
   task automatic lpid_load(int c, line_addr_t x, int lpid, string what);
     longint      since;
@@ -1400,10 +1400,10 @@
 
   function automatic cmd_t lpid_write(req_opcode_e opcode, line_addr_t x, int lpid);
     cmd_t k;
-    k             = request_command(opcode, x);
-    k.data_given  = 1'b1;
-    k.data        = random_line_value();
-    k.lpid        = lpid_t'(lpid);
+    k              = request_command(opcode, x);
+    k.data_given   = 1'b1;
+    k.data         = random_line_value();
+    k.lpid         = lpid_t'(lpid);
     k.exp_comp_ack = 1'b0;
     return k;
   endfunction
