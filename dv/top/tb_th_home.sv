@@ -244,52 +244,6 @@ module tb_th_home
   logic        pslverr;
   logic        irq;
 
-  // Testbench self-tests swap the slice for a sequential stand-in.
-`ifdef TB_HOME_STUB
-  th_tb_home_stub #(
-      .SLICE_ID         (SLICE_ID),
-      .NUM_TRACKERS     (NUM_TRACKERS),
-      .INTERNAL_TRACKERS(INTERNAL_TRACKERS),
-      .WB_ENTRIES       (WB_ENTRIES),
-      .SF_SETS          (SF_SETS),
-      .SLC_SETS         (SLC_SETS)
-  ) u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_rx_req_flitv(rx_req_flitv),
-      .i_rx_req_flit (rx_req_flit),
-      .o_rx_req_lcrdv(rx_req_lcrdv),
-      .o_tx_req_flitv(tx_req_flitv),
-      .o_tx_req_flit (tx_req_flit),
-      .i_tx_req_lcrdv(tx_req_lcrdv),
-      .o_tx_snp_flitv(tx_snp_flitv),
-      .o_tx_snp_flit (tx_snp_flit),
-      .i_tx_snp_lcrdv(tx_snp_lcrdv),
-      .i_rx_rsp_flitv(rx_rsp_flitv),
-      .i_rx_rsp_flit (rx_rsp_flit),
-      .o_rx_rsp_lcrdv(rx_rsp_lcrdv),
-      .o_tx_rsp_flitv(tx_rsp_flitv),
-      .o_tx_rsp_flit (tx_rsp_flit),
-      .i_tx_rsp_lcrdv(tx_rsp_lcrdv),
-      .i_rx_dat_flitv(rx_dat_flitv),
-      .i_rx_dat_flit (rx_dat_flit),
-      .o_rx_dat_lcrdv(rx_dat_lcrdv),
-      .o_tx_dat_flitv(tx_dat_flitv),
-      .o_tx_dat_flit (tx_dat_flit),
-      .i_tx_dat_lcrdv(tx_dat_lcrdv),
-      .i_psel        (psel),
-      .i_penable     (penable),
-      .i_pwrite      (pwrite),
-      .i_paddr       (paddr),
-      .i_pwdata      (pwdata),
-      .i_pstrb       (pstrb),
-      .i_pprot       (pprot),
-      .o_prdata      (prdata),
-      .o_pready      (pready),
-      .o_pslverr     (pslverr),
-      .o_irq         (irq)
-  );
-`else
   th_home #(
       .SLICE_ID         (SLICE_ID),
       .NUM_TRACKERS     (NUM_TRACKERS),
@@ -333,7 +287,6 @@ module tb_th_home
       .o_pslverr     (pslverr),
       .o_irq         (irq)
   );
-`endif
 
   // ---------------------------------------------------------------------------
   // Link partners

@@ -61,14 +61,12 @@ module th_tb_checkers
   int words = WORDS_PER_LINE;
   int clusters = NUM_CLUSTERS;
 
-  // Paths into the slice exist only when the real slice is built.
-`ifndef TB_HOME_STUB
+  // Array paths into the slice
 `define TB_SF_RAM(b) tb_th_home.u_dut.u_sf.u_array.g_bank[b].u_ram
 `define TB_SLC_RAM(b) tb_th_home.u_dut.u_slc.u_array.g_bank[b].u_ram
 `define TB_DATA_RAM(b) tb_th_home.u_dut.u_slc.u_data.g_bank[b].u_ram
 `define TB_SF_ARRAY tb_th_home.u_dut.u_sf.u_array
 `define TB_SLC_ARRAY tb_th_home.u_dut.u_slc.u_array
-  localparam bit ARRAYS_CONNECTED = 1'b1;
 
   // A row still in the bank write buffer is newer than the RAM copy.
   function automatic sf_entry_t sf_entry(int set, int way);
@@ -197,30 +195,6 @@ module th_tb_checkers
 `undef TB_DATA_RAM
 `undef TB_SF_ARRAY
 `undef TB_SLC_ARRAY
-`else
-  localparam bit ARRAYS_CONNECTED = 1'b0;
-
-  function automatic sf_entry_t sf_entry(int set, int way);
-    return '0;
-  endfunction
-
-  function automatic void sf_entry_write(int set, int way, sf_entry_t value);
-  endfunction
-
-  function automatic slc_entry_t slc_entry(int set, int way);
-    return '0;
-  endfunction
-
-  function automatic void slc_entry_write(int set, int way, slc_entry_t value);
-  endfunction
-
-  function automatic data_word_t data_word(int set, int way, int word);
-    return '0;
-  endfunction
-
-  function automatic void data_word_write(int set, int way, int word, data_word_t value);
-  endfunction
-`endif
 
   // ---------------------------------------------------------------------------
   // Line lookup
@@ -296,7 +270,6 @@ module th_tb_checkers
 
   function automatic void check_sf_superset(bit quiet = 1'b1);
     int suspects[line_addr_t];
-    if (!ARRAYS_CONNECTED) $fatal(1, "SF superset check: SF tag arrays not reachable in this build");
     foreach (cluster_state[addr]) begin
       presence_t held;
       presence_t listed;
@@ -369,7 +342,6 @@ module th_tb_checkers
   endfunction
 
   function automatic void check_sf_now();
-    if (!ARRAYS_CONNECTED) $fatal(1, "SF random-cycle check: SF tag arrays not reachable");
     foreach (cluster_state[addr]) begin
       presence_t held;
       presence_t listed;
@@ -516,8 +488,6 @@ module th_tb_checkers
   int image_slc_lines = 0;
 
   function automatic void check_memory_image();
-    if (!ARRAYS_CONNECTED)
-      $fatal(1, "final memory image: SLC arrays not reachable in this build");
     foreach (line_order[addr]) begin
       logic         dirty_copy;
       logic         slc_dirty;

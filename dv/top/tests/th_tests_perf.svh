@@ -196,7 +196,6 @@
     probe_rx_dat         = 0;
   endtask
 
-`ifndef TB_HOME_STUB
   always @(posedge clk) begin
     if (rst_n && perf_counting) begin
       longint busy;
@@ -242,7 +241,6 @@
       if (rx_dat_flitv) probe_rx_dat++;
     end
   end
-`endif
 
   function automatic string probe_rate(longint count);
     return $sformatf("%.3f per cycle", real'(count) / real'(PERF_WINDOW));
