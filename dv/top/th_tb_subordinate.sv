@@ -127,6 +127,10 @@ module th_tb_subordinate
   bit         log_arrivals = 1'b0;
   arrival_t   arrivals    [$];
 
+  // SLC victim write-backs accepted and still waiting for their data, by
+  // ReturnTxnID
+  int         wb_waiting  [txn_id_t];
+
   // statistics
   longint     reads_done;
   longint     writes_done;
@@ -226,6 +230,11 @@ module th_tb_subordinate
   // Request intake
   // ---------------------------------------------------------------------------
 
+  function automatic logic write_back(req_flit_t req);
+    return req.opcode inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL} && !req.do_dwt &&
+        req.return_nid == HOME && req.return_txn_id >= WB_TXN_BASE;
+  endfunction
+
   function automatic void accept(int sub, req_flit_t req);
     op_t        op;
     line_addr_t addr;
@@ -273,6 +282,10 @@ module th_tb_subordinate
     id      = next_op++;
     ops[id] = op;
     line_ops[addr].push_back(id);
+    if (write_back(req)) begin
+      if (wb_waiting.exists(req.return_txn_id)) wb_waiting[req.return_txn_id]++;
+      else wb_waiting[req.return_txn_id] = 1;
+    end
 
     // DBIDResp soon after the request, which is also the acceptance point
     if (op.kind == OP_WRITE) begin
@@ -333,6 +346,10 @@ module th_tb_subordinate
       end
       default: fail(sub, $sformatf("data opcode %0h on a write", f.opcode));
     endcase
+    if (write_back(ops[id].req) && wb_waiting.exists(ops[id].req.return_txn_id)) begin
+      wb_waiting[ops[id].req.return_txn_id]--;
+      if (wb_waiting[ops[id].req.return_txn_id] == 0) wb_waiting.delete(ops[id].req.return_txn_id);
+    end
     ops[id].data_in        = 1'b1;
     ops[id].data           = f.data;
     ops[id].be             = f.be;
@@ -469,6 +486,7 @@ module th_tb_subordinate
     ops.delete();
     line_ops.delete();
     line_hold.delete();
+    wb_waiting.delete();
     next_op = 0;
     for (int s = 0; s < num_subs; s++) begin
       for (int d = 0; d < int'(NUM_DBIDS); d++) dbid_op[s][d] = -1;
@@ -644,6 +662,20 @@ module th_tb_subordinate
       node   = arrivals[i].node;
     end
     return at >= 0;
+  endfunction
+
+  // Write-back entries whose write has arrived and whose data has not
+  function automatic int wb_entries_waiting();
+    return wb_waiting.num();
+  endfunction
+
+  // ReturnTxnID of the write waiting for data under a DBID of a node, or -1
+  // when none waits there
+  function automatic int write_owner(int sub, txn_id_t dbid);
+    int id;
+    id = dbid_op[sub][dbid];
+    if (id < 0 || !ops.exists(id)) return -1;
+    return int'(ops[id].req.return_txn_id);
   endfunction
 
   function automatic line_t peek(line_addr_t addr);

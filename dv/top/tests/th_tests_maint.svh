@@ -35,6 +35,7 @@
     longint      cycle;
     req_opcode_e opcode;
     qos_t        qos;
+    txn_id_t     return_txn_id;
   } maint_down_t;
 
   bit          maint_watch = 1'b0;
@@ -44,7 +45,7 @@
     if (rst_n && maint_watch && tx_req_flitv) begin
       req_flit_t r;
       r = req_flit_t'(tx_req_flit);
-      maint_down[r.addr[PA_W-1:LINE_OFFSET_W]].push_back('{cycle, r.opcode, r.qos});
+      maint_down[r.addr[PA_W-1:LINE_OFFSET_W]].push_back('{cycle, r.opcode, r.qos, r.return_txn_id});
     end
   end
 
@@ -94,7 +95,11 @@
     err_check((value & MAINT_FIELDS) == maint_word(op, set, way),
               $sformatf("%s: MAINT reads %h after the command, expected fields %h", what, value,
                         maint_word(op, set, way)));
+    maint_irq_once(what);
+  endtask
 
+  task automatic maint_irq_once(string what);
+    logic [31:0] value;
     u_apb.read(IRQ_STATUS_ADDR, value);
     err_check((value & IRQ_MAINT) != 0, $sformatf("%s: IRQ_STATUS %h without MAINT", what, value));
     repeat (2) @(posedge clk);
@@ -452,7 +457,6 @@
   endfunction
 
   task automatic victim_feed();
-    victim_serial = 0;
     while (victim_traffic) begin
       for (int c = VICTIM_FIRST_CLUSTER; c < num_clusters; c++)
       if (u_cluster.active_txns[c] + u_cluster.cmd_q[c].size() < victim_open) begin
@@ -506,6 +510,7 @@
       victim_window_end   = -1;
       victim_writes       = 0;
       foreach (window_flits[i]) window_flits[i] = 0;
+      victim_serial       = 0;
       victim_traffic      = 1'b1;
       fork
         victim_feed();
@@ -571,6 +576,190 @@
     end else begin
       read_back_all();
     end
+    err_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // maint_pool_full: a command that finds every write-back entry taken
+  // ---------------------------------------------------------------------------
+
+  // The victim clusters keep WriteUniqueFulls with WRITE allocation open to
+  // full dirty SLC sets while the subordinates hold every DBIDResp for about
+  // POOL_HOLD cycles, inside the 60 to 120 cycles of the measurement
+  // conditions. A command on an idle dirty line is written once the
+  // subordinates hold a write-back for every entry and none has had its data.
+  // No cluster keeps a request to the line, so the bound is 200 x (0 + 4).
+  localparam int     POOL_HOLD        = 110;
+  localparam int     POOL_VICTIM_SETS = 8;
+  localparam longint POOL_QUIET       = 40;
+  localparam longint MAINT_POOL_BOUND = 200 * 4;
+
+  bit     pool_watch = 1'b0;
+  longint pool_release_at    [$];
+  int     pool_release_entry [$];
+  int     pool_most_waiting;
+
+  // Write-back data leaving for a subordinate frees its entry
+  always @(posedge clk) begin
+    if (rst_n && pool_watch) begin
+      dat_flit_t d;
+      int        owner;
+      d = dat_flit_t'(tx_dat_flit);
+      if (tx_dat_flitv && is_subordinate(d.tgt_id)) begin
+        owner = u_sub.write_owner(int'(d.tgt_id) - int'(NODE_DDR_BASE), d.txn_id);
+        if (owner >= int'(WB_TXN_BASE)) begin
+          pool_release_at.push_back(cycle);
+          pool_release_entry.push_back(owner - int'(WB_TXN_BASE));
+        end
+      end
+      if (u_sub.wb_entries_waiting() > pool_most_waiting)
+        pool_most_waiting = u_sub.wb_entries_waiting();
+    end
+  end
+
+  // The pool stays full past the command's first pass, so the command must
+  // wait for the next release and take the entry it frees ahead of the
+  // parked victims.
+  task automatic maint_pool_round(logic [1:0] op, line_addr_t x, int reader);
+    logic        dirty;
+    int          way;
+    int          set;
+    line_t       latest;
+    line_t       memory_before;
+    logic [31:0] value;
+    longint      since;
+    longint      start;
+    longint      go_start;
+    longint      go_at;
+    longint      done_at;
+    int          waiting_at_go;
+    int          command_entry;
+    string       what;
+    what = $sformatf("%s with the write-back pool full", maint_name(op));
+
+    make_slc_dirty(1, x);
+    way = u_check.slc_way(x, dirty);
+    if (way < 0 || !dirty) $fatal(1, "%s: %s: line %h not dirty in the SLC", test_name, what, x);
+    set           = u_check.slc_set_of(x);
+    latest        = current_data(x);
+    memory_before = u_sub.peek(x);
+
+    // Fill the pool
+    for (int sub = 0; sub < int'(NUM_SUBS); sub++) u_sub.set_delay(sub, POOL_HOLD);
+    u_sub.record_arrivals(1'b1);
+    pool_release_at.delete();
+    pool_release_entry.delete();
+    pool_most_waiting = 0;
+    pool_watch        = 1'b1;
+    since             = cycle;
+    victim_traffic    = 1'b1;
+    fork
+      victim_feed();
+    join_none
+    start = cycle;
+    while (u_sub.wb_entries_waiting() < int'(WB_ENTRIES)) begin
+      @(posedge clk);
+      if (cycle - start > 2000)
+        $fatal(1, "%s: %s: %0d write-backs waiting after %0d cycles, pool of %0d never full",
+               test_name, what, u_sub.wb_entries_waiting(), cycle - start, WB_ENTRIES);
+    end
+    waiting_at_go = u_sub.wb_entries_waiting();
+    $display("%s: %s: %0d write-backs waiting at the subordinates %0d cycles after the victims started",
+             test_name, what, waiting_at_go, cycle - start);
+
+    // Command and BUSY
+    go_start = cycle;
+    maint_start(op, set, way);
+    go_at   = cycle;
+    done_at = -1;
+    while (done_at < 0 && cycle - go_start <= 3 * MAINT_POOL_BOUND) begin
+      u_apb.read(MAINT_REG_ADDR, value);
+      if ((value & MAINT_BUSY) == 0) done_at = cycle;
+    end
+    victim_traffic = 1'b0;
+    for (int sub = 0; sub < int'(NUM_SUBS); sub++) u_sub.set_delay(sub, 0);
+    wait_quiet(40000);
+    pool_watch = 1'b0;
+
+    if (done_at < 0)
+      $display("%s: %s: BUSY still set %0d cycles after GO (bound %0d)", test_name, what,
+               cycle - go_start, MAINT_POOL_BOUND);
+    else
+      $display("%s: %s: BUSY cleared %0d cycles after GO (bound %0d), first entry released %0d cycles after GO",
+               test_name, what, done_at - go_start, MAINT_POOL_BOUND,
+               pool_release_at.size() > 0 ? pool_release_at[0] - go_start : -1);
+    err_check(done_at >= 0 && done_at - go_start <= MAINT_POOL_BOUND,
+              $sformatf("%s: BUSY set for more than %0d cycles", what, MAINT_POOL_BOUND));
+    err_check((value & MAINT_ERROR) == 0, $sformatf("%s: ERROR set, MAINT %h", what, value));
+    err_check((value & MAINT_FIELDS) == maint_word(op, set, way),
+              $sformatf("%s: MAINT reads %h after the command", what, value));
+
+    // The pool was full at GO and stayed so past the command's first pass
+    err_check(waiting_at_go == int'(WB_ENTRIES) && pool_most_waiting == int'(WB_ENTRIES),
+              $sformatf("%s: %0d write-backs waiting at GO, %0d at most, for %0d entries", what,
+                        waiting_at_go, pool_most_waiting, WB_ENTRIES));
+    err_check(pool_release_at.size() > 0, $sformatf("%s: no write-back entry released", what));
+    if (pool_release_at.size() > 0) begin
+      err_check(pool_release_at[0] > go_at + POOL_QUIET,
+                $sformatf("%s: an entry released %0d cycles after GO, so the pool was not held full",
+                          what, pool_release_at[0] - go_at));
+      err_check(done_at < 0 || done_at > pool_release_at[0],
+                $sformatf("%s: BUSY clear at cycle %0d, before the first entry released at %0d",
+                          what, done_at, pool_release_at[0]));
+    end
+
+    // The command's write-back takes the entry of the first release
+    command_entry = -1;
+    if (maint_down.exists(x))
+      foreach (maint_down[x][i])
+        if (maint_down[x][i].cycle >= since && maint_down[x][i].opcode == REQ_WRITE_NO_SNP_FULL)
+          command_entry = int'(maint_down[x][i].return_txn_id) - int'(WB_TXN_BASE);
+    $display("%s: %s: write-back of the line on entry %0d, first entry released %0d", test_name,
+             what, command_entry, pool_release_entry.size() > 0 ? pool_release_entry[0] : -1);
+    err_check(pool_release_entry.size() > 0 && command_entry == pool_release_entry[0],
+              $sformatf("%s: write-back of %h on entry %0d, first entry released %0d", what, x,
+                        command_entry, pool_release_entry.size() > 0 ? pool_release_entry[0] : -1));
+
+    // Written down once with the latest data, line state, interrupt
+    err_check(u_sub.arrivals_of(x, REQ_WRITE_NO_SNP_FULL, since, -1) == 1 &&
+                  u_sub.arrivals_of(x, REQ_WRITE_NO_SNP_PTL, since, -1) == 0 &&
+                  u_sub.arrivals_of(x, REQ_READ_NO_SNP, since, -1) == 0,
+              $sformatf("%s: %0d WriteNoSnpFull, %0d WriteNoSnpPtl and %0d reads of %h at the subordinate",
+                        what, u_sub.arrivals_of(x, REQ_WRITE_NO_SNP_FULL, since, -1),
+                        u_sub.arrivals_of(x, REQ_WRITE_NO_SNP_PTL, since, -1),
+                        u_sub.arrivals_of(x, REQ_READ_NO_SNP, since, -1), x));
+    u_sub.record_arrivals(1'b0);
+    maint_check_line(op, x, way, 1'b1, latest, memory_before, since, what);
+    maint_irq_once(what);
+    maint_read_after(op, x, reader, what);
+  endtask
+
+  task automatic test_maint_pool_full();
+    maint_watch = 1'b1;
+    wait_first_credit();
+    err_write(IRQ_ENABLE_ADDR, IRQ_MAINT);
+    set_alloc(int'(ALLOC_WRITE), 1'b1);
+    victim_sets    = POOL_VICTIM_SETS;
+    victim_open    = 2;
+    victim_classes = 4;
+
+    // Victim sets full of dirty lines, at full speed
+    victim_serial  = 0;
+    victim_traffic = 1'b1;
+    fork
+      victim_feed();
+    join_none
+    while (victim_serial < 17 * victim_sets) @(posedge clk);
+    victim_traffic = 1'b0;
+    wait_quiet(40000);
+
+    maint_pool_round(MAINT_CLEAN, slc_line(40, 900), 2);
+    maint_pool_round(MAINT_CLEAN_INVALIDATE, slc_line(41, 900), 3);
+
+    // A sample of the victim lines is read back
+    for (int i = 0; i < 64; i++) run(1, CMD_READ_SHARED, victim_line(i * victim_serial / 64));
+    wait_quiet(20000);
+    maint_watch = 1'b0;
     err_finish();
   endtask
 
@@ -699,3 +888,4 @@
   initial begin select_test("maint_busy_line");        test_maint_busy_line();                end
   initial begin select_test("reset_maint_err");        test_reset_maint_err();                end
   initial begin select_test("maint_busy_line_victims"); test_maint_busy_line(1'b1); end
+  initial begin select_test("maint_pool_full");        test_maint_pool_full();                end
