@@ -25,11 +25,15 @@
   resp_state_e  model_cb_resp    [NUM_CLUSTERS];
   line_be_t     model_cb_be      [NUM_CLUSTERS];
   int           model_cb_count   [NUM_CLUSTERS];
+  longint       model_data_at    [NUM_CLUSTERS];
 
   logic         dirty_scratch;
 
   initial begin
-    for (int c = 0; c < num_clusters; c++) model_cb_count[c] = 0;
+    for (int c = 0; c < num_clusters; c++) begin
+      model_cb_count[c] = 0;
+      model_data_at[c]  = -1;
+    end
   end
 
   task automatic model_watch_line(line_addr_t addr);
@@ -56,6 +60,11 @@
         model_cb_resp[d.src_id] = d.resp;
         model_cb_be[d.src_id]   = d.be;
         model_cb_count[d.src_id]++;
+      end
+      for (int c = 0; c < num_clusters; c++) begin
+        dat_flit_t delivered;
+        delivered = dat_flit_t'(dat_out_flit[c]);
+        if (dat_out_valid[c] && delivered.opcode == DAT_COMP_DATA) model_data_at[c] = cycle;
       end
       foreach (model_watch[addr]) begin
         line_t now;
@@ -324,6 +333,129 @@
     model_declined_copy_back(BASE + 42'h6300, 0, 100);
     model_declined_copy_back(BASE + 42'h6301, 1, 200);
     model_declined_copy_back(BASE + 42'h6302, 2, 300);
+    finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Allocating WriteBackPtl whose data arrives in state I
+  // ---------------------------------------------------------------------------
+
+  // Cluster 1 holds X UD with a few bytes stored and sends WriteBackPtl a few
+  // cycles after cluster 2's request, whose snoop it answers from the
+  // copy-back. Neither snooper removes cluster 1 from the SF (CleanShared
+  // changes no entry, a DCT fallback keeps the owner), so the copy-back still
+  // allocates on its SLC miss and then receives data with Resp I and no byte
+  // enabled. The way must be filled from memory by exactly one read, after
+  // the snooper has written the dirty bytes down.
+  int ptl_errors = 0;
+
+  function automatic void ptl_check(logic ok, string msg);
+    if (!ok) begin
+      ptl_errors++;
+      $display("ERROR %s at cycle %0d: %s", test_name, cycle, msg);
+    end
+  endfunction
+
+  task automatic model_ptl_state_i(line_addr_t x, logic by_read);
+    line_t        value;
+    line_t        old_memory;
+    line_t        held;
+    line_poison_t poison;
+    logic         dirty;
+    int           way;
+    int           cb_flits;
+    longint       since;
+    longint       fill_from;
+    int           fill_reads;
+    int           all_reads;
+    int           writes;
+    cmd_t         snooper;
+    cmd_t         back;
+    string        what;
+    what = by_read ? "ReadShared snoop" : "CleanShared snoop";
+
+    make_owner_dirty(1, x);
+    if (u_check.slc_way(x, dirty) >= 0) case_fail($sformatf("%s: line %h already in the SLC", what, x));
+    value      = current_data(x);
+    old_memory = u_sub.peek(x);
+    cb_flits   = model_cb_count[1];
+    u_sub.record_arrivals(1'b1);
+    since = cycle;
+
+    snooper = request_command(by_read ? REQ_READ_SHARED : REQ_CLEAN_SHARED, x);
+    back    = request_command(REQ_WRITE_BACK_PTL, x);
+    u_seq.expect_next(2, by_read ? "owner, DCT fallback dirty" : "dirty data", clusters(1), 1'b1);
+    u_seq.expect_next(1, "allocated, merged over memory|allocated, filled from memory");
+    u_cluster.run_cmd(2, snooper);
+    model_delay(1, 4);
+    u_cluster.run_cmd(1, back);
+    wait_quiet(20000);
+
+    // the snoop met the copy-back
+    if (model_cb_count[1] != cb_flits + 1)
+      case_fail($sformatf("%s: %0d copy-back data flits from cluster 1", what,
+                          model_cb_count[1] - cb_flits));
+    if (model_cb_resp[1] != RESP_I || model_cb_be[1] != '0)
+      case_fail($sformatf("%s: copy-back data Resp %0d, expected I with no bytes", what,
+                          model_cb_resp[1]));
+    expect_state(1, x, CS_I);
+    expect_state(2, x, by_read ? CS_SC : CS_I);
+    if (current_data(x) != value) case_fail($sformatf("%s: the model lost the owner's store", what));
+
+    // Reads that reach the subordinate after the ReadShared's CompData can
+    // only be the copy-back's, because its pass follows the read's CompAck.
+    fill_from = since;
+    if (by_read) begin
+      if (model_data_at[2] < since) case_fail($sformatf("%s: no CompData for the read", what));
+      fill_from = model_data_at[2];
+    end
+    all_reads  = u_sub.arrivals_of(x, REQ_READ_NO_SNP, since, -1);
+    fill_reads = u_sub.arrivals_of(x, REQ_READ_NO_SNP, fill_from, -1);
+    writes     = u_sub.arrivals_of(x, REQ_WRITE_NO_SNP_FULL, since, -1) +
+        u_sub.arrivals_of(x, REQ_WRITE_NO_SNP_PTL, since, -1);
+    $display("%s: %s: %0d reads of %h at the subordinate, %0d after the snooper's data, %0d writes",
+             test_name, what, all_reads, x, fill_reads, writes);
+    ptl_check(fill_reads == 1,
+              $sformatf("%s: %0d memory reads for the allocated way, expected 1", what,
+                        fill_reads));
+    ptl_check(by_read || all_reads == 1,
+              $sformatf("%s: %0d memory reads of the line, expected 1", what, all_reads));
+    ptl_check(u_sub.arrivals_of(x, REQ_READ_NO_SNP_SEP, since, -1) == 0,
+              $sformatf("%s: ReadNoSnpSep for the line", what));
+    ptl_check(writes == 1,
+              $sformatf("%s: %0d writes of the line, expected the snooper's one", what, writes));
+    ptl_check(u_sub.peek(x) == value,
+              $sformatf("%s: memory line %h differs from the model", what, x));
+
+    // the allocated way holds the line, and the next read hits it
+    way = u_check.slc_way(x, dirty);
+    ptl_check(way >= 0, $sformatf("%s: no SLC way allocated for %h", what, x));
+    if (way >= 0) held = u_check.slc_line(x, way, poison);
+    if (way >= 0 && held != value) begin
+      int differ;
+      differ = 0;
+      for (int b = 0; b < 64; b++) if (held[8*b+:8] != value[8*b+:8]) differ++;
+      ptl_check(1'b0, $sformatf("%s: allocated way of %h (%s) differs from the model in %0d bytes%s",
+                                what, x, dirty ? "dirty" : "clean", differ,
+                                held == old_memory ? ", and holds the line from before the store" :
+                                held == '0 ? ", and holds zeros" : ""));
+    end
+    since = cycle;
+    run_wait(3, CMD_READ_SHARED, x);
+    ptl_check(u_cluster.last_data_src[3] == HOME,
+              $sformatf("%s: read after the copy-back served by node %0d", what,
+                        u_cluster.last_data_src[3]));
+    ptl_check(u_sub.arrivals_of(x, REQ_READ_NO_SNP, since, -1) == 0,
+              $sformatf("%s: the read after the copy-back went to memory", what));
+    u_sub.record_arrivals(1'b0);
+  endtask
+
+  task automatic test_cb_ptl_state_i();
+    wait_first_credit();
+    model_ptl_state_i(BASE + 42'h6A00, 1'b0);
+    model_ptl_state_i(BASE + 42'h6A01, 1'b1);
+    if (ptl_errors != 0) case_fail($sformatf("%0d check(s) failed", ptl_errors));
+    u_check.check_memory_image();
     finish();
   endtask
 
@@ -921,6 +1053,7 @@
   initial begin select_test("model_retry_credit");    test_model_retry_credit();    end
   initial begin select_test("r15_bi_wb_inflight");    test_r15_bi_wb_inflight();    end
   initial begin select_test("r16_copy_back_state_i"); test_r16_copy_back_state_i(); end
+  initial begin select_test("cb_ptl_state_i");        test_cb_ptl_state_i();        end
   initial begin select_test("r17_txn_reuse");         test_r17_txn_reuse();         end
   initial begin select_test("r18_chain_full_set");    test_r18_chain_full_set();    end
   initial begin select_test("r19_dirty_into_clean");  test_r19_dirty_into_clean();  end
