@@ -427,7 +427,10 @@
     ptl_check(u_sub.peek(x) == value,
               $sformatf("%s: memory line %h differs from the model", what, x));
 
-    // the allocated way holds the line, and the next read hits it
+    // The allocated way holds the line, and the next read hits it. The port
+    // quiet point can come before the fill reaches the data bank, so the
+    // array is read later.
+    repeat (200) @(posedge clk);
     way = u_check.slc_way(x, dirty);
     ptl_check(way >= 0, $sformatf("%s: no SLC way allocated for %h", what, x));
     if (way >= 0) held = u_check.slc_line(x, way, poison);
