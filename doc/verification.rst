@@ -37,8 +37,6 @@ Module                   Contents
                          access and fault injection
 ``th_tb_seq_check``      Message sequence of every transaction against the
                          flow tables of the interface specification
-``th_tb_home_stub``      A sequential stand-in for the slice, used only to
-                         test the testbench itself (``TB_HOME_STUB``)
 =======================  =====================================================
 
 Loops over clusters, subordinates, ways and words use variable bounds, and the
@@ -525,6 +523,8 @@ maint_busy_line         A clean-and-invalidate on a line that six clusters   bot
                         keep busy, against the bound of section 5.1. The               654, 655
                         variant maint_busy_line_victims adds dirty SLC
                         victims in nearly every cycle
+maint_pool_full         A clean and a clean-and-invalidate that find every   both      660, 661
+                        write-back entry taken (section 5.1)
 reg_fields_effect       ID, BUILD, APB rules, the error record, CE_COUNT,    both      526, 527
                         UE_COUNT, IRQ_ENABLE, IRQ_STATUS and PERF0 to 7
                         (section 5.2)
@@ -572,7 +572,26 @@ copy_back_conflicts       Every copy-back kind and Evict in three full SF      r
                           cycles
 bfm_opcodes               Every cluster opcode from every pair of requester    reduced   59
                           and other-holder states
+cb_ptl_state_i            An allocating WriteBackPtl whose data arrives with   both      658, 659
+                          Resp I after a CleanShared and after a DCT
+                          fallback took the owner's dirty data, so one memory
+                          read must fill the way
 ========================  ===================================================  ========  ======
+
+In cb_ptl_state_i cluster 1 holds a line UD with a few bytes stored and sends
+WriteBackPtl four cycles after cluster 2's request (CleanShared, then
+ReadShared with DCT on a second line), so the snoop finds the copy-back in
+flight and is answered with SnpRespDataPtl or SnpRespData I_PD. Neither
+snooper removes cluster 1 from the SF, so the copy-back still allocates on
+its SLC miss, and its data must then carry Resp I with no byte enabled. The
+test counts the requests of the line at the subordinate. It expects exactly
+one WriteNoSnp (the snooper's write of the dirty bytes) and exactly one
+ReadNoSnp after the snooper's data, which is the fill of the allocated way
+(interface sections 4.1 and 4.8). The CleanShared case allows no other read.
+The ReadShared case does not count reads sent before its CompData, because
+the DCT fallback row allows one. The allocated way must then hold the
+model's line, a ReadShared from a third cluster must be served by the slice
+with no read downstream, and memory must hold the dirty bytes.
 
 Seeds 400 to 460 of random_hot and random_wide were run on the reduced build
 with ``+STALL_PCT=20 +REQUESTS=3000 +SF_CHECK +IMAGE_CHECK +FEATURE_WEIGHT=2``,
@@ -835,6 +854,28 @@ Reduced  1,127                   1,211, 1,269, 1,147, 1,143,      178 cycles
 Full     1,432                   1,451, 1,454, 1,450, 1,449,      208 cycles
                                  1,442
 =======  ======================  ===============================  =============
+
+In maint_pool_full the 24 victim clusters first fill SLC sets 64 to 71
+with dirty lines under WRITE allocation. The subordinates then delay each
+response by 110 cycles more, so DBIDResp comes 112 to 116 cycles after a
+write, and each victim cluster keeps two WriteUniqueFulls open to fresh
+lines of those sets. Once the subordinates hold a write-back (ReturnTxnID
+0xC0 plus its entry) for every one of the WB_ENTRIES entries, 16 in the
+reduced build and 32 in the full build, and before any of their data has
+been sent, a clean (first round) or a clean-and-invalidate (second round) of
+an idle dirty line is written. The test requires the following:
+
+* The pool stayed full from the write of GO until 40 cycles after it, so the
+  command's first pass found no entry.
+* BUSY clears within 800 cycles of GO, the bound of microarchitecture
+  section 2.6 with no cluster on the line, and only after the first entry
+  has been freed by its data leaving the slice.
+* The command's write-back uses the entry of that first release, because
+  the waiting command takes the next free entry ahead of the parked
+  victims.
+* The line reaches the subordinate as exactly one WriteNoSnpFull with QoS
+  0xF and the model's data, with no read, and the line state, the
+  interrupt and the read afterwards are checked as for the other commands.
 
 In reset_maint_err a clean-and-invalidate waits behind a ReadShared whose
 CompAck is held for 4,000 cycles, the error log holds a bad-source record
@@ -1221,6 +1262,11 @@ The following are not covered by a test yet:
   target is shown by perf_retry_top only (section 7).
 * Write Zero, atomics and WriteUniqueFullStash meet the sequence checker
   only in the feature tests and in the random lines that draw them.
+* No test shows the reference model's read-data check, the single-writer
+  assertion or the final image check failing on a fault. The top-level
+  mutant rows are killed by the sequence checker, the SF check, the drain
+  bound and directed checks (section 9.3), and the sequence checker alone
+  has fault traces of its own (section 3.5).
 * A cancel that a subordinate starts on its own. The interface specification
   gives a subordinate no such message, so the model has none. The cancel
   that a subordinate reports in its Comp is covered by flow_dwt_cancel_* and

@@ -125,6 +125,7 @@ full-build binary of `make test` with the plusargs of
 | 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.295 lines per cycle, 1.00 retries per accepted request, 32.1 of 64 downstream entries busy, RTL with the acceptance rule of R30 and before the tracker timing changes | `make perf` (perf_mem_bound) |
 | Copy-backs that evict dirty SLC lines | none | 0.275 data flits per cycle, earlier RTL | `make perf` (perf_copy_back) |
 | Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,000 cycles (microarchitecture 2.6) | 193 cycles (reduced) and 166 cycles (full) (maint_busy_line); with dirty victims from 24 clusters, 178 cycles (reduced) and 208 cycles (full), with 1,127 and 1,432 victim write-backs in the 2,000 cycles after the command against the one per two cycles the test requires (maint_busy_line_victims), this RTL | `make test` (maint_busy_line, maint_busy_line_victims) |
+| Set/way clean, then clean and invalidate, of an idle dirty line with every write-back entry taken | BUSY clear within 800 cycles (microarchitecture 2.6, no cluster on the line) | 115 and 115 cycles (reduced, 16 entries) and 97 and 91 cycles (full, 32 entries), each 4 to 6 cycles after the first entry was freed, the command's write-back on that entry, this RTL | `make test` (maint_pool_full) |
 | Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 per set, every opcode | pass on this RTL: 200,016 requests on the hot set and 202,209 on the wide set (four shards of about 50,000 each), 150,314 reads checked and 803,040 transactions sequence-checked, SF superset and final image clean in every shard. The shards of `make acceptance` were run by hand, with its seeds and plusargs, on the slice builds of `.ci/run`, which carry coverage points. The target itself passed on the RTL at the start of this release's closing work | `make acceptance` |
 | Worst slack at 2.22 ns, reduced build | 0 ps (aim 200 ps before placement) | +3.8 ps, th_atomic's ALU into its result FIFO, on the RTL at the start of this release's closing work (known issue 1) | `make synth` (reduced build) |
 | Worst slack at 2.22 ns, units of the data path alone, reduced size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_dat_route +777.4 ps from a register to an output, th_mem +226 ps, th_dbuf +386.4 ps, this RTL | `syn/synth.sh` per unit |
@@ -137,8 +138,8 @@ full-build binary of `make test` with the plusargs of
 | `make formal` | every proof and mirror passes | 8 of 8 rows pass: th_hazard proved by PDR at two trackers with the maintenance input driven and its cover reached, every proof unbounded (the ingress pool by k-induction at k = 2, the rest by PDR), this RTL, with the ingress pool, LPID monitor and th_hazard rows run again alone after their change | `make formal` |
 | Line and branch coverage per unit | 90% | met by every unit: lowest th_home at 95.1% of branches and th_mem at 97.2% of lines, th_tracker at 99.6% of lines and 99.5% of branches, in `.ci/run` on a clean clone of this RTL (353 runs, every one passing) | `make coverage` in `make ci` |
 | Mutants | every row killed or proved equivalent, at most two waived | 32 live rows on this RTL: 26 killed, 4 proved equivalent (m03, m12, m22, m28), 2 waived (m04, m18), none surviving, scored against the unmutated runs of the coverage stage. m38 and m39 restore the faults of m07 and m36, dropped unrun, and m37 is killed by mt_wb_park from a zero initial state | `make ci` (`make mutants` alone runs its own baselines) |
-| `.ci/run` on a clean clone, 8-core machine | half an hour | 13 min 19 s with a warm compiler cache, this RTL: lint, elaboration, 353 test runs with coverage, formal and 32 mutant rows (14 minutes of row time beside the rest), with a full-build synthesis and one unit layout running on the same machine. A run on an empty cache was not timed alone (known issue 13) | `.ci/run` |
-| `.ci/run` on a 2-core machine | 120 minutes | not measured (known issue 13) | `.ci/run` |
+| `.ci/run` on a clean clone, 8-core machine | half an hour | 13 min 19 s with a warm compiler cache, this RTL: lint, elaboration, 353 test runs with coverage, formal and 32 mutant rows (14 minutes of row time beside the rest), with a full-build synthesis and one unit layout running on the same machine. A run on an empty cache was not timed alone (known issue 12) | `.ci/run` |
+| `.ci/run` on a 2-core machine | 120 minutes | not measured (known issue 12) | `.ci/run` |
 | Murphi models | no error, each under 300 s | message model in six configurations: th_protocol 691,416 states in 45 s, th_protocol_clean 614,362 in 38 s, th_protocol_write 5,166,952 in 226 s, th_protocol_retry 3,263,736 in 92 s, th_protocol_retry_clean 4,067,074 in 100 s, th_protocol_retry_write 3,181,372 in 60 s, each alone at load 10 to 200, no error; pipeline models, unchanged and not rerun, 300,546 states in 26 s and 631,582 in 64 s | `make model` (`MODEL_ONLY` naming one model) |
 
 ## Known issues
@@ -149,15 +150,14 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 1. The block was synthesized whole only on the RTL at the start of this release's closing work, before the copy-back allocation rule, the acceptance rule of review finding R30, the owner fields of ReturnTxnID, FwdNID and FwdTxnID and the tracker timing changes. There the reduced build meets 2,220 ps by only 3.8 ps before placement, short of the 200 ps aim, on th_atomic's ALU into its result FIFO. The full build misses it by 401.5 ps (TNS -137,939 ps), from a th_ingress register through the P0 launch into an SF tag macro's address, which the registered P0 choice of issue 2 is meant to cut but which has not been synthesized again. Of the later changes only th_tracker was synthesized again (issue 2), and th_mem, th_snoop and th_trk_table were not.
 2. th_tracker meets the clock alone at the reduced size with +156.9 ps, short of the 200 ps aim. The three closest paths run from an input port to an output port (`i_dbuf_full` into `o_mem_cmd`, the data command queue's hold into the P0 valid and th_hazard's victim wait into the snoop command valid), and each needs a change in the unit on the other side. The full-size th_tracker was not synthesized. With the internal tracker taken at P3 from a flop, a pass right behind a taking pass parks on trackers, and its effect on the performance workloads has not been measured. The register on the ingress head adds a cycle, so the uncontended SLC hit and the DCT snoop now take 14 and 8 cycles, exactly their limits.
 3. `make pnr` has laid out th_rsp_tx, th_rsp_route, th_regs, th_excl and th_dat_tx, each clean at both corners. th_dat_tx first stopped at pin placement, because its 1,940 ports did not fit around a die at 40% utilization, so `syn/config.mk` now sizes its die at 30%. th_hazard and th_atomic were started and stopped to leave memory for the test builds, and the other nine units (th_snoop, th_sf, th_dat_route, th_ingress, th_mem, th_dbuf, th_tracker, th_trk_store, th_slc) have not been laid out. Routing took 2 h 45 min for th_excl's 17,290 cells on a shared machine.
-4. A set/way command that finds its way locked holds new requests to that line at the ingress head, with the requests behind them, for at most the bound of microarchitecture section 2.6. maint_busy_line_victims now makes more than one dirty victim per two cycles, but no run has shown that the command found the write-back pool empty, so the rule that gives a waiting command the next free write-back entry may still be unexercised.
+4. A set/way command that finds its way locked holds new requests to that line at the ingress head, with the requests behind them, for at most the bound of microarchitecture section 2.6. The rule that gives a waiting command the next free write-back entry is exercised by maint_pool_full, whose commands find every entry taken on an idle line. No test makes a command find its way locked and the pool full at once.
 5. The workloads of interface section 9.3 never retry a class-3 request. The 200-cycle class-3 bound is shown only by perf_retry_top, which keeps one class-3 request per cluster open.
 6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle, because every new request is retried once. New requests pass waiting retries while more than four trackers are free for their class (review finding R30), but in this workload about 41 or more of the 80 trackers that class 0 may hold are held for granted retries whose re-sends wait in the mesh for rx_req credits behind new requests, so none is free beyond those held. The held count is inferred from the measured figures and was not probed. The spill mix (perf_mix_spill) misses its 0.85 target at 0.704 lines per cycle, limited by the 64-entry downstream table with no retry. These figures come from the RTL with the R30 rule and before the tracker timing changes, and perf_mix, perf_mem_hit and perf_copy_back have not been run since earlier RTL.
 7. The message model checks ReadUnique, CleanUnique and WriteUniqueFull in separate configurations to stay under the 300-second limit of `make model`, so no two of them meet on one line in a model run (`doc/protocol_model.rst` section 4). th_protocol_write took 226 s, and at the rate of an earlier run under load 30 to 33 it would miss the limit.
-8. No test reproduces the double read of an allocating WriteBackPtl that receives data in state I, which the single read of its pass replaced.
-9. `make acceptance` itself was last run whole on the RTL at the start of this release's closing work. On this RTL its shards were run by hand on the coverage builds of `.ci/run`, which differ from its own -O1 builds only by the coverage points.
-10. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
-11. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split. th_tracker kept its size when the maintenance command moved to th_trk_maint, but th_trk_table grew by about 20 lines with the registered free pick and the look-ahead read of every pick.
-12. The netlist of `make gate` is that of issue 1, so the changes listed there have not been through the gate-level check.
-13. `.ci/run` took 13 min 19 s on an 8-core machine with a warm compiler cache. A new machine starts with an empty cache, and a run on an empty cache was not timed apart from other work, so the figure for a clean CI machine is not known. It has never been run on 2 cores. The mutant rows now build beside the coverage stage from its compiled objects, so only the C++ files that a fault changes are compiled.
-14. The reference model's LPID monitor (`dv/model/th_ref_feature_pkg.sv`) ignores every write from the same cluster, while interface section 4.11 clears the monitor entries of every other LPID. A plain WriteNoSnp from one LPID of a cluster followed by an exclusive WriteNoSnp from another LPID of that cluster would be expected to pass when it must fail. No test has met the case.
-15. The owner fields that slice-bound ReturnTxnID and every snoop's FwdNID and FwdTxnID now carry change the interface, and have not had the independent review that the design review gives architecture changes. The testbench's home stub (`dv/top/th_tb_home_stub.sv`, built only with `TB_HOME_STUB` and run by no test line) still sends the old fields.
+8. `make acceptance` itself was last run whole on the RTL at the start of this release's closing work. On this RTL its shards were run by hand on the coverage builds of `.ci/run`, which differ from its own -O1 builds only by the coverage points.
+9. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
+10. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split. th_tracker kept its size when the maintenance command moved to th_trk_maint, but th_trk_table grew by about 20 lines with the registered free pick and the look-ahead read of every pick.
+11. The netlist of `make gate` is that of issue 1, so the changes listed there have not been through the gate-level check.
+12. `.ci/run` took 13 min 19 s on an 8-core machine with a warm compiler cache. A new machine starts with an empty cache, and a run on an empty cache was not timed apart from other work, so the figure for a clean CI machine is not known. It has never been run on 2 cores. The mutant rows now build beside the coverage stage from its compiled objects, so only the C++ files that a fault changes are compiled.
+13. The reference model's LPID monitor (`dv/model/th_ref_feature_pkg.sv`) ignores every write from the same cluster, while interface section 4.11 clears the monitor entries of every other LPID. A plain WriteNoSnp from one LPID of a cluster followed by an exclusive WriteNoSnp from another LPID of that cluster would be expected to pass when it must fail. No test has met the case.
+14. The owner fields that slice-bound ReturnTxnID and every snoop's FwdNID and FwdTxnID now carry change the interface, and have not had the independent review that the design review gives architecture changes.
