@@ -906,6 +906,237 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Two back-invalidations of one line on one tracker
+  // ---------------------------------------------------------------------------
+
+  // One back-invalidation fan-out of the watched line, as seen at the ports
+  typedef struct {
+    int     tracker;
+    longint first_snoop;
+    longint last_answer;
+    longint named_before;
+    int     open_snoops;
+    logic   dirty;
+    logic   written;
+  } twice_flow_t;
+
+  // The sequence checker closes a finished slice flow after 5,000 quiet
+  // cycles. The second fan-out must come sooner to find the first one open.
+  localparam longint TWICE_WINDOW = 5000;
+  localparam int     TWICE_SIDE_SET = 100;
+
+  line_addr_t  twice_line;
+  logic        twice_on = 1'b0;
+  twice_flow_t twice_flows  [$];
+  longint      twice_passes [$];
+  longint      twice_named  [NUM_TRACKERS];
+
+  initial begin
+    for (int k = 0; k < int'(NUM_TRACKERS); k++) twice_named[k] = -1;
+  end
+
+  function automatic logic twice_names_dbid(rsp_opcode_e op);
+    return op inside {RSP_COMP, RSP_COMP_DBID_RESP, RSP_DBID_RESP, RSP_DBID_RESP_ORD,
+                      RSP_RESP_SEP_DATA, RSP_COMP_CMO, RSP_PERSIST, RSP_COMP_PERSIST,
+                      RSP_COMP_STASH_DONE, RSP_STASH_DONE};
+  endfunction
+
+  // Tracker index seen in a flit other than a snoop, answer or write down of
+  // the watched fan-out
+  function automatic void twice_name(int k);
+    if (k >= 0 && k < int'(NUM_TRACKERS)) twice_named[k] = cycle;
+  endfunction
+
+  function automatic int twice_open_flow(int k);
+    int last;
+    last = twice_flows.size() - 1;
+    if (last >= 0 && twice_flows[last].tracker == k) return last;
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && twice_on) begin
+      snp_flit_t s;
+      req_flit_t rq;
+      req_flit_t down;
+      rsp_flit_t ra;
+      rsp_flit_t rt;
+      dat_flit_t da;
+      dat_flit_t dt;
+      int        i;
+      s    = snp_flit_t'(tx_snp_flit);
+      rq   = req_flit_t'(rx_req_flit);
+      down = req_flit_t'(tx_req_flit);
+      ra   = rsp_flit_t'(rx_rsp_flit);
+      rt   = rsp_flit_t'(tx_rsp_flit);
+      da   = dat_flit_t'(rx_dat_flit);
+      dt   = dat_flit_t'(tx_dat_flit);
+
+      // passes on the line
+      if (rx_req_flitv && is_cluster(rq.src_id) && rq.addr[PA_W-1:LINE_OFFSET_W] == twice_line)
+        twice_passes.push_back(cycle);
+
+      // snoops
+      if (tx_snp_flitv) begin
+        if (s.fwd_nid == HOME && s.addr == twice_line && s.opcode == SNP_CLEAN_INVALID) begin
+          i = twice_open_flow(int'(s.txn_id));
+          if (i < 0 || twice_flows[i].open_snoops == 0) begin
+            twice_flows.push_back('{tracker: int'(s.txn_id), first_snoop: cycle, last_answer: -1,
+                                    named_before: twice_named[s.txn_id], open_snoops: 0,
+                                    dirty: 1'b0, written: 1'b0});
+            i = twice_flows.size() - 1;
+          end
+          twice_flows[i].open_snoops++;
+        end else twice_name(int'(s.txn_id));
+      end
+
+      // snoop answers and data to the slice
+      if (rx_rsp_flitv && is_cluster(ra.src_id)) begin
+        i = twice_open_flow(int'(ra.txn_id));
+        if (ra.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED} && i >= 0 &&
+            twice_flows[i].open_snoops > 0) begin
+          twice_flows[i].open_snoops--;
+          twice_flows[i].last_answer = cycle;
+        end else twice_name(int'(ra.txn_id));
+      end
+      if (rx_dat_flitv && is_cluster(da.src_id)) begin
+        i = twice_open_flow(int'(da.txn_id));
+        if (da.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_PTL} && i >= 0 &&
+            twice_flows[i].open_snoops > 0) begin
+          twice_flows[i].open_snoops--;
+          twice_flows[i].last_answer = cycle;
+          if (da.resp == RESP_I_PD || da.opcode == DAT_SNP_RESP_DATA_PTL) twice_flows[i].dirty = 1'b1;
+        end else twice_name(int'(da.txn_id));
+      end
+
+      // responses and data from the slice
+      if (tx_rsp_flitv && is_cluster(rt.tgt_id) && twice_names_dbid(rt.opcode))
+        twice_name(int'(rt.dbid));
+      if (tx_dat_flitv && is_cluster(dt.tgt_id) && dt.opcode == DAT_COMP_DATA) twice_name(int'(dt.dbid));
+
+      // downstream requests owned by a tracker
+      if (tx_req_flitv && down.return_nid == HOME) begin
+        i = twice_open_flow(int'(down.return_txn_id));
+        if (down.opcode == REQ_WRITE_NO_SNP_FULL && down.addr[PA_W-1:LINE_OFFSET_W] == twice_line &&
+            down.qos == 4'hF && i >= 0)
+          twice_flows[i].written = 1'b1;
+        else twice_name(int'(down.return_txn_id));
+      end
+    end
+  end
+
+  // Whether two fan-outs of the line ran on one tracker, the first answered
+  // clean and the second with dirty data written down, with a pass on the
+  // line between them and no other use of the tracker seen at the ports
+  function automatic logic twice_reached();
+    for (int i = 0; i + 1 < twice_flows.size(); i++) begin
+      twice_flow_t first;
+      twice_flow_t second;
+      logic        pass_between;
+      first  = twice_flows[i];
+      second = twice_flows[i+1];
+      pass_between = 1'b0;
+      foreach (twice_passes[p])
+      if (twice_passes[p] > first.last_answer && twice_passes[p] < second.first_snoop)
+        pass_between = 1'b1;
+      if (first.tracker == second.tracker && !first.dirty && !first.written &&
+          first.last_answer >= 0 && second.dirty && second.written && pass_between &&
+          second.named_before < first.first_snoop &&
+          second.first_snoop - first.last_answer < TWICE_WINDOW)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void twice_report(int round);
+    foreach (twice_flows[i])
+    $display("%s: round %0d line %h fan-out on tracker %0d snoop %0d answer %0d dirty %0b written %0b tracker last named %0d",
+             test_name, round, twice_line, twice_flows[i].tracker, twice_flows[i].first_snoop,
+             twice_flows[i].last_answer, twice_flows[i].dirty, twice_flows[i].written,
+             twice_flows[i].named_before);
+  endfunction
+
+  // Take every other way of the SF set with reads that the subordinate holds
+  // open (the test sets +SUB_READ_MIN), then read one more line of the set,
+  // so the watched line is the only victim.
+  task automatic twice_force_victim(int set, int first_tag, int holder);
+    int open_reads;
+    for (int t = 0; t < sf_ways - 1; t++) run(8 + t, CMD_READ_SHARED, sf_line(set, first_tag + t));
+    repeat (150) @(posedge clk);
+    open_reads = 0;
+    for (int t = 0; t < sf_ways - 1; t++) if (!u_cluster.idle(8 + t)) open_reads++;
+    if (open_reads != sf_ways - 1)
+      case_fail($sformatf("%0d of %0d locking reads still open", open_reads, sf_ways - 1));
+    run(23, CMD_READ_SHARED, sf_line(set, first_tag + sf_ways));
+    wait_quiet(20000);
+    if (u_cluster.peek_state(holder, twice_line) != CS_I)
+      case_fail($sformatf("line %h kept by cluster %0d with every other way locked", twice_line,
+                           holder));
+  endtask
+
+  task automatic twice_round(int round, int set);
+    twice_line = sf_line(set, 1);
+    twice_flows.delete();
+    twice_passes.delete();
+    twice_on = 1'b1;
+
+    // clean copy, then the first back-invalidation
+    run_wait(0, CMD_READ_SHARED, twice_line);
+    twice_force_victim(set, 10, 0);
+
+    // free the set one line at a time, then two passes leave the line dirty
+    for (int t = 0; t < sf_ways - 1; t++) begin
+      run(8 + t, CMD_WRITE_EVICT_FULL, sf_line(set, 10 + t));
+      wait_quiet(5000);
+    end
+    run_wait(23, CMD_WRITE_EVICT_FULL, sf_line(set, 10 + sf_ways));
+    run_wait(1, CMD_READ_SHARED, twice_line);
+    run(2, CMD_READ_UNIQUE, twice_line);
+    run(2, CMD_STORE, twice_line);
+    wait_quiet(5000);
+    expect_state(2, twice_line, CS_UD);
+
+    // Internal trackers are handed out in an order that the ports do not
+    // show, so each round puts a different number of back-invalidations of
+    // other lines between the two of the watched line.
+    for (int i = 0; i < round % 4; i++)
+    run(24 + i, CMD_READ_SHARED, sf_line(TWICE_SIDE_SET, 1000 + round * 4 + i));
+    wait_quiet(5000);
+
+    // second back-invalidation, with the dirty data written down
+    twice_force_victim(set, 40, 2);
+    twice_on = 1'b0;
+    twice_report(round);
+  endtask
+
+  task automatic test_bi_same_tracker_twice();
+    int   rounds_bound;
+    int   round;
+    logic reached;
+    if (!sf_check_enabled || !image_check_enabled)
+      case_fail("needs +SF_CHECK and +IMAGE_CHECK");
+    rounds_bound = 16;
+    wait_first_credit();
+    model_fill_sf(TWICE_SIDE_SET, sf_ways, 900, 16);
+    reached = 1'b0;
+    for (round = 0; round < rounds_bound && !reached; round++) begin
+      twice_round(round, 200 + round);
+      reached = twice_reached();
+    end
+    if (!reached)
+      case_fail($sformatf("no line back-invalidated twice on one tracker in %0d rounds", rounds_bound));
+    $display("%s: line %h back-invalidated twice on one tracker in round %0d", test_name, twice_line,
+             round - 1);
+
+    wait_quiet(20000);
+    repeat (1000) @(posedge clk);
+    u_check.check_sf_superset();
+    u_check.check_memory_image();
+    read_back_all();
+    finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatcher
   // ---------------------------------------------------------------------------
 
@@ -927,5 +1158,6 @@
   initial begin select_test("wb_way_record");         test_wb_way_record();         end
   initial begin select_test("copy_back_conflicts");   test_copy_back_conflicts();   end
   initial begin select_test("err_write_reuse");       test_err_write_reuse();       end
+  initial begin select_test("bi_same_tracker_twice"); test_bi_same_tracker_twice(); end
 
 `include "th_tests_perf.svh"
