@@ -572,6 +572,13 @@ copy_back_conflicts       Every copy-back kind and Evict in three full SF      r
                           cycles
 bfm_opcodes               Every cluster opcode from every pair of requester    reduced   59
                           and other-holder states
+bi_same_tracker_twice     A line back-invalidated with a clean answer, then    reduced   658
+                          read by two clusters and back-invalidated with
+                          I_PD data that is written down, on the same
+                          internal tracker within 5,000 cycles. Rounds with
+                          0 to 3 other back-invalidations between the two
+                          repeat until a port monitor sees this, at most 16
+                          times. Image and SF checked at the end
 ========================  ===================================================  ========  ======
 
 Seeds 400 to 460 of random_hot and random_wide were run on the reduced build
