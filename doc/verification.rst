@@ -597,6 +597,13 @@ cb_ptl_state_i            An allocating WriteBackPtl whose data arrives with   b
                           Resp I after a CleanShared and after a DCT
                           fallback took the owner's dirty data, so one memory
                           read must fill the way
+bi_same_tracker_twice     A line back-invalidated with a clean answer, then    reduced   658
+                          read by two clusters and back-invalidated with
+                          I_PD data that is written down, on the same
+                          internal tracker within 5,000 cycles. Rounds with
+                          0 to 3 other back-invalidations between the two
+                          repeat until a port monitor sees this, at most 16
+                          times. Image and SF checked at the end
 ========================  ===================================================  ========  ======
 
 In cb_ptl_state_i cluster 1 holds a line UD with a few bytes stored and sends
