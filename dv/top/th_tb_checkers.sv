@@ -251,6 +251,17 @@ module th_tb_checkers
     return -1;
   endfunction
 
+  // SF owner recorded for a line, or -1 for none
+  function automatic int sf_owner(line_addr_t addr);
+    presence_t listed;
+    sf_entry_t entry;
+    int        way;
+    way = sf_way(addr, listed);
+    if (way < 0) return -1;
+    entry = sf_entry(sf_set_of(addr), way);
+    return entry[CLUSTER_W] ? int'(entry[CLUSTER_W-1:0]) : -1;
+  endfunction
+
   // SLC way holding a line, or -1
   function automatic int slc_way(line_addr_t addr, output logic dirty);
     slc_entry_t entry;

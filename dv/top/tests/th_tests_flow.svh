@@ -745,6 +745,124 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // MakeReadUnique over a dirty owner
+  // ---------------------------------------------------------------------------
+
+  localparam line_addr_t MRU_BASE = FLOW_BASE + 42'h900;
+  localparam int MRU_SETTLE = 100;
+
+  // The SF must list exactly the clusters of presence and record owner (-1
+  // for none).
+  task automatic expect_sf(line_addr_t addr, presence_t presence, int owner);
+    presence_t listed;
+    if (u_check.sf_way(addr, listed) < 0) listed = '0;
+    if (listed != presence || u_check.sf_owner(addr) != owner)
+      $fatal(1, "%s: SF lists %h with owner %0d for line %h, expected %h with owner %0d", test_name,
+             listed, u_check.sf_owner(addr), addr, presence, owner);
+  endtask
+
+  // The tag is written at the pass and the data some cycles after it
+  // arrives, so the arrays are read once the slice has been idle a while.
+  task automatic expect_slc_dirty(line_addr_t addr, line_t data);
+    logic         dirty;
+    int           way;
+    line_t        held;
+    line_poison_t poison;
+    repeat (MRU_SETTLE) @(posedge clk);
+    way = u_check.slc_way(addr, dirty);
+    if (way < 0 || !dirty) $fatal(1, "%s: line %h is not dirty in the SLC", test_name, addr);
+    held = u_check.slc_line(addr, way, poison);
+    if (held != data || poison != '0) begin
+      $display("%s: SLC line %h holds %h", test_name, addr, held);
+      $display("%s: cluster 2 wrote      %h", test_name, data);
+      $fatal(1, "%s: SLC copy of line %h does not hold the bytes cluster 2 wrote", test_name, addr);
+    end
+  endtask
+
+  // Cluster 2 writes the line and cluster 1 reads it by DCT, so cluster 2
+  // stays the SD owner beside cluster 1 in SC. The slice never sees the
+  // data, so the written bytes exist only in the two cluster copies.
+  task automatic mru_setup(line_addr_t addr, output line_t written);
+    logic dirty;
+    make_owner_dirty(2, addr);
+    flow_step_snoops(1, CMD_READ_SHARED, addr, "owner, DCT", clusters(2), 1'b1);
+    expect_state(1, addr, CS_SC);
+    expect_state(2, addr, CS_SD);
+    expect_sf(addr, clusters(1, 2), 2);
+    written = current_data(addr);
+    if (u_sub.peek(addr) == written || u_check.slc_way(addr, dirty) >= 0)
+      $fatal(1, "%s: the bytes of line %h reached the SLC or memory before the test", test_name,
+             addr);
+  endtask
+
+  // The grant must be UD (Resp UC_PD), forwarded by the owner with DCT or
+  // sent by the slice with the owner's I_PD data without it.
+  task automatic mru_from_sharer(line_addr_t addr, logic dct, line_t written);
+    flow_request(1, REQ_MAKE_READ_UNIQUE, addr, dct ? "owner, DCT" : "others, dirty data", 1'b1, 0,
+                 SIZE_64, 2'b00, clusters(2), 1'b1);
+    if (u_cluster.last_skipped[1]) $fatal(1, "%s: MakeReadUnique was not sent", test_name);
+    expect_source(1, dct ? node_id_t'(2) : HOME, "MakeReadUnique data");
+    if (u_cluster.last_grant[1] != CS_UD)
+      $fatal(1, "%s: MakeReadUnique of line %h granted %s, expected UD", test_name, addr,
+             cs_name(u_cluster.last_grant[1]));
+    expect_state(1, addr, CS_UD);
+    expect_state(2, addr, CS_I);
+    expect_sf(addr, clusters(1), 1);
+    if (u_cluster.peek_image(1, addr) != written)
+      $fatal(1, "%s: cluster 1 does not hold the bytes cluster 2 wrote to %h", test_name, addr);
+  endtask
+
+  // Cluster 1 (SC) sends MakeReadUnique while cluster 2 owns the line SD.
+  // Line x is then written back and read by cluster 3 from the SLC, and line
+  // y is snooped by a read of cluster 3 while cluster 1 holds it.
+  task automatic test_mru_sc_owner_sd(logic dct);
+    line_addr_t x;
+    line_addr_t y;
+    line_t      written_x;
+    line_t      written_y;
+    x = MRU_BASE + line_addr_t'(2 * dct);
+    y = x + 1;
+    wait_first_credit();
+
+    mru_setup(x, written_x);
+    mru_setup(y, written_y);
+    if (!dct) set_ctrl(CTRL_NO_DCT);
+    mru_from_sharer(x, dct, written_x);
+    mru_from_sharer(y, dct, written_y);
+
+    // copy-back, then a read from the SLC
+    flow_step(1, CMD_WRITE_BACK_FULL, x, "kept or dropped");
+    expect_state(1, x, CS_I);
+    expect_sf(x, '0, -1);
+    expect_slc_dirty(x, written_x);
+    flow_step_snoops(3, CMD_READ_SHARED, x, "no others, SLC", '0, 1'b1);
+    expect_source(3, HOME, "SLC copy");
+    expect_state(3, x, CS_UC);
+
+    // snoop of the new owner
+    if (dct) begin
+      flow_step_snoops(3, CMD_READ_SHARED, y, "owner, DCT", clusters(1), 1'b1);
+      expect_source(3, node_id_t'(1), "forwarded by the new owner");
+      expect_state(1, y, CS_SD);
+      flow_step(1, CMD_WRITE_BACK_FULL, y, "kept or dropped");
+      expect_state(1, y, CS_I);
+      expect_slc_dirty(y, written_y);
+    end else begin
+      flow_step_snoops(3, CMD_READ_SHARED, y, "owner, no DCT, snoop data", clusters(1), 1'b1);
+      expect_source(3, HOME, "snoop data through the slice");
+      expect_state(1, y, CS_SC);
+      if (u_sub.peek(y) != written_y)
+        $fatal(1, "%s: memory line %h does not hold the bytes cluster 2 wrote", test_name, y);
+    end
+    expect_state(3, y, CS_SC);
+
+    wait_quiet(20000);
+    repeat (MRU_SETTLE) @(posedge clk);
+    u_check.check_memory_image();
+    finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatcher
   // ---------------------------------------------------------------------------
 
@@ -983,3 +1101,5 @@
   initial begin select_test("flow_wuf_dwt_ack_late"); test_flow_write_ack_late(1'b1); end
   initial begin select_test("flow_wns_dwt_cancel_full"); test_flow_wns_dwt_cancel(REQ_WRITE_NO_SNP_FULL); end
   initial begin select_test("flow_wns_dwt_cancel_ptl"); test_flow_wns_dwt_cancel(REQ_WRITE_NO_SNP_PTL); end
+  initial begin select_test("mru_sc_owner_sd_dct");   test_mru_sc_owner_sd(1'b1); end
+  initial begin select_test("mru_sc_owner_sd_nodct"); test_mru_sc_owner_sd(1'b0); end
