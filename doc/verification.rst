@@ -354,22 +354,30 @@ SliceFlowQos       Snoops and downstream requests of the slice's own flows
 3.5 Failing on purpose
 ----------------------
 
-The checker was run twice on a scratch copy of the testbench, with the
-reduced build, to show that it fails a test that is otherwise clean. The
-runs and their results are given in the following table.
+The checker and the MakeReadUnique tests were run on a scratch copy of the
+testbench, with the reduced build, to show that each fails a test that is
+otherwise clean. The runs and their results are given in the following
+table.
 
-==================================  ============  ===========================================
-Change in the scratch copy          Run           Result
-==================================  ============  ===========================================
-The subordinate model drops the     rs_dmt,       FAIL: "DMT read without data, ReadReceipt
-ReadReceipt of its first DMT read   seed 3        or CompAck" and no legal sequence. The
-                                                  same run without the drop passes
-flow_rs_dmt expects "no others,     flow_rs_dmt,  FAIL: "saw legal condition 'no others,
-memory" for its first read          seed 102      DMT', expected 'no others, memory'"
-==================================  ============  ===========================================
+==================================  =======================  ===========================================
+Change in the scratch copy          Run                      Result
+==================================  =======================  ===========================================
+The subordinate model drops the     rs_dmt, seed 3           FAIL: "DMT read without data, ReadReceipt
+ReadReceipt of its first DMT read                            or CompAck" and no legal sequence. The
+                                                             same run without the drop passes
+flow_rs_dmt expects "no others,     flow_rs_dmt,             FAIL: "saw legal condition 'no others,
+memory" for its first read          seed 102                 DMT', expected 'no others, memory'"
+mru_sc_owner_sd_nodct expects       mru_sc_owner_sd_nodct,   FAIL: "saw legal condition 'others,
+"others, clean data" for both       seed 661                 dirty data', expected 'others, clean
+MakeReadUniques                                              data'" on both lines
+mru_sc_owner_sd_dct expects         mru_sc_owner_sd_dct,     FAIL: "cluster 1 holds 00000600902 in UD,
+cluster 1 in UC after its           seed 660                 expected UC"
+MakeReadUnique
+==================================  =======================  ===========================================
 
-Both runs used ``+SEQ_REPORT_ONLY=DmtExpCompAck,SliceFlowQos`` so that only
-the deliberate fault was counted.
+The first two runs used ``+SEQ_REPORT_ONLY=DmtExpCompAck,SliceFlowQos`` so
+that only the deliberate fault was counted. The last two used no such
+option.
 
 The unit test ``seq_check`` (``dv/unit/seq``) drives the checker alone
 with port traces written by hand after runs of the slice, and each trace
@@ -669,6 +677,13 @@ flow_wns_dwt_cancel_ptl     ExpCompAck cancelled after DBIDResp, the cancel
 flow_clean_unique           CleanUnique with no others, clean sharers and a     reduced   131
                             dirty owner
 flow_make_unique            MakeUnique with no others and with sharers          reduced   132
+mru_sc_owner_sd_dct         MakeReadUnique from SC with another cluster as SD   both      660, 662
+                            owner and DCT enabled, so the owner forwards UD,
+                            then a WriteBackFull into a dirty SLC way and a
+                            DCT read from the new owner
+mru_sc_owner_sd_nodct       The same with DCT disabled, so SnpUnique returns    reduced   661
+                            I_PD data that the slice hands on as UD, then a
+                            SnpShared whose SC_PD data is written down
 flow_evict_stash            Evict, WriteEvictOrEvict, StashOnce with and        reduced   133
                             without a stash target
 flow_clean_shared,          CMO over an absent, a clean shared, a dirty owned   reduced   134 to 136
