@@ -906,6 +906,234 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Passes parked on trackers behind back-invalidations
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned HIT_HOLD_BOUND = 160;
+  localparam int unsigned CLASS_RETRY_BOUND = 1500;
+  localparam int unsigned SERIAL_SETS = 20;
+
+  longint park_snoop_at [$];
+  bit     park_retried  [NUM_CLUSTERS];
+  bit     park_probe_on = 1'b0;
+  int     park_unused   = 0;
+  int     park_busy     = 0;
+  int     park_peak     = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      snp_flit_t s;
+      rsp_flit_t a;
+      s = snp_flit_t'(tx_snp_flit);
+      a = rsp_flit_t'(tx_rsp_flit);
+      if (tx_snp_flitv && s.opcode == SNP_CLEAN_INVALID) park_snoop_at.push_back(cycle);
+      if (tx_rsp_flitv && a.opcode == RSP_RETRY_ACK && is_cluster(a.tgt_id))
+        park_retried[a.tgt_id] = 1'b1;
+    end
+  end
+
+  // Probes of the tracker list, read only to show that a case was reached
+  always @(negedge clk) begin
+    if (rst_n && park_probe_on) begin
+      if (u_dut.u_tracker.u_table.unused_rsv_hit != '0) park_unused++;
+      if (u_dut.u_tracker.park_tracker_busy) park_busy++;
+      if (int'(u_dut.u_tracker.u_table.tracker_list_count) > park_peak)
+        park_peak = int'(u_dut.u_tracker.u_table.tracker_list_count);
+    end
+  end
+
+  function automatic void park_probe_start();
+    park_snoop_at.delete();
+    for (int c = 0; c < num_clusters; c++) park_retried[c] = 1'b0;
+    park_unused   = 0;
+    park_busy     = 0;
+    park_peak     = 0;
+    park_probe_on = 1'b1;
+  endfunction
+
+  // Fill the SF sets from first_set with lines that clusters hold dirty.
+  // Consecutive sets go to the two halves of the clusters in turn, so no
+  // cluster cache fills up and writes a line back.
+  task automatic park_fill_sets(int first_set, int sets);
+    for (int set = first_set; set < first_set + sets; set++)
+    for (int t = 0; t < sf_ways; t++) begin
+      run((set * sf_ways + t) % num_clusters, CMD_READ_UNIQUE, sf_line(set, 1 + t));
+      run((set * sf_ways + t) % num_clusters, CMD_STORE, sf_line(set, 1 + t));
+    end
+    wait_quiet(60000);
+  endtask
+
+  task automatic park_expect_idle(string what);
+    int busy;
+    busy = $countones(u_dut.u_ingress.u_pool.busy_r) + $countones(u_dut.u_ingress.u_pool.held_r);
+    if (busy != 0) case_fail($sformatf("%s: %0d trackers still busy on an idle slice", what, busy));
+  endtask
+
+  // Misses into six full SF sets are held open by a slow subordinate while
+  // their back-invalidation snoops take 300 to 400 cycles, so the passes
+  // beyond the internal trackers park on trackers. A copy-back then frees a
+  // way in every set, so a parked pass that is woken with a reserved tracker
+  // needs no victim. The reserved tracker must go back, and no tracker may
+  // stay busy once the slice is idle.
+  task automatic test_model_park_unused();
+    wait_first_credit();
+    park_fill_sets(40, 6);
+
+    park_probe_start();
+    u_mesh_snp.delay_min = 300;
+    u_mesh_snp.delay_max = 400;
+    for (int set = 40; set < 46; set++) run(set - 40 + 24, CMD_READ_SHARED, sf_line(set, 100));
+    for (int set = 40; set < 46; set++) begin
+      model_delay((set * sf_ways) % num_clusters, 60);
+      run((set * sf_ways) % num_clusters, CMD_WRITE_BACK_FULL, sf_line(set, 1));
+    end
+    wait_quiet(60000);
+    park_probe_on        = 1'b0;
+    u_mesh_snp.delay_min = 2;
+    u_mesh_snp.delay_max = 4;
+    repeat (1000) @(posedge clk);
+
+    $display("%s: %0d woken passes released their reserved tracker, at most %0d passes parked",
+             test_name, park_unused, park_peak);
+    if (park_unused == 0) case_fail("no woken pass found a free way, so the case was not reached");
+    for (int set = 40; set < 46; set++)
+    if (u_cluster.peek_state(set - 40 + 24, sf_line(set, 100)) == CS_I)
+      case_fail($sformatf("the miss into set %0d left no copy", set));
+    park_expect_idle("after the misses");
+
+    // the pool must still serve a full round of misses
+    for (int set = 40; set < 46; set++) run(set - 40 + 16, CMD_READ_SHARED, sf_line(set, 101));
+    wait_quiet(60000);
+    repeat (1000) @(posedge clk);
+    park_expect_idle("after the second round");
+    u_check.check_sf_superset();
+    u_check.check_memory_image();
+    finish();
+  endtask
+
+  // Twenty ReadShared requests, sent together from twenty clusters, each to a
+  // line that is clean in the SLC and absent from its full SF set. Every one
+  // is an SLC hit that needs a back-invalidation, so they meet the tracker
+  // list one behind another. A hit that is not retried must complete within
+  // H of its request flit, and a retried one within the retry bound.
+  task automatic test_model_bi_serial();
+    longint start;
+    longint worst;
+    longint total;
+    int     worst_cluster;
+    int     retried;
+    wait_first_credit();
+    for (int k = 0; k < SERIAL_SETS; k++) make_slc_clean(k % num_clusters, sf_line(160 + k, 100));
+    park_fill_sets(160, SERIAL_SETS);
+    for (int k = 0; k < SERIAL_SETS; k++) begin
+      int way;
+      way = u_check.slc_way(sf_line(160 + k, 100), dirty_scratch);
+      if (way < 0) case_fail($sformatf("line of set %0d left the SLC before the test", 160 + k));
+    end
+
+    park_probe_start();
+    start = cycle;
+    for (int k = 0; k < SERIAL_SETS; k++) run((k + 12) % num_clusters, CMD_READ_SHARED, sf_line(160 + k, 100));
+    wait_quiet(60000);
+    park_probe_on = 1'b0;
+    retried       = 0;
+    for (int c = 0; c < num_clusters; c++) retried += park_retried[c];
+
+    worst         = 0;
+    total         = 0;
+    worst_cluster = -1;
+    for (int k = 0; k < SERIAL_SETS; k++) begin
+      int     c;
+      int     txn;
+      longint latency;
+      c   = (k + 12) % num_clusters;
+      txn = -1;
+      for (int i = 0; i < txn_ids; i++)
+      if (req_seen_at[c][i] >= start && data_seen_at[c][i] >= 0) txn = i;
+      if (txn < 0) case_fail($sformatf("cluster %0d: request or CompData not seen", c));
+      latency = data_seen_at[c][txn] - req_seen_at[c][txn];
+      if (!park_retried[c] && latency > HIT_HOLD_BOUND)
+        case_fail($sformatf("cluster %0d: SLC hit not retried took %0d cycles, bound %0d", c,
+                            latency, HIT_HOLD_BOUND));
+      total += latency;
+      if (latency > worst) begin
+        worst         = latency;
+        worst_cluster = c;
+      end
+      if (u_cluster.last_data_src[c] != HOME)
+        case_fail($sformatf("cluster %0d: CompData from node %0d, not an SLC hit", c,
+                            u_cluster.last_data_src[c]));
+    end
+    $display("%s: %0d hits, %0d retried, mean %0d and longest %0d cycles (cluster %0d) from request flit to CompData",
+             test_name, SERIAL_SETS, retried, total / SERIAL_SETS, worst, worst_cluster);
+    $display("%s: %0d back-invalidation snoops from cycle %0d to %0d, tracker list busy %0d cycles, at most %0d passes parked",
+             test_name, park_snoop_at.size(), park_snoop_at.size() > 0 ? park_snoop_at[0] - start : -1,
+             park_snoop_at.size() > 0 ? park_snoop_at[$] - start : -1, park_busy, park_peak);
+    $display("%s: longest retry wait per class %0d %0d %0d %0d cycles", test_name,
+             model_retry_worst[0], model_retry_worst[1], model_retry_worst[2], model_retry_worst[3]);
+    if (park_snoop_at.size() < SERIAL_SETS)
+      case_fail($sformatf("%0d back-invalidation snoops for %0d misses into full sets",
+                           park_snoop_at.size(), SERIAL_SETS));
+    for (int k = 0; k < NUM_QOS_CLASSES; k++)
+    if (model_retry_worst[k] > CLASS_RETRY_BOUND)
+      case_fail($sformatf("class %0d retry waited %0d cycles", k, model_retry_worst[k]));
+    repeat (1000) @(posedge clk);
+    park_expect_idle("after the hits");
+    u_check.check_sf_superset();
+    u_check.check_memory_image();
+    finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Class-3 re-sends behind a run of grants
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned TOP_CLASS_RETRY_BOUND = 200;
+
+  function automatic line_addr_t grant_run_line(int c, int i);
+    return BASE + 42'h30000 + line_addr_t'(c * 64 + i);
+  endfunction
+
+  // Writes of classes 0 to 2 fill their room and the class-3 reservation is
+  // filled last, so the writes complete back to back, each with a Comp on
+  // tx_rsp, while 16 class-3 and 126 class-0 retries wait. Every cluster
+  // keeps at most 8 requests and one class-3 request open. Each freed
+  // tracker is granted, and a new request at the head of the receive buffer
+  // that must be retried waits for the response register, with the class-3
+  // re-sends behind it.
+  task automatic test_retry_top_grant_run();
+    wait_first_credit();
+    for (int c = 0; c < 12; c++)
+    for (int i = 0; i < (c < 10 ? 7 : 5); i++)
+    run(c, CMD_WRITE_UNIQUE_FULL, grant_run_line(c, i), 4'h0);
+    for (int i = 0; i < 7; i++) run(12, CMD_WRITE_UNIQUE_FULL, grant_run_line(12, i), 4'h4);
+    for (int i = 0; i < 7; i++) run(13, CMD_WRITE_UNIQUE_FULL, grant_run_line(13, i), 4'h8);
+    repeat (90) @(posedge clk);
+    for (int c = 14; c < 30; c++) run(c, CMD_WRITE_UNIQUE_FULL, grant_run_line(c, 8), 4'hC);
+    repeat (20) @(posedge clk);
+    for (int c = 0; c < 32; c++)
+    if (c < 14 || c >= 30) run(c, CMD_WRITE_UNIQUE_FULL, grant_run_line(c, 9), 4'hC);
+    for (int c = 14; c < 32; c++)
+    for (int i = 0; i < 7; i++) run(c, CMD_WRITE_UNIQUE_FULL, grant_run_line(c, 10 + i), 4'h0);
+    wait_quiet(100000);
+
+    $display("%s: %0d RetryAcks, %0d re-sent, longest wait per class %0d %0d %0d %0d cycles",
+             test_name, model_retry_count, model_resend_count, model_retry_worst[0],
+             model_retry_worst[1], model_retry_worst[2], model_retry_worst[3]);
+    if (model_retry_count == 0) case_fail("no RetryAck, so no retry waited");
+    if (model_retries_open() != 0)
+      case_fail($sformatf("%0d retried requests never re-sent", model_retries_open()));
+    for (int k = 0; k < NUM_QOS_CLASSES - 1; k++)
+    if (model_retry_worst[k] > CLASS_RETRY_BOUND)
+      case_fail($sformatf("class %0d retry waited %0d cycles, bound %0d", k, model_retry_worst[k],
+                           CLASS_RETRY_BOUND));
+    if (model_retry_worst[3] > TOP_CLASS_RETRY_BOUND)
+      case_fail($sformatf("class-3 retry waited %0d cycles, bound %0d", model_retry_worst[3],
+                           TOP_CLASS_RETRY_BOUND));
+    finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatcher
   // ---------------------------------------------------------------------------
 
@@ -927,5 +1155,8 @@
   initial begin select_test("wb_way_record");         test_wb_way_record();         end
   initial begin select_test("copy_back_conflicts");   test_copy_back_conflicts();   end
   initial begin select_test("err_write_reuse");       test_err_write_reuse();       end
+  initial begin select_test("model_park_unused");     test_model_park_unused();     end
+  initial begin select_test("model_bi_serial");       test_model_bi_serial();       end
+  initial begin select_test("retry_top_grant_run");   test_retry_top_grant_run();   end
 
 `include "th_tests_perf.svh"
