@@ -183,13 +183,35 @@ made, except for the entry of a set/way clean (section 2.6).
 
 A pass that lacks an internal tracker, a write-back entry, an unlocked SF
 way or an atomic slot parks on that resource's list without writing any
-state. A freed internal tracker is reserved for the oldest pass parked on
-trackers, which then replays. A released write-back entry, SF way or atomic
-slot wakes every pass parked on it, and a woken pass that still finds
-nothing parks again. A pass that sees a nonzero syndrome in any tag word writes the
-corrected row back and replays. The replay carries a flag and decides on the
-corrected words even if the syndrome repeats, which is then logged as a hard
-error, so a stuck bit cannot livelock a set.
+state. A released write-back entry, SF way or atomic slot wakes every pass
+parked on it, and a woken pass that still finds nothing parks again. A pass
+that sees a nonzero syndrome in any tag word writes the corrected row back
+and replays. The replay carries a flag and decides on the corrected words
+even if the syndrome repeats, which is then logged as a hard error, so a
+stuck bit cannot livelock a set.
+
+The list of passes parked on trackers is a FIFO in th_trk_table. While it
+holds a pass, every tracker that the free pick releases, whether it served
+a request or an internal flow, goes to the oldest parked pass instead of
+th_ingress (``free_to_list``). That tracker enters the reserved state, and
+the pass replays with it (``rsv_valid_r`` and ``rsv_trk_r``). A pass that
+needs a victim while the list holds a pass parks behind it, even when
+th_ingress offers an internal tracker (``i_tracker_list_busy``), so the
+list is served in order. th_ingress counts the tracker as busy until it is
+freed to th_ingress, so a request tracker handed on in this way stays
+counted against its class.
+
+A woken pass keeps its reservation through every outcome that does not
+commit (a wait behind its line, a park on another resource or a scrub
+replay) and uses it as the victim tracker at the P3 commit that takes a
+victim. A pass that commits without a victim, because a way was freed or
+its line entered the SF while it waited, hands the reservation back. The
+reserved tracker is loaded at that P3 with no steps and no line
+(``unused_rsv_hit``), so the free pick releases it a few cycles later to the
+next parked pass or to th_ingress. A reserved tracker is therefore never
+lost. A pass parks on trackers only when the pass ahead of it has just taken
+one, when every tracker is busy or when the list already holds a pass, so a
+tracker that will free is always in flight and the list is always woken.
 
 2.5 Ingress
 -----------
@@ -220,8 +242,10 @@ i_rsp_ready         Frees the response register and selects between the two
 Internal trackers are offered from two slots, so the next slot is offered in
 the cycle after a take. The P2 decision picks the head slot and th_tracker
 takes it at P3, from a flop. The pass one cycle behind a taking pass sees no
-internal tracker and parks, and later passes that need one park behind it
-until a tracker frees, so P2 can take one tracker every other cycle. The slots and
+internal tracker and parks. Later passes that need one park behind it, and
+each is woken by the next tracker that frees anywhere in the slice (section
+2.4), while the slots stay in th_ingress. A run of SF misses into full sets
+therefore takes victim trackers at the rate at which trackers free. The slots and
 the fresh candidate for requests are refilled from the free trackers, the
 internal slots from the lowest index and the fresh candidate from the
 highest.
@@ -949,15 +973,16 @@ port owns its macros.
 =======  ================================================================
 Cycle    Step
 =======  ================================================================
-0 to 7   Receive buffer, decode and allocation, P0 to P3, the data
-         command queue, data bank read and SECDED, as in section 6
-8        SLC data on port 2, W0. Codes become 1, the line is full
-9        W1, both SLC plane copies written. The CompData scheduler picks
+0 to 8   Receive buffer, head decision and allocation, th_tracker's
+         slot, P0 to P3, the data command queue, data bank read and
+         SECDED, as in section 6
+9        SLC data on port 2, W0. Codes become 1, the line is full
+10       W1, both SLC plane copies written. The CompData scheduler picks
          the tracker
-10       th_dat_tx grants CompData and presents read A (R0)
-11       R1, macro read of row k in both planes' A copies
-12       R2, bytes selected, flit formed in the payload stage
-13       CompData valid on tx_dat
+11       th_dat_tx grants CompData and presents read A (R0)
+12       R1, macro read of row k in both planes' A copies
+13       R2, bytes selected, flit formed in the payload stage
+14       CompData valid on tx_dat
 =======  ================================================================
 
 A WriteUniquePtl on tracker k with SnpRespDataPtl from the owner is given in
@@ -1367,25 +1392,27 @@ Cycle    SLC read hit                        DCT forwarding snoop
 =======  ==================================  =================================
 0        Flit captured in the receive        Same
          buffer
-1        Decode, tracker allocation, P0      Same
-         queue
-2 to 5   P0 to P3, data command queued       P0 to P3, snoop handed to
+1        Head decision and tracker           Same
+         allocation in th_ingress
+2        th_tracker's first slot             Same
+3 to 6   P0 to P3, data command queued       P0 to P3, snoop handed to
          at P3                               th_snoop's priority slot
-6        Data bank read issued from the      Snoop flit formed and registered
+7        Data bank read issued from the      Snoop flit formed and registered
          queue
-7        Data bank output, SECDED            Snoop flit valid
+8        Data bank output, SECDED            Snoop flit valid
          correction
-8        Line buffer rank merge (W0)
-9        Line buffer macro write (W1),
+9        Line buffer rank merge (W0)
+10       Line buffer macro write (W1),
          CompData pick registered
-10       tx_dat grant, read presented
-11       Line buffer macro read
-12       Byte select, tx_dat payload stage
-13       Flit valid
+11       tx_dat grant, read presented
+12       Line buffer macro read
+13       Byte select, tx_dat payload stage
+14       Flit valid
 =======  ==================================  =================================
 
-The targets (14 and 8 cycles) are those of interface section 9.1, and
-slc_hit_latency and dct_latency in ``make test`` measure both paths.
+The targets (14 and 8 cycles) are those of interface section 9.1, so both
+paths meet them with no cycle to spare, and any cycle added to either path
+fails slc_hit_latency or dct_latency in ``make test``.
 
 Throughput is one pass per cycle. Each pass needs at most one tag read and
 one tag write in its bank, and the write buffers absorb the writes unless P3
@@ -1393,8 +1420,9 @@ commits to an SLC bank that already holds two rows while P0 reads it, or to
 an SF bank that holds a row while P0 reads it. The data channels carry one line per cycle
 each way. With 64 downstream entries and a mean subordinate latency of 90
 cycles, traffic that reaches memory is held to about 0.71 lines per cycle by
-Little's law, so the 0.85 target is met by SLC-served traffic. 128 trackers
-held for about 110 cycles each support about 1.16 transactions per cycle. A
+Little's law, so the 0.85 target is met by SLC-served traffic. Requests use
+only the ingress pool, and its 112 trackers held for about 110 cycles each
+support about 1.02 transactions per cycle. A
 write-back entry lives about 20 cycles, so 32 entries carry more than one
 dirty victim per cycle.
 
