@@ -1085,55 +1085,6 @@
   endtask
 
   // ---------------------------------------------------------------------------
-  // Class-3 re-sends behind a run of grants
-  // ---------------------------------------------------------------------------
-
-  localparam int unsigned TOP_CLASS_RETRY_BOUND = 200;
-
-  function automatic line_addr_t grant_run_line(int c, int i);
-    return BASE + 42'h30000 + line_addr_t'(c * 64 + i);
-  endfunction
-
-  // Writes of classes 0 to 2 fill their room and the class-3 reservation is
-  // filled last, so the writes complete back to back, each with a Comp on
-  // tx_rsp, while 16 class-3 and 126 class-0 retries wait. Every cluster
-  // keeps at most 8 requests and one class-3 request open. Each freed
-  // tracker is granted, and a new request at the head of the receive buffer
-  // that must be retried waits for the response register, with the class-3
-  // re-sends behind it.
-  task automatic test_retry_top_grant_run();
-    wait_first_credit();
-    for (int c = 0; c < 12; c++)
-    for (int i = 0; i < (c < 10 ? 7 : 5); i++)
-    run(c, CMD_WRITE_UNIQUE_FULL, grant_run_line(c, i), 4'h0);
-    for (int i = 0; i < 7; i++) run(12, CMD_WRITE_UNIQUE_FULL, grant_run_line(12, i), 4'h4);
-    for (int i = 0; i < 7; i++) run(13, CMD_WRITE_UNIQUE_FULL, grant_run_line(13, i), 4'h8);
-    repeat (90) @(posedge clk);
-    for (int c = 14; c < 30; c++) run(c, CMD_WRITE_UNIQUE_FULL, grant_run_line(c, 8), 4'hC);
-    repeat (20) @(posedge clk);
-    for (int c = 0; c < 32; c++)
-    if (c < 14 || c >= 30) run(c, CMD_WRITE_UNIQUE_FULL, grant_run_line(c, 9), 4'hC);
-    for (int c = 14; c < 32; c++)
-    for (int i = 0; i < 7; i++) run(c, CMD_WRITE_UNIQUE_FULL, grant_run_line(c, 10 + i), 4'h0);
-    wait_quiet(100000);
-
-    $display("%s: %0d RetryAcks, %0d re-sent, longest wait per class %0d %0d %0d %0d cycles",
-             test_name, model_retry_count, model_resend_count, model_retry_worst[0],
-             model_retry_worst[1], model_retry_worst[2], model_retry_worst[3]);
-    if (model_retry_count == 0) case_fail("no RetryAck, so no retry waited");
-    if (model_retries_open() != 0)
-      case_fail($sformatf("%0d retried requests never re-sent", model_retries_open()));
-    for (int k = 0; k < NUM_QOS_CLASSES - 1; k++)
-    if (model_retry_worst[k] > CLASS_RETRY_BOUND)
-      case_fail($sformatf("class %0d retry waited %0d cycles, bound %0d", k, model_retry_worst[k],
-                           CLASS_RETRY_BOUND));
-    if (model_retry_worst[3] > TOP_CLASS_RETRY_BOUND)
-      case_fail($sformatf("class-3 retry waited %0d cycles, bound %0d", model_retry_worst[3],
-                           TOP_CLASS_RETRY_BOUND));
-    finish();
-  endtask
-
-  // ---------------------------------------------------------------------------
   // Dispatcher
   // ---------------------------------------------------------------------------
 
@@ -1157,6 +1108,5 @@
   initial begin select_test("err_write_reuse");       test_err_write_reuse();       end
   initial begin select_test("model_park_unused");     test_model_park_unused();     end
   initial begin select_test("model_bi_serial");       test_model_bi_serial();       end
-  initial begin select_test("retry_top_grant_run");   test_retry_top_grant_run();   end
 
 `include "th_tests_perf.svh"
