@@ -1042,9 +1042,12 @@ A copy-back allocates on an SLC miss when its class is enabled (copy-back and
 write-evict classes, both on by default) and the SF records no owner other
 than R. A sharer's clean data can be newer than memory while the owner holds
 the line SD, so it never becomes a clean SLC copy, which a later MakeInvalid
-of the owner's data would leave behind. The final SF entry removes R for
-WriteBackPtl, WriteBackFull and WriteEvictFull and is unchanged for
-WriteCleanFull. The line is released when the data has been handled.
+of the owner's data would leave behind. The owner condition applies to every
+copy-back form, the combined forms of section 4.9 included. The final SF
+entry removes R for WriteBackPtl, WriteBackFull and WriteEvictFull and is
+unchanged for WriteCleanFull. When R was the recorded owner, its removal
+also clears the owner field, as an Evict from the owner does. The line is
+released when the data has been handled.
 
 WriteEvictOrEvict is always answered as an eviction: the slice sends Comp
 (Resp I), R sends CompAck and keeps no copy, and R is removed from the SF.
@@ -1068,7 +1071,15 @@ maintenance part. The CleanSh and CleanInv parts need no extra action in the
 slice, except that WriteBackFullCleanInv also sends SnpCleanInvalid to every
 other cluster and removes the SF entry. CompCMO is sent after Comp (or after
 the copy-back data has been handled) once the write is committed. These forms
-allocate only when the CMO class is enabled (default off).
+allocate only when the CMO class is enabled (default off), and the copy-back
+forms only under the owner condition of section 4.8.
+
+The CleanSh part of a copy-back form sends no snoop, so it cleans the line
+only because R holds the only dirty copy. WriteBackFullCleanSh and
+WriteBackFullCleanShPerSep are therefore never sent from SC (section 5),
+since another cluster may then own the line in SD, and its dirty data would
+stay in its cache after CompCMO or Persist. A cluster that holds the line SC
+and needs it clean sends CleanShared.
 
 The persist forms (CleanShPerSep) never allocate. At the pass the SLC copy is
 invalidated and, if it was dirty, its data is read for merging. The merged
@@ -1184,9 +1195,11 @@ clean state or I and a failing exclusive store clear nothing.
 
 When a request needs an SF way and its set has no free way, the slice evicts
 an SF entry whose line has no transaction in flight. An internal flow sends
-SnpCleanInvalid to every cluster listed for the victim line. Dirty data is
-written to the victim line's SLC copy if it has one, otherwise down. The
-victim line is held until every snoop is answered and the write is committed.
+SnpCleanInvalid to every cluster listed for the victim line. When no internal
+tracker is offered, the request waits, in order with other such requests,
+for the next tracker that frees (section 7.2). Dirty data is written to the
+victim line's SLC copy if it has one, otherwise down. The victim line is
+held until every snoop is answered and the write is committed.
 When a write-back of the same line from the SLC is still in flight, the
 snoops are sent only after that write has been accepted by S.
 
@@ -1281,6 +1294,9 @@ A requester of WriteUnique, an atomic, a     The slice does not snoop R
 CleanInvalid or a MakeInvalid holds no
 copy, and a requester of CleanShared or a
 persist CMO holds no dirty copy
+WriteBackFullCleanSh and                     The CleanSh part sends no snoop
+WriteBackFullCleanShPerSep are sent only     (section 4.9)
+from UC, UD or SD, never from SC
 ReadNoSnp and every WriteNoSnp form,         WriteNoSnp sends no snoops and
 WriteNoSnpZero included, go only to lines    leaves the SF unchanged, so a
 that no cluster caches                       cached copy would keep its old
@@ -1378,9 +1394,12 @@ Retries racing grants            RetryAck precedes every PCrdGrant that it
                                  request. A cluster never receives more grants
                                  of a class than it has outstanding retries
                                  of that class
-New request while retries wait   A freed tracker goes to a waiting retry
-                                 before any new request, so new requests of a
-                                 class with waiting retries receive RetryAck
+New request while retries wait   Whether a new request is accepted or
+                                 retried is free while any retry is
+                                 ungranted (section 7.2). What holds is the
+                                 row above, the grant of each class in
+                                 RetryAck order, the oldest-aged rule of
+                                 section 7.2 and the bounds of section 7.3
 Set/way maintenance racing       The maintenance command is serialized with
 traffic                          the requests to the line held in that way,
                                  like a request. Traffic before it sees the
@@ -1443,7 +1462,12 @@ Retry age limit (default)   600        600          Cycles in the class queue
 For each class the slice keeps a queue of its ungranted retries in the order
 in which their RetryAcks were sent. The age of a retry counts from the cycle
 of its own RetryAck, and a retry is aged once its age reaches the age limit.
-When a tracker frees, it goes to the first of:
+A freed tracker serves internal flows first. While a request waits for an SF
+victim tracker (section 4.12), every freed tracker, of a request or of an
+internal flow, goes to that request's back-invalidation, and it counts as
+busy for its class until that flow ends. Otherwise a freed tracker refills
+the two trackers kept for internal flows when either is missing. Any other
+freed tracker goes to the first of:
 
 1. The oldest aged queue head whose class may use the tracker, whatever its
    class.
@@ -1463,7 +1487,8 @@ The reservations alone do not show free trackers, because internal flows
 may hold every free tracker while a class still has room. Grants leave at
 most one per cycle, and the margin leaves a tracker for the grant that can
 be sent in the cycle after an acceptance. Whenever four or fewer trackers
-are free, every freed tracker goes to a retry ahead of new requests.
+are free, every freed tracker that internal flows do not take goes to a
+retry ahead of new requests.
 Trackers free beyond the margin are given to new requests rather than left
 idle while grants wait for the response channel.
 
@@ -1488,13 +1513,25 @@ never fills there.
 7.3 Retry bounds
 ----------------
 
-The bounds are computed for the workloads of section 9.3 with these
-figures: every cluster keeps at most 8 requests outstanding and at most one
-per line, so at most 256 requests exist and at most 144 retries wait (256
-minus the ingress pool). A flow that does not wait behind another on its
+The bounds are computed for the full build under the workloads of section
+9.3 with these figures: every cluster keeps at most 8 requests outstanding
+and at most one per line, so at most 256 requests exist and at most 144
+retries wait (256 minus the ingress pool). A flow that does not wait behind another on its
 line holds its tracker at most H = 160 cycles (a memory read or write at 120
 cycles of subordinate latency, plus the pipeline, the mesh and CompAck). A
-re-send takes at most 20 cycles from PCrdGrant to acceptance.
+tracker handed to a back-invalidation when it frees (section 7.2) stays
+busy for its class for that flow as well, which H does not include.
+
+A re-send is accepted as soon as it reaches the head of the receive buffer,
+which takes it at most 12 cycles (4 in the mesh and 8 flits ahead of it) when
+nothing ahead of it stalls. A new request ahead of it is neither accepted
+nor retried in a cycle in which a PCrdGrant is loaded, and one that must be
+retried also waits for the response register, which the slice shares
+round-robin with the trackers' responses. The re-send can therefore also
+wait for the rest of a run of grants, up to 2 cycles for each grant. A run
+holds at most the retries that were waiting when it began, because no
+RetryAck is sent during it, so G grants after the re-send's own add at most
+2G cycles. The re-send term is R = 12 + 2G cycles.
 
 Class 3. Every cluster has at most one class-3 request outstanding, so at
 most 32 exist. 16 sit in the class-3 reservation, so at most 16 class-3
@@ -1502,7 +1539,8 @@ retries wait. Suppose a class-3 retry has 15 class-3 retries ahead of it and
 no retry older than the age limit exists. Within any window of H cycles,
 every tracker that was busy at its start frees, and the class-3 reservation
 alone supplies 16 frees, so the retry is granted within 160 cycles and
-accepted within 160 + 20 = 180 cycles, inside the 200-cycle target.
+accepted within 160 + R cycles. That is inside the 200-cycle target only
+while the run of grants that its re-send meets holds at most G = 14 grants.
 
 Any class. Take any retry. It becomes aged 600 cycles after its RetryAck.
 Once it is aged, only older aged retries are granted ahead of it out of the
@@ -1513,8 +1551,10 @@ are made ahead of it. A class-0 retry may use the 72 shared trackers
 and its own 8. Under the convoy at most 33 trackers wait behind the hot
 line, so at least 80 - 33 = 47 of them free in every window of H. The 143
 grants ahead take at most ceil(143 / 47) = 4 windows, 640 cycles. The wait
-is therefore at most 600 + 640 + 20 = 1,260 cycles, inside the 1,500-cycle
-target. Taking aged retries oldest first is what bounds the grants ahead. If
+is therefore at most 600 + 640 + R cycles. With G at most 143 that is 1,395
+cycles when the grants leave in consecutive cycles, inside the 1,500-cycle
+target, and 1,538 cycles, beyond it, when every grant waits a cycle for a
+tracker's response. Taking aged retries oldest first is what bounds the grants ahead. If
 the highest aged class went first instead, a class-0 retry could wait behind
 every class-1 retry that aged after it.
 
@@ -1522,9 +1562,10 @@ New requests. A new request takes a tracker past a waiting retry only while
 more than four trackers are free for its class. While that holds, a due
 grant always finds a tracker and waits only for the response register, in
 which a PCrdGrant goes ahead of a RetryAck or an error response. While four
-or fewer are free, every freed tracker goes to a retry first, as the figures
-above assume. The acceptance of new requests therefore adds no grant ahead
-of a retry and takes no tracker that a due grant could use.
+or fewer are free, every freed tracker that internal flows do not take goes
+to a retry first, as the figures above assume. The acceptance of new
+requests therefore adds no grant ahead of a retry and takes no tracker that
+a due grant could use.
 
 Where the bound cannot be shown. The class-3 figure above assumes that no
 aged retry is waiting and that class-3 flows do not wait behind their line.
@@ -1533,8 +1574,11 @@ class-3 retry then relies on its own reservation. In the single-line convoy,
 class-3 requests queued on the hot line can hold that reservation for up to
 33 line holds (about 1,300 cycles at 40 cycles per hold), so the 200-cycle
 bound cannot be shown for the convoy when it carries class-3 requests and
-aged retries exist at the same time. The testbench measures it on every
-workload, and a miss is reported against the unchanged target.
+aged retries exist at the same time. Nor can it be shown when a class-3
+re-send meets a run of more than 14 grants, which needs more than 14
+retries waiting while trackers free in consecutive cycles. The testbench
+measures the bound on every workload, and a miss is reported against the
+unchanged target.
 
 8. Registers
 ============
@@ -1601,9 +1645,12 @@ Bit    Class          Requests                                     Default
 9.1 Targets
 -----------
 
-The targets are given in the following table. They hold with a subordinate
-latency of 60 to 120 cycles and 32 requesters, and they are not changed to
-fit results.
+The targets are given in the following table. They hold in the full build
+with a subordinate latency of 60 to 120 cycles and 32 requesters, and they
+are not changed to fit results. The reduced build is made for layout. Its
+pipeline is the same, so the two latency targets hold there too, but its
+28-tracker pool cannot carry the retry bounds of section 7.3 or the
+throughput target, which are neither stated nor measured for it.
 
 ===============================================  =============================
 Measure                                          Target
@@ -1633,8 +1680,10 @@ bounds of section 7.3 instead.
 --------------------------
 
 Every subordinate model draws one latency per request, uniform over 60 to
-120 cycles, from the request (or, for a write, its data) to its first
-response. ReadReceipt follows the data within 4 cycles. Mesh links deliver
+120 cycles. A read's data follows its request by that latency, and
+ReadReceipt follows the data within 4 cycles. A write's DBIDResp follows its
+request within 2 to 6 cycles, and its Comp follows its data by the drawn
+latency. Mesh links deliver
 each flit 2 to 4 cycles after it is sent and return credits without extra
 stalls in measurement runs. Every cluster keeps at most 8 requests
 outstanding and at most one per line. Seeds are chosen by the testbench and
