@@ -572,6 +572,15 @@ copy_back_conflicts       Every copy-back kind and Evict in three full SF      r
                           cycles
 bfm_opcodes               Every cluster opcode from every pair of requester    reduced   59
                           and other-holder states
+model_park_unused         Misses into six full SF sets with slow snoops, then  reduced   660
+                          a copy-back frees a way in each set, so woken
+                          passes hand their reserved tracker back. Every
+                          miss completes and no tracker is busy once the
+                          slice is idle
+model_bi_serial           Twenty SLC hits into full SF sets sent together,     reduced   661
+                          each needing a back-invalidation. A hit that is
+                          not retried completes within 160 cycles, and a
+                          retry within the retry bound
 ========================  ===================================================  ========  ======
 
 Seeds 400 to 460 of random_hot and random_wide were run on the reduced build
