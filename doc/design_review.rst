@@ -330,62 +330,61 @@ The review also asked how the subordinate's write latency is measured and
 what WriteBackFullCleanSh from a non-owner does, which interface sections
 9.2, 4.9 and 5 now settle.
 
-=====================================  ========  =============================  ==============================
-Failing case                           Severity  Fix or reason for none         Coverage
-=====================================  ========  =============================  ==============================
-SF misses into full sets arrive back   high      RTL unchanged. A reserved      model_park_unused passes (a
-to back. The pass behind a taking                tracker that its pass does     woken pass hands its tracker
-pass parks on trackers and the later             not use is loaded with no      back, and no tracker is busy
-passes park behind it, so victim                 steps and freed to the next    on the idle slice).
-flows wait for frees one by one. A               parked pass or th_ingress,     model_bi_serial passes: 20
-woken pass that no longer needs its              so none is lost and no pass    SLC hits sent together into
-reserved tracker could lose it or                waits forever                  full sets, up to 17 passes
-leave the list waiting                           (microarchitecture 2.4). Any   parked, longest hit 91 cycles
-                                                 free in the slice wakes the    against 160, no retry. The
-                                                 list, so the parked passes     Murphi pipeline model still
-                                                 follow the request trackers    takes the victim tracker at
-                                                 of the hits ahead of them.     P2 and does not model the
-                                                 Interface 7.2 and 7.3 now      list
-                                                 state that such a tracker
-                                                 stays busy for its class
-A set/way command that finds its way   high      Not changed. The hold is       none
-locked holds the ingress head for                listed among the README's
-                                                 known issues
-up to 200 cycles per transaction on
-the line, so an SLC hit queued
-behind it misses 160 cycles and a
-re-send misses the retry bounds
-A new request at the head that must    medium    RTL unchanged. Interface 7.3   none
-be retried waits while PCrdGrants                now gives the re-send term as
-fill the response register, so a                 12 + 2G cycles for a run of G
-re-send behind it waits for the                  grants, so the class-3 figure
-whole grant run, not 20 cycles                   holds for runs of at most 14
-                                                 grants only. A directed
-                                                 attempt under the conditions
-                                                 of 9.2 retried no class-3
-                                                 request, because the receive
-                                                 link took about 0.66 request
-                                                 flits per cycle and the pool
-                                                 did not fill within H, so no
-                                                 case above 200 cycles was
-                                                 built
-The collision table answers every new  medium    Interface 6.2 now leaves the   ingress, ingress_full and
-request with RetryAck while retries              choice free while a retry is   ingress_due_grant (unit tests)
-wait, which contradicts the                      ungranted and lists what is    pass
-acceptance rule of interface 7.2,                checked, and 7.2 and 7.3 name
-and 7.3 leaves out the internal                  the frees taken by internal
-frees                                            flows
-The latency tables put P0 one cycle    low       Microarchitecture 3.9 and 6    slc_hit_latency (14 cycles)
-early, so they show a cycle of slack             recomputed with P0 in cycle    and dct_latency (8 cycles)
-that the 14 and 8-cycle targets do               3, and the throughput figure   pass
-not have, and rate 128 trackers                  taken from the 112 trackers
-where requests use 112                           of the ingress pool
-The targets name no build. In the      low       Interface 9.1 and 7.3 state    none
-reduced build the class-3 and convoy             the full build, and the
-arithmetic of 7.3 fails                          reduced build is for layout
-The owner condition for allocation is  low       RTL unchanged, it already did  none
-not stated for the combined copy-back            both. Interface 4.8 and 4.9
-forms, and removing the owner from               now state them
-the SF does not say that the owner
-field is cleared
-=====================================  ========  =============================  ==============================
+====  =====================================  ========  =============================  ==============================
+ID    Failing case                           Severity  Fix or reason for none         Coverage
+====  =====================================  ========  =============================  ==============================
+C1    SF misses into full sets arrive back   high      RTL unchanged. A reserved      model_park_unused passes (a
+      to back. The pass behind a taking                tracker that its pass does     woken pass hands its tracker
+      pass parks on trackers and the later             not use is loaded with no      back, and no tracker is busy
+      passes park behind it, so victim                 steps and freed to the next    on the idle slice).
+      flows wait for frees one by one. A               parked pass or th_ingress,     model_bi_serial passes: 20
+      woken pass that no longer needs its              so none is lost and no pass    SLC hits sent together into
+      reserved tracker could lose it or                waits forever                  full sets, up to 17 passes
+      leave the list waiting                           (microarchitecture 2.4). Any   parked, longest hit 91 cycles
+                                                       free in the slice wakes the    against 160, no retry. The
+                                                       list, so the parked passes     Murphi pipeline model still
+                                                       follow the request trackers    takes the victim tracker at
+                                                       of the hits ahead of them.     P2 and does not model the
+                                                       Interface 7.2 and 7.3 now      list
+                                                       state that such a tracker
+                                                       stays busy for its class
+C2    A set/way command that finds its way   high      Not changed. The hold is       none
+      locked holds the ingress head for                listed among the README's
+      up to 200 cycles per transaction on              known issues
+      the line, so an SLC hit queued
+      behind it misses 160 cycles and a
+      re-send misses the retry bounds
+C3    A new request at the head that must    medium    RTL unchanged. Interface 7.3   none
+      be retried waits while PCrdGrants                now gives the re-send term as
+      fill the response register, so a                 12 + 2G cycles for a run of G
+      re-send behind it waits for the                  grants, so the class-3 figure
+      whole grant run, not 20 cycles                   holds for runs of at most 14
+                                                       grants only. A directed
+                                                       attempt under the conditions
+                                                       of 9.2 retried no class-3
+                                                       request, because the receive
+                                                       link took about 0.66 request
+                                                       flits per cycle and the pool
+                                                       did not fill within H, so no
+                                                       case above 200 cycles was
+                                                       built
+C4    The collision table answers every new  medium    Interface 6.2 now leaves the   ingress, ingress_full and
+      request with RetryAck while retries              choice free while a retry is   ingress_due_grant (unit tests)
+      wait, which contradicts the                      ungranted and lists what is    pass
+      acceptance rule of interface 7.2,                checked, and 7.2 and 7.3 name
+      and 7.3 leaves out the internal                  the frees taken by internal
+      frees                                            flows
+C5    The latency tables put P0 one cycle    low       Microarchitecture 3.9 and 6    slc_hit_latency (14 cycles)
+      early, so they show a cycle of slack             recomputed with P0 in cycle    and dct_latency (8 cycles)
+      that the 14 and 8-cycle targets do               3, and the throughput figure   pass
+      not have, and rate 128 trackers                  taken from the 112 trackers
+      where requests use 112                           of the ingress pool
+C6    The targets name no build. In the      low       Interface 9.1 and 7.3 state    none
+      reduced build the class-3 and convoy             the full build, and the
+      arithmetic of 7.3 fails                          reduced build is for layout
+C7    The owner condition for allocation is  low       RTL unchanged, it already did  none
+      not stated for the combined copy-back            both. Interface 4.8 and 4.9
+      forms, and removing the owner from               now state them
+      the SF does not say that the owner
+      field is cleared
+====  =====================================  ========  =============================  ==============================
