@@ -612,6 +612,15 @@ bi_same_tracker_twice     A line back-invalidated with a clean answer, then    r
                           0 to 3 other back-invalidations between the two
                           repeat until a port monitor sees this, at most 16
                           times. Image and SF checked at the end
+model_park_unused         Misses into six full SF sets with slow snoops, then  reduced   660
+                          a copy-back frees a way in each set, so woken
+                          passes hand their reserved tracker back. Every
+                          miss completes and no tracker is busy once the
+                          slice is idle
+model_bi_serial           Twenty SLC hits into full SF sets sent together,     reduced   661
+                          each needing a back-invalidation. A hit that is
+                          not retried completes within 160 cycles, and a
+                          retry within the retry bound
 ========================  ===================================================  ========  ======
 
 In cb_ptl_state_i cluster 1 holds a line UD with a few bytes stored and sends
