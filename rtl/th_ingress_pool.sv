@@ -143,45 +143,68 @@ module th_ingress_pool
   count_t               request_total_r;
   count_t               request_total_nxt;
 
-  logic   [CLASSES-1:0] class_take;
   logic   [CLASSES-1:0] class_free;
-  logic   [CLASSES-1:0] class_drop;
 
   logic                 free_is_request;
   logic   [CLASS_W-1:0] free_class;
 
+  // The fresh take and the held drop both come late from the head decision,
+  // so the counts are formed for all four outcomes and the two only select.
+  // Outcome bit 0 is the take and bit 1 the drop.
+  localparam int unsigned OUTCOMES = 4;
+
+  count_t [OUTCOMES-1:0][CLASSES-1:0] reserved_used_out;
+  count_t [OUTCOMES-1:0][CLASSES-1:0] shared_used_out;
+  count_t [OUTCOMES-1:0]              shared_total_out;
+  count_t [OUTCOMES-1:0]              request_total_out;
+
   always_comb begin
-    shared_total_nxt  = shared_total_r;
-    request_total_nxt = request_total_r;
     for (int unsigned c = 0; c < CLASSES; c++) begin
-      logic [1:0] returned;
-      logic [1:0] net_returned;
-      logic [1:0] from_shared;
-      logic [1:0] from_reserved;
-      logic       net_take;
-      logic       to_reserved;
-
-      class_take[c] = i_fresh_take && (i_fresh_class == CLASS_W'(c));
       class_free[c] = i_trk_free_valid && free_is_request && (free_class == CLASS_W'(c));
-      class_drop[c] = i_held_drop && (i_held_class == CLASS_W'(c));
+    end
 
-      returned = 2'(class_free[c]) + 2'(class_drop[c]);
-      net_take = class_take[c] && (returned == 2'd0);
-      net_returned = returned - 2'(class_take[c] && (returned != 2'd0));
-      if (shared_used_r[c] >= count_t'(net_returned)) from_shared = net_returned;
-      else from_shared = shared_used_r[c][1:0];
-      from_reserved = net_returned - from_shared;
-      to_reserved = reserved_used_r[c] < reserve_r[c];
+    for (int unsigned o = 0; o < OUTCOMES; o++) begin
+      shared_total_out[o]  = shared_total_r;
+      request_total_out[o] = request_total_r;
+      for (int unsigned c = 0; c < CLASSES; c++) begin
+        logic       take;
+        logic       drop;
+        logic [1:0] returned;
+        logic [1:0] net_returned;
+        logic [1:0] from_shared;
+        logic [1:0] from_reserved;
+        logic       net_take;
+        logic       to_reserved;
 
-      reserved_used_nxt[c] = reserved_used_r[c] - count_t'(from_reserved) +
-          count_t'(net_take && to_reserved);
-      shared_used_nxt[c] = shared_used_r[c] - count_t'(from_shared) +
-          count_t'(net_take && !to_reserved);
-      shared_total_nxt = shared_total_nxt - count_t'(from_shared) +
-          count_t'(net_take && !to_reserved);
-      request_total_nxt = request_total_nxt - count_t'(returned) + count_t'(class_take[c]);
+        take = o[0] && (i_fresh_class == CLASS_W'(c));
+        drop = o[1] && (i_held_class == CLASS_W'(c));
+
+        returned = 2'(class_free[c]) + 2'(drop);
+        net_take = take && (returned == 2'd0);
+        net_returned = returned - 2'(take && (returned != 2'd0));
+        if (shared_used_r[c] >= count_t'(net_returned)) from_shared = net_returned;
+        else from_shared = shared_used_r[c][1:0];
+        from_reserved = net_returned - from_shared;
+        to_reserved = reserved_used_r[c] < reserve_r[c];
+
+        reserved_used_out[o][c] = reserved_used_r[c] - count_t'(from_reserved) +
+            count_t'(net_take && to_reserved);
+        shared_used_out[o][c] = shared_used_r[c] - count_t'(from_shared) +
+            count_t'(net_take && !to_reserved);
+        shared_total_out[o] = shared_total_out[o] - count_t'(from_shared) +
+            count_t'(net_take && !to_reserved);
+        request_total_out[o] = request_total_out[o] - count_t'(returned) + count_t'(take);
+      end
     end
   end
+
+  logic [1:0] outcome;
+
+  assign outcome           = {i_held_drop, i_fresh_take};
+  assign reserved_used_nxt = reserved_used_out[outcome];
+  assign shared_used_nxt   = shared_used_out[outcome];
+  assign shared_total_nxt  = shared_total_out[outcome];
+  assign request_total_nxt = request_total_out[outcome];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
