@@ -217,6 +217,15 @@ i_rsp_ready         Frees the response register and selects between the two
                     grant choices below
 ==================  ==========================================================
 
+The head decision itself settles late in the cycle, because the granted
+flag of the head's class and cluster is read through a one-hot AND-OR over
+all 128 pairs before the request can be accepted, retried or dropped. The
+fresh take and the drop of a held tracker that follow from it therefore
+reach no adder in the pool. The per-class usage counts, the shared total and
+the request total are formed for each of the four combinations of take and
+drop, and the two signals only select one of them. The spare count is formed
+the same way for both values of the take.
+
 Internal trackers are offered from two slots, so the next slot is offered in
 the cycle after a take. The P2 decision picks the head slot and th_tracker
 takes it at P3, from a flop. The pass one cycle behind a taking pass sees no
