@@ -129,7 +129,7 @@ passed.
 | Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,320 cycles (interface section 8) | 232 cycles (reduced) and 202 cycles (full) (maint_busy_line); with dirty victims from 24 clusters, 202 cycles (reduced) and 238 cycles (full), with 1,147 and 1,442 victim write-backs in the 2,000 cycles after the command against the one per two cycles the test requires (maint_busy_line_victims), this RTL on the `make test` builds | `make test` (maint_busy_line, maint_busy_line_victims) |
 | Set/way clean of a dirty line whose write-back Comp is held 400 cycles | BUSY set until the Comp reaches rx_rsp, then clear within 8 cycles (interface section 8) | BUSY set at every poll before the Comp, and read clear 6 to 8 cycles after it, APB read included, on both builds, this RTL | `make test` (maint_busy_wb) |
 | Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 per set, every opcode | pass on this RTL: 200,016 requests on the hot set and 202,209 on the wide set (four shards of about 50,000 each), 150,314 reads checked and 803,040 transactions sequence-checked, SF superset and final image clean in every shard. The shards of `make acceptance` were run by hand, with its seeds and plusargs, on the slice builds of `.ci/run`, which carry coverage points. The target itself passed on the RTL at the start of this release's closing work | `make acceptance` |
-| Worst slack at 2.22 ns, reduced build | 0 ps (aim 200 ps before placement) | +3.8 ps, th_atomic's ALU into its result FIFO, on the RTL at the start of this release's closing work (known issue 1) | `make synth` (reduced build) |
+| Worst slack at 2.22 ns, reduced build | 0 ps (aim 200 ps before placement) | +34.1 ps, th_atomic's ALU into its result FIFO, this RTL, with th_ingress's own worst at +390.7 ps from the receive buffer into a granted count (known issue 1) | `make synth` (reduced build) |
 | Worst slack at 2.22 ns, units of the data path alone, reduced size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_dat_route +777.4 ps from a register to an output, th_mem +226 ps, th_dbuf +386.4 ps, this RTL | `syn/synth.sh` per unit |
 | Worst slack at 2.22 ns, th_hazard alone at the full size, with the SDC's port budgets | 0 ps | +379.1 ps on every path into a flip-flop, P1 compare included; -68.0 ps on the port-to-port path from `i_p3_wb_addr` to `o_p3_victim_waits` (known issue 2), 90,753 cells, this RTL | `syn/synth.sh` per unit |
 | Worst slack at 2.22 ns, tracker units alone, with the SDC's port budgets | 0 ps | th_tracker +156.9 ps at the reduced size, from the line buffer's full flag into the downstream command opcode; th_trk_store +892.3 ps reduced and +354.3 ps full (17 register-file macros), this RTL | `syn/synth.sh` per unit |
@@ -150,7 +150,7 @@ passed.
 Each line gives the issue and its reason. Each failing test is listed as
 xfail in `dv/tests/cases/top_tests.txt` with its reason.
 
-1. The block was synthesized whole only on the RTL at the start of this release's closing work, before the copy-back allocation rule, the acceptance rule of review finding R30, the owner fields of ReturnTxnID, FwdNID and FwdTxnID and the tracker timing changes. There the reduced build meets 2,220 ps by only 3.8 ps before placement, short of the 200 ps aim, on th_atomic's ALU into its result FIFO. The full build misses it by 401.5 ps (TNS -137,939 ps), from a th_ingress register through the P0 launch into an SF tag macro's address, which the registered P0 choice of issue 2 is meant to cut but which has not been synthesized again. Of the later changes only th_tracker was synthesized again (issue 2), and th_mem, th_snoop and th_trk_table were not.
+1. The reduced build meets 2,220 ps by only 34.1 ps before placement on this RTL, short of the 200 ps aim, on th_atomic's ALU into its result FIFO. The full build was synthesized only on the RTL at the start of this release's closing work, before the copy-back allocation rule, the acceptance rule of review finding R30, the owner fields of ReturnTxnID, FwdNID and FwdTxnID and the tracker timing changes. It misses 2,220 ps by 401.5 ps (TNS -137,939 ps), from a th_ingress register through the P0 launch into an SF tag macro's address, which the registered P0 choice of issue 2 is meant to cut but which has not been synthesized again. At the full size, of the later changes only th_tracker was synthesized again (issue 2), and th_mem, th_snoop and th_trk_table were not.
 2. th_tracker meets the clock alone at the reduced size with +156.9 ps, short of the 200 ps aim. The three closest paths run from an input port to an output port (`i_dbuf_full` into `o_mem_cmd`, the data command queue's hold into the P0 valid and th_hazard's victim wait into the snoop command valid), and each needs a change in the unit on the other side. The full-size th_tracker was not synthesized. With the internal tracker taken at P3 from a flop, a pass right behind a taking pass parks on trackers. On this RTL perf_mix fell to 0.866 lines per cycle from 0.975 on earlier RTL, with 0.001 replays launched per cycle and the ingress stage held by a pass to the same set in 13.2% of cycles (0.5% on earlier RTL), but no run separates the effect of this change. The register on the ingress head adds a cycle, so the uncontended SLC hit and the DCT snoop now take 14 and 8 cycles, exactly their limits. th_hazard alone at the full size fails its port budgets by 68.0 ps on the path from `i_p3_wb_addr` through the write-back address compare to `o_p3_victim_waits`, which the unit budgets leave 20% of the period and which is timed whole only in the synthesized block.
 3. `make pnr` has laid out th_rsp_tx, th_rsp_route, th_regs, th_excl and th_dat_tx, each clean at both corners. th_dat_tx first stopped at pin placement, because its 1,940 ports did not fit around a die at 40% utilization, so `syn/config.mk` now sizes its die at 30%. th_hazard and th_atomic were started and stopped to leave memory for the test builds, and the other nine units (th_snoop, th_sf, th_dat_route, th_ingress, th_mem, th_dbuf, th_tracker, th_trk_store, th_slc) have not been laid out. Routing took 2 h 45 min for th_excl's 17,290 cells on a shared machine.
 4. A set/way command that finds its way locked holds new requests to that line at the head of the request receive buffer until it commits, and every request behind them waits too, whatever its line, re-sent retries included (design review finding R35, no fix in this release because th_ingress is being laid out). The hold ends within 200 (C + 4) cycles of the write that starts the command, for C clusters with a request open to the line, which is 2,000 cycles at C = 6 and 7,200 at C = 32 (microarchitecture section 2.6). While it lasts, an SLC read hit that is not retried can exceed the 160-cycle bound of interface section 9.1, and a retried request the 200-cycle class-3 and 1,500-cycle bounds of sections 7.3 and 9.1, each by at most the length of the hold. The 14-cycle hit and 8-cycle DCT targets are measured on an idle slice and are not affected. maint_busy_line_victims now makes more than one dirty victim per two cycles, but no run has shown that the command found the write-back pool empty, so the rule that gives a waiting command the next free write-back entry may still be unexercised.
