@@ -50,8 +50,6 @@ module m18_pair
     input  cluster_t                   i_sf_p2_owner,
     input  logic                       i_sf_p2_err_single,
     input  logic                       i_sf_p2_err_double,
-    output logic                       o_sf_p2_own_way_valid,
-    output way_t                       o_sf_p2_own_way,
     input  logic                       i_sf_p2_alloc_avail,
     input  way_t                       i_sf_p2_alloc_way,
     input  logic                       i_sf_p2_victim_valid,
@@ -82,7 +80,7 @@ module m18_pair
     input  logic                       i_slc_p2_hit_dirty,
     input  logic                       i_slc_p2_err_single,
     input  logic                       i_slc_p2_err_double,
-    output pgroup_t                    o_slc_p2_pgroup,
+    output pgroup_t                    o_slc_p1_pgroup,
     input  logic                       i_slc_p2_alloc_avail,
     input  way_t                       i_slc_p2_alloc_way,
     input  logic                       i_slc_p2_victim_valid,
@@ -121,10 +119,14 @@ module m18_pair
     input  trk_idx_t      i_slc_wr_done_trk,
 
     // ---- th_hazard
-    output logic                      o_hz_p1_valid,
-    output line_addr_t                o_hz_p1_addr,
-    output trk_idx_t                  o_hz_p1_trk,
-    output logic                      o_hz_p1_maint,
+    output logic                      o_hz_p0_valid,
+    output line_addr_t                o_hz_p0_addr,
+    output trk_idx_t                  o_hz_p0_trk,
+    output logic                      o_hz_p0_maint,
+    output logic       [ SF_WAYS-1:0] o_hz_p1_sf_lock,
+    output logic       [SLC_WAYS-1:0] o_hz_p1_slc_lock,
+    output logic                      o_hz_p1_own_sf_way_valid,
+    output way_t                      o_hz_p1_own_sf_way,
     output logic                      o_hz_p2_victim_valid,
     output line_addr_t                o_hz_p2_victim_addr,
     output logic                      o_hz_p3_valid,
@@ -143,14 +145,13 @@ module m18_pair
     output logic                      o_hz_p3_wb_valid,
     output wb_idx_t                   o_hz_p3_wb,
     output line_addr_t                o_hz_p3_wb_addr,
+    output logic                      o_hz_p3_wb_on_victim,
     output logic                      o_hz_p3_wb_slc_way_valid,
     output way_t                      o_hz_p3_wb_slc_way,
     output logic                      o_hz_trk_release_valid,
     output trk_idx_t                  o_hz_trk_release,
     input  logic                      i_hz_wb_release_valid,
     input  wb_idx_t                   i_hz_wb_release,
-    output logic       [ SF_WAYS-1:0] o_hz_p2_sf_lock,
-    output logic       [SLC_WAYS-1:0] o_hz_p2_slc_lock,
 
     // ---- th_excl
     output logic       o_excl_p1_valid,
@@ -182,6 +183,8 @@ module m18_pair
     input  wb_idx_t                        i_mem_wb_idx,
     output logic                           o_mem_wb_take,
     output line_addr_t                     o_mem_wb_addr,
+    output logic                           o_mem_wb_maint,
+    input  logic                           i_mem_wb_maint_done,
     input  logic       [MEM_EVT_PORTS-1:0] i_mem_evt_valid,
     input  mem_evt_t   [MEM_EVT_PORTS-1:0] i_mem_evt,
 
@@ -264,16 +267,15 @@ module m18_pair
 );
 
   // th_hazard to th_tracker
-  logic           hz_p2_match;
-  hz_idx_t        hz_p2_tail;
-  logic           hz_p2_own;
-  logic           hz_p2_own_sf_way_valid;
-  way_t           hz_p2_own_sf_way;
-  logic           hz_p2_own_slc_way_valid;
-  way_t           hz_p2_own_slc_way;
-  logic           hz_p3_victim_waits;
-  logic     [1:0] hz_wake_valid;
-  trk_idx_t [1:0] hz_wake_trk;
+  logic                    hz_p2_match;
+  hz_idx_t                 hz_p2_tail;
+  logic                    hz_p2_own;
+  logic                    hz_p2_own_slc_way_valid;
+  way_t                    hz_p2_own_slc_way;
+  logic     [SLC_WAYS-1:0] hz_p2_slc_lock;
+  logic                    hz_p3_victim_waits;
+  logic     [         1:0] hz_wake_valid;
+  trk_idx_t [         1:0] hz_wake_trk;
 
   th_tracker #(
       .NUM_TRACKERS     (NUM_TRACKERS),
@@ -282,12 +284,10 @@ module m18_pair
       .SF_SETS          (SF_SETS),
       .SLC_SETS         (SLC_SETS)
   ) u_tracker (
-      .i_hz_p2_slc_lock         (o_hz_p2_slc_lock),
+      .i_hz_p2_slc_lock         (hz_p2_slc_lock),
       .i_hz_p2_match            (hz_p2_match),
       .i_hz_p2_tail             (hz_p2_tail),
       .i_hz_p2_own              (hz_p2_own),
-      .i_hz_p2_own_sf_way_valid (hz_p2_own_sf_way_valid),
-      .i_hz_p2_own_sf_way       (hz_p2_own_sf_way),
       .i_hz_p2_own_slc_way_valid(hz_p2_own_slc_way_valid),
       .i_hz_p2_own_slc_way      (hz_p2_own_slc_way),
       .i_hz_p3_victim_waits     (hz_p3_victim_waits),
@@ -304,19 +304,20 @@ module m18_pair
   ) u_hazard (
       .i_clk                    (i_clk),
       .i_rst_n                  (i_rst_n),
-      .i_p1_valid               (o_hz_p1_valid),
-      .i_p1_addr                (o_hz_p1_addr),
-      .i_p1_trk                 (o_hz_p1_trk),
-      .i_p1_maint               (o_hz_p1_maint),
+      .i_p0_valid               (o_hz_p0_valid),
+      .i_p0_addr                (o_hz_p0_addr),
+      .i_p0_trk                 (o_hz_p0_trk),
+      .i_p0_maint               (o_hz_p0_maint),
+      .o_p1_sf_lock             (o_hz_p1_sf_lock),
+      .o_p1_slc_lock            (o_hz_p1_slc_lock),
+      .o_p1_own_sf_way_valid    (o_hz_p1_own_sf_way_valid),
+      .o_p1_own_sf_way          (o_hz_p1_own_sf_way),
       .o_p2_match               (hz_p2_match),
       .o_p2_tail                (hz_p2_tail),
       .o_p2_own                 (hz_p2_own),
-      .o_p2_own_sf_way_valid    (hz_p2_own_sf_way_valid),
-      .o_p2_own_sf_way          (hz_p2_own_sf_way),
       .o_p2_own_slc_way_valid   (hz_p2_own_slc_way_valid),
       .o_p2_own_slc_way         (hz_p2_own_slc_way),
-      .o_p2_sf_lock             (o_hz_p2_sf_lock),
-      .o_p2_slc_lock            (o_hz_p2_slc_lock),
+      .o_p2_slc_lock            (hz_p2_slc_lock),
       .i_p2_victim_valid        (o_hz_p2_victim_valid),
       .i_p2_victim_addr         (o_hz_p2_victim_addr),
       .i_p3_valid               (o_hz_p3_valid),
@@ -336,6 +337,7 @@ module m18_pair
       .i_p3_wb_valid            (o_hz_p3_wb_valid),
       .i_p3_wb                  (o_hz_p3_wb),
       .i_p3_wb_addr             (o_hz_p3_wb_addr),
+      .i_p3_wb_on_victim        (o_hz_p3_wb_on_victim),
       .i_p3_wb_slc_way_valid    (o_hz_p3_wb_slc_way_valid),
       .i_p3_wb_slc_way          (o_hz_p3_wb_slc_way),
       .i_trk_release_valid      (o_hz_trk_release_valid),
