@@ -30,13 +30,13 @@ for id in "${ids[@]}"; do
     continue
   fi
 
-  # gold/ and gate/ hold the RTL and any wrapper of the row
+  # gold/ and gate/ hold the RTL and every proof wrapper, as rows can share one
   work=$build/$id
   rm -rf "$work"
   mkdir -p "$work/gold" "$work/gate"
   for side in gold gate; do
     cp "$root"/rtl/*.sv "$work/$side/"
-    cp "$here/$id"_*.sv "$work/$side/" 2>/dev/null
+    cp "$here"/*.sv "$work/$side/"
   done
   if ! read -r found at < <("$here/run.sh" --locate "$id" "$root"); then
     printf '%-9s %s: line gone from %s\n' FAIL "$id" "$file"
