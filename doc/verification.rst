@@ -1464,29 +1464,29 @@ Target                   Rows
 A surviving row is closed by a test that kills it, by an equivalence proof,
 or by a waiver with its reason, and at most two rows may be waived.
 ``prove.sh`` copies ``rtl/`` into ``gold/`` and ``gate/``, applies the row to
-``gate/`` and runs the row's eqy file or Yosys script. eqy stopped in its
-partition step on th_mem and th_tracker, so those proofs call the Yosys
+``gate/`` and runs the row's Yosys script. The scripts call the Yosys
 equivalence passes (``equiv_make``, ``equiv_simple``, ``equiv_induct``)
-directly. Every register is matched by name except those named in the
+directly, because eqy stopped in its partition step on th_mem and
+th_tracker. Every register is matched by name except those named in the
 table below, whose values ``equiv_simple`` traces back to matched signals,
-so a passing ``equiv_status`` holds from reset on, not only to a depth. eqy
-proves each partition of m03 by k-induction at depth 4 (SymbiYosys
-``mode prove``). A purely
-combinational unit is compared by a miter and Yosys's ``sat`` pass. A
-proof that fails or ends undecided fails its row, because
-``equiv_status -assert`` stops on any unproven cell, ``sat -verify`` stops
-on a counterexample and eqy exits with an error unless every partition
-passes. On the shared machine ``make mutants-prove`` took 314 s (m03), 9 s
-(m12), 65 s (m18), 67 s (m22) and 56 s (m28), under 0.3 GB in all, as
-measured with ``/usr/bin/time``, so ``make mutants`` and ``make ci`` run
-them. The proofs are given in the following table.
+so a passing ``equiv_status`` holds from reset on, not only to a depth. A
+purely combinational unit is compared by a miter and Yosys's ``sat`` pass.
+A proof that does not elaborate, fails or ends undecided fails its row,
+because Yosys exits with an error, ``equiv_status -assert`` stops on any
+unproven cell and ``sat -verify`` stops on a counterexample. On the shared
+machine ``make mutants-prove`` took 49 s (m03), 10 s (m12), 67 s (m18),
+52 s (m22) and 45 s (m28) as printed by ``prove.sh``, and no proof used
+more than 0.32 GB as measured with ``/usr/bin/time``, so ``make mutants``
+and ``make ci`` run them. The proofs are given in the following table.
 
 =====  ====================  ===============================================
 Row    Proof                 Scope and assumptions
 =====  ====================  ===============================================
-m03    ``m03.eqy``           th_hazard at NUM_TRACKERS=4, WB_ENTRIES=2,
-                             SF_SETS=8, SLC_SETS=4, with the two changed
-                             registers unmatched
+m03    ``m03.ys``            th_tracker and th_hazard joined as in th_home
+                             (``m18_pair.sv``) at NUM_TRACKERS=8,
+                             INTERNAL_TRACKERS=2, WB_ENTRIES=2, SF_SETS=8,
+                             SLC_SETS=4, with th_hazard's P3 victim valid
+                             flag unmatched
 m12    ``m12.ys``            th_trk_decide at SF_SETS=8, SLC_SETS=4, once
                              with i_hz_own clear and once with i_hz_match
                              clear, together with the th_hazard proof of
@@ -1530,13 +1530,26 @@ the first clock edge after reset, while no pass is in P2. The flag goes only
 to th_tracker, which reads it beside the P2 match flag, also cleared by
 reset, and copies it to P3, where it is used only with a valid pass. The
 wrapper ``m18_pair.sv`` joins th_tracker and th_hazard as th_home does and
-brings out every port that leaves the pair there. The flag, the P3 copy and
-the wires that carry the flag are left unmatched (``m18_unmatched.txt``),
+brings out every port that leaves the pair there, together with
+th_tracker's outputs to th_hazard. The flag, the P3 copy and the wires that
+carry the flag are left unmatched (``m18_unmatched.txt``),
 and ``m18.ys`` proves the pair unchanged with every other register and
 every output matched. The same script fails when the flag's value outside
 reset is changed as well, so the unmatched signals do not hide a
 difference (run by hand with Yosys). m18 was waived until this proof was
 written.
+
+m03 sets th_hazard's P3 victim valid flag during reset, so on the first
+cycle after reset ``o_p3_victim_waits`` follows ``i_p3_wb_valid`` and
+``i_p3_wb_on_victim`` instead of staying low. A proof on th_hazard alone
+fails, because free inputs can assert both in that cycle. In th_home they
+come from th_tracker, whose P3 is empty after reset, and th_tracker is the
+only consumer of ``o_p3_victim_waits``. ``m03.ys`` therefore proves the row
+on the same pair as m18, with only the flag unmatched
+(``m03_unmatched.txt``). When the flag is also set outside reset, the same
+script leaves the wire that carries ``o_p3_victim_waits`` unproven and
+fails, so the unmatched flag does not hide a difference (run by hand with
+Yosys).
 
 One row is waived. m04 makes an atomic result wait for line buffer port 2
 while SLC read data goes to the write-back pool, which does not use that
@@ -1561,7 +1574,7 @@ Row    Unit         Test                  Result       Check that failed, or not
 =====  ===========  ====================  ===========  ==============================================
 m01    th_atomic    atomic                killed       Assertion a_operand_before_alu in th_atomic
 m02    th_hazard    tb_th_hazard          killed       Two wakes not reported together (tb_th_hazard)
-m03    th_hazard    (proof)               proved       eqy, m03.eqy
+m03    th_hazard    (proof)               proved       Yosys, m03.ys, with th_tracker
 m04    th_home      smoke                 waived       Not run, see section 9.2
 m10    th_snoop     snoop                 killed       Snoop completion differs from the model
 m11    th_tracker   wb_race               killed       Traffic not finished within 5,000 cycles
