@@ -334,10 +334,10 @@ their result on this RTL.
 ====  ==============================  ========  ==============================  ==============================
 ID    Failing case                    Severity  Fix                             Coverage
 ====  ==============================  ========  ==============================  ==============================
-R31   Cluster 1 holds line L SC and   high      Specification. A unique read    None yet.
-      cluster 2 holds it SD. With               ends in the state of its grant  mru_sc_owner_sd_dct and
-      DCT, cluster 2 forwards                   (UD for Resp UC_PD) and takes   mru_sc_owner_sd_nodct are to
-      CompData UC_PD to cluster 1's             the CompData bytes, except a    be added
+R31   Cluster 1 holds line L SC and   high      Specification. A unique read    mru_sc_owner_sd_dct (both
+      cluster 2 holds it SD. With               ends in the state of its grant  builds) and
+      DCT, cluster 2 forwards                   (UD for Resp UC_PD) and takes   mru_sc_owner_sd_nodct
+      CompData UC_PD to cluster 1's             the CompData bytes, except a    (reduced) pass
       MakeReadUnique, and without               MakeReadUnique requester that
       DCT the slice grants UD. The              still holds its copy SD or UD,
       interface had cluster 1 end in            which keeps its own bytes and

@@ -126,20 +126,21 @@ passed.
 | SLC hit under memory-bound load, longest, not retried | at most 160 cycles | 31 cycles over 78 hits (1,896 retried hits waited up to 642), this RTL | `make perf` (perf_mem_hit) |
 | 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.295 lines per cycle, 1.00 retries per accepted request, 32.0 of 64 downstream entries busy, 40.2 class-0 grants awaiting their re-send on average (57 at most), this RTL (known issue 6) | `make perf` (perf_mem_bound) |
 | Copy-backs that evict dirty SLC lines | none | 0.269 data flits per cycle, this RTL (0.275 on earlier RTL) | `make perf` (perf_copy_back) |
-| Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,320 cycles (interface section 8) | 232 cycles (reduced) and 202 cycles (full) (maint_busy_line); with dirty victims from 24 clusters, 202 cycles (reduced) and 238 cycles (full), with 1,147 and 1,442 victim write-backs in the 2,000 cycles after the command against the one per two cycles the test requires (maint_busy_line_victims), this RTL on the `make test` builds | `make test` (maint_busy_line, maint_busy_line_victims) |
+| Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,320 cycles (interface section 8) | 232 cycles (reduced) and 202 cycles (full) (maint_busy_line); with dirty victims from 24 clusters, 199 cycles (reduced) and 232 cycles (full), with 1,127 and 1,432 victim write-backs in the 2,000 cycles after the command against the one per two cycles the test requires (maint_busy_line_victims), this RTL in `.ci/run` | `make test` (maint_busy_line, maint_busy_line_victims) |
 | Set/way clean of a dirty line whose write-back Comp is held 400 cycles | BUSY set until the Comp reaches rx_rsp, then clear within 8 cycles (interface section 8) | BUSY set at every poll before the Comp, and read clear 6 to 8 cycles after it, APB read included, on both builds, this RTL | `make test` (maint_busy_wb) |
-| Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 per set, every opcode | pass on this RTL: 200,016 requests on the hot set and 202,209 on the wide set (four shards of about 50,000 each), 150,314 reads checked and 803,040 transactions sequence-checked, SF superset and final image clean in every shard. The shards of `make acceptance` were run by hand, with its seeds and plusargs, on the slice builds of `.ci/run`, which carry coverage points. The target itself passed on the RTL at the start of this release's closing work | `make acceptance` |
-| Worst slack at 2.22 ns, reduced build | 0 ps (aim 200 ps before placement) | +34.1 ps, th_atomic's ALU into its result FIFO, this RTL, with th_ingress's own worst at +390.7 ps from the receive buffer into a granted count (known issue 1) | `make synth` (reduced build) |
+| Set/way clean, then clean and invalidate, of an idle dirty line with every write-back entry taken | BUSY clear within 1,120 cycles (interface section 8, no cluster on the line) | 382 and 373 cycles (reduced, 16 entries) and 358 and 358 cycles (full, 32 entries) after the command, the first entry freed 111 and 91 cycles after it and taken by the command's write-back, this RTL in `.ci/run` | `make test` (maint_pool_full) |
+| Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 per set, every opcode | pass on this RTL: 200,016 requests on the hot set and 202,211 on the wide set (four shards of about 50,000 each), 150,135 reads checked and 803,073 transactions sequence-checked, SF superset and final image clean in every shard, in 17 minutes | `make acceptance` |
+| Worst slack at 2.22 ns, reduced build | 0 ps (aim 200 ps before placement) | +34.1 ps, TNS 0, th_atomic's ALU into its result FIFO, with th_ingress's own worst at +390.7 ps, this RTL (known issue 1) | `make synth` (reduced build) |
 | Worst slack at 2.22 ns, units of the data path alone, reduced size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_dat_route +777.4 ps from a register to an output, th_mem +226 ps, th_dbuf +386.4 ps, this RTL | `syn/synth.sh` per unit |
-| Worst slack at 2.22 ns, th_hazard alone at the full size, with the SDC's port budgets | 0 ps | +379.1 ps on every path into a flip-flop, P1 compare included; -68.0 ps on the port-to-port path from `i_p3_wb_addr` to `o_p3_victim_waits` (known issue 2), 90,753 cells, this RTL | `syn/synth.sh` per unit |
-| Worst slack at 2.22 ns, tracker units alone, with the SDC's port budgets | 0 ps | th_tracker +156.9 ps at the reduced size, from the line buffer's full flag into the downstream command opcode; th_trk_store +892.3 ps reduced and +354.3 ps full (17 register-file macros), this RTL | `syn/synth.sh` per unit |
-| Worst slack at 2.22 ns, full build | 0 ps | -401.5 ps (TNS -137,939 ps), from a th_ingress register through the P0 launch into an SF tag macro's address, on the RTL of the reduced-build row (known issue 1) | `make synth` |
-| Reduced build size | 50,000 cells per unit | 422,606 cells, 68,720 flops, 155 macros; largest unit th_slc at 48,068 cells, on the RTL of the row above | `make synth` (reduced build) |
-| Full build size | | 716,660 cells, 109,191 flops, 422 macros; largest units th_tracker 147,956 cells, th_dbuf 107,219, th_hazard 91,847 and th_snoop 88,101, on the RTL of the row above | `make synth` |
-| Layout, reduced build, unit by unit | every net routed, no DRC, no negative slack at WC and BC | th_rsp_tx (483 cells): setup +152.4 ps, hold +31.2 ps; th_rsp_route (2,492 cells): +669.3 ps, +44.2 ps; th_regs (8,587 cells): +129.9 ps, +19.9 ps; th_excl (17,290 cells): +106.4 ps, +15.0 ps; th_dat_tx (6,597 cells, die sized for its ports): +108.9 ps, +11.2 ps; each with 0 DRC and 0 unrouted nets, on this release's RTL of those units (known issue 3) | `make pnr UNIT=...` |
-| Synthesized reduced netlist from X in Icarus | every control output known after reset, one transaction correct | pass after 205 cycles: ID, BUILD and CTRL registers and one ReadShared served from memory, on the netlist of the reduced-build row above | `make gate` |
-| `make formal` | every proof and mirror passes | 8 of 8 rows pass: th_hazard proved by PDR at two trackers with the maintenance input driven and its cover reached, every proof unbounded (the ingress pool by k-induction at k = 2, the rest by PDR), this RTL, with the ingress pool, LPID monitor and th_hazard rows run again alone after their change | `make formal` |
-| Line and branch coverage per unit | 90% | met by every unit: lowest th_home at 95.1% of branches and th_mem at 97.2% of lines, th_tracker at 99.6% of lines and 99.5% of branches, in `.ci/run` on a clean clone of this RTL (353 runs, every one passing) | `make coverage` in `make ci` |
+| Worst slack at 2.22 ns, units of the pipeline alone at the full size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_sf +39.1 ps from `i_p0_addr` into a tag macro address; th_slc +113.5 ps; th_hazard +344.4 ps; th_ingress +119.2 ps from `i_rsp_ready` into the pool's shared count (+255.6 ps at the reduced size), this RTL (known issue 1) | `syn/synth.sh` per unit |
+| Worst slack at 2.22 ns, tracker units alone, with the SDC's port budgets | 0 ps (aim 200 ps) | th_tracker +178.0 ps at the reduced size (44,580 cells), from the line buffer's full flag into the downstream command, this RTL, and +60.8 ps at the full size on this RTL before th_trk_maint's wait for the set/way write-back (known issue 2); th_trk_store +892.3 ps reduced and +351.9 ps full (17 register-file macros), this RTL | `syn/synth.sh` per unit |
+| Worst slack at 2.22 ns, full build | 0 ps | +34.1 ps, TNS 0, th_atomic's ALU into its result FIFO, this RTL. The P0 launch into the SF tag macro address, which missed by 401.5 ps on earlier RTL, now has +224.7 ps | `make synth` |
+| Reduced build size | 50,000 cells per unit | 428,824 cells, 69,340 flops, 155 macros; largest unit th_slc at 48,199 cells, this RTL | `make synth` (reduced build) |
+| Full build size | | 731,428 cells, 110,470 flops, 422 macros; largest units th_tracker 154,279 cells, th_dbuf 112,748, th_hazard 92,026 and th_snoop 87,016, this RTL | `make synth` |
+| Layout, reduced build, unit by unit | every net routed, no DRC, no negative slack at WC and BC | th_rsp_tx (483 cells): setup +152.4 ps, hold +31.2 ps; th_rsp_route (2,492 cells): +669.3 ps, +44.2 ps; th_regs (8,587 cells): +129.9 ps, +19.9 ps; th_excl (17,290 cells): +106.4 ps, +15.0 ps; th_dat_tx (6,597 cells, die sized for its ports): +108.9 ps, +11.2 ps; th_dat_route (30,996 cells): +409.9 ps, +35.6 ps; th_atomic (40,392 cells): +166.5 ps, +27.7 ps; each with 0 DRC and 0 unrouted nets, on this RTL of those units. Nine units are not laid out (known issue 3) | `make pnr UNIT=...` |
+| Synthesized reduced netlist from X in Icarus | every control output known after reset, one transaction correct | pass after 206 cycles: ID, BUILD and CTRL registers and one ReadShared served from memory, on the netlist of this RTL's reduced build | `make gate` |
+| `make formal` | every proof and mirror passes | 8 of 8 rows pass in `.ci/run` on this RTL, every proof unbounded (the ingress pool by k-induction at k = 2, the rest by PDR), th_hazard at two trackers with the maintenance input driven and its cover reached at depth 13 | `make formal` |
+| Line and branch coverage per unit | 90% | met by every unit: lowest th_home at 95.1% of branches and th_mem at 97.2% of lines, th_tracker at 99.4% of lines and 99.6% of branches, in `.ci/run` on a clean clone of this RTL (371 runs, every one passing) | `make coverage` in `make ci` |
 | Mutants | every row killed or proved equivalent, at most two waived | 32 live rows on this RTL: 26 killed, 5 proved equivalent (m03, m12, m18, m22, m28), 1 waived (m04), none surviving. `.ci/run` scored the whole table against the unmutated runs of the coverage stage while m18 was still waived, and m37, m39 and the five proofs were run again alone afterwards (`dv/mutants/run.sh m37 m39`, `make mutants-prove`). m38 and m39 restore the faults of m07 and m36, dropped unrun, and m37 is killed by mt_wb_park from a zero initial state | `make ci` (`make mutants` alone runs its own baselines) |
 | `.ci/run` on a clean clone, 8-core machine | half an hour | 13 min 19 s with a warm compiler cache, this RTL: lint, elaboration, 353 test runs with coverage, formal and 32 mutant rows (14 minutes of row time beside the rest), with a full-build synthesis and one unit layout running on the same machine. A run on an empty cache was not timed alone (known issue 13) | `.ci/run` |
 | `.ci/run` on a 2-core machine | 120 minutes | not measured (known issue 13) | `.ci/run` |
@@ -150,18 +151,17 @@ passed.
 Each line gives the issue and its reason. Each failing test is listed as
 xfail in `dv/tests/cases/top_tests.txt` with its reason.
 
-1. The reduced build meets 2,220 ps by only 34.1 ps before placement on this RTL, short of the 200 ps aim, on th_atomic's ALU into its result FIFO. The full build was synthesized only on the RTL at the start of this release's closing work, before the copy-back allocation rule, the acceptance rule of review finding R30, the owner fields of ReturnTxnID, FwdNID and FwdTxnID and the tracker timing changes. It misses 2,220 ps by 401.5 ps (TNS -137,939 ps), from a th_ingress register through the P0 launch into an SF tag macro's address, which the registered P0 choice of issue 2 is meant to cut but which has not been synthesized again. At the full size, of the later changes only th_tracker was synthesized again (issue 2), and th_mem, th_snoop and th_trk_table were not.
-2. th_tracker meets the clock alone at the reduced size with +156.9 ps, short of the 200 ps aim. The three closest paths run from an input port to an output port (`i_dbuf_full` into `o_mem_cmd`, the data command queue's hold into the P0 valid and th_hazard's victim wait into the snoop command valid), and each needs a change in the unit on the other side. The full-size th_tracker was not synthesized. With the internal tracker taken at P3 from a flop, a pass right behind a taking pass parks on trackers. On this RTL perf_mix fell to 0.866 lines per cycle from 0.975 on earlier RTL, with 0.001 replays launched per cycle and the ingress stage held by a pass to the same set in 13.2% of cycles (0.5% on earlier RTL), but no run separates the effect of this change. The register on the ingress head adds a cycle, so the uncontended SLC hit and the DCT snoop now take 14 and 8 cycles, exactly their limits. th_hazard alone at the full size fails its port budgets by 68.0 ps on the path from `i_p3_wb_addr` through the write-back address compare to `o_p3_victim_waits`, which the unit budgets leave 20% of the period and which is timed whole only in the synthesized block.
-3. `make pnr` has laid out th_rsp_tx, th_rsp_route, th_regs, th_excl and th_dat_tx, each clean at both corners. th_dat_tx first stopped at pin placement, because its 1,940 ports did not fit around a die at 40% utilization, so `syn/config.mk` now sizes its die at 30%. th_hazard and th_atomic were started and stopped to leave memory for the test builds, and the other nine units (th_snoop, th_sf, th_dat_route, th_ingress, th_mem, th_dbuf, th_tracker, th_trk_store, th_slc) have not been laid out. Routing took 2 h 45 min for th_excl's 17,290 cells on a shared machine.
-4. A set/way command that finds its way locked holds new requests to that line at the head of the request receive buffer until it commits, and every request behind them waits too, whatever its line, re-sent retries included (design review finding R35, no fix in this release because th_ingress is being laid out). The hold ends within 200 (C + 4) cycles of the write that starts the command, for C clusters with a request open to the line, which is 2,000 cycles at C = 6 and 7,200 at C = 32 (microarchitecture section 2.6). While it lasts, an SLC read hit that is not retried can exceed the 160-cycle bound of interface section 9.1, and a retried request the 200-cycle class-3 and 1,500-cycle bounds of sections 7.3 and 9.1, each by at most the length of the hold. The 14-cycle hit and 8-cycle DCT targets are measured on an idle slice and are not affected. maint_busy_line_victims now makes more than one dirty victim per two cycles, but no run has shown that the command found the write-back pool empty, so the rule that gives a waiting command the next free write-back entry may still be unexercised.
-5. The workloads of interface section 9.3 seldom retry a class-3 request. On this RTL perf_retry_wide retried two, the longer waiting 87 cycles, and perf_retry_hot and perf_retry_convoy retried none. The 200-cycle class-3 bound is therefore shown mainly by perf_retry_top, which keeps one class-3 request per cluster open and retried 326 of them, each accepted within 120 cycles.
+1. The reduced build meets 2,220 ps before placement by 34.1 ps and the full build by 34.1 ps, both on th_atomic's ALU into its result FIFO, short of the 200 ps aim for the reduced build. Synthesized alone with the SDC's port budgets, th_sf at the full size has +39.1 ps from `i_p0_addr` into the tag macro address, because one gate drives the address pins of 20 macros with no buffer tree in the estimate, and th_ingress at the full size has +119.2 ps from `i_rsp_ready` through the grant into the pool's shared count.
+2. th_tracker meets the clock alone with +178.0 ps at the reduced size and +60.8 ps at the full size (the latter on this RTL before th_trk_maint's wait for the set/way write-back), short of the 200 ps aim. The closest path runs from the input `i_dbuf_full` to the output `o_mem_cmd`, which the unit budgets leave 20% of the period and which needs a change in th_dbuf to remove. With the internal tracker taken at P3 from a flop, a pass right behind a taking pass parks on trackers. perf_mix fell to 0.866 lines per cycle from 0.975 on earlier RTL, with the ingress stage held by a pass to the same set in 13.2% of cycles (0.5% on earlier RTL), and no run separates the effect of this change. The register on the ingress head adds a cycle, so the uncontended SLC hit and the DCT snoop take 14 and 8 cycles, exactly their limits.
+3. `make pnr` has laid out seven of the sixteen units on this RTL: th_rsp_tx, th_rsp_route, th_regs, th_excl, th_dat_tx, th_dat_route and th_atomic, each clean at both corners. th_snoop reached detailed routing and was then killed by the machine running out of memory while `.ci/run` started beside it (its router used 13.5 GB), which is no result of the design. th_ingress, th_mem, th_hazard, th_dbuf, th_tracker, th_trk_store, th_slc and th_sf have not been laid out. The flow took 11.3 GB and 1 h 40 min for th_dat_route (28,663 cells after synthesis) and 14.4 GB and 1 h 22 min for th_atomic (35,280), both at their detailed routing, so two units of that size cannot route at once beside a test build on a 24 GB machine.
+4. A set/way command that finds its way locked holds new requests to that line at the head of the request receive buffer until it commits, and every request behind them waits too, whatever its line, re-sent retries included (design review finding R35, no fix in this release). The hold ends within 200 (C + 4) cycles of the write that starts the command, for C clusters with a request open to the line, which is 2,000 cycles at C = 6 and 7,200 at C = 32 (microarchitecture section 2.6). While it lasts, an SLC read hit that is not retried can exceed the 160-cycle bound of interface section 9.1, and a retried request the 200-cycle class-3 and 1,500-cycle bounds of sections 7.3 and 9.1, each by at most the length of the hold. The 14-cycle hit and 8-cycle DCT targets are measured on an idle slice and are not affected. maint_pool_full shows a command taking the next free write-back entry when it finds the pool full, but no test has a command find its way locked and the pool full at once.
+5. The retry bound of interface section 7.3 counts a re-send's wait as 12 + 2G cycles behind a run of G grants, because a new request at the head is neither accepted nor retried in a cycle that loads a grant. With grants every other cycle the arithmetic gives 1,538 cycles for classes 0 to 2, over the 1,500-cycle bound, and class 3 stays under 200 only while G is at most 14 (review finding C3). No test has built such a run, and the workloads of section 9.3 seldom retry a class-3 request: perf_retry_wide retried two and perf_retry_hot and perf_retry_convoy none, so the 200-cycle class-3 bound is shown mainly by perf_retry_top, which keeps one class-3 request per cluster open.
 6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle on this RTL, because every new request is retried once (1.00 RetryAck per accepted request). New requests pass waiting retries only while more than four trackers are free for their class (review finding R30). The testbench now counts at the slice ports the PCrdGrants whose re-sent request has not reached rx_req. Class 0, the only class of the mix, may hold 80 trackers. On average 40.2 of them (57 at most) were held for such grants beside 35.5 busy trackers, so the class stayed at its four-tracker margin. A re-send reached rx_req 136.0 cycles after its grant on average, 131.9 of them in the request mesh, while 39.5 new requests reached rx_req ahead of it. The request link carried 0.591 flits per cycle, half of them new requests that were retried, and a request waited for an rx_req credit in every cycle of the window. This confirms the cause that was earlier inferred from the other figures. perf_mem_hit shows the same pattern (47.2 class-0 grants awaiting re-send, 150.6 cycles from grant to re-send), so its retried hits waited up to 642 cycles. The spill mix (perf_mix_spill) misses its 0.85 target at 0.697 lines per cycle on this RTL, with no retry, limited by the 64-entry downstream table (62.9 entries busy on average and the downstream command held in 38.3% of cycles).
-7. The message model meets ReadUnique, CleanUnique and WriteUniqueFull on one line two at a time, because its two clusters hold at most two requests, and three at once would need a third cluster (`doc/protocol_model.rst` section 4). Its slowest configuration, th_protocol_all, took 103 s alone at load 27 to 37 and 148 s beside another verifier at load 33 to 40, which leaves the 300-second limit of `make model` a margin of about two on a busy machine.
-8. No test reproduces the double read of an allocating WriteBackPtl that receives data in state I, which the single read of its pass replaced.
-9. `make acceptance` itself was last run whole on the RTL at the start of this release's closing work. On this RTL its shards were run by hand on the coverage builds of `.ci/run`, which differ from its own -O1 builds only by the coverage points.
-10. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
-11. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split. th_tracker kept its size when the maintenance command moved to th_trk_maint, but th_trk_table grew by about 20 lines with the registered free pick and the look-ahead read of every pick.
-12. The netlist of `make gate` is that of issue 1, so the changes listed there have not been through the gate-level check.
-13. `.ci/run` took 13 min 19 s on an 8-core machine with a warm compiler cache. A new machine starts with an empty cache, and a run on an empty cache was not timed apart from other work, so the figure for a clean CI machine is not known. It has never been run on 2 cores. The mutant rows now build beside the coverage stage from its compiled objects, so only the C++ files that a fault changes are compiled.
-14. The reference model's LPID monitor (`dv/model/th_ref_feature_pkg.sv`) ignores every write from the same cluster, while interface section 4.11 clears the monitor entries of every other LPID. A plain WriteNoSnp from one LPID of a cluster followed by an exclusive WriteNoSnp from another LPID of that cluster would be expected to pass when it must fail. No test has met the case.
-15. The issuer fields that slice-bound ReturnTxnID and every snoop's FwdNID and FwdTxnID now carry have had an independent review, whose findings are R31 to R41 of `doc/design_review.rst` section 5. Finding R31 (the state after a MakeReadUnique from SC while another cluster holds the line SD) was a fault of the specification only and has no directed test yet. The testbench's home stub (`dv/top/th_tb_home_stub.sv`, built only with `TB_HOME_STUB` and run by no test line) still sends the old fields.
+7. The message model meets ReadUnique, CleanUnique and WriteUniqueFull on one line two at a time, because its two clusters hold at most two requests, and three at once would need a third cluster (`doc/protocol_model.rst` section 4). Its slowest configuration, th_protocol_all, took 103 s alone and 148 s beside another verifier at load 33 to 40, a margin of about two under the 300-second limit of `make model` on a busy machine. The pipeline model still takes the victim tracker at P2 and does not model the list of passes parked on trackers.
+8. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
+9. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split.
+10. `.ci/run` took 532 s on the machine that checks a landing and CIMINE here. It has never been run on a 2-core machine.
+11. Interface section 4.11 is silent on some cases of the non-snoopable exclusive monitor, which therefore have no test: its state after reset (the reference model clears every entry), a cancelled write (the model clears nothing), whether a passing CleanUnique or MakeReadUnique with Excl clears ReadNoSnp entries (the model says no), dirty snoop data, back-invalidation and set/way write-downs and MakeInvalid (the model clears nothing), and atomics that write nothing (the model clears). The cluster model keeps one non-snoopable exclusive per LPID open at a time, because the order of two of them to different lines is not visible at the ports.
+12. The review of the transaction ID fields (`doc/design_review.rst` section 5) left findings R35, R37 and R41 without a test. The review of the copy-back, acceptance and pipeline rules (section 6) left C3 without a test (issue 5).
+13. No test shows the read-data check, the single-writer assertion or the final-image check failing on a fault. The mutant kills come from the sequence checker, the SF check, the drain bound and directed checks, and the home stub that once gave those checks a self-test was removed with the old owner fields.
+14. Mutant m04 is waived: the fault moves only the cycle of the atomic result write, and the specification gives no atomic latency that a test could check.
