@@ -141,9 +141,9 @@ passed.
 | Synthesized reduced netlist from X in Icarus | every control output known after reset, one transaction correct | pass after 206 cycles: ID, BUILD and CTRL registers and one ReadShared served from memory, on the netlist of this RTL's reduced build | `make gate` |
 | `make formal` | every proof and mirror passes | 8 of 8 rows pass in `.ci/run` on this RTL, every proof unbounded (the ingress pool by k-induction at k = 2, the rest by PDR), th_hazard at two trackers with the maintenance input driven and its cover reached at depth 13 | `make formal` |
 | Line and branch coverage per unit | 90% | met by every unit: lowest th_home at 95.1% of branches and th_mem at 97.2% of lines, th_tracker at 99.4% of lines and 99.6% of branches, in `.ci/run` on a clean clone of this RTL (371 runs, every one passing) | `make coverage` in `make ci` |
-| Mutants | every row killed or proved equivalent, at most two waived | 32 live rows on this RTL: 26 killed, 5 proved equivalent (m03, m12, m18, m22, m28), 1 waived (m04), none surviving. `.ci/run` scored the whole table against the unmutated runs of the coverage stage while m18 was still waived, and m37, m39 and the five proofs were run again alone afterwards (`dv/mutants/run.sh m37 m39`, `make mutants-prove`). m38 and m39 restore the faults of m07 and m36, dropped unrun, and m37 is killed by mt_wb_park from a zero initial state | `make ci` (`make mutants` alone runs its own baselines) |
-| `.ci/run` on a clean clone, 8-core machine | half an hour | 13 min 19 s with a warm compiler cache, this RTL: lint, elaboration, 353 test runs with coverage, formal and 32 mutant rows (14 minutes of row time beside the rest), with a full-build synthesis and one unit layout running on the same machine. A run on an empty cache was not timed alone (known issue 13) | `.ci/run` |
-| `.ci/run` on a 2-core machine | 120 minutes | not measured (known issue 13) | `.ci/run` |
+| Mutants | every row killed or proved equivalent, at most two waived | 32 live rows on this RTL: 26 killed, 5 proved equivalent (m03, m12, m18, m22, m28), 1 waived (m04), none surviving, scored in `.ci/run` against the unmutated runs of the coverage stage. m03 and m18 are proved on th_tracker and th_hazard joined as th_home joins them. m38 and m39 restore the faults of m07 and m36, which were dropped unrun, and m37 is killed by mt_wb_park from a zero initial state | `make ci` (`make mutants` alone runs its own baselines) |
+| `.ci/run` on a clean clone, 8-core machine | half an hour | 8 min 4 s with a warm compiler cache on an otherwise idle machine, this RTL: lint, elaboration, 371 test runs with coverage, formal and 32 mutant rows (9 minutes of row time beside the rest). The machine that checks a landing ran the previous release's `.ci/run` in 532 s | `.ci/run` |
+| `.ci/run` on a 2-core machine | 120 minutes | not measured (known issue 10) | `.ci/run` |
 | Murphi models | no error, each under 300 s | message model in eight configurations, one model at a time under `nice -n 5` at load 27 to 37: th_protocol 92,350 states in 7 s, th_protocol_clean 78,454 in 5 s, th_protocol_write 599,876 in 37 s, th_protocol_all (ReadUnique, CleanUnique and WriteUniqueFull together) 1,292,959 in 103 s, th_protocol_retry 474,327 in 20 s, th_protocol_retry_clean 589,941 in 26 s, th_protocol_retry_write 453,496 in 17 s, th_protocol_retry_all 1,627,418 in 67 s, no error and every cover reached; pipeline models, unchanged, 300,546 states in 10 s and 631,582 in 21 s | `dv/murphi/run_models.sh build/model`, as `make model` runs it |
 
 ## Known issues
@@ -160,7 +160,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 7. The message model meets ReadUnique, CleanUnique and WriteUniqueFull on one line two at a time, because its two clusters hold at most two requests, and three at once would need a third cluster (`doc/protocol_model.rst` section 4). Its slowest configuration, th_protocol_all, took 103 s alone and 148 s beside another verifier at load 33 to 40, a margin of about two under the 300-second limit of `make model` on a busy machine. The pipeline model still takes the victim tracker at P2 and does not model the list of passes parked on trackers.
 8. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
 9. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split.
-10. `.ci/run` took 532 s on the machine that checks a landing and CIMINE here. It has never been run on a 2-core machine.
+10. `.ci/run` took 8 min 4 s here on 8 cores with a warm compiler cache, and the previous release's took 532 s on the machine that checks a landing. It has never been run on a 2-core machine.
 11. Interface section 4.11 is silent on some cases of the non-snoopable exclusive monitor, which therefore have no test: its state after reset (the reference model clears every entry), a cancelled write (the model clears nothing), whether a passing CleanUnique or MakeReadUnique with Excl clears ReadNoSnp entries (the model says no), dirty snoop data, back-invalidation and set/way write-downs and MakeInvalid (the model clears nothing), and atomics that write nothing (the model clears). The cluster model keeps one non-snoopable exclusive per LPID open at a time, because the order of two of them to different lines is not visible at the ports.
 12. The review of the transaction ID fields (`doc/design_review.rst` section 5) left findings R35, R37 and R41 without a test. The review of the copy-back, acceptance and pipeline rules (section 6) left C3 without a test (issue 5).
 13. No test shows the read-data check, the single-writer assertion or the final-image check failing on a fault. The mutant kills come from the sequence checker, the SF check, the drain bound and directed checks, and the home stub that once gave those checks a self-test was removed with the old owner fields.
