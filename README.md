@@ -109,11 +109,9 @@ Each figure names the target that produced it and says whether it was
 measured on this release's RTL. Timing and size come from ASAP7 synthesis
 with a pre-placement estimate at the slow corner and no wire load. Rows
 marked "earlier RTL" were measured on earlier releases and have not been
-measured again. The performance figures of this RTL were taken by hand on
-one full-build binary, built as `make perf` builds it, by running every
-workload of `dv/tests/cases/perf_tests.txt` with its seed and plusargs, three
-at a time, and printing the table with `make perf-report`. Every workload
-passed.
+measured again. The performance figures were taken on this RTL by
+`make perf`, whose full-build binary was the one `make acceptance` had just
+built with the same flags, and every workload passed.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
