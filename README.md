@@ -132,7 +132,7 @@ built with the same flags, and every workload passed.
 | Worst slack at 2.22 ns, units of the data path alone, reduced size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_dat_route +777.4 ps from a register to an output, th_mem +226 ps, th_dbuf +386.4 ps, this RTL | `syn/synth.sh` per unit |
 | Worst slack at 2.22 ns, units of the pipeline alone at the full size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_sf +39.1 ps from `i_p0_addr` into a tag macro address; th_slc +113.5 ps; th_hazard +344.4 ps; th_ingress +119.2 ps from `i_rsp_ready` into the pool's shared count (+255.6 ps at the reduced size), this RTL (known issue 1) | `syn/synth.sh` per unit |
 | Worst slack at 2.22 ns, tracker units alone, with the SDC's port budgets | 0 ps (aim 200 ps) | th_tracker +178.0 ps at the reduced size (44,580 cells) and +60.8 ps at the full size (154,763 cells), from the line buffer's full flag into the downstream command, this RTL (known issue 2); th_trk_store +892.3 ps reduced and +351.9 ps full (17 register-file macros), this RTL | `syn/synth.sh` per unit |
-| Worst slack at 2.22 ns, full build | 0 ps | +34.1 ps, TNS 0, th_atomic's ALU into its result FIFO, this RTL. The P0 launch into the SF tag macro address, which missed by 401.5 ps on earlier RTL, now has +224.7 ps | `make synth` |
+| Worst slack at 2.22 ns, full build | 0 ps | +34.1 ps, TNS 0, th_atomic's ALU into its result FIFO, this RTL. The P0 launch into the SF tag macro address, which missed by 401.5 ps on earlier RTL, had +224.7 ps in a full-build synthesis of this RTL before the set/way write-back wait and the ingress pool change, neither of which is on that path | `make synth` |
 | Reduced build size | 50,000 cells per unit | 428,824 cells, 69,340 flops, 155 macros; largest unit th_slc at 48,199 cells, this RTL | `make synth` (reduced build) |
 | Full build size | | 731,428 cells, 110,470 flops, 422 macros; largest units th_tracker 154,279 cells, th_dbuf 112,748, th_hazard 92,026 and th_snoop 87,016, this RTL | `make synth` |
 | Layout, reduced build, unit by unit | every net routed, no DRC, no negative slack at WC and BC | th_rsp_tx (483 cells): setup +152.4 ps, hold +31.2 ps; th_rsp_route (2,492 cells): +669.3 ps, +44.2 ps; th_regs (8,587 cells): +129.9 ps, +19.9 ps; th_excl (17,290 cells): +106.4 ps, +15.0 ps; th_dat_tx (6,597 cells, die sized for its ports): +108.9 ps, +11.2 ps; th_dat_route (30,996 cells): +409.9 ps, +35.6 ps; th_atomic (40,392 cells): +166.5 ps, +27.7 ps; each with 0 DRC and 0 unrouted nets, on this RTL of those units. Nine units are not laid out (known issue 3) | `make pnr UNIT=...` |
