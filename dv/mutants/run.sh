@@ -23,9 +23,10 @@ export TOP_OPT=${TOP_OPT:--O0}
 
 # Slice builds need about 10 GB, unit builds about 2 GB and the proofs of
 # the equivalent rows under 0.3 GB. memjob queues a job until its share of
-# the machine is free.
+# the machine is free. Where it is not installed the job runs at once;
+# type -P looks on PATH only, as command -v would find this function itself.
 memjob() {
-  if command -v memjob >/dev/null && [[ -z ${NO_MEMJOB:-} ]]; then
+  if type -P memjob >/dev/null && [[ -z ${NO_MEMJOB:-} ]]; then
     command memjob "$@"
   else
     shift
@@ -136,10 +137,10 @@ run_tree() {
   echo "$result"
 }
 
-# First failing check of a log, shortened
+# First failing check of a log, or its last line when none is marked, shortened
 first_error() {
-  grep -m 1 -E 'ERROR|Error|[Aa]ssert|FAIL|fatal|watchdog' "$1" 2>/dev/null |
-    tr -s ' \t' ' ' | cut -c 1-160
+  { grep -m 1 -E 'ERROR|Error|[Aa]ssert|FAIL|fatal|watchdog|not found' "$1" ||
+    grep . "$1" | tail -n 1; } 2>/dev/null | tr -s ' \t' ' ' | cut -c 1-160
 }
 
 # A test is named by its first column, or by its top module for the first
