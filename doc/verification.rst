@@ -1419,8 +1419,10 @@ every row that has moved or is gone without building anything, and
 ``run.sh --repoint`` also writes the new file and line numbers into the
 table, so the table can follow a merge that splits or moves RTL files.
 
-Slice builds are queued through ``memjob`` at 10 GB each and unit builds at
-2 GB, and at most three rows run at once (``JOBS``). Rows of top-level tests
+Where ``memjob`` is installed, slice builds are queued through it at 10 GB
+each and unit builds at 2 GB, and elsewhere they start at once. At most
+three rows run at once (``JOBS``), and one on a machine of three cores or
+fewer. Rows of top-level tests
 start first, because their builds are the long ones, and the rows of the
 reduced build come before those of the full build. The run prints one
 line per row and the counts, and fails on a row that is not killed, proved
