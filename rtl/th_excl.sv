@@ -64,7 +64,8 @@ module th_excl
   assign p3_own = lpid_mask_t'(1) << i_p3_lpid;
   assign p3_set = (i_p3_valid && i_p3_excl_load) ? p3_own : '0;
 
-  // A passing exclusive store also drops the writer's own entry.
+  // A passing exclusive store also drops the writer's own entry. Excl on any
+  // other write is ignored, so only WriteNoSnp with Excl counts here.
   always_comb begin
     p3_clear = '0;
     if (i_p3_valid && i_p3_write) begin
@@ -174,7 +175,7 @@ module th_excl
     p2_lpid_r      <= i_p1_lpid;
     p2_requester_r <= p2_requester_nxt;
     p3_match_r     <= p2_match_r & ~p3_touched;
-    p3_excl_r      <= i_p2_excl;
+    p3_excl_r      <= i_p2_excl && !i_p2_snoopable;
   end
 
   // ---------------------------------------------------------------------------

@@ -154,7 +154,7 @@ module tb_th_excl #(
         if (lpid_t'(l) != pass.lpid && model_valid[l] && model_addr[l] == pass.addr)
           model_valid[l] = 1'b0;
       end
-      if (pass.kind != KIND_WRITE) model_valid[pass.lpid] = 1'b0;
+      if (pass.kind == KIND_STORE) model_valid[pass.lpid] = 1'b0;
     end
   endfunction
 
