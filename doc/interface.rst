@@ -1198,16 +1198,59 @@ changes nothing, and still waits for CompAck. A failing MakeReadUnique runs
 as a ReadShared and answers OK. Excl on any other request except ReadNoSnp,
 WriteNoSnpFull and WriteNoSnpPtl is ignored.
 
-The non-snoopable monitor has one entry per LPID. ReadNoSnp with Excl sets
-its LPID's entry to the line and answers EXOK. It never uses DMT or Sep.
-WriteNoSnpFull or WriteNoSnpPtl with Excl passes when its LPID's entry holds
-the line. It answers EXOK and runs as a non-DWT write. A failing store
-answers OK, takes its data and drops it. Every write that can change a line
-clears the entries of all other LPIDs that hold that line: requester write
-data and zero writes, copy-back data passed dirty (UC_PD or SD_PD), atomics
-and passing exclusive stores. A passing exclusive store also clears its own
-entry, so a second store needs a new ReadNoSnp with Excl. Copy-back data in a
-clean state or I and a failing exclusive store clear nothing.
+The non-snoopable monitor has one entry for each of the 64 LPID values,
+chosen by LPID alone whatever the SrcID. Each entry is either empty or holds
+one line, and every entry is empty after reset. ReadNoSnp with Excl sets its
+LPID's entry to the line, whatever the entry held before, and answers EXOK.
+It never uses DMT or Sep. WriteNoSnpFull or WriteNoSnpPtl with Excl passes
+when its LPID's entry holds the line at the pass, whichever bytes of the line
+the load and the store cover. A passing store answers EXOK and runs as a
+non-DWT write. A failing store answers OK, takes its data and drops it.
+
+Each request acts on the monitor at its place in the order of its line
+(section 6.1). It can change the entry of its own LPID and the entries of
+other LPIDs that hold the same line, as given in the following table. No
+other entry changes.
+
+==============================================  ===========  ================
+Event                                           Own entry    Other entries
+==============================================  ===========  ================
+ReadNoSnp with Excl                             Set          Kept
+Passing WriteNoSnp with Excl                    Cleared      Cleared
+Passing WriteNoSnp with Excl, WriteDataCancel   Cleared      Kept
+Failing WriteNoSnp with Excl                    Kept         Kept
+Other immediate write or zero write             Kept         Cleared
+Other immediate write with WriteDataCancel      Kept         Kept
+Atomic                                          Kept         Cleared
+Copy-back data UC_PD or SD_PD, a byte enabled   Kept         Cleared
+Other copy-back data                            Kept         Kept
+Any other request                               Kept         Kept
+==============================================  ===========  ================
+
+A combined write-plus-CMO acts as its write. An immediate write clears
+whatever its byte enables and poison bits. An atomic clears even when it
+writes nothing (section 4.10), because the slice still commits the old line.
+Excl on a request other than ReadNoSnp, WriteNoSnpFull and WriteNoSnpPtl has
+no effect on the monitor, so such a write keeps its own entry like any other.
+CleanUnique and MakeReadUnique with Excl, passing or failing, MakeUnique and
+MakeInvalid clear nothing. Neither do dirty snoop data, back-invalidation,
+write-backs from the SLC and set/way maintenance, which only move a value
+the line already had. A cluster's store to a cached copy therefore reaches
+the monitor only as dirty copy-back data. Refused and malformed requests
+(section 3.1) never act on the monitor, and a retried request acts only when
+it is re-sent and accepted.
+
+Poison and RespErr do not change these effects. A ReadNoSnp with Excl whose
+CompData carries the subordinate's DERR or NDERR in place of EXOK (section
+3.2) still sets its entry, and a passing store answered with such an error
+still clears as a passing store.
+
+The entries of several LPIDs can hold one line. Their exclusive stores are
+serialized, so the first to pass clears the other entries and at most one
+passes. Requests of one LPID to different lines are unordered, so when two
+exclusives of one LPID to different lines are in flight together, the
+monitor may take them in either order. After two such ReadNoSnp with Excl,
+for example, the entry holds either line.
 
 4.12 Back-invalidation
 ----------------------
@@ -1320,6 +1363,8 @@ ReadNoSnp and every WriteNoSnp form,         WriteNoSnp sends no snoops and
 WriteNoSnpZero included, go only to lines    leaves the SF unchanged, so a
 that no cluster caches                       cached copy would keep its old
                                              bytes
+A cluster sends its own cluster number in    The monitor entry is chosen by
+LPID[5:1]                                    LPID alone (section 4.11)
 Shared and unique reads, CleanUnique,        The slice waits for CompAck
 MakeUnique, WriteEvictOrEvict and ordered
 writes set ExpCompAck. Atomics do not
@@ -1405,9 +1450,9 @@ Atomic to a line held SD         SnpCleanInvalid to the SD owner and every
 elsewhere                        sharer. The owner's I_PD data forms the old
                                  value, whether it arrives before or after the
                                  operand. InitialData is that old value
-Non-snoopable exclusive pair     A write that changes the line between
-                                 ReadNoSnp Excl and WriteNoSnp Excl makes the
-                                 store fail
+Non-snoopable exclusive pair     An event that clears the entry (section
+                                 4.11) between ReadNoSnp Excl and WriteNoSnp
+                                 Excl makes the store fail
 Retries racing grants            RetryAck precedes every PCrdGrant that it
                                  causes. A grant is for a class, not a
                                  request. A cluster never receives more grants
@@ -1441,8 +1486,9 @@ request to that line
 SF victim line with an SLC       The back-invalidation waits until S has
 write-back in flight             accepted the write-back, then snoops
 Reset in mid-traffic             Every transaction is dropped. Partners are
-                                 reset with the slice. After the sweep the SF
-                                 and SLC are empty, so dirty SLC data is lost
+                                 reset with the slice. After the sweep the SF,
+                                 the SLC and the exclusive monitor are empty,
+                                 so dirty SLC data is lost
 ===============================  =============================================
 
 7. Retry and QoS
@@ -1837,4 +1883,10 @@ Part 3: CHI transaction types and       The hints of ReadOnceCleanInvalid and
 flows, section 7.1                      ReadOnceMakeInvalid are not acted on
 Part 3: CHI transaction types and       ReadPreferUnique always grants a
 flows, section 7.2                      unique state
+Part 3: CHI transaction types and       The system monitor also clears other
+flows, section 9.4                      LPIDs' entries for an atomic or
+                                        immediate write that leaves the line
+                                        unchanged, and sees a cluster's store
+                                        to a cached copy only when its dirty
+                                        data is copied back (section 4.11)
 ======================================  ======================================
