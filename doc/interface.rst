@@ -1217,10 +1217,8 @@ Event                                           Own entry    Other entries
 ==============================================  ===========  ================
 ReadNoSnp with Excl                             Set          Kept
 Passing WriteNoSnp with Excl                    Cleared      Cleared
-Passing WriteNoSnp with Excl, WriteDataCancel   Cleared      Kept
 Failing WriteNoSnp with Excl                    Kept         Kept
 Other immediate write or zero write             Kept         Cleared
-Other immediate write with WriteDataCancel      Kept         Kept
 Atomic                                          Kept         Cleared
 Copy-back data UC_PD or SD_PD, a byte enabled   Kept         Cleared
 Other copy-back data                            Kept         Kept
@@ -1228,8 +1226,10 @@ Any other request                               Kept         Kept
 ==============================================  ===========  ================
 
 A combined write-plus-CMO acts as its write. An immediate write clears
-whatever its byte enables and poison bits. An atomic clears even when it
-writes nothing (section 4.10), because the slice still commits the old line.
+whatever its byte enables and poison bits, and it clears at its pass, so a
+write whose data is later cancelled with WriteDataCancel has cleared the same
+entries. An atomic clears even when it writes nothing (section 4.10), because
+the slice still commits the old line.
 Excl on a request other than ReadNoSnp, WriteNoSnpFull and WriteNoSnpPtl has
 no effect on the monitor, so such a write keeps its own entry like any other.
 CleanUnique and MakeReadUnique with Excl, passing or failing, MakeUnique and
@@ -1886,7 +1886,8 @@ flows, section 7.2                      unique state
 Part 3: CHI transaction types and       The system monitor also clears other
 flows, section 9.4                      LPIDs' entries for an atomic or
                                         immediate write that leaves the line
-                                        unchanged, and sees a cluster's store
+                                        unchanged or whose data is cancelled,
+                                        and sees a cluster's store
                                         to a cached copy only when its dirty
                                         data is copied back (section 4.11)
 ======================================  ======================================
