@@ -432,6 +432,8 @@ module th_trk_table
   logic                          mem_fire;
   logic                          mem_is_read;
   logic                          mem_is_cmo;
+  logic                          mem_is_slice_write;
+  logic       [           N-1:0] dbuf_full_r;
 
   th_trk_pick #(
       .N    (N),
@@ -461,6 +463,17 @@ module th_trk_table
   assign mem_is_read = steps[mem_idx][STEP_MEM_RD] && ((steps[mem_idx] & FETCH_AFTER) == '0);
   assign mem_is_cmo = !mem_is_read && !steps[mem_idx][STEP_MEM_WR];
   assign mem_fire = o_mem_cmd_valid && i_mem_cmd_ready;
+  assign mem_is_slice_write = !mem_is_read && !mem_is_cmo && !plan_r[mem_idx].mem_wr_dwt
+      && (plan_r[mem_idx].mem_wr_opcode inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL});
+
+  // The line buffer's full flags are taken from a flop, so that no input of
+  // the unit reaches the downstream command in the same cycle. A write's data
+  // steps end before its pick, so its flag has settled by then, and
+  // a_mem_write_full_settled checks it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) dbuf_full_r <= '0;
+    else dbuf_full_r <= i_dbuf_full;
+  end
 
   always_comb begin
     o_mem_cmd               = '0;
@@ -477,9 +490,8 @@ module th_trk_table
       o_mem_cmd.opcode = plan_r[mem_idx].mem_wr_opcode;
       o_mem_cmd.dwt    = plan_r[mem_idx].mem_wr_dwt;
       // a slice-issued write is full or partial by what the line buffer holds
-      if (!plan_r[mem_idx].mem_wr_dwt
-          && plan_r[mem_idx].mem_wr_opcode inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL}) begin
-        o_mem_cmd.opcode = i_dbuf_full[mem_idx] ? REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL;
+      if (mem_is_slice_write) begin
+        o_mem_cmd.opcode = dbuf_full_r[mem_idx] ? REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL;
       end
     end
     if (mem_is_cmo) begin
@@ -969,6 +981,11 @@ module th_trk_table
                      && (!i_p3_dec.victim || ((snp_wr.addr == i_p3_victim_addr)
                                               && (snp_wr.qos == SLICE_FLOW_QOS))))
   else $error("deferred snoop of tracker %0d differs from its request copy", snp_wr_trk);
+
+  a_mem_write_full_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mem_cmd_valid && mem_is_slice_write |-> dbuf_full_r[mem_idx] == i_dbuf_full[mem_idx])
+  else $error("line buffer of tracker %0d changed under its downstream write", mem_idx);
 
   a_tracker_list_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
