@@ -1265,22 +1265,28 @@ estimate at the slow corner with the unit port budgets of
 Result                              th_tracker  th_tracker  th_trk_store  th_trk_store
                                     reduced     full        reduced       full
 ==================================  ==========  ==========  ============  ============
-Cells                               44,425      154,718     41,542        5,854
-Flip-flops                          6,802       22,253      4,512         322
+Cells                               44,816      154,718     41,542        5,854
+Flip-flops                          6,835       22,253      4,512         322
 Register-file macros                0           0           0             17
-Worst setup slack before placement  +148.0 ps   +60.8 ps    +892.3 ps     +351.9 ps
+Worst setup slack before placement  +122.7 ps   +60.8 ps    +892.3 ps     +351.9 ps
 ==================================  ==========  ==========  ============  ============
 
 The P0 choice, the picks, the free pick and the internal tracker take start
 at flip-flops, and each pick holds its entry as a one-hot mask (section 3).
-The closest paths run from an input port through a few gates: the line
-buffer's full flag into the downstream command opcode (``i_dbuf_full`` to
-``o_mem_cmd``, +155.8 ps reduced and +60.8 ps full), the data command
-queue's hold into the P0 valid (+164.1 ps and +190.4 ps), th_hazard's
-victim wait into the snoop command valid (+268.9 ps and +191.5 ps) and, at
-the reduced size, th_excl's pass flag into the registered P2 decision
-(+148.0 ps). The closest path from a flop is the downstream pick into the
-store's read index (``o_store_mem_trk``, +303.7 ps and +146.3 ps). The
+The line buffer's full flags reach the downstream command opcode from a
+flip-flop copy, because the input-to-output path (``i_dbuf_full`` to
+``o_mem_cmd``) missed by 13.1 ps after global routing in ``make pnr``. A
+write's data steps end before its pick, so the copy equals the flag when the
+command is sent, and ``a_mem_write_full_settled`` checks it. The reduced
+column was taken after that change. Its closest path runs from the SF
+presence of the P2 pass through the decision into a flip-flop
+(``i_sf_p2_presence``, +122.7 ps), and the closest port-to-port path is the
+SLC data block into the P0 valid (+184.4 ps). The full column was taken
+before the change, when the closest paths were the full flag into the
+opcode (+60.8 ps), the data command queue's hold into the P0 valid
+(+190.4 ps) and th_hazard's victim wait into the snoop command valid
+(+191.5 ps). The closest path from a flop is the downstream pick into the
+store's read index (``o_store_mem_trk``, +146.3 ps at the full size). The
 th_tracker figures include th_trk_maint. The th_trk_store RTL has not
 changed since its figures were taken.
 
