@@ -131,7 +131,7 @@ built with the same flags, and every workload passed.
 | Worst slack at 2.22 ns, reduced build | 0 ps (aim 200 ps before placement) | +34.1 ps, TNS 0, th_atomic's ALU into its result FIFO, with th_ingress's own worst at +390.7 ps, this RTL (known issue 1) | `make synth` (reduced build) |
 | Worst slack at 2.22 ns, units of the data path alone, reduced size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_dat_route +777.4 ps from a register to an output, th_mem +226 ps, th_dbuf +386.4 ps, this RTL | `syn/synth.sh` per unit |
 | Worst slack at 2.22 ns, units of the pipeline alone at the full size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_sf +39.1 ps from `i_p0_addr` into a tag macro address; th_slc +113.5 ps; th_hazard +344.4 ps; th_ingress +119.2 ps from `i_rsp_ready` into the pool's shared count (+255.6 ps at the reduced size), this RTL (known issue 1) | `syn/synth.sh` per unit |
-| Worst slack at 2.22 ns, tracker units alone, with the SDC's port budgets | 0 ps (aim 200 ps) | th_tracker +178.0 ps at the reduced size (44,580 cells) and +60.8 ps at the full size (154,763 cells), from the line buffer's full flag into the downstream command, this RTL (known issue 2); th_trk_store +892.3 ps reduced and +351.9 ps full (17 register-file macros), this RTL | `syn/synth.sh` per unit |
+| Worst slack at 2.22 ns, tracker units alone, with the SDC's port budgets | 0 ps (aim 200 ps) | th_tracker +122.7 ps at the reduced size (44,816 cells) from the SF presence of the P2 pass into a flop, this RTL, and +60.8 ps at the full size (154,763 cells) from the line buffer's full flag into the downstream command, earlier RTL (known issue 2); th_trk_store +892.3 ps reduced and +351.9 ps full (17 register-file macros), this RTL | `syn/synth.sh` per unit |
 | Worst slack at 2.22 ns, full build | 0 ps | +34.1 ps, TNS 0, th_atomic's ALU into its result FIFO, this RTL. The P0 launch into the SF tag macro address, which missed by 401.5 ps on earlier RTL, had +224.7 ps in a full-build synthesis of this RTL before the set/way write-back wait and the ingress pool change, neither of which is on that path | `make synth` |
 | Reduced build size | 50,000 cells per unit | 428,824 cells, 69,340 flops, 155 macros; largest unit th_slc at 48,199 cells, this RTL | `make synth` (reduced build) |
 | Full build size | | 731,428 cells, 110,470 flops, 422 macros; largest units th_tracker 154,279 cells, th_dbuf 112,748, th_hazard 92,026 and th_snoop 87,016, this RTL | `make synth` |
@@ -150,7 +150,7 @@ Each line gives the issue and its reason. Each failing test is listed as
 xfail in `dv/tests/cases/top_tests.txt` with its reason.
 
 1. The reduced build meets 2,220 ps before placement by 34.1 ps and the full build by 34.1 ps, both on th_atomic's ALU into its result FIFO, short of the 200 ps aim for the reduced build. Synthesized alone with the SDC's port budgets, th_sf at the full size has +39.1 ps from `i_p0_addr` into the tag macro address, because one gate drives the address pins of 20 macros with no buffer tree in the estimate, and th_ingress at the full size has +119.2 ps from `i_rsp_ready` through the grant into the pool's shared count.
-2. th_tracker meets the clock alone with +178.0 ps at the reduced size and +60.8 ps at the full size, short of the 200 ps aim. The closest path runs from the input `i_dbuf_full` to the output `o_mem_cmd`, which the unit budgets leave 20% of the period and which needs a change in th_dbuf to remove. With the internal tracker taken at P3 from a flop, a pass right behind a taking pass parks on trackers. perf_mix fell to 0.866 lines per cycle from 0.975 on earlier RTL, with the ingress stage held by a pass to the same set in 13.2% of cycles (0.5% on earlier RTL), and no run separates the effect of this change. The register on the ingress head adds a cycle, so the uncontended SLC hit and the DCT snoop take 14 and 8 cycles, exactly their limits.
+2. th_tracker meets the clock alone with +122.7 ps at the reduced size on this RTL, short of the 200 ps aim. Its first layout missed by 13.1 ps after global routing on the input-to-output path from `i_dbuf_full` to `o_mem_cmd`, so the full flags now reach the opcode from a flop copy. The full size had +60.8 ps on that path before the change and has not been synthesized alone since. With the internal tracker taken at P3 from a flop, a pass right behind a taking pass parks on trackers. perf_mix fell to 0.866 lines per cycle from 0.975 on earlier RTL, with the ingress stage held by a pass to the same set in 13.2% of cycles (0.5% on earlier RTL), and no run separates the effect of this change. The register on the ingress head adds a cycle, so the uncontended SLC hit and the DCT snoop take 14 and 8 cycles, exactly their limits.
 3. `make pnr` has laid out nine of the sixteen units on this RTL: th_rsp_tx, th_rsp_route, th_regs, th_excl, th_dat_tx, th_dat_route, th_atomic, th_ingress and th_snoop, each clean at both corners. th_mem, th_hazard, th_dbuf, th_tracker, th_trk_store, th_slc and th_sf have not been laid out. The flow took 11.3 GB and 1 h 40 min for th_dat_route (28,663 cells after synthesis), 14.4 GB and 1 h 22 min for th_atomic (35,280), 12.0 GB and 1 h 10 min for th_ingress (28,769), and 13.8 GB and 2 h 9 min for th_snoop (34,858, its detailed routing held behind th_ingress's for 39 min), each at its detailed routing, so two units of that size cannot route at once beside a test build on a 24 GB machine.
 4. A set/way command that finds its way locked holds new requests to that line at the head of the request receive buffer until it commits, and every request behind them waits too, whatever its line, re-sent retries included (design review finding R35, no fix in this release). The hold ends within 200 (C + 4) cycles of the write that starts the command, for C clusters with a request open to the line, which is 2,000 cycles at C = 6 and 7,200 at C = 32 (microarchitecture section 2.6). While it lasts, an SLC read hit that is not retried can exceed the 160-cycle bound of interface section 9.1, and a retried request the 200-cycle class-3 and 1,500-cycle bounds of sections 7.3 and 9.1, each by at most the length of the hold. The 14-cycle hit and 8-cycle DCT targets are measured on an idle slice and are not affected. maint_pool_full shows a command taking the next free write-back entry when it finds the pool full, but no test has a command find its way locked and the pool full at once.
 5. The retry bound of interface section 7.3 counts a re-send's wait as 12 + 2G cycles behind a run of G grants, because a new request at the head is neither accepted nor retried in a cycle that loads a grant. With grants every other cycle the arithmetic gives 1,538 cycles for classes 0 to 2, over the 1,500-cycle bound, and class 3 stays under 200 only while G is at most 14 (review finding C3). No test has built such a run, and the workloads of section 9.3 seldom retry a class-3 request: perf_retry_wide retried two and perf_retry_hot and perf_retry_convoy none, so the 200-cycle class-3 bound is shown mainly by perf_retry_top, which keeps one class-3 request per cluster open.
