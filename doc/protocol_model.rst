@@ -8,7 +8,7 @@ Protocol Model
 The coherence protocol and the main pipeline are checked in Murphi with
 rumur. Two models are kept in
 ``dv/murphi/``. The message model is run in eight configurations and the
-pipeline model in two:
+pipeline model in four:
 
 * ``th_protocol.m`` is a message-level model of two clusters, the snoop
   filter, the SLC, one write-back entry, the home's per-line chains, the
@@ -16,8 +16,10 @@ pipeline model in two:
 * ``th_pipeline.m`` is a cycle model of the P0 to P3 window with the tag
   bank and its write buffer, the same-set interlock, the hazard table with
   owner and waiter chains, the way records, locked-way masks, SF victim
-  choice, parking, wake-up with reservation and the replay FIFO. Tracker
-  plans are abstract and end at any time.
+  choice, the internal tracker slot, the list of passes parked on trackers
+  with its reserved trackers, parking and wake-up on the write-back entry
+  and on SF ways, and the replay FIFO. Tracker plans are abstract and end at
+  any time.
 
 ``dv/murphi/run_models.sh`` writes the other configurations of each model by
 changing its configuration constants, generates C with rumur, compiles it
@@ -128,36 +130,90 @@ arrival and release can fall between the P1 lookup and the P3 commit of a
 pass in flight. P0 launches the ingress head or the replay FIFO head
 whenever the interlock allows, and the choice between them is free.
 
+Trackers follow microarchitecture sections 2.4 and 2.5. A request takes a
+tracker free in th_ingress while fewer than NUM_TRACKERS minus
+INTERNAL_TRACKERS trackers are counted against the requests. Internal
+trackers are offered from a slot that th_ingress refills at the end of each
+cycle from its free trackers and that requests never take, so a tracker
+freed before a cycle is offered to P2 from the cycle after it. A pass whose SF
+victim needs a tracker decides at P2 on the offered slot and takes it at
+its P3. The pass one cycle behind a taking pass sees no slot, and a pass
+that needs a victim while a pass is parked on trackers parks behind it even
+when the slot is offered.
+
+The list of passes parked on trackers is a FIFO. While it holds a pass,
+each tracker that frees goes to the oldest one, enters the reserved state
+and stays counted against the requests if it was counted before, and the
+pass replays with it. A woken pass keeps the reservation through a wait
+behind its line and a park on another resource, and uses it as the victim
+tracker at a commit that takes a victim. A commit without a victim hands
+it back: the reserved tracker is loaded with no line and no steps, and it
+frees later like any tracker. A released write-back entry wakes every pass
+parked on it, and so does the release of a way record, for the passes
+parked on SF ways. The woken passes enter the replay FIFO in the order
+they parked, and one that still finds nothing parks again. A woken pass
+holds no claim on the write-back entry.
+
+The specification offers internal trackers from two slots beside at least
+two internal trackers, so the slots never hold a tracker that the requests
+could use. The model has one internal tracker and therefore one slot
+(``INTERNAL_SLOTS``), which keeps the same property.
+
 The sizes of the pipeline model are listed in the following table.
 
-==============================  ====================  ======================
-Parameter                       Main                  One-set
-==============================  ====================  ======================
-Lines                           3                     3
-Lines in set 0                  2                     3
-SF sets, ways per set           2, 2                  1, 2
-SLC sets, ways per set          2, 1                  1, 1
-Tag banks                       1                     1
-Trackers (internal)             3 (1)                 3 (1)
-Write-back entries              1                     1
-Requests to lines 0 and 1       ReadAlloc,            ReadAlloc,
-                                WriteUnique,          WriteUnique,
-                                CopyBack              CopyBack
-Requests to line 2              Read                  Read, ReadAlloc
-==============================  ====================  ======================
+==========================  ============  ============  ============  =============
+Parameter                   Main          One-set       Four lines    Four trackers
+==========================  ============  ============  ============  =============
+Lines                       3             3             4             3
+Lines in set 0              2             3             4             3
+SF sets, ways per set       2, 2          1, 2          1, 2          1, 2
+SLC sets, ways per set      2, 1          1, 1          1, 1          1, 1
+Tag banks                   1             1             1             1
+Trackers (internal)         3 (1)         3 (1)         3 (1)         4 (1)
+Internal tracker slots      1             1             1             1
+Write-back entries          1             1             1             1
+Requests to lines 0 and 1   ReadAlloc,    ReadAlloc,    ReadAlloc,    ReadAlloc,
+                            WriteUnique,  WriteUnique,  WriteUnique,  WriteUnique
+                            CopyBack      CopyBack      CopyBack
+Requests to line 2          Read          Read,         Read,         Read
+                                          ReadAlloc     ReadAlloc
+Requests to line 3          none          none          Read          none
+==========================  ============  ============  ============  =============
 
 In the main configuration lines 0 and 1 share set 0, and line 2 is alone in
 set 1 on the same bank, so passes of both sets overlap and the write buffer
 fills while the bank is read. In the one-set configuration all three lines
-compete for the two SF ways of set 0, so SF victims, parking on locked ways
-and victims behind a write-back entry occur there. Line 2 issues the plain
-reads that take an SF way while the victim line keeps its SLC copy.
+compete for the two SF ways of set 0, so SF victims and victims behind a
+write-back entry occur there. Line 2 issues the plain reads that take an SF
+way while the victim line keeps its SLC copy.
 
-Fields that no later step reads are left undefined: the wait reason of a
-tracker once it is woken, the lock masks of a pass that does not allocate
-or that links, and the tags, tail and decision fields that P3 does not use
-for the pass's action. rumur reports a read of an undefined field as an
-error, so a field left undefined too early cannot go unnoticed.
+No pass parks on trackers, or even decides to, with three lines in set 0.
+The slot is empty only after a victim tracker has taken the last free
+tracker, and while that victim tracker runs, two requests and it hold all
+three trackers. Its line has left the SF, and a pass that needs a victim
+has its own line outside the SF too, so with three lines the set has a way
+that needs no victim. The four-line configuration adds line 3, with plain
+reads only, so that the set can hold two other lines while the victim
+tracker runs, and passes park on trackers, are woken with a reserved
+tracker and use or hand back the reservation there.
+
+No pass parks on SF ways with three trackers either. Every way must be
+locked by the record of another line, and records are held only by
+requests and by a write-back entry that a request waits behind, so two
+requests hold the locks while a third parks, and three trackers leave the
+requests two. The four-tracker configuration is the one-set configuration
+with a fourth tracker, so that three requests may hold trackers. Copy-backs
+are left out and line 2 issues plain reads only, to keep it within the
+time limit.
+
+Fields that no later step reads are left undefined: every field of a
+tracker that is free in th_ingress or in the slot, every field but the
+count of a reserved tracker, the reserved tracker of a pass that holds
+none, the wait reason of a tracker once it is woken, the lock masks of a
+pass that does not allocate or that links, and the tags, tail and decision
+fields that P3 does not use for the pass's action. rumur reports a read of
+an undefined field as an error, so a field left undefined too early cannot
+go unnoticed.
 
 2. Results
 ==========
@@ -173,6 +229,27 @@ types on every line of the one-set configuration. At those sizes it reached
 9,739,840 and 5,585,711 states and took 605 s and 415 s under a load average
 of 17 to 19, and 1,396 s and 584 s under 25 to 33. Its results at the
 present sizes are given with those of the message model below.
+
+The two configurations added with the list of passes parked on trackers
+were also cut down, as given in the following table. Each size was run
+once with the rumur options and compiler flags of ``make model``, the
+four-line ones with deadlock detection off, because the deadlock of section
+6.9 stops a run early. The load averages are the one- and five-minute
+figures read at the end of each run.
+
+===============================================  ==========  ========  ============
+Size                                             States      Time (s)  Load average
+===============================================  ==========  ========  ============
+Four lines, lines 2 and 3 with ReadAlloc         9,819,846   219       21.15, 16.98
+Four lines, line 2 only with ReadAlloc (kept)    5,102,886   107       24.02, 19.24
+Four trackers, one-set requests                  11,602,882  332       21.59, 19.19
+Four trackers, no CopyBack, line 2 plain reads   2,308,726   83        21.68, 19.87
+(kept)
+===============================================  ==========  ========  ============
+
+The kept four-line size leaves ReadAlloc out of line 3, and the kept
+four-tracker size leaves out CopyBack and the allocating reads of line 2
+(section 4).
 
 The message model first held every request type in one configuration.
 At that size th_protocol reached 10,908,084 states in 318 s and the retry
@@ -215,27 +292,42 @@ The results at the present sizes are given in the following table. The
 whole of ``dv/murphi/run_models.sh`` was run once, one model after another,
 under ``nice -n 5`` and with a virtual memory limit of 3 GB (``ulimit -v``,
 because rumur has no memory option). The load average, sampled every 10 s,
-was 27 to 37 during the run, and the run took 8.5 minutes including the
-generation and compilation of every verifier.
+was 16.35 to 21.49 during the run, and the run took 397 s including the
+generation and compilation of every verifier. The states and seconds are
+those that the script printed. For th_pipeline_four_lines they are the
+states explored when the deadlock was found, which vary from run to run
+with the order of the eight threads.
 
 =========================  ===========  ===========  ========  ======
 Model                      States       Rules fired  Time (s)  Result
 =========================  ===========  ===========  ========  ======
-th_protocol                     92,350      336,117  7         pass
-th_protocol_clean               78,454      283,210  5         pass
-th_protocol_write              599,876    2,438,434  37        pass
-th_protocol_all              1,292,959    5,145,877  103       pass
-th_protocol_retry              474,327    1,618,964  20        pass
-th_protocol_retry_clean        589,941    2,040,897  26        pass
-th_protocol_retry_write        453,496    1,558,629  17        pass
-th_protocol_retry_all        1,627,418    5,651,033  67        pass
-th_pipeline                    300,546    1,066,447  10        pass
-th_pipeline_one_set            631,582    2,401,526  21        pass
+th_protocol                     92,350      336,117  2         pass
+th_protocol_clean               78,454      283,210  1         pass
+th_protocol_write              599,876    2,438,434  11        pass
+th_protocol_all              1,292,959    5,145,877  24        pass
+th_protocol_retry              474,327    1,618,964  5         pass
+th_protocol_retry_clean        589,941    2,040,897  6         pass
+th_protocol_retry_write        453,496    1,558,629  4         pass
+th_protocol_retry_all        1,627,418    5,651,033  20        pass
+th_pipeline                    286,898      964,517  5         pass
+th_pipeline_one_set            676,268    2,504,402  13        pass
+th_pipeline_four_lines       3,284,205   12,447,167  64        fail
+th_pipeline_four_trackers    2,308,726    8,951,229  58        pass
 =========================  ===========  ===========  ========  ======
 
-th_protocol_all has the least margin. Beside th_protocol_retry_all under a
-load average of 33 to 40, where it was given less than one core for its
-eight threads, it took 148 s (98 s of processor time).
+th_pipeline_four_lines fails with a deadlock that the specification allows
+(section 6.9). With the change proposed there, a woken pass that links
+behind its line handing its reservation back, it was run by hand with the
+same options: it passed with 4,990,730 states in 119 s, every liveness
+constraint proved, with a one-minute load average of 17.14 at its end, and
+it reached every cover except the one for a wait behind a line with a
+reservation, which that change removes.
+
+The four-line configuration will have the least margin once it passes, at
+119 s in that run. In an earlier run of the message model under a load
+average of 33 to 40, th_protocol_all took 103 s alone and 148 s beside
+th_protocol_retry_all, where it was given less than one core for its eight
+threads (98 s of processor time).
 
 A model that does not finish within the limit is reported as a failure.
 
@@ -267,7 +359,27 @@ A line has at most one owner        pipeline     tracker owners and the write-ba
 Every chain has an owner            pipeline     chains with any entry
 No victim in use                    both         checked when a victim is chosen
 Dirty data under a dirty tag        pipeline     victim writes to its SLC copy
+Parked passes listed once           pipeline     a pass is on the parked list once if it
+                                                 is parked and not at all otherwise
+Replaying passes queued once        pipeline     the same for the replay FIFO
+No tracker idle while a pass is     pipeline     no tracker free in th_ingress or in the
+parked on trackers                               slot while the list holds a pass
+A pass parked on the write-back     pipeline     the write-back entry is held
+entry waits for a held entry
+A pass parked on SF ways finds      pipeline     every way of its set locked by another line
+every way locked
+Every reserved tracker belongs to   pipeline     one woken pass names it, and that pass
+one pass                                         replays, is in the pipeline, waits behind
+                                                 its line or is parked on another resource
+Victim tracker in order             pipeline     checked when P3 takes the slot: no pass is
+                                                 parked on trackers
+Victim tracker present at P3        pipeline     checked when P3 takes the slot or the
+                                                 reservation
+Request trackers within the pool    pipeline     counted trackers at most NUM_TRACKERS minus
+                                                 INTERNAL_TRACKERS, slot trackers at most
+                                                 INTERNAL_SLOTS
 Deadlock                            both         see below
+A parked pass can be woken          pipeline     rumur liveness, per tracker
 ==================================  ===========  =========================================
 
 The message model also carries the cover properties listed in the following
@@ -292,6 +404,39 @@ A stricter form of the six pair covers, in which the second request holds a
 tracker, was reached in th_protocol_all. It is not kept, because
 th_protocol_retry_all cannot reach it.
 
+The pipeline model carries the cover properties listed in the following
+table. A configuration too small for a cover reaches it trivially. The
+four-line configuration stops at its deadlock before the covers are
+counted, so its column gives the covers reached in the run with deadlock
+detection off (section 2), and the run with the change of section 6.9
+reached the same covers except the wait with a reservation.
+
+==============================================  ================================
+Cover                                           Reached in
+==============================================  ================================
+A victim tracker taken from the internal slot   th_pipeline_one_set,
+at P3                                           th_pipeline_four_lines,
+                                                th_pipeline_four_trackers
+A pass parked on trackers                       th_pipeline_four_lines
+A request tracker freed to a parked pass stays  th_pipeline_four_lines
+counted
+A reserved tracker becomes the victim tracker   th_pipeline_four_lines
+at P3
+A reservation handed back unused                th_pipeline_four_lines
+A woken pass waits behind its line with its     th_pipeline_four_lines
+reservation
+A woken pass parks on another resource with     th_pipeline_four_lines
+its reservation
+A pass that decided to park on trackers finds   th_pipeline_four_lines
+one at P3
+Two passes parked on trackers                   th_pipeline_four_lines
+A pass parked on SF ways                        th_pipeline_four_trackers
+A pass that decided to park on SF ways finds    th_pipeline_four_trackers
+one at P3
+Two passes parked on the write-back entry       th_pipeline_one_set,
+                                                th_pipeline_four_lines
+==============================================  ================================
+
 Deadlock is checked by letting the clusters, or the request source, stop at
 any point. From then on they issue no requests, stores or evictions, and
 the slice must drain. A drained state has a rule of its own, so rumur's
@@ -304,6 +449,12 @@ could move still has its stopped copy reached directly.
 It does not by itself exclude a cycle that never drains. The only cycles
 after the stop are replays, and each replay either commits or parks on a
 resource whose release wakes it, so no such cycle exists in these models.
+The pipeline model also states for each tracker, as a rumur liveness
+property, that a state in which it is not parked can be reached from every
+reachable state. This holds when every parked pass can still be woken,
+whether or not requests have stopped, and fails on a pass that is parked
+for good even where other rules can still fire. rumur checks it after the
+search, for the states that the search did not settle.
 
 4. Not Covered
 ==============
@@ -334,11 +485,37 @@ The models do not cover the following:
 * A victim tracker that must wait for a second SF victim of its own, which
   cannot occur with three lines per set.
 * SF victims in the pipeline model's main configuration, where two lines
-  share two SF ways. They are covered by the one-set configuration, which in
-  turn has no second set.
-* WriteUnique and CopyBack of line 2, and plain reads of lines 0 and 1, in
-  the one-set configuration. Line 2 differs from the other lines only in the
-  requests it issues.
+  share two SF ways. They are covered by the one-set, four-line and
+  four-tracker configurations, which in turn have no second set.
+* WriteUnique and CopyBack of lines 2 and 3, and plain reads of lines 0 and
+  1, in the one-set and four-line configurations, ReadAlloc of line 3 in the
+  four-line configuration, and CopyBack and the allocating reads of line 2
+  in the four-tracker configuration. These lines differ from lines 0 and 1
+  only in the requests they issue.
+* Parking on trackers with three trackers and three lines in set 0, and
+  parking on SF ways with three trackers (section 1.2). Each is covered by
+  its own configuration, which is the smallest that reaches it.
+* The second internal tracker slot. The specification offers the next slot
+  in the cycle after a take, so two passes one cycle apart can take victim
+  trackers, but they must then be in different SF sets with full sets, and
+  the model has victims in one set only. With one slot and one internal
+  tracker the slot is empty whenever a pass is parked on trackers (the
+  invariant of section 3), so the rule that a pass without a reservation
+  parks behind the list even when a slot is offered
+  (``i_tracker_list_busy``) never decides a park: with that rule removed the
+  model explores the same states.
+* The latency of the slot refill, which the model takes as one cycle after
+  a free. A longer one widens the window that rule 10 covers for trackers.
+* Two passes parked on SF ways at once, which needs five trackers, so a way
+  release wakes one pass at a time. A pass woken by the write-back entry
+  that parks on it again (one-set and four-line configurations) and one
+  woken by a way release that parks on SF ways again (four-tracker
+  configuration) were found in runs by hand with a flag added for the
+  purpose. The flag is not kept, because it doubles the state count.
+* The replay pick, which the specification makes round-robin over the
+  trackers in the replay state. The model takes them in FIFO order.
+* The maintenance command's claim on the next write-back entry and the
+  atomic slot list (microarchitecture sections 2.6 and 3).
 
 5. Rules for the Specification
 ==============================
@@ -375,8 +552,14 @@ interface specification must state and the RTL must follow.
    P1. If that tail has completed since, the pass replays instead.
 10. A pass that decided at P2 to park re-checks its resource at P3. If the
     resource was released after P1, the pass replays instead of joining
-    the wait list.
-11. The SF victim's tracker is taken from the free pool at P2, not at P3.
+    the wait list. For trackers the model replays the pass when, at its P3,
+    no pass is parked on trackers and a tracker is free in th_ingress or in
+    the slot. Microarchitecture section 2.4 states no such re-check for the
+    list of passes parked on trackers (section 6.10).
+11. The SF victim's tracker is taken at P3 from the internal tracker slot
+    that the P2 decision saw. Requests never take the slot, and only P3
+    takes it, so the tracker that P2 saw is still there at P3. A pass one
+    cycle behind a taking pass sees no slot.
 12. A write-back entry records the SF way of its line, taken from the first
     pass that waits behind it, since that pass has read the line's own SF
     set. The way is locked for the life of the chain and the record passes
@@ -439,13 +622,21 @@ entry records.
 6. Counterexamples
 ==================
 
-Each counterexample below was found by the models with the named rule
-removed, at the sizes that the models had before the cut described in
-section 2. The final models contain every rule and pass. At the present
-sizes, rule 12 removed makes the one-set configuration fail with "SF victim
-is a line in use" after 120,038 states, and rule 9 removed makes the main
-configuration fail "every chain has an owner". The other counterexamples
-have not been rerun at these sizes.
+Each counterexample in sections 6.1 to 6.8 was found by the models with the
+named rule removed, at the sizes that the models had before the cut
+described in section 2. Section 6.9 is a counterexample against the
+specification, found with every rule in place, and section 6.10 one found
+with rule 10 removed for trackers. The final models contain every rule and
+pass, except th_pipeline_four_lines, which fails with the deadlock of
+section 6.9. At the present sizes, rule 12 removed makes the one-set
+configuration fail with "SF victim is a line in use" after 97,577 states,
+and rule 9 removed makes the main configuration fail "every chain has an
+owner" after 677 states. Rule 10 removed for the write-back entry makes the
+one-set configuration fail "a pass parked on the write-back entry waits for
+a held entry" after 248,389 states, and removed for SF ways makes the
+four-tracker configuration fail "a pass parked on SF ways finds every way
+locked" after 10,430 states. The other counterexamples have not been rerun
+at these sizes.
 
 6.1 Write-back entry overtaken by a victim
 ------------------------------------------
@@ -567,12 +758,92 @@ a woken pass takes an occupied way as victim instead of its recorded way:
 3. At P3 no tracker is free for the victim.
 
 With every ruling in place the case is not reached at this size, but it
-depends only on timing. Fix: rule 11.
+depends only on timing. Fix: rule 11, which then took the tracker from the
+free pool at P2. The tracker is now taken at P3 from the internal slot,
+which ingress never takes.
 
-6.9 Planted faults
-------------------
+6.9 Reservation held behind a parked owner
+------------------------------------------
 
-Six faults were planted once each and then removed. The faults and the
+Found in the four-line configuration with every rule in place, where the
+model follows microarchitecture section 2.4: a woken pass keeps its
+reserved tracker through a wait behind its line. The shortest trace, from a
+run of the verifier on one thread, is:
+
+1. A ReadAlloc of line 0 puts line 0 in SF way 0 and in the SLC, clean, and
+   a read of line 2 takes SF way 1. Both complete.
+2. A read of line 3 finds the set full and takes line 0's way. Its victim
+   tracker, tracker 2 from the internal slot, owns line 0 and marks line 0's
+   SLC copy dirty. The read completes.
+3. A ReadAlloc of line 1 on tracker 1 finds the set full of lines 3 and 2
+   and no tracker offered, and parks on trackers. A ReadAlloc of line 0 on
+   tracker 0 launches, tracker 2 completes before its P1, and it too finds
+   the set full and parks behind tracker 1. Tracker 2 goes to tracker 1,
+   reserved.
+4. Tracker 1 replays and commits with tracker 2 as the victim tracker of
+   line 2, and line 0's dirty SLC copy goes to the write-back entry.
+   Tracker 2 completes and goes to tracker 0, reserved. Tracker 1 completes
+   and is freed to th_ingress.
+5. A new ReadAlloc of line 0 on tracker 1 launches ahead of tracker 0's
+   replay and links behind the write-back entry. Tracker 0 replays and
+   links behind tracker 1, keeping tracker 2 reserved.
+6. The write-back entry drains. Tracker 1 becomes owner of line 0, replays,
+   finds the set full of lines 3 and 1 and no tracker offered, and parks on
+   trackers.
+
+Expected: section 2.4 lets a pass park on trackers only when a tracker that
+will free is in flight, so that the list is always woken. Seen: tracker 1
+waits for a tracker, tracker 0 waits behind tracker 1, and tracker 2 is
+reserved for tracker 0, so no tracker frees and no pass moves. Trackers 0
+and 1 are all that the requests may hold, so no new request comes either.
+rumur reports a deadlock once requests stop, and with deadlock detection
+off the liveness property "a parked pass can be woken" fails. The case
+breaks the last sentence of section 2.4, because a tracker reserved for a
+pass that waits behind the parked pass is busy but never frees, and the
+last deadlock-freedom rule of section 5, because the reservation makes the
+owner of the line wait on its own waiter.
+
+In the full build the deadlock needs every tracker held this way: the 112
+that requests may hold all waiting in such chains or parked, and the
+internal trackers reserved for the waiters or sitting in the two slots,
+which the list does not take. It is unlikely but not excluded.
+
+Proposed change, for the specification to decide: a woken pass that links
+behind its line hands its reservation back at that P3, as a commit without
+a victim does. With that change the four-line configuration passes
+(section 2). The model is not changed until the specification is.
+
+6.10 Parking on trackers after the last free
+--------------------------------------------
+
+Found in the four-line configuration, with the change of section 6.9 made,
+when rule 10 is removed for trackers, as microarchitecture section 2.4
+has it:
+
+1. ReadAlloc of lines 0 and 1 take SF ways 0 and 1, and line 0's
+   completes.
+2. A read of line 2 finds the set full, takes line 0's way and tracker 2
+   from the slot as victim tracker. Line 1's ReadAlloc completes.
+3. A read of line 3 on tracker 0 finds the set full of lines 2 and 1 while
+   tracker 1 (the read of line 2) and tracker 2 (the victim) are busy, so P2
+   decides to park on trackers.
+4. Trackers 2 and 1 complete before its P3. No pass is parked yet, so both
+   are freed to th_ingress.
+5. At P3 the pass joins the list of passes parked on trackers, and no
+   tracker is left to free.
+
+Expected: a tracker that will free is in flight (section 2.4). Seen: the
+invariant "no tracker is idle while a pass is parked on trackers" fails
+after 65,688 states, and with that invariant removed rumur reports a
+deadlock. Fix: rule 10 for trackers, which the model has and which section
+2.4 should state. In the RTL every other tracker would have to free in the
+cycles between the P2 and P3 of the pass, so the case needs a nearly idle
+slice.
+
+6.11 Planted faults
+-------------------
+
+Nine faults were planted once each and then removed. The faults and the
 checks that caught them are listed in the following table.
 
 =====================================================  ====================================
@@ -585,25 +856,42 @@ The interlock ignores the bank write buffer            tags at P1 include every 
 A ReadUnique parks for good on a dirty SLC way         deadlock
 A victim tracker behind the write-back entry never     deadlock
 snoops once the clusters have stopped
+A released write-back entry wakes only the oldest      a pass parked on the write-back
+parked pass                                            entry waits for a held entry
+A freed tracker goes to th_ingress while a pass is     no tracker idle while a pass is
+parked on trackers                                     parked on trackers
+A reservation handed back stays reserved               every reserved tracker belongs to
+                                                       one pass
 =====================================================  ====================================
 
-The last two faults were planted in the main configuration of the message
-model after the clusters were limited to stopping with nothing in flight,
-and each was also caught with the clusters free to stop at any point.
+The fifth and sixth faults were planted in the main configuration of the
+message model after the clusters were limited to stopping with nothing in
+flight, and each was also caught with the clusters free to stop at any
+point. The last three were planted in the pipeline model at its present
+sizes, the first in the one-set configuration (466,116 states) and the
+other two in the four-line configuration with the change of section 6.9
+made (89,779 and 329,858 states).
 
-Together with sections 6.1 to 6.8 this shows that the following checks can
+Together with sections 6.1 to 6.10 this shows that the following checks can
 fail: single writer or multiple readers, SF superset, memory image,
 deadlock, tags at P1, at most one owner, every chain has an owner, victim in
-use and dirty data under a dirty tag. The remaining checks (every copy holds
-the latest value, read returns the latest write, CompData in flight listed,
-SF owner exact, dirty data only from the owner, and the three way-record
-checks) were not shown to fail by a planted fault.
+use, dirty data under a dirty tag, no tracker idle while a pass is parked on
+trackers, a pass parked on the write-back entry waits for a held entry, a
+pass parked on SF ways finds every way locked, every reserved tracker
+belongs to one pass, and the liveness property. The remaining checks (every
+copy holds the latest value, read returns the latest write, CompData in
+flight listed, SF owner exact, dirty data only from the owner, the three
+way-record checks, parked and replaying passes listed once, victim tracker
+in order and present at P3, and request trackers within the pool) were not
+shown to fail by a planted fault.
 
 7. Directed Tests
 =================
 
-Each counterexample becomes a top-level directed test. The stimulus and
-expected outcome of each are listed below, with lines X and Y in one SF set
+Each counterexample of sections 6.1 to 6.8 becomes a top-level directed
+test. Those of sections 6.9 and 6.10 have none yet, because the
+specification has not decided on them. The stimulus and expected outcome
+of each are listed below, with lines X and Y in one SF set
 and one SLC set. Where a test needs a full set, the other ways are filled
 with lines that other clusters hold, and a way is kept locked by holding its
 transaction open (the testbench delays the CompAck or the subordinate

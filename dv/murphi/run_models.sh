@@ -43,22 +43,43 @@ derive th_protocol_retry_all "${retry[@]}" "${all[@]}"
 
 # Second configuration of the pipeline model: set 0 alone with three lines
 # on two SF ways, so SF victims occur, and with plain reads that leave an SLC
-# copy in place when its SF way is taken.
-sed -e 's/^\(  SET0_LINES *: *\)2;/\13;/' \
-    -e 's/^\(  NUM_SETS *: *\)2;/\11;/' \
-    -e 's/^\(  SET0_PLAIN_READS *: *\)false;/\1true;/' \
-    "$here/th_pipeline.m" > "$out/th_pipeline_one_set.m"
-if cmp -s "$here/th_pipeline.m" "$out/th_pipeline_one_set.m"; then
-  echo "run_models.sh: configuration constants not found in th_pipeline.m" >&2
-  exit 1
-fi
+# copy in place when its SF way is taken. Third configuration: set 0 alone
+# with four lines, so that a pass finds the SF set full of other lines while
+# every tracker is busy and parks on trackers. Line 3 issues plain reads only.
+# Fourth configuration: the one-set configuration with four trackers, so that
+# three requests can hold trackers and two of them lock both SF ways while a
+# third parks on them, without copy-backs and with plain reads on line 2.
+pipeline() {
+  local name=$1
+  shift
+  sed "$@" "$here/th_pipeline.m" > "$out/$name.m"
+  if cmp -s "$here/th_pipeline.m" "$out/$name.m"; then
+    echo "run_models.sh: configuration constants not found in th_pipeline.m" >&2
+    exit 1
+  fi
+}
+pipeline th_pipeline_one_set \
+  -e 's/^\(  SET0_LINES *: *\)2;/\13;/' \
+  -e 's/^\(  NUM_SETS *: *\)2;/\11;/' \
+  -e 's/^\(  TAIL_ALLOC_READS *: *\)false;/\1true;/'
+pipeline th_pipeline_four_lines \
+  -e 's/^\(  NUM_LINES *: *\)3;/\14;/' \
+  -e 's/^\(  SET0_LINES *: *\)2;/\14;/' \
+  -e 's/^\(  NUM_SETS *: *\)2;/\11;/' \
+  -e 's/^\(  TAIL_ALLOC_READS *: *\)false;/\1true;/'
+pipeline th_pipeline_four_trackers \
+  -e 's/^\(  SET0_LINES *: *\)2;/\13;/' \
+  -e 's/^\(  NUM_SETS *: *\)2;/\11;/' \
+  -e 's/^\(  NUM_TRACKERS *: *\)3;/\14;/' \
+  -e 's/^\(  COPYBACKS *: *\)true;/\1false;/'
 
 passed=0
 failed=0
 messages=(th_protocol_clean th_protocol_write th_protocol_all th_protocol_retry
           th_protocol_retry_clean th_protocol_retry_write th_protocol_retry_all)
 for model in "$here/th_protocol.m" "${messages[@]/#/$out/}" \
-             "$here/th_pipeline.m" "$out/th_pipeline_one_set.m"; do
+             "$here/th_pipeline.m" "$out/th_pipeline_one_set.m" \
+             "$out/th_pipeline_four_lines.m" "$out/th_pipeline_four_trackers.m"; do
   model=${model%.m}.m
   name=$(basename "$model" .m)
   [ -n "$only" ] && [ "$name" != "$only" ] && continue
@@ -80,8 +101,8 @@ for model in "$here/th_protocol.m" "${messages[@]/#/$out/}" \
     echo "FAIL $name: not finished within ${limit} s"
     failed=$((failed + 1))
   else
-    echo "FAIL $name: exit $rc, see $log"
-    grep -A 1 -m 1 'error trace for the error' "$log" | tail -n 1 || true
+    echo "FAIL $name: exit $rc, ${states:-no count} in ${seconds} s, see $log"
+    grep -A 2 -m 1 'error trace for the error' "$log" | tail -n 1 || true
     failed=$((failed + 1))
   fi
 done

@@ -8,15 +8,21 @@
 
 -- The first SET0_LINES lines share set 0 and its two SF ways, and the rest
 -- sit in set 1 on the same tag bank, so passes of both sets overlap in the
--- pipeline. In the one-set configuration the last line of set 0 sees only
--- reads, plain (non-allocating) or allocating, and only it sees plain reads.
+-- pipeline. Lines 0 and 1 see ReadAlloc, WriteUnique and CopyBack (with
+-- COPYBACKS), and the rest plain reads, with ReadAlloc also on line 2 of set
+-- 0 under TAIL_ALLOC_READS.
+--
+-- One internal tracker slot, not two, because with one internal tracker a
+-- second slot would hold a tracker that requests could use.
 const
   NUM_LINES         : 3;
   SET0_LINES        : 2;
   NUM_SETS          : 2;
   NUM_TRACKERS      : 3;
   INTERNAL_TRACKERS : 1;
-  SET0_PLAIN_READS  : false;
+  INTERNAL_SLOTS    : 1;
+  TAIL_ALLOC_READS  : false;
+  COPYBACKS         : true;
 
 -- =============================================================================
 -- Types
@@ -29,10 +35,12 @@ type
   Tracker : scalarset(NUM_TRACKERS);
   Depth   : 0..NUM_TRACKERS;
 
-  Kind : enum { Read, ReadAlloc, WriteUnique, CopyBack, Victim };
+  -- Unused is a reservation handed back
+  Kind : enum { Read, ReadAlloc, WriteUnique, CopyBack, Victim, Unused };
 
-  TrackerState : enum { TFree, TReserved, TIngress, TPipe, TWaiting, TReplay,
-                        TParked, TActive };
+  -- TSlot is free in the internal slot, TReserved held for a parked pass
+  TrackerState : enum { TFree, TSlot, TReserved, TIngress, TPipe, TWaiting,
+                        TReplay, TParked, TActive };
 
   Resource : enum { OnTracker, OnWriteBack, OnWay };
 
@@ -75,8 +83,9 @@ type
     state   : TrackerState;
     kind    : Kind;
     line    : Line;
-    has_trk : boolean;        -- tracker reserved for its SF victim
-    has_wb  : boolean;        -- write-back entry reserved for its SLC victim
+    counted : boolean;        -- counted against the requests
+    has_rsv : boolean;        -- reserved tracker for its SF victim
+    rsv     : Tracker;
     waits   : Resource;
   end;
 
@@ -121,7 +130,6 @@ var
   p3      : Stage;
   haz     : array [Tracker] of HazardEntry;
   wbe     : WbHazard;
-  wb_resv : boolean;
   trk     : array [Tracker] of TrackerEntry;
   replay  : array [Depth] of Tracker;
   replays : Depth;
@@ -139,24 +147,29 @@ begin
   return 1;
 end;
 
+function Idle(t : Tracker) : boolean;
+begin
+  return trk[t].state = TFree | trk[t].state = TSlot;
+end;
+
+-- A request tracker handed on to a parked pass stays counted until it is
+-- freed to th_ingress.
 function IngressUsed() : Depth;
 var n : Depth;
 begin
   n := 0;
   for t : Tracker do
-    if trk[t].state != TFree & trk[t].state != TReserved & trk[t].kind != Victim then
-      n := n + 1;
-    end;
+    if !Idle(t) & trk[t].counted then n := n + 1; end;
   end;
   return n;
 end;
 
-function FreeTrackers() : Depth;
+function Slots() : Depth;
 var n : Depth;
 begin
   n := 0;
   for t : Tracker do
-    if trk[t].state = TFree then n := n + 1; end;
+    if trk[t].state = TSlot then n := n + 1; end;
   end;
   return n;
 end;
@@ -208,7 +221,7 @@ end;
 function Quiet() : boolean;
 begin
   return !p1.valid & !p2.valid & !p3.valid & !wbe.valid
-         & forall t : Tracker do trk[t].state = TFree end;
+         & forall t : Tracker do Idle(t) end;
 end;
 
 -- =============================================================================
@@ -241,32 +254,51 @@ begin
   undefine parked[parks];
 end;
 
--- the oldest pass parked on a resource is woken
-procedure Wake(r : Resource; s : Set; reserve : boolean);
+function ParkedOn(r : Resource) : boolean;
+begin
+  return exists i : Depth do i < parks & trk[parked[i]].waits = r end;
+end;
+
+-- freed tracker to the oldest parked pass
+procedure WakeOnTracker(x : Tracker);
 var found : boolean; idx : Depth; t : Tracker;
 begin
   found := false;
   for i : Depth do
     if !found & i < parks then
-      if trk[parked[i]].waits = r & (r != OnWay | SetOf(trk[parked[i]].line) = s) then
-        found := true;
-        idx := i;
+      if trk[parked[i]].waits = OnTracker then found := true; idx := i; end;
+    end;
+  end;
+  if !found then error "tracker freed to an empty list"; end;
+  t := parked[idx];
+  RemoveParked(idx);
+  undefine trk[t].waits;
+  trk[t].has_rsv := true;
+  trk[t].rsv     := x;
+  PushReplay(t);
+end;
+
+-- wake every pass parked on r
+procedure WakeAll(r : Resource);
+var kept : Depth; t : Tracker;
+begin
+  kept := 0;
+  for i : Depth do
+    if i < parks then
+      t := parked[i];
+      if trk[t].waits = r then
+        undefine trk[t].waits;
+        PushReplay(t);
+      else
+        parked[kept] := t;
+        kept := kept + 1;
       end;
     end;
   end;
-  if found then
-    t := parked[idx];
-    RemoveParked(idx);
-    if r = OnTracker then trk[t].has_trk := reserve; end;
-    if r = OnWriteBack then trk[t].has_wb := reserve; end;
-    undefine trk[t].waits;
-    PushReplay(t);
+  for i : Depth do
+    if i >= kept then undefine parked[i]; end;
   end;
-end;
-
-function ParkedOn(r : Resource) : boolean;
-begin
-  return exists i : Depth do i < parks & trk[parked[i]].waits = r end;
+  parks := kept;
 end;
 
 -- =============================================================================
@@ -291,26 +323,31 @@ begin
 end;
 
 procedure ReleaseTracker(t : Tracker);
-var s : Set; n : Tracker;
+var n : Tracker; rec : boolean; counted : boolean;
 begin
-  s := SetOf(haz[t].line);
-  if !haz[t].owner then error "waiter completes"; end;
-  if haz[t].has_next then
-    n := haz[t].next;
-    haz[n].sf_rec  := haz[t].sf_rec;
-    haz[n].slc_rec := haz[t].slc_rec;
-    if haz[t].sf_rec then haz[n].sf_way := haz[t].sf_way; end;
-    HandOver(n);
-    ClearHazard(t);
-  else
-    ClearHazard(t);
-    Wake(OnWay, s, false);
+  if haz[t].valid then
+    if !haz[t].owner then error "waiter completes"; end;
+    if haz[t].has_next then
+      n := haz[t].next;
+      haz[n].sf_rec  := haz[t].sf_rec;
+      haz[n].slc_rec := haz[t].slc_rec;
+      if haz[t].sf_rec then haz[n].sf_way := haz[t].sf_way; end;
+      HandOver(n);
+      ClearHazard(t);
+    else
+      rec := haz[t].sf_rec;
+      ClearHazard(t);
+      if rec then WakeAll(OnWay); end;
+    end;
   end;
 
+  -- to the tracker list first, still counted
+  counted := trk[t].counted;
   undefine trk[t];
   if ParkedOn(OnTracker) then
-    trk[t].state := TReserved;
-    Wake(OnTracker, s, true);
+    trk[t].state   := TReserved;
+    trk[t].counted := counted;
+    WakeOnTracker(t);
   else
     trk[t].state := TFree;
   end;
@@ -403,7 +440,7 @@ begin
   end;
 end;
 
-procedure StageP2(var p : Stage; pick : Way);
+procedure StageP2(var p : Stage; pick : Way; offered : boolean);
 var
   t      : Tracker;
   l      : Line;
@@ -461,20 +498,12 @@ begin
         p.waits  := OnWay;
         return;
       end;
-      if victim & !trk[t].has_trk & FreeTrackers() = 0 then
+      -- A pass without a reservation parks behind the list even when the
+      -- slot is offered.
+      if victim & !trk[t].has_rsv & (ParkedOn(OnTracker) | !offered) then
         p.action := Park;
         p.waits  := OnTracker;
         return;
-      end;
-
-      -- The victim tracker is taken here, because ingress could take the
-      -- last free tracker before P3.
-      if victim & !trk[t].has_trk then
-        found := false;
-        for x : Tracker do
-          if !found & trk[x].state = TFree then found := true; trk[x].state := TReserved; end;
-        end;
-        trk[t].has_trk := true;
       end;
       if victim then
         p.sf_victim := true;
@@ -517,7 +546,7 @@ begin
       if trk[t].kind = CopyBack & hit then p.new_row.slc_dirty := true; end;
     elsif alloc & !p.slc_lock then
       if p.row.slc_valid & p.row.slc_dirty then
-        if !trk[t].has_wb & (wbe.valid | wb_resv) then
+        if wbe.valid then
           p.action := Park;
           p.waits  := OnWriteBack;
           return;
@@ -537,39 +566,27 @@ end;
 -- P3: commit
 -- =============================================================================
 
--- reservations a pass did not use go back to the pool
-procedure ReturnReservations(t : Tracker; s : Set);
-var found : boolean;
+-- unused reservation, released later
+procedure HandBack(t : Tracker);
+var x : Tracker;
 begin
-  if trk[t].has_trk then
-    trk[t].has_trk := false;
-    found := false;
-    for x : Tracker do
-      if !found & trk[x].state = TReserved then
-        found := true;
-        if ParkedOn(OnTracker) then
-          Wake(OnTracker, s, true);
-        else
-          trk[x].state := TFree;
-        end;
-      end;
-    end;
-  end;
-  if trk[t].has_wb then
-    trk[t].has_wb := false;
-    wb_resv := false;
-    if ParkedOn(OnWriteBack) then
-      wb_resv := true;
-      Wake(OnWriteBack, s, true);
-    end;
+  if trk[t].has_rsv then
+    x := trk[t].rsv;
+    if trk[x].state != TReserved then error "reserved tracker lost"; end;
+    trk[x].state := TActive;
+    trk[x].kind  := Unused;
+    trk[x].has_rsv := false;
+    trk[t].has_rsv := false;
+    undefine trk[t].rsv;
   end;
 end;
 
+-- resources released since P1
 function Available(r : Resource; s : Set; l : Line) : boolean;
 begin
   switch r
-  case OnTracker:   return FreeTrackers() > 0;
-  case OnWriteBack: return !wbe.valid & !wb_resv;
+  case OnTracker:   return !ParkedOn(OnTracker) & exists x : Tracker do Idle(x) end;
+  case OnWriteBack: return !wbe.valid;
   case OnWay:       return exists w : Way do !SfLocked(s, w, l) end;
   endswitch;
   return false;
@@ -577,6 +594,7 @@ end;
 
 procedure StageP3(var p : Stage; read : boolean);
 var t : Tracker; l : Line; v : Tracker; found : boolean; b : Line; dropped : boolean;
+    counted : boolean;
 begin
   t := p.trk;
   l := trk[t].line;
@@ -644,8 +662,6 @@ begin
       wbe.has_next := false;
       wbe.sf_rec   := false;
       undefine wbe.sf_way;
-      trk[t].has_wb := false;
-      wb_resv := false;
     end;
 
     -- SF victim to an internal tracker
@@ -654,19 +670,27 @@ begin
       if exists x : Tracker do haz[x].valid & haz[x].line = b end then
         error "SF victim is a line in use";
       end;
-      found := false;
-      if trk[t].has_trk then
+      -- reserved tracker, else the slot
+      if trk[t].has_rsv then
+        v := trk[t].rsv;
+        if trk[v].state != TReserved then error "reserved tracker lost"; end;
+        counted := trk[v].counted;
+        trk[t].has_rsv := false;
+        undefine trk[t].rsv;
+      else
+        if ParkedOn(OnTracker) then error "victim tracker taken past a parked pass"; end;
+        found := false;
         for x : Tracker do
-          if !found & trk[x].state = TReserved then found := true; v := x; end;
+          if !found & trk[x].state = TSlot then found := true; v := x; end;
         end;
-        trk[t].has_trk := false;
+        if !found then error "no internal tracker at P3"; end;
+        counted := false;
       end;
-      if !found then error "no tracker for the SF victim"; end;
       undefine trk[v];
       trk[v].kind    := Victim;
       trk[v].line    := b;
-      trk[v].has_trk := false;
-      trk[v].has_wb  := false;
+      trk[v].counted := counted;
+      trk[v].has_rsv := false;
       undefine haz[v];
       haz[v].valid    := true;
       haz[v].line     := b;
@@ -702,16 +726,15 @@ begin
       haz[t].owner    := true;
       haz[t].has_next := false;
     else
-      dropped := (haz[t].sf_rec & !p.sf_rec) | (haz[t].slc_rec & !p.slc_rec);
+      dropped := haz[t].sf_rec & !p.sf_rec;
     end;
     haz[t].sf_rec  := p.sf_rec;
     haz[t].slc_rec := p.slc_rec;
     if p.sf_rec then haz[t].sf_way := p.sf_way; else undefine haz[t].sf_way; end;
     trk[t].state := TActive;
-    if dropped then Wake(OnWay, p.set, false); end;
+    HandBack(t);
+    if dropped then WakeAll(OnWay); end;
   endswitch;
-
-  ReturnReservations(t, p.set);
 end;
 
 -- =============================================================================
@@ -737,12 +760,13 @@ begin
 end;
 
 procedure Clock(launch : boolean; pick : Way);
-var n2 : Stage; n3 : Stage;
+var n2 : Stage; n3 : Stage; taking : boolean; found : boolean;
 begin
   ClearStage(n2);
   ClearStage(n3);
 
-  -- P3
+  -- P3, and its take of the slot
+  taking := p3.valid & p3.action = Commit & p3.sf_victim & !trk[p3.trk].has_rsv;
   if p3.valid then StageP3(p3, launch); end;
   if !launch & wbuf.valid & !(p3.valid & p3.action = Commit) then
     bank[wbuf.set] := wbuf.row;
@@ -753,7 +777,8 @@ begin
   -- P2
   if p2.valid then
     n3 := p2;
-    StageP2(n3, pick);
+    -- the pass behind a taking pass sees no slot
+    StageP2(n3, pick, Slots() > 0 & !taking);
     TrimP2(n3);
   end;
 
@@ -766,6 +791,15 @@ begin
   ClearStage(p1);
   p2 := n2;
   p3 := n3;
+
+  -- Slot refill at the end of the cycle, so a tracker freed before a cycle
+  -- reaches P2 in the cycle after.
+  if Slots() < INTERNAL_SLOTS then
+    found := false;
+    for x : Tracker do
+      if !found & trk[x].state = TFree then found := true; trk[x].state := TSlot; end;
+    end;
+  end;
 end;
 
 procedure Launch(t : Tracker);
@@ -807,7 +841,6 @@ begin
   end;
   undefine wbe;
   wbe.valid := false;
-  wb_resv   := false;
   undefine replay;
   replays := 0;
   undefine parked;
@@ -847,19 +880,20 @@ end;
 ruleset t : Tracker; l : Line; k : Kind do
 
   rule "request arrives"
-    !stopped & k != Victim & trk[t].state = TFree
+    !stopped & k != Victim & k != Unused & trk[t].state = TFree
     & IngressUsed() < NUM_TRACKERS - INTERNAL_TRACKERS
     & (SetOf(l) = 1 -> k = Read)
-    & ((SetOf(l) = 0 & k = Read) -> (SET0_PLAIN_READS & l = SET0_LINES - 1))
-    & ((SET0_PLAIN_READS & l = SET0_LINES - 1) -> (k = Read | k = ReadAlloc))
+    & (l < 2 -> k != Read)
+    & (k = CopyBack -> COPYBACKS)
+    & ((l >= 2 & SetOf(l) = 0) -> (k = Read | (k = ReadAlloc & TAIL_ALLOC_READS & l = 2)))
   ==>
   begin
     undefine trk[t];
     trk[t].state   := TIngress;
     trk[t].kind    := k;
     trk[t].line    := l;
-    trk[t].has_trk := false;
-    trk[t].has_wb  := false;
+    trk[t].counted := true;
+    trk[t].has_rsv := false;
   end;
 
 end;
@@ -871,10 +905,9 @@ ruleset t : Tracker; dirty : boolean do
   ==>
   var s : Set;
   begin
-    s := SetOf(haz[t].line);
-
     -- a victim that collected dirty data writes its SLC copy
-    if dirty & haz[t].slc_rec then
+    if dirty then
+      s := SetOf(haz[t].line);
       if !(decided[s].slc_valid & decided[s].slc_tag = haz[t].line) then
         error "victim writes an SLC way that lost its line";
       end;
@@ -888,9 +921,7 @@ end;
 rule "write-back entry completes"
   wbe.valid
 ==>
-var s : Set;
 begin
-  s := SetOf(wbe.line);
   if wbe.has_next then
     if wbe.sf_rec then
       haz[wbe.next].sf_rec := true;
@@ -900,10 +931,7 @@ begin
   end;
   undefine wbe;
   wbe.valid := false;
-  if ParkedOn(OnWriteBack) then
-    wb_resv := true;
-    Wake(OnWriteBack, s, true);
-  end;
+  WakeAll(OnWriteBack);
 end;
 
 -- =============================================================================
@@ -949,6 +977,136 @@ invariant "every chain has an owner"
   forall l : Line do
     (exists x : Tracker do haz[x].valid & haz[x].line = l end) -> Owners(l) = 1
   end;
+
+-- parked list and replay FIFO
+function Listed(t : Tracker) : Depth;
+var n : Depth;
+begin
+  n := 0;
+  for i : Depth do
+    if i < parks & parked[i] = t then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function Queued(t : Tracker) : Depth;
+var n : Depth;
+begin
+  n := 0;
+  for i : Depth do
+    if i < replays & replay[i] = t then n := n + 1; end;
+  end;
+  return n;
+end;
+
+invariant "a parked pass is listed once and a listed pass is parked"
+  forall t : Tracker do
+    (trk[t].state = TParked -> Listed(t) = 1) & (trk[t].state != TParked -> Listed(t) = 0)
+  end;
+
+invariant "a replaying pass is queued once and a queued pass replays"
+  forall t : Tracker do
+    (trk[t].state = TReplay -> Queued(t) = 1) & (trk[t].state != TReplay -> Queued(t) = 0)
+  end;
+
+-- parked passes woken
+invariant "no tracker is idle while a pass is parked on trackers"
+  ParkedOn(OnTracker) -> forall x : Tracker do !Idle(x) end;
+
+invariant "a pass parked on the write-back entry waits for a held entry"
+  ParkedOn(OnWriteBack) -> wbe.valid;
+
+invariant "a pass parked on SF ways finds every way locked"
+  forall t : Tracker do
+    (trk[t].state = TParked & trk[t].waits = OnWay)
+      -> forall w : Way do SfLocked(SetOf(trk[t].line), w, trk[t].line) end
+  end;
+
+-- reservations
+invariant "every reserved tracker belongs to one pass"
+  forall x : Tracker do
+    trk[x].state = TReserved
+      -> exists t : Tracker do
+           !Idle(t) & trk[t].state != TReserved & trk[t].has_rsv & trk[t].rsv = x
+         end
+  end;
+
+invariant "a reservation names a reserved tracker held by no other pass"
+  forall t : Tracker do
+    (!Idle(t) & trk[t].state != TReserved & trk[t].has_rsv)
+      -> (trk[trk[t].rsv].state = TReserved
+          & (trk[t].state = TReplay | trk[t].state = TPipe | trk[t].state = TWaiting
+             | (trk[t].state = TParked & trk[t].waits != OnTracker))
+          & forall u : Tracker do
+              (u != t & !Idle(u) & trk[u].state != TReserved & trk[u].has_rsv)
+                -> trk[u].rsv != trk[t].rsv
+            end)
+  end;
+
+invariant "requests hold at most their trackers"
+  IngressUsed() <= NUM_TRACKERS - INTERNAL_TRACKERS & Slots() <= INTERNAL_SLOTS;
+
+-- A state where the pass is not parked must be reachable from every state.
+ruleset t : Tracker do
+  liveness "a parked pass can be woken"
+    trk[t].state != TParked;
+end;
+
+-- Covers, trivially hit in a configuration too small for them. rumur reports
+-- a cover that is never hit as an error.
+cover "a victim tracker taken from the internal slot at P3"
+  NUM_SETS = 2
+  | (p3.valid & p3.action = Commit & p3.sf_victim & !trk[p3.trk].has_rsv);
+
+cover "a pass parked on trackers"
+  SET0_LINES < 4
+  | exists t : Tracker do trk[t].state = TParked & trk[t].waits = OnTracker end;
+
+cover "a request tracker freed to a parked pass stays counted"
+  SET0_LINES < 4
+  | exists x : Tracker do trk[x].state = TReserved & trk[x].counted end;
+
+cover "a reserved tracker becomes the victim tracker at P3"
+  SET0_LINES < 4
+  | (p3.valid & p3.action = Commit & p3.sf_victim & trk[p3.trk].has_rsv);
+
+cover "a reservation handed back unused"
+  SET0_LINES < 4
+  | exists x : Tracker do trk[x].state = TActive & trk[x].kind = Unused end;
+
+cover "a woken pass waits behind its line with its reservation"
+  SET0_LINES < 4
+  | exists t : Tracker do trk[t].state = TWaiting & trk[t].has_rsv end;
+
+cover "a woken pass parks on another resource with its reservation"
+  SET0_LINES < 4
+  | exists t : Tracker do trk[t].state = TParked & trk[t].has_rsv end;
+
+cover "a pass that decided to park on trackers finds one at P3"
+  SET0_LINES < 4
+  | (p3.valid & p3.action = Park & p3.waits = OnTracker & Available(OnTracker, p3.set, trk[p3.trk].line));
+
+cover "a pass parked on SF ways"
+  NUM_TRACKERS < 4
+  | exists t : Tracker do trk[t].state = TParked & trk[t].waits = OnWay end;
+
+cover "a pass that decided to park on SF ways finds one at P3"
+  NUM_TRACKERS < 4
+  | (p3.valid & p3.action = Park & p3.waits = OnWay & Available(OnWay, p3.set, trk[p3.trk].line));
+
+cover "two passes parked on trackers"
+  SET0_LINES < 4
+  | exists t : Tracker do exists u : Tracker do
+      t != u & trk[t].state = TParked & trk[t].waits = OnTracker
+      & trk[u].state = TParked & trk[u].waits = OnTracker
+    end end;
+
+cover "two passes parked on the write-back entry"
+  !TAIL_ALLOC_READS
+  | exists t : Tracker do exists u : Tracker do
+      t != u & trk[t].state = TParked & trk[t].waits = OnWriteBack
+      & trk[u].state = TParked & trk[u].waits = OnWriteBack
+    end end;
 
 -- Once requests stop, the slice must drain. A state that has work left and
 -- no rule to fire is reported by the deadlock check.
