@@ -297,9 +297,12 @@ Waiters behind a write-back entry      high      The write-back entry takes     
 hold no record, so the line's SF way             its line's way record from     RTL does this in th_hazard,
 is chosen as a victim while in use               its first waiter and passes    and model_wb_waiter and
                                                  the record on                  wb_way_record pass
-Ingress takes the last free tracker    medium    The victim tracker is taken    th_pipeline model passes. The
-between P2 and P3, leaving none for              at P2                          RTL takes it at P2
-the SF victim
+Ingress takes the last free tracker    medium    The P2 decision is given the   th_pipeline model passes, and
+between P2 and P3, leaving none for              victim tracker from an         the RTL takes the tracker at P3
+the SF victim                                    internal slot that ingress     from the slot (finding C1).
+                                                 cannot take, and th_tracker    th_pipeline_four_lines
+                                                 takes it at P3                 deadlocks (README known
+                                                                                issue 7)
 =====================================  ========  =============================  ==============================
 
 4. Specification Faults Found in Simulation
@@ -439,7 +442,8 @@ taken at P3) were reviewed from the requirements and the plan, and each case
 was then traced in the RTL. The findings are given in the following table.
 The review also asked how the subordinate's write latency is measured and
 what WriteBackFullCleanSh from a non-owner does, which interface sections
-9.2, 4.9 and 5 now settle.
+9.2, 4.9 and 5 now settle. Findings C8 and C9 came later from the pipeline
+model (``doc/protocol_model.rst`` section 6).
 
 ====  =====================================  ========  =============================  ==============================
 ID    Failing case                           Severity  Fix or reason for none         Coverage
@@ -455,10 +459,10 @@ C1    SF misses into full sets arrive back   high      RTL unchanged. A reserved
                                                        free in the slice wakes the    against 160, no retry. The
                                                        list, so the parked passes     Murphi pipeline model still
                                                        follow the request trackers    takes the victim tracker at
-                                                       of the hits ahead of them.     P2 and does not model the
-                                                       Interface 7.2 and 7.3 now      list
-                                                       state that such a tracker
-                                                       stays busy for its class
+                                                       of the hits ahead of them.     P3 and models the list. Its
+                                                       Interface 7.2 and 7.3 now      four-line configuration
+                                                       state that such a tracker      deadlocks (README known
+                                                       stays busy for its class       issue 7)
 C2    A set/way command that finds its way   high      Not changed. The hold is       none
       locked holds the ingress head for                listed among the README's
       up to 200 cycles per transaction on              known issues
@@ -498,4 +502,16 @@ C7    The owner condition for allocation is  low       RTL unchanged, it already
       forms, and removing the owner from               now state them
       the SF does not say that the owner
       field is cleared
+C8    A woken pass keeps its reserved        high      Not changed in this release.   th_pipeline_four_lines fails
+      tracker while it waits behind its                The proposed fix hands the     with a deadlock. With the
+      line. The owner ahead of it then                 reservation back when the      proposed fix it passed,
+      needs a victim tracker, parks on                 pass links behind its line,    4,990,730 states. No RTL test
+      trackers, and nothing frees                      as a commit without a victim   (README known issue 7)
+                                                       already does
+C9    Section 2.4 does not say that a pass   medium    The pipeline model re-checks   The pipeline model without the
+      that decides at P2 to park on                    at P3, as for the other        re-check fails an invariant.
+      trackers re-checks at P3. Without it,            resources. Microarchitecture   No RTL test
+      two trackers that free before its P3             2.4 is not yet changed
+      go to th_ingress and the pass parks
+      with nothing left to free it
 ====  =====================================  ========  =============================  ==============================

@@ -185,8 +185,9 @@ th_hazard, from ``i_p0_addr`` to a tag macro's address in th_sf and from
 20 macros of one tag bank, which the estimate drives from a single gate with
 no buffer tree.
 
-A valid SF victim takes an internal tracker at P2, which becomes owner of
-the victim line at P3. At P2 the line address of any SF victim that the pass finds is
+A valid SF victim is given an internal tracker by the P2 decision, and
+th_tracker takes it at P3 (section 2.5), where it becomes owner of the
+victim line. At P2 the line address of any SF victim that the pass finds is
 also compared with every hazard entry on a second port of th_hazard, and the
 result is used only when the pass takes the victim. On a match, which can only be a
 write-back entry with no waiter, the victim tracker starts as a waiter
@@ -1560,7 +1561,7 @@ in the following table.
 Unit            Port groups
 ==============  ==============================================================
 th_ingress      rx_req link, accepted request to P0 with its tracker index,
-                tracker frees, internal allocation at P2, tx_rsp requests
+                tracker frees, internal allocation at P3, tx_rsp requests
                 (RetryAck, PCrdGrant, error responder), dropped error data
 th_sf, th_slc   P0 launch with bank blocks and write-buffer sets, P1 lock
                 masks (and the partition group or SF record), P2 lookup and

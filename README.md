@@ -155,7 +155,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 4. A set/way command that finds its way locked holds new requests to that line at the head of the request receive buffer until it commits, and every request behind them waits too, whatever its line, re-sent retries included (design review finding R35, no fix in this release). The hold ends within 200 (C + 4) cycles of the write that starts the command, for C clusters with a request open to the line, which is 2,000 cycles at C = 6 and 7,200 at C = 32 (microarchitecture section 2.6). While it lasts, an SLC read hit that is not retried can exceed the 160-cycle bound of interface section 9.1, and a retried request the 200-cycle class-3 and 1,500-cycle bounds of sections 7.3 and 9.1, each by at most the length of the hold. The 14-cycle hit and 8-cycle DCT targets are measured on an idle slice and are not affected. maint_pool_full shows a command taking the next free write-back entry when it finds the pool full, but no test has a command find its way locked and the pool full at once.
 5. The retry bound of interface section 7.3 counts a re-send's wait as 12 + 2G cycles behind a run of G grants, because a new request at the head is neither accepted nor retried in a cycle that loads a grant. With grants every other cycle the arithmetic gives 1,538 cycles for classes 0 to 2, over the 1,500-cycle bound, and class 3 stays under 200 only while G is at most 14 (review finding C3). No test has built such a run, and the workloads of section 9.3 seldom retry a class-3 request: perf_retry_wide retried two and perf_retry_hot and perf_retry_convoy none, so the 200-cycle class-3 bound is shown mainly by perf_retry_top, which keeps one class-3 request per cluster open.
 6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle on this RTL, because every new request is retried once (1.00 RetryAck per accepted request). New requests pass waiting retries only while more than four trackers are free for their class (review finding R30). The testbench now counts at the slice ports the PCrdGrants whose re-sent request has not reached rx_req. Class 0, the only class of the mix, may hold 80 trackers. On average 40.2 of them (57 at most) were held for such grants beside 35.5 busy trackers, so the class stayed at its four-tracker margin. A re-send reached rx_req 136.0 cycles after its grant on average, 131.9 of them in the request mesh, while 39.5 new requests reached rx_req ahead of it. The request link carried 0.591 flits per cycle, half of them new requests that were retried, and a request waited for an rx_req credit in every cycle of the window. This confirms the cause that was earlier inferred from the other figures. perf_mem_hit shows the same pattern (47.2 class-0 grants awaiting re-send, 150.6 cycles from grant to re-send), so its retried hits waited up to 642 cycles. The spill mix (perf_mix_spill) misses its 0.85 target at 0.697 lines per cycle on this RTL, with no retry, limited by the 64-entry downstream table (62.9 entries busy on average and the downstream command held in 38.3% of cycles).
-7. The message model meets ReadUnique, CleanUnique and WriteUniqueFull on one line two at a time, because its two clusters hold at most two requests, and three at once would need a third cluster (`doc/protocol_model.rst` section 4). Its slowest configuration, th_protocol_all, took 103 s alone and 148 s beside another verifier at load 33 to 40, a margin of about two under the 300-second limit of `make model` on a busy machine. The pipeline model takes the victim tracker at P3 from the internal slot and models the list of passes parked on trackers, and its four-line configuration deadlocks: a woken pass keeps its reserved tracker while it waits behind its line (microarchitecture section 2.4), and the owner ahead of it then parks on trackers with that tracker the only one not held by a request, so `make model` fails (`doc/protocol_model.rst` section 6.9). With the reservation handed back when the pass links, that configuration passed with 4,990,730 states in 119 s. The same model needs the P3 re-check of a tracker park, which section 2.4 does not state (section 6.10).
+7. The message model meets ReadUnique, CleanUnique and WriteUniqueFull on one line two at a time, because its two clusters hold at most two requests, and three at once would need a third cluster (`doc/protocol_model.rst` section 4). Its slowest configuration, th_protocol_all, took 103 s alone and 148 s beside another verifier at load 33 to 40, a margin of about two under the 300-second limit of `make model` on a busy machine. The pipeline model takes the victim tracker at P3 from the internal slot and models the list of passes parked on trackers, and its four-line configuration deadlocks: a woken pass keeps its reserved tracker while it waits behind its line (microarchitecture section 2.4), and the owner ahead of it then parks on trackers with that tracker the only one not held by a request, so `make model` fails (`doc/protocol_model.rst` section 6.9). With the reservation handed back when the pass links, that configuration passed with 4,990,730 states in 119 s. The same model needs the P3 re-check of a tracker park, which section 2.4 does not state (section 6.10). These are review findings C8 and C9. No simulation has built either case on the RTL, which has no change for them in this release, so the hang of C8 stands as a known risk there.
 8. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
 9. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split.
 10. `.ci/run` took 8 min 4 s here on 8 cores with a warm compiler cache, and the previous release's took 532 s on the machine that checks a landing. It has never been run on a 2-core machine.
