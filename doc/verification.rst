@@ -554,6 +554,12 @@ maint_busy_wb           A clean and a clean-and-invalidate of a dirty line   bot
                         the Comp, then clear within 8 cycles
 maint_pool_full         A clean and a clean-and-invalidate that find every   both      660, 661
                         write-back entry taken (section 5.1)
+maint_hold_other_line   A clean-and-invalidate on a line that six clusters   both      672, 673
+                        keep busy, with a new request to the line and an
+                        SLC hit to another line queued behind it. BUSY and
+                        the hit's CompData against the hold bound
+maint_hold_pool_full    A clean-and-invalidate that finds its way locked by  reduced   674
+                        open reads and every write-back entry taken
 reg_fields_effect       ID, BUILD, APB rules, the error record, CE_COUNT,    both      526, 527
                         UE_COUNT, IRQ_ENABLE, IRQ_STATUS and PERF0 to 7
                         (section 5.2)
@@ -621,6 +627,22 @@ model_bi_serial           Twenty SLC hits into full SF sets sent together,     r
                           each needing a back-invalidation. A hit that is
                           not retried completes within 160 cycles, and a
                           retry within the retry bound
+r37_snoop_txn_ids         Two back-invalidations in flight at once, then a     reduced   675
+                          stash snoop after Comp and a forwarding snoop of
+                          the requester's next request on the same TxnID.
+                          Every snoop's fields and every answer's TxnID
+                          checked at the ports
+r41_sub_write_timing      Immediate, WriteNoSnp and copy-back writes and SLC   reduced   676
+                          victims with ``+SUB_WRITE_LATENCY``: DBIDResp and
+                          Comp of every write at the subordinate ports, and
+                          each write-back entry from its write to its data
+c3_grant_run              Every cluster keeps eight wide-set retry-mix         full      677
+                          requests open, one of class 3. Grant runs and the
+                          grants each class-3 re-send meets, with the waits
+                          to acceptance against the retry bounds
+c7_copy_back_owner        Combined copy-backs from a sharer and from the SD    reduced   678
+                          owner with the CMO class on, and a WriteBackFull
+                          from the owner, then reads that show the SF
 ========================  ===================================================  ========  ======
 
 In cb_ptl_state_i cluster 1 holds a line UD with a few bytes stored and sends

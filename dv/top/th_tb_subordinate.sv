@@ -99,6 +99,9 @@ module th_tb_subordinate
   } timed_rsp_t;
   timed_rsp_t later_q     [NUM_SUBS] [$];
 
+  // Cycles already given to a timed response of a node
+  bit         slot_taken  [NUM_SUBS] [longint];
+
   // error injection: the next n responses of a node carry the given RespErr
   int         inject_count[NUM_SUBS];
   resp_err_e  inject_err  [NUM_SUBS];
@@ -211,6 +214,34 @@ module th_tb_subordinate
     return RESP_ERR_OK;
   endfunction
 
+  // Due cycle of a timed response drawn low to high cycles after now. With
+  // +SUB_WRITE_LATENCY a window counted from a request or from write data is
+  // drawn a cycle early (early set), because a response loaded at the edge of
+  // cycle n is on the port in cycle n + 1. A ReadReceipt counts from the read
+  // data, which is loaded the same way. A cycle already given to another
+  // response of the node is moved to a free one of the same window, so that
+  // no response waits past its window.
+  function automatic longint timed_due(int sub, int low, int high, int extra, int early);
+    longint drawn;
+    longint first;
+    longint last;
+    longint due;
+    drawn = i_cycle + $urandom_range(high, low) + extra;
+    if (!write_latency) return drawn;
+    first = i_cycle + low + extra - early;
+    last  = i_cycle + high + extra - early;
+    drawn = drawn - early;
+    due   = drawn;
+    while (slot_taken[sub].exists(due) && due < last) due++;
+    if (slot_taken[sub].exists(due)) begin
+      due = drawn;
+      while (slot_taken[sub].exists(due) && due > first) due--;
+    end
+    if (slot_taken[sub].exists(due)) due = drawn;
+    slot_taken[sub][due] = 1'b1;
+    return due;
+  endfunction
+
   function automatic rsp_flit_t make_rsp(int sub, node_id_t tgt, txn_id_t txn_id,
                                          rsp_opcode_e opcode, txn_id_t dbid, resp_err_e err,
                                          qos_t qos);
@@ -297,7 +328,7 @@ module th_tb_subordinate
       next_dbid[sub]     = (dbid + 1) % NUM_DBIDS;
       dbid_op[sub][dbid] = id;
       ops[id].dbid       = txn_id_t'(dbid);
-      entry.due          = i_cycle + $urandom_range(6, 2) + extra;
+      entry.due          = timed_due(sub, 2, 6, extra, 1);
       entry.dwt_requester = -1;
       if (req.do_dwt) begin
         if (!is_cluster(req.return_nid)) fail(sub, "DWT write with ReturnNID not a cluster");
@@ -412,7 +443,7 @@ module th_tb_subordinate
         dat_q[sub].push_back(d);
 
         // ReadReceipt follows the data by a few cycles
-        entry.due  = i_cycle + $urandom_range(4, 1);
+        entry.due  = timed_due(sub, 1, 4, 0, 0);
         entry.dwt_requester = -1;
         entry.flit = make_rsp(sub, HOME, op.req.txn_id, RSP_READ_RECEIPT, '0, err, op.req.qos);
         later_q[sub].push_back(entry);
@@ -442,11 +473,20 @@ module th_tb_subordinate
         end
         // with +SUB_WRITE_LATENCY a write's Comp follows its data by the
         // read latency, as in the measurement conditions
-        entry.due = i_cycle + $urandom_range(8, 2) + extra_delay[sub];
-        if (write_latency) entry.due = i_cycle + $urandom_range(read_max, read_min) + extra_delay[sub];
-        if (comp_hold.exists(addr)) begin
-          entry.due += comp_hold[addr];
-          comp_hold.delete(addr);
+        if (write_latency) begin
+          int hold;
+          hold = 0;
+          if (comp_hold.exists(addr)) begin
+            hold = comp_hold[addr];
+            comp_hold.delete(addr);
+          end
+          entry.due = timed_due(sub, read_min, read_max, extra_delay[sub] + hold, 1);
+        end else begin
+          entry.due = i_cycle + $urandom_range(8, 2) + extra_delay[sub];
+          if (comp_hold.exists(addr)) begin
+            entry.due += comp_hold[addr];
+            comp_hold.delete(addr);
+          end
         end
         entry.flit = make_rsp(sub, HOME, op.req.txn_id, RSP_COMP, '0, pick_err(sub), op.req.qos);
         entry.dwt_requester = op.req.do_dwt ?
@@ -503,6 +543,7 @@ module th_tb_subordinate
       rsp_q[s].delete();
       dat_q[s].delete();
       later_q[s].delete();
+      slot_taken[s].delete();
     end
   endfunction
 
@@ -562,6 +603,7 @@ module th_tb_subordinate
             if (later_q[s][i].dwt_requester >= 0)
               dwt_comp_cycle[later_q[s][i].dwt_requester] = i_cycle + 1;
             rsp_q[s].push_back(later_q[s][i].flit);
+            if (write_latency) slot_taken[s].delete(later_q[s][i].due);
             later_q[s].delete(i);
             break;
           end

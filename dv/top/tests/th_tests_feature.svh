@@ -2639,6 +2639,130 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Owner condition of the combined copy-backs
+  // ---------------------------------------------------------------------------
+
+  // Clusters snooped on line x since a cycle, whatever the opcode
+  function automatic presence_t snoop_targets(line_addr_t x, longint since);
+    presence_t targets;
+    targets = '0;
+    foreach (log_tx_snp[i])
+    if (log_tx_snp[i].cycle >= since && log_tx_snp[i].flit.addr == x &&
+        is_cluster(log_tx_snp[i].flit.tgt_id))
+      targets[log_tx_snp[i].flit.tgt_id] = 1'b1;
+    return targets;
+  endfunction
+
+  // Owner holds x SD and sharer holds it SC, from a line no one held
+  task automatic owner_and_sharer(line_addr_t x, int owner, int sharer, string what);
+    logic dirty;
+    run(owner, CMD_READ_UNIQUE, x);
+    run(owner, CMD_STORE, x);
+    wait_quiet(5000);
+    run_wait(sharer, CMD_READ_SHARED, x);
+    if (u_cluster.peek_state(owner, x) != CS_SD || u_cluster.peek_state(sharer, x) != CS_SC ||
+        u_check.slc_way(x, dirty) >= 0)
+      $fatal(1, "%s: %s: set-up left %s at cluster %0d and %s at cluster %0d", test_name, what,
+             cs_name(u_cluster.peek_state(owner, x)), owner,
+             cs_name(u_cluster.peek_state(sharer, x)), sharer);
+  endtask
+
+  // A ReadShared from reader after the copy-back: the snoops it draws show
+  // the owner field, and its data source shows whether the copy-back
+  // allocated (slice) or not (subordinate by DMT).
+  task automatic cb_owner_read(line_addr_t x, int reader, presence_t expected_snoops,
+                               logic from_slc, string what);
+    longint since;
+    since = cycle;
+    run_wait(reader, CMD_READ_SHARED, x);
+    feature_check(snoop_targets(x, since) == expected_snoops,
+                  $sformatf("%s: ReadShared from %0d snooped%s, expected%s", what, reader,
+                            mask_text(snoop_targets(x, since)), mask_text(expected_snoops)));
+    if (from_slc)
+      feature_check(u_cluster.last_data_src[reader] == HOME,
+                    $sformatf("%s: CompData from node %0d, expected the slice (SLC hit)", what,
+                              u_cluster.last_data_src[reader]));
+    else
+      feature_check(is_subordinate(u_cluster.last_data_src[reader]),
+                    $sformatf("%s: CompData from node %0d, expected a subordinate (no SLC copy)",
+                              what, u_cluster.last_data_src[reader]));
+  endtask
+
+  // With the CMO class on, a combined copy-back allocates only when the SF
+  // records no owner other than R (interface sections 4.8 and 4.9), and an
+  // owner's copy-back clears the owner field with its presence bit.
+  task automatic test_c7_copy_back_owner();
+    line_addr_t x;
+    line_addr_t y;
+    line_addr_t z;
+    longint     since;
+    longint     last;
+    presence_t  sharers;
+    string      what;
+    x = FEATURE_BASE + 42'h7800;
+    y = FEATURE_BASE + 42'h7801;
+    z = FEATURE_BASE + 42'h7802;
+    feature_start();
+    set_alloc(ALLOC_CMO, 1'b1);
+
+    // Sharer's WriteBackFullCleanInv under an SD owner: the owner is
+    // snooped, its dirty data is written down, nothing is allocated and
+    // the SF entry is gone.
+    what = "WriteBackFullCleanInv from a sharer";
+    owner_and_sharer(x, 1, 2, what);
+    since = cycle;
+    u_cluster.push_cmd(2, request_command(REQ_WRITE_BACK_FULL_CLEAN_INV, x));
+    wait_quiet(20000);
+    feature_check(find_request(2, REQ_WRITE_BACK_FULL_CLEAN_INV, x, since) >= 0,
+                  $sformatf("%s: request not seen", what));
+    feature_check(snooped(SNP_CLEAN_INVALID, x, since) == presence_t'(1) << 1 &&
+                  snoop_targets(x, since) == presence_t'(1) << 1,
+                  $sformatf("%s: snooped%s, expected SnpCleanInvalid to 1", what,
+                            mask_text(snoop_targets(x, since))));
+    feature_check(downstream_at(x, REQ_WRITE_NO_SNP_FULL, since, last) +
+                  downstream_at(x, REQ_WRITE_NO_SNP_PTL, since, last) == 1,
+                  $sformatf("%s: %0d writes of the owner's dirty data sent down", what,
+                            downstream_at(x, REQ_WRITE_NO_SNP_FULL, since, last) +
+                            downstream_at(x, REQ_WRITE_NO_SNP_PTL, since, last)));
+    cb_owner_read(x, 3, '0, 1'b0, what);
+
+    // Owner's WriteBackFullCleanSh with a sharer: allocated dirty, nothing
+    // written down, and the owner leaves the SF with its owner field.
+    what = "WriteBackFullCleanSh from the SD owner";
+    owner_and_sharer(y, 4, 5, what);
+    since = cycle;
+    u_cluster.push_cmd(4, request_command(REQ_WRITE_BACK_FULL_CLEAN_SH, y));
+    wait_quiet(20000);
+    feature_check(find_request(4, REQ_WRITE_BACK_FULL_CLEAN_SH, y, since) >= 0,
+                  $sformatf("%s: request not seen", what));
+    feature_check(snoop_count(y, since) == 0, $sformatf("%s: %0d snoops", what, snoop_count(y, since)));
+    feature_check(downstream_at(y, REQ_WRITE_NO_SNP_FULL, since, last) +
+                  downstream_at(y, REQ_WRITE_NO_SNP_PTL, since, last) == 0,
+                  $sformatf("%s: owner's data written down, not allocated", what));
+    cb_owner_read(y, 6, '0, 1'b1, what);
+
+    // A unique read snoops the sharers left and never the old owner
+    sharers = (presence_t'(1) << 5) | (presence_t'(1) << 6);
+    since   = cycle;
+    run_wait(7, CMD_READ_UNIQUE, y);
+    feature_check(snoop_targets(y, since) == sharers,
+                  $sformatf("%s: ReadUnique snooped%s, expected%s", what,
+                            mask_text(snoop_targets(y, since)), mask_text(sharers)));
+
+    // Plain WriteBackFull from the SD owner clears the field the same way
+    what = "WriteBackFull from the SD owner";
+    owner_and_sharer(z, 8, 9, what);
+    since = cycle;
+    run_wait(8, CMD_WRITE_BACK_FULL, z);
+    feature_check(snoop_count(z, since) == 0, $sformatf("%s: %0d snoops", what, snoop_count(z, since)));
+    cb_owner_read(z, 10, '0, 1'b1, what);
+
+    set_alloc(ALLOC_CMO, 1'b0);
+    read_back_all();
+    feature_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatcher
   // ---------------------------------------------------------------------------
 
@@ -2697,3 +2821,4 @@
   initial begin select_test("rs_fallback_no_dct");          test_rs_fallback_no_dct();                             end
   initial begin select_test("bi_victim_park");              test_bi_victim_park(12);                               end
   initial begin select_test("cw_persist_slc_clean");        test_cw_persist_slc_clean();                           end
+  initial begin select_test("c7_copy_back_owner");          test_c7_copy_back_owner();                             end

@@ -915,6 +915,303 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // maint_hold_other_line: a request to another line behind the held line
+  // ---------------------------------------------------------------------------
+
+  // A command that finds its way locked holds new requests to the line at
+  // the head of rx_req, and requests behind them wait too. The hold ends
+  // within 200 (C + 4) cycles of the write for C clusters on the line, so a
+  // later SLC hit to another line must have its CompData within that plus
+  // H = 160 of the write. The 160-cycle hit bound does not cover this wait,
+  // so the hit's own latency is only printed.
+  localparam int     HOLD_CLUSTERS      = BUSY_LINE_CLUSTERS;
+  localparam longint HOLD_BOUND         = 200 * (HOLD_CLUSTERS + 4);
+  localparam longint HOLD_HIT_BOUND     = HOLD_BOUND + 160;
+  localparam int     HOLD_LINE_READER   = 10;
+  localparam int     HOLD_OTHER_READER  = 12;
+  localparam int     HOLD_FEED_CLUSTERS = 2;
+  localparam longint HOLD_POOL_BOUND    = 200 * (HOLD_FEED_CLUSTERS + 4) + 320;
+
+  // Request flit and first CompData of one watched request per cluster
+  bit         hold_watch = 1'b0;
+  line_addr_t hold_line    [NUM_CLUSTERS];
+  longint     hold_req_at  [NUM_CLUSTERS];
+  longint     hold_data_at [NUM_CLUSTERS];
+  int         hold_retried [NUM_CLUSTERS];
+  longint     hold_delivered_at [NUM_CLUSTERS];
+
+  always @(posedge clk) begin
+    if (rst_n && hold_watch) begin
+      req_flit_t r;
+      rsp_flit_t a;
+      dat_flit_t d;
+      r = req_flit_t'(rx_req_flit);
+      a = rsp_flit_t'(tx_rsp_flit);
+      d = dat_flit_t'(tx_dat_flit);
+      if (rx_req_flitv && is_cluster(r.src_id) && hold_req_at[r.src_id] < 0 &&
+          r.addr[PA_W-1:LINE_OFFSET_W] == hold_line[r.src_id])
+        hold_req_at[r.src_id] = cycle;
+      if (tx_rsp_flitv && a.opcode == RSP_RETRY_ACK && is_cluster(a.tgt_id) &&
+          hold_req_at[a.tgt_id] >= 0)
+        hold_retried[a.tgt_id]++;
+      if (tx_dat_flitv && d.opcode == DAT_COMP_DATA && is_cluster(d.tgt_id) &&
+          hold_req_at[d.tgt_id] >= 0 && hold_data_at[d.tgt_id] < 0)
+        hold_data_at[d.tgt_id] = cycle;
+
+      // data of any source as the cluster receives it
+      for (int c = 0; c < num_clusters; c++) begin
+        dat_flit_t delivered;
+        delivered = dat_flit_t'(dat_out_flit[c]);
+        if (dat_out_valid[c] && delivered.opcode == DAT_COMP_DATA && hold_req_at[c] >= 0 &&
+            hold_delivered_at[c] < 0)
+          hold_delivered_at[c] = cycle;
+      end
+    end
+  end
+
+  task automatic hold_watch_request(int c, line_addr_t x);
+    hold_line[c]    = x;
+    hold_req_at[c]  = -1;
+    hold_data_at[c] = -1;
+    hold_retried[c] = 0;
+    hold_delivered_at[c] = -1;
+  endtask
+
+  task automatic test_maint_hold_other_line();
+    line_addr_t  other;
+    logic        dirty;
+    int          way;
+    int          set;
+    logic [31:0] value;
+    longint      go_at;
+    longint      done_at;
+    longint      start;
+    maint_busy_x = slc_line(36, 720);
+    other        = slc_line(37, 720);
+    wait_first_credit();
+    err_write(IRQ_ENABLE_ADDR, IRQ_MAINT);
+    make_slc_dirty(1, maint_busy_x);
+    make_slc_clean(1, other);
+    way = u_check.slc_way(maint_busy_x, dirty);
+    if (way < 0) $fatal(1, "%s: line %h not in the SLC", test_name, maint_busy_x);
+    set = u_check.slc_set_of(maint_busy_x);
+    err_check(u_check.slc_way(other, dirty) >= 0 && u_check.slc_set_of(other) != set,
+              "other line not in the SLC or in the maintained set");
+
+    busy_line_traffic = 1'b1;
+    fork
+      busy_line_feed();
+    join_none
+    repeat (500) @(posedge clk);
+    err_check(u_cluster.open_requests() > 0, "no request open to the line at GO");
+
+    // The command, then a new request to the line, then the hit behind it.
+    // The hit leaves its cluster 8 cycles later, more than the mesh's
+    // spread, so it reaches rx_req after the request to the line.
+    hold_watch_request(HOLD_LINE_READER, maint_busy_x);
+    hold_watch_request(HOLD_OTHER_READER, other);
+    hold_watch = 1'b1;
+    go_at      = cycle;
+    maint_start(MAINT_CLEAN_INVALIDATE, set, way);
+    repeat (20) @(posedge clk);
+    run(HOLD_LINE_READER, CMD_READ_SHARED, maint_busy_x);
+    repeat (8) @(posedge clk);
+    run(HOLD_OTHER_READER, CMD_READ_SHARED, other);
+
+    done_at = -1;
+    while (done_at < 0 && cycle - go_at < 3 * MAINT_BUSY_LINE_BOUND) begin
+      u_apb.read(MAINT_REG_ADDR, value);
+      if ((value & MAINT_BUSY) == 0) done_at = cycle;
+    end
+    busy_line_traffic = 1'b0;
+    start = cycle;
+    while (hold_data_at[HOLD_OTHER_READER] < 0 && cycle - start < 5000) @(posedge clk);
+    wait_quiet(40000);
+    hold_watch = 1'b0;
+
+    if (done_at < 0)
+      $display("%s: BUSY still set %0d cycles after GO (bound %0d)", test_name, cycle - go_at,
+               MAINT_BUSY_LINE_BOUND);
+    else
+      $display("%s: BUSY cleared %0d cycles after GO (bound %0d)", test_name, done_at - go_at,
+               MAINT_BUSY_LINE_BOUND);
+    $display("%s: request to the line from %0d at GO + %0d, CompData at the cluster %0d cycles later",
+             test_name, HOLD_LINE_READER, hold_req_at[HOLD_LINE_READER] - go_at,
+             hold_delivered_at[HOLD_LINE_READER] - hold_req_at[HOLD_LINE_READER]);
+    $display("%s: SLC hit to the other line from %0d at GO + %0d, CompData %0d cycles later (hit target 160, not applicable), GO + %0d (bound %0d)",
+             test_name, HOLD_OTHER_READER, hold_req_at[HOLD_OTHER_READER] - go_at,
+             hold_data_at[HOLD_OTHER_READER] - hold_req_at[HOLD_OTHER_READER],
+             hold_data_at[HOLD_OTHER_READER] - go_at, HOLD_HIT_BOUND);
+
+    err_check(done_at >= 0 && done_at - go_at <= MAINT_BUSY_LINE_BOUND,
+              $sformatf("BUSY set for more than %0d cycles under traffic", MAINT_BUSY_LINE_BOUND));
+    err_check((value & MAINT_ERROR) == 0, $sformatf("ERROR set, MAINT %h", value));
+    err_check(hold_delivered_at[HOLD_LINE_READER] >= 0, "no CompData for the request to the line");
+    err_check(hold_req_at[HOLD_LINE_READER] >= 0 && hold_req_at[HOLD_OTHER_READER] >= 0 &&
+              hold_req_at[HOLD_OTHER_READER] > hold_req_at[HOLD_LINE_READER],
+              $sformatf("hit at cycle %0d did not reach rx_req behind the request to the line (%0d)",
+                        hold_req_at[HOLD_OTHER_READER], hold_req_at[HOLD_LINE_READER]));
+    err_check(hold_retried[HOLD_OTHER_READER] == 0,
+              $sformatf("hit to the other line retried %0d times", hold_retried[HOLD_OTHER_READER]));
+    err_check(hold_data_at[HOLD_OTHER_READER] >= 0 &&
+              hold_data_at[HOLD_OTHER_READER] - go_at <= HOLD_HIT_BOUND,
+              $sformatf("hit to the other line has no CompData within %0d cycles of GO",
+                        HOLD_HIT_BOUND));
+    err_check(u_cluster.last_data_src[HOLD_OTHER_READER] == HOME,
+              $sformatf("other line served by node %0d, not an SLC hit",
+                        u_cluster.last_data_src[HOLD_OTHER_READER]));
+
+    u_apb.read(IRQ_STATUS_ADDR, value);
+    err_check((value & IRQ_MAINT) != 0, $sformatf("IRQ_STATUS %h without MAINT", value));
+    read_back_all();
+    err_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // maint_hold_pool_full: a locked way and a full write-back pool at once
+  // ---------------------------------------------------------------------------
+
+  // Two clusters keep SLC-hit reads of a dirty line open, each CompAck a
+  // little late, while the victim clusters keep every write-back entry taken.
+  // The command must find the way locked and no entry free, and BUSY must
+  // clear within 200 (2 + 4) + 320 cycles of the write.
+  bit hold_feed_on = 1'b0;
+
+  task automatic hold_feed(line_addr_t x);
+    while (hold_feed_on) begin
+      for (int c = 2; c < 2 + HOLD_FEED_CLUSTERS; c++)
+      if (u_cluster.cmd_q[c].size() == 0 && !u_cluster.line_busy(c, x)) begin
+        run(c, CMD_READ_SHARED, x);
+        run(c, CMD_EVICT, x);
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic test_maint_hold_pool_full();
+    line_addr_t  x;
+    logic        dirty;
+    int          way;
+    int          set;
+    line_t       latest;
+    line_t       memory_before;
+    logic [31:0] value;
+    longint      since;
+    longint      start;
+    longint      go_at;
+    longint      done_at;
+    int          waiting_at_go;
+    int          open_at_go;
+    int          writes;
+    string       what;
+    what        = "clean-and-invalidate of a locked way with the pool full";
+    x           = slc_line(42, 900);
+    maint_watch = 1'b1;
+    wait_first_credit();
+    err_write(IRQ_ENABLE_ADDR, IRQ_MAINT);
+    set_alloc(int'(ALLOC_WRITE), 1'b1);
+    victim_sets    = POOL_VICTIM_SETS;
+    victim_open    = 2;
+    victim_classes = 4;
+
+    // Victim sets full of dirty lines
+    victim_serial  = 0;
+    victim_traffic = 1'b1;
+    fork
+      victim_feed();
+    join_none
+    while (victim_serial < 17 * victim_sets) @(posedge clk);
+    victim_traffic = 1'b0;
+    wait_quiet(40000);
+
+    make_slc_dirty(1, x);
+    way = u_check.slc_way(x, dirty);
+    if (way < 0 || !dirty) $fatal(1, "%s: %s: line %h not dirty in the SLC", test_name, what, x);
+    set           = u_check.slc_set_of(x);
+    latest        = current_data(x);
+    memory_before = u_sub.peek(x);
+
+    // Reads of the line, then the pool filled behind them
+    for (int c = 2; c < 2 + HOLD_FEED_CLUSTERS; c++) u_cluster.set_comp_ack_delay(c, 40);
+    hold_feed_on = 1'b1;
+    fork
+      hold_feed(x);
+    join_none
+    for (int sub = 0; sub < int'(NUM_SUBS); sub++) u_sub.set_delay(sub, POOL_HOLD);
+    since          = cycle;
+    victim_traffic = 1'b1;
+    fork
+      victim_feed();
+    join_none
+    start = cycle;
+    while (u_sub.wb_entries_waiting() < int'(WB_ENTRIES) ||
+           !(u_cluster.line_busy(2, x) || u_cluster.line_busy(3, x))) begin
+      @(posedge clk);
+      if (cycle - start > 2000)
+        $fatal(1, "%s: %s: %0d write-backs waiting after %0d cycles, pool of %0d never full",
+               test_name, what, u_sub.wb_entries_waiting(), cycle - start, WB_ENTRIES);
+    end
+    waiting_at_go = u_sub.wb_entries_waiting();
+    open_at_go    = int'(u_cluster.line_busy(2, x)) + int'(u_cluster.line_busy(3, x));
+
+    go_at = cycle;
+    maint_start(MAINT_CLEAN_INVALIDATE, set, way);
+    done_at = -1;
+    while (done_at < 0 && cycle - go_at <= 3 * HOLD_POOL_BOUND) begin
+      u_apb.read(MAINT_REG_ADDR, value);
+      if ((value & MAINT_BUSY) == 0) done_at = cycle;
+    end
+    hold_feed_on   = 1'b0;
+    victim_traffic = 1'b0;
+    for (int sub = 0; sub < int'(NUM_SUBS); sub++) u_sub.set_delay(sub, 0);
+    for (int c = 2; c < 2 + HOLD_FEED_CLUSTERS; c++) u_cluster.set_comp_ack_delay(c, 0);
+    wait_quiet(40000);
+
+    $display("%s: %s: %0d write-backs waiting and %0d reads of the line open at GO", test_name,
+             what, waiting_at_go, open_at_go);
+    if (done_at < 0)
+      $display("%s: %s: BUSY still set %0d cycles after GO (bound %0d)", test_name, what,
+               cycle - go_at, HOLD_POOL_BOUND);
+    else
+      $display("%s: %s: BUSY cleared %0d cycles after GO (bound %0d)", test_name, what,
+               done_at - go_at, HOLD_POOL_BOUND);
+    err_check(waiting_at_go == int'(WB_ENTRIES) && open_at_go > 0,
+              $sformatf("%s: %0d write-backs waiting and %0d reads open at GO", what,
+                        waiting_at_go, open_at_go));
+    err_check(done_at >= 0 && done_at - go_at <= HOLD_POOL_BOUND,
+              $sformatf("%s: BUSY set for more than %0d cycles", what, HOLD_POOL_BOUND));
+    err_check((value & MAINT_ERROR) == 0, $sformatf("%s: ERROR set, MAINT %h", what, value));
+    err_check((value & MAINT_FIELDS) == maint_word(MAINT_CLEAN_INVALIDATE, set, way),
+              $sformatf("%s: MAINT reads %h after the command", what, value));
+
+    // The held reads of the line go to memory after the command, so only
+    // the writes are counted here.
+    writes = 0;
+    if (maint_down.exists(x))
+      foreach (maint_down[x][i])
+      if (maint_down[x][i].cycle >= since &&
+          maint_down[x][i].opcode inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL}) begin
+        writes++;
+        err_check(maint_down[x][i].opcode == REQ_WRITE_NO_SNP_FULL && maint_down[x][i].qos == 4'hF &&
+                  maint_down[x][i].return_nid == HOME &&
+                  maint_down[x][i].return_txn_id >= WB_TXN_BASE &&
+                  maint_down[x][i].return_txn_id < WB_TXN_BASE + txn_id_t'(WB_ENTRIES),
+                  $sformatf("%s: write of %h as opcode %0h, QoS %h, ReturnNID %0d, ReturnTxnID %h",
+                            what, x, maint_down[x][i].opcode, maint_down[x][i].qos,
+                            maint_down[x][i].return_nid, maint_down[x][i].return_txn_id));
+      end
+    err_check(writes == 1, $sformatf("%s: %0d writes of %h sent down, expected 1", what, writes, x));
+    err_check(u_check.slc_way(x, dirty) < 0, $sformatf("%s: line still valid in the SLC", what));
+    err_check(u_sub.peek(x) == latest && latest != memory_before,
+              $sformatf("%s: memory does not hold the latest version", what));
+    maint_irq_once(what);
+    for (int i = 0; i < 64; i++) run(1, CMD_READ_SHARED, victim_line(i * victim_serial / 64));
+    wait_quiet(20000);
+    maint_watch = 1'b0;
+    err_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // reset_maint_err: reset with a command under way and errors held
   // ---------------------------------------------------------------------------
 
@@ -1041,3 +1338,5 @@
   initial begin select_test("maint_busy_line_victims"); test_maint_busy_line(1'b1); end
   initial begin select_test("maint_busy_wb");          test_maint_busy_wb();                  end
   initial begin select_test("maint_pool_full");        test_maint_pool_full();                end
+  initial begin select_test("maint_hold_other_line");  test_maint_hold_other_line();          end
+  initial begin select_test("maint_hold_pool_full");   test_maint_hold_pool_full();           end

@@ -1451,6 +1451,629 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Subordinate write timing and write-back entry life
+  // ---------------------------------------------------------------------------
+
+  // Interface section 9.2: a write gets DBIDResp 2 to 6 cycles after the
+  // request, and its drawn latency of 60 to 120 cycles runs from the data to
+  // Comp. Both are measured at the subordinate ports, for every write.
+  localparam longint SUB_DBID_MIN    = 2;
+  localparam longint SUB_DBID_MAX    = 6;
+  localparam longint SUB_LATENCY_MIN = 60;
+  localparam longint SUB_LATENCY_MAX = 120;
+
+  typedef struct {
+    int       sub;
+    node_id_t dbid_tgt;
+    txn_id_t  dbid_txn;
+    txn_id_t  dbid;
+    longint   req_at;
+    longint   dbid_at;
+    longint   data_at;
+  } sub_write_t;
+
+  // A write-back as the slice sees it: request, DBIDResp, data and Comp
+  typedef struct {
+    node_id_t node;
+    txn_id_t  dbid;
+    longint   sent_at;
+    longint   dbid_at;
+    longint   data_at;
+  } wb_life_t;
+
+  bit         sub_timing_on = 1'b0;
+  sub_write_t sub_writes       [txn_id_t];
+  wb_life_t   wb_lives         [txn_id_t];
+  int         sub_timing_errors;
+  longint     sub_writes_done;
+  longint     sub_dwt_done;
+  longint     sub_dbid_low;
+  longint     sub_dbid_high;
+  longint     sub_comp_low;
+  longint     sub_comp_high;
+  longint     wb_lives_done;
+  longint     wb_life_sum;
+  longint     wb_life_low;
+  longint     wb_life_high;
+
+  function automatic void sub_timing_fail(string msg);
+    sub_timing_errors++;
+    if (sub_timing_errors <= 10) $display("ERROR %s at cycle %0d: %s", test_name, cycle, msg);
+  endfunction
+
+  function automatic void sub_timing_clear();
+    sub_writes.delete();
+    wb_lives.delete();
+    sub_timing_errors = 0;
+    sub_writes_done   = 0;
+    sub_dwt_done      = 0;
+    sub_dbid_low      = -1;
+    sub_dbid_high     = -1;
+    sub_comp_low      = -1;
+    sub_comp_high     = -1;
+    wb_lives_done     = 0;
+    wb_life_sum       = 0;
+    wb_life_low       = -1;
+    wb_life_high      = -1;
+  endfunction
+
+  function automatic void sub_write_done(txn_id_t t, longint comp_at);
+    sub_write_t w;
+    longint     dbid_wait;
+    longint     comp_wait;
+    w = sub_writes[t];
+    sub_writes.delete(t);
+    if (w.dbid_at < 0 || w.data_at < 0) begin
+      sub_timing_fail($sformatf("write %h at node %0d: Comp before DBIDResp or data", t,
+                                int'(NODE_DDR_BASE) + w.sub));
+      return;
+    end
+    dbid_wait = w.dbid_at - w.req_at;
+    comp_wait = comp_at - w.data_at;
+    sub_writes_done++;
+    if (w.dbid_tgt != HOME) sub_dwt_done++;
+    if (sub_dbid_low < 0 || dbid_wait < sub_dbid_low) sub_dbid_low = dbid_wait;
+    if (dbid_wait > sub_dbid_high) sub_dbid_high = dbid_wait;
+    if (sub_comp_low < 0 || comp_wait < sub_comp_low) sub_comp_low = comp_wait;
+    if (comp_wait > sub_comp_high) sub_comp_high = comp_wait;
+    if (dbid_wait < SUB_DBID_MIN || dbid_wait > SUB_DBID_MAX)
+      sub_timing_fail($sformatf("write %h at node %0d: DBIDResp %0d cycles after the request", t,
+                                int'(NODE_DDR_BASE) + w.sub, dbid_wait));
+    if (comp_wait < SUB_LATENCY_MIN || comp_wait > SUB_LATENCY_MAX)
+      sub_timing_fail($sformatf("write %h at node %0d: Comp %0d cycles after the data", t,
+                                int'(NODE_DDR_BASE) + w.sub, comp_wait));
+  endfunction
+
+  // Subordinate ports
+  always @(posedge clk) begin
+    if (rst_n && sub_timing_on) begin
+      for (int sub = 0; sub < int'(NUM_SUBS); sub++) begin
+        req_flit_t q;
+        rsp_flit_t p;
+        dat_flit_t d;
+        q = req_flit_t'(sub_req_flit_in[sub]);
+        p = rsp_flit_t'(sub_rsp_flit[sub]);
+        d = dat_flit_t'(sub_dat_flit_in[sub]);
+        if (sub_req_valid_in[sub] && q.opcode inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL}) begin
+          if (sub_writes.exists(q.txn_id))
+            sub_timing_fail($sformatf("write TxnID %h reused while open", q.txn_id));
+          sub_writes[q.txn_id] = '{sub: sub, dbid_tgt: q.do_dwt ? q.return_nid : HOME,
+                                   dbid_txn: q.do_dwt ? q.return_txn_id : q.txn_id, dbid: '0,
+                                   req_at: cycle, dbid_at: -1, data_at: -1};
+        end
+        if (sub_rsp_valid[sub]) begin
+          if (p.opcode == RSP_DBID_RESP) begin
+            int found;
+            found = 0;
+            foreach (sub_writes[t])
+            if (sub_writes[t].sub == sub && sub_writes[t].dbid_at < 0 &&
+                sub_writes[t].dbid_tgt == p.tgt_id && sub_writes[t].dbid_txn == p.txn_id) begin
+              sub_writes[t].dbid_at = cycle;
+              sub_writes[t].dbid    = p.dbid;
+              found++;
+            end
+            if (found != 1)
+              sub_timing_fail($sformatf("DBIDResp from node %0d to %0d TxnID %h matches %0d writes",
+                                        int'(NODE_DDR_BASE) + sub, p.tgt_id, p.txn_id, found));
+          end else if (p.opcode == RSP_COMP_DBID_RESP) begin
+            sub_timing_fail($sformatf("CompDBIDResp from node %0d", int'(NODE_DDR_BASE) + sub));
+          end else if (p.opcode == RSP_COMP && p.tgt_id == HOME && sub_writes.exists(p.txn_id)) begin
+            sub_write_done(p.txn_id, cycle);
+          end
+        end
+        if (sub_dat_valid_in[sub]) begin
+          foreach (sub_writes[t])
+          if (sub_writes[t].sub == sub && sub_writes[t].dbid_at >= 0 && sub_writes[t].data_at < 0 &&
+              sub_writes[t].dbid == d.txn_id)
+            sub_writes[t].data_at = cycle;
+        end
+      end
+    end
+  end
+
+  // Slice ports. A pool entry is released when its data is sent, before the
+  // subordinate's Comp (microarchitecture section 3.11), so its life from
+  // the write to the data does not contain the drawn latency.
+  always @(posedge clk) begin
+    if (rst_n && sub_timing_on) begin
+      req_flit_t q;
+      rsp_flit_t p;
+      dat_flit_t d;
+      q = req_flit_t'(tx_req_flit);
+      p = rsp_flit_t'(rx_rsp_flit);
+      d = dat_flit_t'(tx_dat_flit);
+      if (tx_req_flitv && q.opcode == REQ_WRITE_NO_SNP_FULL && q.return_nid == HOME &&
+          q.return_txn_id >= WB_TXN_BASE)
+        wb_lives[q.txn_id] = '{node: q.tgt_id, dbid: '0, sent_at: cycle, dbid_at: -1, data_at: -1};
+      if (rx_rsp_flitv && wb_lives.exists(p.txn_id) && p.src_id == wb_lives[p.txn_id].node) begin
+        if (p.opcode == RSP_DBID_RESP) begin
+          wb_lives[p.txn_id].dbid    = p.dbid;
+          wb_lives[p.txn_id].dbid_at = cycle;
+        end else if (p.opcode == RSP_COMP) begin
+          wb_life_t w;
+          longint   life;
+          w = wb_lives[p.txn_id];
+          wb_lives.delete(p.txn_id);
+          if (w.data_at < 0) begin
+            sub_timing_fail($sformatf("write-back %h: Comp at the slice before its data left",
+                                      p.txn_id));
+          end else begin
+            life = w.data_at - w.sent_at;
+            wb_lives_done++;
+            wb_life_sum += life;
+            if (wb_life_low < 0 || life < wb_life_low) wb_life_low = life;
+            if (life > wb_life_high) wb_life_high = life;
+            if (life >= SUB_LATENCY_MIN)
+              sub_timing_fail($sformatf("write-back %h: data left %0d cycles after the write",
+                                        p.txn_id, life));
+          end
+        end
+      end
+      if (tx_dat_flitv)
+        foreach (wb_lives[t])
+        if (wb_lives[t].node == d.tgt_id && wb_lives[t].dbid_at >= 0 && wb_lives[t].data_at < 0 &&
+            wb_lives[t].dbid == d.txn_id)
+          wb_lives[t].data_at = cycle;
+    end
+  end
+
+  // Immediate writes with and without DWT, WriteNoSnp, copy-backs and SLC
+  // victims. Each cluster keeps two requests open, every line is new.
+  localparam int SUB_TIMING_SETS = 8;
+
+  int sub_timing_serial;
+
+  function automatic cmd_t sub_timing_cmd(int kind, line_addr_t x);
+    cmd_t k;
+    case (kind)
+      0: k = cmd(CMD_WRITE_UNIQUE_FULL, x);
+      1: begin
+        k             = request_command(REQ_WRITE_UNIQUE_PTL, x);
+        k.byte_enable = '0;
+      end
+      2: begin
+        k             = request_command(REQ_WRITE_NO_SNP_FULL, x);
+        k.byte_enable = '1;
+      end
+      default: begin
+        k             = request_command(REQ_WRITE_NO_SNP_PTL, x);
+        k.byte_enable = '0;
+      end
+    endcase
+    return k;
+  endfunction
+
+  task automatic sub_timing_round(logic allocate, int count);
+    int issued;
+    issued = 0;
+    while (issued < count) begin
+      for (int c = 0; c < 16 && issued < count; c++)
+      if (u_cluster.active_txns[c] + u_cluster.cmd_q[c].size() < 2) begin
+        line_addr_t x;
+        x = slc_line(80 + sub_timing_serial % SUB_TIMING_SETS, 16'h6000 + sub_timing_serial / SUB_TIMING_SETS);
+        if (allocate) begin
+          if (sub_timing_serial % 3 == 0) begin
+            run(c, CMD_READ_UNIQUE, x);
+            run(c, CMD_STORE, x);
+            run(c, CMD_WRITE_BACK_FULL, x);
+          end else begin
+            run(c, CMD_WRITE_UNIQUE_FULL, x);
+          end
+        end else begin
+          u_cluster.run_cmd(c, sub_timing_cmd(sub_timing_serial % 4, x));
+        end
+        sub_timing_serial++;
+        issued++;
+      end
+      @(posedge clk);
+    end
+    wait_quiet(40000);
+  endtask
+
+  task automatic test_r41_sub_write_timing();
+    if (!u_sub.write_latency) case_fail("needs +SUB_WRITE_LATENCY");
+    wait_first_credit();
+    sub_timing_clear();
+    sub_timing_serial = 0;
+    sub_timing_on     = 1'b1;
+
+    // DWT and writes through the slice with no allocation, then writes and
+    // copy-backs that allocate into eight SLC sets, so that dirty victims
+    // are written back
+    sub_timing_round(1'b0, 400);
+    set_alloc(th_ref_feature_pkg::ALLOC_WRITE, 1'b1);
+    sub_timing_round(1'b1, 600);
+    set_alloc(th_ref_feature_pkg::ALLOC_WRITE, 1'b0);
+    repeat (200) @(posedge clk);
+    sub_timing_on = 1'b0;
+
+    $display("%s: %0d writes completed at the subordinates (%0d DWT), DBIDResp %0d to %0d cycles after the request (stated %0d to %0d), Comp %0d to %0d cycles after the data (stated %0d to %0d)",
+             test_name, sub_writes_done, sub_dwt_done, sub_dbid_low, sub_dbid_high, SUB_DBID_MIN,
+             SUB_DBID_MAX, sub_comp_low, sub_comp_high, SUB_LATENCY_MIN, SUB_LATENCY_MAX);
+    if (wb_lives_done > 0)
+      $display("%s: %0d write-back entries, write to data %0d to %0d cycles, mean %.1f", test_name,
+               wb_lives_done, wb_life_low, wb_life_high, real'(wb_life_sum) / real'(wb_lives_done));
+    if (sub_writes.num() != 0) sub_timing_fail($sformatf("%0d writes without Comp", sub_writes.num()));
+    if (wb_lives.num() != 0) sub_timing_fail($sformatf("%0d write-backs without Comp", wb_lives.num()));
+    if (sub_writes_done < 500 || sub_dwt_done == 0 || wb_lives_done < 100)
+      sub_timing_fail($sformatf("%0d writes, %0d DWT, %0d write-backs: too few to show the windows",
+                                sub_writes_done, sub_dwt_done, wb_lives_done));
+    if (sub_timing_errors != 0) case_fail($sformatf("%0d timing check(s) failed", sub_timing_errors));
+    read_back_all();
+    finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Snoop TxnID, FwdNID and FwdTxnID
+  // ---------------------------------------------------------------------------
+
+  // Every snoop and snoop answer at the ports while the test runs. The
+  // field rules of interface section 2.9 are checked on each snoop, and
+  // each answer must name a snoop still open to its cluster.
+  typedef struct {
+    longint    at;
+    snp_flit_t flit;
+  } fwd_snoop_t;
+
+  typedef struct {
+    longint    at;
+    req_flit_t flit;
+  } fwd_req_t;
+
+  typedef struct {
+    longint    at;
+    rsp_flit_t flit;
+  } fwd_rsp_t;
+
+  bit         fwd_on = 1'b0;
+  fwd_snoop_t fwd_snoops    [$];
+  fwd_req_t   fwd_requests  [$];
+  fwd_rsp_t   fwd_to_home   [$];
+  fwd_rsp_t   fwd_from_home [$];
+  fwd_req_t   fwd_down      [$];
+  int         fwd_open      [NUM_CLUSTERS] [256];
+  int         fwd_errors;
+
+  function automatic void fwd_check(logic ok, string msg);
+    if (!ok) begin
+      fwd_errors++;
+      $display("ERROR %s at cycle %0d: %s", test_name, cycle, msg);
+    end
+  endfunction
+
+  function automatic logic fwd_request_seen(node_id_t r, txn_id_t t, line_addr_t x);
+    foreach (fwd_requests[i])
+    if (fwd_requests[i].flit.src_id == r && fwd_requests[i].flit.txn_id == t &&
+        fwd_requests[i].flit.addr[PA_W-1:LINE_OFFSET_W] == x)
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && fwd_on) begin
+      snp_flit_t s;
+      req_flit_t q;
+      req_flit_t down;
+      rsp_flit_t a;
+      rsp_flit_t h;
+      dat_flit_t d;
+      s    = snp_flit_t'(tx_snp_flit);
+      q    = req_flit_t'(rx_req_flit);
+      down = req_flit_t'(tx_req_flit);
+      a    = rsp_flit_t'(rx_rsp_flit);
+      h    = rsp_flit_t'(tx_rsp_flit);
+      d    = dat_flit_t'(rx_dat_flit);
+      if (rx_req_flitv && is_cluster(q.src_id)) fwd_requests.push_back('{cycle, q});
+      if (tx_req_flitv) fwd_down.push_back('{cycle, down});
+      if (tx_rsp_flitv && is_cluster(h.tgt_id)) fwd_from_home.push_back('{cycle, h});
+      if (rx_rsp_flitv) fwd_to_home.push_back('{cycle, a});
+      if (tx_snp_flitv) begin
+        fwd_snoops.push_back('{cycle, s});
+        fwd_check(s.src_id == HOME && is_cluster(s.tgt_id) && s.txn_id < txn_id_t'(NUM_TRACKERS),
+                  $sformatf("snoop %0h of %h: SrcID %0d, TgtID %0d, TxnID %h", s.opcode, s.addr,
+                            s.src_id, s.tgt_id, s.txn_id));
+        if (s.fwd_nid == HOME)
+          fwd_check(s.fwd_txn_id == '0 && s.qos == 4'hF && s.opcode == SNP_CLEAN_INVALID,
+                    $sformatf("internal snoop %0h of %h: FwdTxnID %h, QoS %h", s.opcode, s.addr,
+                              s.fwd_txn_id, s.qos));
+        else
+          fwd_check(is_cluster(s.fwd_nid) && fwd_request_seen(s.fwd_nid, s.fwd_txn_id, s.addr),
+                    $sformatf("snoop %0h of %h names %0d/%h, no such request on the line", s.opcode,
+                              s.addr, s.fwd_nid, s.fwd_txn_id));
+        if (is_cluster(s.tgt_id)) fwd_open[s.tgt_id][s.txn_id]++;
+      end
+      if (rx_rsp_flitv && is_cluster(a.src_id) && a.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED}) begin
+        fwd_check(a.tgt_id == HOME && fwd_open[a.src_id][a.txn_id] > 0,
+                  $sformatf("snoop answer from %0d with TxnID %h names no open snoop", a.src_id,
+                            a.txn_id));
+        if (fwd_open[a.src_id][a.txn_id] > 0) fwd_open[a.src_id][a.txn_id]--;
+      end
+      if (rx_dat_flitv && is_cluster(d.src_id) &&
+          d.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_PTL, DAT_SNP_RESP_DATA_FWDED}) begin
+        fwd_check(d.tgt_id == HOME && fwd_open[d.src_id][d.txn_id] > 0,
+                  $sformatf("snoop data from %0d with TxnID %h names no open snoop", d.src_id,
+                            d.txn_id));
+        if (fwd_open[d.src_id][d.txn_id] > 0) fwd_open[d.src_id][d.txn_id]--;
+      end
+    end
+  end
+
+  // Back-invalidation fan-out of one line: its TxnID, first snoop, and the
+  // write down of the victim's dirty data with its DBIDResp
+  task automatic fwd_fan_out(line_addr_t x, output int tracker, output longint first,
+                             output longint last, input string what);
+    int     count;
+    txn_id_t down_txn;
+    tracker = -1;
+    first   = -1;
+    last    = -1;
+    count   = 0;
+    foreach (fwd_snoops[i])
+    if (fwd_snoops[i].flit.addr == x && fwd_snoops[i].flit.fwd_nid == HOME) begin
+      if (tracker < 0) begin
+        tracker = int'(fwd_snoops[i].flit.txn_id);
+        first   = fwd_snoops[i].at;
+      end
+      fwd_check(int'(fwd_snoops[i].flit.txn_id) == tracker,
+                $sformatf("%s: fan-out of %h on TxnIDs %h and %h", what, x, tracker,
+                          fwd_snoops[i].flit.txn_id));
+      count++;
+    end
+    fwd_check(count > 0, $sformatf("%s: no back-invalidation of %h", what, x));
+    foreach (fwd_down[i])
+    if (fwd_down[i].flit.addr[PA_W-1:LINE_OFFSET_W] == x && fwd_down[i].at > first &&
+        fwd_down[i].flit.opcode inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL}) begin
+      fwd_check(fwd_down[i].flit.return_nid == HOME && int'(fwd_down[i].flit.return_txn_id) == tracker,
+                $sformatf("%s: write down of %h with ReturnNID %0d ReturnTxnID %h, fan-out TxnID %h",
+                          what, x, fwd_down[i].flit.return_nid, fwd_down[i].flit.return_txn_id,
+                          tracker));
+      down_txn = fwd_down[i].flit.txn_id;
+      foreach (fwd_to_home[j])
+      if (fwd_to_home[j].at > fwd_down[i].at && last < 0 && fwd_to_home[j].flit.txn_id == down_txn &&
+          fwd_to_home[j].flit.opcode inside {RSP_DBID_RESP, RSP_COMP_DBID_RESP})
+        last = fwd_to_home[j].at;
+    end
+    fwd_check(last >= 0, $sformatf("%s: no accepted write down of the dirty victim %h", what, x));
+  endtask
+
+  // Lines of SF set S back-invalidated since a cycle
+  function automatic void fwd_victims(int set, longint since, ref line_addr_t found[$]);
+    found.delete();
+    foreach (fwd_snoops[i])
+    if (fwd_snoops[i].at >= since && fwd_snoops[i].flit.fwd_nid == HOME &&
+        int'(fwd_snoops[i].flit.addr) % int'(SF_SETS) == set) begin
+      logic known;
+      known = 1'b0;
+      foreach (found[j]) if (found[j] == fwd_snoops[i].flit.addr) known = 1'b1;
+      if (!known) found.push_back(fwd_snoops[i].flit.addr);
+    end
+  endfunction
+
+  localparam int FWD_SET_A = 300;
+  localparam int FWD_SET_B = 301;
+  localparam int FWD_HOLD  = 300;
+  localparam int FWD_GAP   = 40;
+
+  task automatic fwd_two_back_invalidations();
+    line_addr_t victims_a [$];
+    line_addr_t victims_b [$];
+    int         tracker_a;
+    int         tracker_b;
+    longint     first_a;
+    longint     first_b;
+    longint     last_a;
+    longint     last_b;
+    longint     since;
+
+    // Two full SF sets of lines held UD, one cluster each
+    for (int t = 0; t < sf_ways; t++) begin
+      run(t, CMD_READ_UNIQUE, sf_line(FWD_SET_A, 10 + t));
+      run(t, CMD_STORE, sf_line(FWD_SET_A, 10 + t));
+      run(16 + t, CMD_READ_UNIQUE, sf_line(FWD_SET_B, 10 + t));
+      run(16 + t, CMD_STORE, sf_line(FWD_SET_B, 10 + t));
+    end
+    wait_quiet(20000);
+
+    // A miss in each set. The subordinates hold every response, so each
+    // victim's write down keeps its fan-out open. The second miss follows
+    // after FWD_GAP cycles, because a pass right behind a pass that took an
+    // internal tracker parks until a tracker frees.
+    for (int sub = 0; sub < int'(NUM_SUBS); sub++) u_sub.set_delay(sub, FWD_HOLD);
+    since = cycle;
+    run(sf_ways - 1, CMD_READ_SHARED, sf_line(FWD_SET_A, 100));
+    repeat (FWD_GAP) @(posedge clk);
+    run(16 + sf_ways - 1, CMD_READ_SHARED, sf_line(FWD_SET_B, 100));
+    repeat (2 * FWD_HOLD) @(posedge clk);
+    for (int sub = 0; sub < int'(NUM_SUBS); sub++) u_sub.set_delay(sub, 0);
+    wait_quiet(20000);
+
+    fwd_victims(FWD_SET_A, since, victims_a);
+    fwd_victims(FWD_SET_B, since, victims_b);
+    if (victims_a.size() != 1 || victims_b.size() != 1)
+      case_fail($sformatf("%0d and %0d lines back-invalidated in the two sets, expected one each",
+                           victims_a.size(), victims_b.size()));
+    fwd_fan_out(victims_a[0], tracker_a, first_a, last_a, "first back-invalidation");
+    fwd_fan_out(victims_b[0], tracker_b, first_b, last_b, "second back-invalidation");
+    $display("%s: back-invalidations of %h on TxnID %h (cycles %0d to %0d) and %h on TxnID %h (cycles %0d to %0d), both FwdNID %0d FwdTxnID 0",
+             test_name, victims_a[0], tracker_a, first_a, last_a, victims_b[0], tracker_b, first_b,
+             last_b, HOME);
+    fwd_check(first_a < last_b && first_b < last_a,
+              "the two back-invalidations were not in flight at once");
+    fwd_check(tracker_a != tracker_b,
+              $sformatf("two back-invalidations in flight share TxnID %h", tracker_a));
+  endtask
+
+  // Stash snoop after Comp, and a later request of the stash requester on
+  // the same TxnID whose own snoop carries the same FwdNID and FwdTxnID
+  localparam int FWD_REQUESTER = 12;
+  localparam int FWD_OWNER     = 13;
+  localparam int FWD_STASH     = 14;
+
+  task automatic fwd_stash_reuse();
+    line_addr_t a;
+    line_addr_t b;
+    cmd_t       k;
+    longint     since;
+    longint     start;
+    longint     b_at;
+    int         a_index;
+    int         b_index;
+    int         stash_index;
+    int         fwd_index;
+    int         stash_dbid;
+    int         ack_txn;
+    longint     comp_at;
+    longint     stash_answer_at;
+    a = BASE + 42'h31000;
+    b = BASE + 42'h31001;
+    run_wait(FWD_STASH, CMD_READ_SHARED, a);
+    run(FWD_OWNER, CMD_READ_UNIQUE, b);
+    run(FWD_OWNER, CMD_STORE, b);
+    wait_quiet(5000);
+
+    k                 = request_command(REQ_WRITE_UNIQUE_FULL_STASH, a);
+    k.stash_nid_valid = 1'b1;
+    k.stash_nid       = node_id_t'(FWD_STASH);
+    k.data_given      = 1'b1;
+    k.data            = {8{64'h5354_4153_4800_0000 | 64'(cycle)}};
+    k.byte_enable     = '1;
+    since = cycle;
+    u_cluster.run_cmd(FWD_REQUESTER, k);
+    start = cycle;
+    do begin
+      @(posedge clk);
+      if (cycle - start > 5000) case_fail("stash write never completed");
+    end while (u_cluster.active_txns[FWD_REQUESTER] + u_cluster.cmd_q[FWD_REQUESTER].size() != 0);
+    run(FWD_REQUESTER, CMD_READ_UNIQUE, b);
+    wait_quiet(20000);
+
+    // Requests and their snoops
+    a_index = -1;
+    b_index = -1;
+    foreach (fwd_requests[i])
+    if (fwd_requests[i].at >= since && fwd_requests[i].flit.src_id == node_id_t'(FWD_REQUESTER)) begin
+      if (fwd_requests[i].flit.addr[PA_W-1:LINE_OFFSET_W] == a) a_index = i;
+      if (fwd_requests[i].flit.addr[PA_W-1:LINE_OFFSET_W] == b) b_index = i;
+    end
+    if (a_index < 0 || b_index < 0) case_fail("stash write or later read not seen at rx_req");
+    b_at = fwd_requests[b_index].at;
+    fwd_check(fwd_requests[a_index].flit.txn_id == fwd_requests[b_index].flit.txn_id,
+              $sformatf("the later read used TxnID %h, not the stash write's %h",
+                        fwd_requests[b_index].flit.txn_id, fwd_requests[a_index].flit.txn_id));
+    stash_index = -1;
+    fwd_index   = -1;
+    foreach (fwd_snoops[i])
+    if (fwd_snoops[i].at >= since) begin
+      if (fwd_snoops[i].flit.addr == a && fwd_snoops[i].flit.opcode == SNP_STASH_UNIQUE)
+        stash_index = i;
+      if (fwd_snoops[i].flit.addr == b && fwd_snoops[i].flit.opcode == SNP_UNIQUE_FWD) fwd_index = i;
+    end
+    if (stash_index < 0 || fwd_index < 0)
+      case_fail($sformatf("stash snoop %0s, forwarding snoop %0s", stash_index < 0 ? "missing" : "seen",
+                          fwd_index < 0 ? "missing" : "seen"));
+    fwd_check(fwd_snoops[stash_index].flit.tgt_id == node_id_t'(FWD_STASH) &&
+              fwd_snoops[fwd_index].flit.tgt_id == node_id_t'(FWD_OWNER),
+              "snoops sent to the wrong clusters");
+
+    // Both snoops carry the requester and its TxnID
+    fwd_check(fwd_snoops[stash_index].flit.fwd_nid == node_id_t'(FWD_REQUESTER) &&
+              fwd_snoops[stash_index].flit.fwd_txn_id == fwd_requests[a_index].flit.txn_id &&
+              fwd_snoops[fwd_index].flit.fwd_nid == node_id_t'(FWD_REQUESTER) &&
+              fwd_snoops[fwd_index].flit.fwd_txn_id == fwd_requests[b_index].flit.txn_id,
+              $sformatf("stash snoop names %0d/%h and forwarding snoop %0d/%h",
+                        fwd_snoops[stash_index].flit.fwd_nid, fwd_snoops[stash_index].flit.fwd_txn_id,
+                        fwd_snoops[fwd_index].flit.fwd_nid, fwd_snoops[fwd_index].flit.fwd_txn_id));
+
+    // The stash snoop names the tracker of the write: the DBID of every
+    // response to the write, and it follows the Comp.
+    stash_dbid = -1;
+    comp_at    = -1;
+    foreach (fwd_from_home[i])
+    if (fwd_from_home[i].at >= fwd_requests[a_index].at && fwd_from_home[i].at < b_at &&
+        fwd_from_home[i].flit.tgt_id == node_id_t'(FWD_REQUESTER) &&
+        fwd_from_home[i].flit.txn_id == fwd_requests[a_index].flit.txn_id &&
+        twice_names_dbid(fwd_from_home[i].flit.opcode)) begin
+      if (stash_dbid < 0) stash_dbid = int'(fwd_from_home[i].flit.dbid);
+      fwd_check(int'(fwd_from_home[i].flit.dbid) == stash_dbid,
+                $sformatf("responses to the stash write name trackers %h and %h", stash_dbid,
+                          fwd_from_home[i].flit.dbid));
+      if (fwd_from_home[i].flit.opcode inside {RSP_COMP, RSP_COMP_DBID_RESP}) comp_at = fwd_from_home[i].at;
+    end
+    fwd_check(stash_dbid >= 0 && int'(fwd_snoops[stash_index].flit.txn_id) == stash_dbid,
+              $sformatf("stash snoop TxnID %h, the write's tracker %h",
+                        fwd_snoops[stash_index].flit.txn_id, stash_dbid));
+    fwd_check(comp_at >= 0 && fwd_snoops[stash_index].at > comp_at,
+              $sformatf("stash snoop at %0d, Comp at %0d", fwd_snoops[stash_index].at, comp_at));
+
+    // The forwarding snoop names the read's tracker, which the requester's
+    // CompAck returns as the DBID of the owner's CompData.
+    ack_txn = -1;
+    foreach (fwd_to_home[i])
+    if (fwd_to_home[i].at > b_at && ack_txn < 0 &&
+        fwd_to_home[i].flit.src_id == node_id_t'(FWD_REQUESTER) &&
+        fwd_to_home[i].flit.opcode == RSP_COMP_ACK)
+      ack_txn = int'(fwd_to_home[i].flit.txn_id);
+    fwd_check(ack_txn >= 0 && int'(fwd_snoops[fwd_index].flit.txn_id) == ack_txn,
+              $sformatf("forwarding snoop TxnID %h, requester's CompAck TxnID %h",
+                        fwd_snoops[fwd_index].flit.txn_id, ack_txn));
+
+    stash_answer_at = -1;
+    foreach (fwd_to_home[i])
+    if (fwd_to_home[i].at > fwd_snoops[stash_index].at && stash_answer_at < 0 &&
+        fwd_to_home[i].flit.src_id == node_id_t'(FWD_STASH) &&
+        fwd_to_home[i].flit.txn_id == fwd_snoops[stash_index].flit.txn_id)
+      stash_answer_at = fwd_to_home[i].at;
+    $display("%s: stash snoop TxnID %h at %0d answered at %0d, read with the same TxnID %h at rx_req at %0d, its snoop TxnID %h at %0d, both FwdNID %0d FwdTxnID %h",
+             test_name, fwd_snoops[stash_index].flit.txn_id, fwd_snoops[stash_index].at,
+             stash_answer_at, fwd_requests[b_index].flit.txn_id, b_at,
+             fwd_snoops[fwd_index].flit.txn_id, fwd_snoops[fwd_index].at, FWD_REQUESTER,
+             fwd_snoops[fwd_index].flit.fwd_txn_id);
+    if (stash_answer_at > b_at)
+      fwd_check(fwd_snoops[stash_index].flit.txn_id != fwd_snoops[fwd_index].flit.txn_id,
+                "stash and forwarding snoops in flight at once on one TxnID");
+  endtask
+
+  task automatic test_r37_snoop_txn_ids();
+    wait_first_credit();
+    for (int c = 0; c < num_clusters; c++)
+    for (int t = 0; t < txn_ids; t++) fwd_open[c][t] = 0;
+    fwd_errors = 0;
+    fwd_on     = 1'b1;
+    fwd_two_back_invalidations();
+    fwd_stash_reuse();
+    repeat (100) @(posedge clk);
+    fwd_on = 1'b0;
+    for (int c = 0; c < num_clusters; c++)
+    for (int t = 0; t < txn_ids; t++)
+    fwd_check(fwd_open[c][t] == 0, $sformatf("%0d snoops to %0d with TxnID %h never answered",
+                                             fwd_open[c][t], c, t));
+    $display("%s: %0d snoops checked", test_name, fwd_snoops.size());
+    if (fwd_errors != 0) case_fail($sformatf("%0d snoop field check(s) failed", fwd_errors));
+    read_back_all();
+    finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatcher
   // ---------------------------------------------------------------------------
 
@@ -1476,5 +2099,7 @@
   initial begin select_test("bi_same_tracker_twice"); test_bi_same_tracker_twice(); end
   initial begin select_test("model_park_unused");     test_model_park_unused();     end
   initial begin select_test("model_bi_serial");       test_model_bi_serial();       end
+  initial begin select_test("r41_sub_write_timing");  test_r41_sub_write_timing();  end
+  initial begin select_test("r37_snoop_txn_ids");     test_r37_snoop_txn_ids();     end
 
 `include "th_tests_perf.svh"

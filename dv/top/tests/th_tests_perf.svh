@@ -925,6 +925,156 @@
     finish();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Grant runs ahead of a class-3 re-send
+  // ---------------------------------------------------------------------------
+
+  // Interface section 7.3 counts a re-send's wait as 12 + 2G cycles behind a
+  // run of G PCrdGrants, so the 200-cycle class-3 bound holds only for G up
+  // to 14. Acceptance is taken at the ports: rx_req drains in order and
+  // returns one credit per freed slot, so after the first LINK_RX_DEPTH
+  // credits the n-th credit marks the n-th request flit leaving the buffer.
+  localparam int     RUN_GAP      = 2;
+  localparam int     RUN_TOP_MAX  = 14;
+  localparam longint RUN_CYCLES   = 8000;
+
+  typedef struct {
+    longint    at;
+    req_flit_t flit;
+    longint    grants_before;
+  } run_arrival_t;
+
+  bit           run_on = 1'b0;
+  run_arrival_t run_queue    [$];
+  longint       run_credits;
+  longint       run_grants;
+  longint       run_last_grant;
+  int           run_length;
+  int           run_longest;
+  longint       run_retry_at [NUM_CLUSTERS] [256];
+  longint       run_worst    [NUM_QOS_CLASSES];
+  longint       run_resent   [NUM_QOS_CLASSES];
+  int           run_met_top;
+  longint       run_met_top_wait;
+  int           run_top_behind_long;
+  int           run_order_errors;
+
+  always @(posedge clk) begin
+    if (rst_n && run_on) begin
+      req_flit_t r;
+      rsp_flit_t a;
+      r = req_flit_t'(rx_req_flit);
+      a = rsp_flit_t'(tx_rsp_flit);
+
+      // Grant runs: grants at most RUN_GAP cycles apart
+      if (tx_rsp_flitv && a.opcode == RSP_PCRD_GRANT) begin
+        run_length     = (run_last_grant >= 0 && cycle - run_last_grant <= RUN_GAP) ? run_length + 1 : 1;
+        run_last_grant = cycle;
+        run_grants++;
+        if (run_length > run_longest) run_longest = run_length;
+      end
+      if (tx_rsp_flitv && a.opcode == RSP_RETRY_ACK && is_cluster(a.tgt_id) &&
+          run_retry_at[a.tgt_id][a.txn_id] < 0)
+        run_retry_at[a.tgt_id][a.txn_id] = cycle;
+
+      if (rx_req_flitv) run_queue.push_back('{cycle, r, run_grants});
+
+      // A request flit leaves the receive buffer
+      if (rx_req_lcrdv) begin
+        run_credits++;
+        if (run_credits > longint'(LINK_RX_DEPTH)) begin
+          run_arrival_t left;
+          if (run_queue.size() == 0) begin
+            run_order_errors++;
+          end else begin
+            left = run_queue.pop_front();
+            if (left.at >= cycle) run_order_errors++;
+            if (is_cluster(left.flit.src_id) && !left.flit.allow_retry) begin
+              longint waited;
+              int     cls;
+              int     met;
+              if (run_retry_at[left.flit.src_id][left.flit.txn_id] < 0) run_order_errors++;
+              cls    = int'(left.flit.qos[3:2]);
+              met    = int'(run_grants - left.grants_before);
+              waited = cycle - run_retry_at[left.flit.src_id][left.flit.txn_id];
+              run_retry_at[left.flit.src_id][left.flit.txn_id] = -1;
+              run_resent[cls]++;
+              if (waited > run_worst[cls]) run_worst[cls] = waited;
+              if (cls == 3) begin
+                if (met > run_met_top) begin
+                  run_met_top      = met;
+                  run_met_top_wait = waited;
+                end
+                if (met > RUN_TOP_MAX) run_top_behind_long++;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Every cluster keeps eight requests of the wide-set retry mix open, one of
+  // them class 3, with the subordinate latency of the measurement conditions.
+  // The credits of the first sweep are counted from reset, so the test runs
+  // on the first credits of the slice.
+  task automatic test_c3_grant_run();
+    longint start;
+    if (!u_sub.write_latency) case_fail("needs +SUB_WRITE_LATENCY, as in the measurement conditions");
+    run_credits      = 0;
+    run_grants       = 0;
+    run_last_grant   = -1;
+    run_length       = 0;
+    run_longest      = 0;
+    run_met_top      = 0;
+    run_met_top_wait = -1;
+    run_top_behind_long = 0;
+    run_order_errors = 0;
+    run_queue.delete();
+    for (int c = 0; c < num_clusters; c++)
+    for (int t = 0; t < txn_ids; t++) run_retry_at[c][t] = -1;
+    for (int k = 0; k < NUM_QOS_CLASSES; k++) begin
+      run_worst[k]  = 0;
+      run_resent[k] = 0;
+    end
+    run_on = 1'b1;
+    wait_first_credit();
+
+    perf_atomics    = 1'b1;
+    perf_mix        = PERF_RETRY_MIX;
+    perf_base       = '0;
+    perf_span       = PERF_WIDE_LINES;
+    perf_classes    = 1;
+    perf_top_always = 1'b1;
+    perf_driving    = 1'b1;
+    start           = cycle;
+    repeat (RUN_CYCLES) @(posedge clk);
+    perf_driving = 1'b0;
+    wait_quiet(200000);
+    repeat (100) @(posedge clk);
+    run_on = 1'b0;
+
+    $display("%s: %0d grants, longest run %0d grants at most %0d cycles apart, %0d class-3 re-sends behind more than %0d grants, most grants met by a class-3 re-send %0d (waited %0d cycles)",
+             test_name, run_grants, run_longest, RUN_GAP, run_top_behind_long, RUN_TOP_MAX,
+             run_met_top, run_met_top_wait);
+    $display("%s: longest wait from first RetryAck to acceptance per class %0d %0d %0d %0d cycles, re-sends %0d %0d %0d %0d",
+             test_name, run_worst[0], run_worst[1], run_worst[2], run_worst[3], run_resent[0],
+             run_resent[1], run_resent[2], run_resent[3]);
+    if (run_order_errors != 0)
+      case_fail($sformatf("%0d rx_req credits matched no request flit", run_order_errors));
+    if (run_queue.size() > int'(LINK_RX_DEPTH))
+      case_fail($sformatf("%0d request flits never left the receive buffer", run_queue.size()));
+    for (int k = 0; k < 3; k++)
+    if (run_worst[k] > PERF_WAIT_TARGET)
+      case_fail($sformatf("class %0d waited %0d cycles, bound %0d", k, run_worst[k], PERF_WAIT_TARGET));
+    if (run_worst[3] > PERF_WAIT_TARGET_TOP)
+      case_fail($sformatf("class 3 waited %0d cycles, bound %0d", run_worst[3], PERF_WAIT_TARGET_TOP));
+    if (run_top_behind_long == 0)
+      case_fail($sformatf("no class-3 re-send met a run of more than %0d grants (most %0d, longest run %0d)",
+                           RUN_TOP_MAX, run_met_top, run_longest));
+    finish();
+  endtask
+
   initial begin select_test("perf_mix");          test_perf_mix();                                             end
   initial begin select_test("perf_mem_bound");    test_perf_mem_bound();                                       end
   initial begin select_test("perf_mix_spill");    test_perf_mix_spill();                                       end
@@ -934,3 +1084,4 @@
   initial begin select_test("perf_retry_top");    test_perf_retry(PERF_RETRY_MIX, 1'b0, "class 3 held", 1'b1); end
   initial begin select_test("perf_mem_hit");      test_perf_mem_hit();                                         end
   initial begin select_test("perf_copy_back");    test_perf_copy_back();                                       end
+  initial begin select_test("c3_grant_run");      test_c3_grant_run();                                         end
