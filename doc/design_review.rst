@@ -375,19 +375,22 @@ R34   RetryAck and PCrdGrant have no  medium    Rows for both in the field      
       tracker as DBID, and no                   and Resp I, as the RTL sends    RetryAck and PCrdGrant. Pass
       section gave their DBID, Resp
       or RespErr
-R35   A set/way command that finds    high      No fix in this release,         None yet. maint_busy_line
-      its way locked holds new                  because th_ingress is being     measures the hold on its own
-      requests to that line at the              laid out. The wait is stated    line only
-      head of the request receive               in interface section 6.2, and
-      buffer. An SLC hit to another             the bounds of sections 7.3 and
-      line queued behind one of                 9.1 are said not to cover it.
-      them waits out the hold,                  README known issue 4 gives the
-      about 400 cycles behind two               exposure
-      WriteUniquePtl misses on the
-      line and up to 200 (C + 4)
-      cycles for C clusters on it,
-      past the 160-cycle hit bound
-      and the retry bounds
+R35   A set/way command that finds    high      No fix in this release,         maint_hold_other_line
+      its way locked holds new                  because th_ingress is being     (reduced) passes: BUSY clear
+      requests to that line at the              laid out. The wait is stated    233 cycles after GO (bound
+      head of the request receive               in interface section 6.2, and   2,320), and an SLC hit to
+      buffer. An SLC hit to another             the bounds of sections 7.3 and  another line queued behind a
+      line queued behind one of                 9.1 are said not to cover it.   held request to the line got
+      them waits out the hold,                  README known issue 4 gives the  its CompData 176 cycles after
+      about 400 cycles behind two               exposure                        its request, 211 after GO
+      WriteUniquePtl misses on the                                              (bound 2,160, the 160-cycle
+      line and up to 200 (C + 4)                                                hit bound not applied).
+      cycles for C clusters on it,                                              maint_hold_pool_full (reduced)
+      past the 160-cycle hit bound                                              passes: the command met a
+      and the retry bounds                                                      locked way with all 16
+                                                                                write-back entries taken, and
+                                                                                BUSY cleared 376 cycles after
+                                                                                GO (bound 1,520)
 R36   The write-back ReturnTxnIDs     low       Interface section 2.9 gives     maint_clean,
       end at 0xC0 + WB_ENTRIES - 1,             WB_ENTRIES, 32 in the full      maint_clean_invalidate and
       but the interface did not                 build and 16 in the reduced     maint_busy_wb on the reduced
@@ -423,14 +426,22 @@ R40   "Owner" meant the SF owner,     low       The ReturnTxnID value is        
       "the owner when ReturnNID is              says that its owner is the
       the slice" could be read as               entry that holds the line
       the SF owner's node
-R41   The subordinate latency was     low       Interface section 9.2 states    None yet. The workloads of
-      drawn to a write's first                  the model: DBIDResp 2 to 6      ``make perf`` use this model
-      response, which is DBIDResp               cycles after the request, and   and were not run on this
-      and comes before the data, so             the drawn latency from the      change
-      the model could not be built              data to Comp
-      as written, and write-back
-      entries would live 60 to 120
-      cycles rather than about 20
+R41   The subordinate latency was     low       Interface section 9.2 states    r41_sub_write_timing (reduced,
+      drawn to a write's first                  the model: DBIDResp 2 to 6      +SUB_WRITE_LATENCY) passes:
+      response, which is DBIDResp               cycles after the request, and   872 writes (400 DWT) with
+      and comes before the data, so             the drawn latency from the      DBIDResp 2 to 6 cycles after
+      the model could not be built              data to Comp                    the request and Comp 60 to 120
+      as written, and write-back                                                cycles after the data at the
+      entries would live 60 to 120                                              subordinate ports, and 472
+      cycles rather than about 20                                               write-back entries 13 to 25
+                                                                                cycles (mean 17.6) from the
+                                                                                write to its data. The
+                                                                                subordinate model draws these
+                                                                                windows a cycle early under
+                                                                                +SUB_WRITE_LATENCY, because
+                                                                                its outputs are registered.
+                                                                                The make perf workloads were
+                                                                                not run on this change
 ====  ==============================  ========  ==============================  ==============================
 
 6. Review of the Copy-Back, Acceptance and Pipeline Rules
@@ -457,15 +468,15 @@ C1    SF misses into full sets arrive back   high      RTL unchanged. A reserved
       reserved tracker could lose it or                waits forever                  full sets, up to 17 passes
       leave the list waiting                           (microarchitecture 2.4). Any   parked, longest hit 91 cycles
                                                        free in the slice wakes the    against 160, no retry. The
-                                                       list, so the parked passes     Murphi pipeline model still
+                                                       list, so the parked passes     Murphi pipeline model
                                                        follow the request trackers    takes the victim tracker at
                                                        of the hits ahead of them.     P3 and models the list. Its
                                                        Interface 7.2 and 7.3 now      four-line configuration
                                                        state that such a tracker      deadlocks (README known
                                                        stays busy for its class       issue 7)
-C2    A set/way command that finds its way   high      Not changed. The hold is       none
-      locked holds the ingress head for                listed among the README's
-      up to 200 cycles per transaction on              known issues
+C2    A set/way command that finds its way   high      Not changed. The hold is       maint_hold_other_line and
+      locked holds the ingress head for                listed among the README's      maint_hold_pool_full pass,
+      up to 200 cycles per transaction on              known issues                   with the figures of R35
       the line, so an SLC hit queued
       behind it misses 160 cycles and a
       re-send misses the retry bounds
@@ -497,11 +508,17 @@ C5    The latency tables put P0 one cycle    low       Microarchitecture 3.9 and
 C6    The targets name no build. In the      low       Interface 9.1 and 7.3 state    none
       reduced build the class-3 and convoy             the full build, and the
       arithmetic of 7.3 fails                          reduced build is for layout
-C7    The owner condition for allocation is  low       RTL unchanged, it already did  none
-      not stated for the combined copy-back            both. Interface 4.8 and 4.9
-      forms, and removing the owner from               now state them
-      the SF does not say that the owner
-      field is cleared
+C7    The owner condition for allocation is  low       RTL unchanged, it already did  c7_copy_back_owner (reduced)
+      not stated for the combined copy-back            both. Interface 4.8 and 4.9    passes. A sharer's
+      forms, and removing the owner from               now state them                 WriteBackFullCleanInv under an
+      the SF does not say that the owner                                              SD owner allocates nothing
+      field is cleared                                                                (the next ReadShared is served
+                                                                                      by DMT, unsnooped). After the
+                                                                                      owner's WriteBackFullCleanSh
+                                                                                      or WriteBackFull the next
+                                                                                      ReadShared is an unsnooped SLC
+                                                                                      hit and a ReadUnique snoops
+                                                                                      only the sharers
 C8    A woken pass keeps its reserved        high      Not changed in this release.   th_pipeline_four_lines fails
       tracker while it waits behind its                The proposed fix hands the     with a deadlock. With the
       line. The owner ahead of it then                 reservation back when the      proposed fix it passed,
