@@ -375,19 +375,20 @@ R34   RetryAck and PCrdGrant have no  medium    Rows for both in the field      
       tracker as DBID, and no                   and Resp I, as the RTL sends    RetryAck and PCrdGrant. Pass
       section gave their DBID, Resp
       or RespErr
-R35   A set/way command that finds    high      No fix in this release,         maint_hold_other_line
-      its way locked holds new                  because th_ingress is being     (reduced) passes: BUSY clear
-      requests to that line at the              laid out. The wait is stated    233 cycles after GO (bound
-      head of the request receive               in interface section 6.2, and   2,320), and an SLC hit to
-      buffer. An SLC hit to another             the bounds of sections 7.3 and  another line queued behind a
-      line queued behind one of                 9.1 are said not to cover it.   held request to the line got
-      them waits out the hold,                  README known issue 4 gives the  its CompData 176 cycles after
-      about 400 cycles behind two               exposure                        its request, 211 after GO
-      WriteUniquePtl misses on the                                              (bound 2,160, the 160-cycle
-      line and up to 200 (C + 4)                                                hit bound not applied).
-      cycles for C clusters on it,                                              maint_hold_pool_full (reduced)
-      past the 160-cycle hit bound                                              passes: the command met a
-      and the retry bounds                                                      locked way with all 16
+R35   A set/way command that finds    high      No fix in this release,         maint_hold_other_line passes
+      its way locked holds new                  because th_ingress is being     on both builds: BUSY clear 233
+      requests to that line at the              laid out. The wait is stated    (reduced) and 200 (full)
+      head of the request receive               in interface section 6.2, and   cycles after GO (bound 2,320),
+      buffer. An SLC hit to another             the bounds of sections 7.3 and  and an SLC hit to another line
+      line queued behind one of                 9.1 are said not to cover it.   queued behind a held request
+      them waits out the hold,                  README known issue 4 gives the  to the line got its CompData
+      about 400 cycles behind two               exposure                        176 and 144 cycles after its
+      WriteUniquePtl misses on the                                              request, 211 and 181 after GO
+      line and up to 200 (C + 4)                                                (bound 2,160, the 160-cycle
+      cycles for C clusters on it,                                              hit bound not applied).
+      past the 160-cycle hit bound                                              maint_hold_pool_full (reduced)
+      and the retry bounds                                                      passes: the command met a
+                                                                                locked way with all 16
                                                                                 write-back entries taken, and
                                                                                 BUSY cleared 376 cycles after
                                                                                 GO (bound 1,520)
@@ -397,13 +398,21 @@ R36   The write-back ReturnTxnIDs     low       Interface section 2.9 gives     
       give WB_ENTRIES, so a checker             build                           build, and mem at 16 entries,
       of the reduced build could                                                check the range. Pass
       not reject 0xD0 to 0xDF
-R37   FwdNID and FwdTxnID were said   low       The pair gives the request      None yet
-      to name the transaction, but              that started the flow, and the
-      two back-invalidations both               snoop's TxnID identifies the
-      carry the slice and 0, and a              transaction (interface section
-      stash snoop after Comp can                2.9)
-      carry the pair of a later
-      request that reuses the TxnID
+R37   FwdNID and FwdTxnID were said   low       The pair gives the request      r37_snoop_txn_ids (reduced)
+      to name the transaction, but              that started the flow, and the  passes. Two back-invalidations
+      two back-invalidations both               snoop's TxnID identifies the    in flight at once (cycles 477
+      carry the slice and 0, and a              transaction (interface section  to 800 and 519 to 846), both
+      stash snoop after Comp can                2.9)                            with FwdNID 32 (the slice) and
+      carry the pair of a later                                                 FwdTxnID 0, used TxnIDs 0 and
+      request that reuses the TxnID                                             1, and each victim's write
+                                                                                down named its own tracker. A
+                                                                                stash snoop after Comp (TxnID
+                                                                                1e) and the snoop of the
+                                                                                requester's next request on
+                                                                                the same TxnID (1f) both
+                                                                                carried FwdNID 12 and FwdTxnID
+                                                                                00, and every answer matched
+                                                                                its snoop by TxnID
 R38   A back-invalidation snoop sent  low       Microarchitecture section 4.2   bi_conflict and every test
       at P3 had no stated source                states that a victim command    with back-invalidations: the
       for its FwdNID, FwdTxnID and              writes the slice's node ID, 0   sequence checker fails a slice
@@ -480,17 +489,17 @@ C2    A set/way command that finds its way   high      Not changed. The hold is 
       the line, so an SLC hit queued
       behind it misses 160 cycles and a
       re-send misses the retry bounds
-C3    A new request at the head that must    medium    RTL unchanged. Interface 7.3   none
-      be retried waits while PCrdGrants                now gives the re-send term as
-      fill the response register, so a                 12 + 2G cycles for a run of G
-      re-send behind it waits for the                  grants, so the class-3 figure
-      whole grant run, not 20 cycles                   holds for runs of at most 14
-                                                       grants only. A directed
-                                                       attempt under the conditions
-                                                       of 9.2 retried no class-3
-                                                       request, because the receive
-                                                       link took about 0.66 request
-                                                       flits per cycle and the pool
+C3    A new request at the head that must    medium    RTL unchanged. Interface 7.3   c3_grant_run (full,
+      be retried waits while PCrdGrants                now gives the re-send term as  +SUB_WRITE_LATENCY) is listed
+      fill the response register, so a                 12 + 2G cycles for a run of G  xfail. Every class met its
+      re-send behind it waits for the                  grants, so the class-3 figure  bound (longest waits to
+      whole grant run, not 20 cycles                   holds for runs of at most 14   acceptance 129, 123, 119 and
+                                                       grants only. A directed        120 cycles for classes 0 to
+                                                       attempt under the conditions   3), but the longest grant run
+                                                       of 9.2 retried no class-3      built was 9 grants and a
+                                                       request, because the receive   class-3 re-send met at most 8,
+                                                       link took about 0.66 request   so no run of more than 14 was
+                                                       flits per cycle and the pool   shown
                                                        did not fill within H, so no
                                                        case above 200 cycles was
                                                        built
