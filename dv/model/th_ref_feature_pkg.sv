@@ -323,9 +323,9 @@ package th_ref_feature_pkg;
     monitor[lpid].since = at;
   endfunction
 
-  // A write that can change the line clears the entries of every LPID but
-  // its writer's: requester write data, zero writes, copy-back data passed
-  // dirty and atomics.
+  // A write clears the entries of every LPID but its writer's: immediate
+  // and zero writes, cancelled or not, atomics, even those that write
+  // nothing, and copy-back data passed dirty with a byte enabled.
   function automatic void monitor_write(line_addr_t addr, lpid_t writer, longint at);
     monitor_clear_t clear;
     clear.at     = at;

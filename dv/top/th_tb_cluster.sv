@@ -792,10 +792,8 @@ module th_tb_cluster
                            txn[c][idx].req.qos
                            ));
         dat_q[c][$].poison = (s == CS_I) ? '0 : held_words(c, addr, be);
-        if (cs_dirty(s)) begin
-          home_takes_latest(addr);
-          monitor_write(addr, txn[c][idx].req.lpid, txn[c][idx].t_comp);
-        end
+        if (cs_dirty(s)) home_takes_latest(addr);
+        if (cs_dirty(s) && be != '0) monitor_write(addr, txn[c][idx].req.lpid, txn[c][idx].t_comp);
         if (s == CS_I) copy_backs_lost++;
         if (write_clean_form(txn[c][idx].req.opcode) && s != CS_I)
           set_line(c, addr, cs_unique(s) ? CS_UC : CS_SC, image[c][addr]);
@@ -830,10 +828,7 @@ module th_tb_cluster
           else
             txn[c][idx].version =
                 begin_partial_write(addr, c, txn[c][idx].wdata, txn[c][idx].wbe, i_cycle);
-          if (txn[c][idx].t_order >= 0) begin
-            order_write(txn[c][idx].version, txn[c][idx].t_order);
-            monitor_write(addr, txn[c][idx].req.lpid, txn[c][idx].t_order);
-          end
+          if (txn[c][idx].t_order >= 0) order_write(txn[c][idx].version, txn[c][idx].t_order);
         end
       end
       PHASE_NONE:
@@ -965,7 +960,9 @@ module th_tb_cluster
   // line's order here rather than on arrival, because the mesh may hold a
   // completion behind a later one for the same line. A Comp that leaves
   // before the write data is ordered when the data leaves, which is safe
-  // because the slice holds the line until the data arrives.
+  // because the slice holds the line until the data arrives. The monitor is
+  // cleared here whether or not the data is later cancelled, because the
+  // slice clears it at the pass.
   function automatic void home_sent(int c, int idx, logic is_data, int opcode, longint cycle);
     req_flit_t req;
     if (idx >= int'(MAX_TXN) || !txn[c][idx].active || txn[c][idx].flow == FLOW_RAW) return;
@@ -984,10 +981,8 @@ module th_tb_cluster
     if (txn[c][idx].flow == FLOW_WRITE && txn[c][idx].t_order < 0 &&
         opcode inside {int'(RSP_COMP), int'(RSP_COMP_DBID_RESP)}) begin
       txn[c][idx].t_order = cycle;
-      if (txn[c][idx].version >= 0) begin
-        order_write(txn[c][idx].version, cycle);
-        monitor_write(txn[c][idx].addr, req.lpid, cycle);
-      end
+      if (txn[c][idx].version >= 0) order_write(txn[c][idx].version, cycle);
+      monitor_write(txn[c][idx].addr, req.lpid, cycle);
     end
     if (req.opcode == REQ_MAKE_INVALID && opcode == int'(RSP_COMP))
       apply_make_invalid(txn[c][idx].addr, cycle);
@@ -1977,6 +1972,7 @@ module th_tb_cluster
   longint    zero_writes_done = 0;
   longint    excl_passed = 0;
   longint    excl_failed = 0;
+  longint    excl_errors = 0;
   int        feature_weight;
 
   function automatic logic feature_request(cmd_t cmd);
@@ -2135,10 +2131,14 @@ module th_tb_cluster
     addr   = txn[c][idx].addr;
     req    = txn[c][idx].req;
     passes = monitor_store(req.lpid, addr, txn[c][idx].t_comp);
-    if (feature_err[c][idx] != exclusive_resp(passes))
+    if (passes && feature_err[c][idx] inside {RESP_ERR_DERR, RESP_ERR_NDERR}) excl_errors++;
+    else if (feature_err[c][idx] != exclusive_resp(passes))
       fail(c, $sformatf("exclusive %0h of LPID %0d to %h answered RespErr %0d, model %0s", req.opcode,
                         req.lpid, addr, feature_err[c][idx], passes ? "passes" : "fails"));
-    if (passes) begin
+    if (passes && txn[c][idx].cmd.cancel_data) begin
+      requester_done(addr, 1'b0);
+      excl_passed++;
+    end else if (passes) begin
       if (txn[c][idx].wbe == '1)
         id = begin_write(addr, c, txn[c][idx].wdata, feature_data_sent_at[c][idx]);
       else
@@ -2167,6 +2167,8 @@ module th_tb_cluster
       be = window_be(outbound_window(req.opcode, req.size, req.addr[5:0]));
       dat_q[c].push_back(make_dat(c, HOME, dbid, DAT_NON_COPY_BACK_WR_DATA, RESP_I,
                                   merge_bytes('0, feature_operand[c][idx], be), be, req.qos));
+    end else if (txn[c][idx].cmd.cancel_data) begin
+      dat_q[c].push_back(make_dat(c, HOME, dbid, DAT_WRITE_DATA_CANCEL, RESP_I, '0, '0, req.qos));
     end else begin
       dat_q[c].push_back(make_dat(c, HOME, dbid, DAT_NON_COPY_BACK_WR_DATA, RESP_I,
                                   merge_bytes('0, txn[c][idx].wdata, txn[c][idx].wbe),
@@ -2239,7 +2241,7 @@ module th_tb_cluster
 
     // non-snoopable exclusive stores, never DWT
     if (excl_write(req)) begin
-      if (!(f.resp_err inside {RESP_ERR_OK, RESP_ERR_EXOK}))
+      if (!(f.resp_err inside {RESP_ERR_OK, RESP_ERR_EXOK, RESP_ERR_DERR, RESP_ERR_NDERR}))
         fail(c, $sformatf("exclusive store answered RespErr %0d", f.resp_err));
       case (f.opcode)
         RSP_COMP_DBID_RESP, RSP_DBID_RESP: begin
@@ -2328,8 +2330,10 @@ module th_tb_cluster
       if (f.opcode != DAT_COMP_DATA || f.src_id != HOME)
         fail(c, $sformatf("exclusive ReadNoSnp answered with %0h from node %0d", f.opcode,
                           f.src_id));
-      if (f.resp_err != RESP_ERR_EXOK)
+      // a subordinate error takes the place of EXOK and still sets the entry
+      if (!(f.resp_err inside {RESP_ERR_EXOK, RESP_ERR_DERR, RESP_ERR_NDERR}))
         fail(c, $sformatf("exclusive ReadNoSnp answered RespErr %0d", f.resp_err));
+      if (f.resp_err != RESP_ERR_EXOK) excl_errors++;
       if (txn[c][idx].t_order < 0) fail(c, "exclusive ReadNoSnp data never left the slice");
       monitor_load(req.lpid, txn[c][idx].addr, txn[c][idx].t_order);
       f.resp_err = RESP_ERR_OK;
@@ -2438,8 +2442,8 @@ module th_tb_cluster
 
   // Test interface
   function automatic void feature_stats();
-    $display("cluster feature requests: atomics %0d, zero writes %0d, exclusive passes %0d fails %0d",
-             atomics_done, zero_writes_done, excl_passed, excl_failed);
+    $display("cluster feature requests: atomics %0d, zero writes %0d, exclusive passes %0d fails %0d errors %0d",
+             atomics_done, zero_writes_done, excl_passed, excl_failed, excl_errors);
   endfunction
 
 endmodule
