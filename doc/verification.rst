@@ -95,11 +95,15 @@ CompDBIDResp and an exclusive WriteNoSnp at its completion. Because the
 slice holds a line from the pass to these cycles, they order one line's
 events as its passes do. A store passes when its LPID's last load was to
 its line and no write ordered between that load and the store came from
-another LPID or was a passing exclusive store. Requester write data, zero
-writes, copy-back data in UC_PD or SD_PD, atomics and passing exclusive
-stores are the clearing writes. A store held in a cluster cache clears
-nothing until copy-back data passes it dirty. Snoop data, cancelled writes
-and MakeInvalid clear nothing, and a reset clears every entry. The cluster
+another LPID or was a passing exclusive store. Immediate and zero writes,
+copy-back data in UC_PD or SD_PD with a byte enabled, atomics and passing
+exclusive stores are the clearing writes. An immediate write clears at its
+order point even when its data is then cancelled, and an atomic clears even
+when it writes nothing. A store held in a cluster cache clears nothing until
+copy-back data passes it dirty. Snoop data and MakeInvalid clear nothing,
+and a reset clears every entry. A ReadNoSnp with Excl answered with the
+subordinate's DERR or NDERR in place of EXOK still sets its entry, and a
+passing store answered with such an error still clears. The cluster
 model keeps one non-snoopable exclusive per LPID open at a time, as a core
 does, because the order in which the slice passes two of them to different
 lines is not seen at the ports.
@@ -803,6 +807,17 @@ ex_lpid_clear                 Writes of the other LPID of the same cluster, of  
 ex_lpid_keep                  Writes of the same LPID, writes to another line,    both      661, 663
                               a failing exclusive store and clean copy-back
                               data leave the entry
+excl_monitor_clear            Cancelled immediate writes, a cancelled passing     reduced   680
+                              store, an AtomicCompare without a match, a zero
+                              write and dirty copy-back data clear an entry
+excl_monitor_keep             Copy-back data that is clean, I or without a byte   reduced   681
+                              enabled, snoopable exclusive stores, MakeUnique,
+                              MakeInvalid, snoop data, a DERR load, set/way
+                              maintenance and back-invalidation clear nothing
+excl_monitor_ignored          Excl on writes other than WriteNoSnp, on ReadOnce   reduced   682
+                              and on a malformed write
+excl_monitor_race             Two and three LPIDs racing stores to one line       reduced   683
+excl_monitor_reset            A store after reset without a new load              reduced   684
 wz_owner, wz_slc, wz_none     Write Zero over a dirty owner, a dirty SLC copy     reduced   210 to 212
                               and no copies
 stash_once, wu_stash          Stash to a valid cluster, the requester, a          reduced   213, 214
@@ -831,6 +846,20 @@ cancel_alloc_write            WriteNoSnpFull allocated by ALLOC.WRITE on a miss,
                               its data cancelled: the way holds the memory
                               line, and the next read hits it
 ============================  ==================================================  ========  ========
+
+The excl_monitor tests take one row or rule of section 4.11 of the interface
+specification at a time. In each case LPID 26 of cluster 13 loads a line
+with ReadNoSnp Excl, the event under test runs, and the WriteNoSnpFull Excl
+that follows must answer EXOK when the rule keeps the entry and OK when it
+clears it. The expected answer is written in the test from the rule, and
+the cluster model also checks it against the reference monitor. The line is
+then read back through the slice. Each event is also checked to have taken
+the form the case needs, for example the copy-back Resp and byte enables,
+the WriteDataCancel, the DWT choice, the SD owner or the back-invalidation
+snoop. A write of LPID 26 that carries Excl but is not a WriteNoSnp is sent
+both to another line and to the monitored line, and the entry must survive
+both. In the races every LPID loads the line before the stores are sent
+together, and exactly one store must pass and leave its data in the line.
 
 Every ``ps_``, ``cw_`` and ``al_`` test also has a line on the full build, with seeds
 601 to 632 and, for ps_random, 634 to 636. The random lines that draw the persist CMOs and the combined

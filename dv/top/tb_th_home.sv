@@ -1594,5 +1594,6 @@ module tb_th_home
 `include "th_tests_mutant.svh"
 `include "th_tests_regs.svh"
 `include "th_tests_memmap.svh"
+`include "th_tests_excl.svh"
 
 endmodule

@@ -604,6 +604,13 @@ module th_tb_cluster
     return r;
   endfunction
 
+  // A cluster sends its own number in LPID[5:1].
+  function automatic void check_lpid(int c, req_flit_t r);
+    if (r.lpid[LPID_W-1:1] != cluster_t'(c))
+      fail(c, $sformatf("LPID %0d given to cluster %0d, whose LPIDs are %0d and %0d", r.lpid, c,
+                        2 * c, 2 * c + 1));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Snoops
   // ---------------------------------------------------------------------------
@@ -1372,6 +1379,7 @@ module th_tb_cluster
       set_line(c, cmd.addr, CS_I, '0);
 
     req = command_req(c, idx, cmd);
+    check_lpid(c, req);
     open_txn(c, idx, CMD_REQUEST, cmd, flow, req);
     if (fill) begin
       txn[c][idx].fill = 1'b1;
@@ -2050,6 +2058,7 @@ module th_tb_cluster
     if (is_atomic(cmd.opcode)) cmd.exp_comp_ack = 1'b0;
     if (opcode_needs_comp_ack(cmd.opcode)) cmd.exp_comp_ack = 1'b1;
     req = command_req(c, idx, cmd);
+    check_lpid(c, req);
     // AtomicCompare is aligned to half its size, not to its size
     if (req.opcode == REQ_ATOMIC_COMPARE)
       req.addr[5:0] = cmd.offset & ~6'(size_bytes(cmd.size) / 2 - 1);
