@@ -2339,14 +2339,23 @@ module th_tb_cluster
       if (f.opcode != DAT_COMP_DATA || f.src_id != HOME)
         fail(c, $sformatf("exclusive ReadNoSnp answered with %0h from node %0d", f.opcode,
                           f.src_id));
-      // a subordinate error takes the place of EXOK and still sets the entry
       if (!(f.resp_err inside {RESP_ERR_EXOK, RESP_ERR_DERR, RESP_ERR_NDERR}))
         fail(c, $sformatf("exclusive ReadNoSnp answered RespErr %0d", f.resp_err));
-      if (f.resp_err != RESP_ERR_EXOK) excl_errors++;
       if (txn[c][idx].t_order < 0) fail(c, "exclusive ReadNoSnp data never left the slice");
       monitor_load(req.lpid, txn[c][idx].addr, txn[c][idx].t_order);
-      f.resp_err = RESP_ERR_OK;
-      return 1'b0;
+      if (f.resp_err == RESP_ERR_EXOK) begin
+        f.resp_err = RESP_ERR_OK;
+        return 1'b0;
+      end
+
+      // A subordinate error takes the place of EXOK and still sets the entry.
+      // Its data is unreliable, so it is not compared.
+      excl_errors++;
+      txn[c][idx].got_data = 1'b1;
+      requester_done(txn[c][idx].addr, 1'b0);
+      if (req.exp_comp_ack) send_comp_ack(c, txn[c][idx].addr, f.dbid, req.qos);
+      finish_txn(c, idx);
+      return 1'b1;
     end
 
     // MakeReadUnique with Excl: a pass runs the unique read without DCT or

@@ -42,7 +42,8 @@
   endfunction
 
   // RespErr of the last response to the exclusive store of one LPID since
-  // a cycle, -1 when none was seen
+  // a cycle, -1 when none was seen. Stores of one cluster can reuse a
+  // TxnID, so only the responses before the next request with it count.
   function automatic int mon_store_err(int c, int lpid, line_addr_t x, longint since);
     int               index;
     feature_rsp_rec_t responses [$];
@@ -54,7 +55,7 @@
         log_rx_req[i].flit.addr[PA_W-1:LINE_OFFSET_W] == x)
       index = i;
     if (index < 0) return -1;
-    responses_for(c, log_rx_req[index].flit.txn_id, since, responses);
+    responses_of(index, responses);
     if (responses.size() == 0) return -1;
     return int'(responses[$].flit.resp_err);
   endfunction
