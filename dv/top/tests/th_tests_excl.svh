@@ -411,7 +411,7 @@
     run(6, CMD_STORE, x);
     wait_quiet(10000);
     since = cycle;
-    for (int t = 0; t < 4 * sf_ways && sf_presence(x) != '0; t++) begin
+    for (int t = 0; t < 8 * sf_ways && sf_presence(x) != '0; t++) begin
       run(16 + t % 16, CMD_READ_SHARED, sf_line(MON_BI_SET, 200 + t));
       wait_quiet(10000);
     end
@@ -454,8 +454,12 @@
   task automatic test_excl_monitor_ignored();
     line_addr_t x;
     int         txn;
+    int         seen;
+    longint     start;
     cmd_t       write;
     string      name;
+    req_flit_t  r;
+    dat_flit_t  d;
     feature_start();
     x = MON_BASE + 42'h200;
 
@@ -492,6 +496,41 @@
                   "malformed WriteNoSnpFull: not answered NDERR");
     lpid_store(MON_CLUSTER, x, MON_A, 1'b1, "malformed WriteNoSnpFull");
     read_back(MON_READER, x, current_data(x), "malformed WriteNoSnpFull");
+    x++;
+
+    // a write from a node that is not a cluster is refused
+    lpid_load(MON_CLUSTER, x, MON_A, "WriteNoSnpFull from a non-cluster");
+    seen           = dev_rsp_seen.size();
+    r              = '0;
+    r.tgt_id       = HOME;
+    r.src_id       = node_id_t'(DEVICE_NODE);
+    r.txn_id       = 8'h31;
+    r.opcode       = REQ_WRITE_NO_SNP_FULL;
+    r.size         = SIZE_64;
+    r.addr         = {x, 6'b0};
+    r.allow_retry  = 1'b1;
+    r.lpid         = lpid_t'(MON_OTHER);
+    dev_req_q.push_back(r);
+    start = cycle;
+    while (dev_rsp_seen.size() == seen) begin
+      @(posedge clk);
+      if (cycle - start > 5000) $fatal(1, "%s: non-cluster write not answered", test_name);
+    end
+    feature_check(dev_rsp_seen[seen].opcode == RSP_COMP_DBID_RESP &&
+                  dev_rsp_seen[seen].resp_err == RESP_ERR_NDERR,
+                  $sformatf("WriteNoSnpFull from a non-cluster: answered %0h RespErr %0d",
+                            dev_rsp_seen[seen].opcode, dev_rsp_seen[seen].resp_err));
+    d        = '0;
+    d.tgt_id = HOME;
+    d.src_id = node_id_t'(DEVICE_NODE);
+    d.txn_id = dev_rsp_seen[seen].dbid;
+    d.opcode = DAT_NON_COPY_BACK_WR_DATA;
+    d.be     = '1;
+    d.data   = '1;
+    dev_dat_q.push_back(d);
+    wait_quiet(5000);
+    lpid_store(MON_CLUSTER, x, MON_A, 1'b1, "WriteNoSnpFull from a non-cluster");
+    read_back(MON_READER, x, current_data(x), "WriteNoSnpFull from a non-cluster");
     feature_finish();
   endtask
 
