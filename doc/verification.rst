@@ -814,8 +814,9 @@ excl_monitor_keep             Copy-back data that is clean, I or without a byte 
                               enabled, snoopable exclusive stores, MakeUnique,
                               MakeInvalid, snoop data, a DERR load, set/way
                               maintenance and back-invalidation clear nothing
-excl_monitor_ignored          Excl on writes other than WriteNoSnp, on ReadOnce   reduced   682
-                              and on a malformed write
+excl_monitor_ignored          Excl on writes other than WriteNoSnp and on         reduced   682
+                              ReadOnce, a malformed write and a write from a
+                              node that is not a cluster
 excl_monitor_race             Two and three LPIDs racing stores to one line       reduced   683
 excl_monitor_reset            A store after reset without a new load              reduced   684
 wz_owner, wz_slc, wz_none     Write Zero over a dirty owner, a dirty SLC copy     reduced   210 to 212
@@ -860,6 +861,9 @@ snoop. A write of LPID 26 that carries Excl but is not a WriteNoSnp is sent
 both to another line and to the monitored line, and the entry must survive
 both. In the races every LPID loads the line before the stores are sent
 together, and exactly one store must pass and leave its data in the line.
+The cluster model holds one request per line and cluster, so the two stores
+of one cluster reach the slice one after the other and only the stores of
+different clusters meet in the slice.
 
 Every ``ps_``, ``cw_`` and ``al_`` test also has a line on the full build, with seeds
 601 to 632 and, for ps_random, 634 to 636. The random lines that draw the persist CMOs and the combined
