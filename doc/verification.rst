@@ -155,6 +155,42 @@ holder while the holder's own copy-back or Evict is open, while an
 invalidating snoop to it is in flight, or when such a snoop leaves the slice
 within 5,000 cycles of the check.
 
+The read-data, single-writer and final image checks are each shown to fail
+by a self-test, which injects one fault into what its check observes and
+leaves the slice and its traffic untouched. In a self-test a failed check is
+counted instead of stopping the run, and ``a_model`` and ``a_swmr`` count
+the cycles on which they failed. The test compares the counts of all three
+checks and the first report with the expected ones, clears them, and then
+ends as every other test does, with the checks stopping the run again. Each
+self-test is listed twice, with and without ``+INJECT_FAULT``. The run
+without the fault must report nothing, and the run with it exactly the
+report given in the following table, with a count of zero for the other two
+checks.
+
+==================  ==========================  ==========================  ==========================
+Test                Stimulus                    Fault                       Expected report
+==================  ==========================  ==========================  ==========================
+selftest_read_data  Clusters 1, 2 and 3 send    Cluster 2 gives the model   One model error, naming
+                    ReadShared to an untouched  its CompData with bit 77    cluster 2 and the line,
+                    line in turn                flipped and keeps the line  with the line's initial
+                                                as received                 pattern as its latest
+                                                                            version. ``a_model``
+                                                                            fails, and three reads
+                                                                            are checked
+selftest_swmr       Cluster 4 takes a line UC   Cluster 4 answers its       One break, "2 copies, 2
+                    with ReadUnique, then       snoop with I but keeps its  unique, 0 dirty after
+                    cluster 5 sends ReadUnique  UC copy                     cluster 5 went UC" on the
+                                                                            line, and ``a_swmr``
+                                                                            fails
+selftest_image      A WriteUniqueFull, which    The subordinate shows the   One failure, "memory line
+                    does not allocate, writes   checkers the first line     differs from the model"
+                    one line down, and a        with bit 200 flipped and    on the first line, which
+                    WriteEvictFull leaves       still serves the slice the  holds the model's latest
+                    another clean in the SLC    true line                   version with bit 200
+                                                                            flipped. Two lines are
+                                                                            checked, one in the SLC
+==================  ==========================  ==========================  ==========================
+
 The cluster model drops half the clean lines that the random stream evicts
 without sending Evict. With ``+CB_RACE_PCT=n``, each request of the random
 stream makes every other holder of its line start a copy-back (WriteBackFull
@@ -586,6 +622,9 @@ mt_tag_scrub_miss,                                                              
 mt_slc_counts
 mt_wb_park              Victims parked on the write-back list by a full      reduced   406, 407
                         pool, then a victim with the pool empty (section 9)
+selftest_read_data,     Checker self-tests with and without an injected      reduced   701 to
+selftest_swmr,          fault (section 2)                                              706
+selftest_image
 ======================  ===================================================  ========  =====
 
 A test that fails because of the design stays in the list marked ``xfail``

@@ -228,6 +228,10 @@ package th_ref_pkg;
   int model_errors = 0;
   string last_error = "";
 
+  // A checker self-test counts failed checks, so that it can assert on them.
+  // Every other test stops at the first one.
+  bit checks_counted = 1'b0;
+
   function automatic void model_fail(string msg);
     model_errors++;
     if (last_error == "") last_error = msg;

@@ -1595,5 +1595,6 @@ module tb_th_home
 `include "th_tests_regs.svh"
 `include "th_tests_memmap.svh"
 `include "th_tests_excl.svh"
+`include "th_tests_selftest.svh"
 
 endmodule

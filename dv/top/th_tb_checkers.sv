@@ -19,20 +19,30 @@ module th_tb_checkers
   // ---------------------------------------------------------------------------
 
   // The mirror is updated on every cluster state change, so checking its error
-  // count each cycle covers every line on every cycle.
+  // count each cycle covers every line on every cycle. A self-test counts the
+  // cycles on which each assertion failed.
+  int swmr_fired = 0;
+  int model_fired = 0;
+
   property p_swmr;
     @(posedge i_clk) disable iff (!i_rst_n) swmr_errors == 0;
   endproperty
   a_swmr :
   assert property (p_swmr)
-  else $fatal(1, "single writer, multiple readers broken: %s", swmr_message);
+  else begin
+    if (checks_counted) swmr_fired++;
+    else $fatal(1, "single writer, multiple readers broken: %s", swmr_message);
+  end
 
   property p_model;
     @(posedge i_clk) disable iff (!i_rst_n) model_errors == 0;
   endproperty
   a_model :
   assert property (p_model)
-  else $fatal(1, "reference model: %s", last_error);
+  else begin
+    if (checks_counted) model_fired++;
+    else $fatal(1, "reference model: %s", last_error);
+  end
 
   // ---------------------------------------------------------------------------
   // Tag and data array layout
@@ -471,22 +481,38 @@ module th_tb_checkers
   // Final image
   // ---------------------------------------------------------------------------
 
+  // The first failure is kept with the line and the data found there
+  int         image_errors = 0;
+  string      image_message = "";
+  line_addr_t image_line;
+  line_t      image_held;
+
+  function automatic void image_fail(line_addr_t addr, line_t held, string message);
+    image_errors++;
+    if (image_errors == 1) begin
+      image_message = message;
+      image_line    = addr;
+      image_held    = held;
+    end
+    if (checks_counted) $display("ERROR %s", message);
+    else $fatal(1, "%s", message);
+  endfunction
+
   // Every touched line must end with its latest version wherever it is held:
   // each valid cluster copy, and the dirty owner copy if there is one.
   function automatic int check_cluster_copies();
     int lines = 0;
     if (pending_writes() != 0)
-      $fatal(1, "final image: %0d writes never completed", pending_writes());
+      image_fail('0, '0, $sformatf("final image: %0d writes never completed", pending_writes()));
     foreach (line_order[addr]) begin
-      line_t expected;
-      expected = current_data(addr);
       for (int c = 0; c < clusters; c++) begin
         if (cs_valid(
                 tb_th_home.u_cluster.peek_state(c, addr)
             ) && !latest_matches(
                 addr, tb_th_home.u_cluster.peek_image(c, addr)
             ))
-          $fatal(1, "final image: cluster %0d holds line %h with stale data", c, addr);
+          image_fail(addr, tb_th_home.u_cluster.peek_image(c, addr),
+                     $sformatf("final image: cluster %0d holds line %h with stale data", c, addr));
       end
       lines++;
     end
@@ -514,18 +540,21 @@ module th_tb_checkers
       if (way >= 0) begin
         image_slc_lines++;
         held = slc_line(addr, way, poison);
-        if (poison != '0) $fatal(1, "final memory image: SLC line %h poisoned (%b)", addr, poison);
+        if (poison != '0)
+          image_fail(addr, held,
+                     $sformatf("final memory image: SLC line %h poisoned (%b)", addr, poison));
         if (held != current_data(addr)) begin
           $display("final memory image: SLC line %h holds  %h", addr, held);
           $display("final memory image: model line %h is   %h", addr, current_data(addr));
-          $fatal(1, "final memory image: SLC %s line %h differs from the model",
-                 slc_dirty ? "dirty" : "clean", addr);
+          image_fail(addr, held, $sformatf("final memory image: SLC %s line %h differs from the model",
+                                           slc_dirty ? "dirty" : "clean", addr));
         end
       end
       if ((way < 0 || !slc_dirty) && tb_th_home.u_sub.peek(addr) != current_data(addr)) begin
         $display("final memory image: memory line %h holds %h", addr, tb_th_home.u_sub.peek(addr));
         $display("final memory image: model line %h is     %h", addr, current_data(addr));
-        $fatal(1, "final memory image: memory line %h differs from the model", addr);
+        image_fail(addr, tb_th_home.u_sub.peek(addr),
+                   $sformatf("final memory image: memory line %h differs from the model", addr));
       end
     end
   endfunction

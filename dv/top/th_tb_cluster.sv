@@ -326,6 +326,14 @@ module th_tb_cluster
   cstate_e     last_grant           [NUM_CLUSTERS];
   logic        last_skipped         [NUM_CLUSTERS];
 
+  // checker self-test faults, each armed for one cluster and line
+  int          read_fault_cluster = -1;
+  line_addr_t  read_fault_line;
+  int          read_fault_bit;
+  int          keep_fault_cluster = -1;
+  line_addr_t  keep_fault_line;
+  int          faults_applied = 0;
+
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
@@ -767,6 +775,13 @@ module th_tb_cluster
       rsp_q[c].push_back(make_rsp(c, f.src_id, f.txn_id, rsp_opcode, resp, f.qos));
       rsp_q[c][$].fwd_state = fwd_resp;
     end
+
+    // The faulty cluster answers as if it went to I but keeps its UC copy.
+    if (c == keep_fault_cluster && addr == keep_fault_line && s == CS_UC && next == CS_I) begin
+      next               = s;
+      keep_fault_cluster = -1;
+      faults_applied++;
+    end
     if (next != s) set_line(c, addr, next, data);
   endfunction
 
@@ -1194,8 +1209,16 @@ module th_tb_cluster
     // data does not hold it.
     keep_own = txn[c][idx].req.opcode == REQ_MAKE_READ_UNIQUE && s == CS_SD;
     if (!keep_own) begin
-      version = check_read(addr, c, f.data, txn[c][idx].t_first, i_cycle, f.poison);
-      if (version < 0) fail(c, $sformatf("read data mismatch on line %h: %s", addr, last_error));
+      line_t seen;
+      seen = f.data;
+      if (c == read_fault_cluster && addr == read_fault_line) begin
+        seen[read_fault_bit] = !seen[read_fault_bit];
+        read_fault_cluster   = -1;
+        faults_applied++;
+      end
+      version = check_read(addr, c, seen, txn[c][idx].t_first, i_cycle, f.poison);
+      if (version < 0 && !checks_counted)
+        fail(c, $sformatf("read data mismatch on line %h: %s", addr, last_error));
     end
 
     txn[c][idx].got_data = 1'b1;
@@ -1841,6 +1864,21 @@ module th_tb_cluster
 
   function automatic void push_cmd(int c, cmd_t cmd);
     cmd_q[c].push_back(cmd);
+  endfunction
+
+  // The next CompData of a line to cluster c reaches the reference model with
+  // one bit flipped, while the cluster keeps the line as received.
+  function automatic void flip_next_read(int c, line_addr_t addr, int position);
+    read_fault_cluster = c;
+    read_fault_line    = addr;
+    read_fault_bit     = position;
+  endfunction
+
+  // The next snoop that takes a UC copy of a line in cluster c to I leaves it
+  // in UC. The snoop answer still says I.
+  function automatic void keep_next_unique(int c, line_addr_t addr);
+    keep_fault_cluster = c;
+    keep_fault_line    = addr;
   endfunction
 
   // Queue any command, including a generic request built with

@@ -731,8 +731,23 @@ module th_tb_subordinate
     return int'(ops[id].req.return_txn_id);
   endfunction
 
+  // Checker self-test fault: what the checkers see of one line has one bit
+  // flipped, while the slice is still served the true line. A negative
+  // position clears it.
+  line_addr_t peek_fault_line;
+  int         peek_fault_bit = -1;
+
+  function automatic void flip_peek(line_addr_t addr, int position);
+    peek_fault_line = addr;
+    peek_fault_bit  = position;
+  endfunction
+
   function automatic line_t peek(line_addr_t addr);
-    return read_image(addr);
+    line_t value;
+    value = read_image(addr);
+    if (peek_fault_bit >= 0 && addr == peek_fault_line)
+      value[peek_fault_bit] = !value[peek_fault_bit];
+    return value;
   endfunction
 
   function automatic logic was_written(line_addr_t addr);
