@@ -191,6 +191,13 @@ selftest_image      A WriteUniqueFull, which    The subordinate shows the   One 
                                                                             checked, one in the SLC
 ==================  ==========================  ==========================  ==========================
 
+The three runs with the fault were also made on the reduced build of a
+scratch copy of the testbench, in which ``check_read`` never calls
+``model_fail``, ``set_state`` never counts a break and the image check never
+compares memory. Each run failed on the count of its own check, with "0
+model errors, expected 1", "0 SWMR breaks, expected 1" and "0 image
+failures, expected 1".
+
 The cluster model drops half the clean lines that the random stream evicts
 without sending Evict. With ``+CB_RACE_PCT=n``, each request of the random
 stream makes every other holder of its line start a copy-back (WriteBackFull
