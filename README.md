@@ -109,34 +109,41 @@ Each figure names the target that produced it and says whether it was
 measured on this release's RTL. Timing and size come from ASAP7 synthesis
 with a pre-placement estimate at the slow corner and no wire load. Rows
 marked "earlier RTL" were measured on earlier releases and have not been
-measured again. The performance figures were taken on this RTL by
-`make perf`, whose full-build binary was the one `make acceptance` had just
-built with the same flags, and every workload passed.
+measured again. Rows marked "previous RTL" were measured on the RTL of the
+previous release, which differs from this one in two places. th_excl ignores
+Excl on writes other than WriteNoSnp when it clears the writer's own monitor
+entry, and th_tracker takes the line buffer's full flags from a flop copy,
+which the assertion `a_mem_write_full_settled` shows equal to the flags
+whenever a slice-issued write is sent. The performance figures were taken on
+the previous RTL by `make perf`, whose full-build binary was the one
+`make acceptance` had just built with the same flags, and every workload
+passed. The subordinate model's write timing has changed since (known
+issue 12).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Uncontended SLC read hit, request flit to CompData | at most 14 cycles | 14 cycles, this RTL (13 cycles before the register on the ingress head) | `make test` (slc_hit_latency) |
 | DCT forwarding snoop, request flit to snoop flit, alone and during a 31-target invalidation | at most 8 cycles | 8 cycles alone and 8 during the invalidation, this RTL | `make test` (dct_latency) |
-| 50/50 read/write mix, SLC-resident hot set, lines at the requesters | at least 0.85 lines per cycle | 0.866 lines per cycle, this RTL (0.975 on earlier RTL) | `make perf` (perf_mix) |
-| 50/50 read/write mix over twice the SLC, misses and dirty victims reaching the subordinates | at least 0.85 lines per cycle | 0.697 lines per cycle, no retry, 62.9 of 64 downstream entries busy, this RTL (missed, known issue 6) | `make perf` (perf_mix_spill) |
-| Longest wait from first retry, classes 0, 1 and 2, hot set, wide set and single-line convoy | 1,500 cycles | 173, 171, 171 (hot); 166, 159, 154 (wide); 685, 257, 220 (convoy), this RTL | `make perf` (perf_retry_hot, perf_retry_wide, perf_retry_convoy) |
-| Longest wait from first retry, class 3 | 200 cycles | 120 cycles over 326 class-3 retries with every cluster keeping one class-3 request open (classes 0 to 2: 135, 133, 134), and 87 cycles over 2 class-3 retries on the wide set, this RTL (known issue 5) | `make perf` (perf_retry_top, perf_retry_wide) |
-| SLC hit under memory-bound load, longest, not retried | at most 160 cycles | 31 cycles over 78 hits (1,896 retried hits waited up to 642), this RTL | `make perf` (perf_mem_hit) |
-| 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.295 lines per cycle, 1.00 retries per accepted request, 32.0 of 64 downstream entries busy, 40.2 class-0 grants awaiting their re-send on average (57 at most), this RTL (known issue 6) | `make perf` (perf_mem_bound) |
-| Copy-backs that evict dirty SLC lines | none | 0.269 data flits per cycle, this RTL (0.275 on earlier RTL) | `make perf` (perf_copy_back) |
+| 50/50 read/write mix, SLC-resident hot set, lines at the requesters | at least 0.85 lines per cycle | 0.866 lines per cycle, previous RTL (0.975 on earlier RTL) | `make perf` (perf_mix) |
+| 50/50 read/write mix over twice the SLC, misses and dirty victims reaching the subordinates | at least 0.85 lines per cycle | 0.697 lines per cycle, no retry, 62.9 of 64 downstream entries busy, previous RTL (missed, known issue 6) | `make perf` (perf_mix_spill) |
+| Longest wait from first retry, classes 0, 1 and 2, hot set, wide set and single-line convoy | 1,500 cycles | 173, 171, 171 (hot); 166, 159, 154 (wide); 685, 257, 220 (convoy), previous RTL | `make perf` (perf_retry_hot, perf_retry_wide, perf_retry_convoy) |
+| Longest wait from first retry, class 3 | 200 cycles | 120 cycles over 326 class-3 retries with every cluster keeping one class-3 request open (classes 0 to 2: 135, 133, 134), and 87 cycles over 2 class-3 retries on the wide set, previous RTL (known issue 5) | `make perf` (perf_retry_top, perf_retry_wide) |
+| SLC hit under memory-bound load, longest, not retried | at most 160 cycles | 31 cycles over 78 hits (1,896 retried hits waited up to 642), previous RTL | `make perf` (perf_mem_hit) |
+| 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.295 lines per cycle, 1.00 retries per accepted request, 32.0 of 64 downstream entries busy, 40.2 class-0 grants awaiting their re-send on average (57 at most), previous RTL (known issue 6) | `make perf` (perf_mem_bound) |
+| Copy-backs that evict dirty SLC lines | none | 0.269 data flits per cycle, previous RTL (0.275 on earlier RTL) | `make perf` (perf_copy_back) |
 | Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,320 cycles (interface section 8) | 232 cycles (reduced) and 202 cycles (full) (maint_busy_line); with dirty victims from 24 clusters, 199 cycles (reduced) and 232 cycles (full), with 1,127 and 1,432 victim write-backs in the 2,000 cycles after the command against the one per two cycles the test requires (maint_busy_line_victims), this RTL in `.ci/run` | `make test` (maint_busy_line, maint_busy_line_victims) |
 | Set/way clean of a dirty line whose write-back Comp is held 400 cycles | BUSY set until the Comp reaches rx_rsp, then clear within 8 cycles (interface section 8) | BUSY set at every poll before the Comp, and read clear 6 to 8 cycles after it, APB read included, on both builds, this RTL | `make test` (maint_busy_wb) |
 | Set/way clean, then clean and invalidate, of an idle dirty line with every write-back entry taken | BUSY clear within 1,120 cycles (interface section 8, no cluster on the line) | 382 and 373 cycles (reduced, 16 entries) and 358 and 358 cycles (full, 32 entries) after the command, the first entry freed 111 and 91 cycles after it and taken by the command's write-back, this RTL in `.ci/run` | `make test` (maint_pool_full) |
-| Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 per set, every opcode | pass on this RTL: 200,016 requests on the hot set and 202,211 on the wide set (four shards of about 50,000 each), 150,135 reads checked and 803,073 transactions sequence-checked, SF superset and final image clean in every shard, in 17 minutes | `make acceptance` |
-| Worst slack at 2.22 ns, reduced build | 0 ps (aim 200 ps before placement) | +34.1 ps, TNS 0, th_atomic's ALU into its result FIFO, with th_ingress's own worst at +390.7 ps, this RTL (known issue 1) | `make synth` (reduced build) |
+| Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 per set, every opcode | pass on previous RTL: 200,016 requests on the hot set and 202,211 on the wide set (four shards of about 50,000 each), 150,135 reads checked and 803,073 transactions sequence-checked, SF superset and final image clean in every shard, in 17 minutes | `make acceptance` |
+| Worst slack at 2.22 ns, reduced build | 0 ps (aim 200 ps before placement) | +34.1 ps, TNS 0, th_atomic's ALU into its result FIFO, with th_ingress's own worst at +390.7 ps, previous RTL (known issue 1) | `make synth` (reduced build) |
 | Worst slack at 2.22 ns, units of the data path alone, reduced size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_dat_route +777.4 ps from a register to an output, th_mem +226 ps, th_dbuf +386.4 ps, this RTL | `syn/synth.sh` per unit |
 | Worst slack at 2.22 ns, units of the pipeline alone at the full size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_sf +39.1 ps from `i_p0_addr` into a tag macro address; th_slc +113.5 ps; th_hazard +344.4 ps; th_ingress +119.2 ps from `i_rsp_ready` into the pool's shared count (+255.6 ps at the reduced size), this RTL (known issue 1) | `syn/synth.sh` per unit |
 | Worst slack at 2.22 ns, tracker units alone, with the SDC's port budgets | 0 ps (aim 200 ps) | th_tracker +122.7 ps at the reduced size (44,816 cells) from the SF presence of the P2 pass into a flop, this RTL, and +60.8 ps at the full size (154,763 cells) from the line buffer's full flag into the downstream command, earlier RTL (known issue 2); th_trk_store +892.3 ps reduced and +351.9 ps full (17 register-file macros), this RTL | `syn/synth.sh` per unit |
-| Worst slack at 2.22 ns, full build | 0 ps | +34.1 ps, TNS 0, th_atomic's ALU into its result FIFO, this RTL. The P0 launch into the SF tag macro address, which missed by 401.5 ps on earlier RTL, had +224.7 ps in a full-build synthesis of this RTL before the set/way write-back wait and the ingress pool change, neither of which is on that path | `make synth` |
-| Reduced build size | 50,000 cells per unit | 428,824 cells, 69,340 flops, 155 macros; largest unit th_slc at 48,199 cells, this RTL | `make synth` (reduced build) |
-| Full build size | | 731,428 cells, 110,470 flops, 422 macros; largest units th_tracker 154,279 cells, th_dbuf 112,748, th_hazard 92,026 and th_snoop 87,016, this RTL | `make synth` |
+| Worst slack at 2.22 ns, full build | 0 ps | +34.1 ps, TNS 0, th_atomic's ALU into its result FIFO, previous RTL. The P0 launch into the SF tag macro address, which missed by 401.5 ps on earlier RTL, had +224.7 ps in a full-build synthesis of previous RTL before the set/way write-back wait and the ingress pool change, neither of which is on that path | `make synth` |
+| Reduced build size | 50,000 cells per unit | 428,824 cells, 69,340 flops, 155 macros; largest unit th_slc at 48,199 cells, previous RTL | `make synth` (reduced build) |
+| Full build size | | 731,428 cells, 110,470 flops, 422 macros; largest units th_tracker 154,279 cells, th_dbuf 112,748, th_hazard 92,026 and th_snoop 87,016, previous RTL | `make synth` |
 | Layout, reduced build, unit by unit | every net routed, no DRC, no negative slack at WC and BC | th_rsp_tx (483 cells): setup +152.4 ps, hold +31.2 ps; th_rsp_route (2,492 cells): +669.3 ps, +44.2 ps; th_regs (8,587 cells): +129.9 ps, +19.9 ps; th_excl (17,290 cells): +106.4 ps, +15.0 ps; th_dat_tx (6,597 cells, die sized for its ports): +108.9 ps, +11.2 ps; th_dat_route (30,996 cells): +409.9 ps, +35.6 ps; th_atomic (40,392 cells): +166.5 ps, +27.7 ps; th_ingress (28,215 cells): +218.9 ps, +13.2 ps; th_snoop (34,485 cells): +399.7 ps, +20.8 ps; each with 0 DRC and 0 unrouted nets, on this RTL of those units. Seven units are not laid out (known issue 3) | `make pnr UNIT=...` |
-| Synthesized reduced netlist from X in Icarus | every control output known after reset, one transaction correct | pass after 206 cycles: ID, BUILD and CTRL registers and one ReadShared served from memory, on the netlist of this RTL's reduced build | `make gate` |
+| Synthesized reduced netlist from X in Icarus | every control output known after reset, one transaction correct | pass after 206 cycles: ID, BUILD and CTRL registers and one ReadShared served from memory, on the netlist of previous RTL's reduced build | `make gate` |
 | `make formal` | every proof and mirror passes | 8 of 8 rows pass in `.ci/run` on this RTL, every proof unbounded (the ingress pool by k-induction at k = 2, the rest by PDR), th_hazard at two trackers with the maintenance input driven and its cover reached at depth 13 | `make formal` |
 | Line and branch coverage per unit | 90% | met by every unit: lowest th_home at 95.1% of branches and th_mem at 97.2% of lines, th_tracker at 99.4% of lines and 99.6% of branches, in `.ci/run` on a clean clone of this RTL (371 runs, every one passing) | `make coverage` in `make ci` |
 | Mutants | every row killed or proved equivalent, at most two waived | 32 live rows on this RTL: 26 killed, 5 proved equivalent (m03, m12, m18, m22, m28), 1 waived (m04), none surviving, scored in `.ci/run` against the unmutated runs of the coverage stage. m03 and m18 are proved on th_tracker and th_hazard joined as th_home joins them. m38 and m39 restore the faults of m07 and m36, which were dropped unrun, and m37 is killed by mt_wb_park from a zero initial state | `make ci` (`make mutants` alone runs its own baselines) |
@@ -154,7 +161,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 3. `make pnr` has laid out nine of the sixteen units on this RTL: th_rsp_tx, th_rsp_route, th_regs, th_excl, th_dat_tx, th_dat_route, th_atomic, th_ingress and th_snoop, each clean at both corners. th_mem, th_hazard, th_dbuf, th_tracker, th_trk_store, th_slc and th_sf have not been laid out. The flow took 11.3 GB and 1 h 40 min for th_dat_route (28,663 cells after synthesis), 14.4 GB and 1 h 22 min for th_atomic (35,280), 12.0 GB and 1 h 10 min for th_ingress (28,769), and 13.8 GB and 2 h 9 min for th_snoop (34,858, its detailed routing held behind th_ingress's for 39 min), each at its detailed routing, so two units of that size cannot route at once beside a test build on a 24 GB machine.
 4. A set/way command that finds its way locked holds new requests to that line at the head of the request receive buffer until it commits, and every request behind them waits too, whatever its line, re-sent retries included (design review finding R35, no fix in this release). The hold ends within 200 (C + 4) cycles of the write that starts the command, for C clusters with a request open to the line, which is 2,000 cycles at C = 6 and 7,200 at C = 32 (microarchitecture section 2.6). While it lasts, an SLC read hit that is not retried can exceed the 160-cycle bound of interface section 9.1, and a retried request the 200-cycle class-3 and 1,500-cycle bounds of sections 7.3 and 9.1, each by at most the length of the hold. The 14-cycle hit and 8-cycle DCT targets are measured on an idle slice and are not affected. maint_hold_other_line measures an SLC hit to another line queued behind a held request (176 cycles from its request on the reduced build and 144 on the full build), and maint_hold_pool_full has a command find its way locked and the pool full at once (BUSY clear 376 cycles after the write, bound 1,520).
 5. The retry bound of interface section 7.3 counts a re-send's wait as 12 + 2G cycles behind a run of G grants, because a new request at the head is neither accepted nor retried in a cycle that loads a grant. With grants every other cycle the arithmetic gives 1,538 cycles for classes 0 to 2, over the 1,500-cycle bound, and class 3 stays under 200 only while G is at most 14 (review finding C3). c3_grant_run (full build, listed xfail) keeps every cluster's eight requests open with one of class 3 and counts the grants each re-send meets before it leaves the receive buffer. Every class met its bound (class 3 waited at most 120 cycles), but the longest run it built was 9 grants and a class-3 re-send met at most 8, so no run of more than 14 has been shown. The workloads of section 9.3 seldom retry a class-3 request: perf_retry_wide retried two and perf_retry_hot and perf_retry_convoy none, so the 200-cycle class-3 bound is shown mainly by perf_retry_top, which keeps one class-3 request per cluster open.
-6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle on this RTL, because every new request is retried once (1.00 RetryAck per accepted request). New requests pass waiting retries only while more than four trackers are free for their class (review finding R30). The testbench now counts at the slice ports the PCrdGrants whose re-sent request has not reached rx_req. Class 0, the only class of the mix, may hold 80 trackers. On average 40.2 of them (57 at most) were held for such grants beside 35.5 busy trackers, so the class stayed at its four-tracker margin. A re-send reached rx_req 136.0 cycles after its grant on average, 131.9 of them in the request mesh, while 39.5 new requests reached rx_req ahead of it. The request link carried 0.591 flits per cycle, half of them new requests that were retried, and a request waited for an rx_req credit in every cycle of the window. This confirms the cause that was earlier inferred from the other figures. perf_mem_hit shows the same pattern (47.2 class-0 grants awaiting re-send, 150.6 cycles from grant to re-send), so its retried hits waited up to 642 cycles. The spill mix (perf_mix_spill) misses its 0.85 target at 0.697 lines per cycle on this RTL, with no retry, limited by the 64-entry downstream table (62.9 entries busy on average and the downstream command held in 38.3% of cycles).
+6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle on the previous RTL, because every new request is retried once (1.00 RetryAck per accepted request). New requests pass waiting retries only while more than four trackers are free for their class (review finding R30). The testbench now counts at the slice ports the PCrdGrants whose re-sent request has not reached rx_req. Class 0, the only class of the mix, may hold 80 trackers. On average 40.2 of them (57 at most) were held for such grants beside 35.5 busy trackers, so the class stayed at its four-tracker margin. A re-send reached rx_req 136.0 cycles after its grant on average, 131.9 of them in the request mesh, while 39.5 new requests reached rx_req ahead of it. The request link carried 0.591 flits per cycle, half of them new requests that were retried, and a request waited for an rx_req credit in every cycle of the window. This confirms the cause that was earlier inferred from the other figures. perf_mem_hit shows the same pattern (47.2 class-0 grants awaiting re-send, 150.6 cycles from grant to re-send), so its retried hits waited up to 642 cycles. The spill mix (perf_mix_spill) misses its 0.85 target at 0.697 lines per cycle on the previous RTL, with no retry, limited by the 64-entry downstream table (62.9 entries busy on average and the downstream command held in 38.3% of cycles).
 7. The message model meets ReadUnique, CleanUnique and WriteUniqueFull on one line two at a time, because its two clusters hold at most two requests, and three at once would need a third cluster (`doc/protocol_model.rst` section 4). Its slowest configuration, th_protocol_all, took 103 s alone and 148 s beside another verifier at load 33 to 40, a margin of about two under the 300-second limit of `make model` on a busy machine. The pipeline model takes the victim tracker at P3 from the internal slot and models the list of passes parked on trackers, and its four-line configuration deadlocks: a woken pass keeps its reserved tracker while it waits behind its line (microarchitecture section 2.4), and the owner ahead of it then parks on trackers with that tracker the only one not held by a request, so `make model` fails (`doc/protocol_model.rst` section 6.9). With the reservation handed back when the pass links, that configuration passed with 4,990,730 states in 119 s. The same model needs the P3 re-check of a tracker park, which section 2.4 does not state (section 6.10). These are review findings C8 and C9. No simulation has built either case on the RTL, which has no change for them in this release, so the hang of C8 stands as a known risk there.
 8. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
 9. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split.
