@@ -156,7 +156,7 @@ issue 12).
 Each line gives the issue and its reason. Each failing test is listed as
 xfail in `dv/tests/cases/top_tests.txt` with its reason.
 
-1. The reduced build meets 2,220 ps before placement by 34.1 ps and the full build by 34.1 ps, both on th_atomic's ALU into its result FIFO, short of the 200 ps aim for the reduced build. Synthesized alone with the SDC's port budgets, th_sf at the full size has +39.1 ps from `i_p0_addr` into the tag macro address, because one gate drives the address pins of 20 macros with no buffer tree in the estimate, and th_ingress at the full size has +119.2 ps from `i_rsp_ready` through the grant into the pool's shared count.
+1. On the previous RTL the reduced build met 2,220 ps before placement by 34.1 ps and the full build by 34.1 ps, both on th_atomic's ALU into its result FIFO, short of the 200 ps aim for the reduced build. Synthesized alone with the SDC's port budgets, th_sf at the full size has +39.1 ps from `i_p0_addr` into the tag macro address, because one gate drives the address pins of 20 macros with no buffer tree in the estimate, and th_ingress at the full size has +119.2 ps from `i_rsp_ready` through the grant into the pool's shared count.
 2. th_tracker meets the clock alone with +122.7 ps at the reduced size on this RTL, short of the 200 ps aim. Its first layout missed by 13.1 ps after global routing on the input-to-output path from `i_dbuf_full` to `o_mem_cmd`, so the full flags now reach the opcode from a flop copy. The full size had +60.8 ps on that path before the change and has not been synthesized alone since. With the internal tracker taken at P3 from a flop, a pass right behind a taking pass parks on trackers. perf_mix fell to 0.866 lines per cycle from 0.975 on earlier RTL, with the ingress stage held by a pass to the same set in 13.2% of cycles (0.5% on earlier RTL), and no run separates the effect of this change. The register on the ingress head adds a cycle, so the uncontended SLC hit and the DCT snoop take 14 and 8 cycles, exactly their limits.
 3. `make pnr` has laid out eleven of the sixteen units clean at both corners on this RTL: th_rsp_tx, th_rsp_route, th_regs, th_dat_tx, th_dat_route, th_atomic, th_ingress, th_snoop, th_mem, th_hazard and th_tracker. th_tracker's first layout, on the previous RTL, had a setup slack of -13.1 ps after global routing, on the path from the input `i_dbuf_full` to the output `o_mem_cmd`, and was stopped there; the second, after the change of known issue 2, is clean. th_excl was laid out clean on the previous RTL, and on this RTL it has been through global routing (+56.8 ps) but not detailed routing. The first layout of th_trk_store was stopped after 49 min of detailed routing with 2,519 violations after the first iteration and 2,153 after the second (+363.6 ps after global routing). Its cause has not been studied, and a second attempt has not been made. th_dbuf, th_slc and th_sf have not been laid out. The flow took 11.3 GB and 1 h 40 min for th_dat_route (28,663 cells after synthesis), 14.4 GB and 1 h 22 min for th_atomic (35,280), 12.0 GB and 1 h 10 min for th_ingress (28,769), 13.8 GB and 2 h 9 min for th_snoop (34,858, its detailed routing held behind th_ingress's for 39 min), 13.5 GB and 49 min for th_mem (30,172), 12.8 GB for th_hazard (30,221, 25 min to global routing and 36 min from detailed routing on) and 16.5 GB for th_tracker (43,729, 35 min to global routing and 34 min from detailed routing on), each at its detailed routing, so two units of that size cannot route at once beside a test build on a 24 GB machine.
 4. A set/way command that finds its way locked holds new requests to that line at the head of the request receive buffer until it commits, and every request behind them waits too, whatever its line, re-sent retries included (design review finding R35, no fix in this release). The hold ends within 200 (C + 4) cycles of the write that starts the command, for C clusters with a request open to the line, which is 2,000 cycles at C = 6 and 7,200 at C = 32 (microarchitecture section 2.6). While it lasts, an SLC read hit that is not retried can exceed the 160-cycle bound of interface section 9.1, and a retried request the 200-cycle class-3 and 1,500-cycle bounds of sections 7.3 and 9.1, each by at most the length of the hold. The 14-cycle hit and 8-cycle DCT targets are measured on an idle slice and are not affected. maint_hold_other_line measures an SLC hit to another line queued behind a held request (176 cycles from its request on the reduced build and 144 on the full build), and maint_hold_pool_full has a command find its way locked and the pool full at once (BUSY clear 376 cycles after the write, bound 1,520).
