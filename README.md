@@ -167,5 +167,5 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 9. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split.
 10. `.ci/run` took 8 min 4 s here on 8 cores with a warm compiler cache, and the previous release's took 532 s on the machine that checks a landing. It has never been run on a 2-core machine.
 11. A few rules of interface section 4.11 have no test. A passing exclusive store answered DERR or NDERR cannot be made at the ports, because a WriteNoSnp without DWT is answered with CompDBIDResp at its pass, before the subordinate answers. A ReadNoSnp with Excl answered NDERR is not run, because the sequence checker accepts NDERR only from the error responder, although section 3.2 passes a subordinate's NDERR on. Poisoned write data, an immediate write with no byte enabled, a retried exclusive and two exclusives of one LPID to different lines in flight together are not tested either. The cluster model keeps one non-snoopable exclusive per LPID open at a time, because the order of two of them to different lines is not visible at the ports.
-12. Every finding of `doc/design_review.rst` has a test or run except R40 and C6, which changed only wording, and C8 and C9 of section 6, which the pipeline model found and no RTL test has built (known issue 7). C3's directed test, c3_grant_run, has not built the case it aims at (known issue 5). Under `+SUB_WRITE_LATENCY` the subordinate model keeps its DBIDResp, Comp and ReadReceipt windows at its own ports, and the `make perf` workloads, which use that switch, have not been run since that change. Its read data still leaves one cycle later at its own ports than the latency it draws.
+12. Every finding of `doc/design_review.rst` has a test or run except R40 and C6, which changed only wording, and C8 and C9 of section 6, which the pipeline model found and no RTL test has built (known issue 7). C3's directed test, c3_grant_run, has not built the case it aims at (known issue 5). Under `+SUB_WRITE_LATENCY` the subordinate model keeps its DBIDResp, Comp and ReadReceipt windows at its own ports, and the `make perf` workloads, which use that switch, have not been run since that change. By a reading of its code, not by a run, its read data still leaves one cycle later at its own ports than the latency it draws.
 13. Mutant m04 is waived: the fault moves only the cycle of the atomic result write, and the specification gives no atomic latency that a test could check.
