@@ -662,6 +662,15 @@ as soon as what it waits for has arrived, so two steps with no dependence may
 appear in either order at the ports. The tables below give one legal order
 and state which orders are free.
 
+Because tags never change after the pass, an SLC copy or way that the flow
+may write with dirty data is marked dirty at the pass and stays dirty
+whatever data arrives: the copy hit by a shared or once read that snoops an
+owner, or by a CleanUnique, CleanShared, CleanInvalid or
+WriteBackFullCleanInv that snoops, the copy hit or way allocated by every
+copy-back except WriteEvictFull and the persist forms, and the SLC copy of
+an SF victim. Such a line is dirty in the SLC for the DWT rule of section
+4.5 and is written down by a persistent CMO.
+
 The line is held from the pass until the flow releases it (the "release"
 column). A later request to the same line, from any source, waits until
 then and sees every effect of the earlier one.
@@ -1050,8 +1059,9 @@ Case                    Action
 ======================  =====================================================
 SF does not list R      The data must have Resp I and no byte enabled, and is
                         dropped. No allocation
-Data Resp I             Nothing is written. An existing SLC copy is kept. A
-                        way allocated at the pass is filled by a memory read
+Data Resp I             Nothing is written. An existing SLC copy keeps its
+                        data. A way allocated at the pass is filled by a
+                        memory read
 Data clean (UC, SC)     Written only to a way allocated at the pass
 Data dirty (UC_PD,      Written to the SLC copy (hit) or to an allocated way,
 SD_PD)                  marked dirty. Otherwise written down

@@ -518,7 +518,7 @@ Two plan rules carry correctness. At P3 the SLC dirty bit is set on every
 SLC copy that the plan may update with snooped dirty data (the SF victim's
 SLC copy, the DCT fallback target), even if the snoop later returns clean,
 at the cost of at most one redundant write-back. A copy-back plan decides on
-the state in its data: with state I an existing SLC copy is kept unchanged
+the state in its data: with state I an existing SLC copy keeps its data
 and a newly allocated way is filled by a downstream read before it is
 written, so an allocated way never receives leftover bytes.
 
