@@ -355,7 +355,8 @@ Value   Opcode                  Allowed responses and final snoopee state
 0x03    SnpOnce                 Snoopee keeps its state. SnpResp with its
                                 state, or SnpRespData UC, SC, SD or I without
                                 PD, or SnpResp I. With a copy-back in flight
-                                also SnpRespData I_PD
+                                also SnpRespData I_PD. A snoopee holding the
+                                line UD or SD answers with SnpRespData
 0x04    SnpNotSharedDirty       As SnpShared
 0x05    SnpUnique               SnpResp I, SnpRespData I or I_PD,
                                 SnpRespDataPtl I_PD
