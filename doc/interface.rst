@@ -743,12 +743,12 @@ Data comes from the first source in this list that applies: the forwarding
 owner (DCT), dirty or clean snoop data returned to the slice, the SLC, then
 memory. A memory read uses DMT when all of the following hold, and otherwise
 goes through the slice: DMT is enabled, the read does not allocate in the SLC,
-R set ExpCompAck, the request is not a ReadNoSnp or MakeReadUnique with Excl,
-the grant is UC or I, the read is not the fallback of a shared or once read,
-and every snoop of the flow has been answered. A once read or ReadNoSnp
-without ExpCompAck that would use DMT uses Sep instead. Dirty data returned
-to a shared or once read is written to the SLC copy if the line is an SLC
-hit, otherwise written down.
+R set ExpCompAck, the request is not a ReadNoSnp with Excl or a passing
+MakeReadUnique with Excl, the grant is UC or I, the read is not a shared or
+once read that snooped an owner, forwarding or not, and every snoop of the
+flow has been answered. A once read or ReadNoSnp without ExpCompAck that
+would use DMT uses Sep instead. Dirty data returned to a shared or once read
+is written to the SLC copy if the line is an SLC hit, otherwise written down.
 Dirty data returned to a unique read is handed to R with grant UD and not
 written. A once read or ReadNoSnp served by DMT receives the subordinate's
 CompData with Resp UC and keeps no copy, because its grant is I. A unique

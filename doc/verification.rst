@@ -313,7 +313,7 @@ UniqueRead                  No others (SLC, memory, DMT), owner with DCT, DCT
                             data, clean data, SLC, memory, DMT)
 OnceRead                    No owner (SLC, memory, DMT, Sep), owner with DCT,
                             DCT fallback (dirty, SLC, memory), owner without
-                            DCT (snoop data, SLC, memory, DMT, Sep)
+                            DCT (snoop data, SLC, memory)
 ReadNoSnp                   SLC, memory, DMT, Sep
 CleanUnique, MakeUnique     No others, others, and for CleanUnique dirty data
 ExclCleanUnique             CleanUnique with Excl: the CleanUnique rows, and
