@@ -739,6 +739,9 @@ Once            O, DCT disabled              SnpOnce to O      I              un
 ReadNoSnp       any                          none              I              unchanged
 ==============  ===========================  ================  =============  =================
 
+A shared read from the cluster the SF records as owner is decided as if no
+owner were recorded, and clears the owner field when others remain.
+
 Data comes from the first source in this list that applies: the forwarding
 owner (DCT), dirty or clean snoop data returned to the slice, the SLC, then
 memory. A memory read uses DMT when all of the following hold, and otherwise
