@@ -1182,7 +1182,7 @@ result is committed and the last response is sent.
 An AtomicCompare whose compare value differs writes nothing. An operation
 whose old bytes in the window are poisoned writes nothing either, and its
 CompData carries the poison. In both cases the old line is still committed
-where a result would have gone.
+where a result would have gone, as a dirty SLC copy or way, or written down.
 
 Operands are little-endian and placed at their byte offset in the line. For
 AtomicStore, AtomicLoad and AtomicSwap the operand occupies bytes Addr[5:0]
