@@ -1395,6 +1395,9 @@ set by Addr and Size, all ones for Full
 writes and for atomics inside the window,
 and zero on WriteDataCancel and
 CopyBackWrData with Resp I
+A cluster or subordinate sends data only to  Data is steered by TxnID
+a TxnID that the slice has named for it      alone. Only a response that
+                                             names no sink is logged
 A subordinate orders requests to one         Slice writes release their line
 address in the order it accepts them, and    at DBIDResp
 it accepts a write when it sends DBIDResp
