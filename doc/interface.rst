@@ -1303,10 +1303,12 @@ Step  From    To        Message         Key fields
 --------------------------
 
 The slice sends these downstream requests only: ReadNoSnp, ReadNoSnpSep,
-WriteNoSnpFull, WriteNoSnpPtl and CleanSharedPersistSep. Each uses its own
-downstream table entry (TxnID 0x80 plus index), which is freed only after the
-last subordinate response and, for DMT, the requester's CompAck. The
-subordinate's side is given in the following table.
+WriteNoSnpFull, WriteNoSnpPtl and CleanSharedPersistSep. Every downstream
+request has Size 6 and Addr[5:0] = 0, and a partial write enables only its
+valid bytes. Each uses its own downstream table entry (TxnID 0x80 plus
+index), which is freed only after the last subordinate response and, for
+DMT, the requester's CompAck. The subordinate's side is given in the
+following table.
 
 =========================  ===================================================
 Request                    Subordinate sends
