@@ -1692,8 +1692,10 @@ DCT, DMT and DWT enables       Each clear bit removes that option. Flows then
                                slice. All are set after reset
 Partition masks                Four 16-bit way masks, selected by PGroup. An
                                allocating request chooses only among the ways
-                               of its mask. A request whose mask is zero does
-                               not allocate. Hits are not restricted
+                               of its mask. A request whose mask is zero, or
+                               whose masked ways all hold lines with a
+                               transaction in flight, does not allocate. Hits
+                               are not restricted
 QoS reservations               One count per class, raised to the floor of
                                section 7.1
 Retry age limit                Cycles after RetryAck at which a retry becomes
