@@ -1715,7 +1715,8 @@ Set/way maintenance            Clean, invalidate or clean-and-invalidate one
                                within 8 cycles of the later of the two. For
                                C clusters with a request open to the line,
                                BUSY clears within 200 (C + 4) + 320 cycles
-                               of the write
+                               of the write, with subordinates within the
+                               latencies of section 9.2
 Error log and counts           The first error since the log was cleared is
                                held with its type, line address and SrcID.
                                Corrected and uncorrected events are counted
