@@ -1519,7 +1519,8 @@ Reset in mid-traffic             Every transaction is dropped. Partners are
 Of the NUM_TRACKERS trackers, INTERNAL_TRACKERS are never given to requests
 and serve back-invalidation flows. A set/way command takes no tracker. The
 rest form the ingress pool. Each QoS class has a reservation that only that
-class may use, and the remainder of the pool is shared by all classes. A class fills its own
+class may use, and the remainder of the pool is shared by all classes, or
+none when the reservations add up to the pool or more. A class fills its own
 reservation first and takes shared trackers beyond it. A freed tracker of a
 class goes back to the shared part while the class holds more than its
 reservation, so the reserved part in use by a class is always the smaller of
