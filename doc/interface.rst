@@ -702,7 +702,8 @@ Write down         Downstream WriteNoSnpFull if all 64 bytes are valid,
 Data from several sources is merged per byte with a fixed priority, highest
 first: the requester's data (including zero fill and atomic results), dirty
 snoop data, SLC data, memory data. The merge gives the same line in any
-arrival order. An SLC way allocated by a flow is always written with a whole
+arrival order. A 64-bit word merged from several sources is poisoned if any
+of them is. An SLC way allocated by a flow is always written with a whole
 line, so bytes that no other source supplies are first read from memory. A
 fill that returns an error is written with every poison bit set.
 
