@@ -1791,7 +1791,8 @@ Every subordinate model draws one latency per request, uniform over 60 to
 follows the data within 4 cycles. A write gets DBIDResp 2 to 6 cycles after
 the request, and its latency runs from the data to Comp. Mesh links deliver
 each flit 2 to 4 cycles after it is sent and return credits without extra
-stalls in measurement runs. Every cluster keeps at most 8 requests
+stalls in measurement runs. Flits waiting for rx_req are passed to it in the
+order they were sent. Every cluster keeps at most 8 requests
 outstanding and at most one per line. Seeds are chosen by the testbench and
 printed with each result.
 
