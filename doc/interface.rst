@@ -991,10 +991,11 @@ as NonCopyBackWrData, or as NCBWrDataCompAck when it has already received
 Comp and set ExpCompAck, or as WriteDataCancel. When ExpCompAck is set and
 data was sent without CompAck, R sends CompAck after it has received Comp.
 An ordered write must set ExpCompAck. WriteDataCancel writes none of R's
-bytes, but dirty snoop data already collected is still written. The line is
-released at the last of: Comp sent, data received, the merged write
-committed (SLC written, or S's DBIDResp received and the data sent), S's Comp
-for a DWT write, and CompAck when expected.
+bytes, but dirty snoop data already collected is still written. When such a
+write allocated a way, that data may be written down and the way filled from
+memory after it. The line is released at the last of: Comp sent, data
+received, the merged write committed (SLC written, or S's DBIDResp received
+and the data sent), S's Comp for a DWT write, and CompAck when expected.
 
 The sequence without DWT, with snoops and with CompAck is given in the
 following table. Step 4 may come before step 3.
