@@ -1766,10 +1766,12 @@ Measure                                          Target
 Uncontended SLC read hit, from the request       At most 14 cycles
 flit valid on rx_req to the CompData flit valid
 on tx_dat
-SF hit with no hazard, from the request flit     At most 8 cycles
-valid on rx_req to the forwarding snoop valid
-on tx_snp, alone and during a 32-target
-broadcast
+SF hit with no hazard (no transaction in flight  At most 8 cycles
+on the line, and no earlier pass to its SF or
+SLC set still in the pipeline or its tag write
+buffers), from the request flit valid on rx_req
+to the forwarding snoop valid on tx_snp, alone
+and during a 32-target broadcast
 SLC read hit that is not retried, under any      At most 160 cycles (H of
 load, from request flit to CompData              section 7.3)
 50/50 read/write mix on the SLC-resident         At least 0.85 lines per cycle
