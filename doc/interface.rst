@@ -1772,8 +1772,9 @@ SLC set still in the pipeline or its tag write
 buffers), from the request flit valid on rx_req
 to the forwarding snoop valid on tx_snp, alone
 and during a 32-target broadcast
-SLC read hit that is not retried, under any      At most 160 cycles (H of
-load, from request flit to CompData              section 7.3)
+SLC read hit that is not retried and does not    At most 160 cycles (H of
+wait behind another transaction on its line,     section 7.3)
+under any load, from request flit to CompData
 50/50 read/write mix on the SLC-resident         At least 0.85 lines per cycle
 workload
 Longest wait from the first RetryAck of a        At most 1,500 cycles
@@ -1782,9 +1783,10 @@ The same for class 3                             At most 200 cycles
 ===============================================  =============================
 
 The 14-cycle hit target applies to an uncontended slice. Under any load, an
-SLC read hit that was not retried completes within H = 160 cycles of its
-request flit (section 7.3). A retried hit is measured against the retry
-bounds of section 7.3 instead.
+SLC read hit that was not retried and did not wait behind another
+transaction on its line completes within H = 160 cycles of its request flit
+(section 7.3). A retried hit is measured against the retry bounds of section
+7.3 instead.
 
 9.2 Measurement conditions
 --------------------------
