@@ -1086,19 +1086,12 @@ Step  From    To        Message             Key fields
 --------------------------
 
 A combined request runs its write flow (section 4.5 or 4.8) and then the
-maintenance part. The CleanSh and CleanInv parts need no extra action in the
-slice, except that WriteBackFullCleanInv also sends SnpCleanInvalid to every
-other cluster and removes the SF entry. CompCMO is sent after Comp (or after
-the copy-back data has been handled) once the write is committed. These forms
-allocate only when the CMO class is enabled (default off), and the copy-back
-forms only under the owner condition of section 4.8.
-
-The CleanSh part of a copy-back form sends no snoop, so it cleans the line
-only because R holds the only dirty copy. WriteBackFullCleanSh and
-WriteBackFullCleanShPerSep are therefore never sent from SC (section 5),
-since another cluster may then own the line in SD, and its dirty data would
-stay in its cache after CompCMO or Persist. A cluster that holds the line SC
-and needs it clean sends CleanShared.
+maintenance part. The CleanSh and CleanInv parts of the immediate-write forms
+need no extra action in the slice. CompCMO is sent after Comp (or after the
+copy-back data has been handled) once the write is committed and the
+maintenance part below has finished. These forms allocate only when the CMO
+class is enabled (default off), and the copy-back forms only under the owner
+condition of section 4.8.
 
 The persist forms (CleanShPerSep) never allocate. At the pass the SLC copy is
 invalidated and, if it was dirty, its data is read for merging. The merged
@@ -1127,14 +1120,84 @@ Step  From    To        Message                 Key fields
 ====  ======  ========  ======================  ==============================
 
 For the copy-back persist forms, steps 2 to 6 are replaced by CompDBIDResp,
-CopyBackWrData and the slice's own write down. When a copy-back persist form
-has nothing dirty to write (data with Resp I or clean, or a requester the SF
-does not list, and no dirty SLC copy), nothing is written down and step 7
-follows once the data has been handled.
+CopyBackWrData, any snoops given below and the slice's own write down. When a
+copy-back persist form has nothing dirty to write (data with Resp I or clean,
+no dirty snoop data and no dirty SLC copy), nothing is written down and step
+7 follows once the data has been handled and every snoop answered.
 
 The other combined forms choose DWT under the same rule of section 4.5 as
 their plain writes, WriteUniquePtl forms included. CompCMO then follows the
 slice's Comp, which is sent after S's Comp.
+
+The maintenance part of a copy-back form is chosen from the SF state found at
+the pass. R has lost the line when the SF does not list R, or records an
+owner other than R. This happens when a snoop overtakes the copy-back
+(section 6.2), and another cluster may then hold the line dirty. When the SF
+records R as owner, or lists R with no owner recorded, no other cluster can
+hold the line dirty. The snoops are given in the following table, where
+Others is taken from the SF state at the pass. WriteBackFullCleanInv also
+removes the SF entry.
+
+=============================  ===================  ==========================
+Form                           R has lost the line  Otherwise
+=============================  ===================  ==========================
+WriteBackFullCleanSh,          SnpCleanShared to    none
+WriteCleanFullCleanSh,         Others
+WriteBackFullCleanShPerSep,
+WriteCleanFullCleanShPerSep
+WriteBackFullCleanInv          SnpCleanInvalid to   SnpCleanInvalid to Others
+                               Others
+=============================  ===================  ==========================
+
+When R has lost the line, the CleanSh part is the CleanShared flow of section
+4.4 (CleanSharedPersistSep for the CleanShPerSep forms) for the SF state at
+the pass, and it is added to the copy-back flow. R still receives
+CompDBIDResp at the pass. R cannot hold the line dirty in this state, so its
+data carries Resp I (or a clean state when the SF still lists R) and is never
+written. The copy-back part leaves the SF entry as section 4.8 gives it.
+
+Dirty snoop data is placed as follows:
+
+* WriteBackFullCleanSh, WriteCleanFullCleanSh and WriteBackFullCleanInv write
+  it to the SLC copy if the line hits, and otherwise write it down.
+* The CleanShPerSep forms write it down, merged over a dirty SLC copy into
+  one write (section 4.1).
+
+CompCMO of a CleanSh or CleanInv copy-back form is sent only when the
+copy-back data has been handled, every snoop is answered and any dirty data
+is written (SLC written, or S's DBIDResp received and the data flit sent).
+It may leave in the cycle of that data flit, never before it. The
+CleanShPerSep forms send CleanSharedPersistSep to S under the same
+conditions, and R then receives CompCMO and Persist, or one CompPersist,
+under the rule of section 4.4. The sequence of WriteBackFullCleanShPerSep
+after R has lost the line is given in the following table.
+
+====  ======  ========  ======================  ==============================
+Step  From    To        Message                 Key fields
+====  ======  ========  ======================  ==============================
+1     R       H         WriteBackFull-          TxnID t
+                        CleanShPerSep
+2     H       R         CompDBIDResp            TxnID t, DBID k
+3     H       each C    SnpCleanShared          TxnID k, DoNotGoToSD 1
+4     R       H         CopyBackWrData          TxnID k, Resp I, no byte
+                                                enabled
+5     C       H         SnpResp or              TxnID k
+                        SnpRespData
+6     H       S         WriteNoSnpFull or Ptl   If dirty data exists, with
+                                                DBIDResp, data and Comp as in
+                                                section 4.14
+7     H       S         CleanSharedPersistSep   TxnID m, after steps 4 and 5,
+                                                and after step 6 is accepted
+8     S       H         CompCMO                 TxnID m
+9     H       R         CompCMO                 TxnID t
+10    S       H         Persist                 TxnID m
+11    H       R         Persist                 TxnID t
+====  ======  ========  ======================  ==============================
+
+Steps 2 and 3 leave in either order, and step 4 may arrive at any time
+after step 2. For WriteBackFullCleanSh and WriteCleanFullCleanSh, steps 7,
+8, 10 and 11 are absent and CompCMO follows steps 4 and 5 and the write of
+any dirty data.
 
 4.10 Atomics
 ------------
@@ -1356,9 +1419,6 @@ A requester of WriteUnique, an atomic, a     The slice does not snoop R
 CleanInvalid or a MakeInvalid holds no
 copy, and a requester of CleanShared or a
 persist CMO holds no dirty copy
-WriteBackFullCleanSh and                     The CleanSh part sends no snoop
-WriteBackFullCleanShPerSep are sent only     (section 4.9)
-from UC, UD or SD, never from SC
 ReadNoSnp and every WriteNoSnp form,         WriteNoSnp sends no snoops and
 WriteNoSnpZero included, go only to lines    leaves the SF unchanged, so a
 that no cluster caches                       cached copy would keep its old

@@ -339,7 +339,11 @@ WriteCmo, WritePersistCmo   Write, then CompCMO, or CompCMO and Persist, or
                             CompPersist, with and without DWT. A DWT write
                             may follow snoops of clean sharers. A copy-back
                             persist form with nothing dirty sends its
-                            CleanSharedPersistSep with no write down
+                            CleanSharedPersistSep with no write down. A
+                            copy-back CleanSh or CleanShPerSep form whose
+                            requester has lost the line adds SnpCleanShared
+                            to the other listed clusters, with or without
+                            dirty data, before CompCMO or the persist CMO
 AtomicLoad, AtomicStore     SLC or snoop data, memory
 BackInvalidation,           The slice's own flows: snoops with or without
 SlcWriteBack                dirty data, and a write down
