@@ -111,6 +111,8 @@ module th_trk_decide
   logic        is_combined;
   logic        is_combined_persist;
   logic        is_clean_inv_back;
+  logic        is_clean_sh_back;
+  logic        line_lost;
 
   // A failing exclusive MakeReadUnique runs as a ReadShared, and a combined
   // write-plus-CMO runs the flow of its plain write.
@@ -166,6 +168,14 @@ module th_trk_decide
   assign is_combined = is_combined_form(i_req.opcode);
   assign is_combined_persist = is_combined_persist_form(i_req.opcode);
   assign is_clean_inv_back = i_req.opcode == REQ_WRITE_BACK_FULL_CLEAN_INV;
+  assign is_clean_sh_back = i_req.opcode inside {REQ_WRITE_BACK_FULL_CLEAN_SH,
+                                                 REQ_WRITE_CLEAN_FULL_CLEAN_SH,
+                                                 REQ_WRITE_BACK_FULL_CLEAN_SH_PER_SEP,
+                                                 REQ_WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP};
+
+  // A snoop overtook the copy-back when the SF has dropped the requester or
+  // names another owner, and that owner may now hold the line dirty.
+  assign line_lost = lost_copy || owner_other;
 
   // ---------------------------------------------------------------------------
   // Allocation needs
@@ -743,6 +753,23 @@ module th_trk_decide
           o_dec.plan.snp_mode = SNP_MODE_WRITEBACK;
           o_dec.slc_set_dirty = i_slc_hit;
           if (owner_other) o_dec.plan.cb_mode = CB_MODE_NONE;
+        end
+      end
+
+      // ---- CleanSh part of a copy-back that lost its line
+      // The part runs as CleanShared. The copy-back's own write is dropped
+      // here, because its data (I or clean) would otherwise cancel the write
+      // of snooped dirty data that arrived first.
+      if (is_clean_sh_back && line_lost) begin
+        o_dec.plan.cb_mode = CB_MODE_NONE;
+        o_dec.steps &= ~WRITE_STEPS;
+        if (others != '0) begin
+          o_dec.snoop       = 1'b1;
+          o_dec.snp.targets = others;
+          o_dec.snp.opcode  = SNP_CLEAN_SHARED;
+          o_dec.steps |= step_bit(STEP_SNP_WAIT);
+          o_dec.plan.snp_mode = SNP_MODE_WRITEBACK;
+          o_dec.slc_set_dirty = i_slc_hit;
         end
       end
 
