@@ -1153,8 +1153,10 @@ When R has lost the line, the CleanSh part is the CleanShared flow of section
 4.4 (CleanSharedPersistSep for the CleanShPerSep forms) for the SF state at
 the pass, and it is added to the copy-back flow. R still receives
 CompDBIDResp at the pass. R cannot hold the line dirty in this state, so its
-data carries Resp I (or a clean state when the SF still lists R) and is never
-written. The copy-back part leaves the SF entry as section 4.8 gives it.
+data carries Resp I (or a clean state when the SF still lists R) and causes
+no write. Any bytes it enables are merged over the snoop data under the rule
+of section 4.1. The copy-back part leaves the SF entry as section 4.8 gives
+it.
 
 Dirty snoop data is placed as follows:
 
@@ -1195,9 +1197,9 @@ Step  From    To        Message                 Key fields
 ====  ======  ========  ======================  ==============================
 
 Steps 2 and 3 leave in either order, and step 4 may arrive at any time
-after step 2. For WriteBackFullCleanSh and WriteCleanFullCleanSh, steps 7,
-8, 10 and 11 are absent and CompCMO follows steps 4 and 5 and the write of
-any dirty data.
+after step 2. Steps 3 and 5 are absent when Others is empty. For
+WriteBackFullCleanSh and WriteCleanFullCleanSh, steps 7, 8, 10 and 11 are
+absent and CompCMO follows steps 4 and 5 and the write of any dirty data.
 
 4.10 Atomics
 ------------
