@@ -13,17 +13,17 @@ module tb_th_trk_decide;
   // Device under test
   // ---------------------------------------------------------------------------
 
-  req_flit_t  req;
-  cfg_t       cfg;
-  logic       sf_hit;
-  presence_t  sf_presence;
-  logic       sf_owner_valid;
-  cluster_t   sf_owner;
-  logic       slc_hit;
-  logic       slc_hit_dirty;
-  decision_t  dec;
-  logic       int_take;
-  trk_idx_t   victim_trk;
+  req_flit_t req;
+  cfg_t      cfg;
+  logic      sf_hit;
+  presence_t sf_presence;
+  logic      sf_owner_valid;
+  cluster_t  sf_owner;
+  logic      slc_hit;
+  logic      slc_hit_dirty;
+  decision_t dec;
+  logic      int_take;
+  trk_idx_t  victim_trk;
 
   th_trk_decide u_dut (
       .i_home_nid          (node_id_t'(64)),
@@ -128,8 +128,13 @@ module tb_th_trk_decide;
     presence_t others;
     logic      expect_snoop;
 
-    where = $sformatf("%s, SF %s, SLC %s, CMO alloc %0d", opcode.name(), state.name,
-                      !hit ? "miss" : (dirty ? "dirty" : "clean"), cmo_alloc);
+    where = $sformatf(
+        "%s, SF %s, SLC %s, CMO alloc %0d",
+        opcode.name(),
+        state.name,
+        !hit ? "miss" : (dirty ? "dirty" : "clean"),
+        cmo_alloc
+    );
     listed = state.hit && state.presence[REQUESTER];
     lost = !listed || (state.owner_valid && state.owner != REQUESTER);
     persist = is_combined_persist_form(opcode);
@@ -181,7 +186,8 @@ module tb_th_trk_decide;
         if (!dec.steps[STEP_SLC_DATA] || !dec.steps[STEP_MEM_WR] || !dec.plan.keep_write)
           fail("dirty SLC copy not written down", where);
       end else if ((dec.steps & WRITE_STEPS) != '0) begin
-        fail($sformatf("write planned before any snoop result (%h)", dec.steps & WRITE_STEPS), where);
+        fail($sformatf("write planned before any snoop result (%h)", dec.steps & WRITE_STEPS),
+             where);
       end
     end
 
@@ -209,37 +215,37 @@ module tb_th_trk_decide;
     };
 
     fill_states();
-    req                = '0;
-    req.src_id         = node_id_t'(REQUESTER);
-    req.txn_id         = txn_id_t'(9);
-    req.size           = SIZE_64;
-    req.addr           = pa_t'(64'h0004_2C40);
-    req.snp_attr       = 1'b1;
-    cfg                = '0;
-    cfg.dct_en         = 1'b1;
-    cfg.dmt_en         = 1'b1;
-    cfg.dwt_en         = 1'b1;
-    cfg.alloc_en       = '0;
-    sf_hit             = 1'b0;
-    sf_presence        = '0;
-    sf_owner_valid     = 1'b0;
-    sf_owner           = '0;
-    slc_hit            = 1'b0;
-    slc_hit_dirty      = 1'b0;
+    req            = '0;
+    req.src_id     = node_id_t'(REQUESTER);
+    req.txn_id     = txn_id_t'(9);
+    req.size       = SIZE_64;
+    req.addr       = pa_t'(64'h0004_2C40);
+    req.snp_attr   = 1'b1;
+    cfg            = '0;
+    cfg.dct_en     = 1'b1;
+    cfg.dmt_en     = 1'b1;
+    cfg.dwt_en     = 1'b1;
+    cfg.alloc_en   = '0;
+    sf_hit         = 1'b0;
+    sf_presence    = '0;
+    sf_owner_valid = 1'b0;
+    sf_owner       = '0;
+    slc_hit        = 1'b0;
+    slc_hit_dirty  = 1'b0;
     #1;
 
     foreach (forms[f]) begin
       foreach (states[s]) begin
         for (int unsigned slc = 0; slc < 3; slc++) begin
           for (int unsigned alloc = 0; alloc < 2; alloc++) begin
-            req.opcode     = forms[f];
-            sf_hit         = states[s].hit;
-            sf_presence    = states[s].presence;
-            sf_owner_valid = states[s].owner_valid;
-            sf_owner       = states[s].owner;
-            slc_hit        = slc != 0;
-            slc_hit_dirty  = slc == 2;
-            cfg.alloc_en   = '0;
+            req.opcode                      = forms[f];
+            sf_hit                          = states[s].hit;
+            sf_presence                     = states[s].presence;
+            sf_owner_valid                  = states[s].owner_valid;
+            sf_owner                        = states[s].owner;
+            slc_hit                         = slc != 0;
+            slc_hit_dirty                   = slc == 2;
+            cfg.alloc_en                    = '0;
             cfg.alloc_en[ALLOC_COPY_BACK]   = 1'b1;
             cfg.alloc_en[ALLOC_WRITE_EVICT] = 1'b1;
             cfg.alloc_en[ALLOC_CMO]         = alloc[0];
