@@ -581,8 +581,10 @@ receive buffer.
 
 Refused and malformed requests never take a tracker, are never retried and
 never change any cache, SF or SLC state. They are answered by the error
-responder, one at a time in arrival order, while later requests wait in the
-receive buffer. The error responder answers with the following messages.
+responder, one at a time in arrival order. While it is busy, a later refused
+or malformed request waits at the head of the receive buffer, and every
+request behind it waits too. The error responder answers with the following
+messages.
 
 =========================================  ===================================
 Request                                    Answer
@@ -599,10 +601,12 @@ is logged (bad source or malformed, with address and SrcID) and can raise
 ``o_irq``.
 
 The error responder waits for the write data it is owed for at most 1,024
-cycles, counted from the cycle after it issues the CompDBIDResp. If the data
-(or WriteDataCancel) has not arrived by then, the responder logs the request
-as ERR_DATA_TIMEOUT and takes the next request, so a node that never sends
-its data holds rx_req for at most that long. Write data to DBID 0xFF that
+cycles, counted from the cycle after its CompDBIDResp is on tx_rsp. Data (or
+WriteDataCancel) from the requester that is on rx_dat in any of those cycles
+is taken. If none has arrived by then, the responder logs the request as
+ERR_DATA_TIMEOUT and takes the next request, so a node that never sends its
+data holds later refused and malformed requests, and the requests behind
+them, for at most that long. Write data to DBID 0xFF that
 arrives later is dropped like any other. If that node has another errored
 write waiting for data by then, the late flit is taken as that write's data,
 which has no effect because the data is dropped in both cases.
@@ -1568,20 +1572,29 @@ idle while grants wait for the response channel.
 A granted tracker is held for the re-sent request. A grant names a class and
 a cluster, not a request, and the cluster re-sends its oldest retried
 request of the granted class. The retries of one class are therefore granted
-in RetryAck order, across clusters as well as within one cluster.
+in RetryAck order, across clusters as well as within one cluster, except
+while the class has retries in overflow (below).
 
 The order is applied to the state of the cycle before the PCrdGrant is sent.
-A retry can therefore be granted from the second cycle after its RetryAck,
-and a retry that reaches the age limit in the cycle of a grant is first
+A PCrdGrant can therefore leave tx_rsp in the cycle after the RetryAck it
+answers, and a retry that reaches the age limit in the cycle of a grant is first
 treated as aged at the next grant. A new RETRY_AGE applies to every waiting
 retry from the cycle after it is written. Ages are kept to 16 bits, so a
 retry that waits 65,536 cycles or more counts as young again.
 
-The slice always has room for 255 ungranted retries. A request that would
-be retried while they are all taken waits at the head of the receive buffer
-until a grant makes room. Under the workloads of section 9.3 at most 144
-retries wait in the full build and 228 in the reduced build, so the store
-never fills there.
+Each class queue holds its first three retries in registers, and the four
+queues share 252 further places. A retry that finds its class queue full,
+or that belongs to a class with retries in overflow, is not queued but
+counted in the overflow count of its class and cluster. Every request that
+must be retried is therefore retried, however many retries wait, and a
+request at the head of the receive buffer never waits for room. Whenever
+its class queue has room, an overflow retry is moved to the tail of the
+queue, taking the classes in turn and the clusters of a class in turn. The
+age of a moved retry counts from the cycle in which it is moved. A grant
+names only a class and a cluster, so a retry in overflow keeps its place
+within its cluster and loses only its order against other clusters. Under
+the workloads of section 9.3 at most 144 retries wait in the full build and
+228 in the reduced build, so the overflow is never used there.
 
 7.3 Retry bounds
 ----------------
