@@ -60,7 +60,11 @@ module th_ingress
 );
 
   localparam int unsigned CLASS_W = $clog2(NUM_QOS_CLASSES);
-  localparam int unsigned WAIT_W = $clog2(ERR_DATA_TIMEOUT_CYCLES);
+  // The wait starts when th_rsp_tx takes the CompDBIDResp, a cycle before it
+  // is on tx_rsp, and data reaches the responder two cycles after it is on
+  // rx_dat. The last count waited is therefore ERR_DATA_TIMEOUT_CYCLES + 2.
+  localparam int unsigned WAIT_LAST = ERR_DATA_TIMEOUT_CYCLES + 2;
+  localparam int unsigned WAIT_W = $clog2(WAIT_LAST + 1);
   localparam int unsigned OPEN_MARGIN = 4;
 
   typedef logic [CLASS_W-1:0] class_t;
@@ -68,7 +72,8 @@ module th_ingress
   typedef enum logic [1:0] {
     RESPONDER_IDLE = 2'd0,
     RESPONDER_SEND = 2'd1,
-    RESPONDER_DATA = 2'd2
+    RESPONDER_SENT = 2'd2,
+    RESPONDER_DATA = 2'd3
   } responder_state_e;
 
   // ---------------------------------------------------------------------------
@@ -121,8 +126,7 @@ module th_ingress
       [REQ_WRITE_NO_SNP_FULL_CLEAN_SH : REQ_WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP],
       [REQ_ATOMIC_STORE_ADD : REQ_ATOMIC_COMPARE]};
 
-  // Natural alignment for sub-line sizes. Line-sized requests ignore the
-  // offset, which only names the critical chunk.
+  // Natural alignment
   always_comb begin
     case (head.size)
       SIZE_1:  aligned = 1'b1;
@@ -131,7 +135,8 @@ module th_ingress
       SIZE_8:  aligned = head.addr[2:0] == '0;
       SIZE_16: aligned = head.addr[3:0] == '0;
       SIZE_32: aligned = head.addr[4:0] == '0;
-      default: aligned = 1'b1;
+      SIZE_64: aligned = head.addr[5:0] == '0;
+      default: aligned = 1'b0;
     endcase
   end
 
@@ -161,7 +166,7 @@ module th_ingress
                                      REQ_WRITE_UNIQUE_PTL_CLEAN_SH_PER_SEP}) begin
       size_ok = aligned && (head.size inside {[SIZE_1 : SIZE_64]});
     end else begin
-      size_ok = head.size == SIZE_64;
+      size_ok = aligned && (head.size == SIZE_64);
     end
   end
 
@@ -189,7 +194,6 @@ module th_ingress
   logic             [NUM_QOS_CLASSES-1:0][TRK_W:0] room;
   logic             [            TRK_W:0]          spare;
   logic                                            retry_waiting;
-  logic                                            retry_room;
 
   logic                                            granted;
   logic                                            malformed;
@@ -242,7 +246,7 @@ module th_ingress
   assign resend_fire = head_valid && !to_error && resend && stage_free;
   assign accept_fire = head_valid && !to_error && !resend && new_ok && stage_free;
   assign retry_fire  = head_valid && !to_error && !resend && !new_ok && rsp_free &&
-      !grant_fire && !responder_send && retry_room;
+      !grant_fire && !responder_send;
 
   assign head_pop = error_fire || resend_fire || accept_fire || retry_fire;
 
@@ -311,8 +315,7 @@ module th_ingress
       .i_query_class  (head_class),
       .o_query_granted(query_granted),
       .i_consume      (resend_fire || (error_fire && drop_grant)),
-      .o_class_waiting(class_waiting),
-      .o_retry_room   (retry_room)
+      .o_class_waiting(class_waiting)
   );
 
   // ---------------------------------------------------------------------------
@@ -380,7 +383,7 @@ module th_ingress
   // responder gives up after ERR_DATA_TIMEOUT_CYCLES and logs the node.
   assign responder_data_in = i_err_dat_valid && (i_err_dat_src == responder_src_r);
   assign responder_timeout = (responder_r == RESPONDER_DATA) && !responder_data_in &&
-      (responder_wait_r == WAIT_W'(ERR_DATA_TIMEOUT_CYCLES - 1));
+      (responder_wait_r == WAIT_W'(WAIT_LAST));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) responder_wait_r <= '0;
@@ -393,8 +396,12 @@ module th_ingress
     case (responder_r)
       RESPONDER_IDLE: if (error_fire) responder_nxt = RESPONDER_SEND;
       RESPONDER_SEND: begin
-        if (responder_send) responder_nxt = responder_data_r ? RESPONDER_DATA : RESPONDER_IDLE;
+        if (responder_send) responder_nxt = responder_data_r ? RESPONDER_SENT : RESPONDER_IDLE;
       end
+
+      // Nothing else is loaded while the CompDBIDResp waits in the response
+      // register, so the first ready is its own.
+      RESPONDER_SENT: if (rsp_valid_r && i_rsp_ready) responder_nxt = RESPONDER_DATA;
       RESPONDER_DATA: if (responder_data_in || responder_timeout) responder_nxt = RESPONDER_IDLE;
       default: responder_nxt = RESPONDER_IDLE;
     endcase
@@ -556,8 +563,13 @@ module th_ingress
   a_responder_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((responder_r == RESPONDER_DATA) &&
-      (responder_wait_r == WAIT_W'(ERR_DATA_TIMEOUT_CYCLES - 1))) |=> (responder_r == RESPONDER_IDLE))
+      (responder_wait_r == WAIT_W'(WAIT_LAST))) |=> (responder_r == RESPONDER_IDLE))
   else $error("th_ingress: error responder waited past its time-out");
+
+  a_responder_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (responder_r == RESPONDER_SENT) |-> (rsp_valid_r && (rsp_r.opcode == RSP_COMP_DBID_RESP)))
+  else $error("th_ingress: error responder lost its CompDBIDResp before it was sent");
 
   a_staged_not_freed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

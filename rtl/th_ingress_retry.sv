@@ -30,8 +30,7 @@ module th_ingress_retry
     output logic                                   o_query_granted,
     input  logic                                   i_consume,
 
-    output logic [NUM_QOS_CLASSES-1:0] o_class_waiting,
-    output logic                       o_retry_room
+    output logic [NUM_QOS_CLASSES-1:0] o_class_waiting
 );
 
   localparam int unsigned CLASSES = NUM_QOS_CLASSES;
@@ -39,11 +38,13 @@ module th_ingress_retry
   localparam int unsigned ENTRIES = CLASSES * NUM_CLUSTERS;
   localparam int unsigned ENTRY_W = CLASS_W + CLUSTER_W;
   localparam int unsigned COUNT_W = 8;
+  localparam int unsigned OVERFLOW_W = 9;
   localparam int unsigned STAMP_W = 16;
   localparam int unsigned STORE_W = $clog2(SLOTS);
   localparam int unsigned AHEAD = 3;
 
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [OVERFLOW_W-1:0] overflow_t;
   typedef logic [STAMP_W-1:0] stamp_t;
   typedef logic [ENTRY_W-1:0] entry_t;
   typedef logic [STORE_W-1:0] store_slot_t;
@@ -181,6 +182,15 @@ module th_ingress_retry
   stored_t                              write_data_r;
   stored_t                              write_data_nxt;
 
+  logic        [CLASSES-1:0]            queue_room;
+  logic        [CLASSES-1:0]            class_overflow;
+  logic                                 retry_overflow;
+  logic                                 move_fire;
+  logic        [CLASS_W-1:0]            move_class_r;
+  cluster_t                             move_cluster_r;
+  logic        [CLASSES-1:0]            queue_push;
+  retry_t                               queue_entry;
+
   assign push_entry = '{cluster: i_retry_cluster, stamp: now_r};
 
   // Lowest free slot, picked in groups of 16 so that no carry runs across
@@ -212,8 +222,31 @@ module th_ingress_retry
     group_pick = lowest_set(group_any);
   end
 
-  assign free_any = group_any != '0;
+  assign free_any  = group_any != '0;
   assign free_slot = {group_pick[GROUPS_W-1:0], group_low[group_pick[GROUPS_W-1:0]]};
+
+  // Room in a class queue, judged before this cycle's grant. A grant only
+  // adds room, so the push below always finds the place promised here.
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      queue_room[c] = free_any || ((stored_count_r[c] == '0) &&
+          (int'(ahead_count_r[c]) + int'(refill_r && (refill_class_r == CLASS_W'(c))) < AHEAD));
+    end
+  end
+
+  // A retry of a class with retries in overflow joins them, to keep the
+  // class in RetryAck order as far as the counts allow.
+  assign retry_overflow = class_overflow[i_retry_class] || !queue_room[i_retry_class];
+
+  // A move never shares a cycle with a RetryAck, so one write port serves both
+  assign queue_entry = move_fire ? '{cluster: move_cluster_r, stamp: now_r} : push_entry;
+
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      queue_push[c] = (i_retry_valid && !retry_overflow && (i_retry_class == CLASS_W'(c))) ||
+          (move_fire && (move_class_r == CLASS_W'(c)));
+    end
+  end
 
   // A row read in the cycle it is written comes from the write register
   assign refill_data = bypass_r ? bypass_data_r : read_data;
@@ -241,7 +274,7 @@ module th_ingress_retry
       ahead_n_t count;
 
       pop   = i_grant_fire && (o_grant_class == CLASS_W'(c));
-      push  = i_retry_valid && (i_retry_class == CLASS_W'(c));
+      push  = queue_push[c];
       count = ahead_count_r[c];
 
       // grant
@@ -258,15 +291,15 @@ module th_ingress_retry
         stored_head_nxt[c]  = refill_data.next;
       end
 
-      // RetryAck
+      // RetryAck or overflow move
       if (push) begin
         if ((stored_count_r[c] == '0) && (count < ahead_n_t'(AHEAD))) begin
-          ahead_nxt[c][count] = push_entry;
+          ahead_nxt[c][count] = queue_entry;
           count               = count + ahead_n_t'(1);
         end else begin
           write_nxt           = 1'b1;
           write_slot_nxt      = stored_tail_r[c];
-          write_data_nxt      = '{retry: push_entry, next: free_slot};
+          write_data_nxt      = '{retry: queue_entry, next: free_slot};
           stored_tail_nxt[c]  = free_slot;
           free_nxt[free_slot] = 1'b0;
           stored_count_nxt[c] = stored_count_nxt[c] + stored_n_t'(1);
@@ -349,7 +382,128 @@ module th_ingress_retry
     end
   end
 
-  assign o_retry_room = free_any;
+  // ---------------------------------------------------------------------------
+  // Overflow counts per class and cluster
+  // ---------------------------------------------------------------------------
+
+  // Retries that found no room in their class queue. A grant names only a
+  // class and a cluster, so a count loses nothing but the order between
+  // clusters. 9 bits hold the 256 TxnIDs of one cluster.
+  overflow_t [ENTRIES-1:0] overflow_r;
+  logic      [ENTRIES-1:0] overflow_nz_r;
+
+  entry_t                  retry_entry;
+  entry_t                  move_entry;
+  logic      [ENTRIES-1:0] retry_onehot;
+  logic      [ENTRIES-1:0] move_onehot;
+  overflow_t               retry_count;
+  overflow_t               move_count;
+  overflow_t               overflow_up;
+  overflow_t               overflow_down;
+  logic                    overflow_add;
+
+  assign retry_entry  = {i_retry_class, i_retry_cluster};
+  assign move_entry   = {move_class_r, move_cluster_r};
+  assign overflow_add = i_retry_valid && retry_overflow;
+
+  always_comb begin
+    retry_count = '0;
+    move_count  = '0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      retry_onehot[e] = retry_entry == entry_t'(e);
+      move_onehot[e]  = move_entry == entry_t'(e);
+      retry_count     = retry_count | (retry_onehot[e] ? overflow_r[e] : '0);
+      move_count      = move_count | (move_onehot[e] ? overflow_r[e] : '0);
+    end
+  end
+
+  assign overflow_up   = retry_count + overflow_t'(1);
+  assign overflow_down = move_count - overflow_t'(1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      overflow_r    <= '0;
+      overflow_nz_r <= '0;
+    end else begin
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (overflow_add && retry_onehot[e]) begin
+          overflow_r[e]    <= overflow_up;
+          overflow_nz_r[e] <= 1'b1;
+        end else if (move_fire && move_onehot[e]) begin
+          overflow_r[e]    <= overflow_down;
+          overflow_nz_r[e] <= overflow_down != '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      class_overflow[c] = overflow_nz_r[c*NUM_CLUSTERS+:NUM_CLUSTERS] != '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Overflow moves
+  // ---------------------------------------------------------------------------
+
+  // The class and cluster to move are picked from flops and registered, and
+  // the move fires in the next cycle if its class still has room and no
+  // RetryAck is loaded. The pick made in the cycle of a move is stale, so at
+  // most one move is made every second cycle.
+  typedef logic [NUM_CLUSTERS-1:0] cluster_mask_t;
+  typedef logic [CLASSES-1:0] class_mask_t;
+
+  function automatic cluster_t next_cluster_after(cluster_mask_t mask, cluster_t last);
+    cluster_mask_t above;
+    cluster_t      pick;
+    above = mask & ~((cluster_mask_t'(2) << last) - cluster_mask_t'(1));
+    if (above == '0) above = mask;
+    pick = '0;
+    for (int i = NUM_CLUSTERS - 1; i >= 0; i--) if (above[i]) pick = cluster_t'(i);
+    return pick;
+  endfunction
+
+  logic     [CLASSES-1:0] move_ready;
+  logic     [CLASSES-1:0] move_above;
+  logic     [CLASS_W-1:0] move_class;
+  cluster_t [CLASSES-1:0] move_cluster;
+  logic                   move_valid_r;
+  logic     [CLASS_W-1:0] moved_class_r;
+  cluster_t [CLASSES-1:0] moved_cluster_r;
+
+  always_comb begin
+    move_ready = class_overflow & queue_room;
+    move_above = move_ready & ~((class_mask_t'(2) << moved_class_r) - class_mask_t'(1));
+    if (move_above == '0) move_above = move_ready;
+    move_class = '0;
+    for (int c = CLASSES - 1; c >= 0; c--) if (move_above[c]) move_class = CLASS_W'(c);
+    for (int c = 0; c < CLASSES; c++) begin
+      move_cluster[c] =
+          next_cluster_after(overflow_nz_r[c*NUM_CLUSTERS+:NUM_CLUSTERS], moved_cluster_r[c]);
+    end
+  end
+
+  assign move_fire = move_valid_r && !i_retry_valid && queue_room[move_class_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      move_valid_r    <= 1'b0;
+      moved_class_r   <= '0;
+      moved_cluster_r <= '0;
+    end else begin
+      move_valid_r <= (move_ready != '0) && !move_fire;
+      if (move_fire) begin
+        moved_class_r                 <= move_class_r;
+        moved_cluster_r[move_class_r] <= move_cluster_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    move_class_r   <= move_class;
+    move_cluster_r <= move_cluster[move_class];
+  end
 
   // ---------------------------------------------------------------------------
   // Grant choice
@@ -446,7 +600,7 @@ module th_ingress_retry
   assign o_grant_class   = pick_class;
   assign o_grant_cluster = pick_cluster;
   assign o_query_granted = |(granted_nz_r & query_onehot);
-  assign o_class_waiting = head_valid;
+  assign o_class_waiting = head_valid | class_overflow;
 
   // ---------------------------------------------------------------------------
   // Assertions

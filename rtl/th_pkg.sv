@@ -405,9 +405,10 @@ package th_pkg;
     return op inside {[REQ_CLEAN_UNIQUE : REQ_MAKE_INVALID]};
   endfunction
 
+  // WriteEvictOrEvict is always answered as an Evict, so it owes no data
   function automatic logic has_write_data(req_opcode_e op);
     return is_immediate_write(op) && !(op inside {REQ_WRITE_NO_SNP_ZERO, REQ_WRITE_UNIQUE_ZERO}) ||
-        is_copy_back(op) || is_atomic(op);
+        is_copy_back(op) && (op != REQ_WRITE_EVICT_OR_EVICT) || is_atomic(op);
   endfunction
 
   // ---------------------------------------------------------------------------
