@@ -630,6 +630,14 @@ module th_ingress_retry
       !(i_grant_fire && (granted_r[grant_entry] == '1)))
   else $error("th_ingress_retry: granted count overflow");
 
+  a_overflow_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(overflow_add && (retry_count == '1)))
+  else $error("th_ingress_retry: overflow count wrapped");
+
+  a_move_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) move_fire |-> (move_count != '0))
+  else $error("th_ingress_retry: overflow move from an empty count");
+
   a_store_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_nxt |-> free_any)
   else $error("th_ingress_retry: retry pushed with the store full");
@@ -684,6 +692,7 @@ module th_ingress_retry
       pending_sum_check += longint'(ahead_count_r[c]) + longint'(stored_count_r[c]);
       if (refill_r && (int'(refill_class_r) == c)) pending_sum_check += 1;
     end
+    for (int e = 0; e < int'(ENTRIES); e++) pending_sum_check += longint'(overflow_r[e]);
   end
 
   a_credits_balance :
