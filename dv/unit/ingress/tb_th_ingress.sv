@@ -23,6 +23,15 @@ module tb_th_ingress
   localparam int HOLD_SCALE = int'(NUM_TRACKERS / RED_NUM_TRACKERS);
   localparam node_id_t HOME = 7'd37;
   localparam int DATA_TIMEOUT = 1024;
+  // th_rsp_tx puts a flit on tx_rsp one cycle after it takes it, and write
+  // data reaches the error responder two cycles after it is on rx_dat.
+  localparam int TX_RSP_DELAY = 1;
+  localparam int RX_DAT_DELAY = 2;
+  localparam int DATA_LAST = DATA_TIMEOUT + TX_RSP_DELAY + RX_DAT_DELAY;
+  // Each class queue holds three retries in registers and the queues share
+  // 252 more places. Further retries are counted in overflow.
+  localparam int QUEUE_REGISTERS = 3;
+  localparam int QUEUE_SHARED = 252;
   // Cycles of plenty before the candidate registers are taken to be full.
   // A free reaches the pool two cycles after the model sees it, and a refill
   // takes one more.
@@ -158,7 +167,7 @@ module tb_th_ingress
     value = int'(op);
     if (!op_known(op)) return 0;
     if (value >= 'h40 && value <= 'h51) return 1;
-    if (value >= 'h28 && value <= 'h2C) return 1;
+    if (value >= 'h28 && value <= 'h2B) return 1;
     if (value >= 'h30 && value <= 'h3E) return 1;
     if (value >= 'h20 && value <= 'h26) return value != 'h24 && value != 'h25;
     return 0;
@@ -178,8 +187,8 @@ module tb_th_ingress
     if (int'(flit.opcode) >= 'h40 && int'(flit.opcode) <= 'h50) begin
       return bytes <= 8 && (offset % bytes) == 0;
     end
-    if (op_any_size(flit.opcode)) return bytes == 64 || (offset % bytes) == 0;
-    return bytes == 64;
+    if (op_any_size(flit.opcode)) return (offset % bytes) == 0;
+    return bytes == 64 && offset == 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -236,8 +245,17 @@ module tb_th_ingress
   typedef enum int {
     RESPONDER_IDLE,
     RESPONDER_SEND,
+    RESPONDER_SENT,
     RESPONDER_DATA
   } responder_e;
+
+  // Overflow counts and the move registered one cycle ahead
+  int    overflow[CLASSES][CLUSTERS];
+  bit    move_valid;
+  int    move_class;
+  int    move_cluster;
+  int    moved_class;
+  int    moved_cluster[CLASSES];
 
   responder_e responder;
   node_id_t   responder_src;
@@ -260,6 +278,10 @@ module tb_th_ingress
   int         stat_resends;
   int         stat_reserve_hits;
   int         stat_timeouts;
+  int         stat_overflows;
+  int         stat_moves;
+  int         stat_error_comps;
+  int         most_waiting;
 
   function automatic int used_total();
     int total;
@@ -314,8 +336,22 @@ module tb_th_ingress
     return 1;
   endfunction
 
+  function automatic bit class_overflow(int c);
+    for (int k = 0; k < CLUSTERS; k++) if (overflow[c][k] != 0) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit queue_room(int c);
+    int shared_used_places;
+    shared_used_places = 0;
+    for (int cc = 0; cc < CLASSES; cc++) begin
+      if (queue[cc].size() > QUEUE_REGISTERS) shared_used_places += queue[cc].size() - QUEUE_REGISTERS;
+    end
+    return queue[c].size() < QUEUE_REGISTERS || shared_used_places < QUEUE_SHARED;
+  endfunction
+
   function automatic bit retry_waiting();
-    for (int c = 0; c < CLASSES; c++) if (queue[c].size() != 0) return 1;
+    for (int c = 0; c < CLASSES; c++) if (queue[c].size() != 0 || class_overflow(c)) return 1;
     return 0;
   endfunction
 
@@ -370,6 +406,9 @@ module tb_th_ingress
   int withhold_rate;  // percent of error-responder writes whose data never comes
 
   int new_rate;  // percent per node per cycle
+  int max_outstanding = MAX_OUTSTANDING;  // requests a cluster keeps open
+  int err_data_delay = -1;  // cycles from CompDBIDResp taken to error data, random if negative
+  bit rsp_hold;  // tx_rsp takes nothing
   int malformed_rate;  // percent of new cluster requests
   int hold_min;
   int hold_max;
@@ -396,12 +435,12 @@ module tb_th_ingress
     else if (op_any_size(op)) flit.size = req_size_e'($urandom_range(6, 0));
     bytes = 1 << int'(flit.size);
     flit.addr = PA_W'({$urandom(), $urandom()});
-    flit.addr[5:0] = (bytes == 64) ? 6'($urandom()) : 6'(($urandom_range(63) / bytes) * bytes);
+    flit.addr[5:0] = 6'(($urandom_range(63) / bytes) * bytes);
     if (op == REQ_ATOMIC_COMPARE && $urandom_range(1) == 1)
       flit.addr[5:0] = 6'(($urandom_range(63) / (bytes / 2)) * (bytes / 2));
     if (malformed) begin
       case ($urandom_range(
-          3
+          4
       ))
         0: flit.opcode = ($urandom_range(1) == 1) ? REQ_READ_NO_SNP_SEP : req_opcode_e'(7'h7F);
         1: begin
@@ -412,6 +451,10 @@ module tb_th_ingress
           flit.opcode  = REQ_ATOMIC_LOAD_ADD;
           flit.size    = SIZE_8;
           flit.addr[2] = 1'b1;
+        end
+        3: begin
+          flit.size = SIZE_64;
+          flit.addr[5:0] = 6'($urandom_range(63, 1));
         end
         default: begin
           flit.opcode = REQ_ATOMIC_COMPARE;
@@ -464,7 +507,7 @@ module tb_th_ingress
         end
         outstanding[node]--;
         if (flit.opcode == RSP_COMP_DBID_RESP && $urandom_range(99) >= withhold_rate) begin
-          err_data_due = cycle + int'($urandom_range(12, 1));
+          err_data_due = cycle + (err_data_delay >= 0 ? err_data_delay : int'($urandom_range(12, 1)));
           err_data_src = flit.tgt_id;
         end
       end
@@ -528,6 +571,12 @@ module tb_th_ingress
     responder_e responder_before;
     bit timeout_due;
     bit err_head;
+    bit room_now[CLASSES];
+    bit overflow_now[CLASSES];
+    bit move_fire;
+    bit move_ready_any;
+    int next_move_class;
+    int next_move_cluster;
 
     t = cycle - 1;
     responder_before = responder;
@@ -547,6 +596,31 @@ module tb_th_ingress
     history_used[0] = used_total();
     for (int cc = 0; cc < CLASSES; cc++) begin
       open_now[cc] = room(cc) > OPEN_MARGIN && free_count() > OPEN_MARGIN;
+      room_now[cc] = queue_room(cc);
+      overflow_now[cc] = class_overflow(cc);
+    end
+
+    // Overflow move: fires on the choice of the cycle before if its class
+    // still has room and no RetryAck is loaded, then the next is chosen in
+    // turn over the classes with room and over the clusters of the class.
+    move_fire = move_valid && !is_retry && room_now[move_class];
+    move_ready_any = 0;
+    next_move_class = 0;
+    next_move_cluster = 0;
+    for (int i = 1; i <= CLASSES; i++) begin
+      int cc;
+      cc = (moved_class + i) % CLASSES;
+      if (!move_ready_any && overflow_now[cc] && room_now[cc]) begin
+        move_ready_any  = 1;
+        next_move_class = cc;
+      end
+    end
+    if (move_ready_any) begin
+      for (int i = CLUSTERS; i >= 1; i--) begin
+        int kk;
+        kk = (moved_cluster[next_move_class] + i) % CLUSTERS;
+        if (overflow[next_move_class][kk] != 0) next_move_cluster = kk;
+      end
     end
 
     if (cnt_retry !== is_retry) $fatal(1, "tb_th_ingress: cycle %0d retry counter wrong", t);
@@ -634,16 +708,24 @@ module tb_th_ingress
       if (responder != RESPONDER_SEND || rsp !== responder_rsp) begin
         $fatal(1, "tb_th_ingress: cycle %0d error response wrong", t);
       end
-      responder = (rsp.opcode == RSP_COMP_DBID_RESP) ? RESPONDER_DATA : RESPONDER_IDLE;
-      responder_data_start = t + 1;
+      responder = (rsp.opcode == RSP_COMP_DBID_RESP) ? RESPONDER_SENT : RESPONDER_IDLE;
+      if (rsp.opcode == RSP_COMP) stat_error_comps++;
     end else if (responder == RESPONDER_SEND && rsp_free && !is_grant) begin
       $fatal(1, "tb_th_ingress: cycle %0d error response held back", t);
     end
 
-    // Write data owed to the responder that has not come in time
+    // The wait starts once the CompDBIDResp is taken for tx_rsp
+    if (responder_before == RESPONDER_SENT && prev_rsp_valid && prev_rsp_ready) begin
+      responder = RESPONDER_DATA;
+      responder_data_start = t + 1;
+    end
+
+    // Write data owed to the responder that has not come in time. Data on
+    // rx_dat in the DATA_TIMEOUT cycles after the one in which the
+    // CompDBIDResp is on tx_rsp is taken.
     timeout_due = responder_before == RESPONDER_DATA &&
         !(prev_err_dat_valid && prev_err_dat_src == responder_src) &&
-        t - responder_data_start == DATA_TIMEOUT - 1;
+        t - responder_data_start == DATA_LAST - 1;
     if (timeout_due) begin
       if (!err.valid || err.code != ERR_DATA_TIMEOUT || err.src_id != responder_src ||
           err.addr != responder_addr) begin
@@ -720,9 +802,14 @@ module tb_th_ingress
           rsp.qos != head.flit.qos || rsp.pcrd_type != 1'b0) begin
         $fatal(1, "tb_th_ingress: cycle %0d RetryAck fields wrong", t);
       end
-      queue[c].push_back(k);
-      queue_stamp[c].push_back(t);
-      queue_later[c].push_back(pending[c][k] != 0);
+      if (overflow_now[c] || !room_now[c]) begin
+        overflow[c][k]++;
+        stat_overflows++;
+      end else begin
+        queue[c].push_back(k);
+        queue_stamp[c].push_back(t);
+        queue_later[c].push_back(pending[c][k] != 0);
+      end
       pending[c][k]++;
       retries_sent[c][k]++;
       retried[k][c].push_back(head.flit);
@@ -762,6 +849,23 @@ module tb_th_ingress
       grants_sent[gc][gk]++;
       stat_grants++;
     end
+
+    if (move_fire) begin
+      if (overflow[move_class][move_cluster] == 0) begin
+        $fatal(1, "tb_th_ingress: cycle %0d model moved an empty overflow count", t);
+      end
+      overflow[move_class][move_cluster]--;
+      queue[move_class].push_back(move_cluster);
+      queue_stamp[move_class].push_back(t);
+      queue_later[move_class].push_back(0);
+      moved_class = move_class;
+      moved_cluster[move_class] = move_cluster;
+      stat_moves++;
+    end
+    move_valid   = move_ready_any && !move_fire;
+    move_class   = next_move_class;
+    move_cluster = next_move_cluster;
+    if (pending_total() > most_waiting) most_waiting = pending_total();
 
     // Handshake with P0, frees, internal takes, error data. An entry accepted
     // in this cycle sits behind any entry that P0 took in it.
@@ -819,7 +923,7 @@ module tb_th_ingress
 
   task automatic drive();
     // responses
-    rsp_ready = rsp_alternate ? cycle[0] : ($urandom_range(99) < rsp_ready_rate);
+    rsp_ready = rsp_hold ? 1'b0 : rsp_alternate ? cycle[0] : ($urandom_range(99) < rsp_ready_rate);
     if (rsp_valid && rsp_ready) deliver(rsp);
 
     req_ready = req_valid && ($urandom_range(99) < 80);
@@ -852,7 +956,7 @@ module tb_th_ingress
     // new requests
     if (traffic_on) begin
       for (int n = 0; n < CLUSTERS; n++) begin
-        if (outstanding[n] < MAX_OUTSTANDING && $urandom_range(999) < new_rate) begin
+        if (outstanding[n] < max_outstanding && $urandom_range(999) < new_rate) begin
           send_q[n].push_back(make_request(n, $urandom_range(99) < malformed_rate));
           outstanding[n]++;
         end
@@ -914,6 +1018,7 @@ module tb_th_ingress
     int_take = 0;
     rsp_ready = 0;
     rsp_alternate = 0;
+    rsp_hold = 0;
     err_dat_valid = 0;
     err_dat_src = '0;
     sent_q.delete();
@@ -922,7 +1027,9 @@ module tb_th_ingress
       queue[c].delete();
       queue_stamp[c].delete();
       queue_later[c].delete();
+      moved_cluster[c] = 0;
       for (int k = 0; k < CLUSTERS; k++) begin
+        overflow[c][k] = 0;
         pending[c][k] = 0;
         granted[c][k] = 0;
         retries_sent[c][k] = 0;
@@ -936,6 +1043,10 @@ module tb_th_ingress
       free_sent[t] = 0;
     end
     p0_q.delete();
+    move_valid = 0;
+    move_class = 0;
+    move_cluster = 0;
+    moved_class = 0;
     for (int c = 0; c < CLASSES; c++) open_prev[c] = 0;
     pick_valid = 0;
     pick_aged = 0;
@@ -1002,7 +1113,9 @@ module tb_th_ingress
   function automatic bit drained();
     if (sent_q.size() != 0 || responder != RESPONDER_IDLE) return 0;
     for (int n = 0; n < NODES; n++) if (outstanding[n] != 0 || send_q[n].size() != 0) return 0;
-    for (int c = 0; c < CLASSES; c++) if (queue[c].size() != 0 || used[c] != 0) return 0;
+    for (int c = 0; c < CLASSES; c++) begin
+      if (queue[c].size() != 0 || class_overflow(c) || used[c] != 0) return 0;
+    end
     for (int t = 0; t < int'(NUM_TRACKERS); t++) if (trk_use[t] != 0) return 0;
     return !req_valid && !rsp_valid;
   endfunction
@@ -1126,7 +1239,7 @@ module tb_th_ingress
     int node;
     for (int i = 0; i < CLUSTERS; i++) begin
       node = (next_sender + i) % CLUSTERS;
-      if (outstanding[node] < MAX_OUTSTANDING) begin
+      if (outstanding[node] < max_outstanding) begin
         class_bias = class_index;
         send_q[node].push_back(make_request(node, 0));
         class_bias = -1;
@@ -1209,6 +1322,99 @@ module tb_th_ingress
              RELEASE_ROUNDS);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Directed error cases
+  // ---------------------------------------------------------------------------
+
+  function automatic void send_flit(int node, req_flit_t flit);
+    send_q[node].push_back(flit);
+    outstanding[node]++;
+  endfunction
+
+  // Every opcode with Size 6 and a nonzero offset, 8 for the line rows and 32
+  // for the others
+  task automatic size_six_offsets();
+    int errors_before;
+    int accepted_before_case;
+    int sent;
+    req_flit_t flit;
+    set_load(0, 0, 0, 5, 40, 0);
+    traffic_on = 0;
+    errors_before = stat_errors;
+    accepted_before_case = stat_accepted;
+    sent = 0;
+    foreach (legal_ops[i]) begin
+      flit = make_request(i % CLUSTERS, 0);
+      flit.opcode = legal_ops[i];
+      flit.size = SIZE_64;
+      flit.addr[5:0] = op_any_size(legal_ops[i]) ? 6'd32 : 6'd8;
+      send_flit(i % CLUSTERS, flit);
+      sent++;
+      wait_cycles(4);
+    end
+    wait_cycles(1000);
+    if (stat_errors != errors_before + sent || stat_accepted != accepted_before_case) begin
+      $fatal(1, "tb_th_ingress: %0d of %0d Size 6 requests with an offset refused",
+             stat_errors - errors_before, sent);
+    end
+  endtask
+
+  // WriteEvictOrEvict, malformed from a cluster and from a node that is not
+  // one, is answered Comp
+  task automatic evict_or_evict_errors();
+    int comps_before;
+    req_flit_t flit;
+    set_load(0, 0, 0, 5, 40, 0);
+    traffic_on = 0;
+    comps_before = stat_error_comps;
+    flit = make_request(2, 0);
+    flit.opcode = REQ_WRITE_EVICT_OR_EVICT;
+    flit.size = SIZE_32;
+    flit.addr[5:0] = '0;
+    send_flit(2, flit);
+    flit = make_request(CLUSTERS, 0);
+    flit.opcode = REQ_WRITE_EVICT_OR_EVICT;
+    flit.size = SIZE_64;
+    flit.addr[5:0] = '0;
+    send_flit(CLUSTERS, flit);
+    wait_cycles(100);
+    if (stat_error_comps != comps_before + 2 || responder != RESPONDER_IDLE) begin
+      $fatal(1, "tb_th_ingress: WriteEvictOrEvict errors got %0d Comp",
+             stat_error_comps - comps_before);
+    end
+  endtask
+
+  // tx_rsp takes nothing for 1,500 cycles while a malformed write from
+  // cluster 3 is answered, then its data comes in the last cycle of the
+  // count, and on a second write one cycle later
+  task automatic responder_timer();
+    int timeouts_before;
+    req_flit_t flit;
+    set_load(0, 0, 0, 5, 40, 0);
+    traffic_on = 0;
+    for (int late = 0; late < 2; late++) begin
+      timeouts_before = stat_timeouts;
+      rsp_hold = 1;
+      flit = make_request(3, 0);
+      flit.opcode = REQ_WRITE_UNIQUE_FULL;
+      flit.size = SIZE_32;
+      flit.addr[5:0] = '0;
+      send_flit(3, flit);
+      wait_cycles(1500);
+      if (responder != RESPONDER_SENT || stat_timeouts != timeouts_before) begin
+        $fatal(1, "tb_th_ingress: responder counted while its CompDBIDResp was held");
+      end
+      err_data_delay = DATA_LAST + late;
+      rsp_hold = 0;
+      wait_cycles(DATA_LAST + 50);
+      err_data_delay = -1;
+      if (stat_timeouts != timeouts_before + late || responder != RESPONDER_IDLE) begin
+        $fatal(1, "tb_th_ingress: data %0d cycles after the count, %0d time-outs", late,
+               stat_timeouts - timeouts_before);
+      end
+    end
+  endtask
+
   int accepted_before;
 
   initial begin
@@ -1275,6 +1481,28 @@ module tb_th_ingress
     // R30: a freed tracker goes to the due grant while tx_rsp is busy
     due_grants_with_busy_responses();
     drain("due grants");
+
+    // directed error cases
+    size_six_offsets();
+    drain("size 6 offsets");
+    evict_or_evict_errors();
+    drain("WriteEvictOrEvict errors");
+    responder_timer();
+    drain("responder timer");
+
+    // every cluster keeps 32 requests open, far more retries than the class
+    // queues hold
+    set_config(0, 0, 0, 0, 600);
+    max_outstanding = 32;
+    set_load(40, 0, 0, 300, 1200, 2);
+    wait_cycles(PHASE_CYCLES);
+    max_outstanding = MAX_OUTSTANDING;
+    drain("overflow");
+    if (stat_moves == 0 || most_waiting <= QUEUE_SHARED + CLASSES * QUEUE_REGISTERS) begin
+      $fatal(1, "tb_th_ingress: overflow not reached, at most %0d retries waited", most_waiting);
+    end
+    $display("tb_th_ingress: overflow, %0d retries counted, %0d moved, at most %0d waiting",
+             stat_overflows, stat_moves, most_waiting);
 
     // nodes that never send the write data the error responder asked for
     set_config(0, 0, 0, 0, 600);
