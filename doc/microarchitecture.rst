@@ -299,7 +299,7 @@ into the response register.
 Cycle    Grant path
 =======  =====================================================================
 r        RetryAck loaded. The retry joins its class queue as youngest, with
-         the cycle as its stamp
+         the cycle as its stamp, or is added to its overflow count
 r+1      Choice: the head of each class queue, then of the classes that may
          take a tracker the oldest aged head, else the highest class. Class
          and cluster of both choices are registered
@@ -355,11 +355,27 @@ takes the write register instead. With three entries in flip-flops and one
 cycle of read latency, the first two entries of a class are always in
 flip-flops, so grants of one class can be sent in consecutive cycles.
 
-The granted counts, 8 bits for each of the 128 class and cluster pairs,
-change at one pair per event. Each event has one adder, reached through a
-one-hot AND-OR read, and the pairs have write enables only. th_ingress was
-synthesized alone with
-``syn/synth.sh``, at the reduced size with
+A RetryAck is counted instead of queued when its class queue has no room
+or its class already has retries in overflow. A queue has room while it
+holds fewer than three entries or a RAM row is free. The decision uses only
+registered state, and the late RetryAck reaches only flops through it. The
+overflow counts, 9 bits for each of the 128 class and cluster pairs, hold the
+256 TxnIDs of one cluster.
+
+Counted retries are moved to the queues from a pick registered one cycle
+ahead. Among the classes with counts and room, the pick takes the next class
+after the last one moved, and within it the next cluster with a nonzero
+count after the last one moved from that class. In the next cycle the move
+is pushed into the picked class like a RetryAck, with that cycle as its
+stamp, unless a RetryAck is loaded or the class has lost its room. The pick
+made in the cycle of a move does not see the count it lowers, so it is
+discarded, and at most one move is made every second cycle. The write port
+of the RAM is therefore never wanted by a move and a RetryAck together.
+
+The granted counts are 8 bits. Granted and overflow counts change at one
+pair per event. Each event has one adder, reached through a one-hot AND-OR
+read, and the pairs have write enables only. th_ingress was synthesized
+alone with ``syn/synth.sh``, at the reduced size with
 ``SYN_PARAMS="-G NUM_TRACKERS=32 -G INTERNAL_TRACKERS=4"`` and at the full
 size with no override. The results are given in the following table, where
 the slack is a pre-placement estimate at the slow corner.
