@@ -1415,7 +1415,24 @@ module tb_th_ingress
     end
   endtask
 
+  // Every cluster keeps 32 requests open, far more retries than the class
+  // queues hold
+  task automatic retry_overflow();
+    set_config(0, 0, 0, 0, 600);
+    max_outstanding = 32;
+    set_load(40, 0, 0, 300, 1200, 2);
+    wait_cycles(PHASE_CYCLES);
+    max_outstanding = MAX_OUTSTANDING;
+    drain("overflow");
+    if (stat_moves == 0 || most_waiting <= QUEUE_SHARED + CLASSES * QUEUE_REGISTERS) begin
+      $fatal(1, "tb_th_ingress: overflow not reached, at most %0d retries waited", most_waiting);
+    end
+    $display("tb_th_ingress: overflow, %0d retries counted, %0d moved, at most %0d waiting",
+             stat_overflows, stat_moves, most_waiting);
+  endtask
+
   int accepted_before;
+  string only_phase;
 
   initial begin
     class_bias = -1;
@@ -1426,6 +1443,20 @@ module tb_th_ingress
     frees_on   = 1;
     wait_cycles(60);
     link_en = 1;
+
+    // One directed phase alone
+    if ($value$plusargs("PHASE=%s", only_phase)) begin
+      case (only_phase)
+        "size_six": size_six_offsets();
+        "evict_or_evict": evict_or_evict_errors();
+        "responder_timer": responder_timer();
+        "overflow": retry_overflow();
+        default: $fatal(1, "tb_th_ingress: unknown phase %s", only_phase);
+      endcase
+      drain(only_phase);
+      $display("PASS tb_th_ingress");
+      $finish;
+    end
 
     if (DUE_GRANTS_ONLY) begin
       due_grants_with_busy_responses();
@@ -1490,19 +1521,7 @@ module tb_th_ingress
     responder_timer();
     drain("responder timer");
 
-    // every cluster keeps 32 requests open, far more retries than the class
-    // queues hold
-    set_config(0, 0, 0, 0, 600);
-    max_outstanding = 32;
-    set_load(40, 0, 0, 300, 1200, 2);
-    wait_cycles(PHASE_CYCLES);
-    max_outstanding = MAX_OUTSTANDING;
-    drain("overflow");
-    if (stat_moves == 0 || most_waiting <= QUEUE_SHARED + CLASSES * QUEUE_REGISTERS) begin
-      $fatal(1, "tb_th_ingress: overflow not reached, at most %0d retries waited", most_waiting);
-    end
-    $display("tb_th_ingress: overflow, %0d retries counted, %0d moved, at most %0d waiting",
-             stat_overflows, stat_moves, most_waiting);
+    retry_overflow();
 
     // nodes that never send the write data the error responder asked for
     set_config(0, 0, 0, 0, 600);
