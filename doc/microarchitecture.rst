@@ -383,19 +383,20 @@ the slack is a pre-placement estimate at the slow corner.
 ==================================  =============  =============
 Result                              Reduced build  Full build
 ==================================  =============  =============
-Cells                               24,860         29,737
-Cells in th_ingress_retry           14,191         14,140
-Flip-flops                          3,660          4,146
+Cells                               34,134         39,251
+Cells in th_ingress_retry           23,401         23,548
+Flip-flops                          4,972          5,458
 RAM macros (fakeregfile_128x64)     2              2
-Worst setup slack before placement  +255.6 ps      +119.2 ps
+Worst setup slack before placement  +183.0 ps      +119.9 ps
 ==================================  =============  =============
 
 The per-unit limit in make synth is 50,000 cells. The receive buffer (8
-flits of 127 bits) takes 4,518 cells and the tracker pool 4,156 (reduced) or
-9,088 (full). At both sizes the worst path starts at i_rsp_ready with its
+flits of 127 bits) takes 4,518 cells and the tracker pool 4,214 (reduced) or
+9,168 (full). At both sizes the worst path starts at i_rsp_ready with its
 port budget and runs through the grant, which selects the class of the
 fresh take, into the pool's shared total. In the whole reduced build,
-th_ingress has +390.7 ps, from the receive buffer into a granted count.
+synthesized before the overflow counts were added, th_ingress had +390.7 ps,
+from the receive buffer into a granted count.
 
 2.6 Set/way maintenance
 -----------------------
