@@ -37,7 +37,7 @@ th_sf           SF tag banks with SECDED, lookup, victim choice, tag sweep
 th_slc          SLC tag banks with PLRU, partition masks, allocation, data
                 banks with SECDED and poison, in-order data command queue
 th_snoop        Snoop fan-out at one flit per cycle, forwarding snoops ahead
-                of multicast with one reserved credit, response gathering
+                of multicast, response gathering
 th_dbuf         One line buffer per tracker in masked register-file macros,
                 a rank per byte in flip-flops, zero fill, cancel and poison
 th_atomic       Operand store of 16 slots and a three-stage ALU
@@ -1395,7 +1395,9 @@ Multicast send stage   A tracker is       Taken from the table output in the nex
 
 A multicast grant waits in a cycle in which a forwarding entry reads the
 table. This costs no flit, because multicast sends only while the forwarding
-queue and stage are both empty. A forwarding command that finds the queue
+queue and stage are both empty. Apart from that, a multicast snoop is sent
+with any credit in hand, so a partner that returns one credit at a time
+still receives every snoop. A forwarding command that finds the queue
 empty and the stage free goes straight into the stage with its fields, since
 its row is written in that same cycle. A forwarding snoop therefore still
 leaves on the cycle after its command, as in section 6. A command never

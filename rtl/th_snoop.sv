@@ -15,7 +15,7 @@ module th_snoop
     input logic     i_cmd_valid,
     input snp_cmd_t i_cmd,
 
-    // tx_snp link (credit counter inside; one credit kept for forwarding snoops)
+    // tx_snp link (credit counter inside)
     output logic      o_tx_snp_flitv,
     output snp_flit_t o_tx_snp_flit,
     input  logic      i_tx_snp_lcrdv,
@@ -38,7 +38,6 @@ module th_snoop
 
   localparam int unsigned IDX_W = $clog2(NUM_TRACKERS);
   localparam int unsigned CREDIT_W = $clog2(LINK_TX_CREDITS + 1);
-  localparam logic [CREDIT_W-1:0] MULTICAST_MIN_CREDITS = CREDIT_W'(2);
 
   typedef logic [IDX_W-1:0] line_idx_t;
 
@@ -436,8 +435,8 @@ module th_snoop
   // Link
   // ---------------------------------------------------------------------------
 
-  // A forwarding snoop goes first whenever any credit is held. Multicast needs
-  // two, which keeps the last credit for a forwarding snoop.
+  // Either kind may spend the last credit. A forwarding snoop goes first
+  // whenever one is queued or staged, and multicast waits behind it.
   logic      [CREDIT_W-1:0] credits;
   logic                     link_ready;
   logic                     link_valid;
@@ -446,7 +445,7 @@ module th_snoop
   snp_flit_t                link_flit;
 
   assign fwd_send   = fwd_valid_r && (credits != '0);
-  assign mc_send    = mc_valid_r && !fwd_valid_r && fwd_empty && (credits >= MULTICAST_MIN_CREDITS);
+  assign mc_send    = mc_valid_r && !fwd_valid_r && fwd_empty && (credits != '0);
   assign link_valid = fwd_send || mc_send;
 
   always_comb begin
@@ -601,10 +600,15 @@ module th_snoop
       (i_rsp_valid && i_dat_valid && rsp_line == dat_line) |-> (rsp_cluster != dat_cluster))
   else $error("th_snoop: node %0d answered tracker %0d twice in one cycle", i_dat_src, i_dat.trk);
 
-  a_credit_reserve :
+  a_forward_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mc_send |-> (credits >= MULTICAST_MIN_CREDITS) && fwd_empty && !fwd_valid_r)
-  else $error("th_snoop: multicast snoop took the reserved credit");
+      mc_send |-> fwd_empty && !fwd_valid_r && !fwd_send)
+  else $error("th_snoop: multicast snoop sent while a forwarding snoop waits");
+
+  a_multicast_not_starved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mc_valid_r && fwd_empty && !fwd_valid_r && (credits != '0) |-> mc_send)
+  else $error("th_snoop: multicast snoop held back with a credit in hand");
 
   a_table_row_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

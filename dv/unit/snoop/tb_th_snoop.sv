@@ -119,12 +119,14 @@ module tb_th_snoop #(
   int unsigned drain_rate;
   int unsigned return_rate;
 
-  // credit history for the reserve and latency checks
+  // credit history for the latency check
   int unsigned lcrdv_total;
   int unsigned lcrdv_total_prev;
-  int unsigned lcrdv_total_prev2;
   int unsigned flit_total;
-  int unsigned flit_total_prev;
+
+  // The partner gives one credit and the next only after the slice spent it.
+  bit          single_credit = 0;
+  int unsigned single_credit_flits = 0;
 
   // rising edges seen by the monitor
   int          edge_count = 0;
@@ -158,14 +160,12 @@ module tb_th_snoop #(
     answers.delete();
     fwd_order.delete();
     fwd_cycle.delete();
-    credits_out       = 0;
-    buffered          = 0;
-    to_return         = LINK_TX_CREDITS;
-    lcrdv_total       = 0;
-    lcrdv_total_prev  = 0;
-    lcrdv_total_prev2 = 0;
-    flit_total        = 0;
-    flit_total_prev   = 0;
+    credits_out      = 0;
+    buffered         = 0;
+    to_return        = LINK_TX_CREDITS;
+    lcrdv_total      = 0;
+    lcrdv_total_prev = 0;
+    flit_total       = 0;
   endtask
 
   function automatic bit broadcast_in_progress();
@@ -244,13 +244,7 @@ module tb_th_snoop #(
             "tb_th_snoop: multicast snoop sent ahead of tracker %0d forwarding snoop",
             fwd_order[0]
         );
-      // Reserve: the send decision was made holding at least two credits.
-      if (lcrdv_total_prev2 - flit_total_prev < 2)
-        $fatal(
-            1,
-            "tb_th_snoop: multicast snoop sent holding %0d credits",
-            lcrdv_total_prev2 - flit_total_prev
-        );
+      if (single_credit) single_credit_flits++;
     end
 
     to_snoop[t][flit.tgt_id[CLUSTER_W-1:0]] = 1'b0;
@@ -328,9 +322,7 @@ module tb_th_snoop #(
         if (finished[t] && edge_count - finish_cycle[t] > int'(DONE_BOUND))
           $fatal(1, "tb_th_snoop: tracker %0d done not reported after %0d cycles", t, DONE_BOUND);
       end
-      lcrdv_total_prev2 = lcrdv_total_prev;
-      lcrdv_total_prev  = lcrdv_total;
-      flit_total_prev   = flit_total;
+      lcrdv_total_prev = lcrdv_total;
     end
 
   // ---------------------------------------------------------------------------
@@ -493,6 +485,9 @@ module tb_th_snoop #(
     if (finished_now == 2) double_finishes++;
   endtask
 
+  // credits_out counts a credit from the edge that samples its pulse
+  bit lcrdv_pending = 0;
+
   task automatic drive_link();
     lcrdv = 1'b0;
     if (!rst_n) return;
@@ -508,10 +503,16 @@ module tb_th_snoop #(
       buffered--;
       to_return++;
     end
-    if (to_return > 0 && $urandom_range(99) < return_rate) begin
+    if (single_credit) begin
+      if (to_return > 0 && credits_out == 0 && !lcrdv_pending) begin
+        lcrdv = 1'b1;
+        to_return--;
+      end
+    end else if (to_return > 0 && $urandom_range(99) < return_rate) begin
       lcrdv = 1'b1;
       to_return--;
     end
+    lcrdv_pending = lcrdv;
   endtask
 
   task automatic run_cycles(int unsigned count);
@@ -530,6 +531,23 @@ module tb_th_snoop #(
     broadcast_rate = broadcasts;
     drain_rate     = drain;
     return_rate    = give_back;
+  endtask
+
+  task automatic issue_all(int unsigned bound);
+    int unsigned waited;
+    waited = 0;
+    while (commands_issued < commands_limit) begin
+      run_cycles(1);
+      waited++;
+      if (waited > bound)
+        $fatal(
+            1,
+            "tb_th_snoop: %0d of %0d commands issued in %0d cycles",
+            commands_issued,
+            commands_limit,
+            bound
+        );
+    end
   endtask
 
   function automatic bit all_idle();
@@ -627,6 +645,23 @@ module tb_th_snoop #(
       if (phase == 6) apply_reset();
     end
 
+    // One credit at a time: every multicast snoop still leaves, and
+    // forwarding snoops keep their place ahead of it.
+    set_mode(0, 0, 0, 100, 100);
+    wait_idle();
+    apply_reset();
+    single_credit   = 1;
+    commands_issued = 0;
+    commands_limit  = COMMANDS / 16;
+    set_mode(20, 0, 30, 100, 100);
+    issue_all(40 * COMMANDS);
+    commands_issued = 0;
+    set_mode(20, 30, 30, 100, 100);
+    issue_all(40 * COMMANDS);
+    set_mode(0, 0, 0, 100, 100);
+    wait_idle();
+    single_credit   = 0;
+
     // Few trackers at a time, so one tracker's answers meet on both ports
     commands_issued = 0;
     commands_limit  = COMMANDS / 32;
@@ -646,7 +681,8 @@ module tb_th_snoop #(
       $fatal(1, "tb_th_snoop: %0d answers left after every tracker finished", answers.size());
 
     if (fwd_checked < 200 || fwd_checked_in_broadcast < 50 || double_finishes < 20 ||
-        same_tracker_pairs < 20 || resets < 2 || dones_seen < COMMANDS / 2)
+        same_tracker_pairs < 20 || resets < 3 || dones_seen < COMMANDS / 2 ||
+        single_credit_flits < COMMANDS / 16)
       $fatal(
           1,
           "tb_th_snoop: corners missed (fwd %0d, fwd in broadcast %0d, %s",
