@@ -499,6 +499,12 @@ Value           Meaning
 WB_ENTRIES is 32 in the full build and 16 in the reduced build, so the
 write-back values end at 0xDF and 0xCF.
 
+Each inbound response and data flit goes to the sink that its TxnID names,
+whatever its SrcID, so write data sent to 0xFF reaches the error responder
+from any node. A flit whose TxnID names no sink, or that its sink does not
+take (for example a snoop response from a node that is not a cluster), is
+dropped (section 3.2).
+
 The field rules of every message are given in the following table. R is the
 requester, H the slice, C a snooped cluster and S the subordinate.
 
@@ -641,6 +647,8 @@ DWT cancel reported in the   The flow completes normally, logged
 subordinate's Comp
 Malformed request or bad     Section 3.1
 source
+Inbound response or data     Dropped and logged as ERR_UNEXPECTED with its
+flit that names no sink      SrcID. The receive buffer keeps draining
 Write data owed to the       The responder stops waiting after 1,024 cycles
 error responder not sent     and serves the next request. Logged with the
                              request's address and SrcID (section 3.1)

@@ -577,7 +577,7 @@ replaces its value, and events in the cycle of that write are not counted.
      - ERR_UNEXPECTED
      - other
      - none
-     - Inbound response that names no sink (5)
+     - Inbound response or data flit that names no sink (5)
    * - 0xF
      - ERR_DATA_TIMEOUT
      - other

@@ -42,7 +42,10 @@ module th_dat_route
 
     // write data for the error responder
     output logic     o_err_valid,
-    output node_id_t o_err_src
+    output node_id_t o_err_src,
+
+    // flit that names no sink, dropped
+    output err_evt_t o_unexpected
 );
 
   logic      head_valid;
@@ -50,11 +53,12 @@ module th_dat_route
   trk_idx_t  trk;
   logic      from_cluster;
   logic      from_subordinate;
-  logic      txn_in_range;
+  logic      txn_is_trk;
+  logic      txn_is_mem;
   logic      is_snoop_data;
   logic      is_write_data;
   logic      is_cancel;
-  logic      to_error;
+  logic      is_mem_data;
   logic      to_atomic;
   dat_evt_t  event_fields;
 
@@ -80,15 +84,15 @@ module th_dat_route
   assign trk = trk_idx_t'(head.txn_id);
   assign from_cluster = is_cluster(head.src_id);
   assign from_subordinate = is_subordinate(head.src_id);
-  assign txn_in_range = head.txn_id < TXN_W'(NUM_TRACKERS);
+  assign txn_is_trk = head.txn_id < TXN_W'(NUM_TRACKERS);
+  assign txn_is_mem = (head.txn_id >= MEM_TXN_BASE)
+                      && (head.txn_id < MEM_TXN_BASE + TXN_W'(MEM_OUTSTANDING));
   assign is_snoop_data    = head.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_PTL,
                                                 DAT_SNP_RESP_DATA_FWDED};
   assign is_write_data    = head.opcode inside {DAT_COPY_BACK_WR_DATA, DAT_NON_COPY_BACK_WR_DATA,
                                                 DAT_NCB_WR_DATA_COMP_ACK, DAT_WRITE_DATA_CANCEL};
   assign is_cancel = head.opcode == DAT_WRITE_DATA_CANCEL;
-  // The error responder takes data from clusters and from non-cluster
-  // sources alike, since either can be answered with ERR_DBID.
-  assign to_error = !from_subordinate && is_write_data && (head.txn_id == ERR_DBID);
+  assign is_mem_data = from_subordinate && (head.opcode == DAT_COMP_DATA);
   assign to_atomic = i_trk_atomic[trk[$clog2(NUM_TRACKERS)-1:0]] && !is_cancel;
 
   always_comb begin
@@ -105,18 +109,26 @@ module th_dat_route
   // Steering
   // ---------------------------------------------------------------------------
 
+  // The TxnID names the sink. A flit that its sink cannot take is dropped
+  // and logged like one whose TxnID names no sink. Write data to ERR_DBID is
+  // taken from any node, subordinates included, because a request from any
+  // node can be answered with that DBID.
   logic snoop_data;
   logic write_data;
   logic operand;
   logic buffer_write;
   logic error_data;
-  logic from_other;
+  logic mem_data;
+  logic unexpected;
+  logic to_register;
 
-  assign snoop_data = head_valid && from_cluster && is_snoop_data && txn_in_range;
-  assign write_data = head_valid && from_cluster && is_write_data && txn_in_range;
+  assign snoop_data = head_valid && txn_is_trk && from_cluster && is_snoop_data;
+  assign write_data = head_valid && txn_is_trk && from_cluster && is_write_data;
   assign operand = write_data && to_atomic;
-  assign error_data = head_valid && to_error;
-  assign from_other = head_valid && !from_subordinate;
+  assign error_data = head_valid && (head.txn_id == ERR_DBID) && is_write_data;
+  assign mem_data = head_valid && txn_is_mem && is_mem_data;
+  assign unexpected = head_valid && !(snoop_data || write_data || error_data || mem_data);
+  assign to_register = head_valid && !mem_data;
 
   // Cancelled writes and copy-backs with no byte enables write no bytes.
   assign buffer_write = (snoop_data || (write_data && !to_atomic && !is_cancel)) && (head.be != '0);
@@ -124,7 +136,7 @@ module th_dat_route
   // Subordinate data goes to th_mem unregistered. th_mem registers it before
   // its entry lookup, so it reaches line buffer port 1 in the same cycle as
   // cluster data would.
-  assign o_mem_valid = head_valid && from_subordinate;
+  assign o_mem_valid = mem_data;
   assign o_mem = head;
 
   // ---------------------------------------------------------------------------
@@ -139,6 +151,7 @@ module th_dat_route
   logic         operand_valid_r;
   logic         buffer_valid_r;
   logic         error_valid_r;
+  logic         unexpected_r;
   dat_evt_t     event_r;
   rank_e        rank_r;
   node_id_t     source_r;
@@ -153,17 +166,19 @@ module th_dat_route
       operand_valid_r <= 1'b0;
       buffer_valid_r  <= 1'b0;
       error_valid_r   <= 1'b0;
+      unexpected_r    <= 1'b0;
     end else begin
       snoop_valid_r   <= snoop_data;
       write_valid_r   <= write_data;
       operand_valid_r <= operand;
       buffer_valid_r  <= buffer_write;
       error_valid_r   <= error_data;
+      unexpected_r    <= unexpected;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (from_other) begin
+    if (to_register) begin
       event_r  <= event_fields;
       rank_r   <= snoop_data ? RANK_SNOOP : RANK_REQ;
       source_r <= head.src_id;
@@ -198,21 +213,28 @@ module th_dat_route
   assign o_err_valid = error_valid_r;
   assign o_err_src   = source_r;
 
+  always_comb begin
+    o_unexpected        = '0;
+    o_unexpected.valid  = unexpected_r;
+    o_unexpected.code   = ERR_UNEXPECTED;
+    o_unexpected.src_id = source_r;
+  end
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_known_source :
+  a_one_sink :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |-> $onehot(
+      {snoop_data, write_data, error_data, mem_data, unexpected}
+  ))
+  else $error("rx_dat flit steered to more than one sink: txn %0h", head.txn_id);
+
+  a_error_dbid_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_valid |-> (snoop_data || write_data || o_mem_valid || error_data))
-  else
-    $error(
-        "rx_dat flit with no sink: src %0d opcode %0d txn %0d",
-        head.src_id,
-        head.opcode,
-        head.txn_id
-    );
+    head_valid && is_write_data && (head.txn_id == ERR_DBID) |-> error_data && !o_mem_valid)
+  else $error("write data to the error responder from node %0d not taken", head.src_id);
 `endif
 
 endmodule

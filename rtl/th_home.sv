@@ -1221,7 +1221,8 @@ module th_home
       .o_mem_valid   (mem_dat_valid),
       .o_mem         (mem_dat),
       .o_err_valid   (err_dat_valid),
-      .o_err_src     (err_dat_src)
+      .o_err_src     (err_dat_src),
+      .o_unexpected  (err[ERR_LANE_ROUTE_DAT])
   );
 
   th_rsp_tx u_rsp_tx (

@@ -611,7 +611,8 @@ package th_pkg;
   localparam int unsigned ERR_LANE_MEM_DAT = 9;
   localparam int unsigned ERR_LANE_TRK_CANCEL = 10;
   localparam int unsigned ERR_LANE_DBUF_B = 11;
-  localparam int unsigned NUM_ERR_LANES = 12;
+  localparam int unsigned ERR_LANE_ROUTE_DAT = 12;
+  localparam int unsigned NUM_ERR_LANES = 13;
 
   function automatic int unsigned err_lane_source(int unsigned lane);
     case (lane)
@@ -619,6 +620,7 @@ package th_pkg;
       ERR_LANE_MEM_RSP, ERR_LANE_MEM_DAT: return ERR_SRC_MEM;
       ERR_LANE_TRK_CANCEL: return ERR_SRC_TRACKER;
       ERR_LANE_DBUF_B: return ERR_SRC_DBUF;
+      ERR_LANE_ROUTE_DAT: return ERR_SRC_ROUTE;
       default: return lane;
     endcase
   endfunction
