@@ -833,7 +833,8 @@ Step  From    To        Message         Key fields
 5     S       H         ReadReceipt     TxnID m, RespErr
 ====  ======  ========  ==============  ======================================
 
-RespSepData is sent once the ReadNoSnpSep has left the slice.
+RespSepData is sent once the ReadNoSnpSep has left the slice, so it is on
+tx_rsp in a later cycle than the ReadNoSnpSep is on tx_req.
 
 A unique read with others present sends its snoops first and takes its data
 only after every snoop is answered, as in the following table.

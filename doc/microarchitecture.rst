@@ -662,6 +662,19 @@ grant event. A response that waits for the write (the Comp of a clean CMO,
 CleanUnique or AtomicStore) therefore never reaches the link before the data
 flit does.
 
+The downstream step of a tracker clears when th_mem takes its command into
+the request register, which can be many cycles before a tx_req credit lets
+the flit leave. th_mem therefore also reports, by tracker index, the cycle
+in which a tracker's request flit is on tx_req. The report is registered at
+the unit boundary, and th_trk_steps keeps one bit per tracker from the
+command to that report. RespSepData waits for the bit to clear, so it never
+reaches tx_rsp before its ReadNoSnpSep has left on tx_req. No other response
+needs the bit, because every other response that follows a downstream
+request also waits for a subordinate response or a data flit that cannot
+come before the request has left. Assertions check that a tracker has at
+most one request between th_mem and the link and never frees while one is
+there.
+
 Errors from the write-back pool, from subordinate responses and from
 subordinate data leave th_mem on three lanes, so errors that fall in one
 cycle are all logged. A response or data error leaves two cycles after its

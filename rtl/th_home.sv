@@ -281,6 +281,8 @@ module th_home
   logic mem_wb_maint_done;
   logic [MEM_EVT_PORTS-1:0] mem_evt_valid;
   mem_evt_t [MEM_EVT_PORTS-1:0] mem_evt;
+  logic mem_req_left_valid;
+  trk_idx_t mem_req_left_trk;
   logic mem_rsp_valid;
   rsp_flit_t mem_rsp;
   logic mem_dat_valid;
@@ -693,6 +695,8 @@ module th_home
       .i_mem_wb_maint_done         (mem_wb_maint_done),
       .i_mem_evt_valid             (mem_evt_valid),
       .i_mem_evt                   (mem_evt),
+      .i_mem_req_left_valid        (mem_req_left_valid),
+      .i_mem_req_left_trk          (mem_req_left_trk),
       .o_dbuf_clear_valid          (dbuf_clear_valid),
       .o_dbuf_clear_trk            (dbuf_clear_trk),
       .o_dbuf_zero_valid           (dbuf_zero_valid),
@@ -1051,6 +1055,8 @@ module th_home
       .o_wb_rd_poison    (wb_rd_poison),
       .o_evt_valid       (mem_evt_valid),
       .o_evt             (mem_evt),
+      .o_req_left_valid  (mem_req_left_valid),
+      .o_req_left_trk    (mem_req_left_trk),
       .o_err             (err[ERR_SRC_MEM]),
       .o_err_rsp         (err[ERR_LANE_MEM_RSP]),
       .o_err_dat         (err[ERR_LANE_MEM_DAT]),

@@ -73,6 +73,10 @@ module th_mem
     output logic     [MEM_EVT_PORTS-1:0] o_evt_valid,
     output mem_evt_t [MEM_EVT_PORTS-1:0] o_evt,
 
+    // a tracker's downstream request is on tx_req
+    output logic     o_req_left_valid,
+    output trk_idx_t o_req_left_trk,
+
     // errors: pool reads, subordinate responses and subordinate data, each
     // on its own lane so that none waits or is lost
     output err_evt_t o_err,
@@ -312,6 +316,11 @@ module th_mem
   entry_row_t                                  new_row;
   logic                                        req_valid_r;
   req_flit_t                                   req_flit_r;
+  logic                                        req_tracker_r;
+  trk_idx_t                                    req_trk_r;
+  logic                                        req_leaves;
+  logic                                        left_valid_r;
+  trk_idx_t                                    left_trk_r;
   logic                                        cnt_read_r;
   logic                                        cnt_write_r;
   logic        [$clog2(LINK_TX_CREDITS+1)-1:0] link_credits;
@@ -395,8 +404,28 @@ module th_mem
   end
 
   always_ff @(posedge i_clk) begin
-    if (issue_fire) req_flit_r <= issue_flit;
+    if (issue_fire) begin
+      req_flit_r    <= issue_flit;
+      req_tracker_r <= issue_cmd;
+      req_trk_r     <= new_cmd.trk;
+    end
   end
+
+  // The report is registered like the link's flit valid, so it is raised in
+  // the cycle the flit is on tx_req.
+  assign req_leaves = req_valid_r && link_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) left_valid_r <= 1'b0;
+    else left_valid_r <= req_leaves && req_tracker_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (req_leaves) left_trk_r <= req_trk_r;
+  end
+
+  assign o_req_left_valid = left_valid_r;
+  assign o_req_left_trk   = left_trk_r;
 
   th_link_tx #(
       .WIDTH      (REQ_FLIT_W),
@@ -917,6 +946,10 @@ module th_mem
     req_valid_r && !link_ready |=> req_valid_r && $stable(
       req_flit_r
   ));
+
+  a_req_left_with_flit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_left_valid |-> o_tx_req_flitv)
+  else $error("th_mem: sent report for tracker %0d with no flit on tx_req", o_req_left_trk);
 
   a_maint_wb_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -191,6 +191,8 @@ module th_tracker
     input  logic                           i_mem_wb_maint_done,
     input  logic       [MEM_EVT_PORTS-1:0] i_mem_evt_valid,
     input  mem_evt_t   [MEM_EVT_PORTS-1:0] i_mem_evt,
+    input  logic                           i_mem_req_left_valid,
+    input  trk_idx_t                       i_mem_req_left_trk,
 
     // ---- th_dbuf control
     output logic                        o_dbuf_clear_valid,
@@ -862,6 +864,8 @@ module th_tracker
       .i_wdat                  (i_wdat),
       .i_mem_sent_valid        (i_dat_sent_valid && i_dat_sent_mem && !i_dat_sent_hdr.from_wb),
       .i_mem_sent_trk          (i_dat_sent_hdr.trk),
+      .i_req_left_valid        (i_mem_req_left_valid),
+      .i_req_left_trk          (i_mem_req_left_trk),
       .i_comp_ack_valid        (i_comp_ack_valid),
       .i_comp_ack_trk          (i_comp_ack_trk),
       .i_dbuf_full             (i_dbuf_full),

@@ -37,6 +37,8 @@ module th_trk_steps
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                          i_mem_sent_valid,
     input trk_idx_t                      i_mem_sent_trk,
+    input logic                          i_req_left_valid,
+    input trk_idx_t                      i_req_left_trk,
     input logic                          i_comp_ack_valid,
     input trk_idx_t                      i_comp_ack_trk,
     input logic                          i_atomic_done_valid,
@@ -78,6 +80,7 @@ module th_trk_steps
   resp_err_e [N-1:0] sub_err_r;
   logic      [N-1:0] cancel_r;
   logic      [N-1:0] snp_dirty_r;
+  logic      [N-1:0] req_unsent_r;
 
   assign o_steps   = steps_r;
   assign o_sub_err = sub_err_r;
@@ -87,7 +90,9 @@ module th_trk_steps
   // ---------------------------------------------------------------------------
 
   // The last response follows the snoops, and for a DWT write the
-  // subordinate's Comp as well.
+  // subordinate's Comp as well. RespSepData also waits until its
+  // ReadNoSnpSep is on tx_req, because th_mem takes the command into its
+  // request register before a link credit lets it leave.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic steps_t late_deps(plan_t plan);
     return FETCH_AFTER | (plan.late_after_write ? WRITE_STEPS : '0)
@@ -99,12 +104,13 @@ module th_trk_steps
   always_comb begin
     for (int index = 0; index < N; index++) begin
       steps_t pending;
+      logic   late_ready;
       pending = steps_r[index];
-      o_rdy_rsp[index]   = i_active[index]
-                         && (pending[STEP_RSP_EARLY]
-                             || (pending[STEP_RSP_LATE] && !pending[STEP_RSP_EARLY]
-                                 && ((pending & late_deps(i_plan[index])) == '0)) ||
-          cmo_rsp_ready(pending) || persist_rsp_ready(pending));
+      late_ready = pending[STEP_RSP_LATE] && !pending[STEP_RSP_EARLY] &&
+          ((pending & late_deps(i_plan[index])) == '0) &&
+          !(i_plan[index].late_after_read && req_unsent_r[index]);
+      o_rdy_rsp[index] = i_active[index] && (pending[STEP_RSP_EARLY] || late_ready ||
+                                             cmo_rsp_ready(pending) || persist_rsp_ready(pending));
       // An atomic's CompData carries the old line, so it leaves before the
       // result is written, and the execute waits until it has left.
       o_rdy_dat[index] = i_active[index] && pending[STEP_COMPDATA] && ((pending & OLD_LINE_STEPS) == '0);
@@ -333,6 +339,22 @@ module th_trk_steps
   end
 
   // ---------------------------------------------------------------------------
+  // Downstream request on the link
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_unsent_r <= '0;
+    end else begin
+      for (int index = 0; index < N; index++) begin
+        if (i_mem_fire && (i_mem_idx == $clog2(N)'(index))) req_unsent_r[index] <= 1'b1;
+        else if (i_req_left_valid && (i_req_left_trk == trk_idx_t'(index)))
+          req_unsent_r[index] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
@@ -346,6 +368,28 @@ module th_trk_steps
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wdat_valid |-> steps_r[i_wdat.trk][STEP_WDATA])
   else $error("write data for tracker %0d that waits for none", i_wdat.trk);
+
+  // A tracker has at most one downstream request between th_mem and the
+  // link, and frees only after it has left.
+  a_req_left_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req_left_valid |-> req_unsent_r[i_req_left_trk[$clog2(
+      N
+  )-1:0]])
+  else $error("downstream request of tracker %0d left twice", i_req_left_trk);
+
+  a_req_one_unsent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_mem_fire |-> !req_unsent_r[i_mem_idx]
+                   || (i_req_left_valid && (i_req_left_trk == trk_idx_t'(i_mem_idx))))
+  else $error("tracker %0d issued a downstream request before its last one left", i_mem_idx);
+
+  for (genvar index = 0; index < N; index++) begin : g_unsent_check
+    a_free_after_sent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rdy_free[index] |-> !req_unsent_r[index])
+    else $error("tracker %0d frees with a downstream request not yet sent", index);
+  end
 
   a_atomic_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

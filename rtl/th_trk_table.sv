@@ -67,6 +67,8 @@ module th_trk_table
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                          i_mem_sent_valid,
     input trk_idx_t                      i_mem_sent_trk,
+    input logic                          i_req_left_valid,
+    input trk_idx_t                      i_req_left_trk,
     input logic                          i_comp_ack_valid,
     input trk_idx_t                      i_comp_ack_trk,
     input logic      [ NUM_TRACKERS-1:0] i_dbuf_full,
@@ -745,6 +747,8 @@ module th_trk_table
       .i_wdat             (i_wdat),
       .i_mem_sent_valid   (i_mem_sent_valid),
       .i_mem_sent_trk     (i_mem_sent_trk),
+      .i_req_left_valid   (i_req_left_valid),
+      .i_req_left_trk     (i_req_left_trk),
       .i_comp_ack_valid   (i_comp_ack_valid),
       .i_comp_ack_trk     (i_comp_ack_trk),
       .i_atomic_done_valid(i_atomic_done_valid),

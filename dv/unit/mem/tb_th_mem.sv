@@ -74,6 +74,8 @@ module tb_th_mem #(
   line_poison_t                       wb_rd_poison;
   logic         [MEM_EVT_PORTS-1:0]   evt_valid;
   mem_evt_t     [MEM_EVT_PORTS-1:0]   evt;
+  logic                               req_left_valid;
+  trk_idx_t                           req_left_trk;
   err_evt_t                           err;
   err_evt_t                           err_rsp;
   err_evt_t                           err_dat;
@@ -123,6 +125,8 @@ module tb_th_mem #(
       .o_wb_rd_poison    (wb_rd_poison),
       .o_evt_valid       (evt_valid),
       .o_evt             (evt),
+      .o_req_left_valid  (req_left_valid),
+      .o_req_left_trk    (req_left_trk),
       .o_err             (err),
       .o_err_rsp         (err_rsp),
       .o_err_dat         (err_dat),
@@ -459,6 +463,14 @@ module tb_th_mem #(
       if (f.exp_comp_ack) fail("write-back with ExpCompAck");
     end
 
+    // The tracker learns that its request has left in the cycle it is on tx_req.
+    if (req_left_valid !== (t.source == SRC_CMD))
+      fail($sformatf("sent report %b for a request flit from %s", req_left_valid,
+                     t.source.name()));
+    if (t.source == SRC_CMD && req_left_trk != t.cmd.trk)
+      fail($sformatf("sent report names tracker %0d, flit is of tracker %0d", req_left_trk,
+                     t.cmd.trk));
+
     if (f.opcode != t.opcode) fail($sformatf("opcode %0h, expected %0h", f.opcode, t.opcode));
     if (f.qos != t.cmd.qos) fail("QoS not copied to the downstream request");
     if (f.do_dwt != t.cmd.dwt) fail("DoDWT differs from the command");
@@ -508,6 +520,7 @@ module tb_th_mem #(
 
   task automatic drive_cycle();
     // registered outputs of the last edge
+    if (rst_n && req_left_valid && !tx_req_flitv) fail("sent report with no flit on tx_req");
     if (rst_n && tx_req_flitv) begin
       take_flit(tx_req_flit);
       credit_due.push_back(cycle + longint'($urandom_range(6, 1)));
