@@ -37,7 +37,7 @@ th_sf           SF tag banks with SECDED, lookup, victim choice, tag sweep
 th_slc          SLC tag banks with PLRU, partition masks, allocation, data
                 banks with SECDED and poison, in-order data command queue
 th_snoop        Snoop fan-out at one flit per cycle, forwarding snoops ahead
-                of multicast with one reserved credit, response gathering
+                of multicast, response gathering
 th_dbuf         One line buffer per tracker in masked register-file macros,
                 a rank per byte in flip-flops, zero fill, cancel and poison
 th_atomic       Operand store of 16 slots and a three-stage ALU
@@ -686,6 +686,19 @@ its data flit sent, two cycles after the tx_dat grant, and not at th_mem's
 grant event. A response that waits for the write (the Comp of a clean CMO,
 CleanUnique or AtomicStore) therefore never reaches the link before the data
 flit does.
+
+The downstream step of a tracker clears when th_mem takes its command into
+the request register, which can be many cycles before a tx_req credit lets
+the flit leave. th_mem therefore also reports, by tracker index, the cycle
+in which a tracker's request flit is on tx_req. The report is registered at
+the unit boundary, and th_trk_steps keeps one bit per tracker from the
+command to that report. RespSepData waits for the bit to clear, so it never
+reaches tx_rsp before its ReadNoSnpSep has left on tx_req. No other response
+needs the bit, because every other response that follows a downstream
+request also waits for a subordinate response or a data flit that cannot
+come before the request has left. Assertions check that a tracker has at
+most one request between th_mem and the link and never frees while one is
+there.
 
 Errors from the write-back pool, from subordinate responses and from
 subordinate data leave th_mem on three lanes, so errors that fall in one
@@ -1420,7 +1433,9 @@ Multicast send stage   A tracker is       Taken from the table output in the nex
 
 A multicast grant waits in a cycle in which a forwarding entry reads the
 table. This costs no flit, because multicast sends only while the forwarding
-queue and stage are both empty. A forwarding command that finds the queue
+queue and stage are both empty. Apart from that, a multicast snoop is sent
+with any credit in hand, so a partner that returns one credit at a time
+still receives every snoop. A forwarding command that finds the queue
 empty and the stage free goes straight into the stage with its fields, since
 its row is written in that same cycle. A forwarding snoop therefore still
 leaves on the cycle after its command, as in section 6. A command never
