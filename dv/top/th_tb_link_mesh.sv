@@ -64,6 +64,7 @@ module th_tb_link_mesh
   longint first_rx_credit;
   longint deliveries;
   int     reset_edges = 0;
+  bit     tx_credit_hold = 1'b0;
 
   initial begin
     if (!$value$plusargs("STALL_PCT=%d", stall_pct)) stall_pct = 0;
@@ -190,7 +191,7 @@ module th_tb_link_mesh
           $fatal(1, "mesh %s: slice sent to absent node %0d", NAME, target_of(entry.flit));
         push_node(entry);
       end
-      if (HOME_TX && tx_credits < int'(LINK_TX_CREDITS) && !stall()) begin
+      if (HOME_TX && tx_credits < int'(LINK_TX_CREDITS) && !tx_credit_hold && !stall()) begin
         o_tx_lcrdv <= 1'b1;
         tx_credits++;
         if (tx_credits > tx_credits_max) tx_credits_max = tx_credits;
@@ -252,6 +253,16 @@ module th_tb_link_mesh
 
   function automatic int home_credits();
     return rx_credits;
+  endfunction
+
+  // Credits the slice holds on its transmit side
+  function automatic int slice_tx_credits();
+    return tx_credits;
+  endfunction
+
+  // While held, no transmit credit is returned to the slice
+  function automatic void hold_tx_credits(bit on);
+    tx_credit_hold = on;
   endfunction
 
 endmodule

@@ -111,6 +111,9 @@ module th_tb_subordinate
   int         line_hold   [line_addr_t];
   int         comp_hold   [line_addr_t];
 
+  // every read waits until this cycle, -1 for none
+  longint     reads_held_until = -1;
+
   // power failure
   longint     drop_cycle;
   longint     dropped_at = -1;
@@ -406,7 +409,7 @@ module th_tb_subordinate
         dat_flit_t  d;
         timed_rsp_t entry;
         resp_err_e  err;
-        if (i_cycle < op.t_ready) return 1'b0;
+        if (i_cycle < op.t_ready || i_cycle < reads_held_until) return 1'b0;
         err        = pick_err(sub);
         d          = '0;
         d.src_id   = node_of(sub);
@@ -533,6 +536,7 @@ module th_tb_subordinate
     line_hold.delete();
     comp_hold.delete();
     wb_waiting.delete();
+    reads_held_until = -1;
     next_op = 0;
     for (int s = 0; s < num_subs; s++) begin
       for (int d = 0; d < int'(NUM_DBIDS); d++) dbid_op[s][d] = -1;
@@ -672,6 +676,11 @@ module th_tb_subordinate
   function automatic void hold_line(line_addr_t addr, int cycles);
     if (cycles == 0) line_hold.delete(addr);
     else line_hold[addr] = cycles;
+  endfunction
+
+  // Answer no read, of any line, before the given cycle
+  function automatic void hold_reads_until(longint at);
+    reads_held_until = at;
   endfunction
 
   // Add cycles between the data and the Comp of the next write of one line
