@@ -36,6 +36,14 @@ package th_ref_pkg;
     CMD_REQUEST           = 4'd8
   } cmd_kind_e;
 
+  // Write data of a raw request: sent at its DBID, held for the test, or
+  // never sent
+  typedef enum logic [1:0] {
+    RAW_DATA_SEND,
+    RAW_DATA_HOLD,
+    RAW_DATA_DROP
+  } raw_data_e;
+
   localparam int unsigned ATOMIC_OPERAND_BYTES = 32;
 
   // The fields after delay are read only by CMD_REQUEST. The line address is
@@ -92,6 +100,16 @@ package th_ref_pkg;
     return op inside {REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY, REQ_READ_SHARED, REQ_READ_UNIQUE,
                       REQ_READ_PREFER_UNIQUE, REQ_MAKE_READ_UNIQUE, REQ_CLEAN_UNIQUE,
                       REQ_MAKE_UNIQUE, REQ_WRITE_EVICT_OR_EVICT};
+  endfunction
+
+  // Requests that send write data after their DBID. The zero writes and
+  // WriteEvictOrEvict never do, so the error responder answers them with Comp.
+  function automatic logic carries_write_data(req_opcode_e op);
+    return op inside {REQ_WRITE_NO_SNP_PTL, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_UNIQUE_PTL,
+                      REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_FULL_STASH,
+                      [REQ_WRITE_BACK_PTL : REQ_WRITE_EVICT_FULL],
+                      [REQ_WRITE_NO_SNP_FULL_CLEAN_SH : REQ_WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP]} ||
+        is_atomic(op);
   endfunction
 
   // A generic request command with the usual field values: a whole line,

@@ -278,6 +278,8 @@ module th_tb_cluster
   timed_rsp_t  ack_q                [NUM_CLUSTERS] [              $];
 
   // hooks
+  raw_data_e   raw_data_mode        [NUM_CLUSTERS];
+  dat_flit_t   raw_data_held        [NUM_CLUSTERS] [              $];
   int          comp_ack_delay       [NUM_CLUSTERS];
   int          comp_ack_hold        [NUM_CLUSTERS] [    line_addr_t];
   int          cancel_next          [NUM_CLUSTERS];
@@ -854,19 +856,18 @@ module th_tb_cluster
         end
       end
       PHASE_NONE:
-      if (txn[c][idx].flow == FLOW_RAW && has_write_data(txn[c][idx].req.opcode))
-        dat_q[c].push_back(make_dat(
-                           c,
-                           tgt,
-                           dbid,
-                           is_copy_back(
-                               txn[c][idx].req.opcode
-                           ) ? DAT_COPY_BACK_WR_DATA : DAT_NON_COPY_BACK_WR_DATA,
-                           RESP_I,
-                           txn[c][idx].wdata,
-                           txn[c][idx].wbe,
-                           txn[c][idx].req.qos
-                           ));
+      if (txn[c][idx].flow == FLOW_RAW && carries_write_data(txn[c][idx].req.opcode)) begin
+        dat_flit_t d;
+        d = make_dat(c, tgt, dbid,
+                     is_copy_back(txn[c][idx].req.opcode) ? DAT_COPY_BACK_WR_DATA :
+                                                            DAT_NON_COPY_BACK_WR_DATA,
+                     RESP_I, txn[c][idx].wdata, txn[c][idx].wbe, txn[c][idx].req.qos);
+        case (raw_data_mode[c])
+          RAW_DATA_HOLD: raw_data_held[c].push_back(d);
+          RAW_DATA_DROP: ;
+          default:       dat_q[c].push_back(d);
+        endcase
+      end
       default: fail(c, "operand phase not modelled");
     endcase
     txn[c][idx].data_sent = 1'b1;
@@ -1109,7 +1110,7 @@ module th_tb_cluster
                                     dwt_comp_cycle[dwt_key(c, idx)] >= sent))
               fail(c, $sformatf("Comp for a DWT write sent at %0d before the subordinate's Comp",
                                 sent));
-            if (flow == FLOW_RAW && !has_write_data(txn[c][idx].req.opcode))
+            if (flow == FLOW_RAW && !carries_write_data(txn[c][idx].req.opcode))
               txn[c][idx].data_sent = 1'b1;
             try_finish_write(c, idx);
           end
@@ -1716,6 +1717,7 @@ module th_tb_cluster
       dat_q[c].delete();
       ack_q[c].delete();
       comp_ack_hold[c].delete();
+      raw_data_held[c].delete();
       delay_until[c]   = -1;
       ordered_open[c]  = -1;
       last_data_src[c] = '0;
@@ -1748,6 +1750,7 @@ module th_tb_cluster
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       comp_ack_delay[c] = 0;
       cancel_next[c]    = 0;
+      raw_data_mode[c]  = RAW_DATA_SEND;
     end
     default_weights();
     clear_all();
@@ -1915,6 +1918,17 @@ module th_tb_cluster
     txn[c][idx].wdata = data;
     txn[c][idx].wbe   = be;
     return idx;
+  endfunction
+
+  // How the write data of later raw requests of a cluster is sent
+  function automatic void set_raw_data(int c, raw_data_e mode);
+    raw_data_mode[c] = mode;
+  endfunction
+
+  // Send the held raw write data of a cluster, one flit per cycle from the
+  // next cycle on
+  function automatic void release_raw_data(int c);
+    while (raw_data_held[c].size() > 0) dat_q[c].push_back(raw_data_held[c].pop_front());
   endfunction
 
   // Delay every CompAck of a cluster

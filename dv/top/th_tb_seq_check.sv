@@ -1721,7 +1721,10 @@ module th_tb_seq_check
       end
       check_resp_err(t, f.resp_err, f.opcode.name());
       if (t.flow == "ErrorResponder") begin
-        if (f.dbid != ERR_DBID && kind == M_CDBID) fail(t, "error responder DBID is not 0xFF");
+        if (f.dbid != ERR_DBID) fail(t, "error responder DBID is not 0xFF");
+        if ((kind == M_CDBID) != th_ref_pkg::carries_write_data(t.req.opcode))
+          fail(t, $sformatf("error responder answers %s with %s", t.req.opcode.name(),
+                            f.opcode.name()));
         if (kind == M_CDBID) error_txn[int'(t.requester)] = t;
       end else begin
         take_tracker(t, int'(f.dbid));
