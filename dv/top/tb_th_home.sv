@@ -71,6 +71,9 @@ module tb_th_home
 
   localparam int unsigned NODES = NUM_NODES;
 
+  // A second node that is not a cluster, in the unused range
+  localparam int unsigned SPARE_NODE = 90;
+
   logic [NODES-1:0] present;
 
   always_comb begin
@@ -78,6 +81,7 @@ module tb_th_home
     for (int n = 0; n < int'(NUM_CLUSTERS); n++) present[n] = 1'b1;
     for (int n = 0; n < int'(NUM_SUBS); n++) present[int'(NODE_DDR_BASE)+n] = 1'b1;
     present[DEVICE_NODE] = 1'b1;
+    present[SPARE_NODE]  = 1'b1;
   end
 
   logic                    req_in_valid       [NODES];
@@ -471,7 +475,10 @@ module tb_th_home
       .i_node_dat_flit (dat_out_flit)
   );
 
-  // non-cluster requester
+  // Non-cluster requester. Each flit leaves from the node named by its SrcID,
+  // DEVICE_NODE or SPARE_NODE.
+  int                         dev_req_node = DEVICE_NODE;
+  int                         dev_dat_node = DEVICE_NODE;
   logic                       dev_req_valid;
   logic      [REQ_FLIT_W-1:0] dev_req_flit;
   logic                       dev_dat_valid;
@@ -489,15 +496,25 @@ module tb_th_home
       dev_dat_valid <= 1'b0;
       dev_req_flit  <= '0;
       dev_dat_flit  <= '0;
+      dev_req_node  <= DEVICE_NODE;
+      dev_dat_node  <= DEVICE_NODE;
     end else begin
       dev_req_valid <= dev_req_q.size() > 0;
-      if (dev_req_q.size() > 0) dev_req_flit <= dev_req_q.pop_front();
+      if (dev_req_q.size() > 0) begin
+        dev_req_node <= (dev_req_q[0].src_id == node_id_t'(SPARE_NODE)) ? SPARE_NODE : DEVICE_NODE;
+        dev_req_flit <= dev_req_q.pop_front();
+      end
       dev_dat_valid <= dev_dat_q.size() > 0;
-      if (dev_dat_q.size() > 0) dev_dat_flit <= dev_dat_q.pop_front();
+      if (dev_dat_q.size() > 0) begin
+        dev_dat_node <= (dev_dat_q[0].src_id == node_id_t'(SPARE_NODE)) ? SPARE_NODE : DEVICE_NODE;
+        dev_dat_flit <= dev_dat_q.pop_front();
+      end
       if (rsp_out_valid[DEVICE_NODE])
         dev_rsp_seen.push_back(rsp_flit_t'(rsp_out_flit[DEVICE_NODE]));
-      if (dat_out_valid[DEVICE_NODE]) dev_dat_seen++;
-      if (snp_out_valid[DEVICE_NODE]) $fatal(1, "snoop sent to non-cluster node %0d", DEVICE_NODE);
+      if (rsp_out_valid[SPARE_NODE]) dev_rsp_seen.push_back(rsp_flit_t'(rsp_out_flit[SPARE_NODE]));
+      if (dat_out_valid[DEVICE_NODE] || dat_out_valid[SPARE_NODE]) dev_dat_seen++;
+      if (snp_out_valid[DEVICE_NODE] || snp_out_valid[SPARE_NODE])
+        $fatal(1, "snoop sent to a non-cluster node");
     end
   end
 
@@ -543,10 +560,10 @@ module tb_th_home
       sub_dat_valid_in[s] = dat_out_valid[int'(NODE_DDR_BASE)+s];
       sub_dat_flit_in[s] = dat_out_flit[int'(NODE_DDR_BASE)+s];
     end
-    req_in_valid[DEVICE_NODE] = dev_req_valid;
-    req_in_flit[DEVICE_NODE]  = dev_req_flit;
-    dat_in_valid[DEVICE_NODE] = dev_dat_valid;
-    dat_in_flit[DEVICE_NODE]  = dev_dat_flit;
+    req_in_valid[dev_req_node] = dev_req_valid;
+    req_in_flit[dev_req_node]  = dev_req_flit;
+    dat_in_valid[dev_dat_node] = dev_dat_valid;
+    dat_in_flit[dev_dat_node]  = dev_dat_flit;
   end
 
   // Nothing may reach a node that only ever sends: clusters get no requests,
@@ -1590,6 +1607,7 @@ module tb_th_home
 `include "th_tests_model.svh"
 `include "th_tests_feature.svh"
 `include "th_tests_err.svh"
+`include "th_tests_ingress.svh"
 `include "th_tests_maint.svh"
 `include "th_tests_mutant.svh"
 `include "th_tests_regs.svh"
