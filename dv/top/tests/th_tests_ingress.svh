@@ -206,7 +206,7 @@
   // RELEASE_AT cycles after the first request. The pool fills, and the
   // RetryAcks outrun the PCrdGrants by more than the 264 retries that the
   // class queues hold, so the overflow counts are used.
-  localparam int unsigned INGRESS_STALL_WINDOW = 3000;
+  localparam longint INGRESS_STALL_WINDOW = 3000;
 
   task automatic test_retry_store_overflow();
     int     per_cluster;
@@ -241,8 +241,7 @@
       end
       if (cycle - (ingress_progress_at > released ? ingress_progress_at : released) >
           INGRESS_STALL_WINDOW)
-        $fatal(1, {"%s: hang, no RetryAck, PCrdGrant or completion for %0d cycles at cycle %0d. ",
-                   "%0d of %0d requests open, %0d RetryAcks, %0d PCrdGrants, %0d retries waiting"},
+        $fatal(1, "%s: hang, no RetryAck, PCrdGrant or completion for %0d cycles at cycle %0d, %0d of %0d requests open, %0d RetryAcks, %0d PCrdGrants, %0d retries waiting",
                test_name, INGRESS_STALL_WINDOW, cycle, u_cluster.open_requests(),
                num_clusters * per_cluster, u_cluster.retries_seen, u_cluster.grants_seen,
                ingress_waiting);
@@ -351,7 +350,7 @@
   // WriteEvictOrEvict owes no data, so its answer is Comp and the next
   // refused request behind it is answered at once. Nothing is logged after
   // the two requests, in particular no data time-out.
-  localparam int unsigned INGRESS_PROMPT = 100;
+  localparam longint INGRESS_PROMPT = 100;
 
   task automatic weoe_follow_up(int node, int txn, longint since, string what);
     int     index;
@@ -425,10 +424,10 @@
   // late. A time-out cannot be reported before T + 1024, and o_irq follows
   // a report by three cycles. TIMEOUT_SLACK is this testbench's allowance
   // for the report after the window ends.
-  localparam int unsigned ERR_WINDOW = 1024;
-  localparam int unsigned IRQ_DELAY = 3;
-  localparam int unsigned TIMEOUT_SLACK = 8;
-  localparam int unsigned CREDIT_HOLD = 1500;
+  localparam longint ERR_WINDOW = 1024;
+  localparam longint IRQ_DELAY = 3;
+  localparam longint TIMEOUT_SLACK = 8;
+  localparam longint CREDIT_HOLD = 1500;
 
   int timeout_cluster = 3;
 
