@@ -19,19 +19,22 @@ one loop per cycle, so the simulator builds one copy of each model's code.
 =======================  =====================================================
 Module                   Contents
 =======================  =====================================================
-``tb_th_home``           Clock, reset, watchdog, node wiring, port monitors,
-                         directed and random tests, test selection
+``tb_th_home``           Clock, reset, watchdog, node wiring, requesters at
+                         nodes 40 and 90 outside the clusters, port
+                         monitors, directed and random tests, test selection
 ``th_tb_cluster``        32 cluster caches (UC, UD, SC, SD, I) with silent
                          clean eviction, request issue, retry and PCrdGrant
                          handling, snoop answers and the random request stream
 ``th_tb_subordinate``    Eight DDR and two persistent-memory subordinates with
                          DMT, DWT, ReadNoSnpSep, ReadReceipt, cancellation,
                          per-address ordering, error injection, a volatile
-                         write buffer that a power failure drops, and a mode
-                         that answers each write with one CompDBIDResp
+                         write buffer that a power failure drops, a mode
+                         that answers each write with one CompDBIDResp, and
+                         a hold on every read until a given cycle
 ``th_tb_link_mesh``      One credit link per channel between the slice and
                          every node, with a transit time of 2 to 4 cycles
-                         drawn per flit and random credit stalls
+                         drawn per flit, random credit stalls and a hold on
+                         the slice's transmit credits
 ``th_tb_apb``            APB4 requester tasks
 ``th_tb_checkers``       Model assertions, SF superset, final image, array
                          access and fault injection
@@ -364,8 +367,9 @@ Message                  Checks
 =======================  =====================================================
 Responses to R           TxnID of R, one tracker DBID per transaction, QoS of
                          the request, RespErr OK (EXOK only for Excl, NDERR
-                         only from the error responder, with DBID 0xFF on
-                         CompDBIDResp)
+                         only from the error responder). The error responder
+                         answers with DBID 0xFF, and with CompDBIDResp
+                         exactly for the opcodes that carry write data
 CompData to R            HomeNID, all bytes enabled except for atomics
 Snoops                   SrcID, TxnID the tracker, never to R except for
                          atomics, one open snoop per cluster, DoNotGoToSD on
@@ -693,7 +697,41 @@ c3_grant_run              Every cluster keeps eight wide-set retry-mix         f
 c7_copy_back_owner        Combined copy-backs from a sharer and from the SD    reduced   678
                           owner with the CMO class on, and a WriteBackFull
                           from the owner, then reads that show the SF
+retry_store_overflow      Every cluster keeps 32 (or 16) ReadShared open with  reduced   690, 691
+                          random classes while the subordinates hold every
+                          read for 2,600 cycles, so more retries wait than
+                          the class queues hold. Every request completes,
+                          and grants follow RetryAck order where section 7.2
+                          of the interface specification requires it
+malformed_size6_offset    Every opcode with Size 6 and offset 8 (line          reduced   692
+                          opcodes) or 32 (the others) while another cluster
+                          holds the line: the error responder's answer,
+                          ERR_MALFORMED, and no snoop, downstream request,
+                          SF or SLC change
+malformed_weoe            WriteEvictOrEvict with Size 5 from cluster 2 and     reduced   693
+                          from node 90: Comp with NDERR, and the refused
+                          request behind it answered within 100 cycles
+err_timeout_from_send     The error responder's data window (below)            reduced   694
 ========================  ===================================================  ========  ======
+
+retry_store_overflow reports a hang when no RetryAck, PCrdGrant or
+completion is seen for 3,000 cycles after the reads are released. A retry
+counts as queued when fewer than 247 retries wait at the ports, because a
+class queue is full only when 255 are taken and up to 8 RetryAcks may not
+yet have left. While the oldest waiting retry of a class counts as queued,
+the next grant of that class must go to its cluster.
+
+In err_timeout_from_send the tx_rsp partner first returns no credit until
+the slice has spent its 15, and the CompDBIDResp of a malformed
+WriteUniqueFull from cluster 3 waits 1,500 cycles for one. Its data follows
+at once, and nothing but ERR_MALFORMED may be logged. With tx_rsp free, the
+data transit is fixed at 2 cycles and the data is placed on rx_dat at T +
+1020, T + 1024 and T + 1025, or never sent, where T is the cycle of the
+CompDBIDResp on tx_rsp. Data at T + 1024 or earlier is taken with nothing
+logged. Late or missing data is logged as ERR_DATA_TIMEOUT, and ``o_irq``
+must rise between T + 1027 and T + 1035. The lower bound is the last window
+cycle plus the three cycles from a report to ``o_irq``, and the upper bound
+is an allowance of this testbench.
 
 In cb_ptl_state_i cluster 1 holds a line UD with a few bytes stored and sends
 WriteBackPtl four cycles after cluster 2's request (CleanShared, then
