@@ -500,10 +500,8 @@ module th_tb_seq_check
       add("OnceRead",   "owner, DCT fallback, SLC",       "-", "REQ; SNPONCEF<REQ; SRESP=I<SNPONCEF; HDATA=I<SRESP; ACK~<HDATA");
       add("OnceRead",   "owner, DCT fallback, memory",    "-", {"REQ; SNPONCEF<REQ; SRESP=I<SNPONCEF; ", MEM, "; HDATA=I<SRESP,SDATAH; ACK~<HDATA"});
       add("OnceRead",   "owner, no DCT, snoop data",      "-", "REQ; SNPONCE<REQ; SRDATA=UC,SC,SD,I<SNPONCE; HDATA=I<SRDATA; ACK~<HDATA");
-      add("OnceRead",   "owner, no DCT, SLC",             "-", "REQ; SNPONCE<REQ; SRESP<SNPONCE; HDATA=I<SRESP; ACK~<HDATA");
-      add("OnceRead",   "owner, no DCT, memory",          "-", {"REQ; SNPONCE<REQ; SRESP<SNPONCE; ", MEM, "; HDATA=I<SRESP,SDATAH; ACK~<HDATA"});
-      add("OnceRead",   "owner, no DCT, DMT",             "1", "REQ; SNPONCE<REQ; SRESP<SNPONCE; DSDMT<SRESP; SDMT=UC<DSDMT; SRR<DSDMT; ACKM<SDMT");
-      add("OnceRead",   "owner, no DCT, Sep",             "0", "REQ; SNPONCE<REQ; SRESP<SNPONCE; DSSEP<SRESP; RSEP=I<DSSEP; SSEP=I<DSSEP; SRR<DSSEP");
+      add("OnceRead",   "owner, no DCT, SLC",             "-", "REQ; SNPONCE<REQ; SRESP=I,SC,UC<SNPONCE; HDATA=I<SRESP; ACK~<HDATA");
+      add("OnceRead",   "owner, no DCT, memory",          "-", {"REQ; SNPONCE<REQ; SRESP=I,SC,UC<SNPONCE; ", MEM, "; HDATA=I<SRESP,SDATAH; ACK~<HDATA"});
       add("ReadNoSnp",  "SLC",                            "-", "REQ; HDATA=I<REQ; ACK~<HDATA");
       add("ReadNoSnp",  "memory",                         "-", {"REQ; ", MEM, "; HDATA=I<SDATAH; ACK~<HDATA"});
       add("ReadNoSnp",  "DMT",                            "1", {"REQ; ", DMT});
@@ -1436,7 +1434,7 @@ module th_tb_seq_check
         return (form == 0 && resp inside {RESP_SC, RESP_I}) ||
             (form == 1 && resp inside {RESP_SC, RESP_SC_PD, RESP_I, RESP_I_PD});
         SNP_ONCE:
-        return (form == 0 && resp inside {RESP_I, RESP_SC, RESP_UC, RESP_SD}) ||
+        return (form == 0 && resp inside {RESP_I, RESP_SC, RESP_UC}) ||
             (form == 1 && resp inside {RESP_UC, RESP_SC, RESP_SD, RESP_I});
         SNP_UNIQUE, SNP_CLEAN_INVALID:
         return (form == 0 && resp == RESP_I) || (form == 1 && resp inside {RESP_I, RESP_I_PD}) ||
@@ -1542,6 +1540,37 @@ module th_tb_seq_check
       record(t, kind, 0, k);
     endfunction
 
+    // Clusters seen to hold a line dirty. A clean unique copy may turn UD
+    // without a message, so a cluster missing here may still be dirty.
+    bit dirty_holder[line_addr_t][int];
+
+    function void note_dirty(line_addr_t line, int c, logic dirty);
+      if (dirty) dirty_holder[line][c] = 1'b1;
+      else if (dirty_holder.exists(line)) begin
+        dirty_holder[line].delete(c);
+        if (dirty_holder[line].size() == 0) dirty_holder.delete(line);
+      end
+    endfunction
+
+    function logic held_dirty(line_addr_t line, int c);
+      return dirty_holder.exists(line) && dirty_holder[line].exists(c);
+    endfunction
+
+    // A snoopee keeps SD as SD and UD behind Resp UC, and every other answer
+    // leaves it clean or invalid.
+    function void note_answer(line_addr_t line, int c, resp_state_e resp);
+      if (resp == RESP_SD) note_dirty(line, c, 1'b1);
+      else if (resp != RESP_UC) note_dirty(line, c, 1'b0);
+    endfunction
+
+    // A MakeReadUnique requester that still holds its copy dirty ends in UD
+    // whatever the grant, so its mark is kept on a clean unique grant.
+    function void note_grant(txn_c t, resp_state_e resp);
+      if (resp == RESP_UC_PD) note_dirty(t.line, int'(t.requester), 1'b1);
+      else if (!(resp == RESP_UC && t.req.opcode == REQ_MAKE_READ_UNIQUE))
+        note_dirty(t.line, int'(t.requester), 1'b0);
+    endfunction
+
     function void on_snoop_answer(node_id_t c, int k, int form, resp_state_e resp,
                                             resp_state_e fwd_state);
       txn_c        t;
@@ -1563,6 +1592,10 @@ module th_tb_seq_check
       if (!answer_allowed(op, form, resp, fwd_state))
         fail(t, $sformatf("answer form %0d Resp %0d FwdState %0d to %s", form, resp, fwd_state,
                           op.name()));
+      if (op == SNP_ONCE && form == 0 && held_dirty(t.line, int'(c)))
+        fail(t, $sformatf("SnpResp Resp %0d to SnpOnce from cluster %0d, which holds the line dirty",
+                          resp, c));
+      note_answer(t.line, int'(c), resp);
       if (op inside {SNP_STASH_UNIQUE, SNP_STASH_SHARED}) kind = M_SSTASHR;
       else if (form == 3) kind = M_SFWDED;
       else if (form == 0) kind = M_SRESP;
@@ -1763,6 +1796,7 @@ module th_tb_seq_check
       check_resp_err(t, f.resp_err, "CompData");
       check_exclusive_err(t, M_HDATA, f.resp_err, int'(f.resp));
       take_tracker(t, int'(f.dbid));
+      note_grant(t, f.resp);
       record(t, M_HDATA, int'(f.resp));
     endfunction
 
@@ -1911,6 +1945,7 @@ module th_tb_seq_check
               if (f.resp == RESP_I && f.be != '0) fail(t, "CopyBackWrData Resp I with bytes enabled");
               if (f.resp != RESP_I && t.req.opcode != REQ_WRITE_BACK_PTL && f.be != '1)
                 fail(t, "full copy-back without every byte enabled");
+              note_dirty(t.line, int'(t.requester), 1'b0);
               record(t, M_CBDATA, int'(f.resp));
             end
             default: begin
@@ -2012,6 +2047,7 @@ module th_tb_seq_check
         op.got_data = 1'b1;
         if (op.kind == M_DSDMT && f.opcode != DAT_COMP_DATA) fail(t, "DMT data is not CompData");
         if (op.kind == M_DSSEP && f.opcode != DAT_DATA_SEP_RESP) fail(t, "Sep data is not DataSepResp");
+        note_grant(t, f.resp);
         record(t, op.kind == M_DSDMT ? M_SDMT : M_SSEP, int'(f.resp));
       end else begin
         if (f.opcode != DAT_COMP_DATA) fail(t, $sformatf("cluster sent %s", f.opcode.name()));
@@ -2019,6 +2055,7 @@ module th_tb_seq_check
           fail(t, $sformatf("CompData from cluster %0d, which got no forwarding snoop", f.src_id));
         if (int'(f.dbid) != t.tracker) fail(t, "DCT CompData DBID is not the snoop TxnID");
         if (f.be != '1) fail(t, "DCT CompData without every byte enabled");
+        note_grant(t, f.resp);
         record(t, M_ODATA, int'(f.resp));
       end
     endfunction
@@ -2041,6 +2078,7 @@ module th_tb_seq_check
       expect_has_mask_q.delete();
       retry_expect.delete();
       ambiguous.delete();
+      dirty_holder.delete();
     endfunction
 
     // ---------------------------------------------------------------------------
