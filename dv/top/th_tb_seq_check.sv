@@ -1760,6 +1760,9 @@ module th_tb_seq_check
         take_tracker(t, int'(f.dbid));
       end
       check_exclusive_err(t, kind, f.resp_err, int'(f.resp));
+      // A MakeUnique requester may hold the line clean until it writes it.
+      if (kind == M_COMP && t.req.opcode == REQ_MAKE_UNIQUE)
+        note_dirty(t.line, int'(t.requester), 1'b0);
       record(t, kind, int'(f.resp));
     endfunction
 
@@ -2078,7 +2081,6 @@ module th_tb_seq_check
       expect_has_mask_q.delete();
       retry_expect.delete();
       ambiguous.delete();
-      dirty_holder.delete();
     endfunction
 
     // ---------------------------------------------------------------------------
@@ -2151,6 +2153,7 @@ module th_tb_seq_check
     chk.now = i_cycle;
     if (!i_rst_n) begin
       if (chk.open_txns.size() > 0) chk.clear_all();
+      chk.dirty_holder.delete();
     end else begin
       if (i_rx_req_flitv) chk.on_request(req_flit_t'(i_rx_req_flit));
       if (i_tx_req_flitv) chk.on_tx_req(req_flit_t'(i_tx_req_flit));
