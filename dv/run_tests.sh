@@ -64,7 +64,9 @@ case ${1:-} in
     exit 0 ;;
   --run)
     # A test passes when the simulator exits 0 and prints its PASS line.
-    # Tests marked xfail are listed known issues and do not fail the run.
+    # An xfail=<tag> line is a listed known issue. It counts as XFAIL only
+    # when the run exits 0 with its own SHORTFALL line and no error line, so
+    # any other check that fires still fails the run.
     kind=$2 name=$3 bin=$4 seed=$5 expect=$6
     shift 6
     log=$build/logs/$kind-$name-$seed-$(basename "$(dirname "$bin")").log
@@ -75,16 +77,29 @@ case ${1:-} in
       mkdir -p "$build/dat"
       cov_args=(+verilator+coverage+file+"$dat")
     fi
-    if [[ -x $bin ]] && timeout 1200 "$bin" +verilator+rand+reset+2 \
-         +verilator+seed+"$seed" "${cov_args[@]}" "$@" >"$log" 2>&1 && grep -q "^PASS" "$log"; then
+    rc=1
+    if [[ -x $bin ]]; then
+      timeout 1200 "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" "${cov_args[@]}" \
+        "$@" >"$log" 2>&1
+      rc=$?
+    fi
+    if [[ $rc -eq 0 ]] && grep -q "^PASS" "$log"; then
       status=PASS
     else
       status=FAIL
       # Only a passing run adds its points
       [[ $coverage == 1 ]] && rm -f "$dat"
     fi
-    if [[ $expect == xfail ]]; then
-      [[ $status == PASS ]] && status=XPASS || status=XFAIL
+    if [[ $expect == xfail=* ]]; then
+      tag=${expect#xfail=}
+      if [[ $status == PASS ]]; then
+        status=XPASS
+      elif [[ -n $tag && $rc -eq 0 ]] &&
+           [[ $(grep -c "^SHORTFALL " "$log") -eq 1 ]] &&
+           grep -q "^SHORTFALL $tag: " "$log" &&
+           ! grep -qE '%Error|%Fatal|Assertion failed' "$log"; then
+        status=XFAIL
+      fi
     fi
     echo "$SECONDS s $status $kind $name seed=$seed $(basename "$(dirname "$bin")")" >>"$build/times.txt"
     echo "$status $kind $name seed=$seed $*"
@@ -108,13 +123,33 @@ rm -f "$build/top_builds.txt.new"
 runs=$build/run_list.txt
 : >"$runs"
 
-# unit_tests.txt: name folder top seeds [xfail] [-Gparameter=value ...],
+# A list line marks a known issue with xfail=<tag>, the tag of the one
+# shortfall its test may report. A bare xfail names none, so it fails.
+expect_of() {
+  local first=${1%% *}
+  case $first in
+    xfail=*) echo "$first" ;;
+    xfail) echo "xfail=" ;;
+    *) echo pass ;;
+  esac
+}
+
+rest_of() {
+  local first=${1%% *}
+  if [[ $first == xfail || $first == xfail=* ]]; then
+    [[ $1 == *' '* ]] && echo "${1#* }"
+  else
+    echo "$1"
+  fi
+}
+
+# unit_tests.txt: name folder top seeds [xfail=<tag>] [-Gparameter=value ...],
 # with several seeds separated by commas
 grep -v '^\s*\(#\|$\)' dv/tests/cases/unit_tests.txt |
   while read -r name dir top seeds rest; do
     [[ -n $filter && $name != *$filter* ]] && continue
-    expect=pass
-    if [[ $rest == xfail* ]]; then expect=xfail; rest=${rest#xfail}; fi
+    expect=$(expect_of "$rest")
+    rest=$(rest_of "$rest")
     echo "$name $dir $top $rest" | sed 's/ *$//' >>"$build/unit_builds.txt.new"
     for seed in ${seeds//,/ }; do
       echo "unit $name $build/unit/$name/sim $seed $expect" >>"$runs"
@@ -127,8 +162,8 @@ if [[ -f dv/tests/cases/top_tests.txt && ( -z $filter || $filter == top* ) ]]; t
   grep -v '^\s*\(#\|$\)' dv/tests/cases/top_tests.txt |
     while read -r name seed variant rest; do
       [[ $filter == top:* && $name != *${filter#top:}* ]] && continue
-      expect=pass
-      if [[ $rest == xfail* ]]; then expect=xfail; rest=${rest#xfail}; fi
+      expect=$(expect_of "$rest")
+      rest=$(rest_of "$rest")
       echo "$variant" >>"$build/top_builds.txt.new"
       for one_seed in ${seed//,/ }; do
         echo "top $name $build/top_$variant/sim $one_seed $expect +TEST=$name $rest" |

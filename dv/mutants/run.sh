@@ -86,6 +86,16 @@ row_of() {
 # Builds and runs
 # ---------------------------------------------------------------------------
 
+# The xfail=<tag> mark of a list line, when present, is not an argument
+without_xfail() {
+  local first=${1%% *}
+  if [[ $first == xfail || $first == xfail=* ]]; then
+    [[ $1 == *' '* ]] && echo "${1#* }"
+  else
+    echo "$1"
+  fi
+}
+
 # Builds go through run_tests.sh itself, started from a tree whose rtl/ is the
 # copy and whose dv/ is the copied testbench, so flags and file lists match.
 build_tree() {
@@ -93,7 +103,7 @@ build_tree() {
   rm -rf "$tree/out"
   if line=$(unit_line "$test"); then
     read -r name dir top _ rest <<<"$line"
-    rest=${rest#xfail}
+    rest=$(without_xfail "$rest")
     # shellcheck disable=SC2086
     BUILD_DIR=$tree/out memjob 2 "$tree/dv/run_tests.sh" --build-unit "$name" "$dir" "$top" $rest
     [[ -x $tree/out/unit/$name/sim ]]
@@ -117,7 +127,7 @@ run_tree() {
   else
     line=$(top_line "$test")
     read -r name seeds variant rest <<<"$line"
-    rest=${rest#xfail}
+    rest=$(without_xfail "$rest")
     # shellcheck disable=SC2206
     args=(+TEST="$name" $rest)
     bin=$tree/out/top_$variant/sim
