@@ -520,8 +520,7 @@ ReadShared, which must reach the model as a poisoned read.
 
 The top-level tests are listed in ``dv/tests/cases/top_tests.txt`` and run by
 ``make test``. They are given in the following table. A measurement test
-passes when it has run and printed its figure, and marks a missed target with
-``MISS``.
+prints its figure and fails when the figure misses its target.
 
 ======================  ===================================================  ========  =====
 Test                    Covers                                               Build     Seed
@@ -547,8 +546,12 @@ reset_maint             Maintenance written in the first cycle after reset   bot
 rs_owner_no_dct         DCT disabled, dirty write-back after the snoop       full      20
 err_single              Single-bit flips in SLC data, poison, SLC tag and    both      21, 501
                         SF tag, corrected data and the error log
-dct_latency             DCT snoop latency alone and during a 31-target       reduced   22
-                        invalidation, against 8 cycles
+dct_latency             DCT snoop latency against 8 cycles, alone and        both      22, 685
+                        during a back-invalidation that snoops all 32
+                        clusters, with the read sent one cycle later in
+                        each trial until it reaches rx_req after the last
+                        snoop of the broadcast. The read's line is in an
+                        SF and SLC set of its own
 ru_sharers              ReadUnique from one of 32 sharers                    reduced   23
 err_flip                Single and double flips in SLC data, poison, check   both      301, 503
                         bits, SLC and SF tags and the write-back pool, with
@@ -634,8 +637,23 @@ selftest_swmr,          fault (section 2)                                       
 selftest_image
 ======================  ===================================================  ========  =====
 
-A test that fails because of the design stays in the list marked ``xfail``
-and is listed as a known issue in the README.
+A test that fails because of the design stays in the list marked
+``xfail=<tag>`` and is listed as a known issue in the README. The tag names
+the one shortfall that the test may report. When that shortfall is the only
+fault, the test runs every other check of its own and of the end of the test,
+then prints one line ``SHORTFALL <tag>: <figure>`` in place of ``PASS`` and
+exits normally. A bare ``xfail`` names no shortfall and always fails. The
+results of a listed line are given in the following table.
+
+======  =====================================================================
+Result  Run of an ``xfail=<tag>`` line
+======  =====================================================================
+XPASS   Exit status 0 and a ``PASS`` line
+XFAIL   Exit status 0, exactly one ``SHORTFALL`` line, which carries the
+        listed tag, and no ``%Error``, ``%Fatal`` or failed assertion
+FAIL    Anything else, such as a bound, order or drain check, an assertion,
+        the watchdog, a time-out or a crash
+======  =====================================================================
 
 The random and model-based lines added for copy-backs and races are given in
 the following table. The random lines run 3,000 requests with all checks on,
@@ -689,7 +707,14 @@ r41_sub_write_timing      Immediate, WriteNoSnp and copy-back writes and SLC   r
 c3_grant_run              Every cluster keeps eight wide-set retry-mix         full      677
                           requests open, one of class 3. Grant runs and the
                           grants each class-3 re-send meets, with the waits
-                          to acceptance against the retry bounds
+                          to acceptance against the retry bounds. Its
+                          shortfall is that no class-3 re-send met a run of
+                          more than 14 grants
+c3_mix_start              The wide-set retry mix of section 9.3 with its own   full      690
+                          class weights, started from idle and driven for
+                          3,000 cycles. Every class-3 wait from the first
+                          RetryAck to acceptance against 200 cycles, the
+                          other classes against 1,500
 c7_copy_back_owner        Combined copy-backs from a sharer and from the SD    reduced   678
                           owner with the CMO class on, and a WriteBackFull
                           from the owner, then reads that show the SF

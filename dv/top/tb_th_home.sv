@@ -571,6 +571,9 @@ module tb_th_home
   longint data_seen_at [NUM_CLUSTERS][256];
   longint snp_fwd_seen;
   longint snp_multi_count = 0;
+  longint snp_multi_first = -1;
+  longint snp_multi_last = -1;
+  logic [NUM_CLUSTERS-1:0] snp_multi_targets = '0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -591,8 +594,12 @@ module tb_th_home
       if (tx_snp_flitv && s.opcode inside {SNP_SHARED_FWD, SNP_CLEAN_FWD, SNP_NOT_SHARED_DIRTY_FWD,
                                            SNP_ONCE_FWD, SNP_UNIQUE_FWD})
         snp_fwd_seen = cycle;
-      else if (tx_snp_flitv)
+      else if (tx_snp_flitv) begin
         snp_multi_count++;
+        if (snp_multi_first < 0) snp_multi_first = cycle;
+        snp_multi_last = cycle;
+        if (is_cluster(s.tgt_id)) snp_multi_targets[s.tgt_id] = 1'b1;
+      end
     end
   end
 
@@ -884,8 +891,11 @@ module tb_th_home
              u_cluster.worst_latency, u_cluster.worst_latency_op);
   endfunction
 
-  // End-of-test checks common to every test
-  event finish_start;
+  // End-of-test checks common to every test. A test that missed only its
+  // listed shortfall ends on a SHORTFALL line instead of PASS, after the same
+  // checks, so that run_tests.sh can tell it from any other failure.
+  event  finish_start;
+  string shortfall = "";
 
   initial begin
     int lines;
@@ -918,13 +928,19 @@ module tb_th_home
     if (u_seq.final_check(test_name) != 0)
       $fatal(1, "%s: %0d sequence errors", test_name, u_seq.error_count());
     $display("%s: %0d lines checked at the end", test_name, lines);
-    $display("PASS %s", test_name);
+    if (shortfall != "") $display("SHORTFALL %s", shortfall);
+    else $display("PASS %s", test_name);
     $finish;
   end
 
   task automatic finish();
     ->finish_start;
     forever @(posedge clk);
+  endtask
+
+  task automatic finish_short(string tag, string figure);
+    shortfall = {tag, ": ", figure};
+    finish();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1489,34 +1505,122 @@ module tb_th_home
     finish();
   endtask
 
-  // DCT snoop latency alone and behind a 31-target invalidation
+  // ---------------------------------------------------------------------------
+  // DCT snoop latency during a back-invalidation
+  // ---------------------------------------------------------------------------
+
+  localparam int DCT_SET = 37;
+  localparam int DCT_OWN_SET = 64;
+  localparam int DCT_OWNER = 1;
+  localparam int DCT_READER = 2;
+  localparam int DCT_TRIGGER = 0;
+  localparam int DCT_MAX_TRIALS = 96;
+
+  function automatic longint latest_request(int c);
+    longint latest = -1;
+    for (int i = 0; i < txn_ids; i++) if (req_seen_at[c][i] > latest) latest = req_seen_at[c][i];
+    return latest;
+  endfunction
+
+  // Line held UD by the owner, in an SF and SLC set of its own
+  task automatic dct_owned_line(line_addr_t addr);
+    run(DCT_OWNER, CMD_READ_UNIQUE, addr);
+    run(DCT_OWNER, CMD_STORE, addr);
+  endtask
+
+  // Every cluster reads the line, so the SF lists all of them for it.
+  // Clean lines leave the cluster caches silently and stay listed.
+  task automatic dct_share_all(line_addr_t addr);
+    for (int c = 0; c < num_clusters; c++)
+    if (u_cluster.peek_state(c, addr) == CS_I) run(c, CMD_READ_SHARED, addr);
+  endtask
+
+  // The DCT set line is the SF set of the back-invalidation, with tags from
+  // 1 up. Each trial sends a new tag into the full set, so one of the lines
+  // that all clusters hold is evicted, and the DCT read follows the trigger
+  // by one more cycle than in the trial before. The sweep ends once the DCT
+  // request reaches rx_req after the last snoop of the broadcast.
   task automatic test_dct_latency();
-    line_addr_t x;
-    line_addr_t x2;
-    line_addr_t y;
+    line_addr_t alone_line;
+    line_addr_t owned;
     longint     alone;
-    longint     loaded;
     longint     multicast;
-    x  = BASE + 42'h5100;
-    x2 = BASE + 42'h5101;
-    y  = BASE + 42'h5200;
+    longint     trigger_at;
+    longint     request_at;
+    longint     latency;
+    longint     offset;
+    longint     worst;
+    longint     worst_offset;
+    longint     worst_first;
+    longint     worst_last;
+    int         trials;
+    int         next_tag;
+    bit         swept;
+
     wait_first_credit();
-    run(1, CMD_READ_SHARED, x);
-    run(1, CMD_STORE, x);
-    run(3, CMD_READ_SHARED, x2);
-    run(3, CMD_STORE, x2);
-    for (int c = 1; c < num_clusters; c++) run(c, CMD_READ_SHARED, y);
+
+    // alone
+    alone_line = sf_line(DCT_OWN_SET - 1, 5);
+    dct_owned_line(alone_line);
     wait_quiet(20000);
+    measure_dct(DCT_READER, alone_line, alone, multicast);
+    $display("dct_latency: alone %0d cycles (target %0d)", alone, DCT_TARGET);
+    if (multicast != 0) $fatal(1, "dct_latency: %0d other snoops beside the lone DCT", multicast);
 
-    measure_dct(2, x, alone, multicast);
-    $display("dct_latency: alone %0d cycles (target %0d)%s", alone, DCT_TARGET,
-             alone > DCT_TARGET ? " MISS" : "");
+    // full SF set shared by every cluster
+    for (int t = 1; t <= sf_ways; t++) dct_share_all(sf_line(DCT_SET, t));
+    wait_quiet(200000);
+    next_tag = sf_ways + 1;
 
-    run(0, CMD_WRITE_UNIQUE_FULL, y);
-    repeat (3) @(posedge clk);
-    measure_dct(5, x2, loaded, multicast);
-    $display("dct_latency: during broadcast %0d cycles (target %0d, %0d multicast snoops)%s",
-             loaded, DCT_TARGET, multicast, loaded > DCT_TARGET ? " MISS" : "");
+    worst  = -1;
+    trials = 0;
+    swept  = 1'b0;
+    while (!swept) begin
+      if (trials == DCT_MAX_TRIALS)
+        $fatal(1, "dct_latency: broadcast not covered within %0d offsets", DCT_MAX_TRIALS);
+      owned = sf_line(DCT_OWN_SET + trials, 5);
+      dct_owned_line(owned);
+      wait_quiet(20000);
+
+      snp_fwd_seen      = -1;
+      snp_multi_first   = -1;
+      snp_multi_last    = -1;
+      snp_multi_targets = '0;
+      run(DCT_TRIGGER, CMD_READ_SHARED, sf_line(DCT_SET, next_tag));
+      repeat (trials) @(posedge clk);
+      run(DCT_READER, CMD_READ_SHARED, owned);
+      wait_quiet(20000);
+
+      trigger_at = latest_request(DCT_TRIGGER);
+      request_at = latest_request(DCT_READER);
+      if ($countones(snp_multi_targets) != num_clusters)
+        $fatal(1, "dct_latency: offset %0d: back-invalidation snooped %0d clusters, expected %0d",
+               trials, $countones(snp_multi_targets), num_clusters);
+      if (snp_fwd_seen < request_at || request_at < 0)
+        $fatal(1, "dct_latency: offset %0d: no forwarding snoop after the request", trials);
+      latency = snp_fwd_seen - request_at;
+      offset  = request_at - trigger_at;
+      if (latency > worst) begin
+        worst        = latency;
+        worst_offset = offset;
+        worst_first  = snp_multi_first - trigger_at;
+        worst_last   = snp_multi_last - trigger_at;
+      end
+      swept = request_at > snp_multi_last;
+
+      // the new line joins the set held by every cluster
+      dct_share_all(sf_line(DCT_SET, next_tag));
+      wait_quiet(50000);
+      next_tag++;
+      trials++;
+    end
+
+    $display("dct_latency: during a %0d-target back-invalidation, worst %0d cycles (target %0d) at offset %0d, broadcast %0d to %0d cycles after the trigger, %0d offsets",
+             num_clusters, worst, DCT_TARGET, worst_offset, worst_first, worst_last, trials);
+    if (alone > DCT_TARGET || worst > DCT_TARGET)
+      finish_short("dct_target", $sformatf(
+                   "alone %0d cycles, worst %0d cycles at offset %0d during the broadcast, target %0d",
+                   alone, worst, worst_offset, DCT_TARGET));
     finish();
   endtask
 

@@ -958,6 +958,8 @@
   longint       run_met_top_wait;
   int           run_top_behind_long;
   int           run_order_errors;
+  longint       run_worst_retry_at [NUM_QOS_CLASSES];
+  int           run_top_over;
 
   always @(posedge clk) begin
     if (rst_n && run_on) begin
@@ -997,16 +999,20 @@
               cls    = int'(left.flit.qos[3:2]);
               met    = int'(run_grants - left.grants_before);
               waited = cycle - run_retry_at[left.flit.src_id][left.flit.txn_id];
-              run_retry_at[left.flit.src_id][left.flit.txn_id] = -1;
               run_resent[cls]++;
-              if (waited > run_worst[cls]) run_worst[cls] = waited;
+              if (waited > run_worst[cls]) begin
+                run_worst[cls]          = waited;
+                run_worst_retry_at[cls] = run_retry_at[left.flit.src_id][left.flit.txn_id];
+              end
               if (cls == 3) begin
+                if (waited > PERF_WAIT_TARGET_TOP) run_top_over++;
                 if (met > run_met_top) begin
                   run_met_top      = met;
                   run_met_top_wait = waited;
                 end
                 if (met > RUN_TOP_MAX) run_top_behind_long++;
               end
+              run_retry_at[left.flit.src_id][left.flit.txn_id] = -1;
             end
           end
         end
@@ -1014,64 +1020,102 @@
     end
   end
 
-  // Every cluster keeps eight requests of the wide-set retry mix open, one of
-  // them class 3, with the subordinate latency of the measurement conditions.
-  // The credits of the first sweep are counted from reset, so the test runs
-  // on the first credits of the slice.
-  task automatic test_c3_grant_run();
-    longint start;
-    if (!u_sub.write_latency) case_fail("needs +SUB_WRITE_LATENCY, as in the measurement conditions");
-    run_credits      = 0;
-    run_grants       = 0;
-    run_last_grant   = -1;
-    run_length       = 0;
-    run_longest      = 0;
-    run_met_top      = 0;
-    run_met_top_wait = -1;
+  // Counters clear and the monitor starts before the first credit, because
+  // the credits of the first sweep are counted from reset.
+  task automatic run_start();
+    run_credits         = 0;
+    run_grants          = 0;
+    run_last_grant      = -1;
+    run_length          = 0;
+    run_longest         = 0;
+    run_met_top         = 0;
+    run_met_top_wait    = -1;
     run_top_behind_long = 0;
-    run_order_errors = 0;
+    run_top_over        = 0;
+    run_order_errors    = 0;
     run_queue.delete();
     for (int c = 0; c < num_clusters; c++)
     for (int t = 0; t < txn_ids; t++) run_retry_at[c][t] = -1;
     for (int k = 0; k < NUM_QOS_CLASSES; k++) begin
-      run_worst[k]  = 0;
-      run_resent[k] = 0;
+      run_worst[k]          = 0;
+      run_worst_retry_at[k] = -1;
+      run_resent[k]         = 0;
     end
     run_on = 1'b1;
     wait_first_credit();
+  endtask
 
+  // Wide-set retry mix for the given number of cycles, then drain
+  task automatic run_drive(logic top_always, longint cycles, output longint start);
     perf_atomics    = 1'b1;
     perf_mix        = PERF_RETRY_MIX;
     perf_base       = '0;
     perf_span       = PERF_WIDE_LINES;
     perf_classes    = 1;
-    perf_top_always = 1'b1;
+    perf_top_always = top_always;
     perf_driving    = 1'b1;
     start           = cycle;
-    repeat (RUN_CYCLES) @(posedge clk);
+    repeat (cycles) @(posedge clk);
     perf_driving = 1'b0;
     wait_quiet(200000);
     repeat (100) @(posedge clk);
     run_on = 1'b0;
+  endtask
 
+  // Checks every run test makes: credit order, drain, class-3 retries seen
+  // and the 1,500-cycle bound of classes 0 to 2
+  task automatic run_check(longint start);
     $display("%s: %0d grants, longest run %0d grants at most %0d cycles apart, %0d class-3 re-sends behind more than %0d grants, most grants met by a class-3 re-send %0d (waited %0d cycles)",
              test_name, run_grants, run_longest, RUN_GAP, run_top_behind_long, RUN_TOP_MAX,
              run_met_top, run_met_top_wait);
     $display("%s: longest wait from first RetryAck to acceptance per class %0d %0d %0d %0d cycles, re-sends %0d %0d %0d %0d",
              test_name, run_worst[0], run_worst[1], run_worst[2], run_worst[3], run_resent[0],
              run_resent[1], run_resent[2], run_resent[3]);
+    $display("%s: longest class-3 wait from a RetryAck %0d cycles after the start, %0d class-3 waits over %0d cycles",
+             test_name, run_worst_retry_at[3] - start, run_top_over, PERF_WAIT_TARGET_TOP);
     if (run_order_errors != 0)
       case_fail($sformatf("%0d rx_req credits matched no request flit", run_order_errors));
     if (run_queue.size() > int'(LINK_RX_DEPTH))
       case_fail($sformatf("%0d request flits never left the receive buffer", run_queue.size()));
+    if (run_resent[3] == 0) case_fail("no class-3 request was retried");
     for (int k = 0; k < 3; k++)
     if (run_worst[k] > PERF_WAIT_TARGET)
       case_fail($sformatf("class %0d waited %0d cycles, bound %0d", k, run_worst[k], PERF_WAIT_TARGET));
+  endtask
+
+  // Every cluster keeps eight requests of the wide-set retry mix open, one of
+  // them class 3, with the subordinate latency of the measurement conditions.
+  task automatic test_c3_grant_run();
+    longint start;
+    if (!u_sub.write_latency) case_fail("needs +SUB_WRITE_LATENCY, as in the measurement conditions");
+    run_start();
+    run_drive(1'b1, RUN_CYCLES, start);
+    run_check(start);
     if (run_worst[3] > PERF_WAIT_TARGET_TOP)
       case_fail($sformatf("class 3 waited %0d cycles, bound %0d", run_worst[3], PERF_WAIT_TARGET_TOP));
     if (run_top_behind_long == 0)
-      case_fail($sformatf("no class-3 re-send met a run of more than %0d grants (most %0d, longest run %0d)",
-                           RUN_TOP_MAX, run_met_top, run_longest));
+      finish_short("grant_run_not_built", $sformatf(
+                   "no class-3 re-send met a run of more than %0d grants (most %0d, longest run %0d)",
+                   RUN_TOP_MAX, run_met_top, run_longest));
+    finish();
+  endtask
+
+  // The wide-set retry mix from idle, with its own class weights, so that
+  // class-3 requests are retried while the first requests of every cluster
+  // still wait for rx_req
+  localparam longint MIX_START_CYCLES = 3000;
+
+  task automatic test_c3_mix_start();
+    longint start;
+    if (!u_sub.write_latency) case_fail("needs +SUB_WRITE_LATENCY, as in the measurement conditions");
+    run_start();
+    run_drive(1'b0, MIX_START_CYCLES, start);
+    run_check(start);
+    if (run_worst[3] > PERF_WAIT_TARGET_TOP)
+      finish_short("class3_wait", $sformatf(
+                   "class 3 waited %0d cycles from a RetryAck %0d cycles after the start, %0d of %0d waits over %0d",
+                   run_worst[3], run_worst_retry_at[3] - start, run_top_over, run_resent[3],
+                   PERF_WAIT_TARGET_TOP));
     finish();
   endtask
 
@@ -1085,3 +1129,4 @@
   initial begin select_test("perf_mem_hit");      test_perf_mem_hit();                                         end
   initial begin select_test("perf_copy_back");    test_perf_copy_back();                                       end
   initial begin select_test("c3_grant_run");      test_c3_grant_run();                                         end
+  initial begin select_test("c3_mix_start");      test_c3_mix_start();                                         end
