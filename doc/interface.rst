@@ -1606,6 +1606,17 @@ holds at most the retries that were waiting when it began, because no
 RetryAck is sent during it, so G grants after the re-send's own add at most
 2G cycles. The re-send term is R = 12 + 2G cycles.
 
+The 12 cycles hold only while rx_req keeps up with the request mesh. rx_req
+takes at most one flit per cycle, and the mesh passes the flits waiting for
+it in the order they were sent (section 9.2). Once flits wait in the mesh, a
+re-send therefore also waits for every request flit sent to the slice before
+it. Each flit ahead takes one cycle, or two when it is retried and the
+response register goes to a tracker's response first. With F flits ahead of
+the re-send in the mesh and the receive buffer, the re-send term becomes
+R = 4 + 2F + 2G cycles. Every cluster keeps at most 8 requests outstanding,
+so F is at most 255, and R alone can then exceed 200 cycles. The bounds
+below use R = 12 + 2G and so assume that rx_req keeps up.
+
 Class 3. Every cluster has at most one class-3 request outstanding, so at
 most 32 exist. 16 sit in the class-3 reservation, so at most 16 class-3
 retries wait. Suppose a class-3 retry has 15 class-3 retries ahead of it and
@@ -1641,7 +1652,14 @@ requests therefore adds no grant ahead of a retry and takes no tracker that
 a due grant could use.
 
 Where the bound cannot be shown. The class-3 figure above assumes that no
-aged retry is waiting and that class-3 flows do not wait behind their line.
+aged retry is waiting, that class-3 flows do not wait behind their line and
+that no flit waits in the mesh for rx_req. The 200-cycle class-3 bound
+cannot be shown while rx_req is the bottleneck. This happens when a retry
+mix of section 9.3 starts from idle, because every cluster sends its first 8
+requests together and many of them are retried. A request retried among the
+first is granted within a few cycles, but its re-send reaches rx_req only
+after most of the other first requests. It can also happen later in a run,
+whenever new requests queue in the mesh ahead of a re-send.
 When aged retries exist, they take shared trackers ahead of class 3, and a
 class-3 retry then relies on its own reservation. In the single-line convoy,
 class-3 requests queued on the hot line can hold that reservation for up to
