@@ -36,4 +36,5 @@ rtl/th_regs.sv
 rtl/th_rsp_route.sv
 rtl/th_dat_route.sv
 rtl/th_rsp_tx.sv
+rtl/th_reset_pipe.sv
 rtl/th_home.sv

@@ -391,6 +391,46 @@ module th_home
   assign cnt[CNT_MEM_WRITE] = cnt_mem_write;
 
   // ---------------------------------------------------------------------------
+  // Reset distribution
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_RST_COPIES-1:0] unit_rst_n;
+  logic                      ports_open;
+  logic                      rx_req_lcrdv;
+  logic                      tx_req_flitv;
+  logic                      tx_snp_flitv;
+  logic                      rx_rsp_lcrdv;
+  logic                      tx_rsp_flitv;
+  logic                      rx_dat_lcrdv;
+  logic                      tx_dat_flitv;
+  logic                      regs_pready;
+  logic                      tx_req_lcrdv;
+  logic                      tx_snp_lcrdv;
+  logic                      tx_rsp_lcrdv;
+  logic                      tx_dat_lcrdv;
+
+  th_reset_pipe #(
+      .COPIES(NUM_RST_COPIES)
+  ) u_reset_pipe (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_rst_n     (unit_rst_n),
+      .o_ports_open(ports_open),
+      .i_credit    ({i_tx_dat_lcrdv, i_tx_rsp_lcrdv, i_tx_snp_lcrdv, i_tx_req_lcrdv}),
+      .o_credit    ({tx_dat_lcrdv, tx_rsp_lcrdv, tx_snp_lcrdv, tx_req_lcrdv})
+  );
+
+  // Handshake outputs held through reset
+  assign o_rx_req_lcrdv = rx_req_lcrdv && ports_open;
+  assign o_tx_req_flitv = tx_req_flitv && ports_open;
+  assign o_tx_snp_flitv = tx_snp_flitv && ports_open;
+  assign o_rx_rsp_lcrdv = rx_rsp_lcrdv && ports_open;
+  assign o_tx_rsp_flitv = tx_rsp_flitv && ports_open;
+  assign o_rx_dat_lcrdv = rx_dat_lcrdv && ports_open;
+  assign o_tx_dat_flitv = tx_dat_flitv && ports_open;
+  assign o_pready = regs_pready && ports_open;
+
+  // ---------------------------------------------------------------------------
   // Line buffer port sharing
   // ---------------------------------------------------------------------------
 
@@ -439,7 +479,7 @@ module th_home
   logic                     atomic_guard;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!unit_rst_n[RST_HOME]) begin
       atomic_rd_wait_r <= '0;
       atomic_wr_wait_r <= '0;
     end else begin
@@ -468,10 +508,10 @@ module th_home
       .QOS_FLOOR_3      (QOS_FLOOR_HIGH)
   ) u_ingress (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (unit_rst_n[RST_INGRESS]),
       .i_rx_req_flitv  (i_rx_req_flitv),
       .i_rx_req_flit   (req_flit_t'(i_rx_req_flit)),
-      .o_rx_req_lcrdv  (o_rx_req_lcrdv),
+      .o_rx_req_lcrdv  (rx_req_lcrdv),
       .i_link_en       (init_done),
       .i_cfg           (cfg),
       .o_req_valid     (ing_req_valid),
@@ -533,7 +573,7 @@ module th_home
       .SLC_SETS         (SLC_SETS)
   ) u_tracker (
       .i_clk                       (i_clk),
-      .i_rst_n                     (i_rst_n),
+      .i_rst_n                     (unit_rst_n[RST_TRACKER]),
       .i_home_nid                  (home_nid),
       .i_cfg                       (cfg),
       .i_init_done                 (init_done),
@@ -764,7 +804,7 @@ module th_home
       .NUM_TRACKERS(NUM_TRACKERS)
   ) u_trk_store (
       .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_rst_n           (unit_rst_n[RST_TRK_STORE]),
       .i_home_nid        (home_nid),
       .i_alloc_valid     (ing_req_ready),
       .i_alloc_trk       (ing_req_trk),
@@ -809,7 +849,7 @@ module th_home
       .SLC_SETS    (SLC_SETS)
   ) u_hazard (
       .i_clk                    (i_clk),
-      .i_rst_n                  (i_rst_n),
+      .i_rst_n                  (unit_rst_n[RST_HAZARD]),
       .i_p0_valid               (hz_p0_valid),
       .i_p0_addr                (hz_p0_addr),
       .i_p0_trk                 (hz_p0_trk),
@@ -858,7 +898,7 @@ module th_home
       .SF_SETS(SF_SETS)
   ) u_sf (
       .i_clk                  (i_clk),
-      .i_rst_n                (i_rst_n),
+      .i_rst_n                (unit_rst_n[RST_SF]),
       .o_init_done            (sf_init_done),
       .i_p0_valid             (sf_p0_valid),
       .i_p0_addr              (sf_p0_addr),
@@ -899,7 +939,7 @@ module th_home
       .WB_ENTRIES  (WB_ENTRIES)
   ) u_slc (
       .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_rst_n           (unit_rst_n[RST_SLC]),
       .o_init_done       (slc_init_done),
       .i_cfg             (cfg),
       .i_p0_valid        (slc_p0_valid),
@@ -965,7 +1005,7 @@ module th_home
 
   th_excl u_excl (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (unit_rst_n[RST_EXCL]),
       .i_p1_valid    (excl_p1_valid),
       .i_p1_addr     (excl_p1_addr),
       .i_p1_src      (excl_p1_src),
@@ -991,13 +1031,13 @@ module th_home
       .NUM_TRACKERS(NUM_TRACKERS)
   ) u_snoop (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (unit_rst_n[RST_SNOOP]),
       .i_home_nid    (home_nid),
       .i_cmd_valid   (snp_cmd_valid),
       .i_cmd         (snp_cmd),
-      .o_tx_snp_flitv(o_tx_snp_flitv),
+      .o_tx_snp_flitv(tx_snp_flitv),
       .o_tx_snp_flit (tx_snp_flit),
-      .i_tx_snp_lcrdv(i_tx_snp_lcrdv),
+      .i_tx_snp_lcrdv(tx_snp_lcrdv),
       .i_rsp_valid   (snp_rsp_valid),
       .i_rsp         (snp_rsp),
       .i_dat_valid   (snp_dat_valid),
@@ -1013,7 +1053,7 @@ module th_home
       .WB_ENTRIES  (WB_ENTRIES)
   ) u_mem (
       .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_rst_n           (unit_rst_n[RST_MEM]),
       .i_home_nid        (home_nid),
       .i_cfg             (cfg),
       .i_cmd_valid       (mem_cmd_valid),
@@ -1031,9 +1071,9 @@ module th_home
       .i_wb_fill_poison  (slc_rd_poison),
       .o_wb_release_valid(hz_wb_release_valid),
       .o_wb_release      (hz_wb_release),
-      .o_tx_req_flitv    (o_tx_req_flitv),
+      .o_tx_req_flitv    (tx_req_flitv),
       .o_tx_req_flit     (tx_req_flit),
-      .i_tx_req_lcrdv    (i_tx_req_lcrdv),
+      .i_tx_req_lcrdv    (tx_req_lcrdv),
       .i_rsp_valid       (mem_rsp_valid),
       .i_rsp             (mem_rsp),
       .i_dat_valid       (mem_dat_valid),
@@ -1062,7 +1102,7 @@ module th_home
       .NUM_TRACKERS(NUM_TRACKERS)
   ) u_dbuf (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (unit_rst_n[RST_DBUF]),
       .i_clear_valid(dbuf_clear_valid),
       .i_clear_trk  (dbuf_clear_trk),
       .i_zero_valid (dbuf_zero_valid),
@@ -1089,7 +1129,7 @@ module th_home
 
   th_dat_tx u_dat_tx (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (unit_rst_n[RST_DAT_TX]),
       .i_home_nid      (home_nid),
       .i_trk_valid     (trk_dat_valid),
       .i_trk_hdr       (trk_dat_hdr),
@@ -1109,16 +1149,16 @@ module th_home
       .o_sent_valid    (dat_sent_valid),
       .o_sent_mem      (dat_sent_mem),
       .o_sent_hdr      (dat_sent_hdr),
-      .o_tx_dat_flitv  (o_tx_dat_flitv),
+      .o_tx_dat_flitv  (tx_dat_flitv),
       .o_tx_dat_flit   (tx_dat_flit),
-      .i_tx_dat_lcrdv  (i_tx_dat_lcrdv)
+      .i_tx_dat_lcrdv  (tx_dat_lcrdv)
   );
 
   th_atomic #(
       .NUM_TRACKERS(NUM_TRACKERS)
   ) u_atomic (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (unit_rst_n[RST_ATOMIC]),
       .o_slot_avail    (atomic_slot_avail),
       .i_alloc_valid   (atomic_alloc_valid),
       .i_alloc_trk     (atomic_alloc_trk),
@@ -1151,7 +1191,7 @@ module th_home
       .SLC_SETS    (SLC_SETS)
   ) u_regs (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (unit_rst_n[RST_REGS]),
       .i_psel       (i_psel),
       .i_penable    (i_penable),
       .i_pwrite     (i_pwrite),
@@ -1160,7 +1200,7 @@ module th_home
       .i_pstrb      (i_pstrb),
       .i_pprot      (i_pprot),
       .o_prdata     (o_prdata),
-      .o_pready     (o_pready),
+      .o_pready     (regs_pready),
       .o_pslverr    (o_pslverr),
       .o_cfg        (cfg),
       .i_init_done  (init_done),
@@ -1183,11 +1223,11 @@ module th_home
       .NUM_TRACKERS(NUM_TRACKERS)
   ) u_rsp_route (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (unit_rst_n[RST_RSP_ROUTE]),
       .i_link_en       (init_done),
       .i_rx_rsp_flitv  (i_rx_rsp_flitv),
       .i_rx_rsp_flit   (rsp_flit_t'(i_rx_rsp_flit)),
-      .o_rx_rsp_lcrdv  (o_rx_rsp_lcrdv),
+      .o_rx_rsp_lcrdv  (rx_rsp_lcrdv),
       .o_snp_valid     (snp_rsp_valid),
       .o_snp           (snp_rsp),
       .o_comp_ack_valid(comp_ack_valid),
@@ -1201,11 +1241,11 @@ module th_home
       .NUM_TRACKERS(NUM_TRACKERS)
   ) u_dat_route (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (unit_rst_n[RST_DAT_ROUTE]),
       .i_link_en     (init_done),
       .i_rx_dat_flitv(i_rx_dat_flitv),
       .i_rx_dat_flit (dat_flit_t'(i_rx_dat_flit)),
-      .o_rx_dat_lcrdv(o_rx_dat_lcrdv),
+      .o_rx_dat_lcrdv(rx_dat_lcrdv),
       .i_trk_atomic  (trk_atomic),
       .o_dbuf_valid  (route_dbuf_wr_valid),
       .o_dbuf        (route_dbuf_wr),
@@ -1226,16 +1266,16 @@ module th_home
 
   th_rsp_tx u_rsp_tx (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (unit_rst_n[RST_RSP_TX]),
       .i_trk_valid   (trk_rsp_valid),
       .i_trk         (trk_rsp),
       .o_trk_ready   (trk_rsp_ready),
       .i_ing_valid   (ing_rsp_valid),
       .i_ing         (ing_rsp),
       .o_ing_ready   (ing_rsp_ready),
-      .o_tx_rsp_flitv(o_tx_rsp_flitv),
+      .o_tx_rsp_flitv(tx_rsp_flitv),
       .o_tx_rsp_flit (tx_rsp_flit),
-      .i_tx_rsp_lcrdv(i_tx_rsp_lcrdv)
+      .i_tx_rsp_lcrdv(tx_rsp_lcrdv)
   );
 
   // ---------------------------------------------------------------------------

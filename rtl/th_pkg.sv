@@ -623,6 +623,27 @@ package th_pkg;
     endcase
   endfunction
 
+  // Reset copies from th_reset_pipe, one per unit and one for th_home's own
+  // flops
+  localparam int unsigned RST_INGRESS = 0;
+  localparam int unsigned RST_TRACKER = 1;
+  localparam int unsigned RST_TRK_STORE = 2;
+  localparam int unsigned RST_HAZARD = 3;
+  localparam int unsigned RST_SF = 4;
+  localparam int unsigned RST_SLC = 5;
+  localparam int unsigned RST_EXCL = 6;
+  localparam int unsigned RST_SNOOP = 7;
+  localparam int unsigned RST_MEM = 8;
+  localparam int unsigned RST_DBUF = 9;
+  localparam int unsigned RST_DAT_TX = 10;
+  localparam int unsigned RST_ATOMIC = 11;
+  localparam int unsigned RST_REGS = 12;
+  localparam int unsigned RST_RSP_ROUTE = 13;
+  localparam int unsigned RST_DAT_ROUTE = 14;
+  localparam int unsigned RST_RSP_TX = 15;
+  localparam int unsigned RST_HOME = 16;
+  localparam int unsigned NUM_RST_COPIES = 17;
+
   // Set/way maintenance operations
   typedef enum logic [1:0] {
     MAINT_CLEAN      = 2'd0,

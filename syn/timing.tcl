@@ -32,15 +32,18 @@ read_verilog $out_dir/$top.v
 link_design $top
 read_sdc $syn_dir/constraints.sdc
 
-# The reset net has no buffer tree until placement, so its paths are left
-# out of this estimate and are timed after placement.
-set_false_path -from [get_ports i_rst_n]
+# Each reset copy of th_reset_pipe drives every flop of its unit, a net with
+# no buffer tree before placement, so the paths from a copy into the flops of
+# its unit are left out of this estimate. The unit's own layout times them
+# from its i_rst_n port at the 40% input budget. The reset port, the port
+# register, the copies and the output gate are timed here.
+set_false_path -through [get_pins -hierarchical u_reset_pipe/o_rst_n*] -to [all_registers]
 
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
 
-puts "Pre-placement estimate: slow corner, no wire load, ideal clock, reset paths excluded"
+puts "Pre-placement estimate: slow corner, no wire load, ideal clock, unit reset nets excluded"
 puts ""
 report_wns -digits 1
 report_tns -digits 1
