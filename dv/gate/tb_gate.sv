@@ -35,9 +35,11 @@ module tb_gate;
   localparam logic [31:0] ID_SLICE0 = 32'h5448_0000;
   localparam logic [31:0] BUILD_REDUCED = (32'd256 << 8) | 32'd32;
 
-  // Reduced build: sweep of 128 cycles, first receive credit by cycle 136
-  localparam int FIRST_CREDIT_LIMIT = 136;
+  // Reduced build: units out of reset at cycle 2, sweep of 128 cycles, first
+  // receive credit by cycle 138
+  localparam int FIRST_CREDIT_LIMIT = 138;
   localparam int RESET_CYCLES = 8;
+  localparam int RESET_STAGES = 2;
   localparam int WAIT_LIMIT = 400;
 
   localparam real PERIOD = 10.0;
@@ -354,10 +356,11 @@ module tb_gate;
   initial begin
     $display("tb_gate: reset from unknown state");
 
-    // Reset, with every control output known from its second cycle
-    repeat (2) @(negedge clk);
+    // Reset, with every control output known from its fourth cycle, two
+    // cycles later than the units would be without the reset register stages
+    repeat (RESET_STAGES + 2) @(negedge clk);
     check_known = 1'b1;
-    repeat (RESET_CYCLES - 2) @(negedge clk);
+    repeat (RESET_CYCLES - RESET_STAGES - 2) @(negedge clk);
     #(PERIOD / 2 - 1.0);
     if (controls[9:2] !== 8'b0) fail("credit, valid or pready not low in reset");
     @(negedge clk);

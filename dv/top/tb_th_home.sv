@@ -1300,6 +1300,89 @@ module tb_th_home
     finish();
   endtask
 
+  // Reset pulses of four cycles and of one cycle in mid-traffic, with an APB
+  // read of ID pending across each. Every credit and flit valid and PREADY
+  // must be low while i_rst_n is low and in cycles 0 and 1. The read must
+  // complete in cycle 2, and no receive credit may come before the sweep ends
+  // (cycle SWEEP_CYCLES + 1) or after cycle SWEEP_CYCLES + 10.
+  localparam longint RELEASE_QUIET_CYCLES = 2;
+  localparam longint RELEASE_SWEEP_END = longint'(SWEEP_CYCLES) + 1;
+  localparam longint RELEASE_CREDIT_BY = longint'(SWEEP_CYCLES) + 10;
+
+  bit     release_watch = 1'b0;
+  bit     release_low = 1'b0;
+  longint release_at = -1;
+  longint release_apb_at = -1;
+
+  always @(posedge clk) begin
+    if (release_watch) begin
+      logic high;
+      high = rx_req_lcrdv || rx_rsp_lcrdv || rx_dat_lcrdv || tx_req_flitv || tx_snp_flitv ||
+          tx_rsp_flitv || tx_dat_flitv || pready;
+      if (!rst_n) begin
+        release_low = 1'b1;
+        release_at = -1;
+        release_apb_at = -1;
+        if (high) $fatal(1, "reset_release: handshake output high at cycle %0d in reset", cycle);
+      end else if (release_low) begin
+        if (release_at < 0) release_at = cycle;
+        if (cycle - release_at < RELEASE_QUIET_CYCLES && high)
+          $fatal(1, "reset_release: handshake output high in cycle %0d after reset",
+                 cycle - release_at);
+        if (psel && penable && pready && release_apb_at < 0) release_apb_at = cycle - release_at;
+      end
+    end
+  end
+
+  function automatic void release_credit_check(string channel, longint first_credit);
+    longint at;
+    at = first_credit - release_at;
+    if (first_credit < 0 || at <= RELEASE_SWEEP_END || at > RELEASE_CREDIT_BY)
+      $fatal(1, "reset_release: first %s credit in cycle %0d, expected %0d to %0d", channel, at,
+             RELEASE_SWEEP_END + 1, RELEASE_CREDIT_BY);
+  endfunction
+
+  task automatic test_reset_release();
+    line_addr_t pool   [$];
+    int         pulses [2] = '{4, 1};
+    for (int i = 0; i < pool_size; i++) pool.push_back(BASE + 42'h4000 + line_addr_t'(i));
+    wait_first_credit();
+    release_watch = 1'b1;
+    foreach (pulses[p]) begin
+      u_cluster.set_pool(pool);
+      u_cluster.start_random(2000, 20, 0, 40, 20, 10);
+      repeat (600 + $urandom_range(400, 0)) @(posedge clk);
+
+      rst_n <= 1'b0;
+      fork
+        u_apb.read_check(ID_REG_ADDR, ID_VALUE);
+        begin
+          repeat (pulses[p]) @(posedge clk);
+          foreach (line_order[addr]) rebase(addr, u_sub.peek(addr), cycle);
+          reset_states();
+          rst_n <= 1'b1;
+        end
+      join
+      if (release_apb_at != 2)
+        $fatal(1, "reset_release: APB read pending across reset completed in cycle %0d",
+               release_apb_at);
+
+      run(0, CMD_READ_SHARED, BASE + 42'h4000);
+      while ((u_mesh_req.first_rx_credit < 0 || u_mesh_rsp.first_rx_credit < 0 ||
+              u_mesh_dat.first_rx_credit < 0) && cycle - release_at <= RELEASE_CREDIT_BY)
+        @(posedge clk);
+      release_credit_check("rx_req", u_mesh_req.first_rx_credit);
+      release_credit_check("rx_rsp", u_mesh_rsp.first_rx_credit);
+      release_credit_check("rx_dat", u_mesh_dat.first_rx_credit);
+      $display("reset_release: %0d-cycle pulse, APB read in cycle %0d, first rx_req credit in cycle %0d",
+               pulses[p], release_apb_at, u_mesh_req.first_rx_credit - release_at);
+      wait_quiet(20000);
+    end
+    release_watch = 1'b0;
+    read_back_all();
+    finish();
+  endtask
+
   // DCT disabled: the owner is snooped with SnpShared and data goes through
   // the slice
   task automatic test_rs_owner_no_dct();
@@ -1574,6 +1657,7 @@ module tb_th_home
   initial begin select_test("nonclust");             test_nonclust();             end
   initial begin select_test("reset_mid");            test_reset_mid();            end
   initial begin select_test("reset_maint");          test_reset_maint();          end
+  initial begin select_test("reset_release");        test_reset_release();        end
   initial begin select_test("rs_owner_no_dct");      test_rs_owner_no_dct();      end
   initial begin select_test("random_hot");           test_random(1'b0);           end
   initial begin select_test("random_wide");          test_random(1'b1);           end

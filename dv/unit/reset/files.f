@@ -1,0 +1,1 @@
+rtl/th_reset_pipe.sv
