@@ -30,19 +30,23 @@ included.
 
 A reset drops every transaction in flight without a response. Link partners
 (mesh, cluster caches and subordinates) must be reset together with the
-slice, because the slice forgets every credit it has given or received. No
+slice, because the slice forgets every credit it has given or received.
+``i_rst_n`` is registered at the port and again beside each unit, so the
+logic behind the ports enters and leaves reset two cycles after the port. No
 port accepts a transfer while the logic behind it is in reset or
-initializing:
+initializing. In the rules below, cycle 0 is the first rising edge that
+samples ``i_rst_n`` high:
 
-* While ``i_rst_n`` is low, every ``o_*_lcrdv`` and ``o_*_flitv`` output is
-  low and APB4 transfers are not completed.
-* After ``i_rst_n`` rises, the slice invalidates every tag row in a sweep of
-  1,024 cycles (full build) or 128 cycles (reduced build). No receive credit
-  is issued and no request is taken into the pipeline during the sweep.
-* The first credit on each receive channel appears no later than cycle 1,032
-  (full) or 136 (reduced), where cycle 0 is the first rising edge that
-  samples ``i_rst_n`` high. The remaining seven credits follow one per cycle.
-* APB4 accesses are accepted from cycle 1. A set/way maintenance command
+* While ``i_rst_n`` is low, and in cycles 0 and 1, every ``o_*_lcrdv`` and
+  ``o_*_flitv`` output and ``o_pready`` are low, so APB4 transfers are not
+  completed. This holds for a reset of any length, one cycle included.
+* From cycle 2 the slice invalidates every tag row in a sweep of 1,024
+  cycles (full build) or 128 cycles (reduced build), which ends at cycle
+  1,025 or 129. No receive credit is issued and no request is taken into the
+  pipeline up to that cycle.
+* The first credit on each receive channel appears no later than cycle 1,034
+  (full) or 138 (reduced). The remaining seven credits follow one per cycle.
+* APB4 accesses are accepted from cycle 2. A set/way maintenance command
   written during the sweep is held behind the busy bit until the sweep ends.
 
 1.2 Port list

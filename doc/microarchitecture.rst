@@ -52,12 +52,62 @@ th_rsp_route,   Inbound response and data steering by TxnID space
 th_dat_route
 th_rsp_tx,      Outbound response and data arbitration onto the links
 th_dat_tx
+th_reset_pipe   Reset register at the port, one reset copy per unit, output
+                gate and transmit credit hold (section 1.1)
 ==============  ==============================================================
 
 The unit synthesis figures in this document were taken with
 ``syn/synth.sh``, the script that ``make synth`` runs for a whole build, on
 the unit alone with ``SYN_PARAMS`` for its size. No make target synthesizes a
 unit alone.
+
+1.1 Reset distribution
+----------------------
+
+``i_rst_n`` is registered once in th_reset_pipe at the port, and that
+register drives 17 copies, one per unit and one for th_home's own flops, and
+a gate copy for the ports. Each unit takes its reset from its own copy, so
+the only large reset nets lie inside the units. The copies carry the ``keep``
+attribute, because synthesis would otherwise merge them into one flop. The
+units enter and leave reset two cycles after the port, and interface section
+1.1 counts its cycles with that latency. The two cycles are covered at the
+ports as given in the following table.
+
+=======================  =====================================================
+Port                     Handling
+=======================  =====================================================
+``o_*_lcrdv``,           Gated by ``i_rst_n``, the port register and the gate
+``o_*_flitv``,           copy. They are low from the first cycle that
+``o_pready``             ``i_rst_n`` is low until every unit has taken its
+                         reset, even after a one-cycle pulse
+``i_tx_*_lcrdv``         A credit that arrives while ``i_rst_n`` is high but
+                         the port register or the gate copy is low is held,
+                         at most two per channel, and passed to the unit one
+                         per cycle once both are high
+Other inputs             Need no handling, because no flit arrives without a
+                         credit and an APB4 access waits for ``o_pready``
+=======================  =====================================================
+
+The reset paths are timed where given in the following table.
+
+====================================  ========================================
+Path                                  Timed by
+====================================  ========================================
+``i_rst_n`` to the port register,     Block estimate of ``make synth``. The
+the held credits and the output       gate is a port-to-port path and has the
+gate                                  20% of the period between the two port
+                                      budgets
+Port register to the copies           Block estimate of ``make synth``
+Copy to the flops of its unit         Layout of the unit in ``make pnr``, from
+                                      its ``i_rst_n`` port at the 40% input
+                                      budget. It is left out of the block
+                                      estimate, because the net has no buffer
+                                      tree before placement
+====================================  ========================================
+
+No layout of the whole slice places the copies. Each copy must sit beside
+its unit, so that its clock-to-output delay and the short wire to the unit
+stay within the 40% budget that the unit layout assumes.
 
 2. Main Pipeline
 ================

@@ -7,10 +7,10 @@ Tenorite-HN Register Map
 
 The registers of a slice are reached through an APB4 slave on the slice clock
 and reset. Every register is 32 bits wide and sits at a word-aligned 12-bit
-byte offset. Transfers complete with zero wait states: ``o_pready`` is high in
-every access phase once reset has been released, and low while ``i_rst_n`` is
-asserted. An access whose phase falls in the first cycle after reset is
-accepted. Byte strobes are honoured on every write, so bytes whose ``i_pstrb``
+byte offset. Once the slice has left reset, transfers complete with zero wait
+states. ``o_pready`` is high in every access phase from the cycle at which
+interface section 1.1 accepts APB4 accesses, and low before that cycle and
+while ``i_rst_n`` is asserted, so an earlier access phase waits. Byte strobes are honoured on every write, so bytes whose ``i_pstrb``
 bit is clear keep their value, and a W1C bit is cleared only when its byte is
 strobed. ``i_pprot`` is accepted and not checked.
 

@@ -586,6 +586,10 @@ reset_maint_err         Reset while a set/way command waits and the error    bot
                         log holds a record, under traffic. Reset values in
                         the first cycle after reset, a request queued in
                         that cycle, the dropped command never reported
+reset_release           Reset pulses of four cycles and of one cycle in      both      707, 708
+                        mid-traffic with an APB read pending across each,
+                        port outputs, APB completion and first receive
+                        credits against the cycles of interface section 1.1
 maint_clean,            One set/way command on a clean line, a dirty line,   both      310 to
 maint_invalidate,       a line with a read in flight and an empty set, and             312, 518
 maint_clean_invalidate  refused commands (section 5.1)                                 to 520
@@ -1061,6 +1065,21 @@ cycle after reset MAINT, ERR_STATUS, IRQ_STATUS and IRQ_ENABLE must read
 zero, ``o_irq`` must be low and a ReadShared is queued. After the sweep the
 dropped command must never set IRQ_STATUS.MAINT or write its line, and a new
 command and a new logged error must work.
+
+In reset_release, random traffic runs when ``i_rst_n`` falls, first for four
+cycles and then for one, and an APB read of ID starts its setup phase in the
+first reset cycle. At every edge from the first one that samples ``i_rst_n``
+low until cycle 2, every ``o_*_lcrdv`` and ``o_*_flitv`` and ``o_pready``
+must be low. The read must complete in cycle 2 with the ID value. The first
+credit on each of rx_req, rx_rsp and rx_dat must come after the sweep ends
+and no later than the cycle of section 1.1.
+
+The unit test reset_pipe (``dv/unit/reset``) drives th_reset_pipe alone with
+2,000 reset pulses of one to five cycles and a credit drawn at random on each
+port in every cycle that the partner is out of reset. The copies must follow
+the port two cycles later, the output gate must be open only when
+``i_rst_n`` has been high for three edges, and every credit returned after a
+release must reach the unit behind the pipe exactly once.
 
 5.2 Register Field Tests
 ------------------------

@@ -78,7 +78,7 @@ builds use it to share compiled objects.
 | `make model` | The Murphi models (outside CI, needs the Debian package `rumur`) |
 | `make synth` | Both builds synthesized for ASAP7 with the platform's fake SRAM and register-file macros and a pre-placement timing estimate (outside CI, about 38 minutes for the reduced build and 60 for the full build on a shared machine) |
 | `make pnr` | The stock OpenROAD flow in `$FLOW_HOME` on every unit of the reduced build (`th_home_reduced`), one after another, from `syn/config.mk` and `syn/constraints.sdc`, then the table of `syn/pnr_table.py`: cells, macros, area, setup slack and TNS at WC, hold slack at BC, router DRC count and unrouted nets, with every unit failing on negative setup or hold slack at either corner (outside CI). `make pnr UNIT=th_regs` lays out one unit |
-| `make gate` | The reduced build synthesized as for `make synth`, then `dv/gate/tb_gate.sv` in Icarus Verilog on the netlist with the platform's ASAP7 cell models and the macro models of `dv/macros/`, from unknown state: it fails if any valid, credit, APB ready or error, or interrupt output is X or Z from the second reset cycle on, and it checks the ID, BUILD and CTRL registers and one ReadShared served from memory against the specification (outside CI) |
+| `make gate` | The reduced build synthesized as for `make synth`, then `dv/gate/tb_gate.sv` in Icarus Verilog on the netlist with the platform's ASAP7 cell models and the macro models of `dv/macros/`, from unknown state: it fails if any valid, credit, APB ready or error, or interrupt output is X or Z from the fourth reset cycle on, and it checks the ID, BUILD and CTRL registers and one ReadShared served from memory against the specification (outside CI) |
 
 The reduced build is past what one layout of the stock flow can take on the
 flow machines (its `make synth` size is in the measured results), so
@@ -89,6 +89,15 @@ minimum input delay and -20 ps as minimum output delay. The delays are taken
 from the clock at a register of the unit, as the neighbouring unit sits on
 the same clock tree. A path between two units is therefore timed on each
 side at unit level and as a whole only in the synthesized block. The per-unit folders are under `build/pnr/`.
+
+Each unit takes its reset from a flop of its own in `th_reset_pipe`, behind
+one register at the `i_rst_n` port (microarchitecture section 1.1). The
+synthesis estimate times the reset port, that register and the copies, and
+leaves out only the paths from each copy into the flops of its unit, whose
+net has no buffer tree before placement. Those paths are timed by the unit's
+layout from its `i_rst_n` port at the 40% budget. No layout places the
+copies themselves beside their units, because the slice is not laid out as a
+whole.
 
 CI runs the top-level tests on short request counts. Each top-level test
 starts from an initial block of its own, so that no generated function holds
@@ -107,9 +116,11 @@ Verilog, whose pin list does not match its LEF.
 
 Each figure names the target that produced it and says whether it was
 measured on this release's RTL. Timing and size come from ASAP7 synthesis
-with a pre-placement estimate at the slow corner and no wire load. Rows
-marked "earlier RTL" were measured on earlier releases and have not been
-measured again. Rows marked "previous RTL" were measured on the RTL of the
+with a pre-placement estimate at the slow corner and no wire load. On the
+RTL where the synthesis slack figures were taken, every path from `i_rst_n`
+was left out of the estimate, since the reset then went from the port
+straight to every unit. Rows marked "earlier RTL" were measured on earlier
+releases and have not been measured again. Rows marked "previous RTL" were measured on the RTL of the
 previous release, which differs from this one in two places. th_excl ignores
 Excl on writes other than WriteNoSnp when it clears the writer's own monitor
 entry, and th_tracker takes the line buffer's full flags from a flop copy,
