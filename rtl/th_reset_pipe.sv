@@ -21,9 +21,14 @@ module th_reset_pipe #(
   localparam int unsigned HELD_MAX = 2;
   localparam int unsigned HELD_W = $clog2(HELD_MAX + 1);
 
-  logic              port_rst_n_r;
-  logic [COPIES-1:0] copy_rst_n_r;
-  logic              gate_rst_n_r;
+  // The initial values serve simulation only, and synthesis drops them. They
+  // hold the units in reset from the first edge, where the units' assertions
+  // would otherwise check random state for two cycles.
+  /* verilator lint_off PROCASSINIT */
+  logic              port_rst_n_r = 1'b0;
+  logic [COPIES-1:0] copy_rst_n_r = '0;
+  logic              gate_rst_n_r = 1'b0;
+  /* verilator lint_on PROCASSINIT */
   logic              units_open;
 
   // Port register
