@@ -213,6 +213,17 @@ of the CleanUnique, MakeReadUnique, ReadNoSnp, WriteNoSnpFull and
 WriteNoSnpPtl requests carry Excl and one of the two LPIDs of their cluster.
 The model prints the requests it sent per opcode at the end of every test.
 
+Each link partner returns transmit credits until the slice holds the 15 it
+can count. ``+TX_CREDITS_<CHANNEL>=n`` (for example ``+TX_CREDITS_SNP=1``)
+limits the credits that the partner of one transmit channel keeps
+outstanding, so with n = 1 the next credit is returned in the cycle after the
+slice spends the last one. A test can also stop a partner from returning
+credits for a window of cycles, and hold the request flits of one source in
+the mesh, so that a later request of another cluster passes first. The
+non-cluster requester is node 40 unless a test moves it to a subordinate's
+node ID. Its data flits then share that node's port with the subordinate,
+which must be idle.
+
 The MAINT register is checked with OP, SET and WAY read as RW fields that keep
 their last written values after the command finishes.
 
@@ -242,6 +253,9 @@ Snoop                          FwdNID and FwdTxnID, as the newest open
                                sent on the line
 Snoop answer, CompAck, write   The tracker in TxnID
 data to the slice
+Write data to DBID 0xFF        The error responder's open write of the
+                               sending node, which may have a subordinate's
+                               node ID
 Downstream request             ReturnNID and ReturnTxnID for DMT, Sep and
                                DWT. Otherwise ReturnTxnID, where a
                                write-back entry opens an SLC write-back
@@ -694,6 +708,44 @@ c7_copy_back_owner        Combined copy-backs from a sharer and from the SD    r
                           owner with the CMO class on, and a WriteBackFull
                           from the owner, then reads that show the SF
 ========================  ===================================================  ========  ======
+
+The tests of link credits, refused subordinate node IDs and copy-backs that
+lose their line in flight are given in the following table.
+
+======================  ===================================================  ========  ======
+Test                    Covers                                               Build     Seed
+======================  ===================================================  ========  ======
+snp_one_credit          The tx_snp partner keeps one credit outstanding      reduced   690
+                        (``+TX_CREDITS_SNP=1``). Clusters 1 to 4 share
+                        three lines and write them with WriteUniqueFull,
+                        then 400 reads, stores and writes on the three
+                        lines at once. Every request must complete
+rsp_sep_after_sep_read  Six ReadOnce and ReadNoSnp without ExpCompAck that   reduced   691
+                        miss the SLC, with a one-credit tx_req partner
+                        (``+TX_CREDITS_REQ=1``) that returns no credit for
+                        150 cycles from 0 to 23 cycles after the first
+                        request flit. RespSepData must not leave before its
+                        ReadNoSnpSep, which the sequence checker's Sep rows
+                        check, and at least 24 reads must wait for a credit
+dat_refused_sub_node    WriteUniqueFull from nodes 48, 55, 56 and 57, twice  reduced   692
+                        each, answered CompDBIDResp NDERR with DBID 0xFF,
+                        and the data sent to DBID 0xFF. Each answer within
+                        64 cycles, ERR_BAD_SOURCE logged for each write and
+                        nothing more after 1,100 cycles
+cb_cmo_lost_owner       Cluster 1 holds a line UD and sends a combined       reduced   693
+                        copy-back that the mesh holds for 300 cycles, while
+                        cluster 2 passes first with ReadUnique
+                        (SnpUniqueFwd) or with MakeUnique and a store
+                        (SnpMakeInvalid). Its data then arrives with Resp I.
+                        WriteBackFullCleanShPerSep and
+                        WriteCleanFullCleanShPerSep on a persistent line
+                        after each, WriteBackFullCleanSh and
+                        WriteCleanFullCleanSh on a DDR line after
+                        ReadUnique. Cluster 2 must end clean, one write
+                        down must precede CompCMO, Persist or CompPersist
+                        (and CleanSharedPersistSep), and memory and the
+                        persistent array must hold the latest data
+======================  ===================================================  ========  ======
 
 In cb_ptl_state_i cluster 1 holds a line UD with a few bytes stored and sends
 WriteBackPtl four cycles after cluster 2's request (CleanShared, then

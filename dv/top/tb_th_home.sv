@@ -471,7 +471,9 @@ module tb_th_home
       .i_node_dat_flit (dat_out_flit)
   );
 
-  // non-cluster requester
+  // Non-cluster requester. A test may move it to a subordinate's node ID,
+  // whose data flits then share that node's port with the subordinate.
+  int                         dev_node = DEVICE_NODE;
   logic                       dev_req_valid;
   logic      [REQ_FLIT_W-1:0] dev_req_flit;
   logic                       dev_dat_valid;
@@ -494,10 +496,12 @@ module tb_th_home
       if (dev_req_q.size() > 0) dev_req_flit <= dev_req_q.pop_front();
       dev_dat_valid <= dev_dat_q.size() > 0;
       if (dev_dat_q.size() > 0) dev_dat_flit <= dev_dat_q.pop_front();
-      if (rsp_out_valid[DEVICE_NODE])
-        dev_rsp_seen.push_back(rsp_flit_t'(rsp_out_flit[DEVICE_NODE]));
-      if (dat_out_valid[DEVICE_NODE]) dev_dat_seen++;
-      if (snp_out_valid[DEVICE_NODE]) $fatal(1, "snoop sent to non-cluster node %0d", DEVICE_NODE);
+      if (rsp_out_valid[dev_node]) dev_rsp_seen.push_back(rsp_flit_t'(rsp_out_flit[dev_node]));
+      if (dat_out_valid[dev_node] && !is_subordinate(node_id_t'(dev_node))) dev_dat_seen++;
+      if (snp_out_valid[dev_node]) $fatal(1, "snoop sent to non-cluster node %0d", dev_node);
+      if (dev_dat_valid && is_subordinate(node_id_t'(dev_node)) &&
+          sub_dat_valid[dev_node-int'(NODE_DDR_BASE)])
+        $fatal(1, "requester and subordinate %0d sent data in one cycle", dev_node);
     end
   end
 
@@ -543,10 +547,12 @@ module tb_th_home
       sub_dat_valid_in[s] = dat_out_valid[int'(NODE_DDR_BASE)+s];
       sub_dat_flit_in[s] = dat_out_flit[int'(NODE_DDR_BASE)+s];
     end
-    req_in_valid[DEVICE_NODE] = dev_req_valid;
-    req_in_flit[DEVICE_NODE]  = dev_req_flit;
-    dat_in_valid[DEVICE_NODE] = dev_dat_valid;
-    dat_in_flit[DEVICE_NODE]  = dev_dat_flit;
+    req_in_valid[dev_node] = dev_req_valid;
+    req_in_flit[dev_node]  = dev_req_flit;
+    if (dev_dat_valid) begin
+      dat_in_valid[dev_node] = 1'b1;
+      dat_in_flit[dev_node]  = dev_dat_flit;
+    end
   end
 
   // Nothing may reach a node that only ever sends: clusters get no requests,
@@ -556,7 +562,8 @@ module tb_th_home
       for (int c = 0; c < int'(NUM_CLUSTERS); c++)
       if (req_out_valid[c]) $fatal(1, "request delivered to cluster %0d", c);
       for (int s = 0; s < int'(NUM_SUBS); s++)
-      if (snp_out_valid[int'(NODE_DDR_BASE)+s] || rsp_out_valid[int'(NODE_DDR_BASE)+s])
+      if (snp_out_valid[int'(NODE_DDR_BASE)+s] ||
+          (rsp_out_valid[int'(NODE_DDR_BASE)+s] && int'(NODE_DDR_BASE) + s != dev_node))
         $fatal(1, "snoop or response delivered to subordinate %0d", int'(NODE_DDR_BASE) + s);
     end
   end
@@ -1596,5 +1603,6 @@ module tb_th_home
 `include "th_tests_memmap.svh"
 `include "th_tests_excl.svh"
 `include "th_tests_selftest.svh"
+`include "th_tests_route.svh"
 
 endmodule

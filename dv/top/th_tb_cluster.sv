@@ -1341,9 +1341,6 @@ module th_tb_cluster
         if (s == CS_I) return ISSUE_SKIP;
         if (op == REQ_WRITE_EVICT_FULL && cs_dirty(s)) return ISSUE_SKIP;
         if ((op == REQ_WRITE_BACK_PTL || write_clean_form(op)) && !cs_dirty(s)) return ISSUE_SKIP;
-        // the CleanSh part sends no snoop, so an SD owner elsewhere would stay dirty
-        if (s == CS_SC && op inside {REQ_WRITE_BACK_FULL_CLEAN_SH, REQ_WRITE_BACK_FULL_CLEAN_SH_PER_SEP})
-          return ISSUE_SKIP;
         return ISSUE_SEND;
       end
       FLOW_WRITE_EVICT_OR_EVICT: return (s == CS_I || cs_dirty(s)) ? ISSUE_SKIP : ISSUE_SEND;

@@ -65,10 +65,19 @@ module th_tb_link_mesh
   longint deliveries;
   int     reset_edges = 0;
 
+  // transmit credit limit and hold window, and a source held on the way in
+  int     tx_credit_limit;
+  longint tx_hold_from = -1;
+  longint tx_hold_until = -1;
+  int     held_source = -1;
+  longint held_source_until = -1;
+
   initial begin
     if (!$value$plusargs("STALL_PCT=%d", stall_pct)) stall_pct = 0;
     if (!$value$plusargs("MESH_DELAY_MIN=%d", delay_min)) delay_min = 2;
     if (!$value$plusargs("MESH_DELAY_MAX=%d", delay_max)) delay_max = 4;
+    if (!$value$plusargs({"TX_CREDITS_", NAME.toupper(), "=%d"}, tx_credit_limit))
+      tx_credit_limit = int'(LINK_TX_CREDITS);
   end
 
   function automatic logic stall();
@@ -102,8 +111,17 @@ module th_tb_link_mesh
   // First flit to the slice whose transit has ended, or -1. An earlier flit
   // of the same source is never due later, so it is always taken first.
   function automatic int home_ready(longint now);
-    foreach (to_home[i]) if (to_home[i].due <= now) return i;
+    foreach (to_home[i])
+    if (to_home[i].due <= now && !source_held(source_of(to_home[i].flit), now)) return i;
     return -1;
+  endfunction
+
+  function automatic logic source_held(node_id_t source, longint now);
+    return int'(source) == held_source && now < held_source_until;
+  endfunction
+
+  function automatic logic tx_held(longint now);
+    return now >= tx_hold_from && now < tx_hold_until;
   endfunction
 
   function automatic node_id_t target_of(logic [W-1:0] flit);
@@ -190,7 +208,7 @@ module th_tb_link_mesh
           $fatal(1, "mesh %s: slice sent to absent node %0d", NAME, target_of(entry.flit));
         push_node(entry);
       end
-      if (HOME_TX && tx_credits < int'(LINK_TX_CREDITS) && !stall()) begin
+      if (HOME_TX && tx_credits < tx_credit_limit && !tx_held(i_cycle) && !stall()) begin
         o_tx_lcrdv <= 1'b1;
         tx_credits++;
         if (tx_credits > tx_credits_max) tx_credits_max = tx_credits;
@@ -252,6 +270,22 @@ module th_tb_link_mesh
 
   function automatic int home_credits();
     return rx_credits;
+  endfunction
+
+  // Flits from one source wait in the mesh for a number of cycles
+  function automatic void hold_source(int source, longint now, int cycles);
+    held_source       = source;
+    held_source_until = now + longint'(cycles);
+  endfunction
+
+  // No transmit credit is returned to the slice in this window
+  function automatic void hold_tx_credits(longint from, int cycles);
+    tx_hold_from  = from;
+    tx_hold_until = from + longint'(cycles);
+  endfunction
+
+  function automatic int slice_tx_credits();
+    return tx_credits;
   endfunction
 
 endmodule

@@ -592,6 +592,13 @@ module th_tb_seq_check
       // to the persist CMO once its data is handled.
       add("WritePersistCmo", "copy-back, nothing written, CompCMO and Persist", "-", "REQ; CDBID<REQ; CBDATA=I,UC,SC<CDBID; DSCSPS<CBDATA; SCMO<DSCSPS; SPERSIST<DSCSPS; HCMO<SCMO; HPERSIST<SPERSIST,HCMO");
       add("WritePersistCmo", "copy-back, nothing written, CompPersist", "-", "REQ; CDBID<REQ; CBDATA=I,UC,SC<CDBID; DSCSPS<CBDATA; SCMO<DSCSPS; SPERSIST<DSCSPS; HCPERSIST<SCMO,SPERSIST");
+      // A copy-back CleanSh or CleanShPerSep form whose requester lost the
+      // line snoops the other listed clusters, and writes their dirty data
+      // to the SLC or down, before CompCMO or the persist CMO.
+      add("WriteCmo", "copy-back, lost line",             "-", "REQ; CDBID<REQ; SNPCS+<REQ; CBDATA=I,UC,SC<CDBID; SRESP|SRDATA*<SNPCS; HCMO<CBDATA,SRESP");
+      add("WriteCmo", "copy-back, lost line, dirty data", "-", {"REQ; CDBID<REQ; SNPCS+<REQ; CBDATA=I,UC,SC<CDBID; SRESP|SRDATA*<SNPCS; SRDPD+<SNPCS; ", down_opt("SRDPD"), "; HCMO<CBDATA,SRESP,SRDPD,SDBID,HDATAS"});
+      add("WritePersistCmo", "copy-back, lost line, CompCMO and Persist", "-", {"REQ; CDBID<REQ; SNPCS+<REQ; CBDATA=I,UC,SC<CDBID; SRESP|SRDATA|SRDPD*<SNPCS; ", down_opt("SRDPD"), "; DSCSPS<CBDATA,SRESP,SDBID,HDATAS; SCMO<DSCSPS; SPERSIST<DSCSPS; HCMO<SCMO; HPERSIST<SPERSIST,HCMO"});
+      add("WritePersistCmo", "copy-back, lost line, CompPersist", "-", {"REQ; CDBID<REQ; SNPCS+<REQ; CBDATA=I,UC,SC<CDBID; SRESP|SRDATA|SRDPD*<SNPCS; ", down_opt("SRDPD"), "; DSCSPS<CBDATA,SRESP,SDBID,HDATAS; SCMO<DSCSPS; SPERSIST<DSCSPS; HCPERSIST<SCMO,SPERSIST"});
 
       // Atomics (4.10)
       add("AtomicLoad",  "SLC or snoop data",             "0", {"REQ; DBID<REQ; WDATA<DBID; SNPCI*<REQ; SRESP|SRDATA|SRDPD*<SNPCI; HDATA=I<WDATA,SRESP; ", down_opt("WDATA,SRESP")});
@@ -1857,7 +1864,13 @@ module th_tb_seq_check
 
     function void on_rx_dat(dat_flit_t f);
       txn_c t;
-      if (is_subordinate(f.src_id)) begin
+      logic to_error;
+      // A subordinate's data never carries TxnID 0xFF (2.9), so write data
+      // to DBID 0xFF is the error responder's, whatever node sent it.
+      to_error = f.txn_id == ERR_DBID &&
+          f.opcode inside {DAT_NON_COPY_BACK_WR_DATA, DAT_NCB_WR_DATA_COMP_ACK,
+                           DAT_WRITE_DATA_CANCEL, DAT_COPY_BACK_WR_DATA};
+      if (is_subordinate(f.src_id) && !to_error) begin
         mem_op_c op;
         if (!by_mem.exists(int'(f.txn_id))) begin
           fail(null, $sformatf("subordinate data for TxnID %0h, never sent", f.txn_id));
