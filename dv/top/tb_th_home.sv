@@ -65,6 +65,16 @@ module tb_th_home
 
   initial cycle = 0;
 
+  // Reset pipeline start-up
+  // The units' reset copies power up at random and take the port's reset two
+  // edges after it is first sampled, so concurrent assertions are switched on
+  // only after the third edge.
+  initial begin
+    $assertcontrol(4);
+    repeat (3) @(posedge clk);
+    #1 $assertcontrol(3);
+  end
+
   // ---------------------------------------------------------------------------
   // Mesh channels
   // ---------------------------------------------------------------------------
@@ -476,7 +486,9 @@ module tb_th_home
   );
 
   // Non-cluster requester. Each flit leaves from the node named by its SrcID,
-  // DEVICE_NODE or SPARE_NODE.
+  // SPARE_NODE or else dev_node. A test may move dev_node to a subordinate's
+  // node ID, whose data flits then share that node's port with the subordinate.
+  int                         dev_node = DEVICE_NODE;
   int                         dev_req_node = DEVICE_NODE;
   int                         dev_dat_node = DEVICE_NODE;
   logic                       dev_req_valid;
@@ -501,20 +513,25 @@ module tb_th_home
     end else begin
       dev_req_valid <= dev_req_q.size() > 0;
       if (dev_req_q.size() > 0) begin
-        dev_req_node <= (dev_req_q[0].src_id == node_id_t'(SPARE_NODE)) ? SPARE_NODE : DEVICE_NODE;
+        dev_req_node <= (dev_req_q[0].src_id == node_id_t'(SPARE_NODE)) ? SPARE_NODE : dev_node;
         dev_req_flit <= dev_req_q.pop_front();
       end
       dev_dat_valid <= dev_dat_q.size() > 0;
       if (dev_dat_q.size() > 0) begin
-        dev_dat_node <= (dev_dat_q[0].src_id == node_id_t'(SPARE_NODE)) ? SPARE_NODE : DEVICE_NODE;
+        dev_dat_node <= (dev_dat_q[0].src_id == node_id_t'(SPARE_NODE)) ? SPARE_NODE : dev_node;
         dev_dat_flit <= dev_dat_q.pop_front();
       end
-      if (rsp_out_valid[DEVICE_NODE])
-        dev_rsp_seen.push_back(rsp_flit_t'(rsp_out_flit[DEVICE_NODE]));
-      if (rsp_out_valid[SPARE_NODE]) dev_rsp_seen.push_back(rsp_flit_t'(rsp_out_flit[SPARE_NODE]));
-      if (dat_out_valid[DEVICE_NODE] || dat_out_valid[SPARE_NODE]) dev_dat_seen++;
-      if (snp_out_valid[DEVICE_NODE] || snp_out_valid[SPARE_NODE])
+      if (rsp_out_valid[dev_node]) dev_rsp_seen.push_back(rsp_flit_t'(rsp_out_flit[dev_node]));
+      if (dev_node != SPARE_NODE && rsp_out_valid[SPARE_NODE])
+        dev_rsp_seen.push_back(rsp_flit_t'(rsp_out_flit[SPARE_NODE]));
+      if ((dat_out_valid[dev_node] && !is_subordinate(node_id_t'(dev_node))) ||
+          dat_out_valid[SPARE_NODE])
+        dev_dat_seen++;
+      if (snp_out_valid[dev_node] || snp_out_valid[SPARE_NODE])
         $fatal(1, "snoop sent to a non-cluster node");
+      if (dev_dat_valid && is_subordinate(node_id_t'(dev_dat_node)) &&
+          sub_dat_valid[dev_dat_node-int'(NODE_DDR_BASE)])
+        $fatal(1, "requester and subordinate %0d sent data in one cycle", dev_dat_node);
     end
   end
 
@@ -562,8 +579,10 @@ module tb_th_home
     end
     req_in_valid[dev_req_node] = dev_req_valid;
     req_in_flit[dev_req_node]  = dev_req_flit;
-    dat_in_valid[dev_dat_node] = dev_dat_valid;
-    dat_in_flit[dev_dat_node]  = dev_dat_flit;
+    if (dev_dat_valid) begin
+      dat_in_valid[dev_dat_node] = 1'b1;
+      dat_in_flit[dev_dat_node]  = dev_dat_flit;
+    end
   end
 
   // Nothing may reach a node that only ever sends: clusters get no requests,
@@ -573,7 +592,8 @@ module tb_th_home
       for (int c = 0; c < int'(NUM_CLUSTERS); c++)
       if (req_out_valid[c]) $fatal(1, "request delivered to cluster %0d", c);
       for (int s = 0; s < int'(NUM_SUBS); s++)
-      if (snp_out_valid[int'(NODE_DDR_BASE)+s] || rsp_out_valid[int'(NODE_DDR_BASE)+s])
+      if (snp_out_valid[int'(NODE_DDR_BASE)+s] ||
+          (rsp_out_valid[int'(NODE_DDR_BASE)+s] && int'(NODE_DDR_BASE) + s != dev_node))
         $fatal(1, "snoop or response delivered to subordinate %0d", int'(NODE_DDR_BASE) + s);
     end
   end
@@ -1802,5 +1822,6 @@ module tb_th_home
 `include "th_tests_memmap.svh"
 `include "th_tests_excl.svh"
 `include "th_tests_selftest.svh"
+`include "th_tests_route.svh"
 
 endmodule

@@ -539,7 +539,7 @@
     // tx_rsp partner returns no credit, and fifteen CleanShared spend those
     // the slice holds
     repeat (32) @(posedge clk);
-    u_mesh_rsp.hold_tx_credits(1'b1);
+    u_mesh_rsp.hold_tx_credits_until_release(1'b1);
     err_check(u_mesh_rsp.slice_tx_credits() == int'(LINK_TX_CREDITS),
               $sformatf("slice holds %0d tx_rsp credits, expected 15", u_mesh_rsp.slice_tx_credits()));
     for (int i = 0; i < int'(LINK_TX_CREDITS); i++)
@@ -558,7 +558,7 @@
                                               SIZE_32), txn);
     held_at = cycle;
     repeat (CREDIT_HOLD) @(posedge clk);
-    u_mesh_rsp.hold_tx_credits(1'b0);
+    u_mesh_rsp.hold_tx_credits_until_release(1'b0);
     timeout_answer_at(held_at, t, txn);
     $display("%s: CompDBIDResp on tx_rsp %0d cycles after the request was sent", test_name,
              t - held_at);
