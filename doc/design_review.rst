@@ -541,3 +541,121 @@ C9    Section 2.4 does not say that a pass   medium    The pipeline model re-che
       go to th_ingress and the pass parks
       with nothing left to free it
 ====  =====================================  ========  =============================  ==============================
+
+7. Faults Found at the Ports
+============================
+
+Verification against the interface specification and the requirements found
+the faults in the following table. Each was fixed at its cause in the RTL,
+the specification now states the repaired rule, and the listed test fails
+without the fix unless the coverage says otherwise.
+
+====  =====================================  ========  =============================  ==============================
+ID    Failing case                           Severity  Fix or reason for none         Coverage
+====  =====================================  ========  =============================  ==============================
+F1    More retries than the retry store      high      Retries that find their class  retry_store_overflow, 32 and
+      holds, with every memory read held:              queue full are counted per     16 open per cluster (reduced),
+      the head of rx_req waits for store               class and cluster and moved    hangs before the fix; ingress
+      room, and every pool tracker is held             to the queue as room appears   unit test phase overflow
+      for a grant whose re-send waits                  (interface 7.2), so the head
+      behind it                                        never waits for room
+F2    A tx_snp partner that never lets two   high      A multicast snoop is sent      snp_one_credit (reduced),
+      credits build up stops every                     with any credit held, and a    hangs before the fix; snoop
+      multicast snoop                                  forwarding snoop still goes    unit test one-credit phase
+                                                       first
+F3    A copy-back CleanSh or CleanShPerSep   high      When the SF no longer lists R  cb_cmo_lost_owner, six cases
+      form whose line was taken by another             or names another owner, the    (reduced); trk_decide unit
+      cluster in flight sends CompCMO or               maintenance part snoops the    test, 240 passes
+      Persist while that cluster holds the             others as CleanShared would
+      data dirty                                       and writes their dirty data
+                                                       first (interface 4.9)
+F4    Write data to DBID 0xFF from nodes 48  medium    Inbound data and responses     dat_refused_sub_node (reduced)
+      to 57 is steered to the downstream               are steered by TxnID first
+      table by SrcID and fires an assertion            (interface 2.9), and a flit
+                                                       that names no sink is dropped
+                                                       and logged
+F5    A request with Size 6 and a nonzero    medium    Size 6 needs Addr[5:0] = 0     malformed_size6_offset, 51
+      offset is served                                 for every opcode               opcodes (reduced); ingress
+                                                                                      unit test phase size_six
+F6    A refused or malformed                 medium    WriteEvictOrEvict owes no      malformed_weoe (reduced);
+      WriteEvictOrEvict is answered                    data and is answered Comp      ingress unit test phase
+      CompDBIDResp, and the responder waits                                           evict_or_evict
+      1,024 cycles for data that is never
+      owed
+F7    RespSepData leaves before its          medium    th_mem reports each request    rsp_sep_after_sep_read
+      ReadNoSnpSep while tx_req has no                 as it leaves on tx_req, and    (reduced), 120 of 144 early
+      credit                                           the late response waits for    before the fix; mem unit test
+                                                       that report
+F8    The error responder's data time-out    medium    The count starts when the      err_timeout_from_send
+      starts before its CompDBIDResp leaves            response is taken for tx_rsp   (reduced); ingress unit test
+      on tx_rsp                                        (interface 3.1)                phase responder_timer
+F9    A class-3 retry at the start of a      medium    Not reproduced. Interface 7.3  c3_mix_start (full), 123
+      retry mix is reported to wait 234 to             states that the class-3 bound  cycles on seed 690; three of
+      292 cycles behind new requests queued            cannot be shown while rx_req   13 seeds retried a class-3
+      in the request mesh                              is the bottleneck              request
+F10   The path from the reset port to the    medium    One port register and one      reset_release (both builds)
+      flops of every unit was timed nowhere            reset flop per unit            and the reset_pipe unit test.
+                                                       (th_reset_pipe), handshake     No layout of the slice places
+                                                       outputs gated, and the         the copies
+                                                       estimate excludes only each
+                                                       copy's fan-out into its unit
+====  =====================================  ========  =============================  ==============================
+
+8. Review of the Retry Overflow, Lost Copy-Backs and Reset Pipeline
+===================================================================
+
+The retry overflow, the maintenance part of copy-backs that lost their line
+and the reset pipeline were reviewed from the requirements and the
+specification alone. The findings are given in the following table.
+
+====  =====================================  ========  =============================  ==============================
+ID    Failing case                           Severity  Fix or reason for none         Coverage
+====  =====================================  ========  =============================  ==============================
+P1    SF misses keep every internal tracker  medium    Not changed. Interface 7.3     none
+      busy, so freed class-3 trackers go to            lists the case among those
+      back-invalidations and a class-3                 where the bounds cannot be
+      retry is granted after more than 160             shown
+      cycles
+P2    A class-0 retry aged at 600 cycles     medium    Not changed in this release    c3_grant_run (full) has not
+      meets 143 grants and a run of 143                (README known issue 5)         built a run of more than 14
+      grants that each wait a cycle for the                                           grants
+      response register, 1,538 cycles in
+      all
+P3    A cluster that re-sends its newest     medium    Section 5 and 4.13 now         The cluster model re-sends its
+      retried request on each grant leaves             require the oldest retried     oldest. No checker watches the
+      the oldest waiting without bound                 request of the granted class   choice
+P4    Two overflow retries are moved in      low       Section 7.2 now states that    retry_store_overflow checks
+      round-robin order, not RetryAck                  retries that passed through    grant order only for retries
+      order, and are then granted against              overflow are granted in the    that were queued directly
+      the stated order while no retry is in            order they were moved
+      overflow
+P5    Grant rule 2 names the highest class   low       Rule 2 now names the highest   none
+      with an ungranted retry when that                class with a queued retry,
+      class's retries are all in overflow              which is what the design does
+      and it has no queue head
+P6    A UD owner answers SnpCleanShared      high      Section 2.4 now requires a UD  The sequence checker rejects
+      with SnpResp UC and keeps its dirty              or SD snoopee to answer        SnpResp to SnpCleanShared from
+      data, so Persist is sent for a line              SnpCleanShared with data. The  a cluster it has seen take the
+      whose data is not persistent                     cluster model does so          line dirty. No test makes a
+                                                                                      cluster break the rule
+P7    The interface merges R's enabled       low       Both documents now state that  No test sends enabled bytes in
+      bytes over the snoop data, while the             R's bytes are merged in the    a copy-back that lost its line
+      microarchitecture says R's data is               line buffer and written only
+      dropped                                          with dirty snoop data
+P8    Section 6.2 says a copy-back that      low       Both collision rows of 6.2     none (wording only)
+      goes first leaves R out of the SF,               now name the forms
+      which WriteCleanFull forms do not
+P9    A credit held through reset and a new  medium    The unit receives one credit   reset_pipe unit test compares
+      credit arrive in one cycle                       and the hold keeps the other,  credits given and taken over
+                                                       so none is lost. Section 1.1   2,000 pulses
+                                                       states the rule
+P10   A credit held during cycles 0 and 1    medium    The hold is cleared at every   reset_pipe unit test, credits
+      survives a second reset pulse                    edge that samples i_rst_n      given and taken compared after
+                                                       low. Section 1.1 states it     each of 2,000 pulses
+P11   o_irq stays high for two cycles after  medium    o_irq is gated like the        err_reset_mid (both builds)
+      i_rst_n falls, because th_regs takes             handshake outputs              checks o_irq in every reset
+      its reset from the pipeline                                                     cycle
+P12   The reset copies are timed only from   low       Not changed. The README says   none (README known issue 3)
+      each unit's side, and no layout                  which reset paths are timed
+      places them                                      where
+====  =====================================  ========  =============================  ==============================

@@ -38,8 +38,12 @@ initializing. In the rules below, cycle 0 is the first rising edge that
 samples ``i_rst_n`` high:
 
 * While ``i_rst_n`` is low, and in cycles 0 and 1, every ``o_*_lcrdv`` and
-  ``o_*_flitv`` output and ``o_pready`` are low, so APB4 transfers are not
-  completed. This holds for a reset of any length, one cycle included.
+  ``o_*_flitv`` output, ``o_pready`` and ``o_irq`` are low, so APB4
+  transfers are not completed. This holds for a reset of any length, one
+  cycle included.
+* A transmit credit that a partner returns in cycle 0 or 1 is kept and
+  counted from cycle 2, and a credit returned while ``i_rst_n`` is low is
+  not counted.
 * From cycle 2 the slice invalidates every tag row in a sweep of 1,024
   cycles (full build) or 128 cycles (reduced build), which ends at cycle
   1,025 or 129. No receive credit is issued and no request is taken into the
@@ -365,7 +369,9 @@ Value   Opcode                  Allowed responses and final snoopee state
 0x05    SnpUnique               SnpResp I, SnpRespData I or I_PD,
                                 SnpRespDataPtl I_PD
 0x07    SnpCleanShared          SnpResp UC, SC or I, SnpRespData UC_PD,
-                                SC_PD or I_PD, SnpRespDataPtl I_PD
+                                SC_PD or I_PD, SnpRespDataPtl I_PD. A
+                                snoopee holding the line UD or SD answers
+                                with data (PD)
 0x08    SnpCleanInvalid         As SnpUnique
 0x09    SnpMakeInvalid          SnpResp I only
 0x11    SnpSharedFwd            Forwards CompData SC to FwdNID and answers
@@ -1368,7 +1374,7 @@ snoops are sent only after that write has been accepted by S.
 
 A request that finds no tracker for its class, or that the rule of section
 7.2 holds back behind waiting retries, is answered with RetryAck. The slice
-later sends PCrdGrant for that class, and R re-sends one of its retried
+later sends PCrdGrant for that class, and R re-sends the oldest of its retried
 requests of that class with AllowRetry 0. That request is always accepted.
 The sequence is given in the following table.
 
@@ -1470,17 +1476,18 @@ of the line before it gives the line up
 A cluster that has sent a request with       Only then is the line serialized
 Order set sends the next ordered write only
 after DBIDRespOrd
-A cluster re-sends a retried request only    The credit reserves its tracker
-with a PCrdGrant of its class, and re-sends
-one for every PCrdGrant it receives
+A cluster re-sends a retried request only    The credit reserves its tracker,
+with a PCrdGrant of its class, and re-sends  and the retry bounds of section
+its oldest retried request of that class     7.3 assume the oldest goes first
+for every PCrdGrant it receives
 Write data BE is zero outside the window     Merged by byte
 set by Addr and Size, all ones for Full
 writes and for atomics inside the window,
 and zero on WriteDataCancel and
 CopyBackWrData with Resp I
 A cluster or subordinate sends data only to  Data is steered by TxnID
-a TxnID that the slice has named for it      alone. Only a response that
-                                             names no sink is logged
+a TxnID that the slice has named for it      alone. A flit that names no
+                                             sink is dropped and logged
 A subordinate orders requests to one         Slice writes release their line
 address in the order it accepts them, and    at DBIDResp
 it accepts a write when it sends DBIDResp
@@ -1522,10 +1529,16 @@ Two requesters on one line       Serialized. The second sees every effect of
                                  the first. Which goes first is free
 Copy-back racing a snoop, snoop  The cluster answers SnpResp I or SnpRespData
 first                            I_PD from its copy-back data. Its copy-back
-                                 data later arrives with Resp I and is dropped
-Copy-back racing a snoop,        The copy-back is handled first. The other
-copy-back first                  request then finds R gone from the SF and
-                                 sends it no snoop
+                                 data later arrives with Resp I and is
+                                 dropped. A CleanSh or CleanShPerSep form
+                                 then runs its maintenance part as for a lost
+                                 line (section 4.9)
+Copy-back racing a snoop,        The copy-back is handled first. A copy-back
+copy-back first                  that removes R from the SF (section 4.8)
+                                 makes the other request send R no snoop.
+                                 WriteCleanFull and the WriteCleanFull forms
+                                 leave R listed, so R is snooped as any
+                                 sharer
 WriteUniquePtl while the owner   Either order gives the same line: R's bytes
 has WriteBackFull in flight      over the owner's dirty data. Ptl first: the
                                  owner's SnpRespData I_PD is merged under R's
@@ -1645,8 +1658,9 @@ freed tracker goes to the first of:
 
 1. The oldest aged queue head whose class may use the tracker, whatever its
    class.
-2. The head of the queue of the highest class that has an ungranted retry
-   and may use the tracker.
+2. The head of the queue of the highest class that has a queued retry and
+   may use the tracker. A class whose retries are all in overflow (below)
+   has no head and is passed over.
 3. A new request.
 
 While any retry is ungranted, a new request of any class is accepted only
@@ -1670,7 +1684,8 @@ A granted tracker is held for the re-sent request. A grant names a class and
 a cluster, not a request, and the cluster re-sends its oldest retried
 request of the granted class. The retries of one class are therefore granted
 in RetryAck order, across clusters as well as within one cluster, except
-while the class has retries in overflow (below).
+for retries that have passed through overflow (below). Those are granted in
+the order in which they were moved to the queue.
 
 The order is applied to the state of the cycle before the PCrdGrant is sent.
 A PCrdGrant can therefore leave tx_rsp in the cycle after the RetryAck it
@@ -1777,7 +1792,10 @@ class-3 requests queued on the hot line can hold that reservation for up to
 bound cannot be shown for the convoy when it carries class-3 requests and
 aged retries exist at the same time. Nor can it be shown when a class-3
 re-send meets a run of more than 14 grants, which needs more than 14
-retries waiting while trackers free in consecutive cycles. The testbench
+retries waiting while trackers free in consecutive cycles. Nor can either
+bound be shown while SF misses keep every internal tracker busy, because a
+freed tracker of any class then goes to a waiting back-invalidation
+(section 7.2) and the frees counted above arrive later. The testbench
 measures the bound on every workload, and a miss is reported against the
 unchanged target.
 

@@ -632,13 +632,15 @@ WriteBackFullCleanInv      Also SnpCleanInvalid to every other cluster, in
                            clean or I state cannot drop the owner's dirty
                            bytes
 Copy-back CleanSh and      When the SF does not list R or records another
-CleanShPerSep forms        owner, SnpCleanShared to every other cluster in
-                           write-back snoop mode, as for CleanShared or
-                           CleanSharedPersistSep. The copy-back data mode
-                           is set to none and the copy-back's own SLC or
-                           downstream write is dropped, so only dirty snoop
-                           data (and a dirty SLC copy for CleanShPerSep)
-                           is written
+CleanShPerSep forms        owner, SnpCleanShared to every other cluster the
+                           SF lists, in write-back snoop mode, as for
+                           CleanShared or CleanSharedPersistSep. The
+                           copy-back data mode is set to none and the
+                           copy-back's own SLC or downstream write is
+                           dropped, so a write is made only for dirty snoop
+                           data (and a dirty SLC copy for CleanShPerSep).
+                           Bytes that R enables are merged over it in the
+                           line buffer at requester rank
 CleanShPerSep forms        The SLC copy is invalidated at P3. A dirty copy is
                            read into the line buffer at SLC rank and the
                            merged line is written down, with DWT under the

@@ -396,8 +396,9 @@ Snoops                   SrcID, TxnID the tracker, never to R except for
                          forwarding, StashNID on stash snoops
 Snoop answers            From a snooped cluster, allowed by the snoop
                          opcode's row of the snoop table, and with data to
-                         SnpOnce from a cluster last seen holding the line
-                         dirty (UD granted, SD kept, no copy-back since)
+                         SnpOnce and SnpCleanShared from a cluster last seen
+                         holding the line dirty (UD granted, SD kept, no
+                         copy-back since)
 DCT and DMT data         TxnID of R, HomeNID, DBID the tracker (DCT) or the
                          downstream TxnID (DMT), Resp UC from a subordinate
 Write data from R        TxnID the DBID given, byte enables inside the window

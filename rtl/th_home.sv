@@ -406,6 +406,7 @@ module th_home
   logic                      rx_dat_lcrdv;
   logic                      tx_dat_flitv;
   logic                      regs_pready;
+  logic                      regs_irq;
   logic                      tx_req_lcrdv;
   logic                      tx_snp_lcrdv;
   logic                      tx_rsp_lcrdv;
@@ -431,6 +432,7 @@ module th_home
   assign o_rx_dat_lcrdv = rx_dat_lcrdv && ports_open;
   assign o_tx_dat_flitv = tx_dat_flitv && ports_open;
   assign o_pready = regs_pready && ports_open;
+  assign o_irq = regs_irq && ports_open;
 
   // ---------------------------------------------------------------------------
   // Line buffer port sharing
@@ -1218,7 +1220,7 @@ module th_home
       .i_maint_done (maint_done),
       .i_err        (err),
       .i_cnt        (cnt),
-      .o_irq        (o_irq)
+      .o_irq        (regs_irq)
   );
 
   // ---------------------------------------------------------------------------

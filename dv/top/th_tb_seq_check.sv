@@ -1599,9 +1599,9 @@ module th_tb_seq_check
       if (!answer_allowed(op, form, resp, fwd_state))
         fail(t, $sformatf("answer form %0d Resp %0d FwdState %0d to %s", form, resp, fwd_state,
                           op.name()));
-      if (op == SNP_ONCE && form == 0 && held_dirty(t.line, int'(c)))
-        fail(t, $sformatf("SnpResp Resp %0d to SnpOnce from cluster %0d, which holds the line dirty",
-                          resp, c));
+      if (op inside {SNP_ONCE, SNP_CLEAN_SHARED} && form == 0 && held_dirty(t.line, int'(c)))
+        fail(t, $sformatf("SnpResp Resp %0d to %s from cluster %0d, which holds the line dirty",
+                          resp, op.name(), c));
       note_answer(t.line, int'(c), resp);
       if (op inside {SNP_STASH_UNIQUE, SNP_STASH_SHARED}) kind = M_SSTASHR;
       else if (form == 3) kind = M_SFWDED;

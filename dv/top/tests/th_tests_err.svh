@@ -669,8 +669,12 @@
               $sformatf("before reset: ERR_STATUS %h", value));
     err_check(irq == 1'b1, "before reset: no interrupt");
 
+    // The interrupt falls with i_rst_n, before the reset reaches th_regs
     rst_n <= 1'b0;
-    repeat (4) @(posedge clk);
+    repeat (4) begin
+      @(posedge clk);
+      err_check(irq == 1'b0, "interrupt high while i_rst_n is low");
+    end
     foreach (line_order[addr]) rebase(addr, u_sub.peek(addr), cycle);
     reset_states();
     rst_n <= 1'b1;
