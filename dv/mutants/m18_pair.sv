@@ -187,6 +187,8 @@ module m18_pair
     input  logic                           i_mem_wb_maint_done,
     input  logic       [MEM_EVT_PORTS-1:0] i_mem_evt_valid,
     input  mem_evt_t   [MEM_EVT_PORTS-1:0] i_mem_evt,
+    input  logic                           i_mem_req_left_valid,
+    input  trk_idx_t                       i_mem_req_left_trk,
 
     // ---- th_dbuf control
     output logic                        o_dbuf_clear_valid,
