@@ -739,11 +739,12 @@ c3_grant_run              Every cluster keeps eight wide-set retry-mix         f
                           to acceptance against the retry bounds. Its
                           shortfall is that no class-3 re-send met a run of
                           more than 14 grants
-c3_mix_start              The wide-set retry mix of section 9.3 with its own   full      690
-                          class weights, started from idle and driven for
-                          3,000 cycles. Every class-3 wait from the first
-                          RetryAck to acceptance against 200 cycles, the
-                          other classes against 1,500
+c3_mix_start              The wide-set retry mix of section 9.3, started from  full      690
+                          idle and driven for 3,000 cycles, with every
+                          cluster keeping its one class-3 request open.
+                          Every class-3 wait from the first RetryAck to
+                          acceptance against 200 cycles, the other classes
+                          against 1,500
 c7_copy_back_owner        Combined copy-backs from a sharer and from the SD    reduced   678
                           owner with the CMO class on, and a WriteBackFull
                           from the owner, then reads that show the SF

@@ -1100,16 +1100,17 @@
     finish();
   endtask
 
-  // The wide-set retry mix from idle, with its own class weights, so that
-  // class-3 requests are retried while the first requests of every cluster
-  // still wait for rx_req
+  // The wide-set retry mix from idle. Every cluster keeps its one class-3
+  // request open, the most the mix allows, so that class-3 requests are
+  // retried while the first requests of every cluster still wait for rx_req
+  // whatever the seed.
   localparam longint MIX_START_CYCLES = 3000;
 
   task automatic test_c3_mix_start();
     longint start;
     if (!u_sub.write_latency) case_fail("needs +SUB_WRITE_LATENCY, as in the measurement conditions");
     run_start();
-    run_drive(1'b0, MIX_START_CYCLES, start);
+    run_drive(1'b1, MIX_START_CYCLES, start);
     run_check(start);
     if (run_worst[3] > PERF_WAIT_TARGET_TOP)
       finish_short("class3_wait", $sformatf(
