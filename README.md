@@ -135,7 +135,7 @@ changed since (known issue 12).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Uncontended SLC read hit, request flit to CompData | at most 14 cycles | 14 cycles, this RTL (13 cycles before the register on the ingress head) | `make test` (slc_hit_latency) |
+| Uncontended SLC read hit, request flit to CompData | at most 14 cycles | 14 cycles, this RTL in `.ci/run` (13 cycles before the register on the ingress head, earlier RTL) | `make test` (slc_hit_latency) |
 | DCT forwarding snoop, request flit to snoop flit, alone and during a back-invalidation that snoops all 32 clusters, the read sent at every offset through the broadcast | at most 8 cycles | 8 cycles alone and at most 8 over 41 offsets, on both builds, this RTL | `make test` (dct_latency, full and reduced) |
 | 50/50 read/write mix, SLC-resident hot set, lines at the requesters | at least 0.85 lines per cycle | 0.866 lines per cycle, earlier RTL (0.975 on earlier RTL) | `make perf` (perf_mix) |
 | 50/50 read/write mix over twice the SLC, misses and dirty victims reaching the subordinates | at least 0.85 lines per cycle | 0.697 lines per cycle, no retry, 62.9 of 64 downstream entries busy, earlier RTL (missed, known issue 6) | `make perf` (perf_mix_spill) |
@@ -158,9 +158,9 @@ changed since (known issue 12).
 | Layout, reduced build, unit by unit | every net routed, no DRC, no negative slack at WC and BC | th_rsp_tx (483 cells): setup +152.4 ps, hold +31.2 ps; th_rsp_route (2,492 cells): +669.3 ps, +44.2 ps; th_regs (8,587 cells): +129.9 ps, +19.9 ps; th_dat_tx (6,597 cells, die sized for its ports): +108.9 ps, +11.2 ps; th_dat_route (30,996 cells): +409.9 ps, +35.6 ps; th_atomic (40,392 cells): +166.5 ps, +27.7 ps; th_ingress (28,215 cells, laid out before the retry overflow counts were added): +218.9 ps, +13.2 ps; th_snoop (34,485 cells): +399.7 ps, +20.8 ps; th_mem (35,406 cells, 17 macros): +60.0 ps, +4.3 ps; th_hazard (30,277 cells): +146.8 ps, +8.4 ps; th_tracker (43,683 cells): +71.1 ps, +6.0 ps; th_excl (17,489 cells): +85.9 ps, +15.1 ps; each with 0 DRC and 0 unrouted nets, on previous RTL. th_rsp_tx, th_excl, th_dat_tx, th_atomic and th_hazard are unchanged since, and the other seven have changed. Four units are not laid out clean (known issue 3) | `make pnr UNIT=...` |
 | Synthesized reduced netlist from X in Icarus | every control output known after reset, one transaction correct | pass after 206 cycles: ID, BUILD and CTRL registers and one ReadShared served from memory, on the netlist of earlier RTL's reduced build | `make gate` |
 | `make formal` | every proof and mirror passes | 8 of 8 rows pass in `.ci/run` on this RTL, every proof unbounded (the ingress pool by k-induction at k = 2, the rest by PDR), th_hazard at two trackers with the maintenance input driven and its cover reached at depth 13 | `make formal` |
-| Line and branch coverage per unit | 90% | met by every unit: lowest th_home at 95.1% of branches and th_mem at 97.2% of lines, th_tracker at 99.4% of lines and 99.6% of branches, in `.ci/run` on a clean clone of this RTL (389 runs: 388 passing and c3_grant_run failing as listed, known issue 5) | `make coverage` in `make ci` |
-| Mutants | every row killed or proved equivalent, at most two waived | 32 live rows on this RTL: 26 killed, 5 proved equivalent (m03, m12, m18, m22, m28), 1 waived (m04), none surviving, scored in `.ci/run` against the unmutated runs of the coverage stage. m03 and m18 are proved on th_tracker and th_hazard joined as th_home joins them. m38 and m39 restore the faults of m07 and m36, which were dropped unrun, and m37 is killed by mt_wb_park from a zero initial state | `make ci` (`make mutants` alone runs its own baselines) |
-| `.ci/run` on a clean clone, 8-core machine | half an hour | 22 min 6 s (1,326 s) on an otherwise idle machine with the compiler cache partly warm from test builds of the same sources, this RTL: lint, elaboration, 389 test runs with coverage, formal and 32 mutant rows (23 minutes of row time beside the rest). The previous release's took 532 s on the machine that checks a landing | `.ci/run` |
+| Line and branch coverage per unit | 90% | met by every unit: lowest th_mem at 97.3% of lines and th_home at 97.7% of branches, th_tracker at 100% of lines and 99.7% of branches, in `.ci/run` on a clean clone of this RTL (405 runs: 404 passing and c3_grant_run an expected failure with its listed shortfall, known issue 5) | `make coverage` in `make ci` |
+| Mutants | every row killed or proved equivalent, at most two waived | 32 live rows on this RTL: 26 killed, 5 proved equivalent (m03, m12, m18, m22, m28), 1 waived (m04), none surviving, scored in `.ci/run` against the unmutated runs of the coverage stage. m03 and m18 are proved on th_tracker and th_hazard joined as th_home joins them. m38 and m39 restore the faults of m07 and m36, which were dropped unrun, and m37 is killed by mt_wb_park from a zero initial state. No row has been drawn in th_reset_pipe | `make ci` (`make mutants` alone runs its own baselines) |
+| `.ci/run` on a clean clone, 8-core machine | half an hour | 28 min 30 s (1,710 s) with an empty HOME, this RTL, beside two small layouts run at the lowest priority: lint, elaboration, 405 test runs with coverage, formal and 32 mutant rows (29 minutes of row time beside the rest) | `.ci/run` |
 | `.ci/run` on a 2-core machine | 120 minutes | not measured (known issue 10) | `.ci/run` |
 | Murphi models | no error, each under 300 s | not met: th_pipeline_four_lines fails with a deadlock that the specification allows (known issue 7). Whole script once, one model at a time under `nice -n 5` at load 16.35 to 21.49, 397 s in all: th_protocol 92,350 states in 2 s, th_protocol_clean 78,454 in 1 s, th_protocol_write 599,876 in 11 s, th_protocol_all (ReadUnique, CleanUnique and WriteUniqueFull together) 1,292,959 in 24 s, th_protocol_retry 474,327 in 5 s, th_protocol_retry_clean 589,941 in 6 s, th_protocol_retry_write 453,496 in 4 s, th_protocol_retry_all 1,627,418 in 20 s, th_pipeline 286,898 in 5 s, th_pipeline_one_set 676,268 in 13 s and th_pipeline_four_trackers 2,308,726 in 58 s, no error and every cover reached; th_pipeline_four_lines deadlock after 3,284,205 states in 64 s | `dv/murphi/run_models.sh build/model`, as `make model` runs it |
 
@@ -178,7 +178,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 7. The message model meets ReadUnique, CleanUnique and WriteUniqueFull on one line two at a time, because its two clusters hold at most two requests, and three at once would need a third cluster (`doc/protocol_model.rst` section 4). Its slowest configuration, th_protocol_all, took 103 s alone and 148 s beside another verifier at load 33 to 40, a margin of about two under the 300-second limit of `make model` on a busy machine. The pipeline model takes the victim tracker at P3 from the internal slot and models the list of passes parked on trackers, and its four-line configuration deadlocks: a woken pass keeps its reserved tracker while it waits behind its line (microarchitecture section 2.4), and the owner ahead of it then parks on trackers with that tracker the only one not held by a request, so `make model` fails (`doc/protocol_model.rst` section 6.9). With the reservation handed back when the pass links, that configuration passed with 4,990,730 states in 119 s. The same model needs the P3 re-check of a tracker park, which section 2.4 does not state (section 6.10). These are review findings C8 and C9. No simulation has built either case on the RTL, which has no change for them in this release, so the hang of C8 stands as a known risk there.
 8. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
 9. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split.
-10. `.ci/run` took 22 min 6 s here on 8 cores, against the half-hour aim, with the compiler cache partly warm. The last run on the machine that checks a landing took 1,254 s while every mutant row failed at once (the `memjob` test of `dv/mutants/run.sh`, fixed in this release), so its time with the rows running is not known. It has never been run on a 2-core machine.
+10. `.ci/run` took 28 min 30 s on this RTL on 8 cores, against the half-hour aim, beside two small layouts at the lowest priority. It has never been run on a 2-core machine.
 11. A few rules of interface section 4.11 have no test. A passing exclusive store answered DERR or NDERR cannot be made at the ports, because a WriteNoSnp without DWT is answered with CompDBIDResp at its pass, before the subordinate answers. A ReadNoSnp with Excl answered NDERR is not run, because the sequence checker accepts NDERR only from the error responder, although section 3.2 passes a subordinate's NDERR on. Poisoned write data, an immediate write with no byte enabled, a retried exclusive and two exclusives of one LPID to different lines in flight together are not tested either. The cluster model keeps one non-snoopable exclusive per LPID open at a time, because the order of two of them to different lines is not visible at the ports.
 12. Every finding of `doc/design_review.rst` has a test or run except R40 and C6, which changed only wording, and C8 and C9 of section 6, which the pipeline model found and no RTL test has built (known issue 7). C3's directed test, c3_grant_run, has not built the case it aims at (known issue 5). Under `+SUB_WRITE_LATENCY` the subordinate model keeps its DBIDResp, Comp and ReadReceipt windows at its own ports, and the `make perf` workloads, which use that switch, have not been run since that change. By a reading of its code, not by a run, its read data still leaves one cycle later at its own ports than the latency it draws. Of the review of section 8, P1 and P2 (retry bounds with every internal tracker busy, and the 1,538-cycle arithmetic of known issue 5) have no fix in this release, and P5, P7 and P12 have no test.
 13. Mutant m04 is waived: the fault moves only the cycle of the atomic result write, and the specification gives no atomic latency that a test could check.
