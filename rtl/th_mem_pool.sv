@@ -286,11 +286,29 @@ module th_mem_pool
   assign read_double = read_r && (pool_double != '0);
   assign read_single = read_r && (pool_single != '0);
 
+  // The report is registered because the decode of a macro read is too long
+  // to reach th_regs in the same cycle.
+  logic       err_valid_r;
+  logic       err_double_r;
+  line_addr_t err_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) err_valid_r <= 1'b0;
+    else err_valid_r <= read_double || read_single;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_r) begin
+      err_double_r <= read_double;
+      err_addr_r   <= read_addr_r;
+    end
+  end
+
   always_comb begin
     o_err        = '0;
-    o_err.valid  = read_double || read_single;
-    o_err.code   = read_double ? ERR_WB_DATA_UE : ERR_SLC_DATA_CE;
-    o_err.addr   = read_addr_r;
+    o_err.valid  = err_valid_r;
+    o_err.code   = err_double_r ? ERR_WB_DATA_UE : ERR_SLC_DATA_CE;
+    o_err.addr   = err_addr_r;
     o_err.src_id = i_home_nid;
   end
 
