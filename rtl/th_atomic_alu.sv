@@ -7,7 +7,8 @@ module th_atomic_alu
 #(
     localparam int unsigned QUARTER_BYTES = 16,
     localparam int unsigned QUARTER_W     = 8 * QUARTER_BYTES,
-    localparam int unsigned HALF_W        = 2 * QUARTER_W
+    localparam int unsigned HALF_W        = 2 * QUARTER_W,
+    localparam int unsigned HALF_WORD_W   = 32
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -181,12 +182,45 @@ module th_atomic_alu
   // ---------------------------------------------------------------------------
 
   // Operands are zero outside the lane, so carries and compares see only it.
-  logic [63:0] s3_sum;
-  logic        s3_less;
-  logic [63:0] s3_result;
+  // The sum and the compare are split into 32-bit halves, the upper sum
+  // selected by the lower carry, because a 64-bit carry chain misses the
+  // clock before the result FIFO.
+  logic [HALF_WORD_W-1:0] s3_old_low;
+  logic [HALF_WORD_W-1:0] s3_old_high;
+  logic [HALF_WORD_W-1:0] s3_operand_low;
+  logic [HALF_WORD_W-1:0] s3_operand_high;
+  logic [  HALF_WORD_W:0] s3_sum_low;
+  logic [HALF_WORD_W-1:0] s3_sum_high;
+  logic [HALF_WORD_W-1:0] s3_sum_high_carry;
+  logic [           63:0] s3_sum;
+  logic                   s3_less;
+  logic [           63:0] s3_result;
 
-  assign s3_sum  = s3_old_r + s3_operand_r;
-  assign s3_less = (s3_old_r ^ s3_sign_flip_r) < (s3_operand_r ^ s3_sign_flip_r);
+  assign s3_old_low = s3_old_r[HALF_WORD_W-1:0];
+  assign s3_old_high = s3_old_r[63:HALF_WORD_W];
+  assign s3_operand_low = s3_operand_r[HALF_WORD_W-1:0];
+  assign s3_operand_high = s3_operand_r[63:HALF_WORD_W];
+
+  assign s3_sum_low = {1'b0, s3_old_low} + {1'b0, s3_operand_low};
+  assign s3_sum_high = s3_old_high + s3_operand_high;
+  assign s3_sum_high_carry = s3_old_high + s3_operand_high + HALF_WORD_W'(1);
+  assign s3_sum = {
+    s3_sum_low[HALF_WORD_W] ? s3_sum_high_carry : s3_sum_high, s3_sum_low[HALF_WORD_W-1:0]
+  };
+
+  // Signed compare by the flipped sign bit, high half first
+  logic [HALF_WORD_W-1:0] s3_left_low;
+  logic [HALF_WORD_W-1:0] s3_left_high;
+  logic [HALF_WORD_W-1:0] s3_right_low;
+  logic [HALF_WORD_W-1:0] s3_right_high;
+
+  assign s3_left_low = s3_old_low ^ s3_sign_flip_r[HALF_WORD_W-1:0];
+  assign s3_left_high = s3_old_high ^ s3_sign_flip_r[63:HALF_WORD_W];
+  assign s3_right_low = s3_operand_low ^ s3_sign_flip_r[HALF_WORD_W-1:0];
+  assign s3_right_high = s3_operand_high ^ s3_sign_flip_r[63:HALF_WORD_W];
+
+  assign s3_less = (s3_left_high < s3_right_high) ||
+      ((s3_left_high == s3_right_high) && (s3_left_low < s3_right_low));
 
   always_comb begin
     case (s3_op_r)
