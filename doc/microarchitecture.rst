@@ -756,7 +756,9 @@ Errors from the write-back pool, from subordinate responses and from
 subordinate data leave th_mem on three lanes, so errors that fall in one
 cycle are all logged. A response or data error leaves two cycles after its
 flit reaches th_mem, with the line address read from the entry rows (section
-3.11).
+3.11). A pool error leaves from flops in the cycle after the read data,
+because the check-bit decode of a macro read is too long to reach th_regs in
+the same cycle.
 
 3.1 Line buffer storage
 -----------------------
