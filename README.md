@@ -128,26 +128,26 @@ than that. Timing and size come from ASAP7 synthesis with a pre-placement
 estimate at the slow corner and no wire load. On the RTL where the synthesis
 slack figures were taken, every path from `i_rst_n` was left out of the
 estimate, since the reset then went from the port straight to every unit.
-The performance figures were taken on earlier RTL by `make perf`, whose
-full-build binary was the one `make acceptance` had just built with the same
-flags, and every workload passed. The subordinate model's write timing has
-changed since (known issue 12).
+The performance figures were taken on this RTL by `make perf`, with the
+subordinate model's write timing of known issue 12. Its full-build binary was
+the one `make acceptance` had just built with the same flags, and every
+workload passed its checks.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Uncontended SLC read hit, request flit to CompData | at most 14 cycles | 14 cycles, this RTL in `.ci/run` (13 cycles before the register on the ingress head, earlier RTL) | `make test` (slc_hit_latency) |
 | DCT forwarding snoop, request flit to snoop flit, alone and during a back-invalidation that snoops all 32 clusters, the read sent at every offset through the broadcast | at most 8 cycles | 8 cycles alone and at most 8 over 41 offsets, on both builds, this RTL | `make test` (dct_latency, full and reduced) |
-| 50/50 read/write mix, SLC-resident hot set, lines at the requesters | at least 0.85 lines per cycle | 0.866 lines per cycle, earlier RTL (0.975 on earlier RTL) | `make perf` (perf_mix) |
-| 50/50 read/write mix over twice the SLC, misses and dirty victims reaching the subordinates | at least 0.85 lines per cycle | 0.697 lines per cycle, no retry, 62.9 of 64 downstream entries busy, earlier RTL (missed, known issue 6) | `make perf` (perf_mix_spill) |
-| Longest wait from first retry, classes 0, 1 and 2, hot set, wide set and single-line convoy | 1,500 cycles | 173, 171, 171 (hot); 166, 159, 154 (wide); 685, 257, 220 (convoy), earlier RTL | `make perf` (perf_retry_hot, perf_retry_wide, perf_retry_convoy) |
-| Longest wait from first retry, class 3 | 200 cycles | 120 cycles over 326 class-3 retries with every cluster keeping one class-3 request open (classes 0 to 2: 135, 133, 134), and 87 cycles over 2 class-3 retries on the wide set, earlier RTL (known issue 5) | `make perf` (perf_retry_top, perf_retry_wide) |
-| SLC hit under memory-bound load, longest, not retried | at most 160 cycles | 31 cycles over 78 hits (1,896 retried hits waited up to 642), earlier RTL | `make perf` (perf_mem_hit) |
-| 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.295 lines per cycle, 1.00 retries per accepted request, 32.0 of 64 downstream entries busy, 40.2 class-0 grants awaiting their re-send on average (57 at most), earlier RTL (known issue 6) | `make perf` (perf_mem_bound) |
-| Copy-backs that evict dirty SLC lines | none | 0.269 data flits per cycle, earlier RTL (0.275 on earlier RTL) | `make perf` (perf_copy_back) |
+| 50/50 read/write mix, SLC-resident hot set, lines at the requesters | at least 0.85 lines per cycle | 0.869 lines per cycle, this RTL (0.975 on earlier RTL) | `make perf` (perf_mix) |
+| 50/50 read/write mix over twice the SLC, misses and dirty victims reaching the subordinates | at least 0.85 lines per cycle | 0.708 lines per cycle, no retry, 62.9 of 64 downstream entries busy, this RTL (missed, known issue 6) | `make perf` (perf_mix_spill) |
+| Longest wait from first retry, classes 0, 1 and 2, hot set, wide set and single-line convoy | 1,500 cycles | 155, 155, 152 (hot); 170, 163, 148 (wide); 569, 218, 207 (convoy), this RTL | `make perf` (perf_retry_hot, perf_retry_wide, perf_retry_convoy) |
+| Longest wait from first retry, class 3 | 200 cycles | 128 cycles over 297 class-3 retries with every cluster keeping one class-3 request open (classes 0 to 2: 154, 142, 141), this RTL. The wide set retried no class-3 request (known issue 5) | `make perf` (perf_retry_top, perf_retry_wide) |
+| SLC hit under memory-bound load, longest, not retried | at most 160 cycles | 33 cycles over 60 hits (1,905 retried hits waited up to 643), this RTL | `make perf` (perf_mem_hit) |
+| 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.295 lines per cycle, 1.00 retries per accepted request, 31.8 of 64 downstream entries busy, 40.3 class-0 grants awaiting their re-send on average (56 at most), this RTL (known issue 6) | `make perf` (perf_mem_bound) |
+| Copy-backs that evict dirty SLC lines | none | 0.269 data flits per cycle, this RTL (0.275 on earlier RTL) | `make perf` (perf_copy_back) |
 | Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,320 cycles (interface section 8) | 232 cycles (reduced) and 202 cycles (full) (maint_busy_line); with dirty victims from 24 clusters, 199 cycles (reduced) and 232 cycles (full), with 1,127 and 1,432 victim write-backs in the 2,000 cycles after the command against the one per two cycles the test requires (maint_busy_line_victims), previous RTL in `.ci/run` | `make test` (maint_busy_line, maint_busy_line_victims) |
 | Set/way clean of a dirty line whose write-back Comp is held 400 cycles | BUSY set until the Comp reaches rx_rsp, then clear within 8 cycles (interface section 8) | BUSY set at every poll before the Comp, and read clear 6 to 8 cycles after it, APB read included, on both builds, previous RTL | `make test` (maint_busy_wb) |
 | Set/way clean, then clean and invalidate, of an idle dirty line with every write-back entry taken | BUSY clear within 1,120 cycles (interface section 8, no cluster on the line) | 382 and 373 cycles (reduced, 16 entries) and 358 and 358 cycles (full, 32 entries) after the command, the first entry freed 111 and 91 cycles after it and taken by the command's write-back, previous RTL in `.ci/run` | `make test` (maint_pool_full) |
-| Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 per set, every opcode | pass on earlier RTL: 200,016 requests on the hot set and 202,211 on the wide set (four shards of about 50,000 each), 150,135 reads checked and 803,073 transactions sequence-checked, SF superset and final image clean in every shard, in 17 minutes | `make acceptance` |
+| Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 per set, every opcode | pass on this RTL: 200,016 requests on the hot set and 202,209 on the wide set (four shards of about 50,000 each), 150,309 reads checked and 803,040 transactions sequence-checked, SF superset and final image clean in every shard, in 11 minutes with both builds taken from the compiler cache | `make acceptance` |
 | Worst slack at 2.22 ns, reduced build | 0 ps (aim 200 ps before placement) | +34.1 ps, TNS 0, th_atomic's ALU into its result FIFO, with th_ingress's own worst at +390.7 ps, earlier RTL (known issue 1) | `make synth` (reduced build) |
 | Worst slack at 2.22 ns, units of the data path alone, reduced size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_dat_route +777.4 ps from a register to an output, th_mem +226 ps, th_dbuf +386.4 ps, previous RTL | `syn/synth.sh` per unit |
 | Worst slack at 2.22 ns, units of the pipeline alone at the full size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_sf +39.1 ps from `i_p0_addr` into a tag macro address; th_slc +113.5 ps; th_hazard +344.4 ps; th_ingress +119.9 ps from `i_rsp_ready` into the pool's shared count (+183.0 ps at the reduced size), th_ingress on this RTL and the others on previous RTL (known issue 1) | `syn/synth.sh` per unit |
@@ -170,17 +170,17 @@ Each line gives the issue and its reason. Each failing test is listed as
 xfail in `dv/tests/cases/top_tests.txt` with its reason.
 
 1. On earlier RTL the reduced build met 2,220 ps before placement by 34.1 ps and the full build by 34.1 ps, both on th_atomic's ALU into its result FIFO, short of the 200 ps aim for the reduced build. Synthesized alone with the SDC's port budgets, th_sf at the full size has +39.1 ps from `i_p0_addr` into the tag macro address, because one gate drives the address pins of 20 macros with no buffer tree in the estimate, and th_ingress at the full size has +119.9 ps from `i_rsp_ready` through the grant into the pool's shared count.
-2. th_tracker meets the clock alone with +122.7 ps at the reduced size on previous RTL, short of the 200 ps aim. Its first layout missed by 13.1 ps after global routing on the input-to-output path from `i_dbuf_full` to `o_mem_cmd`, so the full flags now reach the opcode from a flop copy. The full size had +60.8 ps on that path before the change and has not been synthesized alone since. With the internal tracker taken at P3 from a flop, a pass right behind a taking pass parks on trackers. perf_mix fell to 0.866 lines per cycle from 0.975 on earlier RTL, with the ingress stage held by a pass to the same set in 13.2% of cycles (0.5% on earlier RTL), and no run separates the effect of this change. The register on the ingress head adds a cycle, so the uncontended SLC hit and the DCT snoop take 14 and 8 cycles, exactly their limits.
+2. th_tracker meets the clock alone with +122.7 ps at the reduced size on previous RTL, short of the 200 ps aim. Its first layout missed by 13.1 ps after global routing on the input-to-output path from `i_dbuf_full` to `o_mem_cmd`, so the full flags now reach the opcode from a flop copy. The full size had +60.8 ps on that path before the change and has not been synthesized alone since. With the internal tracker taken at P3 from a flop, a pass right behind a taking pass parks on trackers. perf_mix reaches 0.869 lines per cycle on this RTL against 0.975 on earlier RTL, with the ingress stage held by a pass to the same set in 12.8% of cycles (0.5% on earlier RTL), and no run separates the effect of this change. The register on the ingress head adds a cycle, so the uncontended SLC hit and the DCT snoop take 14 and 8 cycles, exactly their limits.
 3. `make pnr` has laid out twelve of the sixteen units clean at both corners on previous RTL: th_rsp_tx, th_rsp_route, th_regs, th_excl, th_dat_tx, th_dat_route, th_atomic, th_ingress, th_snoop, th_mem, th_hazard and th_tracker. Of these, th_rsp_route (2,482 cells, WC setup +532.0 ps, BC hold +41.1 ps) and th_regs (8,759 cells, +142.6 ps, +20.8 ps) have been laid out again on this RTL, each with TNS 0, 0 DRC and 0 unrouted nets. th_dat_route, th_ingress, th_snoop, th_mem and th_tracker have changed in this release and have not been laid out again, and the reset copies of `th_reset_pipe` are placed by no layout. th_tracker's first layout, on earlier RTL, had a setup slack of -13.1 ps after global routing, on the path from the input `i_dbuf_full` to the output `o_mem_cmd`, and was stopped there; the second, after the change of known issue 2, is clean. The first layout of th_trk_store was stopped after 49 min of detailed routing with 2,519 violations after the first iteration and 2,153 after the second (+363.6 ps after global routing). Its cause has not been studied, and a second attempt has not been made. The first layout of th_sf (50,947 cells after synthesis, unchanged in this release) failed in clock tree synthesis: hold repair stopped at its buffer limit after 13,283 buffers with a hold slack of -411.6 ps left at the write-data pins of the 256x256 tag macros (4,379 endpoints in violation before repair). Its cause has not been studied. th_dbuf and th_slc have not been laid out. The flow took 11.3 GB and 1 h 40 min for th_dat_route (28,663 cells after synthesis), 14.4 GB and 1 h 22 min for th_atomic (35,280), 12.0 GB and 1 h 10 min for th_ingress (28,769), 13.8 GB and 2 h 9 min for th_snoop (34,858, its detailed routing held behind th_ingress's for 39 min), 13.5 GB and 49 min for th_mem (30,172), 12.8 GB for th_hazard (30,221, 25 min to global routing and 36 min from detailed routing on) and 16.5 GB for th_tracker (43,729, 35 min to global routing and 34 min from detailed routing on), each at its detailed routing, so two units of that size cannot route at once beside a test build on a 24 GB machine.
 4. A set/way command that finds its way locked holds new requests to that line at the head of the request receive buffer until it commits, and every request behind them waits too, whatever its line, re-sent retries included (design review finding R35, no fix in this release). The hold ends within 200 (C + 4) cycles of the write that starts the command, for C clusters with a request open to the line, which is 2,000 cycles at C = 6 and 7,200 at C = 32 (microarchitecture section 2.6). While it lasts, an SLC read hit that is not retried can exceed the 160-cycle bound of interface section 9.1, and a retried request the 200-cycle class-3 and 1,500-cycle bounds of sections 7.3 and 9.1, each by at most the length of the hold. The 14-cycle hit and 8-cycle DCT targets are measured on an idle slice and are not affected. maint_hold_other_line measures an SLC hit to another line queued behind a held request (176 cycles from its request on the reduced build and 144 on the full build), and maint_hold_pool_full has a command find its way locked and the pool full at once (BUSY clear 376 cycles after the write, bound 1,520).
-5. The retry bound of interface section 7.3 counts a re-send's wait as 12 + 2G cycles behind a run of G grants, because a new request at the head is neither accepted nor retried in a cycle that loads a grant. With grants every other cycle the arithmetic gives 1,538 cycles for classes 0 to 2, over the 1,500-cycle bound, and class 3 stays under 200 only while G is at most 14 (review finding C3). c3_grant_run (full build, listed `xfail=grant_run_not_built`, which fails the line on any other check) keeps every cluster's eight requests open with one of class 3 and counts the grants each re-send meets before it leaves the receive buffer. Every class met its bound (class 3 waited at most 120 cycles), but the longest run it built was 9 grants and a class-3 re-send met at most 8, so no run of more than 14 has been shown. The workloads of section 9.3 seldom retry a class-3 request: perf_retry_wide retried two and perf_retry_hot and perf_retry_convoy none, so the 200-cycle class-3 bound is shown mainly by perf_retry_top, which keeps one class-3 request per cluster open.
-6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle on earlier RTL, because every new request is retried once (1.00 RetryAck per accepted request). New requests pass waiting retries only while more than four trackers are free for their class (review finding R30). The testbench now counts at the slice ports the PCrdGrants whose re-sent request has not reached rx_req. Class 0, the only class of the mix, may hold 80 trackers. On average 40.2 of them (57 at most) were held for such grants beside 35.5 busy trackers, so the class stayed at its four-tracker margin. A re-send reached rx_req 136.0 cycles after its grant on average, 131.9 of them in the request mesh, while 39.5 new requests reached rx_req ahead of it. The request link carried 0.591 flits per cycle, half of them new requests that were retried, and a request waited for an rx_req credit in every cycle of the window. This confirms the cause that was earlier inferred from the other figures. perf_mem_hit shows the same pattern (47.2 class-0 grants awaiting re-send, 150.6 cycles from grant to re-send), so its retried hits waited up to 642 cycles. The spill mix (perf_mix_spill) misses its 0.85 target at 0.697 lines per cycle on earlier RTL, with no retry, limited by the 64-entry downstream table (62.9 entries busy on average and the downstream command held in 38.3% of cycles).
+5. The retry bound of interface section 7.3 counts a re-send's wait as 12 + 2G cycles behind a run of G grants, because a new request at the head is neither accepted nor retried in a cycle that loads a grant. With grants every other cycle the arithmetic gives 1,538 cycles for classes 0 to 2, over the 1,500-cycle bound, and class 3 stays under 200 only while G is at most 14 (review finding C3). c3_grant_run (full build, listed `xfail=grant_run_not_built`, which fails the line on any other check) keeps every cluster's eight requests open with one of class 3 and counts the grants each re-send meets before it leaves the receive buffer. Every class met its bound (class 3 waited at most 120 cycles), but the longest run it built was 9 grants and a class-3 re-send met at most 8, so no run of more than 14 has been shown. The workloads of section 9.3 seldom retry a class-3 request. On this RTL perf_retry_wide, perf_retry_hot and perf_retry_convoy retried none, so the 200-cycle class-3 bound is shown mainly by perf_retry_top, which keeps one class-3 request per cluster open.
+6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle on this RTL, because every new request is retried once (1.00 RetryAck per accepted request). New requests pass waiting retries only while more than four trackers are free for their class (review finding R30). The testbench counts at the slice ports the PCrdGrants whose re-sent request has not reached rx_req. Class 0, the only class of the mix, may hold 80 trackers. On average 40.3 of them (56 at most) were held for such grants beside 35.3 busy trackers, so the class stayed at its four-tracker margin. A re-send reached rx_req 136.5 cycles after its grant on average, 132.5 of them in the request mesh, while 39.7 new requests reached rx_req ahead of it. The request link carried 0.590 flits per cycle, half of them new requests that were retried, and a request waited for an rx_req credit in every cycle of the window. perf_mem_hit shows the same pattern (47.5 class-0 grants awaiting re-send, 151.3 cycles from grant to re-send), so its retried hits waited up to 643 cycles. The spill mix (perf_mix_spill) misses its 0.85 target at 0.708 lines per cycle on this RTL, with no retry, limited by the 64-entry downstream table (62.9 entries busy on average and the downstream command held in 38.6% of cycles).
 7. The message model meets ReadUnique, CleanUnique and WriteUniqueFull on one line two at a time, because its two clusters hold at most two requests, and three at once would need a third cluster (`doc/protocol_model.rst` section 4). Its slowest configuration, th_protocol_all, took 103 s alone and 148 s beside another verifier at load 33 to 40, a margin of about two under the 300-second limit of `make model` on a busy machine. The pipeline model takes the victim tracker at P3 from the internal slot and models the list of passes parked on trackers, and its four-line configuration deadlocks: a woken pass keeps its reserved tracker while it waits behind its line (microarchitecture section 2.4), and the owner ahead of it then parks on trackers with that tracker the only one not held by a request, so `make model` fails (`doc/protocol_model.rst` section 6.9). With the reservation handed back when the pass links, that configuration passed with 4,990,730 states in 119 s. The same model needs the P3 re-check of a tracker park, which section 2.4 does not state (section 6.10). These are review findings C8 and C9. No simulation has built either case on the RTL, which has no change for them in this release, so the hang of C8 stands as a known risk there.
 8. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
 9. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split.
 10. `.ci/run` took 28 min 30 s on this RTL on 8 cores, against the half-hour aim, beside two small layouts at the lowest priority. It has never been run on a 2-core machine.
 11. A few rules of interface section 4.11 have no test. A passing exclusive store answered DERR or NDERR cannot be made at the ports, because a WriteNoSnp without DWT is answered with CompDBIDResp at its pass, before the subordinate answers. A ReadNoSnp with Excl answered NDERR is not run, because the sequence checker accepts NDERR only from the error responder, although section 3.2 passes a subordinate's NDERR on. Poisoned write data, an immediate write with no byte enabled, a retried exclusive and two exclusives of one LPID to different lines in flight together are not tested either. The cluster model keeps one non-snoopable exclusive per LPID open at a time, because the order of two of them to different lines is not visible at the ports.
-12. Every finding of `doc/design_review.rst` has a test or run except R40 and C6, which changed only wording, and C8 and C9 of section 6, which the pipeline model found and no RTL test has built (known issue 7). C3's directed test, c3_grant_run, has not built the case it aims at (known issue 5). Under `+SUB_WRITE_LATENCY` the subordinate model keeps its DBIDResp, Comp and ReadReceipt windows at its own ports, and the `make perf` workloads, which use that switch, have not been run since that change. By a reading of its code, not by a run, its read data still leaves one cycle later at its own ports than the latency it draws. Of the review of section 8, P1 and P2 (retry bounds with every internal tracker busy, and the 1,538-cycle arithmetic of known issue 5) have no fix in this release, and P5, P7 and P12 have no test.
+12. Every finding of `doc/design_review.rst` has a test or run except R40 and C6, which changed only wording, and C8 and C9 of section 6, which the pipeline model found and no RTL test has built (known issue 7). C3's directed test, c3_grant_run, has not built the case it aims at (known issue 5). Under `+SUB_WRITE_LATENCY` the subordinate model keeps its DBIDResp, Comp and ReadReceipt windows at its own ports, and the `make perf` figures, whose workloads use that switch, were taken with that timing on this RTL. By a reading of its code, not by a run, its read data still leaves one cycle later at its own ports than the latency it draws. Of the review of section 8, P1 and P2 (retry bounds with every internal tracker busy, and the 1,538-cycle arithmetic of known issue 5) have no fix in this release, and P5, P7 and P12 have no test.
 13. Mutant m04 is waived: the fault moves only the cycle of the atomic result write, and the specification gives no atomic latency that a test could check.
 14. The 200-cycle class-3 bound cannot be shown while rx_req is the bottleneck, such as at the start of a retry mix from idle, when re-sends wait in the request mesh behind new requests (interface section 7.3). c3_mix_start (full build, `make test`) runs the first 3,000 cycles of the wide-set mix with every cluster keeping its one class-3 request open. On seeds 690 to 693 class 3 waited at most 114, 121, 113 and 125 cycles over 31 to 48 class-3 re-sends, while classes 0 to 2 waited up to 146 cycles. Waits of 234 to 292 cycles have been reported for this case, with class-3 requests drawn at random, but were not reproduced: with the class drawn at random, three of 13 seeds retried a class-3 request at all, and the longest such wait was 123 cycles.
 15. retry_store_overflow runs on the reduced build only. The full build has not been run with more retries than its class queues hold.
