@@ -748,12 +748,14 @@ c3_mix_start              The wide-set retry mix of section 9.3, started from  f
 c7_copy_back_owner        Combined copy-backs from a sharer and from the SD    reduced   678
                           owner with the CMO class on, and a WriteBackFull
                           from the owner, then reads that show the SF
-retry_store_overflow      Every cluster keeps 32 (or 16) ReadShared open with  reduced   690, 691
-                          random classes while the subordinates hold every
-                          read for 2,600 cycles, so more retries wait than
-                          the class queues hold. Every request completes,
+retry_store_overflow      Every cluster keeps 32 (or 16) ReadShared open with  both      690,
+                          random classes while the subordinates hold every               691,
+                          read for 2,600 cycles, so more retries wait than               695,
+                          the class queues hold. Every request completes,                696
                           and grants follow RetryAck order where section 7.2
-                          of the interface specification requires it
+                          of the interface specification requires it. Seeds
+                          690 and 691 run the reduced build, 695 and 696 the
+                          full build
 malformed_size6_offset    Every opcode with Size 6 and offset 8 (line          reduced   692
                           opcodes) or 32 (the others) while another cluster
                           holds the line: the error responder's answer,
@@ -770,7 +772,20 @@ completion is seen for 3,000 cycles after the reads are released. A retry
 counts as queued when fewer than 247 retries wait at the ports, because a
 class queue is full only when 255 are taken and up to 8 RetryAcks may not
 yet have left. While the oldest waiting retry of a class counts as queued,
-the next grant of that class must go to its cluster.
+the next grant of that class must go to its cluster. The test fails unless
+more than 272 retries wait at once at the ports. The store holds 264, and
+the margin of eight covers grants that have left the store but not yet
+reached tx_rsp. The runs of this release are given in the following table.
+
+=====  =======  ==============  =========  ==========  =============
+Seed   Build    Open per        RetryAcks  Most        Cycles after
+                cluster                    waiting     the release
+=====  =======  ==============  =========  ==========  =============
+690    reduced  32              996        996         4,674
+691    reduced  16              484        484         2,330
+695    full     16              400        400         1,023
+696    full     32              912        912         2,030
+=====  =======  ==============  =========  ==========  =============
 
 In err_timeout_from_send the tx_rsp partner first returns no credit until
 the slice has spent its 15, and the CompDBIDResp of a malformed

@@ -35,6 +35,7 @@
   // places are taken. The margin covers RetryAcks not yet on tx_rsp.
   localparam int unsigned OVERFLOW_FLOOR = 255;
   localparam int unsigned OVERFLOW_MARGIN = 8;
+  localparam int unsigned RETRY_STORE = 264;
 
   port_retry_t   ingress_retries[NUM_QOS_CLASSES][$];
   int            ingress_unqueued[NUM_QOS_CLASSES];
@@ -248,9 +249,11 @@
     end
     $display("%s: %0d requests done by cycle %0d (%0d after the release), %0d RetryAcks", test_name,
              u_cluster.requests_done, cycle, cycle - released, u_cluster.retries_seen);
-    $display("%s: at most %0d retries waited, %0d grants checked against RetryAck order",
-             test_name, ingress_waiting_peak, ingress_order_checked);
-    err_check(ingress_waiting_peak > 264,
+    $display("%s: at most %0d retries waited (the store holds %0d), %0d grants checked against RetryAck order",
+             test_name, ingress_waiting_peak, RETRY_STORE, ingress_order_checked);
+    // More waiting at the ports than the store holds, beyond the grants that
+    // may have left the store but not yet reached tx_rsp, proves the overflow.
+    err_check(ingress_waiting_peak > int'(RETRY_STORE + OVERFLOW_MARGIN),
               $sformatf("only %0d retries waited at once, so the overflow was never used",
                         ingress_waiting_peak));
     err_check(ingress_order_checked > 0, "no grant was checked against RetryAck order");
