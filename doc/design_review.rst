@@ -629,10 +629,11 @@ P4    Two overflow retries are moved in      low       Section 7.2 now states th
       order, and are then granted against              overflow are granted in the    that were queued directly
       the stated order while no retry is in            order they were moved
       overflow
-P5    Grant rule 2 names the highest class   low       Rule 2 now names the highest   none
-      with an ungranted retry when that                class with a queued retry,
-      class's retries are all in overflow              which is what the design does
-      and it has no queue head
+P5    Grant rule 2 names the highest class   low       Rule 2 now names the highest   p5_overflow_no_head (reduced)
+      with an ungranted retry when that                class with a queued retry,     grants class 0 while class 3
+      class's retries are all in overflow              which is what the design does  waits only in overflow, and
+      and it has no queue head                                                        never while it has a queued
+                                                                                      retry
 P6    A UD owner answers SnpCleanShared      high      Section 2.4 now requires a UD  The sequence checker rejects
       with SnpResp UC and keeps its dirty              or SD snoopee to answer        SnpResp to SnpCleanShared from
       data, so Persist is sent for a line              SnpCleanShared with data. The  a cluster it has seen take the

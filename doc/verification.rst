@@ -756,6 +756,10 @@ retry_store_overflow      Every cluster keeps 32 (or 16) ReadShared open with  b
                           of the interface specification requires it. Seeds
                           690 and 691 run the reduced build, 695 and 696 the
                           full build
+p5_overflow_no_head       Class 0 fills the retry store, then class 3 has      reduced   697
+                          three retries queued and the rest in overflow.
+                          Grant rule 2 checked at the ports while class 3
+                          has no queue head (below)
 malformed_size6_offset    Every opcode with Size 6 and offset 8 (line          reduced   692
                           opcodes) or 32 (the others) while another cluster
                           holds the line: the error responder's answer,
@@ -786,6 +790,38 @@ Seed   Build    Open per        RetryAcks  Most        Cycles after
 695    full     16              400        400         1,023
 696    full     32              912        912         2,030
 =====  =======  ==============  =========  ==========  =============
+
+p5_overflow_no_head builds the case of grant rule 2 in which a class has
+retries waiting but no queue head, because every one of them is in
+overflow. The subordinates hold every read until the release. Clusters 0
+to 3 first send one class-0 ReadShared each, which is accepted and whose
+CompAck is held for 2,000 cycles after its data, so that class 0 keeps its
+reservation through the release. Every cluster then sends 12 ReadShared of
+class 0, so class-0 retries fill the store, and then two of class 3. Class
+3 is granted its reservation, three of its retries are queued and the rest
+are counted in overflow. All reads are then released together, so that
+trackers free faster than overflow retries are moved. RETRY_AGE is set to
+4,095 and only classes 0 and 3 send, so the pool is never full. A class-0
+grant made while class 0 holds at least its reservation therefore takes a
+shared tracker that class 3 may also use. With no retry aged, it is legal
+only while class 3 has no queue head.
+
+The port monitor counts a retry as queued when fewer than three retries of
+its class wait at its RetryAck and all of them are queued. A class-3 retry
+is counted in overflow when three queued class-3 retries wait and the store
+is full of class 0, which holds once 255 class-0 retries wait and none has
+been granted. Class 0 holds at least its accepted first requests plus its
+grants minus its CompAcks. Every class-0 grant made while class-3 retries
+wait is judged, unless a retry may be aged or class 0 may hold less than
+its reservation. The test fails if class 3 then has a queued retry, and it
+requires at least one class-0 grant while every waiting class-3 retry is in
+overflow. The cycle in which an overflow retry is moved to its queue is not
+seen at the ports, so a class-0 grant made after such a move, which rule 2
+forbids, is not detected. On seed 697, 64 class-3 retries waited, 57 of
+them in overflow. Class 0 was granted four times while class 3 waited only
+in overflow, never while class 3 had a queued retry, and no class-0 grant
+was left unjudged. Seeds 698 to 700, 710 and 711, run once outside the list,
+gave two such grants each.
 
 In err_timeout_from_send the tx_rsp partner first returns no credit until
 the slice has spent its 15, and the CompDBIDResp of a malformed

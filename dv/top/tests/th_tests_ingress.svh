@@ -264,6 +264,222 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // p5_overflow_no_head: grant rule 2 with a class left in overflow
+  // ---------------------------------------------------------------------------
+
+  // Class 0 fills the retry store, class 3 queues three retries and counts the
+  // rest in overflow, and the reads are then released together, so that
+  // trackers free faster than overflow retries can be moved. Only classes 0
+  // and 3 send, so the reservations of classes 1 and 2 stay free and the pool
+  // is never full. Four class-0 reads hold back their CompAck, so that class 0
+  // keeps its reservation through the release. A class-0 grant while class 0 holds at least its own
+  // reservation therefore comes from the shared part, which class 3 may use
+  // as well. With no retry aged, such a grant is legal only while class 3 has
+  // no queue head.
+  localparam int unsigned P5_LOW = 0;
+  localparam int unsigned P5_HIGH = 3;
+  localparam int unsigned P5_LOW_PER_CLUSTER = 12;
+  localparam int unsigned P5_CLASS_PLACES = 3;
+  localparam int unsigned P5_SHARED_PLACES = 252;
+  localparam int unsigned P5_AGE_LIMIT = 4095;
+  localparam int unsigned P5_AGE_SLACK = 16;
+  localparam int unsigned P5_HIGH_PER_CLUSTER = 2;
+  localparam int unsigned P5_ANCHORS = 4;
+  localparam int unsigned P5_ANCHOR_HOLD = 2000;
+
+  typedef struct {
+    int     cluster;
+    longint at;
+    bit     queued;
+    bit     overflow;
+  } p5_retry_t;
+
+  bit        p5_active = 1'b0;
+  p5_retry_t p5_retries[NUM_QOS_CLASSES][$];
+  int        p5_retry_acks[NUM_QOS_CLASSES];
+  int        p5_grants[NUM_QOS_CLASSES];
+  int        p5_first_sends[NUM_QOS_CLASSES];
+  int        p5_comp_acks[NUM_QOS_CLASSES];
+  int        p5_high_queued = 0;
+  int        p5_high_overflow = 0;
+  int        p5_passed_over = 0;
+  int        p5_against = 0;
+  int        p5_unjudged = 0;
+  int        p5_high_first = 0;
+
+  initial
+    foreach (p5_retry_acks[k]) begin
+      p5_retry_acks[k]  = 0;
+      p5_grants[k]      = 0;
+      p5_first_sends[k] = 0;
+      p5_comp_acks[k]   = 0;
+    end
+
+  function automatic int p5_low_floor();
+    return NUM_TRACKERS == FULL_NUM_TRACKERS ? 8 : 2;
+  endfunction
+
+  // Trackers class 0 holds at least. Every first send is decided before the
+  // release, a granted tracker is held for its re-send, and a tracker of a
+  // read is not released before its CompAck.
+  function automatic int p5_low_held();
+    return p5_first_sends[P5_LOW] - p5_retry_acks[P5_LOW] + p5_grants[P5_LOW] -
+        p5_comp_acks[P5_LOW];
+  endfunction
+
+  function automatic int p5_count(int k, bit want_queued);
+    int count;
+    count = 0;
+    foreach (p5_retries[k][i])
+    if (want_queued ? p5_retries[k][i].queued : p5_retries[k][i].overflow) count++;
+    return count;
+  endfunction
+
+  function automatic bit p5_any_aged();
+    foreach (p5_retries[k])
+    foreach (p5_retries[k][i])
+    if (cycle - p5_retries[k][i].at + P5_AGE_SLACK >= P5_AGE_LIMIT) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The store is full of class-0 retries while class 0 has been granted
+  // nothing and has more retries than its own places and every shared place.
+  function automatic bit p5_store_full();
+    return p5_grants[P5_LOW] == 0 &&
+        p5_retry_acks[P5_LOW] >= int'(P5_CLASS_PLACES + P5_SHARED_PLACES);
+  endfunction
+
+  function automatic void p5_on_retry(int c, int k);
+    p5_retry_t entry;
+    int        queued_ahead;
+    queued_ahead   = p5_count(k, 1'b1);
+    entry.cluster  = c;
+    entry.at       = cycle;
+    entry.queued   = p5_retries[k].size() < int'(P5_CLASS_PLACES) &&
+        queued_ahead == p5_retries[k].size();
+    entry.overflow = !entry.queued && p5_store_full() && queued_ahead >= int'(P5_CLASS_PLACES);
+    if (k == int'(P5_HIGH) && entry.queued) p5_high_queued++;
+    if (k == int'(P5_HIGH) && entry.overflow) p5_high_overflow++;
+    p5_retries[k].push_back(entry);
+    p5_retry_acks[k]++;
+  endfunction
+
+  function automatic void p5_on_grant(int c, int k);
+    int high_waiting;
+    int high_queued;
+    int high_overflow;
+
+    // Judge a class-0 grant against class 3
+    high_waiting  = p5_retries[P5_HIGH].size();
+    high_queued   = p5_count(P5_HIGH, 1'b1);
+    high_overflow = p5_count(P5_HIGH, 1'b0);
+    if (k == int'(P5_HIGH) && p5_count(P5_LOW, 1'b1) > 0) p5_high_first++;
+    if (k == int'(P5_LOW) && high_waiting > 0) begin
+      if (p5_any_aged() || p5_low_held() < p5_low_floor()) begin
+        p5_unjudged++;
+      end else if (high_queued > 0) begin
+        p5_against++;
+        $display("ERROR %s at cycle %0d: class-0 PCrdGrant to cluster %0d while class 3 has a queued retry of cluster %0d (%0d class-3 retries waiting)",
+                 test_name, cycle, c, p5_retries[P5_HIGH][0].cluster, high_waiting);
+      end else if (high_overflow == high_waiting) begin
+        p5_passed_over++;
+      end else begin
+        p5_unjudged++;
+      end
+    end
+
+    // The grant takes the oldest retry of its cluster and class
+    foreach (p5_retries[k][i])
+    if (p5_retries[k][i].cluster == c) begin
+      p5_retries[k].delete(i);
+      break;
+    end
+    p5_grants[k]++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && p5_active) begin
+      req_flit_t rq;
+      rsp_flit_t rr;
+      rsp_flit_t tr;
+      rq = req_flit_t'(rx_req_flit);
+      rr = rsp_flit_t'(rx_rsp_flit);
+      tr = rsp_flit_t'(tx_rsp_flit);
+      if (rx_req_flitv && is_cluster(rq.src_id) && rq.allow_retry) p5_first_sends[rq.qos[3:2]]++;
+      if (rx_rsp_flitv && rr.opcode == RSP_COMP_ACK && is_cluster(rr.src_id))
+        p5_comp_acks[rr.qos[3:2]]++;
+      if (tx_rsp_flitv && is_cluster(tr.tgt_id)) begin
+        if (tr.opcode == RSP_RETRY_ACK) p5_on_retry(int'(tr.tgt_id), int'(tr.qos[3:2]));
+        if (tr.opcode == RSP_PCRD_GRANT) p5_on_grant(int'(tr.tgt_id), int'(tr.qos[3:2]));
+      end
+    end
+  end
+
+  task automatic p5_wait_requests(int count, string what);
+    longint start;
+    int     calm;
+    start = cycle;
+    calm  = 0;
+    while (calm < 50) begin
+      @(posedge clk);
+      calm = (u_cluster.requests_sent >= count && u_mesh_req.queued() == 0 && !rx_req_flitv) ?
+          calm + 1 : 0;
+      if (cycle - start > 10000) $fatal(1, "%s: %s not all decided", test_name, what);
+    end
+  endtask
+
+  task automatic test_p5_overflow_no_head();
+    int low_count;
+    u_cluster.max_outstanding = P5_LOW_PER_CLUSTER + P5_HIGH_PER_CLUSTER + 1;
+    u_cluster.cache_lines     = 2 * (P5_LOW_PER_CLUSTER + P5_HIGH_PER_CLUSTER + 1);
+    wait_first_credit();
+    err_write(RETRY_AGE_ADDR, 32'(P5_AGE_LIMIT));
+    p5_active = 1'b1;
+
+    // Class-0 anchors, accepted while the pool is empty
+    u_sub.hold_reads_until(cycle + 1000000);
+    for (int c = 0; c < int'(P5_ANCHORS); c++) begin
+      u_cluster.hold_comp_ack(c, BASE + 42'h26000 + line_addr_t'(c), P5_ANCHOR_HOLD);
+      run(c, CMD_READ_SHARED, BASE + 42'h26000 + line_addr_t'(c), 4'h0);
+    end
+    p5_wait_requests(P5_ANCHORS, "class-0 anchors");
+    if (p5_retry_acks[P5_LOW] != 0) $fatal(1, "%s: a class-0 anchor was retried", test_name);
+
+    // Class 0 fills the store
+    low_count = int'(P5_ANCHORS) + num_clusters * int'(P5_LOW_PER_CLUSTER);
+    for (int c = 0; c < num_clusters; c++)
+    for (int i = 0; i < int'(P5_LOW_PER_CLUSTER); i++)
+      run(c, CMD_READ_SHARED, BASE + 42'h25000 + line_addr_t'(c * 32 + i), 4'h0);
+    p5_wait_requests(low_count, "class-0 requests");
+    if (!p5_store_full())
+      $fatal(1, "%s: %0d class-0 retries do not fill the store", test_name,
+             p5_retry_acks[P5_LOW]);
+
+    // Class-3 requests
+    for (int c = 0; c < num_clusters; c++)
+    for (int i = 0; i < int'(P5_HIGH_PER_CLUSTER); i++)
+      run(c, CMD_READ_SHARED, BASE + 42'h25000 + line_addr_t'(c * 32 + 31 - i), 4'hC);
+    p5_wait_requests(low_count + num_clusters * int'(P5_HIGH_PER_CLUSTER), "class-3 requests");
+    $display("%s: %0d class-0 and %0d class-3 RetryAcks before the release, %0d class-3 grants, %0d class-3 retries queued and %0d in overflow",
+             test_name, p5_retry_acks[P5_LOW], p5_retry_acks[P5_HIGH], p5_grants[P5_HIGH],
+             p5_high_queued, p5_high_overflow);
+
+    u_sub.hold_reads_until(cycle);
+    wait_quiet(30000);
+    $display("%s: class 0 granted %0d times while class 3 waited only in overflow, %0d class-0 grants not judged, %0d class-3 grants made ahead of a class-0 queue head",
+             test_name, p5_passed_over, p5_unjudged, p5_high_first);
+    err_check(p5_high_overflow > 0, "no class-3 retry was counted in overflow");
+    err_check(p5_against == 0,
+              $sformatf("%0d class-0 grants while class 3 had a queue head", p5_against));
+    err_check(p5_passed_over > 0,
+              "class 0 was never granted while class 3 waited only in overflow");
+    err_check(ingress_order_errors == 0,
+              $sformatf("%0d grants out of RetryAck order", ingress_order_errors));
+    err_check(ingress_waiting == 0, $sformatf("%0d retries never granted", ingress_waiting));
+    err_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // malformed_size6_offset: Size 6 with a nonzero offset
   // ---------------------------------------------------------------------------
 
@@ -595,6 +811,7 @@
   // ---------------------------------------------------------------------------
 
   initial begin select_test("retry_store_overflow");   test_retry_store_overflow();   end
+  initial begin select_test("p5_overflow_no_head");    test_p5_overflow_no_head();    end
   initial begin select_test("malformed_size6_offset"); test_malformed_size6_offset(); end
   initial begin select_test("malformed_weoe");         test_malformed_weoe();         end
   initial begin select_test("err_timeout_from_send");  test_err_timeout_from_send();  end
