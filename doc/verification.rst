@@ -748,12 +748,18 @@ c3_mix_start              The wide-set retry mix of section 9.3, started from  f
 c7_copy_back_owner        Combined copy-backs from a sharer and from the SD    reduced   678
                           owner with the CMO class on, and a WriteBackFull
                           from the owner, then reads that show the SF
-retry_store_overflow      Every cluster keeps 32 (or 16) ReadShared open with  reduced   690, 691
-                          random classes while the subordinates hold every
-                          read for 2,600 cycles, so more retries wait than
-                          the class queues hold. Every request completes,
+retry_store_overflow      Every cluster keeps 32 (or 16) ReadShared open with  both      690,
+                          random classes while the subordinates hold every               691,
+                          read for 2,600 cycles, so more retries wait than               695,
+                          the class queues hold. Every request completes,                696
                           and grants follow RetryAck order where section 7.2
-                          of the interface specification requires it
+                          of the interface specification requires it. Seeds
+                          690 and 691 run the reduced build, 695 and 696 the
+                          full build
+p5_overflow_no_head       Class 0 fills the retry store, then class 3 has      reduced   697
+                          three retries queued and the rest in overflow.
+                          Grant rule 2 checked at the ports while class 3
+                          has no queue head (below)
 malformed_size6_offset    Every opcode with Size 6 and offset 8 (line          reduced   692
                           opcodes) or 32 (the others) while another cluster
                           holds the line: the error responder's answer,
@@ -770,7 +776,52 @@ completion is seen for 3,000 cycles after the reads are released. A retry
 counts as queued when fewer than 247 retries wait at the ports, because a
 class queue is full only when 255 are taken and up to 8 RetryAcks may not
 yet have left. While the oldest waiting retry of a class counts as queued,
-the next grant of that class must go to its cluster.
+the next grant of that class must go to its cluster. The test fails unless
+more than 272 retries wait at once at the ports. The store holds 264, and
+the margin of eight covers grants that have left the store but not yet
+reached tx_rsp. The runs of this release are given in the following table.
+
+=====  =======  ==============  =========  ==========  =============
+Seed   Build    Open per        RetryAcks  Most        Cycles after
+                cluster                    waiting     the release
+=====  =======  ==============  =========  ==========  =============
+690    reduced  32              996        996         4,674
+691    reduced  16              484        484         2,330
+695    full     16              400        400         1,023
+696    full     32              912        912         2,030
+=====  =======  ==============  =========  ==========  =============
+
+p5_overflow_no_head builds the case of grant rule 2 in which a class has
+retries waiting but no queue head, because every one of them is in
+overflow. The subordinates hold every read until the release. Clusters 0
+to 3 first send one class-0 ReadShared each, which is accepted and whose
+CompAck is held for 2,000 cycles after its data, so that class 0 keeps its
+reservation through the release. Every cluster then sends 12 ReadShared of
+class 0, so class-0 retries fill the store, and then two of class 3. Class
+3 is granted its reservation, three of its retries are queued and the rest
+are counted in overflow. All reads are then released together, so that
+trackers free faster than overflow retries are moved. RETRY_AGE is set to
+4,095 and only classes 0 and 3 send, so the pool is never full. A class-0
+grant made while class 0 holds at least its reservation therefore takes a
+shared tracker that class 3 may also use. With no retry aged, it is legal
+only while class 3 has no queue head.
+
+The port monitor counts a retry as queued when fewer than three retries of
+its class wait at its RetryAck and all of them are queued. A class-3 retry
+is counted in overflow when three queued class-3 retries wait and the store
+is full of class 0, which holds once 255 class-0 retries wait and none has
+been granted. Class 0 holds at least its accepted first requests plus its
+grants minus its CompAcks. Every class-0 grant made while class-3 retries
+wait is judged, unless a retry may be aged or class 0 may hold less than
+its reservation. The test fails if class 3 then has a queued retry, and it
+requires at least one class-0 grant while every waiting class-3 retry is in
+overflow. The cycle in which an overflow retry is moved to its queue is not
+seen at the ports, so a class-0 grant made after such a move, which rule 2
+forbids, is not detected. On seed 697, 64 class-3 retries waited, 57 of
+them in overflow. Class 0 was granted four times while class 3 waited only
+in overflow, never while class 3 had a queued retry, and no class-0 grant
+was left unjudged. Seeds 698 to 700, 710 and 711, run once outside the list,
+gave two such grants each.
 
 In err_timeout_from_send the tx_rsp partner first returns no credit until
 the slice has spent its 15, and the CompDBIDResp of a malformed
