@@ -72,8 +72,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # for its pins on M4 and M5 rather than for its cells.
 UTILIZATION_th_dat_tx = 30
 
+# th_trk_store in the reduced build is a flop array read through nine 32-way
+# multiplexers of small two- and three-input cells. Packed at 0.60 it reaches
+# 21 pins per square micrometre, and detailed routing does not converge
+# although global routing has no overflow. Its die and placement are spread
+# to hold the pin density under 16 per square micrometre.
+UTILIZATION_th_trk_store   = 30
+PLACE_DENSITY_th_trk_store = 0.45
+
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
-export PLACE_DENSITY    = 0.60
+export PLACE_DENSITY    = $(or $(PLACE_DENSITY_$(UNIT)),0.60)
 export NUM_CORES        = $(shell nproc)
 
 # Slack per corner and unrouted nets for syn/pnr_table.py
