@@ -638,10 +638,13 @@ P6    A UD owner answers SnpCleanShared      high      Section 2.4 now requires 
       data, so Persist is sent for a line              SnpCleanShared with data. The  a cluster it has seen take the
       whose data is not persistent                     cluster model does so          line dirty. No test makes a
                                                                                       cluster break the rule
-P7    The interface merges R's enabled       low       Both documents now state that  No test sends enabled bytes in
-      bytes over the snoop data, while the             R's bytes are merged in the    a copy-back that lost its line
-      microarchitecture says R's data is               line buffer and written only
-      dropped                                          with dirty snoop data
+P7    The interface merges R's enabled       low       Both documents now state that  cb_cmo_lost_bytes (reduced):
+      bytes over the snoop data, while the             R's bytes are merged in the    SC data with every byte from
+      microarchitecture says R's data is               line buffer and written only   an SF sharer under another
+      dropped                                          with dirty snoop data          owner completes the owner's
+                                                                                      SnpRespDataPtl into one
+                                                                                      WriteNoSnpFull, and causes
+                                                                                      no write under a clean owner
 P8    Section 6.2 says a copy-back that      low       Both collision rows of 6.2     none (wording only)
       goes first leaves R out of the SF,               now name the forms
       which WriteCleanFull forms do not

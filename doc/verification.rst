@@ -215,6 +215,8 @@ with ``+PERSIST_WEIGHT=n``, each at weight n. With ``+EXCL_PCT=n``, n percent
 of the CleanUnique, MakeReadUnique, ReadNoSnp, WriteNoSnpFull and
 WriteNoSnpPtl requests carry Excl and one of the two LPIDs of their cluster.
 The model prints the requests it sent per opcode at the end of every test.
+A test command for an immediate write or an exclusive store can also mark
+words of its data poisoned, or send the data with no byte enabled.
 
 Each link partner returns transmit credits until the slice holds the 15 it
 can count. ``+TX_CREDITS_<CHANNEL>=n`` (for example ``+TX_CREDITS_SNP=1``)
@@ -820,6 +822,17 @@ cb_cmo_lost_owner       Cluster 1 holds a line UD and sends a combined       red
                         down must precede CompCMO, Persist or CompPersist
                         (and CleanSharedPersistSep), and memory and the
                         persistent array must hold the latest data
+cb_cmo_lost_bytes       Cluster 1 holds a line SC while cluster 2 is the     reduced   699
+                        SF owner, and sends WriteBackFullCleanSh or
+                        WriteBackFullCleanShPerSep, whose data carries
+                        Resp SC with every byte enabled. With cluster 2 in
+                        SD and its WriteBackPtl held in the mesh, the
+                        owner answers SnpRespDataPtl I_PD, and exactly one
+                        WriteNoSnpFull and no WriteNoSnpPtl must precede
+                        CompCMO (and CleanSharedPersistSep). With cluster
+                        2 in SC, nothing may be written. Memory, the
+                        persistent array and a read-back must hold the
+                        latest data
 ======================  ===================================================  ========  ======
 
 In cb_ptl_state_i cluster 1 holds a line UD with a few bytes stored and sends
@@ -992,6 +1005,20 @@ excl_monitor_ignored          Excl on writes other than WriteNoSnp and on       
                               node that is not a cluster
 excl_monitor_race             Two and three LPIDs racing stores to one line       reduced   683
 excl_monitor_reset            A store after reset without a new load              reduced   684
+excl_monitor_poison           Poisoned write data of another LPID, with and       reduced   695
+                              without DWT, and of a passing exclusive store
+                              clear an entry, poisoned data of the own LPID
+                              keeps it, and the poison is read back
+excl_monitor_no_bytes         Immediate writes with no byte enabled, with and     reduced   696
+                              without DWT, and a passing exclusive store with
+                              none clear an entry, the own LPID's write keeps
+                              it, and the line is unchanged
+excl_monitor_retry            A store, a write and a load retried while another   reduced   697
+                              request to the line passes, each acting only
+                              when re-sent
+excl_monitor_two_lines        Two exclusive loads of one LPID to different        reduced   698
+                              lines in flight, then a store to each: exactly
+                              one passes
 wz_owner, wz_slc, wz_none     Write Zero over a dirty owner, a dirty SLC copy     reduced   210 to 212
                               and no copies
 stash_once, wu_stash          Stash to a valid cluster, the requester, a          reduced   213, 214
@@ -1037,6 +1064,25 @@ together, and exactly one store must pass and leave its data in the line.
 The cluster model holds one request per line and cluster, so the two stores
 of one cluster reach the slice one after the other and only the stores of
 different clusters meet in the slice.
+
+In excl_monitor_retry the class-3 reservation is raised to four trackers
+above its floor, and class-0 reads held 1,500 cycles at the subordinates
+take every tracker that class 0 may use. A class-0 request then gets
+RetryAck, and its grant waits for the held reads, while a class-3 request
+still finds more than four trackers free and is accepted at once. The test
+requires the class-3 request to complete before the retried one is re-sent.
+A store retried while another LPID's write passes must fail, a write of
+another LPID retried while the store passes must leave it passing, and a
+load retried while such a write passes must still set its entry.
+
+In excl_monitor_two_lines LPID 26 sends exclusive ReadNoSnp to two lines in
+one cycle, then an exclusive store to the first line and, once it has
+completed, one to the second. Interface section 4.11 lets the monitor take
+the loads in either order, so exactly one store must pass, and memory must
+hold its data and the other line's old data. The requests are raw, because
+the reference monitor places loads in CompData order, which need not be the
+slice's order, and the model is rebased on memory afterwards. Six pairs are
+run.
 
 Every ``ps_``, ``cw_`` and ``al_`` test also has a line on the full build, with seeds
 601 to 632 and, for ps_random, 634 to 636. The random lines that draw the persist CMOs and the combined

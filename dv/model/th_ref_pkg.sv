@@ -47,7 +47,9 @@ package th_ref_pkg;
   localparam int unsigned ATOMIC_OPERAND_BYTES = 32;
 
   // The fields after delay are read only by CMD_REQUEST. The line address is
-  // addr, and the byte address of the request is {addr, offset}.
+  // addr, and the byte address of the request is {addr, offset}. A write
+  // with no_byte_enabled set sends its data flit with BE zero, and poison
+  // marks the words of its data sent poisoned.
   typedef struct packed {
     cmd_kind_e                           kind;
     line_addr_t                          addr;
@@ -69,6 +71,8 @@ package th_ref_pkg;
     node_id_t                            stash_nid;
     atomic_op_e                          atomic_op;
     logic [8*ATOMIC_OPERAND_BYTES-1:0]   atomic_operand;
+    logic                                no_byte_enabled;
+    line_poison_t                        poison;
   } cmd_t;
 
   // Field use of cmd_t for CMD_REQUEST:
@@ -312,10 +316,12 @@ package th_ref_pkg;
   endfunction
 
   // An immediate write becomes a pending version when its data is sent.
-  function automatic int begin_write(line_addr_t addr, int cluster, line_t data, longint now);
+  function automatic int begin_write(line_addr_t addr, int cluster, line_t data, longint now,
+                                     line_poison_t poison = '0);
     int id;
     touch_line(addr);
     id = new_version(addr, data, now, -1, cluster);
+    versions[id].poison = poison;
     line_pending[addr].push_back(id);
     return id;
   endfunction
@@ -323,9 +329,10 @@ package th_ref_pkg;
   // A partial write keeps only its enabled bytes. Its line image is formed
   // when it is ordered, over the version before it.
   function automatic int begin_partial_write(line_addr_t addr, int cluster, line_t data,
-                                             line_be_t be, longint now);
+                                             line_be_t be, longint now,
+                                             line_poison_t poison = '0);
     int id;
-    id = begin_write(addr, cluster, data, now);
+    id = begin_write(addr, cluster, data, now, poison);
     versions[id].be = be;
     return id;
   endfunction

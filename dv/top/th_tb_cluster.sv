@@ -383,6 +383,13 @@ module th_tb_cluster
     return value;
   endfunction
 
+  // Poison bits of write data, on the words that have a byte enabled
+  function automatic line_poison_t sent_poison(line_poison_t poison, line_be_t be);
+    line_poison_t value;
+    for (int w = 0; w < int'(WORDS_PER_LINE); w++) value[w] = poison[w] && be[8*w+:8] != '0;
+    return value;
+  endfunction
+
   function automatic line_be_t line_dirty_bytes(int c, line_addr_t addr);
     if (!dirty_bytes[c].exists(addr)) return '0;
     return dirty_bytes[c][addr];
@@ -844,14 +851,17 @@ module th_tb_cluster
           dat_q[c].push_back(make_dat(c, tgt, dbid, DAT_WRITE_DATA_CANCEL, RESP_I, '0, '0,
                                       txn[c][idx].req.qos));
         end else begin
+          line_poison_t poison;
+          poison = sent_poison(txn[c][idx].cmd.poison, txn[c][idx].wbe);
           dat_q[c].push_back(make_dat(c, tgt, dbid, opcode, RESP_I,
                                       merge_bytes('0, txn[c][idx].wdata, txn[c][idx].wbe),
                                       txn[c][idx].wbe, txn[c][idx].req.qos));
+          dat_q[c][$].poison = poison;
           if (txn[c][idx].wbe == '1)
-            txn[c][idx].version = begin_write(addr, c, txn[c][idx].wdata, i_cycle);
+            txn[c][idx].version = begin_write(addr, c, txn[c][idx].wdata, i_cycle, poison);
           else
-            txn[c][idx].version =
-                begin_partial_write(addr, c, txn[c][idx].wdata, txn[c][idx].wbe, i_cycle);
+            txn[c][idx].version = begin_partial_write(addr, c, txn[c][idx].wdata,
+                                                      txn[c][idx].wbe, i_cycle, poison);
           if (txn[c][idx].t_order >= 0) order_write(txn[c][idx].version, txn[c][idx].t_order);
         end
       end
@@ -1410,6 +1420,7 @@ module th_tb_cluster
     if (flow == FLOW_WRITE) begin
       txn[c][idx].wdata = cmd.data_given ? cmd.data : random_line();
       if (opcode_line_only(req.opcode)) txn[c][idx].wbe = '1;
+      else if (cmd.no_byte_enabled) txn[c][idx].wbe = '0;
       else if (cmd.byte_enable != '0)
         txn[c][idx].wbe = cmd.byte_enable & request_window_be(req.addr[5:0], req.size);
       else txn[c][idx].wbe = random_be(request_window_be(req.addr[5:0], req.size));
@@ -2125,6 +2136,7 @@ module th_tb_cluster
     if (excl_write(req)) begin
       txn[c][idx].wdata = cmd.data_given ? cmd.data : random_line();
       if (opcode_line_only(req.opcode)) txn[c][idx].wbe = '1;
+      else if (cmd.no_byte_enabled) txn[c][idx].wbe = '0;
       else if (cmd.byte_enable != '0)
         txn[c][idx].wbe = cmd.byte_enable & request_window_be(req.addr[5:0], req.size);
       else txn[c][idx].wbe = random_be(request_window_be(req.addr[5:0], req.size));
@@ -2197,11 +2209,13 @@ module th_tb_cluster
       requester_done(addr, 1'b0);
       excl_passed++;
     end else if (passes) begin
+      line_poison_t poison;
+      poison = sent_poison(txn[c][idx].cmd.poison, txn[c][idx].wbe);
       if (txn[c][idx].wbe == '1)
-        id = begin_write(addr, c, txn[c][idx].wdata, feature_data_sent_at[c][idx]);
+        id = begin_write(addr, c, txn[c][idx].wdata, feature_data_sent_at[c][idx], poison);
       else
         id = begin_partial_write(addr, c, txn[c][idx].wdata, txn[c][idx].wbe,
-                                 feature_data_sent_at[c][idx]);
+                                 feature_data_sent_at[c][idx], poison);
       requester_done(addr, 1'b0);
       order_write(id, txn[c][idx].t_comp);
       excl_passed++;
@@ -2231,6 +2245,7 @@ module th_tb_cluster
       dat_q[c].push_back(make_dat(c, HOME, dbid, DAT_NON_COPY_BACK_WR_DATA, RESP_I,
                                   merge_bytes('0, txn[c][idx].wdata, txn[c][idx].wbe),
                                   txn[c][idx].wbe, req.qos));
+      dat_q[c][$].poison = sent_poison(txn[c][idx].cmd.poison, txn[c][idx].wbe);
     end
     txn[c][idx].data_sent          = 1'b1;
     feature_data_sent_at[c][idx]   = i_cycle;

@@ -623,8 +623,433 @@
     feature_finish();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // excl_monitor_poison: poisoned write data
+  // ---------------------------------------------------------------------------
+
+  localparam line_poison_t MON_POISON = 8'b0010_0100;
+  localparam line_be_t     MON_PTL_BE = 64'h0000_0F00_00FF_FF00;
+
+  function automatic cmd_t poisoned(cmd_t k);
+    k.poison = MON_POISON;
+    return k;
+  endfunction
+
+  // Poison and byte enables of the first immediate write data flit from
+  // cluster c to the slice since a cycle
+  function automatic logic written_data(int c, longint since, output line_poison_t poison,
+                                        output line_be_t be);
+    foreach (log_rx_dat[i])
+    if (log_rx_dat[i].cycle >= since && log_rx_dat[i].flit.src_id == node_id_t'(c) &&
+        log_rx_dat[i].flit.opcode inside {DAT_NON_COPY_BACK_WR_DATA, DAT_NCB_WR_DATA_COMP_ACK}) begin
+      poison = log_rx_dat[i].flit.poison;
+      be     = log_rx_dat[i].flit.be;
+      return 1'b1;
+    end
+    poison = '0;
+    be     = '0;
+    return 1'b0;
+  endfunction
+
+  // The reader's copy of x must carry the model's poison bits and its data
+  // in every other word.
+  task automatic mon_read_poisoned(line_addr_t x, string what);
+    line_poison_t poison;
+    poison = current_poison(x);
+    feature_check(poison != '0, $sformatf("%s: model line %h has no poisoned word", what, x));
+    if (u_cluster.peek_state(MON_READER, x) != CS_I) run_wait(MON_READER, CMD_EVICT, x);
+    run_wait(MON_READER, CMD_READ_SHARED, x);
+    feature_check(u_cluster.peek_poison(MON_READER, x) == poison &&
+                  same_words(u_cluster.peek_image(MON_READER, x), current_data(x), poison),
+                  $sformatf("%s: line %h read with poison %b, expected %b and the model's data",
+                            what, x, u_cluster.peek_poison(MON_READER, x), poison));
+  endtask
+
+  task automatic test_excl_monitor_poison();
+    line_addr_t   x;
+    longint       since;
+    int           dwt;
+    int           err;
+    cmd_t         k;
+    line_poison_t poison;
+    line_be_t     be;
+    feature_start();
+    x = MON_BASE + 42'h500;
+
+    // another LPID's poisoned writes, with DWT and through the slice
+    lpid_load(MON_CLUSTER, x, MON_A, "poisoned DWT WriteNoSnpFull");
+    since = cycle;
+    u_cluster.push_cmd(MON_OTHER_CLUSTER, poisoned(lpid_write(REQ_WRITE_NO_SNP_FULL, x, MON_OTHER)));
+    wait_quiet(5000);
+    void'(downstream_count(x, REQ_WRITE_NO_SNP_FULL, since, dwt));
+    feature_check(dwt == 1, $sformatf("poisoned DWT WriteNoSnpFull: %0d DWT writes, expected 1", dwt));
+    lpid_store(MON_CLUSTER, x, MON_A, 1'b0, "poisoned DWT WriteNoSnpFull");
+    mon_read_poisoned(x, "poisoned DWT WriteNoSnpFull");
+    x++;
+
+    err_write(CTRL_REG_ADDR, 32'h3);
+    lpid_load(MON_CLUSTER, x, MON_A, "poisoned WriteUniquePtl");
+    k             = poisoned(lpid_write(REQ_WRITE_UNIQUE_PTL, x, MON_OTHER));
+    k.byte_enable = MON_PTL_BE;
+    since         = cycle;
+    u_cluster.push_cmd(MON_OTHER_CLUSTER, k);
+    wait_quiet(5000);
+    feature_check(written_data(MON_OTHER_CLUSTER, since, poison, be) && poison == MON_POISON &&
+                  be == MON_PTL_BE,
+                  $sformatf("poisoned WriteUniquePtl: data sent with poison %b BE %h", poison, be));
+    lpid_store(MON_CLUSTER, x, MON_A, 1'b0, "poisoned WriteUniquePtl");
+    mon_read_poisoned(x, "poisoned WriteUniquePtl");
+    x++;
+    err_write(CTRL_REG_ADDR, 32'h7);
+
+    // a passing exclusive store with poisoned data clears as a passing store
+    lpid_load(MON_CLUSTER, x, MON_A, "poisoned passing store");
+    lpid_load(MON_OTHER_CLUSTER, x, MON_OTHER, "poisoned passing store");
+    since = cycle;
+    u_cluster.push_cmd(MON_OTHER_CLUSTER, poisoned(mon_store_cmd(x, MON_OTHER)));
+    wait_quiet(5000);
+    err = mon_store_err(MON_OTHER_CLUSTER, MON_OTHER, x, since);
+    feature_check(err == int'(RESP_ERR_EXOK),
+                  $sformatf("poisoned passing store: answered RespErr %0d, expected EXOK", err));
+    feature_check(written_data(MON_OTHER_CLUSTER, since, poison, be) && poison == MON_POISON,
+                  $sformatf("poisoned passing store: data sent with poison %b", poison));
+    lpid_store(MON_CLUSTER, x, MON_A, 1'b0, "poisoned passing store");
+    mon_read_poisoned(x, "poisoned passing store");
+    x++;
+
+    // the own LPID's poisoned write keeps the entry
+    lpid_load(MON_CLUSTER, x, MON_A, "poisoned write of the own LPID");
+    u_cluster.push_cmd(MON_CLUSTER, poisoned(lpid_write(REQ_WRITE_NO_SNP_FULL, x, MON_A)));
+    wait_quiet(5000);
+    feature_check(current_poison(x) == MON_POISON,
+                  $sformatf("poisoned write of the own LPID: model poison %b", current_poison(x)));
+    lpid_store(MON_CLUSTER, x, MON_A, 1'b1, "poisoned write of the own LPID");
+    read_back(MON_READER, x, current_data(x), "poisoned write of the own LPID");
+    feature_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // excl_monitor_no_bytes: immediate writes with no byte enabled
+  // ---------------------------------------------------------------------------
+
+  function automatic cmd_t no_bytes(cmd_t k);
+    k.no_byte_enabled = 1'b1;
+    return k;
+  endfunction
+
+  // LPID A loads x, cluster c writes it with no byte enabled, and A's store
+  // then passes or fails. The write must leave the line as it was.
+  task automatic mon_no_bytes_case(line_addr_t x, int c, cmd_t write, logic dwt_expected,
+                                   logic passes, string what);
+    longint       since;
+    int           dwt;
+    line_t        previous;
+    line_poison_t poison;
+    line_be_t     be;
+    lpid_load(MON_CLUSTER, x, MON_A, what);
+    previous = current_data(x);
+    since    = cycle;
+    u_cluster.push_cmd(c, write);
+    wait_quiet(5000);
+    void'(downstream_count(x, REQ_WRITE_NO_SNP_PTL, since, dwt));
+    feature_check(dwt == int'(dwt_expected),
+                  $sformatf("%s: %0d DWT writes, expected %0d", what, dwt, dwt_expected));
+    if (!dwt_expected)
+      feature_check(written_data(c, since, poison, be) && be == '0,
+                    $sformatf("%s: write data BE %h, expected none", what, be));
+    feature_check(current_data(x) == previous && u_sub.peek(x) == previous,
+                  $sformatf("%s: the line changed", what));
+    lpid_store(MON_CLUSTER, x, MON_A, passes, what);
+    read_back(MON_READER, x, current_data(x), what);
+  endtask
+
+  task automatic test_excl_monitor_no_bytes();
+    line_addr_t x;
+    longint     since;
+    int          err;
+    cmd_t        store;
+    rsp_opcode_e last;
+    feature_start();
+    x = MON_BASE + 42'h540;
+
+    // another LPID's writes, with DWT and through the slice
+    mon_no_bytes_case(x, MON_OTHER_CLUSTER,
+                      no_bytes(lpid_write(REQ_WRITE_NO_SNP_PTL, x, MON_OTHER)), 1'b1, 1'b0,
+                      "DWT WriteNoSnpPtl with no byte enabled");
+    x++;
+    err_write(CTRL_REG_ADDR, 32'h3);
+    mon_no_bytes_case(x, MON_OTHER_CLUSTER,
+                      no_bytes(lpid_write(REQ_WRITE_UNIQUE_PTL, x, MON_OTHER)), 1'b0, 1'b0,
+                      "WriteUniquePtl with no byte enabled");
+    x++;
+    mon_no_bytes_case(x, MON_OTHER_CLUSTER,
+                      no_bytes(lpid_write(REQ_WRITE_NO_SNP_PTL, x, MON_OTHER)), 1'b0, 1'b0,
+                      "WriteNoSnpPtl with no byte enabled");
+    x++;
+
+    // the own LPID's write keeps the entry
+    mon_no_bytes_case(x, MON_CLUSTER, no_bytes(lpid_write(REQ_WRITE_NO_SNP_PTL, x, MON_A)), 1'b0,
+                      1'b1, "WriteNoSnpPtl of the own LPID with no byte enabled");
+    x++;
+    err_write(CTRL_REG_ADDR, 32'h7);
+
+    // a passing exclusive store with no byte enabled clears the others
+    lpid_load(MON_CLUSTER, x, MON_A, "passing store with no byte enabled");
+    lpid_load(MON_OTHER_CLUSTER, x, MON_OTHER, "passing store with no byte enabled");
+    store = no_bytes(excl_cmd(REQ_WRITE_NO_SNP_PTL, x, MON_OTHER));
+    since = cycle;
+    u_cluster.push_cmd(MON_OTHER_CLUSTER, store);
+    wait_quiet(5000);
+    err = last_resp_err(MON_OTHER_CLUSTER, REQ_WRITE_NO_SNP_PTL, x, since, last);
+    feature_check(err == int'(RESP_ERR_EXOK),
+                  $sformatf("passing store with no byte enabled: answered RespErr %0d, expected EXOK",
+                            err));
+    lpid_store(MON_CLUSTER, x, MON_A, 1'b0, "passing store with no byte enabled");
+    read_back(MON_READER, x, current_data(x), "passing store with no byte enabled");
+    feature_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // excl_monitor_retry: retried exclusives act when re-sent
+  // ---------------------------------------------------------------------------
+
+  // Class 3 reserves four trackers more than its floor, and reads of class
+  // 0 held at the subordinates take every tracker class 0 may use. A
+  // class-0 request then gets RetryAck, and its grant waits for the held
+  // reads, while a class-3 request still has more than four trackers free
+  // and is accepted at once.
+  localparam int MON_FILL_HOLD  = 1500;
+  localparam int MON_RETRY_WAIT = 500;
+
+  function automatic int mon_class3_reserve();
+    return reserve_floor(3) + 4;
+  endfunction
+
+  task automatic mon_fill_class0(int tag, string what);
+    longint retries_before;
+    int     count;
+    count          = int'(INGRESS_POOL) - reserve_floor(1) - reserve_floor(2) - mon_class3_reserve();
+    retries_before = u_cluster.retries_seen;
+    for (int i = 0; i < count; i++) begin
+      line_addr_t y;
+      y = MON_BASE + 42'h800 + line_addr_t'(128 * tag + i);
+      u_sub.hold_line(y, MON_FILL_HOLD);
+      run(16 + i % 12, CMD_READ_SHARED, y, 4'h0);
+    end
+    repeat (200) @(posedge clk);
+    feature_check(u_cluster.retries_seen == retries_before,
+                  $sformatf("%s: %0d of the %0d class-0 fill reads retried", what,
+                            u_cluster.retries_seen - retries_before, count));
+  endtask
+
+  // Cycle of the first RetryAck to cluster c since a cycle, -1 when none
+  function automatic longint retry_ack_at(int c, longint since);
+    foreach (log_tx_rsp[i])
+    if (log_tx_rsp[i].cycle >= since && log_tx_rsp[i].flit.tgt_id == node_id_t'(c) &&
+        log_tx_rsp[i].flit.opcode == RSP_RETRY_ACK)
+      return log_tx_rsp[i].cycle;
+    return -1;
+  endfunction
+
+  task automatic wait_retry_ack(int c, longint since, string what, output longint at);
+    at = -1;
+    while (at < 0 && cycle - since < MON_RETRY_WAIT) begin
+      @(posedge clk);
+      at = retry_ack_at(c, since);
+    end
+    feature_check(at >= 0, $sformatf("%s: cluster %0d got no RetryAck", what, c));
+  endtask
+
+  // Cycle of the re-send (AllowRetry 0) of cluster c on line x since a
+  // cycle, -1 when none
+  function automatic longint resent_at(int c, line_addr_t x, longint since);
+    foreach (log_rx_req[i])
+    if (log_rx_req[i].cycle >= since && log_rx_req[i].flit.src_id == node_id_t'(c) &&
+        !log_rx_req[i].flit.allow_retry && log_rx_req[i].flit.addr[PA_W-1:LINE_OFFSET_W] == x)
+      return log_rx_req[i].cycle;
+    return -1;
+  endfunction
+
+  // Cycle of the last completion the slice sent cluster c since a cycle
+  function automatic longint last_completion_at(int c, longint since);
+    longint at;
+    at = -1;
+    foreach (log_tx_rsp[i])
+    if (log_tx_rsp[i].cycle >= since && log_tx_rsp[i].flit.tgt_id == node_id_t'(c) &&
+        log_tx_rsp[i].flit.opcode inside {RSP_COMP, RSP_COMP_DBID_RESP})
+      at = log_tx_rsp[i].cycle;
+    return at;
+  endfunction
+
+  // The retried request of cluster retried is re-sent only after the
+  // class-3 request of cluster passing has completed.
+  task automatic mon_retry_order(int retried, int passing, line_addr_t x, longint since,
+                                 string what);
+    longint resent;
+    longint passed;
+    resent = resent_at(retried, x, since);
+    passed = last_completion_at(passing, since);
+    feature_check(retry_ack_at(passing, since) < 0,
+                  $sformatf("%s: the class-3 request of cluster %0d was retried", what, passing));
+    feature_check(passed >= 0 && resent > passed,
+                  $sformatf("%s: re-send at %0d, the class-3 request completed at %0d", what,
+                            resent, passed));
+  endtask
+
+  task automatic test_excl_monitor_retry();
+    line_addr_t x;
+    longint     since;
+    longint     retried;
+    int         err;
+    cmd_t       k;
+    feature_start();
+    err_write(QOS_RESERVE_ADDR, 32'(mon_class3_reserve()) << 24);
+    x = MON_BASE + 42'h580;
+
+    // a retried store fails after another LPID's write accepted meanwhile
+    lpid_load(MON_CLUSTER, x, MON_A, "store retried, write between");
+    mon_fill_class0(0, "store retried, write between");
+    since = cycle;
+    u_cluster.push_cmd(MON_CLUSTER, mon_store_cmd(x, MON_A));
+    wait_retry_ack(MON_CLUSTER, since, "store retried, write between", retried);
+    k     = lpid_write(REQ_WRITE_NO_SNP_FULL, x, MON_OTHER);
+    k.qos = 4'hC;
+    u_cluster.push_cmd(MON_OTHER_CLUSTER, k);
+    wait_quiet(20000);
+    mon_retry_order(MON_CLUSTER, MON_OTHER_CLUSTER, x, since, "store retried, write between");
+    err = mon_store_err(MON_CLUSTER, MON_A, x, since);
+    feature_check(err == int'(RESP_ERR_OK),
+                  $sformatf("store retried, write between: answered RespErr %0d, expected OK", err));
+    read_back(MON_READER, x, current_data(x), "store retried, write between");
+    x++;
+
+    // a retried write clears nothing before its re-send
+    lpid_load(MON_CLUSTER, x, MON_A, "write retried, store between");
+    mon_fill_class0(1, "write retried, store between");
+    since = cycle;
+    u_cluster.push_cmd(MON_OTHER_CLUSTER, lpid_write(REQ_WRITE_NO_SNP_FULL, x, MON_OTHER));
+    wait_retry_ack(MON_OTHER_CLUSTER, since, "write retried, store between", retried);
+    k     = mon_store_cmd(x, MON_A);
+    k.qos = 4'hC;
+    u_cluster.push_cmd(MON_CLUSTER, k);
+    wait_quiet(20000);
+    mon_retry_order(MON_OTHER_CLUSTER, MON_CLUSTER, x, since, "write retried, store between");
+    err = mon_store_err(MON_CLUSTER, MON_A, x, since);
+    feature_check(err == int'(RESP_ERR_EXOK),
+                  $sformatf("write retried, store between: answered RespErr %0d, expected EXOK", err));
+    read_back(MON_READER, x, current_data(x), "write retried, store between");
+    x++;
+
+    // a retried load sets its entry only when re-sent, after the write
+    mon_fill_class0(2, "load retried, write between");
+    since = cycle;
+    u_cluster.push_cmd(MON_CLUSTER, excl_cmd(REQ_READ_NO_SNP, x, MON_A));
+    wait_retry_ack(MON_CLUSTER, since, "load retried, write between", retried);
+    k     = lpid_write(REQ_WRITE_NO_SNP_FULL, x, MON_OTHER);
+    k.qos = 4'hC;
+    u_cluster.push_cmd(MON_OTHER_CLUSTER, k);
+    wait_quiet(20000);
+    mon_retry_order(MON_CLUSTER, MON_OTHER_CLUSTER, x, since, "load retried, write between");
+    lpid_store(MON_CLUSTER, x, MON_A, 1'b1, "load retried, write between");
+    read_back(MON_READER, x, current_data(x), "load retried, write between");
+
+    err_write(QOS_RESERVE_ADDR, QOS_RESERVE_RESET);
+    feature_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // excl_monitor_two_lines: two loads of one LPID in flight
+  // ---------------------------------------------------------------------------
+
+  // LPID A sends exclusive ReadNoSnp to x and y in the same cycle, then an
+  // exclusive store to x and one to y, one after the other. The entry holds
+  // exactly one of the lines, whichever order the slice took the loads in,
+  // so exactly one store passes, and only its data reaches memory. The
+  // requests are raw, because the reference monitor places the loads in
+  // CompData order, which need not be the slice's order. The model is
+  // rebased on memory afterwards.
+  localparam int MON_PAIRS = 6;
+
+  function automatic int mon_raw(req_opcode_e opcode, line_addr_t x, line_t data);
+    req_flit_t r;
+    r      = u_cluster.make_req(MON_CLUSTER, 0, opcode, x, 4'h0, '0, 1'b0);
+    r.excl = 1'b1;
+    r.lpid = lpid_t'(MON_A);
+    return u_cluster.send_raw(MON_CLUSTER, r, data, '1);
+  endfunction
+
+  task automatic test_excl_monitor_two_lines();
+    line_addr_t x;
+    line_addr_t y;
+    line_t      data_x;
+    line_t      data_y;
+    line_t      old_x;
+    line_t      old_y;
+    int         load_x;
+    int         load_y;
+    int         store;
+    logic       pass_x;
+    logic       pass_y;
+    int         x_first;
+    feature_start();
+    x_first = 0;
+    for (int pair = 0; pair < MON_PAIRS; pair++) begin
+      string what;
+      x      = MON_BASE + 42'h600 + line_addr_t'(2 * pair);
+      y      = x + 1;
+      what   = $sformatf("pair %0d", pair);
+      old_x  = current_data(x);
+      old_y  = current_data(y);
+      data_x = random_line_value();
+      data_y = random_line_value();
+
+      u_cluster.raw_answers.delete();
+      load_x = mon_raw(REQ_READ_NO_SNP, x, '0);
+      load_y = mon_raw(REQ_READ_NO_SNP, y, '0);
+      wait_quiet(5000);
+      feature_check(load_x >= 0 && load_y >= 0 &&
+                    raw_count(MON_CLUSTER, load_x, 1'b1, RESP_ERR_EXOK) == 1 &&
+                    raw_count(MON_CLUSTER, load_y, 1'b1, RESP_ERR_EXOK) == 1,
+                    $sformatf("%s: the loads were not both answered EXOK", what));
+
+      u_cluster.raw_answers.delete();
+      store = mon_raw(REQ_WRITE_NO_SNP_FULL, x, data_x);
+      wait_quiet(5000);
+      pass_x = raw_count(MON_CLUSTER, store, 1'b0, RESP_ERR_EXOK) == 1;
+      feature_check(pass_x || raw_count(MON_CLUSTER, store, 1'b0, RESP_ERR_OK) == 1,
+                    $sformatf("%s: store to x not answered OK or EXOK", what));
+      u_cluster.raw_answers.delete();
+      store = mon_raw(REQ_WRITE_NO_SNP_FULL, y, data_y);
+      wait_quiet(5000);
+      pass_y = raw_count(MON_CLUSTER, store, 1'b0, RESP_ERR_EXOK) == 1;
+      feature_check(pass_y || raw_count(MON_CLUSTER, store, 1'b0, RESP_ERR_OK) == 1,
+                    $sformatf("%s: store to y not answered OK or EXOK", what));
+
+      $display("%s: %s: store to x %s, store to y %s", test_name, what, pass_x ? "passed" : "failed",
+               pass_y ? "passed" : "failed");
+      feature_check(pass_x != pass_y,
+                    $sformatf("%s: %0d of the two stores passed, expected 1", what,
+                              int'(pass_x) + int'(pass_y)));
+      feature_check(u_sub.peek(x) == (pass_x ? data_x : old_x) &&
+                    u_sub.peek(y) == (pass_y ? data_y : old_y),
+                    $sformatf("%s: memory does not hold exactly the passing store's data", what));
+      if (pass_x) x_first++;
+      rebase(x, u_sub.peek(x), cycle);
+      rebase(y, u_sub.peek(y), cycle);
+      read_back(MON_READER, x, current_data(x), what);
+      read_back(MON_READER, y, current_data(y), what);
+    end
+    $display("%s: the entry held the first line sent in %0d of %0d pairs", test_name, x_first,
+             MON_PAIRS);
+    feature_finish();
+  endtask
+
   initial begin select_test("excl_monitor_clear");   test_excl_monitor_clear();   end
   initial begin select_test("excl_monitor_keep");    test_excl_monitor_keep();    end
   initial begin select_test("excl_monitor_ignored"); test_excl_monitor_ignored(); end
   initial begin select_test("excl_monitor_race");    test_excl_monitor_race();    end
   initial begin select_test("excl_monitor_reset");   test_excl_monitor_reset();   end
+  initial begin select_test("excl_monitor_poison");  test_excl_monitor_poison();  end
+  initial begin select_test("excl_monitor_no_bytes"); test_excl_monitor_no_bytes(); end
+  initial begin select_test("excl_monitor_retry");   test_excl_monitor_retry();   end
+  initial begin select_test("excl_monitor_two_lines"); test_excl_monitor_two_lines(); end

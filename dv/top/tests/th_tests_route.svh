@@ -1,5 +1,5 @@
 // =============================================================================
-// th_tests_route.svh : link credits, refused nodes and lost copy-back owners
+// th_tests_route.svh : link credits, refused nodes and lost copy-back lines
 // =============================================================================
 
   localparam line_addr_t ROUTE_BASE = 42'h00A0_0000;
@@ -322,6 +322,126 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // cb_cmo_lost_bytes
+  // ---------------------------------------------------------------------------
+
+  // Cluster 1 holds x SC while the SF names cluster 2 as owner, and sends a
+  // combined copy-back from SC, so its data carries Resp SC with every byte
+  // enabled. With dirty set, cluster 2 holds x SD with a few bytes stored
+  // and has a WriteBackPtl held in the mesh, so it answers SnpCleanShared
+  // with SnpRespDataPtl I_PD, and cluster 1's bytes must complete the line
+  // for one WriteNoSnpFull. With dirty clear, cluster 2 holds x SC and
+  // answers without data, and nothing may be written.
+  task automatic lost_bytes_case(req_opcode_e opcode, logic dirty, line_addr_t x);
+    string            what;
+    longint           since;
+    longint           done_at;
+    longint           full_at;
+    longint           partial_at;
+    longint           cmo_down_at;
+    int               index;
+    int               full_writes;
+    int               partial_writes;
+    logic             slc_dirty;
+    line_t            expected;
+    cstate_e          owner_state;
+    feature_rsp_rec_t responses[$];
+
+    what = $sformatf("%s from SC, %s owner", opcode.name(), dirty ? "dirty" : "clean");
+
+    // owner 2, sharer 1
+    if (dirty) begin
+      run(2, CMD_READ_UNIQUE, x);
+      run(2, CMD_STORE, x);
+      wait_quiet(5000);
+    end else begin
+      run_wait(2, CMD_READ_SHARED, x);
+      expect_state(2, x, CS_UC);
+    end
+    since = cycle;
+    run_wait(1, CMD_READ_SHARED, x);
+    expect_state(1, x, CS_SC);
+    expect_state(2, x, dirty ? CS_SD : CS_SC);
+    if (snooped(SNP_SHARED_FWD, x, since) != presence_t'(1) << 2 || u_check.slc_way(x, slc_dirty) >= 0)
+      $fatal(1, "%s: %s: cluster 2 not snooped as owner, or the line is in the SLC", test_name, what);
+
+    // the owner's copy-back held, the sharer's combined copy-back first
+    since = cycle;
+    if (dirty) begin
+      u_mesh_req.hold_source(2, cycle, CB_HOLD);
+      u_cluster.push_cmd(2, request_command(REQ_WRITE_BACK_PTL, x));
+      repeat (8) @(posedge clk);
+    end
+    u_cluster.push_cmd(1, request_command(opcode, x));
+    wait_quiet(20000);
+    expected = current_data(x);
+
+    index = find_request(1, opcode, x, since);
+    if (index < 0) begin
+      feature_check(1'b0, $sformatf("%s: copy-back not seen", what));
+      return;
+    end
+    feature_check(copy_back_state(1, since) == int'(RESP_SC) && copy_back_be(1, since) == '1,
+                  $sformatf("%s: copy-back data Resp %0d BE %h, expected SC with every byte", what,
+                            copy_back_state(1, since), copy_back_be(1, since)));
+    feature_check(snooped(SNP_CLEAN_SHARED, x, since) == presence_t'(1) << 2 &&
+                  snoop_count(x, since) == 1,
+                  $sformatf("%s: %0d snoops, SnpCleanShared to%s, expected one to 2", what,
+                            snoop_count(x, since), mask_text(snooped(SNP_CLEAN_SHARED, x, since))));
+    if (dirty)
+      feature_check(first_data_from(2, DAT_SNP_RESP_DATA_PTL, since) >= 0,
+                    $sformatf("%s: owner did not answer with SnpRespDataPtl", what));
+
+    if (combined_persist(opcode)) begin
+      done_at = check_ending(index, what);
+    end else begin
+      void'(check_ending(index, what));
+      done_at = -1;
+      responses_of(index, responses);
+      foreach (responses[i]) if (responses[i].flit.opcode == RSP_COMP_CMO) done_at = responses[i].cycle;
+    end
+    feature_check(done_at >= 0, $sformatf("%s: CMO never completed", what));
+
+    // R's bytes over the owner's partial data make a whole line
+    full_writes    = downstream_at(x, REQ_WRITE_NO_SNP_FULL, log_rx_req[index].cycle, full_at);
+    partial_writes = downstream_at(x, REQ_WRITE_NO_SNP_PTL, log_rx_req[index].cycle, partial_at);
+    if (dirty)
+      feature_check(full_writes == 1 && partial_writes == 0 && full_at < done_at,
+                    $sformatf("%s: %0d WriteNoSnpFull and %0d WriteNoSnpPtl down, the full one at %0d, CMO answered at %0d, expected one WriteNoSnpFull first",
+                              what, full_writes, partial_writes, full_at, done_at));
+    else
+      feature_check(full_writes == 0 && partial_writes == 0,
+                    $sformatf("%s: %0d WriteNoSnpFull and %0d WriteNoSnpPtl down with no dirty data",
+                              what, full_writes, partial_writes));
+    if (combined_persist(opcode)) begin
+      feature_check(downstream_at(x, REQ_CLEAN_SHARED_PERSIST_SEP, log_rx_req[index].cycle,
+                                  cmo_down_at) == 1 && (!dirty || full_at < cmo_down_at),
+                    $sformatf("%s: CleanSharedPersistSep down at %0d, write down at %0d", what,
+                              cmo_down_at, full_at));
+      feature_check(u_sub.persisted(x) == expected,
+                    $sformatf("%s: persistent array holds %h, expected %h", what,
+                              u_sub.persisted(x), expected));
+    end
+    feature_check(u_sub.peek(x) == expected,
+                  $sformatf("%s: memory holds %h, expected %h", what, u_sub.peek(x), expected));
+    owner_state = u_cluster.peek_state(2, x);
+    feature_check(!cs_dirty(owner_state),
+                  $sformatf("%s: cluster 2 still holds the line %s", what, cs_name(owner_state)));
+    $display("%s: %s: copy-back at %0d, write down at %0d, CMO answered at %0d", test_name, what,
+             log_rx_req[index].cycle, full_at, done_at);
+    read_back(20, x, expected, what);
+  endtask
+
+  task automatic test_cb_cmo_lost_bytes();
+    feature_start();
+    lost_bytes_case(REQ_WRITE_BACK_FULL_CLEAN_SH, 1'b1, ROUTE_BASE + 42'h3100);
+    lost_bytes_case(REQ_WRITE_BACK_FULL_CLEAN_SH_PER_SEP, 1'b1, PMEM0_LINE + 42'h410);
+    lost_bytes_case(REQ_WRITE_BACK_FULL_CLEAN_SH, 1'b0, ROUTE_BASE + 42'h3101);
+    lost_bytes_case(REQ_WRITE_BACK_FULL_CLEAN_SH_PER_SEP, 1'b0, PMEM1_LINE + 42'h410);
+    feature_finish();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
 
@@ -329,3 +449,4 @@
   initial begin select_test("rsp_sep_after_sep_read"); test_rsp_sep_after_sep_read(); end
   initial begin select_test("dat_refused_sub_node");   test_dat_refused_sub_node();   end
   initial begin select_test("cb_cmo_lost_owner");      test_cb_cmo_lost_owner();      end
+  initial begin select_test("cb_cmo_lost_bytes");      test_cb_cmo_lost_bytes();      end
