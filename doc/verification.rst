@@ -413,8 +413,9 @@ Downstream requests      Target a subordinate, TxnID 0x80 plus an index not in
                          a write and not again before its data was sent,
                          ExpCompAck on DMT, QoS of the request (0xF for the
                          slice's own flows)
-Downstream write data    Full for WriteNoSnpFull, partial for WriteNoSnpPtl,
-                         one flit after the subordinate's DBIDResp
+Downstream write data    Full for WriteNoSnpFull, not full for WriteNoSnpPtl
+                         (none enabled when the requester enabled none), one
+                         flit after the subordinate's DBIDResp
 Subordinate responses    Each once, in the form the request allows
 PCrdGrant                Fields, and only for a class with a retry waiting
 =======================  =====================================================

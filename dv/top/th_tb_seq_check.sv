@@ -1794,8 +1794,9 @@ module th_tb_seq_check
         if (f.opcode != DAT_NON_COPY_BACK_WR_DATA)
           fail(op.owner, $sformatf("downstream data opcode %s", f.opcode.name()));
         if (op.full && f.be != '1) fail(op.owner, "WriteNoSnpFull data without every byte enabled");
-        if (!op.full && (f.be == '1 || f.be == '0))
-          fail(op.owner, "WriteNoSnpPtl data with all or no bytes enabled");
+        // A write whose requester enabled no byte goes down as WriteNoSnpPtl
+        // with none enabled, which the valid-byte rule allows.
+        if (!op.full && f.be == '1) fail(op.owner, "WriteNoSnpPtl data with every byte enabled");
         op.sent_data = 1'b1;
         record_op(op, M_HDATAS, 0);
         return;
