@@ -45,6 +45,21 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export MACRO_PLACE_HALO = 2 2
 
+# Clock tree synthesis groups up to four macro clock pins under one leaf
+# buffer, within 168 um for the 84 um tall fakeram7_256x256. Those macros are
+# placed along the die edge, so such a leaf drives a few hundred um of clock
+# wire and 100 fF of pins, and the macro clock arrives up to 550 ps after the
+# flops that write it. Units with these macros keep a leaf to the macros of
+# one 40 um neighbourhood, which is one macro or two side by side.
+CTS_MACRO_DIAMETER_th_sf  = 40
+CTS_MACRO_DIAMETER_th_slc = 40
+
+ifneq ($(CTS_MACRO_DIAMETER_$(UNIT)),)
+  export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
+                    -macro_clustering_size 4 \
+                    -macro_clustering_max_diameter $(CTS_MACRO_DIAMETER_$(UNIT))
+endif
+
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------

@@ -171,7 +171,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 
 1. On earlier RTL the reduced build met 2,220 ps before placement by 34.1 ps and the full build by 34.1 ps, both on th_atomic's ALU into its result FIFO, short of the 200 ps aim for the reduced build. Synthesized alone with the SDC's port budgets, th_sf at the full size has +39.1 ps from `i_p0_addr` into the tag macro address, because one gate drives the address pins of 20 macros with no buffer tree in the estimate, and th_ingress at the full size has +119.9 ps from `i_rsp_ready` through the grant into the pool's shared count.
 2. th_tracker meets the clock alone with +122.7 ps at the reduced size on previous RTL, short of the 200 ps aim. Its first layout missed by 13.1 ps after global routing on the input-to-output path from `i_dbuf_full` to `o_mem_cmd`, so the full flags now reach the opcode from a flop copy. The full size had +60.8 ps on that path before the change and has not been synthesized alone since. With the internal tracker taken at P3 from a flop, a pass right behind a taking pass parks on trackers. perf_mix fell to 0.866 lines per cycle from 0.975 on earlier RTL, with the ingress stage held by a pass to the same set in 13.2% of cycles (0.5% on earlier RTL), and no run separates the effect of this change. The register on the ingress head adds a cycle, so the uncontended SLC hit and the DCT snoop take 14 and 8 cycles, exactly their limits.
-3. `make pnr` has laid out twelve of the sixteen units clean at both corners on previous RTL: th_rsp_tx, th_rsp_route, th_regs, th_excl, th_dat_tx, th_dat_route, th_atomic, th_ingress, th_snoop, th_mem, th_hazard and th_tracker. Of these, th_rsp_route (2,482 cells, WC setup +532.0 ps, BC hold +41.1 ps) and th_regs (8,759 cells, +142.6 ps, +20.8 ps) have been laid out again on this RTL, each with TNS 0, 0 DRC and 0 unrouted nets. th_dat_route, th_ingress, th_snoop, th_mem and th_tracker have changed in this release and have not been laid out again, and the reset copies of `th_reset_pipe` are placed by no layout. th_tracker's first layout, on earlier RTL, had a setup slack of -13.1 ps after global routing, on the path from the input `i_dbuf_full` to the output `o_mem_cmd`, and was stopped there; the second, after the change of known issue 2, is clean. The first layout of th_trk_store was stopped after 49 min of detailed routing with 2,519 violations after the first iteration and 2,153 after the second (+363.6 ps after global routing). Its cause has not been studied, and a second attempt has not been made. The first layout of th_sf (50,947 cells after synthesis, unchanged in this release) failed in clock tree synthesis: hold repair stopped at its buffer limit after 13,283 buffers with a hold slack of -411.6 ps left at the write-data pins of the 256x256 tag macros (4,379 endpoints in violation before repair). Its cause has not been studied. th_dbuf and th_slc have not been laid out. The flow took 11.3 GB and 1 h 40 min for th_dat_route (28,663 cells after synthesis), 14.4 GB and 1 h 22 min for th_atomic (35,280), 12.0 GB and 1 h 10 min for th_ingress (28,769), 13.8 GB and 2 h 9 min for th_snoop (34,858, its detailed routing held behind th_ingress's for 39 min), 13.5 GB and 49 min for th_mem (30,172), 12.8 GB for th_hazard (30,221, 25 min to global routing and 36 min from detailed routing on) and 16.5 GB for th_tracker (43,729, 35 min to global routing and 34 min from detailed routing on), each at its detailed routing, so two units of that size cannot route at once beside a test build on a 24 GB machine.
+3. `make pnr` has laid out twelve of the sixteen units clean at both corners on previous RTL: th_rsp_tx, th_rsp_route, th_regs, th_excl, th_dat_tx, th_dat_route, th_atomic, th_ingress, th_snoop, th_mem, th_hazard and th_tracker. Of these, th_rsp_route (2,482 cells, WC setup +532.0 ps, BC hold +41.1 ps) and th_regs (8,759 cells, +142.6 ps, +20.8 ps) have been laid out again on this RTL, each with TNS 0, 0 DRC and 0 unrouted nets. th_dat_route, th_ingress, th_snoop, th_mem and th_tracker have changed in this release and have not been laid out again, and the reset copies of `th_reset_pipe` are placed by no layout. th_tracker's first layout, on earlier RTL, had a setup slack of -13.1 ps after global routing, on the path from the input `i_dbuf_full` to the output `o_mem_cmd`, and was stopped there; the second, after the change of known issue 2, is clean. The first layout of th_trk_store was stopped after 49 min of detailed routing with 2,519 violations after the first iteration and 2,153 after the second (+363.6 ps after global routing). Its cause has not been studied, and a second attempt has not been made. The first layout of th_sf (50,947 cells after synthesis, unchanged in this release) failed in clock tree synthesis: hold repair stopped at its buffer limit after 13,283 buffers with a hold slack of -411.6 ps left at the write-data pins of the 256x256 tag macros (4,379 endpoints in violation before repair). The cause is the clock tree to the 20 macros. Clock tree synthesis put up to four macro clock pins, within a diameter of up to 168 um along the die edge, under one leaf buffer. At the fast corner the macro clock then arrived between 395 and 1,071 ps, against 528 ps at the write-data flop of the worst hold path, and its slew reached 1,018 ps at the macro pin. The same skew left -362.6 ps of setup slack at the slow corner on the read paths from the macros. `syn/config.mk` now limits the leaves of th_sf and th_slc to macros within 40 um of each other, and th_sf has not been laid out again with it. th_dbuf and th_slc have not been laid out. The flow took 11.3 GB and 1 h 40 min for th_dat_route (28,663 cells after synthesis), 14.4 GB and 1 h 22 min for th_atomic (35,280), 12.0 GB and 1 h 10 min for th_ingress (28,769), 13.8 GB and 2 h 9 min for th_snoop (34,858, its detailed routing held behind th_ingress's for 39 min), 13.5 GB and 49 min for th_mem (30,172), 12.8 GB for th_hazard (30,221, 25 min to global routing and 36 min from detailed routing on) and 16.5 GB for th_tracker (43,729, 35 min to global routing and 34 min from detailed routing on), each at its detailed routing, so two units of that size cannot route at once beside a test build on a 24 GB machine.
 4. A set/way command that finds its way locked holds new requests to that line at the head of the request receive buffer until it commits, and every request behind them waits too, whatever its line, re-sent retries included (design review finding R35, no fix in this release). The hold ends within 200 (C + 4) cycles of the write that starts the command, for C clusters with a request open to the line, which is 2,000 cycles at C = 6 and 7,200 at C = 32 (microarchitecture section 2.6). While it lasts, an SLC read hit that is not retried can exceed the 160-cycle bound of interface section 9.1, and a retried request the 200-cycle class-3 and 1,500-cycle bounds of sections 7.3 and 9.1, each by at most the length of the hold. The 14-cycle hit and 8-cycle DCT targets are measured on an idle slice and are not affected. maint_hold_other_line measures an SLC hit to another line queued behind a held request (176 cycles from its request on the reduced build and 144 on the full build), and maint_hold_pool_full has a command find its way locked and the pool full at once (BUSY clear 376 cycles after the write, bound 1,520).
 5. The retry bound of interface section 7.3 counts a re-send's wait as 12 + 2G cycles behind a run of G grants, because a new request at the head is neither accepted nor retried in a cycle that loads a grant. With grants every other cycle the arithmetic gives 1,538 cycles for classes 0 to 2, over the 1,500-cycle bound, and class 3 stays under 200 only while G is at most 14 (review finding C3). c3_grant_run (full build, listed `xfail=grant_run_not_built`, which fails the line on any other check) keeps every cluster's eight requests open with one of class 3 and counts the grants each re-send meets before it leaves the receive buffer. Every class met its bound (class 3 waited at most 120 cycles), but the longest run it built was 9 grants and a class-3 re-send met at most 8, so no run of more than 14 has been shown. The workloads of section 9.3 seldom retry a class-3 request: perf_retry_wide retried two and perf_retry_hot and perf_retry_convoy none, so the 200-cycle class-3 bound is shown mainly by perf_retry_top, which keeps one class-3 request per cluster open.
 6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle on earlier RTL, because every new request is retried once (1.00 RetryAck per accepted request). New requests pass waiting retries only while more than four trackers are free for their class (review finding R30). The testbench now counts at the slice ports the PCrdGrants whose re-sent request has not reached rx_req. Class 0, the only class of the mix, may hold 80 trackers. On average 40.2 of them (57 at most) were held for such grants beside 35.5 busy trackers, so the class stayed at its four-tracker margin. A re-send reached rx_req 136.0 cycles after its grant on average, 131.9 of them in the request mesh, while 39.5 new requests reached rx_req ahead of it. The request link carried 0.591 flits per cycle, half of them new requests that were retried, and a request waited for an rx_req credit in every cycle of the window. This confirms the cause that was earlier inferred from the other figures. perf_mem_hit shows the same pattern (47.2 class-0 grants awaiting re-send, 150.6 cycles from grant to re-send), so its retried hits waited up to 642 cycles. The spill mix (perf_mix_spill) misses its 0.85 target at 0.697 lines per cycle on earlier RTL, with no retry, limited by the 64-entry downstream table (62.9 entries busy on average and the downstream command held in 38.3% of cycles).
