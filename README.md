@@ -77,7 +77,7 @@ builds use it to share compiled objects.
 | `make mutants-prove` | The equivalence proofs of the mutant rows listed as equivalent, alone (`make mutants` runs them too) |
 | `make mutants-check` | Lists the mutant rows whose old text has moved or is gone from the RTL, without building (`dv/mutants/run.sh --repoint` writes the new lines into the table) |
 | `make model` | The Murphi models (outside CI, needs the Debian package `rumur`) |
-| `make synth` | Both builds synthesized for ASAP7 with the platform's fake SRAM and register-file macros and a pre-placement timing estimate (outside CI, about 10 minutes for the reduced build and 30 for the full build on a shared machine, not counting the wait for memory) |
+| `make synth` | Both builds synthesized for ASAP7 with the platform's fake SRAM and register-file macros and a pre-placement timing estimate (outside CI, about 10 minutes for the reduced build and 30 for the full build on an 8-core machine) |
 | `make pnr` | The stock OpenROAD flow in `$FLOW_HOME` on every unit of the reduced build (`th_home_reduced`), one after another, from `syn/config.mk` and `syn/constraints.sdc`, then the table of `syn/pnr_table.py`: cells, macros, area, setup slack and TNS at WC, hold slack at BC, router DRC count and unrouted nets, with every unit failing on negative setup or hold slack at either corner (outside CI). `make pnr UNIT=th_regs` lays out one unit |
 | `make gate` | The reduced build synthesized as for `make synth`, then `dv/gate/tb_gate.sv` in Icarus Verilog on the netlist with the platform's ASAP7 cell models and the macro models of `dv/macros/`, from unknown state: it fails if any valid, credit, APB ready or error, or interrupt output is X or Z from the fourth reset cycle on, and it checks the ID, BUILD and CTRL registers and one ReadShared served from memory against the specification (outside CI) |
 
@@ -122,8 +122,10 @@ offset check, the answer to WriteEvictOrEvict and the start of the error
 responder's time-out), th_snoop (multicast snoops with any credit held),
 th_dat_route and th_rsp_route (steering by TxnID), th_mem and th_tracker
 (the report of a request leaving on tx_req, and the snoops of copy-back
-CleanSh forms that lost their line), th_regs (a thirteenth error lane) and
-th_home (the reset pipeline and the gated outputs). "Earlier RTL" is older
+CleanSh forms that lost their line), th_mem again (the write-back pool's
+error report from flops), th_atomic (the ALU's sum and compare in 32-bit
+halves), th_regs (a thirteenth error lane) and th_home (the reset pipeline
+and the gated outputs). "Earlier RTL" is older
 than that. Timing and size come from ASAP7 synthesis with a pre-placement
 estimate at the slow corner and no wire load. The synthesis figures of this
 RTL include the reset paths from `i_rst_n`, the port register and the unit
@@ -148,13 +150,13 @@ workload passed its checks.
 | Set/way clean of a dirty line whose write-back Comp is held 400 cycles | BUSY set until the Comp reaches rx_rsp, then clear within 8 cycles (interface section 8) | BUSY set at every poll before the Comp, and read clear 6 to 8 cycles after it, APB read included, on both builds, previous RTL | `make test` (maint_busy_wb) |
 | Set/way clean, then clean and invalidate, of an idle dirty line with every write-back entry taken | BUSY clear within 1,120 cycles (interface section 8, no cluster on the line) | 382 and 373 cycles (reduced, 16 entries) and 358 and 358 cycles (full, 32 entries) after the command, the first entry freed 111 and 91 cycles after it and taken by the command's write-back, previous RTL in `.ci/run` | `make test` (maint_pool_full) |
 | Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 per set, every opcode | pass on this RTL: 200,016 requests on the hot set and 202,209 on the wide set (four shards of about 50,000 each), 150,309 reads checked and 803,040 transactions sequence-checked, SF superset and final image clean in every shard, in 11 minutes with both builds taken from the compiler cache | `make acceptance` |
-| Worst slack at 2.22 ns, reduced build | 0 ps (aim 200 ps before placement) | -5.8 ps, missed, with TNS -69.3 ps over 12 flops, from th_atomic's ALU (`u_alu`) into its result FIFO (`u_result_fifo`). th_ingress has +368.1 ps at its own worst. The worst reset path runs from `i_rst_n` through the output gate to `o_irq` with +279.3 ps, and paths from the port register and the unit copies have at least +1,088.6 ps. This RTL (known issue 1) | `make synth` (reduced build) |
+| Worst slack at 2.22 ns, reduced build | 0 ps (aim 200 ps before placement) | +172.0 ps, TNS 0, from `i_psel` through th_regs to `o_prdata`, port to port within the two port budgets. th_atomic's ALU into its result FIFO, which missed by 5.8 ps before its sum and compare were split, has +198.0 ps. The worst reset path runs from `i_rst_n` through the output gate to `o_irq` with +279.3 ps, and paths from the port register and the unit copies have at least +1,088.6 ps. This RTL (known issue 1) | `make synth` (reduced build) |
 | Worst slack at 2.22 ns, units of the data path alone, reduced size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_dat_route +777.4 ps from a register to an output, th_mem +226 ps, th_dbuf +386.4 ps, previous RTL | `syn/synth.sh` per unit |
 | Worst slack at 2.22 ns, units of the pipeline alone at the full size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_sf +39.1 ps from `i_p0_addr` into a tag macro address; th_slc +113.5 ps; th_hazard +344.4 ps; th_ingress +119.9 ps from `i_rsp_ready` into the pool's shared count (+183.0 ps at the reduced size), th_ingress on this RTL and the others on previous RTL (known issue 1) | `syn/synth.sh` per unit |
 | Worst slack at 2.22 ns, tracker units alone, with the SDC's port budgets | 0 ps (aim 200 ps) | th_tracker +122.7 ps at the reduced size (44,816 cells) from the SF presence of the P2 pass into a flop, previous RTL, and +60.8 ps at the full size (154,763 cells) from the line buffer's full flag into the downstream command, earlier RTL (known issue 2); th_trk_store +892.3 ps reduced and +351.9 ps full (17 register-file macros), previous RTL | `syn/synth.sh` per unit |
-| Worst slack at 2.22 ns, full build | 0 ps | -5.8 ps, missed, with TNS -69.3 ps over 12 flops, on the same th_atomic path as the reduced build. The P0 launch from the tracker's replay pick into the SF tag macro address has +192.4 ps. The worst reset path is the same as in the reduced build (+279.3 ps from `i_rst_n` to `o_irq`), this RTL (known issue 1) | `make synth` |
-| Reduced build size | 50,000 cells per unit | 437,053 cells, 70,814 flops, 155 macros. Every unit is under the limit, the largest being th_slc (47,898 cells), th_tracker (45,216) and th_trk_store (42,289), this RTL | `make synth` (reduced build) |
-| Full build size | | 745,859 cells, 112,136 flops, 422 macros. The largest units are th_tracker (154,460 cells), th_dbuf (112,807), th_hazard (96,424) and th_snoop (87,262), this RTL | `make synth` |
+| Worst slack at 2.22 ns, full build | 0 ps | +179.7 ps, TNS 0, on the same APB path as the reduced build, and +198.0 ps on th_atomic's ALU into its result FIFO. The P0 launch from the tracker's replay pick into the SF tag macro address has +192.4 ps. The worst reset path is the same as in the reduced build (+279.3 ps from `i_rst_n` to `o_irq`), this RTL | `make synth` |
+| Reduced build size | 50,000 cells per unit | 437,301 cells, 70,858 flops, 155 macros. Every unit is under the limit, the largest being th_slc (47,898 cells), th_tracker (45,216) and th_trk_store (42,289), this RTL | `make synth` (reduced build) |
+| Full build size | | 746,097 cells, 112,180 flops, 422 macros. The largest units are th_tracker (154,460 cells), th_dbuf (112,807), th_hazard (96,464) and th_snoop (87,262), this RTL | `make synth` |
 | Layout, reduced build, unit by unit | every net routed, no DRC, no negative slack at WC and BC | th_rsp_tx (483 cells): setup +152.4 ps, hold +31.2 ps; th_rsp_route (2,482 cells, this RTL): +532.0 ps, +41.1 ps; th_regs (8,759 cells, this RTL): +142.6 ps, +20.8 ps; th_dat_tx (6,597 cells, die sized for its ports): +108.9 ps, +11.2 ps; th_dat_route (30,996 cells): +409.9 ps, +35.6 ps; th_atomic (40,392 cells): +166.5 ps, +27.7 ps; th_ingress (28,215 cells, laid out before the retry overflow counts were added): +218.9 ps, +13.2 ps; th_snoop (34,485 cells): +399.7 ps, +20.8 ps; th_mem (35,406 cells, 17 macros): +60.0 ps, +4.3 ps; th_hazard (30,277 cells): +146.8 ps, +8.4 ps; th_tracker (43,683 cells): +71.1 ps, +6.0 ps; th_excl (17,489 cells): +85.9 ps, +15.1 ps; each with 0 DRC and 0 unrouted nets, th_rsp_route and th_regs on this RTL and the others on previous RTL. th_rsp_tx, th_excl, th_dat_tx, th_atomic and th_hazard are unchanged since, and the other five have changed. Four units are not laid out clean (known issue 3) | `make pnr UNIT=...` |
 | Synthesized reduced netlist from X in Icarus | every control output known after reset, one transaction correct | pass after 208 cycles: ID, BUILD and CTRL registers and one ReadShared served from memory, on the netlist of this RTL's reduced build | `make gate` |
 | `make formal` | every proof and mirror passes | 8 of 8 rows pass in `.ci/run` on this RTL, every proof unbounded (the ingress pool by k-induction at k = 2, the rest by PDR), th_hazard at two trackers with the maintenance input driven and its cover reached at depth 13 | `make formal` |
@@ -169,7 +171,7 @@ workload passed its checks.
 Each line gives the issue and its reason. Each failing test is listed as
 xfail in `dv/tests/cases/top_tests.txt` with its reason.
 
-1. On this RTL both builds miss 2,220 ps before placement by 5.8 ps, with TNS -69.3 ps over 12 flops, on th_atomic's ALU into its result FIFO. th_atomic, th_atomic_alu and th_fifo have not changed since earlier RTL, where the same path met by 34.1 ps, and the cause of the loss has not been studied. Synthesized alone with the SDC's port budgets, th_sf at the full size has +39.1 ps from `i_p0_addr` into the tag macro address, because one gate drives the address pins of 20 macros with no buffer tree in the estimate, and th_ingress at the full size has +119.9 ps from `i_rsp_ready` through the grant into the pool's shared count.
+1. On this RTL the reduced build meets 2,220 ps before placement by 172.0 ps and the full build by 179.7 ps, both on the APB read from `i_psel` to `o_prdata`, short of the 200 ps aim for the reduced build. Synthesized alone with the SDC's port budgets, th_sf at the full size has +39.1 ps from `i_p0_addr` into the tag macro address, because one gate drives the address pins of 20 macros with no buffer tree in the estimate, and th_ingress at the full size has +119.9 ps from `i_rsp_ready` through the grant into the pool's shared count.
 2. th_tracker meets the clock alone with +122.7 ps at the reduced size on previous RTL, short of the 200 ps aim. Its first layout missed by 13.1 ps after global routing on the input-to-output path from `i_dbuf_full` to `o_mem_cmd`, so the full flags now reach the opcode from a flop copy. The full size had +60.8 ps on that path before the change and has not been synthesized alone since. With the internal tracker taken at P3 from a flop, a pass right behind a taking pass parks on trackers. perf_mix reaches 0.869 lines per cycle on this RTL against 0.975 on earlier RTL, with the ingress stage held by a pass to the same set in 12.8% of cycles (0.5% on earlier RTL), and no run separates the effect of this change. The register on the ingress head adds a cycle, so the uncontended SLC hit and the DCT snoop take 14 and 8 cycles, exactly their limits.
 3. `make pnr` has laid out twelve of the sixteen units clean at both corners on previous RTL: th_rsp_tx, th_rsp_route, th_regs, th_excl, th_dat_tx, th_dat_route, th_atomic, th_ingress, th_snoop, th_mem, th_hazard and th_tracker. Of these, th_rsp_route (2,482 cells, WC setup +532.0 ps, BC hold +41.1 ps) and th_regs (8,759 cells, +142.6 ps, +20.8 ps) have been laid out again on this RTL, each with TNS 0, 0 DRC and 0 unrouted nets. th_dat_route, th_ingress, th_snoop, th_mem and th_tracker have changed in this release and have not been laid out again, and the reset copies of `th_reset_pipe` are placed by no layout. th_tracker's first layout, on earlier RTL, had a setup slack of -13.1 ps after global routing, on the path from the input `i_dbuf_full` to the output `o_mem_cmd`, and was stopped there; the second, after the change of known issue 2, is clean. The first layout of th_trk_store was stopped after 49 min of detailed routing with 2,519 violations after the first iteration and 2,153 after the second (+363.6 ps after global routing). Its nine read multiplexers of small cells were packed at a placement density of 0.60 into a 40% die, where the densest 5 µm bins held 21 pins per square micrometre, although global routing had no overflow (M2 43.4% and M3 39.7% used). `syn/config.mk` now lays it out at 30% utilization and a placement density of 0.45, which holds every bin under 16 pins per square micrometre and gives +366.1 ps after global routing. Detailed routing has not been run on these figures. The first layout of th_sf (50,947 cells after synthesis, unchanged in this release) failed in clock tree synthesis: hold repair stopped at its buffer limit after 13,283 buffers with a hold slack of -411.6 ps left at the write-data pins of the 256x256 tag macros (4,379 endpoints in violation before repair). Its cause has not been studied. th_dbuf and th_slc have not been laid out. The flow took 11.3 GB and 1 h 40 min for th_dat_route (28,663 cells after synthesis), 14.4 GB and 1 h 22 min for th_atomic (35,280), 12.0 GB and 1 h 10 min for th_ingress (28,769), 13.8 GB and 2 h 9 min for th_snoop (34,858, its detailed routing held behind th_ingress's for 39 min), 13.5 GB and 49 min for th_mem (30,172), 12.8 GB for th_hazard (30,221, 25 min to global routing and 36 min from detailed routing on) and 16.5 GB for th_tracker (43,729, 35 min to global routing and 34 min from detailed routing on), each at its detailed routing, so two units of that size cannot route at once beside a test build on a 24 GB machine.
 4. A set/way command that finds its way locked holds new requests to that line at the head of the request receive buffer until it commits, and every request behind them waits too, whatever its line, re-sent retries included (design review finding R35, no fix in this release). The hold ends within 200 (C + 4) cycles of the write that starts the command, for C clusters with a request open to the line, which is 2,000 cycles at C = 6 and 7,200 at C = 32 (microarchitecture section 2.6). While it lasts, an SLC read hit that is not retried can exceed the 160-cycle bound of interface section 9.1, and a retried request the 200-cycle class-3 and 1,500-cycle bounds of sections 7.3 and 9.1, each by at most the length of the hold. The 14-cycle hit and 8-cycle DCT targets are measured on an idle slice and are not affected. maint_hold_other_line measures an SLC hit to another line queued behind a held request (176 cycles from its request on the reduced build and 144 on the full build), and maint_hold_pool_full has a command find its way locked and the pool full at once (BUSY clear 376 cycles after the write, bound 1,520).
