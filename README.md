@@ -181,8 +181,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 8. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
 9. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split.
 10. `.ci/run` took 28 min 30 s on this RTL on 8 cores, against the half-hour aim, beside two small layouts at the lowest priority. It has never been run on a 2-core machine.
-11. A few rules of interface section 4.11 have no test. A passing exclusive store answered DERR or NDERR cannot be made at the ports, because a WriteNoSnp without DWT is answered with CompDBIDResp at its pass, before the subordinate answers. A ReadNoSnp with Excl answered NDERR is not run, because the sequence checker accepts NDERR only from the error responder, although section 3.2 passes a subordinate's NDERR on. Poisoned write data, an immediate write with no byte enabled, a retried exclusive and two exclusives of one LPID to different lines in flight together are not tested either. The cluster model keeps one non-snoopable exclusive per LPID open at a time, because the order of two of them to different lines is not visible at the ports.
-12. Every finding of `doc/design_review.rst` has a test or run except R40 and C6, which changed only wording, and C8 and C9 of section 6, which the pipeline model found and no RTL test has built (known issue 7). C3's directed test, c3_grant_run, has not built the case it aims at (known issue 5). Under `+SUB_WRITE_LATENCY` the subordinate model keeps its DBIDResp, Comp and ReadReceipt windows at its own ports, and the `make perf` figures, whose workloads use that switch, were taken with that timing on this RTL. By a reading of its code, not by a run, its read data still leaves one cycle later at its own ports than the latency it draws. Of the review of section 8, P1 and P2 (retry bounds with every internal tracker busy, and the 1,538-cycle arithmetic of known issue 5) have no fix in this release, and P5, P7 and P12 have no test.
+11. A few rules of interface section 4.11 have no test. A passing exclusive store answered DERR or NDERR cannot be made at the ports, because a WriteNoSnp without DWT is answered with CompDBIDResp at its pass, before the subordinate answers. A ReadNoSnp with Excl answered NDERR is not run, because the sequence checker accepts NDERR only from the error responder, although section 3.2 passes a subordinate's NDERR on. Poisoned write data (excl_monitor_poison), immediate writes with no byte enabled (excl_monitor_no_bytes), retried exclusive stores, writes and loads (excl_monitor_retry) and two exclusive loads of one LPID to different lines in flight (excl_monitor_two_lines) are tested. The last shows only that exactly one of the two lines is held, because section 4.11 leaves the order free. The cluster model keeps one non-snoopable exclusive per LPID open at a time, and excl_monitor_two_lines sends its pair as raw requests.
+12. Every finding of `doc/design_review.rst` has a test or run except R40 and C6, which changed only wording, and C8 and C9 of section 6, which the pipeline model found and no RTL test has built (known issue 7). C3's directed test, c3_grant_run, has not built the case it aims at (known issue 5). Under `+SUB_WRITE_LATENCY` the subordinate model keeps its DBIDResp, Comp and ReadReceipt windows at its own ports, and the `make perf` figures, whose workloads use that switch, were taken with that timing on this RTL. By a reading of its code, not by a run, its read data still leaves one cycle later at its own ports than the latency it draws. Of the review of section 8, P1 and P2 (retry bounds with every internal tracker busy, and the 1,538-cycle arithmetic of known issue 5) have no fix in this release, and P12 has no test. P5 is covered by p5_overflow_no_head and P7 by cb_cmo_lost_bytes.
 13. Mutant m04 is waived: the fault moves only the cycle of the atomic result write, and the specification gives no atomic latency that a test could check.
 14. The 200-cycle class-3 bound cannot be shown while rx_req is the bottleneck, such as at the start of a retry mix from idle, when re-sends wait in the request mesh behind new requests (interface section 7.3). c3_mix_start (full build, `make test`) runs the first 3,000 cycles of the wide-set mix with every cluster keeping its one class-3 request open. On seeds 690 to 693 class 3 waited at most 114, 121, 113 and 125 cycles over 31 to 48 class-3 re-sends, while classes 0 to 2 waited up to 146 cycles. Waits of 234 to 292 cycles have been reported for this case, with class-3 requests drawn at random, but were not reproduced: with the class drawn at random, three of 13 seeds retried a class-3 request at all, and the longest such wait was 123 cycles.
-15. retry_store_overflow runs on the reduced build only. The full build has not been run with more retries than its class queues hold.
