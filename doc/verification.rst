@@ -1441,10 +1441,8 @@ The target prints one row per shard and the requests, reads checked and
 transactions sequence-checked summed over the shards that passed, and it
 fails unless every shard printed ``PASS``. ``make acceptance-report`` prints
 the table again from the logs in ``build/accept``. The target passed at
-200,000 requests per set on the RTL at the start of this release's closing
-work, and its shards, run by hand with the same seeds and plusargs on the
-coverage builds of ``.ci/run``, passed on this release's RTL. The figures
-are in the README's measured results. Earlier
+200,000 requests per set on this release's RTL. The figures are in the
+README's measured results. Earlier
 acceptance runs, all on earlier RTL, are given in the following table. The runs of 100,000 requests
 drew no feature, persist or exclusive requests.
 
@@ -1600,70 +1598,69 @@ given in the following table.
 ==================  ====  ================================  =================  ==========  ==========
 Workload            Seed  Figure                            Target             Measured    Result
 ==================  ====  ================================  =================  ==========  ==========
-perf_mix            61    50/50 mix, lines per cycle        at least 0.85      0.866       met
-perf_retry_hot      63    Longest retry wait, classes 0     1,500 and 200      173, 171,   met for
-                          to 2 and class 3                  cycles             171, none   0 to 2
-perf_retry_wide     64    Longest retry wait, classes 0     1,500 and 200      166, 159,   met
-                          to 2 and class 3                  cycles             154, 87
-perf_retry_convoy   65    Longest retry wait, classes 0     1,500 and 200      685, 257,   met for
-                          to 2 and class 3                  cycles             220, none   0 to 2
-perf_retry_top      68    Longest retry wait, classes 0     1,500 and 200      135, 133,   met
-                          to 2 and class 3                  cycles             134, 120
-perf_mem_hit        66    SLC hit not retried, longest      at most 160        31 (78      met
+perf_mix            61    50/50 mix, lines per cycle        at least 0.85      0.869       met
+perf_retry_hot      63    Longest retry wait, classes 0     1,500 and 200      155, 155,   met for
+                          to 2 and class 3                  cycles             152, none   0 to 2
+perf_retry_wide     64    Longest retry wait, classes 0     1,500 and 200      170, 163,   met for
+                          to 2 and class 3                  cycles             148, none   0 to 2
+perf_retry_convoy   65    Longest retry wait, classes 0     1,500 and 200      569, 218,   met for
+                          to 2 and class 3                  cycles             207, none   0 to 2
+perf_retry_top      68    Longest retry wait, classes 0     1,500 and 200      154, 142,   met
+                          to 2 and class 3                  cycles             141, 128
+perf_mem_hit        66    SLC hit not retried, longest      at most 160        33 (60      met
                                                             cycles             hits)
 perf_mem_bound      62    50/50 mix, lines per cycle        none (bound 0.71)  0.295       none
 perf_copy_back      67    Copy-back data flits per cycle    none               0.269       none
-perf_mix_spill      69    50/50 mix, lines per cycle        at least 0.85      0.697       missed
+perf_mix_spill      69    50/50 mix, lines per cycle        at least 0.85      0.708       missed
 ==================  ====  ================================  =================  ==========  ==========
 
-Class-3 requests were retried in perf_retry_top, where 326 of them waited
-at most 120 cycles, and twice in perf_retry_wide, at most 87 cycles, both
-inside the 200-cycle target. The hot set and the convoy retried no class-3
-request. The retries per class (0 to 2) were 668, 538 and 378 on the hot
-set, 904, 688 and 512 on the wide set, 2,961, 2,282 and 1,641 in the convoy
-and 803, 594 and 398 in perf_retry_top. In perf_mem_hit only 78 hits of the
-reading clusters were not retried, and the 1,896 retried hits waited up to
-642 cycles, for the reason given at the end of this section.
+Class-3 requests were retried only in perf_retry_top, where 297 of them
+waited at most 128 cycles, inside the 200-cycle target. The hot set, the
+wide set and the convoy retried no class-3 request. The retries per class
+(0 to 2) were 734, 548 and 407 on the hot set, 908, 699 and 508 on the wide
+set, 2,962, 2,196 and 1,708 in the convoy and 722, 591 and 388 in
+perf_retry_top. In perf_mem_hit only 60 hits of the reading clusters were
+not retried, and the 1,905 retried hits waited up to 643 cycles, for the
+reason given at the end of this section.
 
 The 50/50 mix on the hot set is limited by the rate at which the main
 pipeline launches requests, not by trackers, retries, memory or link
 credits. In the run of ``perf_mix`` (seed 61) requests wait in the mesh for
-an rx_req credit in every cycle of the window, no RetryAck is sent, 19.1 of
+an rx_req credit in every cycle of the window, no RetryAck is sent, 19.2 of
 128 trackers are busy on average and no downstream entry is used. P0
-launches 0.866 requests per cycle, against 0.971 on earlier RTL. The
-ingress stage is held in 13.2% of cycles by a pass to the same set in
+launches 0.869 requests per cycle, against 0.971 on earlier RTL. The
+ingress stage is held in 12.8% of cycles by a pass to the same set in
 flight (0.5% on earlier RTL), 0.1% by the SLC data queue and never by a full
 tag write buffer, and replays launch 0.001 times per cycle.
 
 The memory-bound mix stays far below its Little's-law bound because every
 new request is retried once. In the run of ``perf_mem_bound`` (seed 62)
-0.296 RetryAck and 0.296 accepted requests were counted per cycle, so 1.00
-retries per accepted request (6,607 retries over 6,733 requests in the whole
-run), with 35.5 of 128 trackers busy on average (52 at most) and 32.0 of 64
-downstream entries (46 at most). The worst request took 1,055 cycles. A new
+0.295 RetryAck and 0.295 accepted requests were counted per cycle, so 1.00
+retries per accepted request (6,598 retries over 6,725 requests in the whole
+run), with 35.3 of 128 trackers busy on average (50 at most) and 31.8 of 64
+downstream entries (45 at most). The worst request took 1,068 cycles. A new
 request is retried only while its class room or the free trackers are four
 or fewer. Every request of the mix is of class 0, which may hold 80
 trackers (its reservation of 8 and the shared 72). The grant rows show
-40.2 class-0 grants awaiting their re-send on average (57 at most), so with
-the 35.5 busy trackers the class stayed at its four-tracker margin, as had
-been inferred on earlier RTL. A re-send reached rx_req 136.0 cycles after
-its grant on average. Of these, 3.0 cycles were the response transit and
-1.0 the cluster, and 131.9 were spent in the request mesh, while 39.5 new
-requests reached rx_req ahead of it. The request link carried 0.591 flits
+40.3 class-0 grants awaiting their re-send on average (56 at most), so with
+the 35.3 busy trackers the class stayed at its four-tracker margin. A
+re-send reached rx_req 136.5 cycles after its grant on average. Of these,
+3.0 cycles were the response transit and 1.0 the cluster, and 132.5 were spent in the request mesh, while 39.7 new
+requests reached rx_req ahead of it. The request link carried 0.590 flits
 per cycle, half of them new requests that were retried, a request waited for
 an rx_req credit in every cycle of the window, and the receive buffer head
-was held in 40.9% of cycles. Each new request needs a RetryAck in the
+was held in 41.0% of cycles. Each new request needs a RetryAck in the
 response register that the grants also use, and a tracker response waited
-for tx_rsp in 14.9% of cycles. perf_mem_hit shows the same pattern, with
-47.2 class-0 grants awaiting their re-send and 150.6 cycles from grant to
+for tx_rsp in 15.2% of cycles. perf_mem_hit shows the same pattern, with
+47.5 class-0 grants awaiting their re-send and 151.3 cycles from grant to
 re-send.
 
-The spill mix (``perf_mix_spill``, seed 69) reached 0.697 lines per cycle
+The spill mix (``perf_mix_spill``, seed 69) reached 0.708 lines per cycle
 against the 0.85 target, with no RetryAck. It is limited by the downstream
 table, with 62.9 of 64 entries busy on average, the downstream command held
-in 38.3% of cycles and 38.6 of 128 trackers busy. Half of the passes hit the
-SLC (49.5% of 13,930), 3,546 lines were read from memory and 7,112 written
-to it in the window, and the worst request took 568 cycles.
+in 38.6% of cycles and 39.1 of 128 trackers busy. Half of the passes hit the
+SLC (49.8% of 14,146), 3,594 lines were read from memory and 7,180 written
+to it in the window, and the worst request took 591 cycles.
 
 8. Not Yet Covered
 ==================
