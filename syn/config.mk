@@ -45,19 +45,21 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export MACRO_PLACE_HALO = 2 2
 
-# Clock tree synthesis groups up to four macro clock pins under one leaf
-# buffer, within 168 um for the 84 um tall fakeram7_256x256. Those macros are
-# placed along the die edge, so such a leaf drives a few hundred um of clock
-# wire and 100 fF of pins, and the macro clock arrives up to 550 ps after the
-# flops that write it. Units with these macros keep a leaf to the macros of
-# one 40 um neighbourhood, which is one macro or two side by side.
-CTS_MACRO_DIAMETER_th_sf  = 40
-CTS_MACRO_DIAMETER_th_slc = 40
+# The macro placer lines the fakeram7_256x256 macros up along the die edges,
+# side by side and stacked, so the clock pin of many of them sits in the
+# blocked 4 um gap between two macros. Clock tree synthesis puts the leaf
+# buffer beside the pin, detailed placement then moves it tens of um away, and
+# the macro clock arrives up to 350 ps after the flops that write it, which
+# hold repair cannot make up within its buffer limit. Units with these macros
+# place them in columns whose pin edges face channels of standard cells.
+MACRO_TCL_th_sf  = $(SYN_DIR)/macro_place.tcl
+MACRO_TCL_th_slc = $(SYN_DIR)/macro_place.tcl
 
-ifneq ($(CTS_MACRO_DIAMETER_$(UNIT)),)
+ifneq ($(MACRO_TCL_$(UNIT)),)
+  export MACRO_PLACEMENT_TCL = $(MACRO_TCL_$(UNIT))
   export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
                     -macro_clustering_size 4 \
-                    -macro_clustering_max_diameter $(CTS_MACRO_DIAMETER_$(UNIT))
+                    -macro_clustering_max_diameter 40
 endif
 
 # -----------------------------------------------------------------------------
