@@ -196,6 +196,8 @@ module th_atomic_alu
   logic                   s3_less;
   logic [           63:0] s3_result;
 
+  localparam logic [HALF_WORD_W-1:0] HALF_ONE = 1;
+
   assign s3_old_low = s3_old_r[HALF_WORD_W-1:0];
   assign s3_old_high = s3_old_r[63:HALF_WORD_W];
   assign s3_operand_low = s3_operand_r[HALF_WORD_W-1:0];
@@ -203,7 +205,7 @@ module th_atomic_alu
 
   assign s3_sum_low = {1'b0, s3_old_low} + {1'b0, s3_operand_low};
   assign s3_sum_high = s3_old_high + s3_operand_high;
-  assign s3_sum_high_carry = s3_old_high + s3_operand_high + HALF_WORD_W'(1);
+  assign s3_sum_high_carry = s3_old_high + s3_operand_high + HALF_ONE;
   assign s3_sum = {
     s3_sum_low[HALF_WORD_W] ? s3_sum_high_carry : s3_sum_high, s3_sum_low[HALF_WORD_W-1:0]
   };
