@@ -157,7 +157,7 @@ workload passed its checks.
 | Worst slack at 2.22 ns, full build | 0 ps | +179.7 ps, TNS 0, on the same APB path as the reduced build, and +198.0 ps on th_atomic's ALU into its result FIFO. The P0 launch from the tracker's replay pick into the SF tag macro address has +192.4 ps. The worst reset path is the same as in the reduced build (+279.3 ps from `i_rst_n` to `o_irq`), this RTL | `make synth` |
 | Reduced build size | 50,000 cells per unit | 437,301 cells, 70,858 flops, 155 macros. Every unit is under the limit, the largest being th_slc (47,898 cells), th_tracker (45,216) and th_trk_store (42,289), this RTL | `make synth` (reduced build) |
 | Full build size | | 746,097 cells, 112,180 flops, 422 macros. The largest units are th_tracker (154,460 cells), th_dbuf (112,807), th_hazard (96,464) and th_snoop (87,262), this RTL | `make synth` |
-| Layout, reduced build, unit by unit | every net routed, no DRC, no negative slack at WC and BC | th_rsp_tx (483 cells): setup +152.4 ps, hold +31.2 ps; th_rsp_route (2,482 cells, this RTL): +532.0 ps, +41.1 ps; th_regs (8,759 cells, this RTL): +142.6 ps, +20.8 ps; th_dat_tx (6,597 cells, die sized for its ports): +108.9 ps, +11.2 ps; th_dat_route (30,996 cells): +409.9 ps, +35.6 ps; th_atomic (40,392 cells): +166.5 ps, +27.7 ps; th_ingress (28,215 cells, laid out before the retry overflow counts were added): +218.9 ps, +13.2 ps; th_snoop (34,485 cells): +399.7 ps, +20.8 ps; th_mem (35,406 cells, 17 macros): +60.0 ps, +4.3 ps; th_hazard (30,277 cells): +146.8 ps, +8.4 ps; th_tracker (43,683 cells): +71.1 ps, +6.0 ps; th_excl (17,489 cells): +85.9 ps, +15.1 ps; each with 0 DRC and 0 unrouted nets, th_rsp_route and th_regs on this RTL and the others on previous RTL. th_rsp_tx, th_excl, th_dat_tx, th_atomic and th_hazard are unchanged since, and the other five have changed. Four units are not laid out clean (known issue 3) | `make pnr UNIT=...` |
+| Layout, reduced build, unit by unit | every net routed, no DRC, no negative slack at WC and BC | Clean on this RTL: th_rsp_route (2,482 cells): setup +532.0 ps, hold +41.1 ps; th_regs (8,759 cells): +142.6 ps, +20.8 ps; th_snoop (34,972 cells): +403.9 ps, +28.9 ps; th_tracker (43,966 cells): +204.3 ps, +6.0 ps; th_mem (34,735 cells, 17 macros): +120.4 ps, +1.1 ps. Clean on previous RTL and unchanged since: th_rsp_tx (483 cells): +152.4 ps, +31.2 ps; th_dat_tx (6,597 cells, die sized for its ports): +108.9 ps, +11.2 ps; th_hazard (30,277 cells): +146.8 ps, +8.4 ps; th_excl (17,489 cells): +85.9 ps, +15.1 ps. Each has TNS 0, 0 DRC and 0 unrouted nets. Clean on previous RTL and changed since, not laid out again: th_dat_route (30,996 cells): +409.9 ps, +35.6 ps; th_ingress (28,215 cells): +218.9 ps, +13.2 ps; th_atomic (40,392 cells): +166.5 ps, +27.7 ps. Four units have never been laid out clean (known issue 3) | `make pnr UNIT=...` |
 | Synthesized reduced netlist from X in Icarus | every control output known after reset, one transaction correct | pass after 208 cycles: ID, BUILD and CTRL registers and one ReadShared served from memory, on the netlist of this RTL's reduced build | `make gate` |
 | `make formal` | every proof and mirror passes | 8 of 8 rows pass in `.ci/run` on this RTL, every proof unbounded (the ingress pool by k-induction at k = 2, the rest by PDR), th_hazard at two trackers with the maintenance input driven and its cover reached at depth 13 | `make formal` |
 | Line and branch coverage per unit | 90% | met by every unit: lowest th_mem at 97.3% of lines and th_home at 97.7% of branches, th_tracker at 100% of lines and 99.7% of branches, in `.ci/run` on a clean clone of this RTL (405 runs: 404 passing and c3_grant_run an expected failure with its listed shortfall, known issue 5) | `make coverage` in `make ci` |
@@ -173,7 +173,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 
 1. On this RTL the reduced build meets 2,220 ps before placement by 172.0 ps and the full build by 179.7 ps, both on the APB read from `i_psel` to `o_prdata`, short of the 200 ps aim for the reduced build. Synthesized alone with the SDC's port budgets, th_sf at the full size has +39.1 ps from `i_p0_addr` into the tag macro address, because one gate drives the address pins of 20 macros with no buffer tree in the estimate, and th_ingress at the full size has +119.9 ps from `i_rsp_ready` through the grant into the pool's shared count.
 2. th_tracker meets the clock alone with +122.7 ps at the reduced size on previous RTL, short of the 200 ps aim. Its first layout missed by 13.1 ps after global routing on the input-to-output path from `i_dbuf_full` to `o_mem_cmd`, so the full flags now reach the opcode from a flop copy. The full size had +60.8 ps on that path before the change and has not been synthesized alone since. With the internal tracker taken at P3 from a flop, a pass right behind a taking pass parks on trackers. perf_mix reaches 0.869 lines per cycle on this RTL against 0.975 on earlier RTL, with the ingress stage held by a pass to the same set in 12.8% of cycles (0.5% on earlier RTL), and no run separates the effect of this change. The register on the ingress head adds a cycle, so the uncontended SLC hit and the DCT snoop take 14 and 8 cycles, exactly their limits.
-3. `make pnr` has laid out twelve of the sixteen units clean at both corners on previous RTL: th_rsp_tx, th_rsp_route, th_regs, th_excl, th_dat_tx, th_dat_route, th_atomic, th_ingress, th_snoop, th_mem, th_hazard and th_tracker. Of these, th_rsp_route (2,482 cells, WC setup +532.0 ps, BC hold +41.1 ps) and th_regs (8,759 cells, +142.6 ps, +20.8 ps) have been laid out again on this RTL, each with TNS 0, 0 DRC and 0 unrouted nets. th_dat_route, th_ingress, th_snoop, th_mem and th_tracker have changed in this release and have not been laid out again, and the reset copies of `th_reset_pipe` are placed by no layout. th_tracker's first layout, on earlier RTL, had a setup slack of -13.1 ps after global routing, on the path from the input `i_dbuf_full` to the output `o_mem_cmd`, and was stopped there; the second, after the change of known issue 2, is clean. The first layout of th_trk_store was stopped after 49 min of detailed routing with 2,519 violations after the first iteration and 2,153 after the second (+363.6 ps after global routing). Its nine read multiplexers of small cells were packed at a placement density of 0.60 into a 40% die, where the densest 5 µm bins held 21 pins per square micrometre, although global routing had no overflow (M2 43.4% and M3 39.7% used). `syn/config.mk` now lays it out at 30% utilization and a placement density of 0.45, which holds every bin under 16 pins per square micrometre and gives +366.1 ps after global routing. Detailed routing has not been run on these figures. The first layout of th_sf (50,947 cells after synthesis, unchanged in this release) failed in clock tree synthesis: hold repair stopped at its buffer limit after 13,283 buffers with a hold slack of -411.6 ps left at the write-data pins of the 256x256 tag macros (4,379 endpoints in violation before repair). Its cause has not been studied. th_dbuf and th_slc have not been laid out. The flow took 11.3 GB and 1 h 40 min for th_dat_route (28,663 cells after synthesis), 14.4 GB and 1 h 22 min for th_atomic (35,280), 12.0 GB and 1 h 10 min for th_ingress (28,769), 13.8 GB and 2 h 9 min for th_snoop (34,858, its detailed routing held behind th_ingress's for 39 min), 13.5 GB and 49 min for th_mem (30,172), 12.8 GB for th_hazard (30,221, 25 min to global routing and 36 min from detailed routing on) and 16.5 GB for th_tracker (43,729, 35 min to global routing and 34 min from detailed routing on), each at its detailed routing, so two units of that size cannot route at once beside a test build on a 24 GB machine.
+3. `make pnr` has laid out nine of the sixteen units clean at both corners on RTL that has not changed since: th_rsp_route, th_regs, th_snoop, th_tracker and th_mem on this RTL, and th_rsp_tx, th_dat_tx, th_hazard and th_excl on previous RTL. th_dat_route, th_ingress and th_atomic were clean on previous RTL and have changed since. The layout of th_ingress on this RTL was stopped in detailed routing when the machine ran out of memory with a second layout routing beside it, and th_dat_route and th_atomic have not been laid out again. The first layout of th_mem on this RTL missed WC setup by 77.2 ps (TNS -201.8 ps) on the path from a write-back pool macro through the check-bit decode to `o_err`, with the macro clock 136 ps later than the flop clock that the port delays are taken from. The report now leaves from flops, and the second layout is clean with a BC hold slack of +1.1 ps. The first layout of th_trk_store (42,397 cells after synthesis, no macros in the reduced build) was stopped after 49 min of detailed routing with 2,519 violations after the first iteration and 2,153 after the second. Its read multiplexers packed 21 pins per square micrometre into the densest 5 um bins at 40% utilization and a placement density of 0.60, although global routing showed no overflow. `syn/config.mk` now gives th_trk_store 30% and 0.45 (16 pins per square micrometre at most, +366.1 ps after global routing), and detailed routing has not been run on it. The first layout of th_sf (50,947 cells after synthesis) failed in clock tree synthesis: hold repair stopped at its buffer limit after 13,283 buffers with -411.6 ps left at the write-data pins of the 256x256 tag macros. The macro placer had set the 20 macros side by side along the die edges, so many of their clock pins lay in the blocked gap between two macros, the leaf clock buffers ended tens of micrometres from those pins, and the macro clock arrived up to 350 ps after the flops that write it. `syn/config.mk` now places the macros of th_sf and th_slc in columns whose pin edges face channels of standard cells (`syn/macro_place.tcl`) and keeps each macro clock leaf within 40 um. On the placed netlist of the first layout, th_sf then ends clock tree synthesis with no violation at either corner after 3,090 hold buffers, a WC setup slack of +2.7 ps and a hold slack of 0.0 ps at BC, but it has not been routed, and the setup margin is small. th_slc has been floorplanned with the same columns but not placed, and th_dbuf has not been laid out. The reset copies of `th_reset_pipe` are placed by no layout. Detailed routing took 13.9 GB for th_snoop, 16.3 GB for th_tracker, 13.2 GB for th_mem and 13.2 GB for th_ingress when it was stopped, so only one unit of that size can route at a time on a 24 GB machine, and each took 50 to 75 minutes of its own.
 4. A set/way command that finds its way locked holds new requests to that line at the head of the request receive buffer until it commits, and every request behind them waits too, whatever its line, re-sent retries included (design review finding R35, no fix in this release). The hold ends within 200 (C + 4) cycles of the write that starts the command, for C clusters with a request open to the line, which is 2,000 cycles at C = 6 and 7,200 at C = 32 (microarchitecture section 2.6). While it lasts, an SLC read hit that is not retried can exceed the 160-cycle bound of interface section 9.1, and a retried request the 200-cycle class-3 and 1,500-cycle bounds of sections 7.3 and 9.1, each by at most the length of the hold. The 14-cycle hit and 8-cycle DCT targets are measured on an idle slice and are not affected. maint_hold_other_line measures an SLC hit to another line queued behind a held request (176 cycles from its request on the reduced build and 144 on the full build), and maint_hold_pool_full has a command find its way locked and the pool full at once (BUSY clear 376 cycles after the write, bound 1,520).
 5. The retry bound of interface section 7.3 counts a re-send's wait as 12 + 2G cycles behind a run of G grants, because a new request at the head is neither accepted nor retried in a cycle that loads a grant. With grants every other cycle the arithmetic gives 1,538 cycles for classes 0 to 2, over the 1,500-cycle bound, and class 3 stays under 200 only while G is at most 14 (review finding C3). c3_grant_run (full build, listed `xfail=grant_run_not_built`, which fails the line on any other check) keeps every cluster's eight requests open with one of class 3 and counts the grants each re-send meets before it leaves the receive buffer. Every class met its bound (class 3 waited at most 120 cycles), but the longest run it built was 9 grants and a class-3 re-send met at most 8, so no run of more than 14 has been shown. The workloads of section 9.3 seldom retry a class-3 request. On this RTL perf_retry_wide, perf_retry_hot and perf_retry_convoy retried none, so the 200-cycle class-3 bound is shown mainly by perf_retry_top, which keeps one class-3 request per cluster open.
 6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle on this RTL, because every new request is retried once (1.00 RetryAck per accepted request). New requests pass waiting retries only while more than four trackers are free for their class (review finding R30). The testbench counts at the slice ports the PCrdGrants whose re-sent request has not reached rx_req. Class 0, the only class of the mix, may hold 80 trackers. On average 40.3 of them (56 at most) were held for such grants beside 35.3 busy trackers, so the class stayed at its four-tracker margin. A re-send reached rx_req 136.5 cycles after its grant on average, 132.5 of them in the request mesh, while 39.7 new requests reached rx_req ahead of it. The request link carried 0.590 flits per cycle, half of them new requests that were retried, and a request waited for an rx_req credit in every cycle of the window. perf_mem_hit shows the same pattern (47.5 class-0 grants awaiting re-send, 151.3 cycles from grant to re-send), so its retried hits waited up to 643 cycles. The spill mix (perf_mix_spill) misses its 0.85 target at 0.708 lines per cycle on this RTL, with no retry, limited by the 64-entry downstream table (62.9 entries busy on average and the downstream command held in 38.6% of cycles).
