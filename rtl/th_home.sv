@@ -67,10 +67,11 @@ module th_home
 
   localparam node_id_t HOME_NID = NODE_HOME_BASE + node_id_t'(SLICE_ID);
 
-  // Hardware floors of the QoS reservations: 8, 8, 8 and 16 trackers in the
-  // full build, scaled with the tracker count.
+  // Hardware floors of the QoS reservations: 8, 8, 8 and 32 trackers in the
+  // full build, scaled with the tracker count. The class-3 floor gives every
+  // cluster room for one class-3 request.
   localparam int unsigned QOS_FLOOR_LOW = NUM_TRACKERS / 16;
-  localparam int unsigned QOS_FLOOR_HIGH = NUM_TRACKERS / 8;
+  localparam int unsigned QOS_FLOOR_HIGH = NUM_TRACKERS / 4;
 
   // ---------------------------------------------------------------------------
   // Interconnect

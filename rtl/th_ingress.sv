@@ -191,6 +191,7 @@ module th_ingress
   logic                                            query_granted;
   logic             [NUM_QOS_CLASSES-1:0]          class_waiting;
   logic             [NUM_QOS_CLASSES-1:0]          class_open_r;
+  logic             [NUM_QOS_CLASSES-1:0]          in_reserve;
   logic             [NUM_QOS_CLASSES-1:0][TRK_W:0] room;
   logic             [            TRK_W:0]          spare;
   logic                                            retry_waiting;
@@ -218,10 +219,12 @@ module th_ingress
   // While any retry waits, a new request is accepted only if more than
   // OPEN_MARGIN trackers were free for its class in the previous cycle.
   // Room alone is not enough, because internal flows may hold every free
-  // tracker while the reservations still show room.
+  // tracker while the reservations still show room. A request that fits in
+  // its own class's reservation takes nothing another class could be granted,
+  // so it needs only that no retry of its own class waits.
   assign retry_waiting = |class_waiting;
-  assign new_ok = may_take[head_class] && (!retry_waiting || class_open_r[head_class]) &&
-      fresh_avail && !grant_fire;
+  assign new_ok = may_take[head_class] && (!retry_waiting || class_open_r[head_class] ||
+      (in_reserve[head_class] && !class_waiting[head_class])) && fresh_avail && !grant_fire;
 
   // The flag is one cycle old. Each cycle can remove two spare trackers (an
   // internal refill and a take), so a margin of four still leaves the fresh
@@ -285,6 +288,7 @@ module th_ingress
       .i_fresh_hold    (grant_fire),
       .i_fresh_class   (grant_fire ? grant_class : head_class),
       .o_may_take      (may_take),
+      .o_in_reserve    (in_reserve),
       .o_room          (room),
       .o_spare         (spare),
       .i_held_class    (head_class),

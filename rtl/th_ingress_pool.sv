@@ -24,6 +24,7 @@ module th_ingress_pool
     input  logic                                            i_fresh_hold,
     input  logic     [$clog2(NUM_QOS_CLASSES)-1:0]          i_fresh_class,
     output logic     [        NUM_QOS_CLASSES-1:0]          o_may_take,
+    output logic     [        NUM_QOS_CLASSES-1:0]          o_in_reserve,
     output logic     [        NUM_QOS_CLASSES-1:0][TRK_W:0] o_room,
     output logic     [                    TRK_W:0]          o_spare,
 
@@ -225,8 +226,8 @@ module th_ingress_pool
   assign request_room = request_total_r < count_t'(EXTERNAL_TRACKERS);
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_may_take
-    assign o_may_take[c] = request_room &&
-        ((reserved_used_r[c] < reserve_r[c]) || (shared_total_r < shared_cap_r));
+    assign o_in_reserve[c] = reserved_used_r[c] < reserve_r[c];
+    assign o_may_take[c]   = request_room && (o_in_reserve[c] || (shared_total_r < shared_cap_r));
   end
 
   // Trackers each class could still take: what is left of its reservation and

@@ -90,7 +90,7 @@ module th_regs
   // Reset values
   localparam logic [7:0] ALLOC_RESET = 8'h38;
   localparam logic [31:0] QOS_RESERVE_RESET = 32'h0402_0202;
-  localparam logic [11:0] RETRY_AGE_RESET = 12'd600;
+  localparam logic [11:0] RETRY_AGE_RESET = 12'd400;
   localparam line_addr_t PMEM0_BASE_RESET = 42'h003_C000_0000;
   localparam line_addr_t PMEM0_LIMIT_RESET = 42'h003_DFFF_FFFF;
   localparam line_addr_t PMEM1_BASE_RESET = 42'h003_E000_0000;
