@@ -688,10 +688,11 @@ and state which orders are free.
 Because tags never change after the pass, an SLC copy or way that the flow
 may write with dirty data is marked dirty at the pass and stays dirty
 whatever data arrives: the copy hit by a shared or once read that snoops an
-owner, or by a CleanUnique, CleanShared, CleanInvalid or
-WriteBackFullCleanInv that snoops, the copy hit or way allocated by every
-copy-back except WriteEvictFull and the persist forms, and the SLC copy of
-an SF victim. Such a line is dirty in the SLC for the DWT rule of section
+owner, or by a CleanUnique, CleanShared, CleanInvalid,
+WriteBackFullCleanInv, WriteBackFullCleanSh or WriteCleanFullCleanSh that
+snoops, the copy hit or way allocated by every copy-back from a requester
+that the SF lists, except WriteEvictFull, WriteEvictOrEvict and the persist
+forms, and the SLC copy of an SF victim. Such a line is dirty in the SLC for the DWT rule of section
 4.5 and is written down by a persistent CMO.
 
 The line is held from the pass until the flow releases it (the "release"
