@@ -1628,7 +1628,8 @@ take a tracker when all of the following hold:
   part.
 
 The reservation of each class is the larger of its register value and its
-hardware floor. The values are given in the following table.
+hardware floor. The class-3 floor is one tracker for each of the 32
+clusters. The values are given in the following table.
 
 ==========================  =========  ===========  ==========================
 Item                        Full       Reduced      Notes
@@ -1639,9 +1640,9 @@ Ingress pool                112        28
 Floor, class 0              8          2
 Floor, class 1              8          2
 Floor, class 2              8          2
-Floor, class 3              16         4
-Shared at the floors        72         18
-Retry age limit (default)   600        600          Cycles in the class queue
+Floor, class 3              32         8
+Shared at the floors        56         14
+Retry age limit (default)   400        400          Cycles in the class queue
 ==========================  =========  ===========  ==========================
 
 7.2 Grant order
@@ -1664,9 +1665,12 @@ freed tracker goes to the first of:
    has no head and is passed over.
 3. A new request.
 
-While any retry is ungranted, a new request of any class is accepted only
-when, in the cycle before, more than four trackers were free for its class.
-Both of the following must then exceed four:
+While any retry is ungranted, a new request is accepted only in one of two
+cases. In the first, its class holds fewer trackers than its reservation and
+has no ungranted retry of its own. Such a request takes a tracker that no
+other class may take under section 7.1, so it passes their retries. In the
+second, more than four trackers were free for its class in the cycle
+before. Both of the following must then exceed four:
 
 * the trackers that its class may still take under section 7.1,
 * the trackers free in the ingress pool that are not offered to internal
@@ -1677,7 +1681,7 @@ may hold every free tracker while a class still has room. Grants leave at
 most one per cycle, and the margin leaves a tracker for the grant that can
 be sent in the cycle after an acceptance. Whenever four or fewer trackers
 are free, every freed tracker that internal flows do not take goes to a
-retry ahead of new requests.
+retry ahead of new requests that are outside their reservation.
 Trackers free beyond the margin are given to new requests rather than left
 idle while grants wait for the response channel.
 
@@ -1744,61 +1748,61 @@ so F is at most 255, and R alone can then exceed 200 cycles. The bounds
 below use R = 12 + 2G and so assume that rx_req keeps up.
 
 Class 3. Every cluster has at most one class-3 request outstanding, so at
-most 32 exist. 16 sit in the class-3 reservation, so at most 16 class-3
-retries wait. Suppose a class-3 retry has 15 class-3 retries ahead of it and
-no retry older than the age limit exists. Within any window of H cycles,
-every tracker that was busy at its start frees, and the class-3 reservation
-alone supplies 16 frees, so the retry is granted within 160 cycles and
-accepted within 160 + R cycles. That is inside the 200-cycle target only
-while the run of grants that its re-send meets holds at most G = 14 grants.
+most 32 exist, and the class-3 reservation holds 32 trackers. A new class-3
+request therefore finds its class below its reservation with no class-3
+retry waiting, and it is accepted whatever retries of other classes wait
+(section 7.2). Under these workloads a class-3 request is retried only when
+no tracker is free because internal flows hold them, or when its class has
+reached its reservation because a freed class-3 tracker went to a
+back-invalidation (section 7.2). Within any window of H cycles every busy
+class-3 tracker frees, so such a retry is granted within H cycles and
+accepted within H + R cycles, 172 cycles when its re-send meets no run of
+grants, unless those frees go to back-invalidations as well.
 
-Any class. Take any retry. It becomes aged 600 cycles after its RetryAck.
+Any class. Take any retry. It becomes aged 400 cycles after its RetryAck.
 Once it is aged, only older aged retries are granted ahead of it out of the
 trackers it could use. A younger retry of another class goes ahead only
 while the retry's own class cannot take a tracker, and then takes one from
 its own reservation. At most 143 other retries wait, so at most 143 grants
-are made ahead of it. A class-0 retry may use the 72 shared trackers
-and its own 8. Under the convoy at most 33 trackers wait behind the hot
-line, so at least 80 - 33 = 47 of them free in every window of H. The 143
-grants ahead take at most ceil(143 / 47) = 4 windows, 640 cycles. The wait
-is therefore at most 600 + 640 + R cycles. With G at most 143 that is 1,395
-cycles when the grants leave in consecutive cycles, inside the 1,500-cycle
-target, and 1,538 cycles, beyond it, when every grant waits a cycle for a
-tracker's response. Taking aged retries oldest first is what bounds the grants ahead. If
-the highest aged class went first instead, a class-0 retry could wait behind
-every class-1 retry that aged after it.
+are made ahead of it. A class-0 retry may use the 56 shared trackers and its
+own 8. Under the convoy at most 33 trackers wait behind the hot line, so at
+least 64 - 33 = 31 of them free in every window of H. The 143 grants ahead
+take at most ceil(143 / 31) = 5 windows, 800 cycles. The wait is therefore
+at most 400 + 800 + R cycles. With G at most 143 that is 1,355 cycles when
+the grants leave in consecutive cycles and 1,498 cycles when every grant
+waits a cycle for a tracker's response, inside the 1,500-cycle target. The
+same figures hold for classes 1 and 2. Taking aged retries oldest first is
+what bounds the grants ahead. If the highest aged class went first instead,
+a class-0 retry could wait behind every class-1 retry that aged after it.
 
-New requests. A new request takes a tracker past a waiting retry only while
-more than four trackers are free for its class. While that holds, a due
-grant always finds a tracker and waits only for the response register, in
-which a PCrdGrant goes ahead of a RetryAck or an error response. While four
-or fewer are free, every freed tracker that internal flows do not take goes
-to a retry first, as the figures above assume. The acceptance of new
-requests therefore adds no grant ahead of a retry and takes no tracker that
-a due grant could use.
+New requests. A new request takes a tracker past a waiting retry of another
+class only from its own reservation, or while more than four trackers are
+free for its class. The first takes no tracker that the retry's class may
+take under section 7.1. While the second holds, a due grant always finds a
+tracker and waits only for the response register, in which a PCrdGrant goes
+ahead of a RetryAck or an error response. While four or fewer are free,
+every freed tracker that internal flows do not take goes to a retry ahead of
+new requests outside their reservation, as the figures above assume. The
+acceptance of new requests therefore adds no grant ahead of a retry and
+takes no tracker, by the counts of section 7.1, that a due grant could use.
 
-Where the bound cannot be shown. The class-3 figure above assumes that no
-aged retry is waiting, that class-3 flows do not wait behind their line and
-that no flit waits in the mesh for rx_req. The 200-cycle class-3 bound
-cannot be shown while rx_req is the bottleneck. This happens when a retry
-mix of section 9.3 starts from idle, because every cluster sends its first 8
-requests together and many of them are retried. A request retried among the
-first is granted within a few cycles, but its re-send reaches rx_req only
-after most of the other first requests. It can also happen later in a run,
-whenever new requests queue in the mesh ahead of a re-send.
-When aged retries exist, they take shared trackers ahead of class 3, and a
-class-3 retry then relies on its own reservation. In the single-line convoy,
-class-3 requests queued on the hot line can hold that reservation for up to
-33 line holds (about 1,300 cycles at 40 cycles per hold), so the 200-cycle
-bound cannot be shown for the convoy when it carries class-3 requests and
-aged retries exist at the same time. Nor can it be shown when a class-3
-re-send meets a run of more than 14 grants, which needs more than 14
-retries waiting while trackers free in consecutive cycles. Nor can either
-bound be shown while SF misses keep every internal tracker busy, because a
-freed tracker of any class then goes to a waiting back-invalidation
-(section 7.2) and the frees counted above arrive later. The testbench
-measures the bound on every workload, and a miss is reported against the
-unchanged target.
+Where the bound cannot be shown. The figures above assume that no flit waits
+in the mesh for rx_req and that flows do not wait behind their line. While
+rx_req is the bottleneck, a re-send waits R = 4 + 2F + 2G cycles, and
+neither target can be shown for a retry whose re-send meets many flits. This
+happens when a retry mix of section 9.3 starts from idle, because every
+cluster sends its first 8 requests together and many of them are retried,
+and later in a run whenever new requests queue in the mesh ahead of a
+re-send. Class-3 requests are not retried in that case unless internal
+flows hold the free trackers. Nor can either bound be shown while SF misses
+keep every internal tracker busy, because a freed tracker of any class then
+goes to a waiting back-invalidation (section 7.2) and the frees counted
+above arrive later. Then a class-3 request can also be retried. Outside the
+workloads of section 9.3, a cluster that keeps more than one class-3 request
+outstanding can exceed the class-3 reservation, and its retries are bounded
+only as in the paragraph above on any class. The testbench measures the
+bound on every workload, and a miss is reported against the unchanged
+target.
 
 8. Registers
 ============

@@ -269,7 +269,7 @@ only, reads as zero).
      - LIMIT
      - [11:0]
      - RW
-     - 600
+     - 400
      - Age in cycles past which a retry is served first
    * - DDR_INTERLEAVE
      - SHIFT
