@@ -59,9 +59,11 @@ ACCEPT_JOBS   ?= 4
 ACCEPT_ARGS   := +verilator+rand+reset+2 +STALL_PCT=20 +WATCHDOG=5000000 \
                  +SF_CHECK +SF_RANDOM_CHECK +IMAGE_CHECK \
                  +FEATURE_WEIGHT=1 +PERSIST_WEIGHT=1 +EXCL_PCT=20
-ACCEPT_SHARDS := random_hot:full:16:50000    random_hot:full:116:50000 \
-                 random_hot:full:216:50000   random_hot:full:316:50000 \
-                 random_wide:reduced:17:50000 random_wide:reduced:117:50000 \
+ACCEPT_SHARDS := random_hot:full:16:50000      random_hot:full:116:50000 \
+                 random_hot:full:216:50000     random_hot:full:316:50000 \
+                 random_wide:full:817:50000    random_wide:full:917:50000 \
+                 random_wide:full:1017:50000   random_wide:full:1117:50000 \
+                 random_wide:reduced:17:50000  random_wide:reduced:117:50000 \
                  random_wide:reduced:217:50000 random_wide:reduced:317:50000
 
 acceptance:
@@ -70,25 +72,39 @@ acceptance:
 	test -x $(ACCEPT_DIR)/top_full/sim && test -x $(ACCEPT_DIR)/top_reduced/sim
 	rm -f $(ACCEPT_DIR)/*.log
 	printf '%s\n' $(ACCEPT_SHARDS) | tr : ' ' | xargs -P $(ACCEPT_JOBS) -L 1 sh -c \
-	  'name=$$0 top=$$1 seed=$$2 count=$$3; \
+	  'name=$$0 top=$$1 seed=$$2 count=$$3 start=$$(date +%s); \
+	  log=$(ACCEPT_DIR)/$$name-$$top-$$seed.log; \
 	  $(ACCEPT_DIR)/top_$$top/sim $(ACCEPT_ARGS) +verilator+seed+$$seed +TEST=$$name \
-	  +REQUESTS=$$count >$(ACCEPT_DIR)/$$name-$$seed.log 2>&1; exit 0'
+	  +REQUESTS=$$count >$$log 2>&1; \
+	  echo "shard wall time $$(( $$(date +%s) - start )) s" >>$$log; exit 0'
 	$(MAKE) --no-print-directory acceptance-report
 
-# One row per shard, then the sums over the shards that passed
+# One row per shard, then one row per set and build summed over the shards
+# that passed
+ACCEPT_ROW   := '%-12s %-8s %-6s %10s %13s %15s %10s %8s  %s\n'
+ACCEPT_TOTAL := '%-12s %-8s %6s %10s %13s %15s\n'
+
 acceptance-report:
-	@printf '%-12s %-8s %-6s %10s %13s %15s  %s\n' Test Build Seed Requests "Reads checked" "Seq-checked" Result
+	@printf $(ACCEPT_ROW) Test Build Seed Requests "Reads checked" "Seq-checked" Cycles "Wall s" Result
 	@printf '%s\n' $(ACCEPT_SHARDS) | tr : ' ' | while read -r name top seed count; do \
-	  log=$(ACCEPT_DIR)/$$name-$$seed.log; \
+	  log=$(ACCEPT_DIR)/$$name-$$top-$$seed.log; \
 	  result=FAIL; grep -q "^PASS $$name" $$log 2>/dev/null && result=PASS; \
+	  cycles=$$(sed -n "s/^$$name: cycles \([0-9]*\) requests .*/\1/p" $$log 2>/dev/null); \
 	  requests=$$(sed -n "s/^$$name: cycles [0-9]* requests \([0-9]*\) .*/\1/p" $$log 2>/dev/null); \
 	  reads=$$(sed -n "s/^$$name: .* reads checked \([0-9]*\) .*/\1/p" $$log 2>/dev/null); \
 	  checked=$$(sed -n "s/^$$name: seq \([0-9]*\) transactions checked.*/\1/p" $$log 2>/dev/null); \
-	  printf '%-12s %-8s %-6s %10s %13s %15s  %s\n' $$name $$top $$seed "$${requests:--}" \
-	    "$${reads:--}" "$${checked:--}" $$result; \
+	  wall=$$(sed -n "s/^shard wall time \([0-9]*\) s/\1/p" $$log 2>/dev/null); \
+	  printf $(ACCEPT_ROW) $$name $$top $$seed "$${requests:--}" "$${reads:--}" "$${checked:--}" \
+	    "$${cycles:--}" "$${wall:--}" $$result; \
 	done | tee $(ACCEPT_DIR)/report.txt
-	@awk '$$7 == "PASS" {r += $$4; c += $$5; s += $$6; n++} \
-	  END {printf "Summed over %d passing shards: %d requests, %d reads checked, %d transactions sequence-checked\n", n, r, c, s}' \
+	@echo
+	@printf $(ACCEPT_TOTAL) Set Build Passed Requests "Reads checked" "Seq-checked"
+	@awk -v row=$(ACCEPT_TOTAL) \
+	  '{set = $$1 " " $$2; if (!(set in shards)) order[++sets] = set; shards[set]++} \
+	  $$9 == "PASS" {passed[set]++; requests[set] += $$4; reads[set] += $$5; checked[set] += $$6} \
+	  END {for (i = 1; i <= sets; i++) {set = order[i]; split(set, part, " "); \
+	    printf row, part[1], part[2], (passed[set] + 0) "/" shards[set], requests[set] + 0, \
+	      reads[set] + 0, checked[set] + 0}}' \
 	  $(ACCEPT_DIR)/report.txt
 	@! grep -qv ' PASS$$' $(ACCEPT_DIR)/report.txt
 

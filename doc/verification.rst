@@ -1409,27 +1409,30 @@ reset values at its end.
 6. Acceptance Run
 =================
 
-The acceptance run is 200,000 random requests on the hot set (full build)
-and 200,000 on the wide set (reduced build), on fixed seeds, with every check
-of section 2 on. ``make acceptance`` builds both variants under
-``build/accept`` and splits each set into four shards of 50,000 requests,
-which run side by side (``ACCEPT_JOBS``, four by default). The shards are
-given in the following table.
+The acceptance run is 200,000 random requests on the hot set and 200,000 on
+the wide set on the full build, on fixed seeds, with every check of section 2
+on. The wide set is also run at 200,000 requests on the reduced build.
+``make acceptance`` builds both variants under ``build/accept`` and splits
+each set and build into four shards of 50,000 requests, which run side by
+side (``ACCEPT_JOBS``, four by default). The shards are given in the
+following table.
 
-===========  ========  ===================  ========
-Test         Build     Seeds                Requests
-===========  ========  ===================  ========
-random_hot   full      16, 116, 216, 316    50,000
-random_wide  reduced   17, 117, 217, 317    50,000
-===========  ========  ===================  ========
+===========  ========  ======================  ========
+Test         Build     Seeds                   Requests
+===========  ========  ======================  ========
+random_hot   full      16, 116, 216, 316       50,000
+random_wide  full      817, 917, 1017, 1117    50,000
+random_wide  reduced   17, 117, 217, 317       50,000
+===========  ========  ======================  ========
 
 Every shard runs with the plusargs below, so that every request opcode of
-the interface specification is drawn: the feature weight adds the atomics,
-the zero writes and WriteUniqueFullStash, the persist weight adds the
-persist CMOs and the fifteen combined forms, and ``+EXCL_PCT`` gives Excl
-to that share of the CleanUnique, MakeReadUnique, ReadNoSnp and WriteNoSnp
-requests, each with one of the two LPIDs of its cluster. The sequence
-checker runs with no flow reported only.
+table 2.2 of the interface specification that a cluster may send (all but
+ReadNoSnpSep) is drawn. The feature weight adds the atomics, the zero writes
+and WriteUniqueFullStash, the persist weight adds the persist CMOs and the
+fifteen combined forms, and ``+EXCL_PCT`` gives Excl to that share of the
+CleanUnique, MakeReadUnique, ReadNoSnp and WriteNoSnp requests, each with
+one of the two LPIDs of its cluster. The sequence checker runs with no flow
+reported only.
 
 .. code-block:: sh
 
@@ -1437,14 +1440,22 @@ checker runs with no flow reported only.
    +SF_RANDOM_CHECK +IMAGE_CHECK +FEATURE_WEIGHT=1 +PERSIST_WEIGHT=1 \
    +EXCL_PCT=20 +REQUESTS=50000
 
-The target prints one row per shard and the requests, reads checked and
-transactions sequence-checked summed over the shards that passed, and it
-fails unless every shard printed ``PASS``. ``make acceptance-report`` prints
-the table again from the logs in ``build/accept``. The target passed at
-200,000 requests per set on this release's RTL. The figures are in the
-README's measured results. Earlier
-acceptance runs, all on earlier RTL, are given in the following table. The runs of 100,000 requests
-drew no feature, persist or exclusive requests.
+Each log ends with the requests sent per opcode (``cluster requests by
+opcode``). WriteBackPtl, WriteCleanFullCleanSh and WriteCleanFullCleanShPerSep
+need a dirty line, which is seldom held on the wide set, so they are sent only
+a few times per wide-set shard. A single wide-set shard can therefore miss one
+of them, and the opcode rule holds for each set and build over its four
+shards, not for every shard.
+
+The target prints one row per shard with its requests, reads checked,
+transactions sequence-checked, cycles and wall time. It then prints one row
+per set and build with the number of shards that passed and the counts
+summed over them, and it fails unless every shard printed ``PASS``. Each
+shard writes its log as ``<test>-<build>-<seed>.log`` in ``build/accept``,
+and ``make acceptance-report`` prints both tables again from these logs. The
+README's measured results give the figures of the last run. Earlier
+acceptance runs, all on earlier RTL, are given in the following table. The
+runs of 100,000 requests drew no feature, persist or exclusive requests.
 
 ==========================  ===========  =======  ================================================
 Testbench                   Test         Seed     Result

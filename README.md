@@ -72,7 +72,7 @@ builds use it to share compiled objects.
 | `make mutants` | Every live row of `dv/mutants/mutants.tsv` (one-line faults applied to a copy of the RTL): each row against its test, the equivalent rows through their proofs, then the counts; fails on a surviving row or on more than two waived rows |
 | `make formal` | SymbiYosys proofs of the FIFO, link, round-robin arbiter, ingress pool, LPID monitor and th_hazard, each with its property mirrored as SVA in a Verilator run |
 | `make ci` | Lint, elaboration, `make coverage` (which runs the tests), formal and the mutant rows side by side (`make mutants-rows`), then the rows scored against the coverage stage's runs (`make mutants-score`) |
-| `make acceptance` | 200,000 random requests with every request opcode drawn on the hot set (full build) and on the wide set (reduced build), each set as four fixed-seed shards of 50,000 run side by side, with the summed counts (outside CI; `make acceptance-report` prints them again) |
+| `make acceptance` | 200,000 random requests with every request opcode drawn on the hot set (full build) and on the wide set (full and reduced builds), each set and build as four fixed-seed shards of 50,000 run side by side, with the counts summed per set and build (outside CI; `make acceptance-report` prints them again) |
 | `make perf` | The performance workloads of the specification (`dv/tests/cases/perf_tests.txt`) and their report table, outside CI (`make perf-report` prints the table again) |
 | `make mutants-prove` | The equivalence proofs of the mutant rows listed as equivalent, alone (`make mutants` runs them too) |
 | `make mutants-check` | Lists the mutant rows whose old text has moved or is gone from the RTL, without building (`dv/mutants/run.sh --repoint` writes the new lines into the table) |
@@ -149,7 +149,7 @@ workload passed its checks.
 | Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,320 cycles (interface section 8) | 232 cycles (reduced) and 202 cycles (full) (maint_busy_line); with dirty victims from 24 clusters, 199 cycles (reduced) and 232 cycles (full), with 1,127 and 1,432 victim write-backs in the 2,000 cycles after the command against the one per two cycles the test requires (maint_busy_line_victims), previous RTL in `.ci/run` | `make test` (maint_busy_line, maint_busy_line_victims) |
 | Set/way clean of a dirty line whose write-back Comp is held 400 cycles | BUSY set until the Comp reaches rx_rsp, then clear within 8 cycles (interface section 8) | BUSY set at every poll before the Comp, and read clear 6 to 8 cycles after it, APB read included, on both builds, previous RTL | `make test` (maint_busy_wb) |
 | Set/way clean, then clean and invalidate, of an idle dirty line with every write-back entry taken | BUSY clear within 1,120 cycles (interface section 8, no cluster on the line) | 382 and 373 cycles (reduced, 16 entries) and 358 and 358 cycles (full, 32 entries) after the command, the first entry freed 111 and 91 cycles after it and taken by the command's write-back, previous RTL in `.ci/run` | `make test` (maint_pool_full) |
-| Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 per set, every opcode | pass on this RTL: 200,016 requests on the hot set and 202,209 on the wide set (four shards of about 50,000 each), 150,309 reads checked and 803,040 transactions sequence-checked, SF superset and final image clean in every shard, in 11 minutes with both builds taken from the compiler cache | `make acceptance` |
+| Random requests from 32 clusters, hot set (full build) and wide set (full and reduced builds), every read checked | 200,000 per set, every opcode | pass on this RTL: 200,016 requests on the hot set and 202,209 on the wide set (four shards of about 50,000 each), 150,309 reads checked and 803,040 transactions sequence-checked, SF superset and final image clean in every shard, in 11 minutes with both builds taken from the compiler cache | `make acceptance` |
 | Worst slack at 2.22 ns, reduced build | 0 ps (aim 200 ps before placement) | +172.0 ps, TNS 0, from `i_psel` through th_regs to `o_prdata`, port to port within the two port budgets. th_atomic's ALU into its result FIFO, which missed by 5.8 ps before its sum and compare were split, has +198.0 ps. The worst reset path runs from `i_rst_n` through the output gate to `o_irq` with +279.3 ps, and paths from the port register and the unit copies have at least +1,088.6 ps. This RTL (known issue 1) | `make synth` (reduced build) |
 | Worst slack at 2.22 ns, units of the data path alone, reduced size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_dat_route +777.4 ps from a register to an output, th_mem +226 ps, th_dbuf +386.4 ps, previous RTL | `syn/synth.sh` per unit |
 | Worst slack at 2.22 ns, units of the pipeline alone at the full size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_sf +39.1 ps from `i_p0_addr` into a tag macro address; th_slc +113.5 ps; th_hazard +344.4 ps; th_ingress +119.9 ps from `i_rsp_ready` into the pool's shared count (+183.0 ps at the reduced size), th_ingress on this RTL and the others on previous RTL (known issue 1) | `syn/synth.sh` per unit |
