@@ -748,6 +748,13 @@ c3_mix_start              The wide-set retry mix of section 9.3, started from  f
                           Every class-3 wait from the first RetryAck to
                           acceptance against 200 cycles, the other classes
                           against 1,500
+c3_idle_starts            The retry mix over 50,000 lines (below), started     full      720,
+                          24 times from idle and driven for 1,800 cycles                 721,
+                          each time, with the SLC and SF kept between starts.            722
+                          Every class-3 wait from the first RetryAck to
+                          acceptance against 200 cycles, the other classes
+                          against 1,500, the SF at every idle point and the
+                          memory image at the end
 c7_copy_back_owner        Combined copy-backs from a sharer and from the SD    reduced   678
                           owner with the CMO class on, and a WriteBackFull
                           from the owner, then reads that show the SF
@@ -773,6 +780,53 @@ malformed_weoe            WriteEvictOrEvict with Size 5 from cluster 2 and     r
                           request behind it answered within 100 cycles
 err_timeout_from_send     The error responder's data window (below)            reduced   694
 ========================  ===================================================  ========  ======
+
+In c3_idle_starts, every cluster with fewer than 8 requests open sends one
+request in each cycle. Its line is drawn uniformly from lines 0 to 49,999,
+leaving out lines to which the cluster has a request open, and its class is
+drawn as in section 9.3 of the interface specification. A line held UD or
+SD is written back with WriteBackFull. A line held UC or SC is evicted with
+Evict half of the time, and is otherwise stored to with no request (UC) or
+cleaned with CleanShared (SC). The requests sent to other lines are given in
+the following table.
+
+=============================  =====
+Request                        Share
+=============================  =====
+ReadShared                     30%
+ReadUnique                     25%
+ReadOnce, ExpCompAck 0         10%
+WriteUniqueFull                15%
+WriteUniquePtl of 8 bytes      10%
+CleanShared                    5%
+AtomicLoad of 8 bytes          5%
+=============================  =====
+
+The 50,000 lines place 12 or 13 lines in each SF set, so no
+back-invalidation is needed, and overfill the SLC, so dirty victims are
+written down. The clusters may hold every line (``+CACHE_LINES=50000``),
+so they send no capacity evictions beside the mix. The waits are taken by
+the monitor of c3_grant_run, from the first RetryAck on tx_rsp to the cycle
+in which the re-send leaves the receive buffer. Class-3 retries are not
+required, because a design that reserves a tracker for every class-3
+request never retries one. The runs of this release are given in the
+following table, with the classes in the order 0, 1, 2 and 3.
+
+====  ===========================  ===========================  =========
+Seed  Retried requests             Longest wait (cycles)        Wall time
+====  ===========================  ===========================  =========
+720   6,761, 5,075, 3,973, 0       631, 629, 576, none          25 s
+721   6,849, 5,131, 3,823, 0       637, 632, 569, none          25 s
+722   6,771, 5,143, 3,871, 0       639, 641, 570, none          21 s
+====  ===========================  ===========================  =========
+
+No class-3 request was retried, out of 1,586, 1,501 and 1,584 sent. The
+earlier RTL, with a class-3 reservation of 16 trackers, failed on seed 721.
+Five class-3 requests of its fifth start were retried, and each waited more
+than 200 cycles (306 at most). On that RTL seeds 720 and 722 retried no
+class-3 request, and five of seeds 730 to 737, run once outside the list,
+failed with class-3 waits of 278 to 299 cycles. All eight passed on this
+release without a class-3 retry.
 
 retry_store_overflow reports a hang when no RetryAck, PCrdGrant or
 completion is seen for 3,000 cycles after the reads are released. A retry

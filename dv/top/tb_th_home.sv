@@ -1823,5 +1823,6 @@ module tb_th_home
 `include "th_tests_excl.svh"
 `include "th_tests_selftest.svh"
 `include "th_tests_route.svh"
+`include "th_tests_c3.svh"
 
 endmodule

@@ -1063,21 +1063,23 @@
   endtask
 
   // Checks every run test makes: credit order, drain, class-3 retries seen
-  // and the 1,500-cycle bound of classes 0 to 2
-  task automatic run_check(longint start);
+  // and the 1,500-cycle bound of classes 0 to 2. A workload that need not
+  // retry class 3 clears need_top.
+  task automatic run_check(longint start, logic need_top = 1'b1);
     $display("%s: %0d grants, longest run %0d grants at most %0d cycles apart, %0d class-3 re-sends behind more than %0d grants, most grants met by a class-3 re-send %0d (waited %0d cycles)",
              test_name, run_grants, run_longest, RUN_GAP, run_top_behind_long, RUN_TOP_MAX,
              run_met_top, run_met_top_wait);
     $display("%s: longest wait from first RetryAck to acceptance per class %0d %0d %0d %0d cycles, re-sends %0d %0d %0d %0d",
              test_name, run_worst[0], run_worst[1], run_worst[2], run_worst[3], run_resent[0],
              run_resent[1], run_resent[2], run_resent[3]);
-    $display("%s: longest class-3 wait from a RetryAck %0d cycles after the start, %0d class-3 waits over %0d cycles",
-             test_name, run_worst_retry_at[3] - start, run_top_over, PERF_WAIT_TARGET_TOP);
+    if (run_resent[3] > 0)
+      $display("%s: longest class-3 wait from a RetryAck %0d cycles after the start, %0d class-3 waits over %0d cycles",
+               test_name, run_worst_retry_at[3] - start, run_top_over, PERF_WAIT_TARGET_TOP);
     if (run_order_errors != 0)
       case_fail($sformatf("%0d rx_req credits matched no request flit", run_order_errors));
     if (run_queue.size() > int'(LINK_RX_DEPTH))
       case_fail($sformatf("%0d request flits never left the receive buffer", run_queue.size()));
-    if (run_resent[3] == 0) case_fail("no class-3 request was retried");
+    if (need_top && run_resent[3] == 0) case_fail("no class-3 request was retried");
     for (int k = 0; k < 3; k++)
     if (run_worst[k] > PERF_WAIT_TARGET)
       case_fail($sformatf("class %0d waited %0d cycles, bound %0d", k, run_worst[k], PERF_WAIT_TARGET));
