@@ -737,17 +737,18 @@ r41_sub_write_timing      Immediate, WriteNoSnp and copy-back writes and SLC   r
                           Comp of every write at the subordinate ports, and
                           each write-back entry from its write to its data
 c3_grant_run              Every cluster keeps eight wide-set retry-mix         full      677
-                          requests open, one of class 3. Grant runs and the
-                          grants each class-3 re-send meets, with the waits
-                          to acceptance against the retry bounds. Its
-                          shortfall is that no class-3 re-send met a run of
-                          more than 14 grants
+                          requests open, two of class 3, so 64 class-3
+                          requests compete for the 32 trackers of their
+                          reservation. Grant runs and the grants each class-3
+                          re-send meets, with the waits to acceptance against
+                          the retry bounds. Its shortfall is that no class-3
+                          re-send met a run of more than 14 grants
 c3_mix_start              The wide-set retry mix of section 9.3, started from  full      690
                           idle and driven for 3,000 cycles, with every
-                          cluster keeping its one class-3 request open.
-                          Every class-3 wait from the first RetryAck to
-                          acceptance against 200 cycles, the other classes
-                          against 1,500
+                          cluster keeping two class-3 requests open, so that
+                          class-3 requests are retried. Every class-3 wait
+                          from the first RetryAck to acceptance against 200
+                          cycles, the other classes against 1,500
 c7_copy_back_owner        Combined copy-backs from a sharer and from the SD    reduced   678
                           owner with the CMO class on, and a WriteBackFull
                           from the owner, then reads that show the SF
@@ -1028,7 +1029,9 @@ at_ops                        Every atomic operation at every size, with signed 
 at_compare32                  AtomicCompare at 32 bytes, passing and failing      reduced   201
 at_sd_sharers                 Atomics to a line held SD with two sharers          reduced   203
 at_r2_order                   Snooped dirty data before and after the operand     reduced   204
-at_slots                      More atomics than atomic slots                      reduced   205
+at_slots                      More atomics than atomic slots, in the four QoS     reduced   205
+                              classes in turn, because one class can hold only
+                              16 trackers of the reduced pool
 ex_race, ex_ns_race           Two LPIDs racing exclusive stores, snoopable and    reduced   206, 207
                               non-snoopable
 ex_inval                      Exclusive store whose copy is invalidated in        reduced   208
@@ -1369,7 +1372,8 @@ other three and the other fields zero, so the shared part is empty. A burst
 of the next class, four requests over its floor, held 1,500 cycles at the
 subordinate, must then see exactly four RetryAcks. The same burst with the
 reset values fits in the shared part and must see none. Because the zero
-fields are raised to their floors, the count also shows the floor.
+fields are raised to their floors, the count also shows the floor. The
+class-3 burst of the full build holds 36 requests, so four clusters send two.
 
 In reg_retry_age the pool is filled at the floors (QOS_RESERVE zero), with
 class 2 over the shared part on lines that finish first. A class-0 request
@@ -1573,10 +1577,10 @@ perf_mem_hit        Clusters 24 to 31 read 512 SLC-resident lines while 0 to
                     23 run the memory-bound mix
 perf_copy_back      ReadUnique and a store over four times the SLC, so that
                     cluster evictions write back and evict dirty SLC lines
-perf_retry_top      The wide-set mix, in which every cluster keeps one
-                    class-3 request open and draws the rest from classes 0
-                    to 2 with weights 40, 30 and 20. 32 class-3 requests then
-                    compete for the 16 trackers of their reservation while
+perf_retry_top      The wide-set mix, in which every cluster keeps two
+                    class-3 requests open and draws the rest from classes 0
+                    to 2 with weights 40, 30 and 20. 64 class-3 requests then
+                    compete for the 32 trackers of their reservation while
                     the other classes fill the shared ones, so class-3
                     requests are retried
 ==================  ===========================================================
@@ -1671,9 +1675,11 @@ The following are not covered by a test yet:
   to the lines it moves are open. The specification does not define it.
 * Two errors reported in one cycle, and a W1C of VALID in the cycle of a new
   error.
-* Class-3 retries in the workloads of section 9.3 themselves. Only two
-  arose, in perf_retry_wide, so the 200-cycle target rests mainly on
-  perf_retry_top (section 7).
+* Class-3 retries in the workloads of section 9.3 themselves. With at most
+  one class-3 request per cluster, every class-3 request fits in the
+  32-tracker class-3 reservation, so the 200-cycle target rests on
+  perf_retry_top, c3_mix_start and c3_grant_run, which keep two class-3
+  requests open in every cluster.
 * Write Zero, atomics and WriteUniqueFullStash meet the sequence checker
   only in the feature tests and in the random lines that draw them.
 * No test shows the reference model's read-data check, the single-writer

@@ -692,7 +692,9 @@
   endtask
 
   // More atomics in flight than the slice has atomic slots: passes that find
-  // no slot park and wake, and every result is still right.
+  // no slot park and wake, and every result is still right. The atomics take
+  // the four QoS classes in turn, because one class alone can hold only 16
+  // trackers of the reduced build's pool, no more than the slots.
   task automatic test_at_slots();
     atomic_case_t batch[$];
     int           peak;
@@ -701,11 +703,12 @@
     feature_start();
     for (int i = 0; i < total; i++) begin
       atomic_case_t one;
-      one.cluster  = i % num_clusters;
-      one.old_line = random_line_value();
-      one.command  = atomic_cmd(i % 2 ? REQ_ATOMIC_LOAD_EOR : REQ_ATOMIC_SWAP,
-                                FEATURE_BASE + 42'h2000 + line_addr_t'(i * 3), SIZE_8,
-                                6'((i * 8) % 64), {$urandom(), $urandom()});
+      one.cluster     = i % num_clusters;
+      one.old_line    = random_line_value();
+      one.command     = atomic_cmd(i % 2 ? REQ_ATOMIC_LOAD_EOR : REQ_ATOMIC_SWAP,
+                                   FEATURE_BASE + 42'h2000 + line_addr_t'(i * 3), SIZE_8,
+                                   6'((i * 8) % 64), {$urandom(), $urandom()});
+      one.command.qos = qos_t'((i % 4) << 2);
       batch.push_back(one);
     end
     run_atomic_batch(batch, "at_slots");

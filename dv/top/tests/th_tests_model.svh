@@ -206,11 +206,14 @@
     wait_quiet(5000);
     model_lock_sf(set, sf_ways - 1, 10, 9);
 
+    // The locking reads and the copy-back take every tracker that class 0
+    // can hold in the reduced build, so the miss is sent in class 3 to avoid
+    // a RetryAck that would delay it past the write-back.
     model_watch_line(x);
     model_watch_line(y);
     run(30, CMD_WRITE_BACK_FULL, z);
     model_delay(31, delay);
-    run(31, CMD_READ_SHARED, y);
+    run(31, CMD_READ_SHARED, y, 4'hC);
     wait_quiet(20000);
 
     snoop  = model_first_snoop(x, 0, 0);
@@ -664,15 +667,17 @@
     wait_quiet(5000);
     model_lock_sf(set, sf_ways - 1, 10, 9);
 
+    // Class 0 is full after the copy-back in the reduced build, so the
+    // waiters and the miss are sent in class 3 to avoid RetryAcks.
     model_watch_line(x);
     model_watch_line(w);
     run(30, CMD_WRITE_BACK_FULL, z);
     for (int i = 0; i < waiters; i++) begin
       model_delay(2 + i, 1 + i);
-      run(2 + i, CMD_READ_SHARED, x);
+      run(2 + i, CMD_READ_SHARED, x, 4'hC);
     end
     model_delay(31, delay);
-    run(31, CMD_READ_SHARED, w);
+    run(31, CMD_READ_SHARED, w, 4'hC);
 
     reads_done_at = -1;
     while (reads_done_at < 0) begin

@@ -460,14 +460,17 @@
   endfunction
 
   // QoS classes 0 to 3 with weights 40, 30, 20 and 10, at most one class-3
-  // request open per cluster. With perf_top_always every cluster keeps its
-  // class-3 request open, so 32 of them compete for the 16 reserved trackers
-  // while classes 0 to 2 fill the shared ones.
+  // request open per cluster. Under perf_top_always every cluster keeps two
+  // class-3 requests open instead, 64 in the full build. One per cluster
+  // would always fit in the 32-tracker class-3 reservation and never be
+  // retried. Classes 0 to 2 then fill the shared trackers.
+  localparam int PERF_TOP_OPEN = 2;
+
   function automatic qos_t perf_qos(int c);
     int roll;
     int cls;
     if (!perf_classes) return '0;
-    if (perf_top_always && perf_open_class(c, 3) == 0) return qos_t'(3 << 2);
+    if (perf_top_always && perf_open_class(c, 3) < PERF_TOP_OPEN) return qos_t'(3 << 2);
     roll = perf_top_always ? $urandom_range(89, 0) : $urandom_range(99, 0);
     cls  = roll < 40 ? 0 : roll < 70 ? 1 : roll < 90 ? 2 : 3;
     if (cls == 3 && perf_open_class(c, 3) > 0) cls = 2;
@@ -1083,7 +1086,7 @@
       case_fail($sformatf("class %0d waited %0d cycles, bound %0d", k, run_worst[k], PERF_WAIT_TARGET));
   endtask
 
-  // Every cluster keeps eight requests of the wide-set retry mix open, one of
+  // Every cluster keeps eight requests of the wide-set retry mix open, two of
   // them class 3, with the subordinate latency of the measurement conditions.
   task automatic test_c3_grant_run();
     longint start;
@@ -1100,10 +1103,9 @@
     finish();
   endtask
 
-  // The wide-set retry mix from idle. Every cluster keeps its one class-3
-  // request open, the most the mix allows, so that class-3 requests are
-  // retried while the first requests of every cluster still wait for rx_req
-  // whatever the seed.
+  // The wide-set retry mix from idle. Every cluster keeps two class-3
+  // requests open, twice what the class-3 reservation holds, so that
+  // class-3 requests are retried whatever the seed.
   localparam longint MIX_START_CYCLES = 3000;
 
   task automatic test_c3_mix_start();

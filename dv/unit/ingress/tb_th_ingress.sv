@@ -214,6 +214,7 @@ module tb_th_ingress
   // class room and the free trackers exceeded OPEN_MARGIN
   bit    open_prev[CLASSES];
   int    stat_open_accepts;
+  int    stat_reserve_passes;
 
   // Grant choice of the previous cycle, which a grant in this cycle must match
   bit    pick_valid;
@@ -353,6 +354,12 @@ module tb_th_ingress
   function automatic bit retry_waiting();
     for (int c = 0; c < CLASSES; c++) if (queue[c].size() != 0 || class_overflow(c)) return 1;
     return 0;
+  endfunction
+
+  // A class below its reservation, with no retry of its own waiting, passes
+  // the waiting retries of the other classes
+  function automatic bit reserve_open(int c);
+    return used[c] < reserve[c] && queue[c].size() == 0 && !class_overflow(c);
   endfunction
 
   function automatic int highest_aged(bit candidates[CLASSES]);
@@ -643,7 +650,7 @@ module tb_th_ingress
       k = cluster_ok ? int'(head.flit.src_id) : 0;
       legal = request_legal(head.flit);
       head_error = !cluster_ok || !legal || (!head.flit.allow_retry && granted[c][k] == 0);
-      new_ok = may_take(c) && (!retry_waiting() || open_prev[c]);
+      new_ok = may_take(c) && (!retry_waiting() || open_prev[c] || reserve_open(c));
     end
 
     // A grant carries the choice made one cycle earlier, which must still be
@@ -783,6 +790,7 @@ module tb_th_ingress
         end
         if (used[c] < reserve[c] && shared_used() >= shared_cap) stat_reserve_hits++;
         if (retry_waiting()) stat_open_accepts++;
+        if (retry_waiting() && !open_prev[c]) stat_reserve_passes++;
         used[c]++;
       end
       entry.flit = head.flit;
@@ -1150,8 +1158,8 @@ module tb_th_ingress
              stat_accepted, stat_retries, stat_grants, stat_aged_grants);
     $display("tb_th_ingress: %s %0d re-sent, %0d errors, %0d by reservation, %0d time-outs",
              phase, stat_resends, stat_errors, stat_reserve_hits, stat_timeouts);
-    $display("tb_th_ingress: %s %0d accepted past waiting retries", phase,
-             stat_open_accepts);
+    $display("tb_th_ingress: %s %0d accepted past waiting retries, %0d of them inside the reservation only",
+             phase, stat_open_accepts, stat_reserve_passes);
     $display("tb_th_ingress: %s %0d aged grants went to a lower class with an older head", phase,
              stat_oldest_picks);
   endtask
@@ -1496,6 +1504,9 @@ module tb_th_ingress
     rsp_ready_rate = 75;
     drain("slow responses");
     if (stat_open_accepts == 0) $fatal(1, "tb_th_ingress: no request passed waiting retries");
+    if (stat_reserve_passes == 0) begin
+      $fatal(1, "tb_th_ingress: no request passed waiting retries inside its reservation");
+    end
 
     // programmed reservations above the floors
     set_config(0, FLOORS[1] + 1, 0, 2 * FLOORS[3], 400);
