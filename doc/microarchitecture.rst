@@ -382,7 +382,18 @@ in the next cycle, even when an internal slot is refilled in the same cycle.
 An assertion in th_ingress checks this after every acceptance made while
 retries wait. The room of a class falls by at most one per cycle, and a
 class that takes from its own reservation leaves the room of every other
-class unchanged.
+class unchanged while the reservations fit in the pool.
+
+A request whose class holds fewer trackers than its reservation, and has no
+retry of its own waiting, may also pass the retries of other classes when
+the room of its class is four or fewer. It uses a second flag, registered in
+the same cycle from the spare count and from the trackers left in the pool
+for requests, each of which must exceed four. The take leaves the shared part
+and the other reservations as they were, and the two margins keep the fresh
+candidate and the pool room for a grant in the next cycle, as for the flag
+per class. The pool margin is needed when the reservations add up to more
+than the pool, because every take then uses room that another class could
+be granted.
 
 Each retry is kept as its own entry of cluster and 16-bit stamp. The first
 three entries of each class are held in flip-flops, and the choice reads the
@@ -433,16 +444,16 @@ the slack is a pre-placement estimate at the slow corner.
 ==================================  =============  =============
 Result                              Reduced build  Full build
 ==================================  =============  =============
-Cells                               34,134         39,251
-Cells in th_ingress_retry           23,401         23,548
-Flip-flops                          4,972          5,458
+Cells                               34,103         39,328
+Cells in th_ingress_retry           23,377         23,740
+Flip-flops                          4,973          5,459
 RAM macros (fakeregfile_128x64)     2              2
-Worst setup slack before placement  +183.0 ps      +119.9 ps
+Worst setup slack before placement  +171.1 ps      +176.5 ps
 ==================================  =============  =============
 
 The per-unit limit in make synth is 50,000 cells. The receive buffer (8
-flits of 127 bits) takes 4,518 cells and the tracker pool 4,214 (reduced) or
-9,168 (full). At both sizes the worst path starts at i_rsp_ready with its
+flits of 127 bits) takes 4,518 cells and the tracker pool 4,186 (reduced) or
+9,044 (full). At both sizes the worst path starts at i_rsp_ready with its
 port budget and runs through the grant, which selects the class of the
 fresh take, into the pool's shared total. In the whole reduced build,
 synthesized before the overflow counts were added, th_ingress had +390.7 ps,

@@ -66,7 +66,7 @@ The registers are listed in the following table.
      - Trackers reserved per QoS class
    * - 0x034
      - RETRY_AGE
-     - 0x00000258
+     - 0x00000190
      - Retry age limit in cycles
    * - 0x038
      - DDR_INTERLEAVE
@@ -269,7 +269,7 @@ only, reads as zero).
      - LIMIT
      - [11:0]
      - RW
-     - 600
+     - 400
      - Age in cycles past which a retry is served first
    * - DDR_INTERLEAVE
      - SHIFT

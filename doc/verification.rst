@@ -2204,7 +2204,10 @@ th_fv_ingress_pool  Fresh and internal offers name free trackers and never the
                     its reference state names. A tracker held or given to a
                     request keeps its class, candidates name trackers of the
                     pool, and the usage counts, reservations and shared cap
-                    match the reference
+                    match the reference. A class is inside its reservation
+                    exactly while it holds fewer trackers than its floor,
+                    and the pool room given to th_ingress is the pool less
+                    the trackers that requests hold
 th_fv_excl          Passes flow through P1 to P3 one per cycle, never two to
                     one line at once. A non-snoopable exclusive store passes
                     exactly when its LPID's entry holds its line, judged after

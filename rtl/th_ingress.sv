@@ -194,6 +194,8 @@ module th_ingress
   logic             [NUM_QOS_CLASSES-1:0]          in_reserve;
   logic             [NUM_QOS_CLASSES-1:0][TRK_W:0] room;
   logic             [            TRK_W:0]          spare;
+  logic             [            TRK_W:0]          request_left;
+  logic                                            reserve_open_r;
   logic                                            retry_waiting;
 
   logic                                            granted;
@@ -219,24 +221,29 @@ module th_ingress
   // While any retry waits, a new request is accepted only if more than
   // OPEN_MARGIN trackers were free for its class in the previous cycle.
   // Room alone is not enough, because internal flows may hold every free
-  // tracker while the reservations still show room. A request that fits in
-  // its own class's reservation takes nothing another class could be granted,
-  // so it needs only that no retry of its own class waits.
+  // tracker while the reservations still show room. A request inside its own
+  // class's reservation, with no retry of that class waiting, skips the room
+  // check of its class but keeps the margin on the spare trackers and on the
+  // pool, because a grant of another class draws on both.
   assign retry_waiting = |class_waiting;
   assign new_ok = may_take[head_class] && (!retry_waiting || class_open_r[head_class] ||
-      (in_reserve[head_class] && !class_waiting[head_class])) && fresh_avail && !grant_fire;
+      (in_reserve[head_class] && !class_waiting[head_class] && reserve_open_r)) &&
+      fresh_avail && !grant_fire;
 
-  // The flag is one cycle old. Each cycle can remove two spare trackers (an
+  // The flags are one cycle old. Each cycle can remove two spare trackers (an
   // internal refill and a take), so a margin of four still leaves the fresh
   // candidate refilled for a grant in the cycle after an acceptance.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      class_open_r <= '0;
+      class_open_r   <= '0;
+      reserve_open_r <= 1'b0;
     end else begin
       for (int unsigned c = 0; c < NUM_QOS_CLASSES; c++) begin
         class_open_r[c] <= (room[c] > (TRK_W + 1)'(OPEN_MARGIN)) &&
             (spare > (TRK_W + 1)'(OPEN_MARGIN));
       end
+      reserve_open_r <= (request_left > (TRK_W + 1)'(OPEN_MARGIN)) &&
+          (spare > (TRK_W + 1)'(OPEN_MARGIN));
     end
   end
 
@@ -291,6 +298,7 @@ module th_ingress
       .o_in_reserve    (in_reserve),
       .o_room          (room),
       .o_spare         (spare),
+      .o_request_left  (request_left),
       .i_held_class    (head_class),
       .o_held_avail    (held_avail),
       .o_held_trk      (held_trk),

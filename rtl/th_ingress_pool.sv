@@ -27,6 +27,7 @@ module th_ingress_pool
     output logic     [        NUM_QOS_CLASSES-1:0]          o_in_reserve,
     output logic     [        NUM_QOS_CLASSES-1:0][TRK_W:0] o_room,
     output logic     [                    TRK_W:0]          o_spare,
+    output logic     [                    TRK_W:0]          o_request_left,
 
     // trackers held for granted retries, per class
     input  logic     [$clog2(NUM_QOS_CLASSES)-1:0] i_held_class,
@@ -235,8 +236,9 @@ module th_ingress_pool
   count_t request_left;
   count_t shared_left;
 
-  assign request_left = count_t'(EXTERNAL_TRACKERS) - request_total_r;
-  assign shared_left  = (shared_total_r < shared_cap_r) ? (shared_cap_r - shared_total_r) : '0;
+  assign request_left   = count_t'(EXTERNAL_TRACKERS) - request_total_r;
+  assign shared_left    = (shared_total_r < shared_cap_r) ? (shared_cap_r - shared_total_r) : '0;
+  assign o_request_left = request_left;
 
   always_comb begin
     for (int unsigned c = 0; c < CLASSES; c++) begin

@@ -18,13 +18,12 @@ module th_fv_ingress_pool
     output logic [31:0] o_hits
 );
 
-  localparam int unsigned CLASSES  = NUM_QOS_CLASSES;
-  localparam int unsigned CLASS_W  = $clog2(CLASSES);
+  localparam int unsigned CLASSES = NUM_QOS_CLASSES;
+  localparam int unsigned CLASS_W = $clog2(CLASSES);
   localparam int unsigned EXTERNAL = NUM_TRACKERS - INTERNAL_TRACKERS;
-  localparam int unsigned IDX_W    = $clog2(NUM_TRACKERS);
-  localparam int unsigned USE_W    = IDX_W + 2;
-  localparam int unsigned SHARED   = EXTERNAL - QOS_FLOOR_0 - QOS_FLOOR_1 - QOS_FLOOR_2 -
-      QOS_FLOOR_3;
+  localparam int unsigned IDX_W = $clog2(NUM_TRACKERS);
+  localparam int unsigned USE_W = IDX_W + 2;
+  localparam int unsigned SHARED = EXTERNAL - QOS_FLOOR_0 - QOS_FLOOR_1 - QOS_FLOOR_2 - QOS_FLOOR_3;
   localparam logic [CLASSES-1:0][USE_W-1:0] FLOORS = {
     USE_W'(QOS_FLOOR_3), USE_W'(QOS_FLOOR_2), USE_W'(QOS_FLOOR_1), USE_W'(QOS_FLOOR_0)
   };
@@ -40,23 +39,25 @@ module th_fv_ingress_pool
   // Unit
   // ---------------------------------------------------------------------------
 
-  logic                                    fresh_avail;
-  trk_idx_t                                fresh_trk;
-  logic                                    fresh_take;
-  logic                                    fresh_hold;
-  logic     [CLASS_W-1:0]                  fresh_class;
-  logic     [CLASSES-1:0]                  may_take;
-  logic     [CLASS_W-1:0]                  held_class;
-  logic                                    held_avail;
-  trk_idx_t                                held_trk;
-  logic                                    held_take;
-  logic                                    held_drop;
-  logic                                    int_avail;
-  trk_idx_t                                int_trk;
-  logic                                    int_take;
-  logic                                    free_valid;
-  trk_idx_t                                free_trk;
-  logic     [CLASSES-1:0][TRK_W:0]         reserve;
+  logic                            fresh_avail;
+  trk_idx_t                        fresh_trk;
+  logic                            fresh_take;
+  logic                            fresh_hold;
+  logic     [CLASS_W-1:0]          fresh_class;
+  logic     [CLASSES-1:0]          may_take;
+  logic     [CLASSES-1:0]          in_reserve;
+  logic     [    TRK_W:0]          request_left;
+  logic     [CLASS_W-1:0]          held_class;
+  logic                            held_avail;
+  trk_idx_t                        held_trk;
+  logic                            held_take;
+  logic                            held_drop;
+  logic                            int_avail;
+  trk_idx_t                        int_trk;
+  logic                            int_take;
+  logic                            free_valid;
+  trk_idx_t                        free_trk;
+  logic     [CLASSES-1:0][TRK_W:0] reserve;
 
   assign reserve = '0;
 
@@ -77,6 +78,8 @@ module th_fv_ingress_pool
       .i_fresh_hold    (fresh_hold),
       .i_fresh_class   (fresh_class),
       .o_may_take      (may_take),
+      .o_in_reserve    (in_reserve),
+      .o_request_left  (request_left),
       .i_held_class    (held_class),
       .o_held_avail    (held_avail),
       .o_held_trk      (held_trk),
@@ -93,24 +96,24 @@ module th_fv_ingress_pool
   // Reference tracker states
   // ---------------------------------------------------------------------------
 
-  tracker_state_e               state_r    [NUM_TRACKERS];
-  logic           [CLASS_W-1:0] class_r    [NUM_TRACKERS];
-  logic           [  USE_W-1:0] used       [CLASSES];
+  tracker_state_e               state_r       [NUM_TRACKERS];
+  logic           [CLASS_W-1:0] class_r       [NUM_TRACKERS];
+  logic           [  USE_W-1:0] used          [     CLASSES];
   logic           [  USE_W-1:0] internal_used;
 
   // Legal stimulus: takes only of offered trackers, frees only of busy ones. A
   // fresh take with hold set keeps the tracker for a granted retry.
-  logic fresh_use;
-  logic int_taken_r[NUM_TRACKERS];
+  logic                         fresh_use;
+  logic                         int_taken_r   [NUM_TRACKERS];
   assign fresh_class = i_stim[1:0];
-  assign fresh_use   = i_stim[2] && fresh_avail && may_take[fresh_class];
-  assign fresh_take  = fresh_use;
-  assign fresh_hold  = fresh_use && i_stim[3];
-  assign held_class  = i_stim[5:4];
-  assign held_take   = i_stim[6] && held_avail;
-  assign held_drop   = i_stim[7] && held_avail && !i_stim[6];
-  assign int_take    = i_stim[8] && int_avail;
-  assign free_trk    = TRK_W'(i_stim[16+:IDX_W]);
+  assign fresh_use = i_stim[2] && fresh_avail && may_take[fresh_class];
+  assign fresh_take = fresh_use;
+  assign fresh_hold = fresh_use && i_stim[3];
+  assign held_class = i_stim[5:4];
+  assign held_take = i_stim[6] && held_avail;
+  assign held_drop = i_stim[7] && held_avail && !i_stim[6];
+  assign int_take = i_stim[8] && int_avail;
+  assign free_trk = TRK_W'(i_stim[16+:IDX_W]);
 
   // An internal tracker is never freed in the cycle after its take. It is
   // taken at P2 and commits at P3, and th_ingress registers every free at its
@@ -171,17 +174,25 @@ module th_fv_ingress_pool
   logic [USE_W+1:0] claimed;
   logic [USE_W+1:0] external_used;
   logic             below_floor_denied;
+  logic             reserve_ok;
 
   always_comb begin
     claimed            = '0;
     external_used      = '0;
     below_floor_denied = 1'b0;
+    reserve_ok         = 1'b1;
     for (int unsigned c = 0; c < CLASSES; c++) begin
       claimed       = claimed + (USE_W + 2)'((used[c] > FLOORS[c]) ? used[c] : FLOORS[c]);
       external_used = external_used + (USE_W + 2)'(used[c]);
       if ((used[c] < FLOORS[c]) && !may_take[c] && (settle_r == 2'd3)) below_floor_denied = 1'b1;
+      if (in_reserve[c] != (used[c] < FLOORS[c])) reserve_ok = 1'b0;
     end
   end
+
+  // Trackers left to requests, as th_ingress reads them for its margins
+  logic request_left_ok;
+
+  assign request_left_ok = (USE_W + 2)'(request_left) == (USE_W + 2)'(EXTERNAL) - external_used;
 
   // ---------------------------------------------------------------------------
   // Offered trackers
@@ -296,6 +307,10 @@ module th_fv_ingress_pool
   // p_external  requests never hold more than the pool
   // p_may_take  a class below its floor may always take, from the third
   //             cycle after reset
+  // p_reserve   a class is inside its reservation exactly while it holds
+  //             fewer trackers than its floor
+  // p_left      the pool room left to requests is the pool less what
+  //             requests hold
   // p_states    every tracker sits in exactly one place of the pool, the
   //             place that its reference state names
   // p_classes   a tracker held or given to a request keeps its class
@@ -316,6 +331,8 @@ module th_fv_ingress_pool
       p_floor : assert (claimed <= (USE_W + 2)'(EXTERNAL));
       p_external : assert (external_used <= (USE_W + 2)'(EXTERNAL));
       p_may_take : assert (!below_floor_denied);
+      p_reserve : assert (reserve_ok);
+      p_left : assert (request_left_ok);
       p_states : assert (pool_states_ok);
       p_classes : assert (pool_classes_ok);
       p_slots : assert (pool_slots_ok);
@@ -334,10 +351,13 @@ module th_fv_ingress_pool
   a_floor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) claimed <= (USE_W + 2)'(EXTERNAL));
   a_external :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      external_used <= (USE_W + 2)'(EXTERNAL));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) external_used <= (USE_W + 2)'(EXTERNAL));
   a_may_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !below_floor_denied);
+  a_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserve_ok);
+  a_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) request_left_ok);
   a_states :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pool_states_ok);
   a_classes :

@@ -15,7 +15,7 @@
 
   localparam logic [31:0] CTRL_RESET           = 32'h0000_0007;
   localparam logic [31:0] QOS_RESERVE_RESET    = 32'h0402_0202;
-  localparam logic [31:0] RETRY_AGE_RESET      = 32'h0000_0258;
+  localparam logic [31:0] RETRY_AGE_RESET      = 32'h0000_0190;
   localparam logic [31:0] RETRY_AGE_MAX        = 32'h0000_0FFF;
 
   localparam int unsigned PERF_COUNTERS        = 8;
@@ -37,7 +37,7 @@
 
   // Reservation floors of interface section 7.1, which scale with the build
   localparam int unsigned FLOOR_LOW            = NUM_TRACKERS / 16;
-  localparam int unsigned FLOOR_TOP            = NUM_TRACKERS / 8;
+  localparam int unsigned FLOOR_TOP            = NUM_TRACKERS / 4;
 
   function automatic int reserve_floor(int qos_class);
     return (qos_class == 3) ? int'(FLOOR_TOP) : int'(FLOOR_LOW);
@@ -535,7 +535,7 @@
       line_addr_t y;
       y = REG_BASE + 42'h1000 + line_addr_t'(tag_base + c);
       u_sub.hold_line(y, QOS_HOLD);
-      run(c, CMD_READ_SHARED, y, qos_t'(qos_class << 2));
+      run(c % num_clusters, CMD_READ_SHARED, y, qos_t'(qos_class << 2));
     end
     wait_quiet(40000);
     $display("%s: %s: %0d requests of class %0d, %0d retried", test_name, what, count, qos_class,

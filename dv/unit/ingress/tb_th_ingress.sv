@@ -41,6 +41,8 @@ module tb_th_ingress
   // candidates and frees not yet registered, so it settles well above that.
   localparam int OPEN_MARGIN = 4;
   localparam int SETTLED_FREE = OPEN_MARGIN + 6;
+  // Free trackers kept for internal flows, which the spare count leaves out
+  localparam int INTERNAL_SLOTS = 2;
   localparam int FLOORS[CLASSES] = '{
       int'(QOS_FLOOR_0),
       int'(QOS_FLOOR_1),
@@ -211,36 +213,40 @@ module tb_th_ingress
   queued_t p0_q[$];
 
   // A new request may pass waiting retries when, one cycle earlier, both its
-  // class room and the free trackers exceeded OPEN_MARGIN
-  bit    open_prev[CLASSES];
-  int    stat_open_accepts;
+  // class room and the free trackers exceeded OPEN_MARGIN. A request inside
+  // its reservation with no retry of its class waiting needs only the free
+  // trackers and the pool room left to requests above OPEN_MARGIN.
+  bit open_prev[CLASSES];
+  bit reserve_open_prev;
+  int stat_open_accepts;
+  int stat_reserve_passes;
 
   // Grant choice of the previous cycle, which a grant in this cycle must match
-  bit    pick_valid;
-  bit    pick_aged;
-  bit    pick_below;  // an older aged head of a lower class went first
-  int    pick_class;
-  int    pick_cluster;
+  bit pick_valid;
+  bit pick_aged;
+  bit pick_below;  // an older aged head of a lower class went first
+  int pick_class;
+  int pick_cluster;
 
   // Free driven in the previous cycle, counted by the pool one cycle late
-  bit       late_free_valid;
+  bit late_free_valid;
   trk_idx_t late_free;
-  bit       free_sent[NUM_TRACKERS];
+  bit free_sent[NUM_TRACKERS];
 
-  int    reserve[CLASSES];
-  int    shared_cap;
-  int    used[CLASSES];
-  int    pending[CLASSES][CLUSTERS];
-  int    granted[CLASSES][CLUSTERS];
-  int    queue[CLASSES][$];
-  int    queue_stamp[CLASSES][$];
-  bit    queue_later[CLASSES][$];  // cluster had an earlier retry of the class waiting
-  int    age_limit;
+  int reserve[CLASSES];
+  int shared_cap;
+  int used[CLASSES];
+  int pending[CLASSES][CLUSTERS];
+  int granted[CLASSES][CLUSTERS];
+  int queue[CLASSES][$];
+  int queue_stamp[CLASSES][$];
+  bit queue_later[CLASSES][$];  // cluster had an earlier retry of the class waiting
+  int age_limit;
 
   // trackers: 0 free, 1 request of class trk_class, 2 internal
-  int    trk_use[NUM_TRACKERS];
-  int    trk_class[NUM_TRACKERS];
-  int    free_due[NUM_TRACKERS];
+  int trk_use[NUM_TRACKERS];
+  int trk_class[NUM_TRACKERS];
+  int free_due[NUM_TRACKERS];
 
   typedef enum int {
     RESPONDER_IDLE,
@@ -250,12 +256,12 @@ module tb_th_ingress
   } responder_e;
 
   // Overflow counts and the move registered one cycle ahead
-  int    overflow[CLASSES][CLUSTERS];
-  bit    move_valid;
-  int    move_class;
-  int    move_cluster;
-  int    moved_class;
-  int    moved_cluster[CLASSES];
+  int         overflow             [CLASSES] [CLUSTERS];
+  bit         move_valid;
+  int         move_class;
+  int         move_cluster;
+  int         moved_class;
+  int         moved_cluster        [CLASSES];
 
   responder_e responder;
   node_id_t   responder_src;
@@ -263,11 +269,11 @@ module tb_th_ingress
   line_addr_t responder_addr;
   int         responder_data_start;
 
-  int         history_free      [HISTORY];
-  int         history_used      [HISTORY];
+  int         history_free         [HISTORY];
+  int         history_used         [HISTORY];
 
-  int         retries_sent      [CLASSES] [CLUSTERS];
-  int         grants_sent       [CLASSES] [CLUSTERS];
+  int         retries_sent         [CLASSES] [CLUSTERS];
+  int         grants_sent          [CLASSES] [CLUSTERS];
   int         stat_accepted;
   int         stat_retries;
   int         stat_grants;
@@ -345,14 +351,27 @@ module tb_th_ingress
     int shared_used_places;
     shared_used_places = 0;
     for (int cc = 0; cc < CLASSES; cc++) begin
-      if (queue[cc].size() > QUEUE_REGISTERS) shared_used_places += queue[cc].size() - QUEUE_REGISTERS;
+      if (queue[cc].size() > QUEUE_REGISTERS)
+        shared_used_places += queue[cc].size() - QUEUE_REGISTERS;
     end
     return queue[c].size() < QUEUE_REGISTERS || shared_used_places < QUEUE_SHARED;
   endfunction
 
+  function automatic bit class_waiting(int c);
+    return queue[c].size() != 0 || class_overflow(c);
+  endfunction
+
   function automatic bit retry_waiting();
-    for (int c = 0; c < CLASSES; c++) if (queue[c].size() != 0 || class_overflow(c)) return 1;
+    for (int c = 0; c < CLASSES; c++) if (class_waiting(c)) return 1;
     return 0;
+  endfunction
+
+  function automatic bit in_reserve(int c);
+    return used[c] < reserve[c];
+  endfunction
+
+  function automatic int request_left();
+    return EXTERNAL - used_total();
   endfunction
 
   function automatic int highest_aged(bit candidates[CLASSES]);
@@ -507,7 +526,8 @@ module tb_th_ingress
         end
         outstanding[node]--;
         if (flit.opcode == RSP_COMP_DBID_RESP && $urandom_range(99) >= withhold_rate) begin
-          err_data_due = cycle + (err_data_delay >= 0 ? err_data_delay : int'($urandom_range(12, 1)));
+          err_data_due = cycle +
+              (err_data_delay >= 0 ? err_data_delay : int'($urandom_range(12, 1)));
           err_data_src = flit.tgt_id;
         end
       end
@@ -524,15 +544,15 @@ module tb_th_ingress
   logic      prev_req_valid;
   logic      prev_req_ready;
   req_flit_t prev_req;
-  trk_idx_t prev_req_trk;
-  logic     prev_rsp_valid;
-  logic     prev_rsp_ready;
-  logic     prev_free_valid;
-  trk_idx_t prev_free;
-  logic     prev_int_take;
-  trk_idx_t prev_int_trk;
-  logic     prev_err_dat_valid;
-  node_id_t prev_err_dat_src;
+  trk_idx_t  prev_req_trk;
+  logic      prev_rsp_valid;
+  logic      prev_rsp_ready;
+  logic      prev_free_valid;
+  trk_idx_t  prev_free;
+  logic      prev_int_take;
+  trk_idx_t  prev_int_trk;
+  logic      prev_err_dat_valid;
+  node_id_t  prev_err_dat_src;
 
   function automatic int node_of(node_id_t id);
     for (int n = 0; n < NODES; n++) if (node_id(n) == id) return n;
@@ -567,6 +587,7 @@ module tb_th_ingress
     int offered[CLASSES];
     int offered_stamp[CLASSES];
     bit open_now[CLASSES];
+    bit reserve_open_now;
     int actions;
     responder_e responder_before;
     bit timeout_due;
@@ -599,6 +620,7 @@ module tb_th_ingress
       room_now[cc] = queue_room(cc);
       overflow_now[cc] = class_overflow(cc);
     end
+    reserve_open_now = request_left() > OPEN_MARGIN && free_count() > OPEN_MARGIN;
 
     // Overflow move: fires on the choice of the cycle before if its class
     // still has room and no RetryAck is loaded, then the next is chosen in
@@ -643,7 +665,8 @@ module tb_th_ingress
       k = cluster_ok ? int'(head.flit.src_id) : 0;
       legal = request_legal(head.flit);
       head_error = !cluster_ok || !legal || (!head.flit.allow_retry && granted[c][k] == 0);
-      new_ok = may_take(c) && (!retry_waiting() || open_prev[c]);
+      new_ok = may_take(c) && (!retry_waiting() || open_prev[c] ||
+                               (in_reserve(c) && !class_waiting(c) && reserve_open_prev));
     end
 
     // A grant carries the choice made one cycle earlier, which must still be
@@ -687,7 +710,7 @@ module tb_th_ingress
     if (is_grant && pick_aged) stat_aged_grants++;
     if (is_grant && pick_below) stat_oldest_picks++;
     pick_valid = any_eligible;
-    pick_aged  = any_aged;
+    pick_aged = any_aged;
     oldest_stamp = 0;
     for (int cc = 0; cc < CLASSES; cc++) begin
       if (any_aged) begin
@@ -700,7 +723,7 @@ module tb_th_ingress
         pick_class = cc;
       end
     end
-    pick_below = any_aged && pick_class != highest_aged(eligible_aged);
+    pick_below   = any_aged && pick_class != highest_aged(eligible_aged);
     pick_cluster = pick_valid ? offered[pick_class] : -1;
 
     // Error responder
@@ -736,7 +759,7 @@ module tb_th_ingress
     err_head = err.valid && !timeout_due;
 
     // Head action
-    actions = int'(staged) + int'(is_retry) + int'(err_head);
+    actions  = int'(staged) + int'(is_retry) + int'(err_head);
     if (actions > 1) $fatal(1, "tb_th_ingress: cycle %0d head taken twice", t);
     if (actions == 1 && !head_present)
       $fatal(1, "tb_th_ingress: cycle %0d action on empty head", t);
@@ -783,6 +806,7 @@ module tb_th_ingress
         end
         if (used[c] < reserve[c] && shared_used() >= shared_cap) stat_reserve_hits++;
         if (retry_waiting()) stat_open_accepts++;
+        if (retry_waiting() && !open_prev[c]) stat_reserve_passes++;
         used[c]++;
       end
       entry.flit = head.flit;
@@ -895,9 +919,10 @@ module tb_th_ingress
       trk_use[late_free]   = 0;
       free_sent[late_free] = 0;
     end
-    late_free_valid = prev_free_valid;
-    late_free       = prev_free;
-    open_prev       = open_now;
+    late_free_valid   = prev_free_valid;
+    late_free         = prev_free;
+    open_prev         = open_now;
+    reserve_open_prev = reserve_open_now;
     if (prev_int_take) begin
       if (trk_use[prev_int_trk] != 0) begin
         $fatal(1, "tb_th_ingress: cycle %0d internal tracker %0d in use", t, prev_int_trk);
@@ -1043,11 +1068,12 @@ module tb_th_ingress
       free_sent[t] = 0;
     end
     p0_q.delete();
-    move_valid = 0;
-    move_class = 0;
+    move_valid   = 0;
+    move_class   = 0;
     move_cluster = 0;
-    moved_class = 0;
+    moved_class  = 0;
     for (int c = 0; c < CLASSES; c++) open_prev[c] = 0;
+    reserve_open_prev = 0;
     pick_valid = 0;
     pick_aged = 0;
     pick_below = 0;
@@ -1148,10 +1174,10 @@ module tb_th_ingress
     end
     $display("tb_th_ingress: %s drained, %0d accepted, %0d retries, %0d grants (%0d aged)", phase,
              stat_accepted, stat_retries, stat_grants, stat_aged_grants);
-    $display("tb_th_ingress: %s %0d re-sent, %0d errors, %0d by reservation, %0d time-outs",
-             phase, stat_resends, stat_errors, stat_reserve_hits, stat_timeouts);
-    $display("tb_th_ingress: %s %0d accepted past waiting retries", phase,
-             stat_open_accepts);
+    $display("tb_th_ingress: %s %0d re-sent, %0d errors, %0d by reservation, %0d time-outs", phase,
+             stat_resends, stat_errors, stat_reserve_hits, stat_timeouts);
+    $display("tb_th_ingress: %s %0d accepted past waiting retries, %0d by reservation alone",
+             phase, stat_open_accepts, stat_reserve_passes);
     $display("tb_th_ingress: %s %0d aged grants went to a lower class with an older head", phase,
              stat_oldest_picks);
   endtask
@@ -1304,7 +1330,7 @@ module tb_th_ingress
     rsp_alternate = 1;
     for (int r = 0; r < RELEASE_ROUNDS; r++) begin
       grants_before = stat_grants;
-      open_before   = stat_open_accepts;
+      open_before = stat_open_accepts;
       free_due[busy_tracker(1)] = cycle;
       for (int i = 0; i < ROUND_REQUESTS; i++) send_new(0);
       wait_cycles(RELEASE_GAP);
@@ -1320,6 +1346,171 @@ module tb_th_ingress
     rsp_alternate = 0;
     $display("tb_th_ingress: due grants, %0d released trackers each went to its grant",
              RELEASE_ROUNDS);
+    due_grant_before_reserve();
+  endtask
+
+  // tx_rsp is held with a class-0 RetryAck in the response register, so no
+  // grant can be loaded behind it
+  task automatic hold_responses();
+    rsp_hold = 1;
+    wait_cycles(4);
+    send_new(0);
+    wait_cycles(20);
+    if (!rsp_valid || rsp.opcode != RSP_RETRY_ACK) begin
+      $fatal(1, "tb_th_ingress: no RetryAck held in the response register");
+    end
+  endtask
+
+  // With tx_rsp held, one more tracker is released for the class-0 grant.
+  // A class-3 request inside its reservation, with no class-3 retry waiting,
+  // must not take it, because no more than OPEN_MARGIN trackers are free.
+  task automatic due_grant_before_reserve();
+    int accepted_start;
+    int grants_start;
+    int retries_start;
+    bit built;
+    hold_responses();
+    free_due[busy_tracker(1)] = cycle;
+    wait_cycles(10);
+    built = class_waiting(0) && !class_waiting(3) && in_reserve(3) && may_take(0);
+    if (!built || unused_trackers() > OPEN_MARGIN) begin
+      $fatal(1, "tb_th_ingress: due grant case not built");
+    end
+    accepted_start = stat_accepted;
+    grants_start   = stat_grants;
+    retries_start  = class_retries(3);
+    send_new(3);
+    wait_cycles(30);
+    if (stat_accepted != accepted_start) begin
+      $fatal(1, "tb_th_ingress: class-3 request took the tracker of the due grant");
+    end
+    rsp_hold = 0;
+    wait_cycles(40);
+    if (stat_grants == grants_start || class_retries(3) != retries_start + 1) begin
+      $fatal(1, "tb_th_ingress: %0d grants and %0d class-3 RetryAcks after tx_rsp resumed",
+             stat_grants - grants_start, class_retries(3) - retries_start);
+    end
+    $display("tb_th_ingress: due grants, class-3 request in its reservation retried behind them");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Requests inside their reservation past other classes' retries
+  // ---------------------------------------------------------------------------
+
+  function automatic int class_retries(int c);
+    int total;
+    total = 0;
+    for (int k = 0; k < CLUSTERS; k++) total += retries_sent[c][k];
+    return total;
+  endfunction
+
+  // Class 0 takes every tracker it may and has retries waiting
+  task automatic fill_class_zero(int count);
+    set_load(0, 0, 0, 100000, 100000, 0);
+    traffic_on  = 0;
+    next_sender = 0;
+    for (int i = 0; i < count; i++) begin
+      send_new(0);
+      wait_cycles(2);
+    end
+    wait_cycles(100);
+    if (may_take(0) || !class_waiting(0) || class_waiting(3)) begin
+      $fatal(1, "tb_th_ingress: class 0 did not fill its trackers");
+    end
+  endtask
+
+  // Send one class-3 request and check the outcome the admission rule gives
+  // for the state before it. Returns whether it was accepted.
+  task automatic reserve_case(int wait_for, bit hold_rsp, output bit accepted);
+    int accepted_start;
+    int retries_start;
+    int passes_start;
+    bit expect_accept;
+    bit expect_pass;
+    bit by_room;
+    bit by_reserve;
+    by_room = room(3) > OPEN_MARGIN && free_count() > OPEN_MARGIN;
+    by_reserve = in_reserve(3) && !class_waiting(3) && request_left() > OPEN_MARGIN &&
+        free_count() > OPEN_MARGIN + INTERNAL_SLOTS;
+    expect_accept = may_take(3) && (!retry_waiting() || by_room || by_reserve);
+    expect_pass = expect_accept && retry_waiting() && !by_room;
+    accepted_start = stat_accepted;
+    retries_start = class_retries(3);
+    passes_start = stat_reserve_passes;
+    send_new(3);
+    wait_cycles(wait_for);
+    accepted = stat_accepted != accepted_start;
+    if (accepted != expect_accept || (stat_reserve_passes - passes_start) != int'(expect_pass)) begin
+      $fatal(1, "tb_th_ingress: class-3 request at %0d of %0d reserved, %0d left: accepted %0b",
+             used[3], reserve[3], request_left(), accepted);
+    end
+    if (!hold_rsp && !accepted && class_retries(3) != retries_start + 1) begin
+      $fatal(1, "tb_th_ingress: class-3 request neither accepted nor retried");
+    end
+  endtask
+
+  // Class-3 requests sent one at a time while class-0 retries wait. Each is
+  // accepted while class 3 is inside its reservation and more than
+  // OPEN_MARGIN pool trackers are left, and the last ones of the
+  // reservation pass by that rule alone.
+  task automatic reserve_passes();
+    int passes_start;
+    int expected_passes;
+    bit accepted;
+    set_config(0, 0, 0, 0, 600);
+    fill_class_zero(reserve[0] + shared_cap + 4);
+    if (free_count() <= OPEN_MARGIN + INTERNAL_SLOTS)
+      $fatal(1, "tb_th_ingress: too few trackers free");
+    passes_start = stat_reserve_passes;
+    expected_passes = 0;
+    for (int i = 0; i < reserve[3] + 2; i++) begin
+      if (in_reserve(3) && room(3) <= OPEN_MARGIN && request_left() > OPEN_MARGIN) begin
+        expected_passes++;
+      end
+      reserve_case(20, 0, accepted);
+    end
+    if (stat_reserve_passes - passes_start != expected_passes || expected_passes == 0) begin
+      $fatal(1, "tb_th_ingress: %0d requests passed by their reservation, expected %0d",
+             stat_reserve_passes - passes_start, expected_passes);
+    end
+    $display("tb_th_ingress: reservation passes, %0d class-3 requests passed by reservation",
+             expected_passes);
+  endtask
+
+  // Class 0 is given the whole pool, so the reservations exceed it and no
+  // tracker is shared. With tx_rsp held, OPEN_MARGIN trackers are released
+  // for class-0 grants, and a class-3 request inside its reservation must
+  // wait. Two more releases leave room beyond the margin, and it is taken.
+  task automatic oversubscribed_reserve();
+    bit accepted;
+    bit built;
+    int accepted_start;
+    set_config(EXTERNAL, 0, 0, 0, 600);
+    fill_class_zero(EXTERNAL + 4);
+    hold_responses();
+    for (int i = 0; i < OPEN_MARGIN; i++) begin
+      free_due[busy_tracker(1)] = cycle;
+      wait_cycles(3);
+    end
+    wait_cycles(10);
+    built = request_left() == OPEN_MARGIN && may_take(0) && in_reserve(3);
+    if (!built || free_count() <= OPEN_MARGIN + INTERNAL_SLOTS) begin
+      $fatal(1, "tb_th_ingress: oversubscribed case not built");
+    end
+    accepted_start = stat_accepted;
+    reserve_case(30, 1, accepted);
+    for (int i = 0; i < 2; i++) begin
+      free_due[busy_tracker(1)] = cycle;
+      wait_cycles(3);
+    end
+    wait_cycles(20);
+    if (stat_accepted != accepted_start + 1 || sent_q.size() != 0 || used[3] != 1) begin
+      $fatal(1, "tb_th_ingress: class-3 request not accepted with %0d pool trackers left",
+             request_left());
+    end
+    rsp_hold = 0;
+    $display("tb_th_ingress: oversubscribed reservations, class-3 request waited at %0d left",
+             OPEN_MARGIN);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1451,6 +1642,8 @@ module tb_th_ingress
         "evict_or_evict": evict_or_evict_errors();
         "responder_timer": responder_timer();
         "overflow": retry_overflow();
+        "reserve_passes": reserve_passes();
+        "oversubscribed": oversubscribed_reserve();
         default: $fatal(1, "tb_th_ingress: unknown phase %s", only_phase);
       endcase
       drain(only_phase);
@@ -1512,6 +1705,12 @@ module tb_th_ingress
     // R30: a freed tracker goes to the due grant while tx_rsp is busy
     due_grants_with_busy_responses();
     drain("due grants");
+
+    // requests inside their reservation past retries of another class
+    reserve_passes();
+    drain("reservation passes");
+    oversubscribed_reserve();
+    drain("oversubscribed reservations");
 
     // directed error cases
     size_six_offsets();

@@ -144,7 +144,7 @@ module tb_th_regs #(
     for (int g = 0; g < 4; g++)
     add($sformatf("PART_MASK%0d", g), PART_MASK0 + 12'(4 * g), 32'hFFFF, 32'hFFFF, ACC_RW);
     add("QOS_RESERVE", QOS_RESERVE, 32'h0402_0202, 32'hFFFF_FFFF, ACC_RW);
-    add("RETRY_AGE", RETRY_AGE, 32'd600, 32'hFFF, ACC_RW);
+    add("RETRY_AGE", RETRY_AGE, 32'd400, 32'hFFF, ACC_RW);
     add("DDR_INTERLEAVE", DDR_INTERLEAVE, 32'h0, 32'h3, ACC_RW);
     // Region 0 from PA 0xF0_0000_0000 to the line below PA 0xF8_0000_0000,
     // region 1 from there to the last line

@@ -152,7 +152,7 @@ workload passed its checks.
 | Random requests from 32 clusters, hot set (full build) and wide set (reduced build), every read checked | 200,000 per set, every opcode | pass on this RTL: 200,016 requests on the hot set and 202,209 on the wide set (four shards of about 50,000 each), 150,309 reads checked and 803,040 transactions sequence-checked, SF superset and final image clean in every shard, in 11 minutes with both builds taken from the compiler cache | `make acceptance` |
 | Worst slack at 2.22 ns, reduced build | 0 ps (aim 200 ps before placement) | +172.0 ps, TNS 0, from `i_psel` through th_regs to `o_prdata`, port to port within the two port budgets. th_atomic's ALU into its result FIFO, which missed by 5.8 ps before its sum and compare were split, has +198.0 ps. The worst reset path runs from `i_rst_n` through the output gate to `o_irq` with +279.3 ps, and paths from the port register and the unit copies have at least +1,088.6 ps. This RTL (known issue 1) | `make synth` (reduced build) |
 | Worst slack at 2.22 ns, units of the data path alone, reduced size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_dat_route +777.4 ps from a register to an output, th_mem +226 ps, th_dbuf +386.4 ps, previous RTL | `syn/synth.sh` per unit |
-| Worst slack at 2.22 ns, units of the pipeline alone at the full size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_sf +39.1 ps from `i_p0_addr` into a tag macro address; th_slc +113.5 ps; th_hazard +344.4 ps; th_ingress +119.9 ps from `i_rsp_ready` into the pool's shared count (+183.0 ps at the reduced size), th_ingress on this RTL and the others on previous RTL (known issue 1) | `syn/synth.sh` per unit |
+| Worst slack at 2.22 ns, units of the pipeline alone at the full size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_sf +39.1 ps from `i_p0_addr` into a tag macro address; th_slc +113.5 ps; th_hazard +344.4 ps; th_ingress +176.5 ps from `i_rsp_ready` into the pool's shared count (+171.1 ps at the reduced size), th_ingress on this RTL and the others on previous RTL (known issue 1) | `syn/synth.sh` per unit |
 | Worst slack at 2.22 ns, tracker units alone, with the SDC's port budgets | 0 ps (aim 200 ps) | th_tracker +122.7 ps at the reduced size (44,816 cells) from the SF presence of the P2 pass into a flop, previous RTL, and +60.8 ps at the full size (154,763 cells) from the line buffer's full flag into the downstream command, earlier RTL (known issue 2); th_trk_store +892.3 ps reduced and +351.9 ps full (17 register-file macros), previous RTL | `syn/synth.sh` per unit |
 | Worst slack at 2.22 ns, full build | 0 ps | +179.7 ps, TNS 0, on the same APB path as the reduced build, and +198.0 ps on th_atomic's ALU into its result FIFO. The P0 launch from the tracker's replay pick into the SF tag macro address has +192.4 ps. The worst reset path is the same as in the reduced build (+279.3 ps from `i_rst_n` to `o_irq`), this RTL | `make synth` |
 | Reduced build size | 50,000 cells per unit | 437,301 cells, 70,858 flops, 155 macros. Every unit is under the limit, the largest being th_slc (47,898 cells), th_tracker (45,216) and th_trk_store (42,289), this RTL | `make synth` (reduced build) |
@@ -171,7 +171,7 @@ workload passed its checks.
 Each line gives the issue and its reason. Each failing test is listed as
 xfail in `dv/tests/cases/top_tests.txt` with its reason.
 
-1. On this RTL the reduced build meets 2,220 ps before placement by 172.0 ps and the full build by 179.7 ps, both on the APB read from `i_psel` to `o_prdata`, short of the 200 ps aim for the reduced build. Synthesized alone with the SDC's port budgets, th_sf at the full size has +39.1 ps from `i_p0_addr` into the tag macro address, because one gate drives the address pins of 20 macros with no buffer tree in the estimate, and th_ingress at the full size has +119.9 ps from `i_rsp_ready` through the grant into the pool's shared count.
+1. On this RTL the reduced build meets 2,220 ps before placement by 172.0 ps and the full build by 179.7 ps, both on the APB read from `i_psel` to `o_prdata`, short of the 200 ps aim for the reduced build. Synthesized alone with the SDC's port budgets, th_sf at the full size has +39.1 ps from `i_p0_addr` into the tag macro address, because one gate drives the address pins of 20 macros with no buffer tree in the estimate, and th_ingress has +176.5 ps at the full size and +171.1 ps at the reduced size from `i_rsp_ready` through the grant into the pool's shared count.
 2. th_tracker meets the clock alone with +122.7 ps at the reduced size on previous RTL, short of the 200 ps aim. Its first layout missed by 13.1 ps after global routing on the input-to-output path from `i_dbuf_full` to `o_mem_cmd`, so the full flags now reach the opcode from a flop copy. The full size had +60.8 ps on that path before the change and has not been synthesized alone since. With the internal tracker taken at P3 from a flop, a pass right behind a taking pass parks on trackers. perf_mix reaches 0.869 lines per cycle on this RTL against 0.975 on earlier RTL, with the ingress stage held by a pass to the same set in 12.8% of cycles (0.5% on earlier RTL), and no run separates the effect of this change. The register on the ingress head adds a cycle, so the uncontended SLC hit and the DCT snoop take 14 and 8 cycles, exactly their limits.
 3. `make pnr` has laid out nine of the sixteen units clean at both corners on RTL that has not changed since: th_rsp_route, th_regs, th_snoop, th_tracker and th_mem on this RTL, and th_rsp_tx, th_dat_tx, th_hazard and th_excl on previous RTL. th_dat_route, th_ingress and th_atomic were clean on previous RTL and have changed since. The layout of th_ingress on this RTL was stopped in detailed routing when the machine ran out of memory with a second layout routing beside it, and th_dat_route and th_atomic have not been laid out again. The first layout of th_mem on this RTL missed WC setup by 77.2 ps (TNS -201.8 ps) on the path from a write-back pool macro through the check-bit decode to `o_err`, with the macro clock 136 ps later than the flop clock that the port delays are taken from. The report now leaves from flops, and the second layout is clean with a BC hold slack of +1.1 ps. The first layout of th_trk_store (42,397 cells after synthesis, no macros in the reduced build) was stopped after 49 min of detailed routing with 2,519 violations after the first iteration and 2,153 after the second. Its read multiplexers packed 21 pins per square micrometre into the densest 5 um bins at 40% utilization and a placement density of 0.60, although global routing showed no overflow. `syn/config.mk` now gives th_trk_store 30% and 0.45 (16 pins per square micrometre at most, +366.1 ps after global routing), and detailed routing has not been run on it. The first layout of th_sf (50,947 cells after synthesis) failed in clock tree synthesis: hold repair stopped at its buffer limit after 13,283 buffers with -411.6 ps left at the write-data pins of the 256x256 tag macros. The macro placer had set the 20 macros side by side along the die edges, so many of their clock pins lay in the blocked gap between two macros, the leaf clock buffers ended tens of micrometres from those pins, and the macro clock arrived up to 350 ps after the flops that write it. `syn/config.mk` now places the macros of th_sf and th_slc in columns whose pin edges face channels of standard cells (`syn/macro_place.tcl`) and keeps each macro clock leaf within 40 um. On the placed netlist of the first layout, th_sf then ends clock tree synthesis with no violation at either corner after 3,090 hold buffers, a WC setup slack of +2.7 ps and a hold slack of 0.0 ps at BC, but it has not been routed, and the setup margin is small. th_slc has been floorplanned with the same columns but not placed, and th_dbuf has not been laid out. The reset copies of `th_reset_pipe` are placed by no layout. Detailed routing took 13.9 GB for th_snoop, 16.3 GB for th_tracker, 13.2 GB for th_mem and 13.2 GB for th_ingress when it was stopped, so only one unit of that size can route at a time on a 24 GB machine, and each took 50 to 75 minutes of its own.
 4. A set/way command that finds its way locked holds new requests to that line at the head of the request receive buffer until it commits, and every request behind them waits too, whatever its line, re-sent retries included (design review finding R35, no fix in this release). The hold ends within 200 (C + 4) cycles of the write that starts the command, for C clusters with a request open to the line, which is 2,000 cycles at C = 6 and 7,200 at C = 32 (microarchitecture section 2.6). While it lasts, an SLC read hit that is not retried can exceed the 160-cycle bound of interface section 9.1, and a retried request the 200-cycle class-3 and 1,500-cycle bounds of sections 7.3 and 9.1, each by at most the length of the hold. The 14-cycle hit and 8-cycle DCT targets are measured on an idle slice and are not affected. maint_hold_other_line measures an SLC hit to another line queued behind a held request (176 cycles from its request on the reduced build and 144 on the full build), and maint_hold_pool_full has a command find its way locked and the pool full at once (BUSY clear 376 cycles after the write, bound 1,520).
