@@ -66,7 +66,7 @@ The registers are listed in the following table.
      - Trackers reserved per QoS class
    * - 0x034
      - RETRY_AGE
-     - 0x00000258
+     - 0x00000190
      - Retry age limit in cycles
    * - 0x038
      - DDR_INTERLEAVE
