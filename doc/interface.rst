@@ -1668,9 +1668,13 @@ freed tracker goes to the first of:
 While any retry is ungranted, a new request is accepted only in one of two
 cases. In the first, its class holds fewer trackers than its reservation and
 has no ungranted retry of its own. Such a request takes a tracker that no
-other class may take under section 7.1, so it passes their retries. In the
-second, more than four trackers were free for its class in the cycle
-before. Both of the following must then exceed four:
+other class may take under section 7.1, so it passes their retries. It still
+uses a free tracker and a place in the ingress pool, so while a class with
+an ungranted retry may take a tracker, it is accepted only when, in the
+cycle before, more than four trackers not offered to internal flows were
+free and more than four trackers of the ingress pool were not in use by
+requests. In the second case, more than four trackers were free for its
+class in the cycle before. Both of the following must then exceed four:
 
 * the trackers that its class may still take under section 7.1,
 * the trackers free in the ingress pool that are not offered to internal
@@ -1680,8 +1684,9 @@ The reservations alone do not show free trackers, because internal flows
 may hold every free tracker while a class still has room. Grants leave at
 most one per cycle, and the margin leaves a tracker for the grant that can
 be sent in the cycle after an acceptance. Whenever four or fewer trackers
-are free, every freed tracker that internal flows do not take goes to a
-retry ahead of new requests that are outside their reservation.
+are free and a class with an ungranted retry may take one, every freed
+tracker that internal flows do not take goes to a retry ahead of new
+requests.
 Trackers free beyond the margin are given to new requests rather than left
 idle while grants wait for the response channel.
 
@@ -1750,11 +1755,14 @@ below use R = 12 + 2G and so assume that rx_req keeps up.
 Class 3. Every cluster has at most one class-3 request outstanding, so at
 most 32 exist, and the class-3 reservation holds 32 trackers. A new class-3
 request therefore finds its class below its reservation with no class-3
-retry waiting, and it is accepted whatever retries of other classes wait
-(section 7.2). Under these workloads a class-3 request is retried only when
-no tracker is free because internal flows hold them, or when its class has
-reached its reservation because a freed class-3 tracker went to a
-back-invalidation (section 7.2). Within any window of H cycles every busy
+retry waiting. It is accepted whatever retries of other classes wait
+(section 7.2) unless one of those classes may still take a tracker while
+four or fewer are free. Such a class is granted the next free trackers
+within a few cycles, and it can hold a class-3 request back only for as
+long. Under these workloads a class-3 request is therefore retried only in
+that window, when no tracker is free because internal flows hold them, or
+when its class has reached its reservation because a freed class-3 tracker
+went to a back-invalidation (section 7.2). Within any window of H cycles every busy
 class-3 tracker frees, so such a retry is granted within H cycles and
 accepted within H + R cycles, 172 cycles when its re-send meets no run of
 grants, unless those frees go to back-invalidations as well.
@@ -1778,13 +1786,14 @@ a class-0 retry could wait behind every class-1 retry that aged after it.
 New requests. A new request takes a tracker past a waiting retry of another
 class only from its own reservation, or while more than four trackers are
 free for its class. The first takes no tracker that the retry's class may
-take under section 7.1. While the second holds, a due grant always finds a
+take under section 7.1, and it keeps the same margin of free trackers while
+that class may take one. While the margin holds, a due grant always finds a
 tracker and waits only for the response register, in which a PCrdGrant goes
-ahead of a RetryAck or an error response. While four or fewer are free,
-every freed tracker that internal flows do not take goes to a retry ahead of
-new requests outside their reservation, as the figures above assume. The
-acceptance of new requests therefore adds no grant ahead of a retry and
-takes no tracker, by the counts of section 7.1, that a due grant could use.
+ahead of a RetryAck or an error response. While four or fewer are free and
+a waiting class may take one, every freed tracker that internal flows do not
+take goes to a retry ahead of new requests, as the figures above assume.
+The acceptance of new requests therefore adds no grant ahead of a retry and
+takes no tracker that a due grant could use.
 
 Where the bound cannot be shown. The figures above assume that no flit waits
 in the mesh for rx_req and that flows do not wait behind their line. While

@@ -380,7 +380,7 @@ with more than four at the flag at least three are left when the flag is
 used. After the acceptance the fresh candidate is then refilled for a grant
 in the next cycle, even when an internal slot is refilled in the same cycle.
 An assertion in th_ingress checks this after every acceptance made while
-retries wait. The room of a class falls by at most one per cycle, and a
+retries wait and a waiting class may take a tracker. The room of a class falls by at most one per cycle, and a
 class that takes from its own reservation leaves the room of every other
 class unchanged while the reservations fit in the pool.
 
@@ -393,7 +393,11 @@ and the other reservations as they were, and the two margins keep the fresh
 candidate and the pool room for a grant in the next cycle, as for the flag
 per class. The pool margin is needed when the reservations add up to more
 than the pool, because every take then uses room that another class could
-be granted.
+be granted. Both margins apply only while a class with a waiting retry may
+take a tracker. While none may, no grant can follow in the next cycle, and
+the request is accepted without them. Without this, the last class-3
+requests of a slice whose other classes fill their share would be retried
+while the class-3 reservation still had room.
 
 Each retry is kept as its own entry of cluster and 16-bit stamp. The first
 three entries of each class are held in flip-flops, and the choice reads the

@@ -197,6 +197,7 @@ module th_ingress
   logic             [            TRK_W:0]          request_left;
   logic                                            reserve_open_r;
   logic                                            retry_waiting;
+  logic                                            grant_due;
 
   logic                                            granted;
   logic                                            malformed;
@@ -223,11 +224,13 @@ module th_ingress
   // Room alone is not enough, because internal flows may hold every free
   // tracker while the reservations still show room. A request inside its own
   // class's reservation, with no retry of that class waiting, skips the room
-  // check of its class but keeps the margin on the spare trackers and on the
-  // pool, because a grant of another class draws on both.
+  // check of its class. It keeps the margin on the spare trackers and on the
+  // pool while a waiting class may take a tracker, because that class's grant
+  // draws on both, and needs no margin while none may.
   assign retry_waiting = |class_waiting;
+  assign grant_due = |(class_waiting & may_take);
   assign new_ok = may_take[head_class] && (!retry_waiting || class_open_r[head_class] ||
-      (in_reserve[head_class] && !class_waiting[head_class] && reserve_open_r)) &&
+      (in_reserve[head_class] && !class_waiting[head_class] && (reserve_open_r || !grant_due))) &&
       fresh_avail && !grant_fire;
 
   // The flags are one cycle old. Each cycle can remove two spare trackers (an
@@ -551,7 +554,7 @@ module th_ingress
   // An acceptance past waiting retries leaves a tracker for the next grant
   a_open_keeps_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (accept_fire && retry_waiting) |=> fresh_avail)
+      (accept_fire && retry_waiting && (grant_due || class_open_r[head_class])) |=> fresh_avail)
   else $error("th_ingress: new request took the tracker of the next grant");
 
   a_resend_has_tracker :

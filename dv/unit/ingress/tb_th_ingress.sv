@@ -370,6 +370,12 @@ module tb_th_ingress
     return used[c] < reserve[c];
   endfunction
 
+  // A waiting class that may take a tracker has a grant coming
+  function automatic bit grant_due();
+    for (int c = 0; c < CLASSES; c++) if (class_waiting(c) && may_take(c)) return 1;
+    return 0;
+  endfunction
+
   function automatic int request_left();
     return EXTERNAL - used_total();
   endfunction
@@ -666,7 +672,7 @@ module tb_th_ingress
       legal = request_legal(head.flit);
       head_error = !cluster_ok || !legal || (!head.flit.allow_retry && granted[c][k] == 0);
       new_ok = may_take(c) && (!retry_waiting() || open_prev[c] ||
-                               (in_reserve(c) && !class_waiting(c) && reserve_open_prev));
+                               (in_reserve(c) && !class_waiting(c) && (reserve_open_prev || !grant_due())));
     end
 
     // A grant carries the choice made one cycle earlier, which must still be
