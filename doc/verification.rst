@@ -212,9 +212,21 @@ the persist CMOs and the combined write-plus-CMO requests. Atomics, the zero
 writes and WriteUniqueFullStash join it with ``+FEATURE_WEIGHT=n``, and
 CleanSharedPersist, CleanSharedPersistSep and the fifteen combined forms
 with ``+PERSIST_WEIGHT=n``, each at weight n. With ``+EXCL_PCT=n``, n percent
-of the CleanUnique, MakeReadUnique, ReadNoSnp, WriteNoSnpFull and
+of the ReadNoSnp, ReadClean, ReadNotSharedDirty, ReadShared,
+ReadPreferUnique, CleanUnique, MakeReadUnique, WriteNoSnpFull and
 WriteNoSnpPtl requests carry Excl and one of the two LPIDs of their cluster.
-The model prints the requests it sent per opcode at the end of every test.
+Each exclusive load is followed, once it completes and before any other
+request of its cluster, by an exclusive store of the same LPID to the same
+line. A ReadNoSnp is followed by WriteNoSnpFull or WriteNoSnpPtl, and a
+snoopable load by CleanUnique or MakeReadUnique, which the cluster sends
+only while it holds a shared copy and performs locally on a unique one.
+The exclusive stores drawn on their own mostly fail, and the paired ones
+can pass. On the four lines of random_hot nearly every cluster has a request
+waiting for each line, so a paired store is ordered behind clearing writes
+or invalidating requests of other clusters and fails. The passes of the
+random stream therefore come from random_wide. The model prints the
+requests it sent per opcode at the end of every test, and the exclusive
+passes, fails and pairs.
 A test command for an immediate write or an exclusive store can also mark
 words of its data poisoned, or send the data with no byte enabled.
 

@@ -533,6 +533,7 @@ module th_tb_cluster
     txn[c][idx].active = 1'b0;
     active_txns[c]--;
     requests_done++;
+    excl_load_done(c, idx);
   endfunction
 
   function automatic void open_txn(int c, int idx, cmd_kind_e kind, cmd_t cmd, flow_e flow,
@@ -1671,8 +1672,7 @@ module th_tb_cluster
     cmd        = request_command(op, addr);
     cmd.qos    = (random_qos == 4'hF) ? qos_t'($urandom()) : random_qos;
     cmd.pgroup = pgroup_t'($urandom());
-    if (op inside {REQ_CLEAN_UNIQUE, REQ_MAKE_READ_UNIQUE, REQ_READ_NO_SNP, REQ_WRITE_NO_SNP_FULL,
-                   REQ_WRITE_NO_SNP_PTL} && $urandom_range(99, 0) < excl_pct) begin
+    if (excl_pct > 0 && excl_random(op) && $urandom_range(99, 0) < excl_pct) begin
       cmd.excl = 1'b1;
       cmd.lpid = {cluster_t'(c), 1'($urandom())};
     end
@@ -1824,7 +1824,7 @@ module th_tb_cluster
                      active_txns[c] < max_outstanding) begin
           cmd_t cmd;
           cmd = old_mix ? random_cmd_old(c) : random_request(c);
-          if (!line_busy(c, cmd.addr)) void'(issue(c, cmd));
+          if (!line_busy(c, cmd.addr) && issue(c, cmd)) pair_excl_load(c, cmd);
         end
 
         // completion bound
@@ -2034,6 +2034,7 @@ module th_tb_cluster
   resp_err_e feature_err          [NUM_CLUSTERS] [MAX_TXN];
   longint    feature_data_sent_at [NUM_CLUSTERS] [MAX_TXN];
   bit        excl_store_due       [NUM_CLUSTERS] [line_addr_t];
+  bit        excl_pair            [NUM_CLUSTERS] [MAX_TXN];
 
   // statistics
   longint    atomics_done = 0;
@@ -2041,6 +2042,7 @@ module th_tb_cluster
   longint    excl_passed = 0;
   longint    excl_failed = 0;
   longint    excl_errors = 0;
+  longint    excl_pairs = 0;
   int        feature_weight;
 
   function automatic logic feature_request(cmd_t cmd);
@@ -2053,6 +2055,17 @@ module th_tb_cluster
     return is_atomic(req.opcode) || is_zero_write(req.opcode) ||
         (req.excl && req.opcode inside {REQ_CLEAN_UNIQUE, REQ_MAKE_READ_UNIQUE, REQ_READ_NO_SNP,
                                         REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL});
+  endfunction
+
+  function automatic logic excl_load(req_opcode_e op);
+    return op inside {REQ_READ_NO_SNP, REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY, REQ_READ_SHARED,
+                      REQ_READ_PREFER_UNIQUE};
+  endfunction
+
+  // opcodes that the random stream marks with Excl
+  function automatic logic excl_random(req_opcode_e op);
+    return excl_load(op) || op inside {REQ_CLEAN_UNIQUE, REQ_MAKE_READ_UNIQUE,
+                                       REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL};
   endfunction
 
   function automatic logic excl_write(req_flit_t req);
@@ -2142,6 +2155,38 @@ module th_tb_cluster
       else txn[c][idx].wbe = random_be(request_window_be(req.addr[5:0], req.size));
     end
     return 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Exclusive pairs
+  // ---------------------------------------------------------------------------
+
+  // An exclusive load of the random stream is followed by its store as soon
+  // as the load completes, because a store drawn on its own rarely meets its
+  // LPID's entry or a held copy. The store is placed at the head of the
+  // command queue so that nothing of this cluster comes between.
+  function automatic void pair_excl_load(int c, cmd_t cmd);
+    if (cmd.kind != CMD_REQUEST || !cmd.excl || !excl_load(cmd.opcode)) return;
+    if (busy[c].exists(cmd.addr)) excl_pair[c][busy[c][cmd.addr]] = 1'b1;
+  endfunction
+
+  function automatic void excl_load_done(int c, int idx);
+    cmd_t        cmd;
+    req_opcode_e op;
+    if (!excl_pair[c][idx]) return;
+    excl_pair[c][idx] = 1'b0;
+    if (txn[c][idx].req.opcode == REQ_READ_NO_SNP)
+      op = $urandom_range(1, 0) ? REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL;
+    else op = $urandom_range(1, 0) ? REQ_CLEAN_UNIQUE : REQ_MAKE_READ_UNIQUE;
+    cmd = request_command(op, txn[c][idx].addr);
+    if (op == REQ_WRITE_NO_SNP_PTL) random_window(cmd);
+    if (op inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL}) cmd.exp_comp_ack = 1'($urandom());
+    cmd.qos    = txn[c][idx].req.qos;
+    cmd.pgroup = txn[c][idx].req.pgroup;
+    cmd.excl   = 1'b1;
+    cmd.lpid   = txn[c][idx].req.lpid;
+    cmd_q[c].push_front(cmd);
+    excl_pairs++;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -2524,8 +2569,8 @@ module th_tb_cluster
 
   // Test interface
   function automatic void feature_stats();
-    $display("cluster feature requests: atomics %0d, zero writes %0d, exclusive passes %0d fails %0d errors %0d",
-             atomics_done, zero_writes_done, excl_passed, excl_failed, excl_errors);
+    $display("cluster feature requests: atomics %0d, zero writes %0d, exclusive passes %0d fails %0d errors %0d pairs %0d",
+             atomics_done, zero_writes_done, excl_passed, excl_failed, excl_errors, excl_pairs);
   endfunction
 
 endmodule
