@@ -195,10 +195,11 @@ module th_tb_cluster
   // ReadNoSnp keep no copy, so the state held before is kept.
   function automatic logic grant_allowed(flow_e flow, resp_state_e resp, node_id_t source);
     case (flow)
-      FLOW_READ_SHARED: return is_cluster(source) ? resp == RESP_SC : resp inside {RESP_UC, RESP_SC};
+      FLOW_READ_SHARED:
+      return is_cluster(source) ? resp == RESP_SC : resp inside {RESP_UC, RESP_SC};
       FLOW_READ_UNIQUE: return resp inside {RESP_UC, RESP_UC_PD};
-      FLOW_READ_ONCE:   return is_subordinate(source) ? resp == RESP_UC : resp == RESP_I;
-      default:          return 1'b0;
+      FLOW_READ_ONCE: return is_subordinate(source) ? resp == RESP_UC : resp == RESP_I;
+      default: return 1'b0;
     endcase
   endfunction
 
@@ -215,7 +216,7 @@ module th_tb_cluster
     bit          active;
     cmd_kind_e   kind;
     cmd_t        cmd;
-    flow_e       flow;
+    flow_e flow;
     req_flit_t   req;
     line_addr_t  addr;
     cstate_e     start_state;
@@ -258,83 +259,83 @@ module th_tb_cluster
     node_id_t    src_id;
   } raw_answer_t;
 
-  cstate_e     state                [NUM_CLUSTERS] [    line_addr_t];
-  line_t       image                [NUM_CLUSTERS] [    line_addr_t];
-  line_be_t    dirty_bytes          [NUM_CLUSTERS] [    line_addr_t];
-  line_poison_t held_poison         [NUM_CLUSTERS] [    line_addr_t];
-  longint      last_use             [NUM_CLUSTERS] [    line_addr_t];
-  int          busy                 [NUM_CLUSTERS] [    line_addr_t];
-  txn_t        txn                  [NUM_CLUSTERS] [        MAX_TXN];
-  int          active_txns          [NUM_CLUSTERS];
-  int          fills                [NUM_CLUSTERS];
-  int          grants               [NUM_CLUSTERS] [NUM_QOS_CLASSES];
-  int          retry_q              [NUM_CLUSTERS] [NUM_QOS_CLASSES] [$];
-  cmd_t        cmd_q                [NUM_CLUSTERS] [              $];
-  longint      delay_until          [NUM_CLUSTERS];
-  int          ordered_open         [NUM_CLUSTERS];
-  req_flit_t   req_q                [NUM_CLUSTERS] [              $];
-  rsp_flit_t   rsp_q                [NUM_CLUSTERS] [              $];
-  dat_flit_t   dat_q                [NUM_CLUSTERS] [              $];
-  timed_rsp_t  ack_q                [NUM_CLUSTERS] [              $];
+  cstate_e      state                   [NUM_CLUSTERS] [    line_addr_t];
+  line_t        image                   [NUM_CLUSTERS] [    line_addr_t];
+  line_be_t     dirty_bytes             [NUM_CLUSTERS] [    line_addr_t];
+  line_poison_t held_poison             [NUM_CLUSTERS] [    line_addr_t];
+  longint       last_use                [NUM_CLUSTERS] [    line_addr_t];
+  int           busy                    [NUM_CLUSTERS] [    line_addr_t];
+  txn_t         txn                     [NUM_CLUSTERS] [        MAX_TXN];
+  int           active_txns             [NUM_CLUSTERS];
+  int           fills                   [NUM_CLUSTERS];
+  int           grants                  [NUM_CLUSTERS] [NUM_QOS_CLASSES];
+  int           retry_q                 [NUM_CLUSTERS] [NUM_QOS_CLASSES] [$];
+  cmd_t         cmd_q                   [NUM_CLUSTERS] [              $];
+  longint       delay_until             [NUM_CLUSTERS];
+  int           ordered_open            [NUM_CLUSTERS];
+  req_flit_t    req_q                   [NUM_CLUSTERS] [              $];
+  rsp_flit_t    rsp_q                   [NUM_CLUSTERS] [              $];
+  dat_flit_t    dat_q                   [NUM_CLUSTERS] [              $];
+  timed_rsp_t   ack_q                   [NUM_CLUSTERS] [              $];
 
   // hooks
-  raw_data_e   raw_data_mode        [NUM_CLUSTERS];
-  dat_flit_t   raw_data_held        [NUM_CLUSTERS] [              $];
-  int          comp_ack_delay       [NUM_CLUSTERS];
-  int          comp_ack_hold        [NUM_CLUSTERS] [    line_addr_t];
-  int          cancel_next          [NUM_CLUSTERS];
-  raw_answer_t raw_answers          [              $];
+  raw_data_e    raw_data_mode           [NUM_CLUSTERS];
+  dat_flit_t    raw_data_held           [NUM_CLUSTERS] [              $];
+  int           comp_ack_delay          [NUM_CLUSTERS];
+  int           comp_ack_hold           [NUM_CLUSTERS] [    line_addr_t];
+  int           cancel_next             [NUM_CLUSTERS];
+  raw_answer_t  raw_answers             [           $];
 
   // statistics
-  longint      requests_sent;
-  longint      requests_done;
-  longint      requests_dropped = 0;
-  longint      retries_dropped = 0;
-  longint      retries_seen;
-  longint      grants_seen;
-  longint      snoops_seen;
-  longint      forwards_sent;
-  longint      local_hits;
-  longint      commands_skipped;
-  longint      partial_snoop_data;
-  longint      silent_evictions = 0;
-  longint      copy_back_races = 0;
-  longint      copy_backs_lost = 0;
-  longint      races_provoked = 0;
-  longint      worst_latency;
-  int          worst_latency_op;
-  longint      op_done              [   cmd_kind_e];
-  longint      opcode_sent          [  NUM_OPCODES];
+  longint       requests_sent;
+  longint       requests_done;
+  longint       requests_dropped = 0;
+  longint       retries_dropped = 0;
+  longint       retries_seen;
+  longint       grants_seen;
+  longint       snoops_seen;
+  longint       forwards_sent;
+  longint       local_hits;
+  longint       commands_skipped;
+  longint       partial_snoop_data;
+  longint       silent_evictions = 0;
+  longint       copy_back_races = 0;
+  longint       copy_backs_lost = 0;
+  longint       races_provoked = 0;
+  longint       worst_latency;
+  int           worst_latency_op;
+  longint       op_done                 [  cmd_kind_e];
+  longint       opcode_sent             [ NUM_OPCODES];
 
   // random stream
-  longint      random_left;
-  line_addr_t  random_pool          [           $];
-  line_addr_t  coherent_pool        [           $];
-  line_addr_t  non_snoop_pool       [           $];
-  int          pct_write_unique;
-  int          pct_read_unique;
-  int          pct_store;
-  int          pct_write_back;
-  int          pct_evict;
-  qos_t        random_qos;
-  int          opcode_weight        [  NUM_OPCODES];
-  int          store_weight;
-  req_opcode_e mix_opcode           [          2] [$];
-  int          mix_weight           [          2] [$];
-  int          mix_total            [          2];
+  longint       random_left;
+  line_addr_t   random_pool             [           $];
+  line_addr_t   coherent_pool           [           $];
+  line_addr_t   non_snoop_pool          [           $];
+  int           pct_write_unique;
+  int           pct_read_unique;
+  int           pct_store;
+  int           pct_write_back;
+  int           pct_evict;
+  qos_t         random_qos;
+  int           opcode_weight           [ NUM_OPCODES];
+  int           store_weight;
+  req_opcode_e  mix_opcode              [           2] [              $];
+  int           mix_weight              [           2] [              $];
+  int           mix_total               [           2];
 
   // source and grant of the last CompData, for directed path checks
-  node_id_t    last_data_src        [NUM_CLUSTERS];
-  cstate_e     last_grant           [NUM_CLUSTERS];
-  logic        last_skipped         [NUM_CLUSTERS];
+  node_id_t     last_data_src           [NUM_CLUSTERS];
+  cstate_e      last_grant              [NUM_CLUSTERS];
+  logic         last_skipped            [NUM_CLUSTERS];
 
   // checker self-test faults, each armed for one cluster and line
-  int          read_fault_cluster = -1;
-  line_addr_t  read_fault_line;
-  int          read_fault_bit;
-  int          keep_fault_cluster = -1;
-  line_addr_t  keep_fault_line;
-  int          faults_applied = 0;
+  int           read_fault_cluster = -1;
+  line_addr_t   read_fault_line;
+  int           read_fault_bit;
+  int           keep_fault_cluster = -1;
+  line_addr_t   keep_fault_line;
+  int           faults_applied = 0;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -538,33 +539,33 @@ module th_tb_cluster
 
   function automatic void open_txn(int c, int idx, cmd_kind_e kind, cmd_t cmd, flow_e flow,
                                    req_flit_t req);
-    txn[c][idx].retried     = 1'b0;
-    txn[c][idx].got_data    = 1'b0;
-    txn[c][idx].got_comp    = 1'b0;
-    txn[c][idx].got_dbid    = 1'b0;
-    txn[c][idx].got_sep     = 1'b0;
-    txn[c][idx].data_sent   = 1'b0;
-    txn[c][idx].ack_sent    = 1'b0;
-    txn[c][idx].fill        = 1'b0;
-    txn[c][idx].dwt         = 1'b0;
-    txn[c][idx].error_answer = 1'b0;
-    txn[c][idx].write_done  = 1'b0;
-    txn[c][idx].got_cmo     = 1'b0;
-    txn[c][idx].got_persist = 1'b0;
-    txn[c][idx].comp_dbid   = '0;
-    txn[c][idx].wdata       = '0;
-    txn[c][idx].wbe         = '1;
-    txn[c][idx].active      = 1'b1;
-    txn[c][idx].kind        = kind;
-    txn[c][idx].cmd         = cmd;
-    txn[c][idx].flow        = flow;
-    txn[c][idx].addr        = req.addr[PA_W-1:LINE_OFFSET_W];
-    txn[c][idx].start_state = line_state(c, txn[c][idx].addr);
-    txn[c][idx].req         = req;
-    txn[c][idx].t_first     = i_cycle;
-    txn[c][idx].version     = -1;
-    txn[c][idx].t_comp      = -1;
-    txn[c][idx].t_order     = -1;
+    txn[c][idx].retried       = 1'b0;
+    txn[c][idx].got_data      = 1'b0;
+    txn[c][idx].got_comp      = 1'b0;
+    txn[c][idx].got_dbid      = 1'b0;
+    txn[c][idx].got_sep       = 1'b0;
+    txn[c][idx].data_sent     = 1'b0;
+    txn[c][idx].ack_sent      = 1'b0;
+    txn[c][idx].fill          = 1'b0;
+    txn[c][idx].dwt           = 1'b0;
+    txn[c][idx].error_answer  = 1'b0;
+    txn[c][idx].write_done    = 1'b0;
+    txn[c][idx].got_cmo       = 1'b0;
+    txn[c][idx].got_persist   = 1'b0;
+    txn[c][idx].comp_dbid     = '0;
+    txn[c][idx].wdata         = '0;
+    txn[c][idx].wbe           = '1;
+    txn[c][idx].active        = 1'b1;
+    txn[c][idx].kind          = kind;
+    txn[c][idx].cmd           = cmd;
+    txn[c][idx].flow          = flow;
+    txn[c][idx].addr          = req.addr[PA_W-1:LINE_OFFSET_W];
+    txn[c][idx].start_state   = line_state(c, txn[c][idx].addr);
+    txn[c][idx].req           = req;
+    txn[c][idx].t_first       = i_cycle;
+    txn[c][idx].version       = -1;
+    txn[c][idx].t_comp        = -1;
+    txn[c][idx].t_order       = -1;
     busy[c][txn[c][idx].addr] = idx;
     active_txns[c]++;
     requests_sent++;
@@ -594,8 +595,8 @@ module th_tb_cluster
     cmd.qos          = qos;
     cmd.pgroup       = pgroup;
     cmd.exp_comp_ack = exp_comp_ack;
-    open_txn(c, idx, kind, cmd, flow_of(opcode),
-             make_req(c, idx, opcode, addr, qos, pgroup, exp_comp_ack));
+    open_txn(c, idx, kind, cmd, flow_of(opcode), make_req(
+             c, idx, opcode, addr, qos, pgroup, exp_comp_ack));
   endfunction
 
   // Request flit of a generic command, with the fields of cmd_t
@@ -625,8 +626,9 @@ module th_tb_cluster
   // A cluster sends its own number in LPID[5:1].
   function automatic void check_lpid(int c, req_flit_t r);
     if (r.lpid[LPID_W-1:1] != cluster_t'(c))
-      fail(c, $sformatf("LPID %0d given to cluster %0d, whose LPIDs are %0d and %0d", r.lpid, c,
-                        2 * c, 2 * c + 1));
+      fail(c, $sformatf(
+           "LPID %0d given to cluster %0d, whose LPIDs are %0d and %0d", r.lpid, c, 2 * c, 2 * c + 1
+           ));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -686,7 +688,9 @@ module th_tb_cluster
       next      = CS_I;
       if (with_data && txn[c][busy[c][addr]].req.opcode == REQ_WRITE_BACK_PTL &&
           f.opcode inside {SNP_UNIQUE, SNP_CLEAN_INVALID, SNP_CLEAN_SHARED} &&
-          line_dirty_bytes(c, addr) != '1) begin
+          line_dirty_bytes(
+              c, addr
+          ) != '1) begin
         partial = 1'b1;
         data_be = line_dirty_bytes(c, addr);
         data    = merge_bytes('0, data, data_be);
@@ -803,7 +807,9 @@ module th_tb_cluster
     line_addr_t addr;
     addr = txn[c][idx].addr;
     if (txn[c][idx].data_sent) fail(c, "second DBID for one write");
-    case (data_phase(txn[c][idx].flow))
+    case (data_phase(
+        txn[c][idx].flow
+    ))
       PHASE_COPY_BACK_DATA: begin
         cstate_e  s;
         line_be_t be;
@@ -819,7 +825,9 @@ module th_tb_cluster
                            copy_back_resp(
                                s
                            ),
-                           (s == CS_I) ? '0 : merge_bytes('0, image[c][addr], be),
+                           (s == CS_I) ? '0 : merge_bytes(
+                               '0, image[c][addr], be
+                           ),
                            be,
                            txn[c][idx].req.qos
                            ));
@@ -843,36 +851,57 @@ module th_tb_cluster
         // NCBWrDataCompAck carries the CompAck when Comp is already here,
         // unless the test holds the CompAck back
         if (txn[c][idx].got_comp && txn[c][idx].req.exp_comp_ack && !cancel && tgt == HOME &&
-            comp_ack_delay[c] == 0 && !comp_ack_hold[c].exists(addr) &&
-            $urandom_range(1, 0) == 1) begin
-          opcode                = DAT_NCB_WR_DATA_COMP_ACK;
-          txn[c][idx].ack_sent  = 1'b1;
+            comp_ack_delay[c] == 0 && !comp_ack_hold[c].exists(
+                addr
+            ) && $urandom_range(
+                1, 0
+            ) == 1) begin
+          opcode               = DAT_NCB_WR_DATA_COMP_ACK;
+          txn[c][idx].ack_sent = 1'b1;
         end
         if (cancel) begin
-          dat_q[c].push_back(make_dat(c, tgt, dbid, DAT_WRITE_DATA_CANCEL, RESP_I, '0, '0,
-                                      txn[c][idx].req.qos));
+          dat_q[c].push_back(
+              make_dat(c, tgt, dbid, DAT_WRITE_DATA_CANCEL, RESP_I, '0, '0, txn[c][idx].req.qos));
         end else begin
           line_poison_t poison;
           poison = sent_poison(txn[c][idx].cmd.poison, txn[c][idx].wbe);
-          dat_q[c].push_back(make_dat(c, tgt, dbid, opcode, RESP_I,
-                                      merge_bytes('0, txn[c][idx].wdata, txn[c][idx].wbe),
-                                      txn[c][idx].wbe, txn[c][idx].req.qos));
+          dat_q[c].push_back(make_dat(
+                             c,
+                             tgt,
+                             dbid,
+                             opcode,
+                             RESP_I,
+                             merge_bytes(
+                                 '0, txn[c][idx].wdata, txn[c][idx].wbe
+                             ),
+                             txn[c][idx].wbe,
+                             txn[c][idx].req.qos
+                             ));
           dat_q[c][$].poison = poison;
           if (txn[c][idx].wbe == '1)
             txn[c][idx].version = begin_write(addr, c, txn[c][idx].wdata, i_cycle, poison);
           else
-            txn[c][idx].version = begin_partial_write(addr, c, txn[c][idx].wdata,
-                                                      txn[c][idx].wbe, i_cycle, poison);
+            txn[c][idx].version = begin_partial_write(
+                addr, c, txn[c][idx].wdata, txn[c][idx].wbe, i_cycle, poison
+            );
           if (txn[c][idx].t_order >= 0) order_write(txn[c][idx].version, txn[c][idx].t_order);
         end
       end
       PHASE_NONE:
       if (txn[c][idx].flow == FLOW_RAW && carries_write_data(txn[c][idx].req.opcode)) begin
         dat_flit_t d;
-        d = make_dat(c, tgt, dbid,
-                     is_copy_back(txn[c][idx].req.opcode) ? DAT_COPY_BACK_WR_DATA :
-                                                            DAT_NON_COPY_BACK_WR_DATA,
-                     RESP_I, txn[c][idx].wdata, txn[c][idx].wbe, txn[c][idx].req.qos);
+        d = make_dat(
+            c,
+            tgt,
+            dbid,
+            is_copy_back(
+                txn[c][idx].req.opcode
+            ) ? DAT_COPY_BACK_WR_DATA : DAT_NON_COPY_BACK_WR_DATA,
+            RESP_I,
+            txn[c][idx].wdata,
+            txn[c][idx].wbe,
+            txn[c][idx].req.qos
+        );
         case (raw_data_mode[c])
           RAW_DATA_HOLD: raw_data_held[c].push_back(d);
           RAW_DATA_DROP: ;
@@ -898,7 +927,9 @@ module th_tb_cluster
   // The CompCMO and Persist of a combined request, or one CompPersist
   function automatic logic cmo_complete(int c, int idx);
     if (txn[c][idx].flow == FLOW_RAW) return 1'b1;
-    case (cmo_of(txn[c][idx].req.opcode))
+    case (cmo_of(
+        txn[c][idx].req.opcode
+    ))
       CMO_COMP_CMO: return txn[c][idx].got_cmo;
       CMO_PERSIST:  return txn[c][idx].got_cmo && txn[c][idx].got_persist;
       default:      return 1'b1;
@@ -967,7 +998,8 @@ module th_tb_cluster
       default: ;
     endcase
     requester_done(addr, 1'b0);
-    if (txn[c][idx].req.exp_comp_ack) send_comp_ack(c, addr, txn[c][idx].comp_dbid, txn[c][idx].req.qos);
+    if (txn[c][idx].req.exp_comp_ack)
+      send_comp_ack(c, addr, txn[c][idx].comp_dbid, txn[c][idx].req.qos);
     finish_txn(c, idx);
   endfunction
 
@@ -1023,9 +1055,9 @@ module th_tb_cluster
   endfunction
 
   function automatic void handle_rsp(int c, rsp_flit_t f, longint sent);
-    int         idx;
-    logic [1:0] cls;
-    flow_e      flow;
+    int          idx;
+    logic  [1:0] cls;
+    flow_e       flow;
     if (f.tgt_id != node_id_t'(c)) fail(c, $sformatf("response for node %0d", f.tgt_id));
 
     if (f.opcode == RSP_PCRD_GRANT) begin
@@ -1044,8 +1076,11 @@ module th_tb_cluster
     idx = int'(f.txn_id);
     if (idx >= int'(MAX_TXN) || !txn[c][idx].active)
       fail(c, $sformatf("unexpected response %0h for TxnID %0d", f.opcode, f.txn_id));
-    if (f.opcode != RSP_RETRY_ACK && txn[c][idx].flow != FLOW_RAW &&
-        feature_flit(txn[c][idx].req) && feature_rsp(c, idx, f, sent))
+    if (f.opcode != RSP_RETRY_ACK && txn[c][idx].flow != FLOW_RAW && feature_flit(
+            txn[c][idx].req
+        ) && feature_rsp(
+            c, idx, f, sent
+        ))
       return;
     flow = txn[c][idx].flow;
     if (!resp_err_allowed(flow, f.resp_err))
@@ -1117,17 +1152,21 @@ module th_tb_cluster
             if (flow == FLOW_WRITE && !txn[c][idx].got_dbid)
               fail(c, "Comp before DBIDResp on a write");
             // the slice's Comp follows the subordinate's (section 4.5)
-            if (txn[c][idx].dwt && (!dwt_comp_cycle.exists(dwt_key(c, idx)) ||
-                                    dwt_comp_cycle[dwt_key(c, idx)] >= sent))
-              fail(c, $sformatf("Comp for a DWT write sent at %0d before the subordinate's Comp",
-                                sent));
+            if (txn[c][idx].dwt && (!dwt_comp_cycle.exists(
+                    dwt_key(c, idx)
+                ) || dwt_comp_cycle[dwt_key(
+                    c, idx
+                )] >= sent))
+              fail(c, $sformatf(
+                   "Comp for a DWT write sent at %0d before the subordinate's Comp", sent));
             if (flow == FLOW_RAW && !carries_write_data(txn[c][idx].req.opcode))
               txn[c][idx].data_sent = 1'b1;
             try_finish_write(c, idx);
           end
           FLOW_CMO:
           if (txn[c][idx].req.opcode == REQ_CLEAN_SHARED_PERSIST_SEP) begin
-            if (f.resp != RESP_I) fail(c, $sformatf("Comp Resp %0d for CleanSharedPersistSep", f.resp));
+            if (f.resp != RESP_I)
+              fail(c, $sformatf("Comp Resp %0d for CleanSharedPersistSep", f.resp));
             txn[c][idx].got_comp = 1'b1;
           end else finish_dataless(c, idx, f.resp);
           FLOW_CLEAN_UNIQUE, FLOW_MAKE_UNIQUE, FLOW_EVICT, FLOW_STASH, FLOW_WRITE_EVICT_OR_EVICT:
@@ -1171,8 +1210,7 @@ module th_tb_cluster
     addr = txn[c][idx].addr;
     if (flow == FLOW_RAW) begin
       record_raw(c, idx, 1'b1, 5'(f.opcode), f.resp_err, f.resp, f.dbid, f.src_id);
-      if (f.opcode == DAT_COMP_DATA && txn[c][idx].req.exp_comp_ack &&
-          f.resp_err != RESP_ERR_NDERR)
+      if (f.opcode == DAT_COMP_DATA && txn[c][idx].req.exp_comp_ack && f.resp_err != RESP_ERR_NDERR)
         send_comp_ack(c, addr, f.dbid, txn[c][idx].req.qos);
       finish_txn(c, idx);
       return;
@@ -1184,7 +1222,8 @@ module th_tb_cluster
       fail(c, $sformatf("read data for %s", txn[c][idx].req.opcode.name()));
     if (txn[c][idx].got_data) fail(c, "second read data");
     if (f.home_nid != HOME) fail(c, $sformatf("read data HomeNID %0d", f.home_nid));
-    if (!resp_err_allowed(flow, f.resp_err)) fail(c, $sformatf("read data RespErr %0d", f.resp_err));
+    if (!resp_err_allowed(flow, f.resp_err))
+      fail(c, $sformatf("read data RespErr %0d", f.resp_err));
     if (f.be != '1) fail(c, "read data without every byte enabled");
 
     // source rules: slice, DMT or Sep subordinate, or DCT owner
@@ -1206,8 +1245,8 @@ module th_tb_cluster
       fail(c, $sformatf("CompData from node %0d", f.src_id));
     end
     if (f.opcode == DAT_COMP_DATA && !grant_allowed(flow, f.resp, f.src_id))
-      fail(c, $sformatf("%s granted Resp %0d by node %0d", txn[c][idx].req.opcode.name(), f.resp,
-                        f.src_id));
+      fail(c, $sformatf(
+           "%s granted Resp %0d by node %0d", txn[c][idx].req.opcode.name(), f.resp, f.src_id));
 
     case (f.resp)
       RESP_UC:    next = CS_UC;
@@ -1302,9 +1341,9 @@ module th_tb_cluster
     changed = '0;
     count   = $urandom_range(8, 1);
     for (int i = 0; i < count; i++) begin
-      b              = $urandom_range(63, 0);
-      data[8*b+:8]   = 8'($urandom());
-      changed[b]     = 1'b1;
+      b            = $urandom_range(63, 0);
+      data[8*b+:8] = 8'($urandom());
+      changed[b]   = 1'b1;
     end
     if (data == image[c][addr]) begin
       data[7:0]  = ~data[7:0];
@@ -1335,20 +1374,22 @@ module th_tb_cluster
 
   function automatic issue_e issue_rule(req_opcode_e op, cstate_e s);
     /*verilator no_inline_task*/
-    case (flow_of(op))
-      FLOW_READ_SHARED: return (s == CS_I) ? ISSUE_SEND : ISSUE_LOCAL;
+    case (flow_of(
+        op
+    ))
+      FLOW_READ_SHARED:          return (s == CS_I) ? ISSUE_SEND : ISSUE_LOCAL;
       FLOW_READ_UNIQUE: begin
         if (cs_unique(s)) return ISSUE_LOCAL;
         if (s == CS_SD && op != REQ_MAKE_READ_UNIQUE) return ISSUE_SKIP;
         return ISSUE_SEND;
       end
-      FLOW_READ_ONCE:    return cs_dirty(s) ? ISSUE_SKIP : ISSUE_SEND;
-      FLOW_CLEAN_UNIQUE: return cs_unique(s) ? ISSUE_LOCAL : ISSUE_SEND;
-      FLOW_MAKE_UNIQUE:  return cs_unique(s) ? ISSUE_LOCAL : ISSUE_SEND;
-      FLOW_EVICT:        return cs_dirty(s) ? ISSUE_SKIP : ISSUE_SEND;
-      FLOW_STASH:        return ISSUE_SEND;
-      FLOW_CMO:          return cs_dirty(s) ? ISSUE_SKIP : ISSUE_SEND;
-      FLOW_WRITE:        return cs_dirty(s) ? ISSUE_SKIP : ISSUE_SEND;
+      FLOW_READ_ONCE:            return cs_dirty(s) ? ISSUE_SKIP : ISSUE_SEND;
+      FLOW_CLEAN_UNIQUE:         return cs_unique(s) ? ISSUE_LOCAL : ISSUE_SEND;
+      FLOW_MAKE_UNIQUE:          return cs_unique(s) ? ISSUE_LOCAL : ISSUE_SEND;
+      FLOW_EVICT:                return cs_dirty(s) ? ISSUE_SKIP : ISSUE_SEND;
+      FLOW_STASH:                return ISSUE_SEND;
+      FLOW_CMO:                  return cs_dirty(s) ? ISSUE_SKIP : ISSUE_SEND;
+      FLOW_WRITE:                return cs_dirty(s) ? ISSUE_SKIP : ISSUE_SEND;
       FLOW_COPY_BACK: begin
         if (s == CS_I) return ISSUE_SKIP;
         if (op == REQ_WRITE_EVICT_FULL && cs_dirty(s)) return ISSUE_SKIP;
@@ -1356,8 +1397,8 @@ module th_tb_cluster
         return ISSUE_SEND;
       end
       FLOW_WRITE_EVICT_OR_EVICT: return (s == CS_I || cs_dirty(s)) ? ISSUE_SKIP : ISSUE_SEND;
-      FLOW_ATOMIC:       return cs_dirty(s) ? ISSUE_SKIP : ISSUE_SEND;
-      default:           return ISSUE_SKIP;
+      FLOW_ATOMIC:               return cs_dirty(s) ? ISSUE_SKIP : ISSUE_SEND;
+      default:                   return ISSUE_SKIP;
     endcase
   endfunction
 
@@ -1552,34 +1593,34 @@ module th_tb_cluster
   // and the opcode name without REQ_ (for example +W_MAKE_INVALID=0).
   function automatic void default_weights();
     foreach (opcode_weight[i]) opcode_weight[i] = 0;
-    opcode_weight[REQ_READ_NO_SNP]            = 6;
-    opcode_weight[REQ_READ_ONCE]              = 4;
+    opcode_weight[REQ_READ_NO_SNP]             = 6;
+    opcode_weight[REQ_READ_ONCE]               = 4;
     opcode_weight[REQ_READ_ONCE_CLEAN_INVALID] = 2;
-    opcode_weight[REQ_READ_ONCE_MAKE_INVALID] = 2;
-    opcode_weight[REQ_READ_CLEAN]             = 4;
-    opcode_weight[REQ_READ_NOT_SHARED_DIRTY]  = 4;
-    opcode_weight[REQ_READ_SHARED]            = 8;
-    opcode_weight[REQ_READ_UNIQUE]            = 6;
-    opcode_weight[REQ_READ_PREFER_UNIQUE]     = 3;
-    opcode_weight[REQ_MAKE_READ_UNIQUE]       = 4;
-    opcode_weight[REQ_CLEAN_UNIQUE]           = 3;
-    opcode_weight[REQ_MAKE_UNIQUE]            = 2;
-    opcode_weight[REQ_EVICT]                  = 3;
-    opcode_weight[REQ_STASH_ONCE_UNIQUE]      = 1;
-    opcode_weight[REQ_STASH_ONCE_SHARED]      = 1;
-    opcode_weight[REQ_CLEAN_SHARED]           = 2;
-    opcode_weight[REQ_CLEAN_INVALID]          = 2;
-    opcode_weight[REQ_MAKE_INVALID]           = 1;
-    opcode_weight[REQ_WRITE_NO_SNP_PTL]       = 4;
-    opcode_weight[REQ_WRITE_NO_SNP_FULL]      = 4;
-    opcode_weight[REQ_WRITE_UNIQUE_PTL]       = 5;
-    opcode_weight[REQ_WRITE_UNIQUE_FULL]      = 5;
-    opcode_weight[REQ_WRITE_BACK_PTL]         = 3;
-    opcode_weight[REQ_WRITE_BACK_FULL]        = 5;
-    opcode_weight[REQ_WRITE_CLEAN_FULL]       = 3;
-    opcode_weight[REQ_WRITE_EVICT_FULL]       = 3;
-    opcode_weight[REQ_WRITE_EVICT_OR_EVICT]   = 3;
-    store_weight                              = 20;
+    opcode_weight[REQ_READ_ONCE_MAKE_INVALID]  = 2;
+    opcode_weight[REQ_READ_CLEAN]              = 4;
+    opcode_weight[REQ_READ_NOT_SHARED_DIRTY]   = 4;
+    opcode_weight[REQ_READ_SHARED]             = 8;
+    opcode_weight[REQ_READ_UNIQUE]             = 6;
+    opcode_weight[REQ_READ_PREFER_UNIQUE]      = 3;
+    opcode_weight[REQ_MAKE_READ_UNIQUE]        = 4;
+    opcode_weight[REQ_CLEAN_UNIQUE]            = 3;
+    opcode_weight[REQ_MAKE_UNIQUE]             = 2;
+    opcode_weight[REQ_EVICT]                   = 3;
+    opcode_weight[REQ_STASH_ONCE_UNIQUE]       = 1;
+    opcode_weight[REQ_STASH_ONCE_SHARED]       = 1;
+    opcode_weight[REQ_CLEAN_SHARED]            = 2;
+    opcode_weight[REQ_CLEAN_INVALID]           = 2;
+    opcode_weight[REQ_MAKE_INVALID]            = 1;
+    opcode_weight[REQ_WRITE_NO_SNP_PTL]        = 4;
+    opcode_weight[REQ_WRITE_NO_SNP_FULL]       = 4;
+    opcode_weight[REQ_WRITE_UNIQUE_PTL]        = 5;
+    opcode_weight[REQ_WRITE_UNIQUE_FULL]       = 5;
+    opcode_weight[REQ_WRITE_BACK_PTL]          = 3;
+    opcode_weight[REQ_WRITE_BACK_FULL]         = 5;
+    opcode_weight[REQ_WRITE_CLEAN_FULL]        = 3;
+    opcode_weight[REQ_WRITE_EVICT_FULL]        = 3;
+    opcode_weight[REQ_WRITE_EVICT_OR_EVICT]    = 3;
+    store_weight                               = 20;
     for (int i = 0; i < int'(NUM_OPCODES); i++) begin
       req_opcode_e op;
       string       name;
@@ -1636,8 +1677,8 @@ module th_tb_cluster
     non_snoop = non_snoop_pool.size() > 0 && $urandom_range(99, 0) < non_snoop_pct;
     if (non_snoop) addr = non_snoop_pool[$urandom_range(non_snoop_pool.size()-1, 0)];
     else addr = coherent_pool[$urandom_range(coherent_pool.size()-1, 0)];
-    s = line_state(c, addr);
-    op        = REQ_READ_SHARED;
+    s  = line_state(c, addr);
+    op = REQ_READ_SHARED;
     for (int attempt = 0; attempt < 8; attempt++) begin
       total = mix_total[int'(non_snoop)];
       if (!non_snoop) total += store_weight;
@@ -1676,7 +1717,9 @@ module th_tb_cluster
       cmd.excl = 1'b1;
       cmd.lpid = {cluster_t'(c), 1'($urandom())};
     end
-    case (flow_of(op))
+    case (flow_of(
+        op
+    ))
       FLOW_READ_ONCE: begin
         random_window(cmd);
         cmd.exp_comp_ack = 1'($urandom());
@@ -1692,7 +1735,7 @@ module th_tb_cluster
         cmd.stash_nid_valid = $urandom_range(7, 0) != 0;
         cmd.stash_nid       = node_id_t'($urandom_range(num_clusters - 1, 0));
       end
-      default: ;
+      default:     ;
     endcase
     return cmd;
   endfunction
@@ -1863,8 +1906,9 @@ module th_tb_cluster
     if (requests_sent > 0) begin
       $display("cluster requests by opcode:%s (skipped %0d, partial snoop data %0d)", line,
                commands_skipped, partial_snoop_data);
-      $display("cluster races: %0d silent evictions, %0d snoops met a copy-back, %0d copy-backs sent in I, %0d copy-backs provoked",
-               silent_evictions, copy_back_races, copy_backs_lost, races_provoked);
+      $display(
+          "cluster races: %0d silent evictions, %0d snoops met a copy-back, %0d copy-backs sent in I, %0d copy-backs provoked",
+          silent_evictions, copy_back_races, copy_backs_lost, races_provoked);
       feature_stats();
     end
   end
@@ -1917,10 +1961,10 @@ module th_tb_cluster
     cmd_t cmd;
     idx = free_txn(c);
     if (idx < 0) return -1;
-    r.tgt_id    = HOME;
-    r.src_id    = node_id_t'(c);
-    r.txn_id    = txn_id_t'(idx);
-    cmd         = request_command(r.opcode, r.addr[PA_W-1:LINE_OFFSET_W]);
+    r.tgt_id = HOME;
+    r.src_id = node_id_t'(c);
+    r.txn_id = txn_id_t'(idx);
+    cmd      = request_command(r.opcode, r.addr[PA_W-1:LINE_OFFSET_W]);
     open_txn(c, idx, CMD_REQUEST, cmd, FLOW_RAW, r);
     busy[c].delete(txn[c][idx].addr);
     txn[c][idx].wdata = data;
@@ -2029,12 +2073,12 @@ module th_tb_cluster
   // These requests are issued and completed here. Their responses and data
   // reach this block from handle_rsp and handle_dat before any flow rule,
   // except RetryAck, which takes the common path.
-  line_t     feature_operand      [NUM_CLUSTERS] [MAX_TXN];
-  line_t     feature_old          [NUM_CLUSTERS] [MAX_TXN];
-  resp_err_e feature_err          [NUM_CLUSTERS] [MAX_TXN];
-  longint    feature_data_sent_at [NUM_CLUSTERS] [MAX_TXN];
-  bit        excl_store_due       [NUM_CLUSTERS] [line_addr_t];
-  bit        excl_pair            [NUM_CLUSTERS] [MAX_TXN];
+  line_t     feature_operand      [NUM_CLUSTERS][    MAX_TXN];
+  line_t     feature_old          [NUM_CLUSTERS][    MAX_TXN];
+  resp_err_e feature_err          [NUM_CLUSTERS][    MAX_TXN];
+  longint    feature_data_sent_at [NUM_CLUSTERS][    MAX_TXN];
+  bit        excl_store_due       [NUM_CLUSTERS][line_addr_t];
+  bit        excl_pair            [NUM_CLUSTERS][    MAX_TXN];
 
   // statistics
   longint    atomics_done = 0;
@@ -2120,7 +2164,9 @@ module th_tb_cluster
     // that order is not seen at the ports.
     if (cmd.excl && cmd.opcode inside {REQ_READ_NO_SNP, REQ_WRITE_NO_SNP_FULL,
                                        REQ_WRITE_NO_SNP_PTL} &&
-        monitor_busy(c, (cmd.lpid != '0) ? cmd.lpid : {cluster_t'(c), 1'b0}))
+        monitor_busy(
+            c, (cmd.lpid != '0) ? cmd.lpid : {cluster_t'(c), 1'b0}
+        ))
       return 1'b0;
 
     idx = free_txn(c);
@@ -2136,14 +2182,16 @@ module th_tb_cluster
     if (req.opcode == REQ_ATOMIC_COMPARE)
       req.addr[5:0] = cmd.offset & ~6'(size_bytes(cmd.size) / 2 - 1);
     if (is_atomic(req.opcode) && !atomic_legal(req.opcode, req.size, req.addr[5:0]))
-      fail(c, $sformatf("atomic %0h with size %0d at offset %h is malformed", req.opcode, req.size,
-                        req.addr[5:0]));
+      fail(c, $sformatf(
+           "atomic %0h with size %0d at offset %h is malformed", req.opcode, req.size, req.addr[5:0]
+           ));
     open_txn(c, idx, CMD_REQUEST, cmd, flow_of(req.opcode), req);
     feature_err[c][idx]          = RESP_ERR_OK;
     feature_data_sent_at[c][idx] = -1;
     if (is_atomic(req.opcode))
-      feature_operand[c][idx] = operand_line(req.opcode, req.size, req.addr[5:0],
-                                             cmd.atomic_operand);
+      feature_operand[c][idx] = operand_line(
+          req.opcode, req.size, req.addr[5:0], cmd.atomic_operand
+      );
     if (is_zero_write(req.opcode))
       txn[c][idx].version = begin_write(txn[c][idx].addr, c, zero_line(), i_cycle);
     if (excl_write(req)) begin
@@ -2200,8 +2248,8 @@ module th_tb_cluster
     req_flit_t  req;
     line_t      result;
     int         id;
-    addr                = txn[c][idx].addr;
-    req                 = txn[c][idx].req;
+    addr = txn[c][idx].addr;
+    req = txn[c][idx].req;
     feature_old[c][idx] = current_data(addr);
     result = atomic_result(req.opcode, req.size, req.addr[5:0], feature_old[c][idx],
                            feature_operand[c][idx]);
@@ -2220,7 +2268,8 @@ module th_tb_cluster
       fail(c, $sformatf("atomic %0h completed before the slice sent its response", req.opcode));
     if (has_data) begin
       error = check_old_value(req.opcode, req.size, req.addr[5:0], feature_old[c][idx], data, be);
-      if (error != "") fail(c, $sformatf("atomic %0h to %h old value: %s", req.opcode, addr, error));
+      if (error != "")
+        fail(c, $sformatf("atomic %0h to %h old value: %s", req.opcode, addr, error));
     end
     requester_done(addr, 1'b0);
     monitor_write(addr, req.lpid, txn[c][idx].t_order);
@@ -2248,8 +2297,14 @@ module th_tb_cluster
     passes = monitor_store(req.lpid, addr, txn[c][idx].t_comp);
     if (passes && feature_err[c][idx] inside {RESP_ERR_DERR, RESP_ERR_NDERR}) excl_errors++;
     else if (feature_err[c][idx] != exclusive_resp(passes))
-      fail(c, $sformatf("exclusive %0h of LPID %0d to %h answered RespErr %0d, model %0s", req.opcode,
-                        req.lpid, addr, feature_err[c][idx], passes ? "passes" : "fails"));
+      fail(c, $sformatf(
+           "exclusive %0h of LPID %0d to %h answered RespErr %0d, model %0s",
+           req.opcode,
+           req.lpid,
+           addr,
+           feature_err[c][idx],
+           passes ? "passes" : "fails"
+           ));
     if (passes && txn[c][idx].cmd.cancel_data) begin
       requester_done(addr, 1'b0);
       excl_passed++;
@@ -2259,8 +2314,9 @@ module th_tb_cluster
       if (txn[c][idx].wbe == '1)
         id = begin_write(addr, c, txn[c][idx].wdata, feature_data_sent_at[c][idx], poison);
       else
-        id = begin_partial_write(addr, c, txn[c][idx].wdata, txn[c][idx].wbe,
-                                 feature_data_sent_at[c][idx], poison);
+        id = begin_partial_write(
+            addr, c, txn[c][idx].wdata, txn[c][idx].wbe, feature_data_sent_at[c][idx], poison
+        );
       requester_done(addr, 1'b0);
       order_write(id, txn[c][idx].t_comp);
       excl_passed++;
@@ -2282,18 +2338,37 @@ module th_tb_cluster
     if (txn[c][idx].data_sent) fail(c, "second DBID for one write");
     if (is_atomic(req.opcode)) begin
       be = window_be(outbound_window(req.opcode, req.size, req.addr[5:0]));
-      dat_q[c].push_back(make_dat(c, HOME, dbid, DAT_NON_COPY_BACK_WR_DATA, RESP_I,
-                                  merge_bytes('0, feature_operand[c][idx], be), be, req.qos));
+      dat_q[c].push_back(make_dat(
+                         c,
+                         HOME,
+                         dbid,
+                         DAT_NON_COPY_BACK_WR_DATA,
+                         RESP_I,
+                         merge_bytes(
+                             '0, feature_operand[c][idx], be
+                         ),
+                         be,
+                         req.qos
+                         ));
     end else if (txn[c][idx].cmd.cancel_data) begin
       dat_q[c].push_back(make_dat(c, HOME, dbid, DAT_WRITE_DATA_CANCEL, RESP_I, '0, '0, req.qos));
     end else begin
-      dat_q[c].push_back(make_dat(c, HOME, dbid, DAT_NON_COPY_BACK_WR_DATA, RESP_I,
-                                  merge_bytes('0, txn[c][idx].wdata, txn[c][idx].wbe),
-                                  txn[c][idx].wbe, req.qos));
+      dat_q[c].push_back(make_dat(
+                         c,
+                         HOME,
+                         dbid,
+                         DAT_NON_COPY_BACK_WR_DATA,
+                         RESP_I,
+                         merge_bytes(
+                             '0, txn[c][idx].wdata, txn[c][idx].wbe
+                         ),
+                         txn[c][idx].wbe,
+                         req.qos
+                         ));
       dat_q[c][$].poison = sent_poison(txn[c][idx].cmd.poison, txn[c][idx].wbe);
     end
-    txn[c][idx].data_sent          = 1'b1;
-    feature_data_sent_at[c][idx]   = i_cycle;
+    txn[c][idx].data_sent        = 1'b1;
+    feature_data_sent_at[c][idx] = i_cycle;
   endfunction
 
   // Returns 1 when the response was handled here. A response to an
@@ -2330,7 +2405,8 @@ module th_tb_cluster
 
     // zero writes: no data flit, never DWT
     if (is_zero_write(req.opcode)) begin
-      if (f.resp_err != RESP_ERR_OK) fail(c, $sformatf("zero write answered RespErr %0d", f.resp_err));
+      if (f.resp_err != RESP_ERR_OK)
+        fail(c, $sformatf("zero write answered RespErr %0d", f.resp_err));
       case (f.opcode)
         RSP_COMP_DBID_RESP: begin
           if (txn[c][idx].got_dbid || txn[c][idx].got_comp) fail(c, "second CompDBIDResp");
@@ -2394,8 +2470,8 @@ module th_tb_cluster
       s      = line_state(c, txn[c][idx].addr);
       passes = s != CS_I;
       if (f.resp_err != exclusive_resp(passes))
-        fail(c, $sformatf("exclusive CleanUnique holding %s answered RespErr %0d", cs_name(s),
-                          f.resp_err));
+        fail(c, $sformatf(
+             "exclusive CleanUnique holding %s answered RespErr %0d", cs_name(s), f.resp_err));
       txn[c][idx].comp_dbid = f.dbid;
       if (passes) begin
         if (f.resp != RESP_UC) fail(c, $sformatf("passing CleanUnique Comp Resp %0d", f.resp));
@@ -2436,8 +2512,8 @@ module th_tb_cluster
         fail(c, $sformatf("atomic CompData Resp %0d RespErr %0d", f.resp, f.resp_err));
       if (!txn[c][idx].data_sent) fail(c, "atomic CompData before its operand was sent");
       if (f.dbid != txn[c][idx].comp_dbid)
-        fail(c, $sformatf("atomic CompData DBID %h, DBIDResp gave %h", f.dbid,
-                          txn[c][idx].comp_dbid));
+        fail(c, $sformatf("atomic CompData DBID %h, DBIDResp gave %h", f.dbid, txn[c][idx].comp_dbid
+             ));
       if (f.poison != '0) fail(c, "atomic CompData poisoned");
       atomic_done(c, idx, 1'b1, f.data, f.be);
       return 1'b1;
@@ -2446,8 +2522,8 @@ module th_tb_cluster
     // ReadNoSnp with Excl is monitored and answered EXOK by the slice itself
     if (req.opcode == REQ_READ_NO_SNP) begin
       if (f.opcode != DAT_COMP_DATA || f.src_id != HOME)
-        fail(c, $sformatf("exclusive ReadNoSnp answered with %0h from node %0d", f.opcode,
-                          f.src_id));
+        fail(c, $sformatf("exclusive ReadNoSnp answered with %0h from node %0d", f.opcode, f.src_id
+             ));
       if (!(f.resp_err inside {RESP_ERR_EXOK, RESP_ERR_DERR, RESP_ERR_NDERR}))
         fail(c, $sformatf("exclusive ReadNoSnp answered RespErr %0d", f.resp_err));
       if (txn[c][idx].t_order < 0) fail(c, "exclusive ReadNoSnp data never left the slice");
@@ -2473,14 +2549,13 @@ module th_tb_cluster
       s      = line_state(c, txn[c][idx].addr);
       passes = s != CS_I;
       if (passes && f.src_id != HOME)
-        fail(c, $sformatf("passing exclusive MakeReadUnique got its data from node %0d",
-                          f.src_id));
+        fail(c, $sformatf("passing exclusive MakeReadUnique got its data from node %0d", f.src_id));
       if (f.src_id == HOME && f.resp_err != exclusive_resp(passes))
-        fail(c, $sformatf("exclusive MakeReadUnique holding %s answered RespErr %0d", cs_name(s),
-                          f.resp_err));
+        fail(c, $sformatf(
+             "exclusive MakeReadUnique holding %s answered RespErr %0d", cs_name(s), f.resp_err));
       if (f.src_id != HOME && f.resp_err != RESP_ERR_OK)
-        fail(c, $sformatf("MakeReadUnique data from node %0d with RespErr %0d", f.src_id,
-                          f.resp_err));
+        fail(c, $sformatf("MakeReadUnique data from node %0d with RespErr %0d", f.src_id, f.resp_err
+             ));
       if (passes) begin
         excl_passed++;
         excl_store_due[c][txn[c][idx].addr] = 1'b1;
@@ -2520,7 +2595,7 @@ module th_tb_cluster
   // the weight n in the full mix. It is off unless given.
   function automatic void feature_weights(int weight);
     for (int i = int'(REQ_ATOMIC_STORE_ADD); i <= int'(REQ_ATOMIC_COMPARE); i++)
-      opcode_weight[i] = weight;
+    opcode_weight[i] = weight;
     opcode_weight[REQ_WRITE_NO_SNP_ZERO]       = weight;
     opcode_weight[REQ_WRITE_UNIQUE_ZERO]       = weight;
     opcode_weight[REQ_WRITE_UNIQUE_FULL_STASH] = weight;
@@ -2533,9 +2608,12 @@ module th_tb_cluster
   function automatic void persist_weights(int weight);
     opcode_weight[REQ_CLEAN_SHARED_PERSIST]     = weight;
     opcode_weight[REQ_CLEAN_SHARED_PERSIST_SEP] = weight;
-    for (int i = int'(REQ_WRITE_NO_SNP_FULL_CLEAN_SH); i <= int'(REQ_WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP);
-         i++)
-      opcode_weight[i] = weight;
+    for (
+        int i = int'(REQ_WRITE_NO_SNP_FULL_CLEAN_SH);
+        i <= int'(REQ_WRITE_CLEAN_FULL_CLEAN_SH_PER_SEP);
+        i++
+    )
+    opcode_weight[i] = weight;
     build_mix();
   endfunction
 
@@ -2561,16 +2639,18 @@ module th_tb_cluster
       bytes      = size_bytes(cmd.size);
       cmd.offset = 6'($urandom()) & ~6'(bytes - 1);
     end
-    cmd.atomic_op      = atomic_op(cmd.opcode);
-    cmd.exp_comp_ack   = 1'b0;
-    cmd.atomic_operand = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
-                          $urandom(), $urandom()};
+    cmd.atomic_op = atomic_op(cmd.opcode);
+    cmd.exp_comp_ack = 1'b0;
+    cmd.atomic_operand = {
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    };
   endfunction
 
   // Test interface
   function automatic void feature_stats();
-    $display("cluster feature requests: atomics %0d, zero writes %0d, exclusive passes %0d fails %0d errors %0d pairs %0d",
-             atomics_done, zero_writes_done, excl_passed, excl_failed, excl_errors, excl_pairs);
+    $display(
+        "cluster feature requests: atomics %0d, zero writes %0d, exclusive passes %0d fails %0d errors %0d pairs %0d",
+        atomics_done, zero_writes_done, excl_passed, excl_failed, excl_errors, excl_pairs);
   endfunction
 
 endmodule
