@@ -616,11 +616,12 @@ P1    SF misses keep every internal tracker  medium    Not changed. Interface 7.
       back-invalidations and a class-3                 where the bounds cannot be
       retry is granted after more than 160             shown
       cycles
-P2    A class-0 retry aged at 600 cycles     medium    Not changed in this release    c3_grant_run (full) has not
-      meets 143 grants and a run of 143                (README known issue 5)         built a run of more than 14
-      grants that each wait a cycle for the                                           grants
-      response register, 1,538 cycles in
-      all
+P2    A class-0 retry aged at 600 cycles     medium    The class-3 floor is now 32,   c3_grant_run (full) has not
+      meets 143 grants and a run of 143                so 56 trackers are shared,     built a run of more than 14
+      grants that each wait a cycle for the            and the default age limit is   grants. perf_retry_convoy
+      response register, 1,538 cycles in               400. Interface 7.3 gives       measures the convoy (README)
+      all                                              1,355 and 1,498 cycles for
+                                                       the two cases
 P3    A cluster that re-sends its newest     medium    Section 5 and 4.13 now         The cluster model re-sends its
       retried request on each grant leaves             require the oldest retried     oldest. No checker watches the
       the oldest waiting without bound                 request of the granted class   choice
