@@ -2290,7 +2290,8 @@ th_fv_ingress_pool  Fresh and internal offers name free trackers and never the
                     match the reference. A class is inside its reservation
                     exactly while it holds fewer trackers than its floor,
                     and the pool room given to th_ingress is the pool less
-                    the trackers that requests hold
+                    the trackers that requests hold. Reservations at their
+                    floors are flagged as fitting the pool
 th_fv_excl          Passes flow through P1 to P3 one per cycle, never two to
                     one line at once. A non-snoopable exclusive store passes
                     exactly when its LPID's entry holds its line, judged after

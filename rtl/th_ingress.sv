@@ -196,6 +196,7 @@ module th_ingress
   logic             [            TRK_W:0]          spare;
   logic             [            TRK_W:0]          request_left;
   logic                                            reserve_open_r;
+  logic                                            reserve_fit;
   logic                                            retry_waiting;
   logic                                            grant_due;
 
@@ -224,9 +225,11 @@ module th_ingress
   // Room alone is not enough, because internal flows may hold every free
   // tracker while the reservations still show room. A request inside its own
   // class's reservation, with no retry of that class waiting, skips the room
-  // check of its class. It keeps the margin on the spare trackers and on the
-  // pool while a waiting class may take a tracker, because that class's grant
-  // draws on both, and needs no margin while none may.
+  // check of its class. It keeps the margin on the spare trackers while a
+  // waiting class may take a tracker, because that class's grant draws on
+  // them, and needs no margin while none may. The margin on the pool is kept
+  // only when the reservations add up to more than the pool, because only
+  // then can its take use a place that another class could be granted.
   assign retry_waiting = |class_waiting;
   assign grant_due = |(class_waiting & may_take);
   assign new_ok = may_take[head_class] && (!retry_waiting || class_open_r[head_class] ||
@@ -245,7 +248,7 @@ module th_ingress
         class_open_r[c] <= (room[c] > (TRK_W + 1)'(OPEN_MARGIN)) &&
             (spare > (TRK_W + 1)'(OPEN_MARGIN));
       end
-      reserve_open_r <= (request_left > (TRK_W + 1)'(OPEN_MARGIN)) &&
+      reserve_open_r <= (reserve_fit || (request_left > (TRK_W + 1)'(OPEN_MARGIN))) &&
           (spare > (TRK_W + 1)'(OPEN_MARGIN));
     end
   end
@@ -302,6 +305,7 @@ module th_ingress
       .o_room          (room),
       .o_spare         (spare),
       .o_request_left  (request_left),
+      .o_reserve_fit   (reserve_fit),
       .i_held_class    (head_class),
       .o_held_avail    (held_avail),
       .o_held_trk      (held_trk),

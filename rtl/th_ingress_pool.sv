@@ -28,6 +28,7 @@ module th_ingress_pool
     output logic     [        NUM_QOS_CLASSES-1:0][TRK_W:0] o_room,
     output logic     [                    TRK_W:0]          o_spare,
     output logic     [                    TRK_W:0]          o_request_left,
+    output logic                                            o_reserve_fit,
 
     // trackers held for granted retries, per class
     input  logic     [$clog2(NUM_QOS_CLASSES)-1:0] i_held_class,
@@ -106,6 +107,8 @@ module th_ingress_pool
   count_t [CLASSES-1:0] reserve_nxt;
   count_t               shared_cap_r;
   count_t               shared_cap_nxt;
+  logic                 reserve_fit_r;
+  logic                 reserve_fit_nxt;
 
   always_comb begin
     logic [COUNT_W+1:0] reserve_sum;
@@ -116,15 +119,18 @@ module th_ingress_pool
     end
     shared_cap_nxt = (reserve_sum < (COUNT_W + 2)'(EXTERNAL_TRACKERS)) ?
         COUNT_W'((COUNT_W + 2)'(EXTERNAL_TRACKERS) - reserve_sum) : '0;
+    reserve_fit_nxt = reserve_sum <= (COUNT_W + 2)'(EXTERNAL_TRACKERS);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      reserve_r    <= FLOORS;
-      shared_cap_r <= '0;
+      reserve_r     <= FLOORS;
+      shared_cap_r  <= '0;
+      reserve_fit_r <= 1'b0;
     end else begin
-      reserve_r    <= reserve_nxt;
-      shared_cap_r <= shared_cap_nxt;
+      reserve_r     <= reserve_nxt;
+      shared_cap_r  <= shared_cap_nxt;
+      reserve_fit_r <= reserve_fit_nxt;
     end
   end
 
@@ -239,6 +245,7 @@ module th_ingress_pool
   assign request_left   = count_t'(EXTERNAL_TRACKERS) - request_total_r;
   assign shared_left    = (shared_total_r < shared_cap_r) ? (shared_cap_r - shared_total_r) : '0;
   assign o_request_left = request_left;
+  assign o_reserve_fit  = reserve_fit_r;
 
   always_comb begin
     for (int unsigned c = 0; c < CLASSES; c++) begin

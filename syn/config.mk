@@ -52,8 +52,9 @@ export MACRO_PLACE_HALO = 2 2
 # the macro clock arrives up to 350 ps after the flops that write it, which
 # hold repair cannot make up within its buffer limit. Units with these macros
 # place them in columns whose pin edges face channels of standard cells.
-MACRO_TCL_th_sf  = $(SYN_DIR)/macro_place.tcl
-MACRO_TCL_th_slc = $(SYN_DIR)/macro_place.tcl
+MACRO_TCL_th_sf   = $(SYN_DIR)/macro_place.tcl
+MACRO_TCL_th_slc  = $(SYN_DIR)/macro_place.tcl
+MACRO_TCL_th_dbuf = $(SYN_DIR)/macro_place.tcl
 
 ifneq ($(MACRO_TCL_$(UNIT)),)
   export MACRO_PLACEMENT_TCL = $(MACRO_TCL_$(UNIT))

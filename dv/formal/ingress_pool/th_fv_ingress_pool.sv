@@ -47,6 +47,7 @@ module th_fv_ingress_pool
   logic     [CLASSES-1:0]          may_take;
   logic     [CLASSES-1:0]          in_reserve;
   logic     [    TRK_W:0]          request_left;
+  logic                            reserve_fit;
   logic     [CLASS_W-1:0]          held_class;
   logic                            held_avail;
   trk_idx_t                        held_trk;
@@ -80,6 +81,7 @@ module th_fv_ingress_pool
       .o_may_take      (may_take),
       .o_in_reserve    (in_reserve),
       .o_request_left  (request_left),
+      .o_reserve_fit   (reserve_fit),
       .i_held_class    (held_class),
       .o_held_avail    (held_avail),
       .o_held_trk      (held_trk),
@@ -191,6 +193,10 @@ module th_fv_ingress_pool
 
   // Trackers left to requests, as th_ingress reads them for its margins
   logic request_left_ok;
+  logic fit_ok;
+
+  // The floors fit in the pool, and the register inputs stay at zero
+  assign fit_ok = (settle_r != 2'd3) || reserve_fit;
 
   assign request_left_ok = (USE_W + 2)'(request_left) == (USE_W + 2)'(EXTERNAL) - external_used;
 
@@ -311,6 +317,7 @@ module th_fv_ingress_pool
   //             fewer trackers than its floor
   // p_left      the pool room left to requests is the pool less what
   //             requests hold
+  // p_fit       reservations at their floors are flagged as fitting the pool
   // p_states    every tracker sits in exactly one place of the pool, the
   //             place that its reference state names
   // p_classes   a tracker held or given to a request keeps its class
@@ -333,6 +340,7 @@ module th_fv_ingress_pool
       p_may_take : assert (!below_floor_denied);
       p_reserve : assert (reserve_ok);
       p_left : assert (request_left_ok);
+      p_fit : assert (fit_ok);
       p_states : assert (pool_states_ok);
       p_classes : assert (pool_classes_ok);
       p_slots : assert (pool_slots_ok);
@@ -358,6 +366,8 @@ module th_fv_ingress_pool
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reserve_ok);
   a_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) request_left_ok);
+  a_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fit_ok);
   a_states :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pool_states_ok);
   a_classes :

@@ -376,6 +376,14 @@ module tb_th_ingress
     return 0;
   endfunction
 
+  // Reservations within the pool leave the other classes' room untouched
+  function automatic bit reserve_fit();
+    int total;
+    total = 0;
+    for (int c = 0; c < CLASSES; c++) total += reserve[c];
+    return total <= EXTERNAL;
+  endfunction
+
   function automatic int request_left();
     return EXTERNAL - used_total();
   endfunction
@@ -626,7 +634,8 @@ module tb_th_ingress
       room_now[cc] = queue_room(cc);
       overflow_now[cc] = class_overflow(cc);
     end
-    reserve_open_now = request_left() > OPEN_MARGIN && free_count() > OPEN_MARGIN;
+    reserve_open_now = (reserve_fit() || request_left() > OPEN_MARGIN) &&
+        free_count() > OPEN_MARGIN;
 
     // Overflow move: fires on the choice of the cycle before if its class
     // still has room and no RetryAck is loaded, then the next is chosen in
