@@ -664,3 +664,183 @@ P12   The reset copies are timed only from   low       Not changed. The README s
       each unit's side, and no layout                  which reset paths are timed
       places them                                      where
 ====  =====================================  ========  =============================  ==============================
+
+9. Review of the Class-3 Reservation and Admission Change
+=========================================================
+
+The class-3 floor of NUM_TRACKERS / 4, the default RETRY_AGE of 400 cycles
+and the acceptance of a request inside its own reservation past the retries
+of other classes were reviewed from interface sections 4.13, 7.1 to 7.3 and
+9.1 to 9.3 and microarchitecture section 2.5 alone. Resets in mid-operation,
+retries in overflow, grants held by a busy response register and the margins
+with the reservations programmed above the pool were worked through without
+a fault, and the sums 1,355, 1,498 and 172 follow from their terms. The
+findings are given in the following table, with severity as in section 1.
+
+====  ====================================================  ========  ======================  ======================
+ID    Failing case                                          Severity  Fix or reason for none  Coverage
+====  ====================================================  ========  ======================  ======================
+Q1    A cluster's next class-3 request can reach the slice  high      open                    open
+      while the tracker of its last one still counts for
+      class 3. Take the full build at the floors under the
+      wide-set mix with the QoS mix of section 9.3.
+      Classes 0 to 2 hold their 24 reserved and all 56
+      shared trackers and have retries waiting. Class 3
+      holds 32 trackers, one of them cluster 5's
+      WriteUniqueFull (ExpCompAck 0, no snoops, line not
+      in the SLC). In cycle 0 the CompDBIDResp leaves on
+      tx_rsp. In cycle 2 cluster 5 sends its data, and the
+      request is complete at the cluster. In cycle 3
+      cluster 5 sends a new class-3 request, which the mix
+      allows. The flit is valid on rx_req in cycle 5 and
+      decided in cycle 6. The old tracker still waits for
+      the data, its WriteNoSnpFull and S's DBIDResp 2 to 6
+      cycles after it (section 4.5), so class 3 still
+      holds 32. The request is not below its reservation
+      and its class room is the shared room of 0, so it is
+      retried. A ReadShared whose CompAck and next request
+      leave together does the same when rx_req delivers in
+      2 cycles and rx_rsp in 4. The retry is granted when
+      the old tracker frees, and its re-send then takes
+      R = 4 + 2F + 2G, which alone reaches 200 cycles with
+      F = 98 flits ahead. Section 7.3 lists neither case
+      and says that class-3 requests are not retried while
+      rx_req is the bottleneck.
+Q2    The pool margin retries a class-3 request inside its  medium    open                    open
+      reservation while many trackers are free. Take the
+      full build at the floors. Classes 0 to 2 hold their
+      24 reserved and the 56 shared trackers and have
+      retries waiting. Class 3 holds 29 and has no retry,
+      so 109 requests hold trackers and the pool room is
+      3. Internal flows and the two internal slots hold 4
+      trackers, so the spare count is 15. In cycle t a
+      class-1 tracker in the shared part frees, so classes
+      0 and 2 may take one, the pool room is 4 and the
+      spare count 16. In cycle t + 1 a class-3 request at
+      the head is inside its reservation, but a waiting
+      class may take a tracker and the pool room is not
+      above four, so the first case fails. Its class room
+      is 3 + 1 = 4, so the second case fails too, and it
+      is retried. While the reservations fit in the pool,
+      the pool room is at least the waiting class's room
+      plus class 3's own room (4 = 1 + 3), so the take
+      could not have cost the grant its place. Section 7.3
+      places the class-3 window only where four or fewer
+      trackers are free.
+Q3    Sections 7.2 and 7.3 count at most 144 waiting        high      open                    open
+      retries (256 less the pool), which assumes that
+      every pool tracker holds a request. The 32 trackers
+      kept for class 3 hold only class-3 requests. Take
+      the full build under any retry workload of section
+      9.3 with every cluster holding 8 requests. With c3
+      class-3 requests in trackers, classes 0 to 2 hold at
+      most 8 + 8 + 8 + 56 = 80, so 176 - c3 requests can
+      wait as retries. At c3 = 30 a class-0 retry has 145
+      older retries ahead of it, and the steps of 7.3 give
+      400 + 800 + 12 + 2 x 145 = 1,502 cycles. At c3 = 0
+      it has 175 ahead, which take ceil(175 / 31) = 6
+      windows, and the wait is 400 + 960 + 12 + 2 x
+      175 = 1,722 cycles, or 1,547 with the grants in
+      consecutive cycles. The reduced build's figure of
+      228 becomes 236, which the retry store still holds.
+Q4    The windows of 7.3 let every tracker outside the      high      open                    open
+      convoy free once in each H, but a tracker given to a
+      grant is held for the re-send before its flow
+      starts. Take the case of 7.3 with 31 such trackers
+      of class 0's 64. In cycle 0 tracker A frees and is
+      granted to an older aged retry. Its re-send is
+      accepted in cycle 12 (R = 12, no run), and its flow
+      holds A up to cycle 172. Every one of the 31 can do
+      the same, so the 143 grants ahead take 5 windows of
+      172 cycles. The wait is 400 + 860 + 298 = 1,558
+      cycles with every grant waiting a cycle for a
+      tracker's response (1,415 with consecutive grants).
+      A grant followed by a run adds 2 cycles a grant to
+      its window. The class-3 sentence that every busy
+      class-3 tracker frees within H has the same gap for
+      a tracker held for a class-3 re-send.
+Q5    R is counted from the grant, but its 12 cycles cover  medium    open                    open
+      only the re-send's own trip. In cycle g the
+      PCrdGrant is loaded. It crosses the response mesh in
+      up to 4 cycles (section 9.2) and reaches the cluster
+      by cycle g + 5. With no delay at the cluster the
+      re-send then needs the 12 cycles of 7.3 and is
+      accepted in cycle g + 17, so R is at least 16 + 2G.
+      The 1,498-cycle figure becomes 1,502 and the class-3
+      figure 176, which lowers the run limit of C3 from 14
+      grants to 12. Section 5 sets no time within which a
+      cluster must re-send after a PCrdGrant, so R has no
+      bound from the stated rules.
+Q6    The acceptance without margins rests on a flag of     medium    open                    open
+      the cycle before and cannot see a free in its own
+      cycle. Take the full build at the floors. In the
+      cycle before t classes 0 to 2 each hold their
+      reservation, the shared part is full and every one
+      of them has retries waiting, so no waiting class may
+      take a tracker. Class 3 holds 20 and has no retry.
+      Internal flows hold every free tracker except the
+      fresh candidate, and one internal slot is empty
+      because a back-invalidation has just taken it. In
+      cycle t a class-3 request is accepted without the
+      margins and takes the fresh candidate. In the same
+      cycle a class-1 tracker in the shared part frees,
+      which gives class 0 a place, and the freed tracker
+      refills the empty internal slot. In cycle t + 1
+      class 0 may take and its aged head is chosen, but no
+      tracker is left for the grant. Without the
+      acceptance the grant would have had the fresh
+      candidate. It now waits for the next free that
+      internal flows do not take, up to H. This
+      contradicts 7.3, which says that new requests take
+      no tracker a due grant could use, and
+      microarchitecture 2.5, which says that no grant can
+      follow an acceptance made without the margins.
+Q7    The cost of the 32-tracker floor to classes 0 to 2    low       open                    open
+      is stated nowhere a user reads it. A class-0
+      workload can now hold 8 + 56 = 64 trackers instead
+      of 80. The memory-bound mix of 9.3 is all class 0,
+      and each of its requests holds a tracker for the
+      subordinate latency (mean 90 cycles) with the
+      pipeline and the mesh, about 110 cycles in
+      microarchitecture section 6. Its tracker limit is
+      then 64 / 110 = 0.58 lines per cycle, below the
+      Little's-law bound of 0.71 that 9.3 reports beside
+      it, where 80 trackers gave 0.73. Microarchitecture
+      section 6 still credits requests with all 112 pool
+      trackers (1.02 transactions per cycle), and
+      verification.rst still gives class 0 80 trackers (8
+      and 72) in the full build and 20 of 28 in the
+      reduced build, which are now 64 and 16.
+Q8    Section 7.3 computes its bounds with every            low       open                    open
+      reservation at its floor, but neither 7.3 nor the
+      QOS_RESERVE row says so. With
+      QOS_RESERVE.CLASS1 = 12, 52 trackers are shared and
+      class 0 may use 60, so 60 - 33 = 27 free in each
+      window. The 143 grants ahead take ceil(143 / 27) = 6
+      windows and the wait is 400 + 960 + 155 = 1,515 or
+      400 + 960 + 298 = 1,658 cycles. With
+      QOS_RESERVE.CLASS0 = 80 the reservations add up to
+      128 and nothing is shared. Classes 0 to 2 can then
+      fill 96 trackers, and under the QoS mix the 17th
+      class-3 request is retried with class 3 at 16 of its
+      32, because the pool is full.
+Q9    Section 7.1 says that the class-3 floor is one        low       open                    open
+      tracker for each of the 32 clusters, but its table
+      gives 8 in the reduced build, which serves clusters
+      0 to 31 as well. A checker built from the sentence
+      expects 32 there, more than the 22 trackers that the
+      reduced pool leaves beside the other floors. The
+      floor is NUM_TRACKERS / 4 in both builds.
+Q10   The class-3 paragraph of 7.3 retries class-3          low       open                    open
+      requests in three cases: the window in which another
+      class may take one of four or fewer free trackers,
+      internal flows holding the free trackers, and a
+      class-3 tracker handed to a back-invalidation. The
+      paragraph on where the bound cannot be shown then
+      says that while rx_req is the bottleneck class-3
+      requests are not retried unless internal flows hold
+      the free trackers. A class-3 request retried in the
+      first window at the start of a mix from idle
+      contradicts it, and its re-send meets
+      R = 4 + 2F + 2G.
+====  ====================================================  ========  ======================  ======================
