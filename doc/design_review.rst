@@ -616,12 +616,13 @@ P1    SF misses keep every internal tracker  medium    Not changed. Interface 7.
       back-invalidations and a class-3                 where the bounds cannot be
       retry is granted after more than 160             shown
       cycles
-P2    A class-0 retry aged at 600 cycles     medium    The class-3 floor is now 32,   c3_grant_run (full) has not
-      meets 143 grants and a run of 143                so 56 trackers are shared,     built a run of more than 14
-      grants that each wait a cycle for the            and the default age limit is   grants. perf_retry_convoy
-      response register, 1,538 cycles in               400. Interface 7.3 gives       measures the convoy (README)
-      all                                              1,355 and 1,498 cycles for
-                                                       the two cases
+P2    A class-0 retry aged at 600 cycles     medium    Not closed. The default age    c3_grant_run (full) has not
+      meets 143 grants and a run of 143                limit is now 400, but with     built a run of more than 12
+      grants that each wait a cycle for the            the class-3 floor of 32 and    grants. perf_retry_convoy
+      response register, 1,538 cycles in               the corrections of Q3 to Q5    measures the convoy (README)
+      all                                              interface 7.3 gives up to
+                                                       1,822 cycles (README known
+                                                       issue 5)
 P3    A cluster that re-sends its newest     medium    Section 5 and 4.13 now         The cluster model re-sends its
       retried request on each grant leaves             require the oldest retried     oldest. No checker watches the
       the oldest waiting without bound                 request of the granted class   choice
@@ -680,11 +681,11 @@ findings are given in the following table, with severity as in section 1.
 ====  ====================================================  ========  ======================  ======================
 ID    Failing case                                          Severity  Fix or reason for none  Coverage
 ====  ====================================================  ========  ======================  ======================
-Q1    A cluster's next class-3 request can reach the slice  high      open                    open
-      while the tracker of its last one still counts for
-      class 3. Take the full build at the floors under the
-      wide-set mix with the QoS mix of section 9.3.
-      Classes 0 to 2 hold their 24 reserved and all 56
+Q1    A cluster's next class-3 request can reach the slice  high      Not changed. Interface  c3_idle_starts retried
+      while the tracker of its last one still counts for              7.3 now lists the case  no class-3 request on
+      class 3. Take the full build at the floors under the            among those in which a  seeds 720 to 722
+      wide-set mix with the QoS mix of section 9.3.                   class-3 request is      (README known issue
+      Classes 0 to 2 hold their 24 reserved and all 56                retried                 14)
       shared trackers and have retries waiting. Class 3
       holds 32 trackers, one of them cluster 5's
       WriteUniqueFull (ExpCompAck 0, no snoops, line not
@@ -706,14 +707,14 @@ Q1    A cluster's next class-3 request can reach the slice  high      open      
       F = 98 flits ahead. Section 7.3 lists neither case
       and says that class-3 requests are not retried while
       rx_req is the bottleneck.
-Q2    The pool margin retries a class-3 request inside its  medium    open                    open
-      reservation while many trackers are free. Take the
-      full build at the floors. Classes 0 to 2 hold their
-      24 reserved and the 56 shared trackers and have
-      retries waiting. Class 3 holds 29 and has no retry,
-      so 109 requests hold trackers and the pool room is
-      3. Internal flows and the two internal slots hold 4
-      trackers, so the spare count is 15. In cycle t a
+Q2    The pool margin retries a class-3 request inside its  medium    The pool margin now     tb_th_ingress models
+      reservation while many trackers are free. Take the              applies only while the  the rule in its random
+      full build at the floors. Classes 0 to 2 hold their             reservations add up to  phases and holds a
+      24 reserved and the 56 shared trackers and have                 more than the pool      request at four pool
+      retries waiting. Class 3 holds 29 and has no retry,             (th_ingress_pool flags  places with the
+      so 109 requests hold trackers and the pool room is              it)                     reservations above the
+      3. Internal flows and the two internal slots hold 4                                     pool. No directed case
+      trackers, so the spare count is 15. In cycle t a                                        at the floors
       class-1 tracker in the shared part frees, so classes
       0 and 2 may take one, the pool room is 4 and the
       spare count 16. In cycle t + 1 a class-3 request at
@@ -727,10 +728,10 @@ Q2    The pool margin retries a class-3 request inside its  medium    open      
       could not have cost the grant its place. Section 7.3
       places the class-3 window only where four or fewer
       trackers are free.
-Q3    Sections 7.2 and 7.3 count at most 144 waiting        high      open                    open
-      retries (256 less the pool), which assumes that
-      every pool tracker holds a request. The 32 trackers
-      kept for class 3 hold only class-3 requests. Take
+Q3    Sections 7.2 and 7.3 count at most 144 waiting        high      Interface 7.2 and 7.3   none (arithmetic)
+      retries (256 less the pool), which assumes that                 now count 176 - c3
+      every pool tracker holds a request. The 32 trackers             waiting retries (236
+      kept for class 3 hold only class-3 requests. Take               reduced)
       the full build under any retry workload of section
       9.3 with every cluster holding 8 requests. With c3
       class-3 requests in trackers, classes 0 to 2 hold at
@@ -743,9 +744,9 @@ Q3    Sections 7.2 and 7.3 count at most 144 waiting        high      open      
       175 = 1,722 cycles, or 1,547 with the grants in
       consecutive cycles. The reduced build's figure of
       228 becomes 236, which the retry store still holds.
-Q4    The windows of 7.3 let every tracker outside the      high      open                    open
-      convoy free once in each H, but a tracker given to a
-      grant is held for the re-send before its flow
+Q4    The windows of 7.3 let every tracker outside the      high      Interface 7.3 now       none (arithmetic)
+      convoy free once in each H, but a tracker given to a            counts windows of H +
+      grant is held for the re-send before its flow                   16 cycles
       starts. Take the case of 7.3 with 31 such trackers
       of class 0's 64. In cycle 0 tracker A frees and is
       granted to an older aged retry. Its re-send is
@@ -759,21 +760,21 @@ Q4    The windows of 7.3 let every tracker outside the      high      open      
       its window. The class-3 sentence that every busy
       class-3 tracker frees within H has the same gap for
       a tracker held for a class-3 re-send.
-Q5    R is counted from the grant, but its 12 cycles cover  medium    open                    open
-      only the re-send's own trip. In cycle g the
-      PCrdGrant is loaded. It crosses the response mesh in
-      up to 4 cycles (section 9.2) and reaches the cluster
-      by cycle g + 5. With no delay at the cluster the
-      re-send then needs the 12 cycles of 7.3 and is
-      accepted in cycle g + 17, so R is at least 16 + 2G.
+Q5    R is counted from the grant, but its 12 cycles cover  medium    R is now 16 + 2G, and   The cluster model
+      only the re-send's own trip. In cycle g the                     section 9.2 states      re-sends on the
+      PCrdGrant is loaded. It crosses the response mesh in            that a cluster          grant's arrival
+      up to 4 cycles (section 9.2) and reaches the cluster            re-sends as soon as
+      by cycle g + 5. With no delay at the cluster the                the grant arrives. The
+      re-send then needs the 12 cycles of 7.3 and is                  run limit for class 3
+      accepted in cycle g + 17, so R is at least 16 + 2G.             is 12 grants
       The 1,498-cycle figure becomes 1,502 and the class-3
       figure 176, which lowers the run limit of C3 from 14
       grants to 12. Section 5 sets no time within which a
       cluster must re-send after a PCrdGrant, so R has no
       bound from the stated rules.
-Q6    The acceptance without margins rests on a flag of     medium    open                    open
-      the cycle before and cannot see a free in its own
-      cycle. Take the full build at the floors. In the
+Q6    The acceptance without margins rests on a flag of     medium    Not changed. Interface  none
+      the cycle before and cannot see a free in its own               7.3 now states the
+      cycle. Take the full build at the floors. In the                case
       cycle before t classes 0 to 2 each hold their
       reservation, the shared part is full and every one
       of them has retries waiting, so no waiting class may
@@ -795,10 +796,10 @@ Q6    The acceptance without margins rests on a flag of     medium    open      
       no tracker a due grant could use, and
       microarchitecture 2.5, which says that no grant can
       follow an acceptance made without the margins.
-Q7    The cost of the 32-tracker floor to classes 0 to 2    low       open                    open
-      is stated nowhere a user reads it. A class-0
-      workload can now hold 8 + 56 = 64 trackers instead
-      of 80. The memory-bound mix of 9.3 is all class 0,
+Q7    The cost of the 32-tracker floor to classes 0 to 2    low       The README lists the    make perf
+      is stated nowhere a user reads it. A class-0                    cost (known issue 15),  (perf_retry_wide,
+      workload can now hold 8 + 56 = 64 trackers instead              and verification.rst    perf_retry_hot)
+      of 80. The memory-bound mix of 9.3 is all class 0,              gives the new shares
       and each of its requests holds a tracker for the
       subordinate latency (mean 90 cycles) with the
       pipeline and the mesh, about 110 cycles in
@@ -811,11 +812,11 @@ Q7    The cost of the 32-tracker floor to classes 0 to 2    low       open      
       verification.rst still gives class 0 80 trackers (8
       and 72) in the full build and 20 of 28 in the
       reduced build, which are now 64 and 16.
-Q8    Section 7.3 computes its bounds with every            low       open                    open
-      reservation at its floor, but neither 7.3 nor the
-      QOS_RESERVE row says so. With
-      QOS_RESERVE.CLASS1 = 12, 52 trackers are shared and
-      class 0 may use 60, so 60 - 33 = 27 free in each
+Q8    Section 7.3 computes its bounds with every            low       Interface 7.3 now says  none (arithmetic)
+      reservation at its floor, but neither 7.3 nor the               that its figures take
+      QOS_RESERVE row says so. With                                   every reservation at
+      QOS_RESERVE.CLASS1 = 12, 52 trackers are shared and             its floor and grow
+      class 0 may use 60, so 60 - 33 = 27 free in each                above it
       window. The 143 grants ahead take ceil(143 / 27) = 6
       windows and the wait is 400 + 960 + 155 = 1,515 or
       400 + 960 + 298 = 1,658 cycles. With
@@ -824,17 +825,17 @@ Q8    Section 7.3 computes its bounds with every            low       open      
       fill 96 trackers, and under the QoS mix the 17th
       class-3 request is retried with class 3 at 16 of its
       32, because the pool is full.
-Q9    Section 7.1 says that the class-3 floor is one        low       open                    open
-      tracker for each of the 32 clusters, but its table
-      gives 8 in the reduced build, which serves clusters
-      0 to 31 as well. A checker built from the sentence
+Q9    Section 7.1 says that the class-3 floor is one        low       Section 7.1 now says    none (wording)
+      tracker for each of the 32 clusters, but its table              that the one tracker
+      gives 8 in the reduced build, which serves clusters             per cluster holds in
+      0 to 31 as well. A checker built from the sentence              the full build
       expects 32 there, more than the 22 trackers that the
       reduced pool leaves beside the other floors. The
       floor is NUM_TRACKERS / 4 in both builds.
-Q10   The class-3 paragraph of 7.3 retries class-3          low       open                    open
-      requests in three cases: the window in which another
-      class may take one of four or fewer free trackers,
-      internal flows holding the free trackers, and a
+Q10   The class-3 paragraph of 7.3 retries class-3          low       Section 7.3 now gives   none (wording)
+      requests in three cases: the window in which another            the three retry cases
+      class may take one of four or fewer free trackers,              once and refers to
+      internal flows holding the free trackers, and a                 them
       class-3 tracker handed to a back-invalidation. The
       paragraph on where the bound cannot be shown then
       says that while rx_req is the bottleneck class-3

@@ -1628,8 +1628,8 @@ take a tracker when all of the following hold:
   part.
 
 The reservation of each class is the larger of its register value and its
-hardware floor. The class-3 floor is one tracker for each of the 32
-clusters. The values are given in the following table.
+hardware floor. In the full build the class-3 floor is one tracker for
+each of the 32 clusters. The values are given in the following table.
 
 ==========================  =========  ===========  ==========================
 Item                        Full       Reduced      Notes
@@ -1715,31 +1715,36 @@ queue, taking the classes in turn and the clusters of a class in turn. The
 age of a moved retry counts from the cycle in which it is moved. A grant
 names only a class and a cluster, so a retry in overflow keeps its place
 within its cluster and loses only its order against other clusters. Under
-the workloads of section 9.3 at most 144 retries wait in the full build and
-228 in the reduced build, so the overflow is never used there.
+the workloads of section 9.3 at most 176 retries wait in the full build and
+236 in the reduced build (section 7.3), so the overflow is never used there.
 
 7.3 Retry bounds
 ----------------
 
 The bounds are computed for the full build under the workloads of section
-9.3 with these figures: every cluster keeps at most 8 requests outstanding
-and at most one per line, so at most 256 requests exist and at most 144
-retries wait (256 minus the ingress pool). A flow that does not wait behind another on its
-line holds its tracker at most H = 160 cycles (a memory read or write at 120
-cycles of subordinate latency, plus the pipeline, the mesh and CompAck). A
-tracker handed to a back-invalidation when it frees (section 7.2) stays
-busy for its class for that flow as well, which H does not include.
+9.3, with every reservation at its floor. Every cluster keeps at most 8
+requests outstanding and at most one per line, so at most 256 requests
+exist. Classes 0 to 2 can hold at most 80 trackers, so with c3 class-3
+requests in trackers at most 176 - c3 retries wait. A flow that does not
+wait behind another on its line holds its tracker at most H = 160 cycles (a
+memory read or write at 120 cycles of subordinate latency, plus the
+pipeline, the mesh and CompAck). A tracker given to a grant is held for the
+re-send before its flow starts, and a tracker handed to a back-invalidation
+when it frees (section 7.2) stays busy for its class for that flow as well.
+H includes neither.
 
-A re-send is accepted as soon as it reaches the head of the receive buffer,
-which takes it at most 12 cycles (4 in the mesh and 8 flits ahead of it) when
-nothing ahead of it stalls. A new request ahead of it is neither accepted
-nor retried in a cycle in which a PCrdGrant is loaded, and one that must be
-retried also waits for the response register, which the slice shares
-round-robin with the trackers' responses. The re-send can therefore also
-wait for the rest of a run of grants, up to 2 cycles for each grant. A run
-holds at most the retries that were waiting when it began, because no
-RetryAck is sent during it, so G grants after the re-send's own add at most
-2G cycles. The re-send term is R = 12 + 2G cycles.
+The PCrdGrant reaches the cluster within 4 cycles, and the cluster re-sends
+at once (section 9.2). The re-send is accepted as soon as it reaches the
+head of the receive buffer, which takes it at most 12 cycles (4 in the mesh
+and 8 flits ahead of it) when nothing ahead of it stalls. A new request
+ahead of it is neither accepted nor retried in a cycle in which a PCrdGrant
+is loaded, and one that must be retried also waits for the response
+register, which the slice shares round-robin with the trackers' responses.
+The re-send can therefore also wait for the rest of a run of grants, up to
+2 cycles for each grant. A run holds at most the retries that were waiting
+when it began, because no RetryAck is sent during it, so G grants after the
+re-send's own add at most 2G cycles. The re-send term is R = 16 + 2G
+cycles.
 
 The 12 cycles hold only while rx_req keeps up with the request mesh. rx_req
 takes at most one flit per cycle, and the mesh passes the flits waiting for
@@ -1748,40 +1753,55 @@ re-send therefore also waits for every request flit sent to the slice before
 it. Each flit ahead takes one cycle, or two when it is retried and the
 response register goes to a tracker's response first. With F flits ahead of
 the re-send in the mesh and the receive buffer, the re-send term becomes
-R = 4 + 2F + 2G cycles. Every cluster keeps at most 8 requests outstanding,
+R = 8 + 2F + 2G cycles. Every cluster keeps at most 8 requests outstanding,
 so F is at most 255, and R alone can then exceed 200 cycles. The bounds
-below use R = 12 + 2G and so assume that rx_req keeps up.
+below use R = 16 + 2G and so assume that rx_req keeps up.
 
 Class 3. Every cluster has at most one class-3 request outstanding, so at
-most 32 exist, and the class-3 reservation holds 32 trackers. A new class-3
-request therefore finds its class below its reservation with no class-3
-retry waiting. It is accepted whatever retries of other classes wait
-(section 7.2) unless one of those classes may still take a tracker while
-four or fewer are free. Such a class is granted the next free trackers
-within a few cycles, and it can hold a class-3 request back only for as
-long. Under these workloads a class-3 request is therefore retried only in
-that window, when no tracker is free because internal flows hold them, or
-when its class has reached its reservation because a freed class-3 tracker
-went to a back-invalidation (section 7.2). Within any window of H cycles every busy
-class-3 tracker frees, so such a retry is granted within H cycles and
-accepted within H + R cycles, 172 cycles when its re-send meets no run of
-grants, unless those frees go to back-invalidations as well.
+most 32 exist at the clusters, and the class-3 reservation holds 32
+trackers. A new class-3 request normally finds its class below its
+reservation with no class-3 retry waiting, and it is then accepted whatever
+retries of other classes wait (section 7.2). It is retried in three cases:
+
+* A class with an ungranted retry may take a tracker while four or fewer
+  trackers not offered to internal flows are free, or while the
+  reservations add up to more than the pool and four or fewer pool places
+  are left. The next free that internal flows do not take goes to that
+  class's grant and ends the window.
+* No tracker is free, because internal flows hold them.
+* Its class has reached its reservation, because a freed class-3 tracker
+  went to a back-invalidation, or because the tracker of its cluster's
+  previous class-3 request is still finishing after the cluster saw that
+  request complete (a write waiting for the subordinate's DBIDResp, or a
+  read waiting for its CompAck).
+
+Such a retry is granted when a class-3 tracker frees, within H cycles when
+no class-3 tracker is held for a re-send or a back-invalidation, and it is
+accepted within H + R cycles, 176 cycles when its re-send meets no run of
+grants. The 200-cycle target holds for it while rx_req keeps up and the
+run it meets holds at most 12 grants.
 
 Any class. Take any retry. It becomes aged 400 cycles after its RetryAck.
 Once it is aged, only older aged retries are granted ahead of it out of the
 trackers it could use. A younger retry of another class goes ahead only
 while the retry's own class cannot take a tracker, and then takes one from
-its own reservation. At most 143 other retries wait, so at most 143 grants
+its own reservation. At most 175 other retries wait, so at most 175 grants
 are made ahead of it. A class-0 retry may use the 56 shared trackers and its
 own 8. Under the convoy at most 33 trackers wait behind the hot line, so at
-least 64 - 33 = 31 of them free in every window of H. The 143 grants ahead
-take at most ceil(143 / 31) = 5 windows, 800 cycles. The wait is therefore
-at most 400 + 800 + R cycles. With G at most 143 that is 1,355 cycles when
-the grants leave in consecutive cycles and 1,498 cycles when every grant
-waits a cycle for a tracker's response, inside the 1,500-cycle target. The
-same figures hold for classes 1 and 2. Taking aged retries oldest first is
-what bounds the grants ahead. If the highest aged class went first instead,
-a class-0 retry could wait behind every class-1 retry that aged after it.
+least 64 - 33 = 31 of them free in every window of H + 16 = 176 cycles, the
+extra 16 being the hold of a granted tracker before its re-send arrives. The
+175 grants ahead take at most ceil(175 / 31) = 6 windows, 1,056 cycles, and
+the wait is at most 400 + 1,056 + R cycles. With G at most 175 that is
+1,647 cycles when the grants leave in consecutive cycles and 1,822 cycles
+when every grant waits a cycle for a tracker's response. The same figures
+hold for classes 1 and 2. These worst cases exceed the 1,500-cycle target,
+so the target cannot be shown from these rules alone. They need every
+cluster to hold 8 requests, no class-3 request in a tracker and every
+tracker outside the convoy granted in every window. With the class-3
+reservation full (c3 = 32), 143 grants ahead take 5 windows and the wait is
+at most 1,439 or 1,582 cycles. Taking aged retries oldest first is what
+bounds the grants ahead. If the highest aged class went first instead, a
+class-0 retry could wait behind every class-1 retry that aged after it.
 
 New requests. A new request takes a tracker past a waiting retry of another
 class only from its own reservation, or while more than four trackers are
@@ -1791,27 +1811,29 @@ that class may take one. While the margin holds, a due grant always finds a
 tracker and waits only for the response register, in which a PCrdGrant goes
 ahead of a RetryAck or an error response. While four or fewer are free and
 a waiting class may take one, every freed tracker that internal flows do not
-take goes to a retry ahead of new requests, as the figures above assume.
-The acceptance of new requests therefore adds no grant ahead of a retry and
-takes no tracker that a due grant could use.
+take goes to a retry ahead of new requests. One case escapes the margin. A
+request that passes by its reservation in a cycle in which no waiting class
+may take a tracker can take the fresh tracker while a free in the same
+cycle gives a waiting class room and refills an internal slot. That class's
+grant then waits for the next free that internal flows do not take.
 
-Where the bound cannot be shown. The figures above assume that no flit waits
-in the mesh for rx_req and that flows do not wait behind their line. While
-rx_req is the bottleneck, a re-send waits R = 4 + 2F + 2G cycles, and
+Where the bounds cannot be shown. The figures above assume that no flit
+waits in the mesh for rx_req and that flows do not wait behind their line.
+While rx_req is the bottleneck, a re-send waits R = 8 + 2F + 2G cycles, and
 neither target can be shown for a retry whose re-send meets many flits. This
 happens when a retry mix of section 9.3 starts from idle, because every
 cluster sends its first 8 requests together and many of them are retried,
 and later in a run whenever new requests queue in the mesh ahead of a
-re-send. Class-3 requests are not retried in that case unless internal
-flows hold the free trackers. Nor can either bound be shown while SF misses
-keep every internal tracker busy, because a freed tracker of any class then
-goes to a waiting back-invalidation (section 7.2) and the frees counted
-above arrive later. Then a class-3 request can also be retried. Outside the
-workloads of section 9.3, a cluster that keeps more than one class-3 request
-outstanding can exceed the class-3 reservation, and its retries are bounded
-only as in the paragraph above on any class. The testbench measures the
-bound on every workload, and a miss is reported against the unchanged
-target.
+re-send. It applies to a class-3 request retried in one of the three cases
+above. Nor can either bound be shown while SF misses keep every internal
+tracker busy, because a freed tracker of any class then goes to a waiting
+back-invalidation (section 7.2) and the frees counted above arrive later.
+With reservations programmed above their floors, the shared part and the
+frees in each window shrink and the figures grow. Outside the workloads of
+section 9.3, a cluster that keeps more than one class-3 request outstanding
+can exceed the class-3 reservation, and its retries are bounded only as in
+the paragraph above on any class. The testbench measures the bounds on
+every workload, and a miss is reported against the unchanged target.
 
 8. Registers
 ============
@@ -1935,8 +1957,9 @@ follows the data within 4 cycles. A write gets DBIDResp 2 to 6 cycles after
 the request, and its latency runs from the data to Comp. Mesh links deliver
 each flit 2 to 4 cycles after it is sent and return credits without extra
 stalls in measurement runs. Flits waiting for rx_req are passed to it in the
-order they were sent. Every cluster keeps at most 8 requests
-outstanding and at most one per line. Seeds are chosen by the testbench and
+order they were sent. A cluster re-sends its oldest retried request of a
+class as soon as a PCrdGrant of that class reaches it. Every cluster keeps
+at most 8 requests outstanding and at most one per line. Seeds are chosen by the testbench and
 printed with each result.
 
 Throughput counts each line once: CompData flits sent by the slice on

@@ -1606,7 +1606,10 @@ each way. With 64 downstream entries and a mean subordinate latency of 90
 cycles, traffic that reaches memory is held to about 0.71 lines per cycle by
 Little's law, so the 0.85 target is met by SLC-served traffic. Requests use
 only the ingress pool, and its 112 trackers held for about 110 cycles each
-support about 1.02 transactions per cycle. A
+support about 1.02 transactions per cycle. One class can hold only its
+reservation and the shared part, 64 trackers for each of classes 0 to 2 at
+the floors, so traffic of one low class is held to about 0.58 transactions
+per cycle. A
 write-back entry lives about 20 cycles while a downstream entry is free,
 because the subordinate's DBIDResp comes 2 to 6 cycles after the request
 (interface section 9.2) and the entry is released when its data is sent, so

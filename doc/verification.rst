@@ -1292,7 +1292,7 @@ fill SLC sets 64 to 95 with dirty lines, and from then on each keeps one
 WriteUniqueFull open to a fresh line of those sets, so every write makes a
 dirty SLC victim. Consecutive lines go to consecutive sets, and therefore to
 every tag bank, data bank and DDR subordinate in turn. The clusters use the
-four QoS classes in turn, because class 0 alone can hold only 20 of the 28
+four QoS classes in turn, because class 0 alone can hold only 16 of the 28
 request trackers of the reduced build. The subordinates answer each write
 with one CompDBIDResp, which interface section 4.14 allows. With DBIDResp
 and Comp sent apart, every victim takes two rx_rsp flits, so rx_rsp alone
@@ -1721,8 +1721,8 @@ retries per accepted request (6,598 retries over 6,725 requests in the whole
 run), with 35.3 of 128 trackers busy on average (50 at most) and 31.8 of 64
 downstream entries (45 at most). The worst request took 1,068 cycles. A new
 request is retried only while its class room or the free trackers are four
-or fewer. Every request of the mix is of class 0, which may hold 80
-trackers (its reservation of 8 and the shared 72). The grant rows show
+or fewer. Every request of the mix is of class 0, which may hold 64
+trackers (its reservation of 8 and the shared 56). The grant rows show
 40.3 class-0 grants awaiting their re-send on average (56 at most), so with
 the 35.3 busy trackers the class stayed at its four-tracker margin. A
 re-send reached rx_req 136.5 cycles after its grant on average. Of these,
