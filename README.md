@@ -117,46 +117,40 @@ Verilog, whose pin list does not match its LEF.
 
 Each figure names the target that produced it and the RTL it was measured
 on. "This RTL" is this release. "Previous RTL" is the release before it,
-which differs from this one in th_ingress (retry overflow counts, the Size-6
-offset check, the answer to WriteEvictOrEvict and the start of the error
-responder's time-out), th_snoop (multicast snoops with any credit held),
-th_dat_route and th_rsp_route (steering by TxnID), th_mem and th_tracker
-(the report of a request leaving on tx_req, and the snoops of copy-back
-CleanSh forms that lost their line), th_mem again (the write-back pool's
-error report from flops), th_atomic (the ALU's sum and compare in 32-bit
-halves), th_regs (a thirteenth error lane) and th_home (the reset pipeline
-and the gated outputs). "Earlier RTL" is older
+which differs from this one in th_ingress and th_home (the class-3
+reservation floor of one tracker per cluster and the admission of new
+requests inside their own reservation past other classes' retries) and
+th_regs (the reset value of RETRY_AGE). "Earlier RTL" is older
 than that. Timing and size come from ASAP7 synthesis with a pre-placement
 estimate at the slow corner and no wire load. The synthesis figures of this
 RTL include the reset paths from `i_rst_n`, the port register and the unit
 copies, and leave out only the net from each copy into the flops of its own
 unit, as described under Build and test. The performance figures were taken on this RTL by `make perf`, with the
-subordinate model's write timing of known issue 12. Its full-build binary was
-the one `make acceptance` had just built with the same flags, and every
-workload passed its checks.
+subordinate model's write timing of known issue 12, and every workload passed
+its checks.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Uncontended SLC read hit, request flit to CompData | at most 14 cycles | 14 cycles, this RTL in `.ci/run` (13 cycles before the register on the ingress head, earlier RTL) | `make test` (slc_hit_latency) |
+| Uncontended SLC read hit, request flit to CompData | at most 14 cycles | 14 cycles, this RTL (13 cycles before the register on the ingress head, earlier RTL) | `make test` (slc_hit_latency) |
 | DCT forwarding snoop, request flit to snoop flit, alone and during a back-invalidation that snoops all 32 clusters, the read sent at every offset through the broadcast | at most 8 cycles | 8 cycles alone and at most 8 over 41 offsets, on both builds, this RTL | `make test` (dct_latency, full and reduced) |
-| 50/50 read/write mix, SLC-resident hot set, lines at the requesters | at least 0.85 lines per cycle | 0.869 lines per cycle, this RTL (0.975 on earlier RTL) | `make perf` (perf_mix) |
+| 50/50 read/write mix, SLC-resident hot set, lines at the requesters | at least 0.85 lines per cycle | 0.870 lines per cycle, this RTL (0.975 on earlier RTL) | `make perf` (perf_mix) |
 | 50/50 read/write mix over twice the SLC, misses and dirty victims reaching the subordinates | at least 0.85 lines per cycle | 0.708 lines per cycle, no retry, 62.9 of 64 downstream entries busy, this RTL (missed, known issue 6) | `make perf` (perf_mix_spill) |
-| Longest wait from first retry, classes 0, 1 and 2, hot set, wide set and single-line convoy | 1,500 cycles | 155, 155, 152 (hot); 170, 163, 148 (wide); 569, 218, 207 (convoy), this RTL | `make perf` (perf_retry_hot, perf_retry_wide, perf_retry_convoy) |
-| Longest wait from first retry, class 3 | 200 cycles | 128 cycles over 297 class-3 retries with every cluster keeping one class-3 request open (classes 0 to 2: 154, 142, 141), this RTL. The wide set retried no class-3 request (known issue 5) | `make perf` (perf_retry_top, perf_retry_wide) |
-| SLC hit under memory-bound load, longest, not retried | at most 160 cycles | 33 cycles over 60 hits (1,905 retried hits waited up to 643), this RTL | `make perf` (perf_mem_hit) |
-| 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.295 lines per cycle, 1.00 retries per accepted request, 31.8 of 64 downstream entries busy, 40.3 class-0 grants awaiting their re-send on average (56 at most), this RTL (known issue 6) | `make perf` (perf_mem_bound) |
+| Longest wait from first retry, classes 0, 1 and 2, hot set, wide set and single-line convoy | 1,500 cycles | 475, 249, 230 (hot); 554, 274, 221 (wide); 527, 442, 208 (convoy), this RTL. With the class-3 reservation of 32, classes 0 to 2 hold fewer trackers and are retried more often (known issue 15) | `make perf` (perf_retry_hot, perf_retry_wide, perf_retry_convoy) |
+| Longest wait from first retry, class 3 | 200 cycles | 139 cycles over 461 class-3 retries with every cluster keeping two class-3 requests open, beyond the one of interface section 9.3 (classes 0 to 2: 170, 154, 150), this RTL. The hot set, wide set and convoy retried no class-3 request, and c3_idle_starts retried none over 24 starts from idle on each of three seeds (known issues 5 and 14) | `make perf` (perf_retry_top), `make test` (c3_idle_starts) |
+| SLC hit under memory-bound load, longest, not retried | at most 160 cycles | 31 cycles over 24 hits (1,910 retried hits waited up to 695), this RTL | `make perf` (perf_mem_hit) |
+| 50/50 mix over 2^24 lines | none (0.71 bound from 64 downstream entries) | 0.296 lines per cycle, one retry per accepted request, 31.9 of 64 downstream entries busy, 24.2 class-0 grants awaiting their re-send on average (44 at most), this RTL (known issue 6) | `make perf` (perf_mem_bound) |
 | Copy-backs that evict dirty SLC lines | none | 0.269 data flits per cycle, this RTL (0.275 on earlier RTL) | `make perf` (perf_copy_back) |
-| Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,320 cycles (interface section 8) | 232 cycles (reduced) and 202 cycles (full) (maint_busy_line); with dirty victims from 24 clusters, 199 cycles (reduced) and 232 cycles (full), with 1,127 and 1,432 victim write-backs in the 2,000 cycles after the command against the one per two cycles the test requires (maint_busy_line_victims), previous RTL in `.ci/run` | `make test` (maint_busy_line, maint_busy_line_victims) |
-| Set/way clean of a dirty line whose write-back Comp is held 400 cycles | BUSY set until the Comp reaches rx_rsp, then clear within 8 cycles (interface section 8) | BUSY set at every poll before the Comp, and read clear 6 to 8 cycles after it, APB read included, on both builds, previous RTL | `make test` (maint_busy_wb) |
-| Set/way clean, then clean and invalidate, of an idle dirty line with every write-back entry taken | BUSY clear within 1,120 cycles (interface section 8, no cluster on the line) | 382 and 373 cycles (reduced, 16 entries) and 358 and 358 cycles (full, 32 entries) after the command, the first entry freed 111 and 91 cycles after it and taken by the command's write-back, previous RTL in `.ci/run` | `make test` (maint_pool_full) |
-| Random requests from 32 clusters, hot set (full build) and wide set (full and reduced builds), every read checked | 200,000 per set, every opcode | pass on this RTL: 200,016 requests on the hot set and 202,209 on the wide set (four shards of about 50,000 each), 150,309 reads checked and 803,040 transactions sequence-checked, SF superset and final image clean in every shard, in 11 minutes with both builds taken from the compiler cache | `make acceptance` |
-| Worst slack at 2.22 ns, reduced build | 0 ps (aim 200 ps before placement) | +172.0 ps, TNS 0, from `i_psel` through th_regs to `o_prdata`, port to port within the two port budgets. th_atomic's ALU into its result FIFO, which missed by 5.8 ps before its sum and compare were split, has +198.0 ps. The worst reset path runs from `i_rst_n` through the output gate to `o_irq` with +279.3 ps, and paths from the port register and the unit copies have at least +1,088.6 ps. This RTL (known issue 1) | `make synth` (reduced build) |
-| Worst slack at 2.22 ns, units of the data path alone, reduced size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_dat_route +777.4 ps from a register to an output, th_mem +226 ps, th_dbuf +386.4 ps, previous RTL | `syn/synth.sh` per unit |
-| Worst slack at 2.22 ns, units of the pipeline alone at the full size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_sf +39.1 ps from `i_p0_addr` into a tag macro address; th_slc +113.5 ps; th_hazard +344.4 ps; th_ingress +176.5 ps from `i_rsp_ready` into the pool's shared count (+171.1 ps at the reduced size), th_ingress on this RTL and the others on previous RTL (known issue 1) | `syn/synth.sh` per unit |
-| Worst slack at 2.22 ns, tracker units alone, with the SDC's port budgets | 0 ps (aim 200 ps) | th_tracker +122.7 ps at the reduced size (44,816 cells) from the SF presence of the P2 pass into a flop, previous RTL, and +60.8 ps at the full size (154,763 cells) from the line buffer's full flag into the downstream command, earlier RTL (known issue 2); th_trk_store +892.3 ps reduced and +351.9 ps full (17 register-file macros), previous RTL | `syn/synth.sh` per unit |
-| Worst slack at 2.22 ns, full build | 0 ps | +179.7 ps, TNS 0, on the same APB path as the reduced build, and +198.0 ps on th_atomic's ALU into its result FIFO. The P0 launch from the tracker's replay pick into the SF tag macro address has +192.4 ps. The worst reset path is the same as in the reduced build (+279.3 ps from `i_rst_n` to `o_irq`), this RTL | `make synth` |
-| Reduced build size | 50,000 cells per unit | 437,301 cells, 70,858 flops, 155 macros. Every unit is under the limit, the largest being th_slc (47,898 cells), th_tracker (45,216) and th_trk_store (42,289), this RTL | `make synth` (reduced build) |
-| Full build size | | 746,097 cells, 112,180 flops, 422 macros. The largest units are th_tracker (154,460 cells), th_dbuf (112,807), th_hazard (96,464) and th_snoop (87,262), this RTL | `make synth` |
+| Set/way clean and invalidate of a line kept busy by six clusters | BUSY clear within 2,320 cycles (interface section 8) | 232 cycles (reduced) and 202 cycles (full) (maint_busy_line); with dirty victims from 24 clusters, 169 cycles (reduced) and 238 cycles (full), with 1,080 and 1,442 victim write-backs in the 2,000 cycles after the command against the one per two cycles the test requires (maint_busy_line_victims), this RTL | `make test` (maint_busy_line, maint_busy_line_victims) |
+| Set/way clean of a dirty line whose write-back Comp is held 400 cycles | BUSY set until the Comp reaches rx_rsp, then clear within 8 cycles (interface section 8) | BUSY set at every poll before the Comp, and read clear 6 to 8 cycles after it, APB read included, on both builds, this RTL | `make test` (maint_busy_wb) |
+| Set/way clean, then clean and invalidate, of an idle dirty line with every write-back entry taken | BUSY clear within 1,120 cycles (interface section 8, no cluster on the line) | 370 and 379 cycles (reduced, 16 entries) and 361 and 361 cycles (full, 32 entries) after the command, the first entry freed 105 and 107 (reduced) and 93 and 91 (full) cycles after it and taken by the command's write-back, this RTL | `make test` (maint_pool_full) |
+| Random requests from 32 clusters, hot set (full build) and wide set (full and reduced builds), every read checked | 200,000 per set, every opcode | pass on this RTL in all 12 shards: 200,027 requests on the hot set (full), 202,231 on the wide set (full) and 202,227 on the wide set (reduced), four shards of about 50,000 each, 232,484 reads checked and 1,069,076 transactions sequence-checked, SF superset and final image clean in every shard. Every request opcode of interface table 2.2 was sent on each set and build. Exclusive pairs passed 725 to 824 times per wide-set shard and never on the hot set (known issue 11) | `make acceptance` |
+| Worst slack at 2.22 ns, reduced build | 0 ps (aim 200 ps before placement) | +230.1 ps, TNS 0, from `i_psel` through th_regs to `o_prdata`, port to port within the two port budgets. The worst path inside a unit is th_atomic's ALU into its result FIFO with +294.8 ps. The worst reset path runs from `i_rst_n` through the output gate to `o_irq` with +279.3 ps. This RTL | `make synth` (reduced build) |
+| Worst slack at 2.22 ns, units of the data path alone, reduced size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_dat_route +777.4 ps from a register to an output, th_mem +226 ps, th_dbuf +386.4 ps, earlier RTL | `syn/synth.sh` per unit |
+| Worst slack at 2.22 ns, units of the pipeline alone at the full size, with the SDC's port budgets | 0 ps (aim 200 ps) | th_sf +39.1 ps from `i_p0_addr` into a tag macro address; th_slc +113.5 ps; th_hazard +344.4 ps; th_ingress +78.3 ps from `i_rsp_ready` into the pool's counts (+160.5 ps at the reduced size), th_ingress on this RTL and the others on earlier RTL (known issue 1) | `syn/synth.sh` per unit |
+| Worst slack at 2.22 ns, tracker units alone, with the SDC's port budgets | 0 ps (aim 200 ps) | th_tracker +122.7 ps at the reduced size (44,816 cells) from the SF presence of the P2 pass into a flop, earlier RTL, and +60.8 ps at the full size (154,763 cells) from the line buffer's full flag into the downstream command, earlier RTL (known issue 2); th_trk_store +892.3 ps reduced and +351.9 ps full (17 register-file macros), earlier RTL | `syn/synth.sh` per unit |
+| Worst slack at 2.22 ns, full build | 0 ps | +191.4 ps, TNS 0, on the same APB path as the reduced build. Inside the units the worst are th_ingress with +211.2 ps from a tracker's step register into the pool's counts, th_dbuf with +259.4 ps and th_sf with +277.8 ps from a tag bank into a flop. The worst reset path is the same as in the reduced build (+279.3 ps from `i_rst_n` to `o_irq`), this RTL | `make synth` |
+| Reduced build size | 50,000 cells per unit | 438,643 cells, 70,860 flops, 155 macros. Every unit is under the limit, the largest being th_slc (47,839 cells), th_tracker (44,923) and th_trk_store (42,344), this RTL | `make synth` (reduced build) |
+| Full build size | | 747,797 cells, 112,182 flops, 422 macros. The largest units are th_tracker (154,858 cells), th_dbuf (112,807), th_hazard (96,364) and th_snoop (86,946), this RTL | `make synth` |
 | Layout, reduced build, unit by unit | every net routed, no DRC, no negative slack at WC and BC | Clean on this RTL: th_rsp_route (2,482 cells): setup +532.0 ps, hold +41.1 ps; th_regs (8,759 cells): +142.6 ps, +20.8 ps; th_snoop (34,972 cells): +403.9 ps, +28.9 ps; th_tracker (43,966 cells): +204.3 ps, +6.0 ps; th_mem (34,735 cells, 17 macros): +120.4 ps, +1.1 ps. Clean on previous RTL and unchanged since: th_rsp_tx (483 cells): +152.4 ps, +31.2 ps; th_dat_tx (6,597 cells, die sized for its ports): +108.9 ps, +11.2 ps; th_hazard (30,277 cells): +146.8 ps, +8.4 ps; th_excl (17,489 cells): +85.9 ps, +15.1 ps. Each has TNS 0, 0 DRC and 0 unrouted nets. Clean on previous RTL and changed since, not laid out again: th_dat_route (30,996 cells): +409.9 ps, +35.6 ps; th_ingress (28,215 cells): +218.9 ps, +13.2 ps; th_atomic (40,392 cells): +166.5 ps, +27.7 ps. Four units have never been laid out clean (known issue 3) | `make pnr UNIT=...` |
 | Synthesized reduced netlist from X in Icarus | every control output known after reset, one transaction correct | pass after 208 cycles: ID, BUILD and CTRL registers and one ReadShared served from memory, on the netlist of this RTL's reduced build | `make gate` |
 | `make formal` | every proof and mirror passes | 8 of 8 rows pass in `.ci/run` on this RTL, every proof unbounded (the ingress pool by k-induction at k = 2, the rest by PDR), th_hazard at two trackers with the maintenance input driven and its cover reached at depth 13 | `make formal` |
@@ -171,17 +165,18 @@ workload passed its checks.
 Each line gives the issue and its reason. Each failing test is listed as
 xfail in `dv/tests/cases/top_tests.txt` with its reason.
 
-1. On this RTL the reduced build meets 2,220 ps before placement by 172.0 ps and the full build by 179.7 ps, both on the APB read from `i_psel` to `o_prdata`, short of the 200 ps aim for the reduced build. Synthesized alone with the SDC's port budgets, th_sf at the full size has +39.1 ps from `i_p0_addr` into the tag macro address, because one gate drives the address pins of 20 macros with no buffer tree in the estimate, and th_ingress has +176.5 ps at the full size and +171.1 ps at the reduced size from `i_rsp_ready` through the grant into the pool's shared count.
-2. th_tracker meets the clock alone with +122.7 ps at the reduced size on previous RTL, short of the 200 ps aim. Its first layout missed by 13.1 ps after global routing on the input-to-output path from `i_dbuf_full` to `o_mem_cmd`, so the full flags now reach the opcode from a flop copy. The full size had +60.8 ps on that path before the change and has not been synthesized alone since. With the internal tracker taken at P3 from a flop, a pass right behind a taking pass parks on trackers. perf_mix reaches 0.869 lines per cycle on this RTL against 0.975 on earlier RTL, with the ingress stage held by a pass to the same set in 12.8% of cycles (0.5% on earlier RTL), and no run separates the effect of this change. The register on the ingress head adds a cycle, so the uncontended SLC hit and the DCT snoop take 14 and 8 cycles, exactly their limits.
+1. On this RTL the reduced build meets 2,220 ps before placement by 230.1 ps and the full build by 191.4 ps, both on the APB read from `i_psel` to `o_prdata`, so the full build is short of the 200 ps aim. The margin of this path moves by up to 60 ps between syntheses of nearly the same RTL (172.0 and 179.7 ps on previous RTL). Synthesized alone with the SDC's port budgets, th_sf at the full size has +39.1 ps from `i_p0_addr` into the tag macro address on earlier RTL, because one gate drives the address pins of 20 macros with no buffer tree in the estimate, and th_ingress has +78.3 ps at the full size and +160.5 ps at the reduced size from `i_rsp_ready` through the grant into the pool's counts, this RTL.
+2. th_tracker meets the clock alone with +122.7 ps at the reduced size on earlier RTL, short of the 200 ps aim. Its first layout missed by 13.1 ps after global routing on the input-to-output path from `i_dbuf_full` to `o_mem_cmd`, so the full flags now reach the opcode from a flop copy. The full size had +60.8 ps on that path before the change and has not been synthesized alone since. With the internal tracker taken at P3 from a flop, a pass right behind a taking pass parks on trackers. perf_mix reaches 0.870 lines per cycle on this RTL against 0.975 on earlier RTL, with the ingress stage held by a pass to the same set in 12.8% of cycles (0.5% on earlier RTL), and no run separates the effect of this change. The register on the ingress head adds a cycle, so the uncontended SLC hit and the DCT snoop take 14 and 8 cycles, exactly their limits.
 3. `make pnr` has laid out nine of the sixteen units clean at both corners on RTL that has not changed since: th_rsp_route, th_regs, th_snoop, th_tracker and th_mem on this RTL, and th_rsp_tx, th_dat_tx, th_hazard and th_excl on previous RTL. th_dat_route, th_ingress and th_atomic were clean on previous RTL and have changed since. The layout of th_ingress on this RTL was stopped in detailed routing when the machine ran out of memory with a second layout routing beside it, and th_dat_route and th_atomic have not been laid out again. The first layout of th_mem on this RTL missed WC setup by 77.2 ps (TNS -201.8 ps) on the path from a write-back pool macro through the check-bit decode to `o_err`, with the macro clock 136 ps later than the flop clock that the port delays are taken from. The report now leaves from flops, and the second layout is clean with a BC hold slack of +1.1 ps. The first layout of th_trk_store (42,397 cells after synthesis, no macros in the reduced build) was stopped after 49 min of detailed routing with 2,519 violations after the first iteration and 2,153 after the second. Its read multiplexers packed 21 pins per square micrometre into the densest 5 um bins at 40% utilization and a placement density of 0.60, although global routing showed no overflow. `syn/config.mk` now gives th_trk_store 30% and 0.45 (16 pins per square micrometre at most, +366.1 ps after global routing), and detailed routing has not been run on it. The first layout of th_sf (50,947 cells after synthesis) failed in clock tree synthesis: hold repair stopped at its buffer limit after 13,283 buffers with -411.6 ps left at the write-data pins of the 256x256 tag macros. The macro placer had set the 20 macros side by side along the die edges, so many of their clock pins lay in the blocked gap between two macros, the leaf clock buffers ended tens of micrometres from those pins, and the macro clock arrived up to 350 ps after the flops that write it. `syn/config.mk` now places the macros of th_sf and th_slc in columns whose pin edges face channels of standard cells (`syn/macro_place.tcl`) and keeps each macro clock leaf within 40 um. On the placed netlist of the first layout, th_sf then ends clock tree synthesis with no violation at either corner after 3,090 hold buffers, a WC setup slack of +2.7 ps and a hold slack of 0.0 ps at BC, but it has not been routed, and the setup margin is small. th_slc has been floorplanned with the same columns but not placed, and th_dbuf has not been laid out. The reset copies of `th_reset_pipe` are placed by no layout. Detailed routing took 13.9 GB for th_snoop, 16.3 GB for th_tracker, 13.2 GB for th_mem and 13.2 GB for th_ingress when it was stopped, so only one unit of that size can route at a time on a 24 GB machine, and each took 50 to 75 minutes of its own.
 4. A set/way command that finds its way locked holds new requests to that line at the head of the request receive buffer until it commits, and every request behind them waits too, whatever its line, re-sent retries included (design review finding R35, no fix in this release). The hold ends within 200 (C + 4) cycles of the write that starts the command, for C clusters with a request open to the line, which is 2,000 cycles at C = 6 and 7,200 at C = 32 (microarchitecture section 2.6). While it lasts, an SLC read hit that is not retried can exceed the 160-cycle bound of interface section 9.1, and a retried request the 200-cycle class-3 and 1,500-cycle bounds of sections 7.3 and 9.1, each by at most the length of the hold. The 14-cycle hit and 8-cycle DCT targets are measured on an idle slice and are not affected. maint_hold_other_line measures an SLC hit to another line queued behind a held request (176 cycles from its request on the reduced build and 144 on the full build), and maint_hold_pool_full has a command find its way locked and the pool full at once (BUSY clear 376 cycles after the write, bound 1,520).
-5. The retry bound of interface section 7.3 counts a re-send's wait as 12 + 2G cycles behind a run of G grants, because a new request at the head is neither accepted nor retried in a cycle that loads a grant. With grants every other cycle the arithmetic gives 1,538 cycles for classes 0 to 2, over the 1,500-cycle bound, and class 3 stays under 200 only while G is at most 14 (review finding C3). c3_grant_run (full build, listed `xfail=grant_run_not_built`, which fails the line on any other check) keeps every cluster's eight requests open with one of class 3 and counts the grants each re-send meets before it leaves the receive buffer. Every class met its bound (class 3 waited at most 120 cycles), but the longest run it built was 9 grants and a class-3 re-send met at most 8, so no run of more than 14 has been shown. The workloads of section 9.3 seldom retry a class-3 request. On this RTL perf_retry_wide, perf_retry_hot and perf_retry_convoy retried none, so the 200-cycle class-3 bound is shown mainly by perf_retry_top, which keeps one class-3 request per cluster open.
-6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.295 lines per cycle on this RTL, because every new request is retried once (1.00 RetryAck per accepted request). New requests pass waiting retries only while more than four trackers are free for their class (review finding R30). The testbench counts at the slice ports the PCrdGrants whose re-sent request has not reached rx_req. Class 0, the only class of the mix, may hold 80 trackers. On average 40.3 of them (56 at most) were held for such grants beside 35.3 busy trackers, so the class stayed at its four-tracker margin. A re-send reached rx_req 136.5 cycles after its grant on average, 132.5 of them in the request mesh, while 39.7 new requests reached rx_req ahead of it. The request link carried 0.590 flits per cycle, half of them new requests that were retried, and a request waited for an rx_req credit in every cycle of the window. perf_mem_hit shows the same pattern (47.5 class-0 grants awaiting re-send, 151.3 cycles from grant to re-send), so its retried hits waited up to 643 cycles. The spill mix (perf_mix_spill) misses its 0.85 target at 0.708 lines per cycle on this RTL, with no retry, limited by the 64-entry downstream table (62.9 entries busy on average and the downstream command held in 38.6% of cycles).
+5. The retry bounds of interface section 7.3 cannot be shown for the worst case. Counting the waiting retries that classes 0 to 2 leave outside the 80 trackers they can hold, the hold of a granted tracker before its re-send and the PCrdGrant's own trip (review findings Q3 to Q5), the any-class arithmetic gives up to 1,647 cycles with grants in consecutive cycles and 1,822 cycles when every grant waits a cycle, over the 1,500-cycle target (review finding P2). A retried class-3 request stays under 200 cycles only while its re-send meets a run of at most 12 grants (review finding C3). c3_grant_run (full build, listed `xfail=grant_run_not_built`, which fails the line on any other check) keeps every cluster's eight requests open, two of them of class 3, so that 64 class-3 requests compete for the 32 reserved trackers, and counts the grants each re-send meets before it leaves the receive buffer. On this RTL every class met its bound (longest waits 166, 154, 159 and 148 cycles over 278, 205, 148 and 167 re-sends), but the longest run it built was 8 grants and a class-3 re-send met at most 11, so no run of more than 12 has been shown. The measured waits of every workload are in the table above.
+6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.296 lines per cycle on this RTL, because every new request is retried once (0.296 RetryAck per cycle against 0.296 lines per cycle). New requests pass waiting retries only while more than four trackers are free for their class (review finding R30). The testbench counts at the slice ports the PCrdGrants whose re-sent request has not reached rx_req. Class 0, the only class of the mix, may hold 64 trackers. On average 24.2 of them (44 at most) were held for such grants beside 35.4 busy trackers, so the class stayed near its four-tracker margin. A re-send reached rx_req 81.9 cycles after its grant on average, 77.8 of them in the request mesh, while 23.6 new requests reached rx_req ahead of it, and a request waited for an rx_req credit in every cycle of the window. perf_mem_hit shows the same pattern (31.4 class-0 grants awaiting re-send, 100.6 cycles from grant to re-send), so its retried hits waited up to 695 cycles. The spill mix (perf_mix_spill) misses its 0.85 target at 0.708 lines per cycle on this RTL, with no retry, limited by the 64-entry downstream table (62.9 entries busy on average and the downstream command held in 38.6% of cycles).
 7. The message model meets ReadUnique, CleanUnique and WriteUniqueFull on one line two at a time, because its two clusters hold at most two requests, and three at once would need a third cluster (`doc/protocol_model.rst` section 4). Its slowest configuration, th_protocol_all, took 103 s alone and 148 s beside another verifier at load 33 to 40, a margin of about two under the 300-second limit of `make model` on a busy machine. The pipeline model takes the victim tracker at P3 from the internal slot and models the list of passes parked on trackers, and its four-line configuration deadlocks: a woken pass keeps its reserved tracker while it waits behind its line (microarchitecture section 2.4), and the owner ahead of it then parks on trackers with that tracker the only one not held by a request, so `make model` fails (`doc/protocol_model.rst` section 6.9). With the reservation handed back when the pass links, that configuration passed with 4,990,730 states in 119 s. The same model needs the P3 re-check of a tracker park, which section 2.4 does not state (section 6.10). These are review findings C8 and C9. No simulation has built either case on the RTL, which has no change for them in this release, so the hang of C8 stands as a known risk there.
 8. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
 9. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split.
 10. `.ci/run` took 28 min 30 s on previous RTL on 8 cores from an empty compiler cache, against the half-hour aim, and 12 min 27 s on this RTL with the cache filled. It has never been run on a 2-core machine.
-11. A few rules of interface section 4.11 have no test. A passing exclusive store answered DERR or NDERR cannot be made at the ports, because a WriteNoSnp without DWT is answered with CompDBIDResp at its pass, before the subordinate answers. A ReadNoSnp with Excl answered NDERR is not run, because the sequence checker accepts NDERR only from the error responder, although section 3.2 passes a subordinate's NDERR on. Poisoned write data (excl_monitor_poison), immediate writes with no byte enabled (excl_monitor_no_bytes), retried exclusive stores, writes and loads (excl_monitor_retry) and two exclusive loads of one LPID to different lines in flight (excl_monitor_two_lines) are tested. The last shows only that exactly one of the two lines is held, because section 4.11 leaves the order free. The cluster model keeps one non-snoopable exclusive per LPID open at a time, and excl_monitor_two_lines sends its pair as raw requests.
-12. Every finding of `doc/design_review.rst` has a test or run except R40 and C6, which changed only wording, and C8 and C9 of section 6, which the pipeline model found and no RTL test has built (known issue 7). C3's directed test, c3_grant_run, has not built the case it aims at (known issue 5). Under `+SUB_WRITE_LATENCY` the subordinate model keeps its DBIDResp, Comp and ReadReceipt windows at its own ports, and the `make perf` figures, whose workloads use that switch, were taken with that timing on this RTL. By a reading of its code, not by a run, its read data still leaves one cycle later at its own ports than the latency it draws. Of the review of section 8, P1 and P2 (retry bounds with every internal tracker busy, and the 1,538-cycle arithmetic of known issue 5) have no fix in this release, and P12 has no test. P5 is covered by p5_overflow_no_head and P7 by cb_cmo_lost_bytes.
+11. A few rules of interface section 4.11 have no test. A passing exclusive store answered DERR or NDERR cannot be made at the ports, because a WriteNoSnp without DWT is answered with CompDBIDResp at its pass, before the subordinate answers. A ReadNoSnp with Excl answered NDERR is not run, because the sequence checker accepts NDERR only from the error responder, although section 3.2 passes a subordinate's NDERR on. Poisoned write data (excl_monitor_poison), immediate writes with no byte enabled (excl_monitor_no_bytes), retried exclusive stores, writes and loads (excl_monitor_retry) and two exclusive loads of one LPID to different lines in flight (excl_monitor_two_lines) are tested. The last shows only that exactly one of the two lines is held, because section 4.11 leaves the order free. The cluster model keeps one non-snoopable exclusive per LPID open at a time, and excl_monitor_two_lines sends its pair as raw requests. In the random tests each exclusive load is followed by its exclusive store. On the hot set of the acceptance runs no exclusive store passed (0 of about 1,650 per shard), because each of its few lines has about 32 requests queued and a clearing write or invalidation of another cluster always comes between a load and its store. Passing exclusives at the acceptance's size are therefore shown on the wide set only.
+12. Every finding of `doc/design_review.rst` has a test or run except R40 and C6, which changed only wording, and C8 and C9 of section 6, which the pipeline model found and no RTL test has built (known issue 7). C3's directed test, c3_grant_run, has not built the case it aims at (known issue 5). Under `+SUB_WRITE_LATENCY` the subordinate model keeps its DBIDResp, Comp and ReadReceipt windows at its own ports, and the `make perf` figures, whose workloads use that switch, were taken with that timing on this RTL. By a reading of its code, not by a run, its read data still leaves one cycle later at its own ports than the latency it draws. Of the review of section 8, P1 (retry bounds with every internal tracker busy) has no fix in this release, P2 is not closed (known issue 5), and P12 has no test. Of the review of section 9, Q2 changed th_ingress and is checked by the model of tb_th_ingress in its random phases, Q1 and Q6 are stated in interface section 7.3 with no change to the design and have no test, and Q3 to Q5 and Q7 to Q10 changed only the documents (Q7's cost is known issue 15). P5 is covered by p5_overflow_no_head and P7 by cb_cmo_lost_bytes.
 13. Mutant m04 is waived: the fault moves only the cycle of the atomic result write, and the specification gives no atomic latency that a test could check.
-14. The 200-cycle class-3 bound cannot be shown while rx_req is the bottleneck, such as at the start of a retry mix from idle, when re-sends wait in the request mesh behind new requests (interface section 7.3). c3_mix_start (full build, `make test`) runs the first 3,000 cycles of the wide-set mix with every cluster keeping its one class-3 request open. On seeds 690 to 693 class 3 waited at most 114, 121, 113 and 125 cycles over 31 to 48 class-3 re-sends, while classes 0 to 2 waited up to 146 cycles. Waits of 234 to 292 cycles have been reported for this case, with class-3 requests drawn at random, but were not reproduced: with the class drawn at random, three of 13 seeds retried a class-3 request at all, and the longest such wait was 123 cycles.
+14. Under the workloads of interface section 9.3, with at most one class-3 request per cluster, a class-3 request is retried only in the three cases that section 7.3 lists (a waiting class about to take one of the last free trackers, free trackers all held by internal flows, and the class-3 reservation full while a cluster's previous class-3 tracker finishes or a freed class-3 tracker serves a back-invalidation). For such a retry the 200-cycle bound cannot be shown while rx_req is the bottleneck, because its re-send waits in the request mesh behind every flit sent before it. c3_idle_starts (full build, `make test`) starts the retry mix over 50,000 lines from idle 24 times and checks every class-3 wait against 200 cycles. On seeds 720 to 722 it sent 1,501 to 1,586 class-3 requests and retried none, while classes 0 to 2 waited up to 641 cycles. On previous RTL, whose class-3 reservation was 16, seed 721 retried five class-3 requests at the start of one mix and they waited up to 306 cycles, and five of eight further seeds missed with 278 to 299 cycles. None of the three cases has been built on purpose by a test.
+15. The class-3 reservation of one tracker per cluster leaves classes 0 to 2 at most 80 of the 112 pool trackers (96 with the earlier class-3 floor of 16), and one of them at most 64 at the floors. Under the retry workloads, where granted trackers wait about 140 cycles for their re-sends, this costs throughput that no target covers. On this RTL perf_retry_wide carries 0.362 lines per cycle at the requesters with 6,563 RetryAcks, against 0.690 and 2,115 on previous RTL, and perf_retry_hot 0.505 with 4,474 RetryAcks against 0.724 and 1,689. Their longest class-0 waits grew from 170 to 554 and from 155 to 475 cycles, inside the 1,500-cycle target. perf_mix, perf_mix_spill, perf_mem_bound, perf_mem_hit and perf_copy_back carry the same lines per cycle as before, within 0.003. Programming QOS_RESERVE cannot return the trackers, because a reservation is never below its floor.
