@@ -50,8 +50,9 @@ export MACRO_PLACE_HALO = 2 2
 # blocked 4 um gap between two macros. Clock tree synthesis puts the leaf
 # buffer beside the pin, detailed placement then moves it tens of um away, and
 # the macro clock arrives up to 350 ps after the flops that write it, which
-# hold repair cannot make up within its buffer limit. Units with these macros
-# place them in columns whose pin edges face channels of standard cells.
+# hold repair cannot make up within its buffer limit. The register-file
+# macros of th_dbuf do the same. Units with these macros place them in columns
+# whose pin edges face channels of standard cells.
 MACRO_TCL_th_sf   = $(SYN_DIR)/macro_place.tcl
 MACRO_TCL_th_slc  = $(SYN_DIR)/macro_place.tcl
 MACRO_TCL_th_dbuf = $(SYN_DIR)/macro_place.tcl
