@@ -1667,7 +1667,7 @@ Every run uses the subordinate latency of section 9.2 for reads and writes
 line, and no credit stalls. DWT is left enabled in every run. The mesh model
 delivers every flit 2 to 4 cycles after it is sent, as section 9.2 requires.
 
-Every workload was run once on this release's RTL, three at a time, on one
+Every workload was run once on this release's RTL, two at a time, on one
 full-build binary compiled at the default -O1 with every sequence check on,
 and every run passed. The binary was built with
 ``BUILD_DIR=build/perf dv/run_tests.sh --build-top full``, and each workload
@@ -1679,62 +1679,70 @@ given in the following table.
 ==================  ====  ================================  =================  ==========  ==========
 Workload            Seed  Figure                            Target             Measured    Result
 ==================  ====  ================================  =================  ==========  ==========
-perf_mix            61    50/50 mix, lines per cycle        at least 0.85      0.869       met
-perf_retry_hot      63    Longest retry wait, classes 0     1,500 and 200      155, 155,   met for
-                          to 2 and class 3                  cycles             152, none   0 to 2
-perf_retry_wide     64    Longest retry wait, classes 0     1,500 and 200      170, 163,   met for
-                          to 2 and class 3                  cycles             148, none   0 to 2
-perf_retry_convoy   65    Longest retry wait, classes 0     1,500 and 200      569, 218,   met for
-                          to 2 and class 3                  cycles             207, none   0 to 2
-perf_retry_top      68    Longest retry wait, classes 0     1,500 and 200      154, 142,   met
-                          to 2 and class 3                  cycles             141, 128
-perf_mem_hit        66    SLC hit not retried, longest      at most 160        33 (60      met
+perf_mix            61    50/50 mix, lines per cycle        at least 0.85      0.870       met
+perf_retry_hot      63    Longest retry wait, classes 0     1,500 and 200      475, 249,   met for
+                          to 2 and class 3                  cycles             230, none   0 to 2
+perf_retry_wide     64    Longest retry wait, classes 0     1,500 and 200      554, 274,   met for
+                          to 2 and class 3                  cycles             221, none   0 to 2
+perf_retry_convoy   65    Longest retry wait, classes 0     1,500 and 200      527, 442,   met for
+                          to 2 and class 3                  cycles             208, none   0 to 2
+perf_retry_top      68    Longest retry wait, classes 0     1,500 and 200      170, 154,   met
+                          to 2 and class 3                  cycles             150, 139
+perf_mem_hit        66    SLC hit not retried, longest      at most 160        31 (24      met
                                                             cycles             hits)
-perf_mem_bound      62    50/50 mix, lines per cycle        none (bound 0.71)  0.295       none
+perf_mem_bound      62    50/50 mix, lines per cycle        none (bound 0.71)  0.296       none
 perf_copy_back      67    Copy-back data flits per cycle    none               0.269       none
 perf_mix_spill      69    50/50 mix, lines per cycle        at least 0.85      0.708       missed
 ==================  ====  ================================  =================  ==========  ==========
 
-Class-3 requests were retried only in perf_retry_top, where 297 of them
-waited at most 128 cycles, inside the 200-cycle target. The hot set, the
-wide set and the convoy retried no class-3 request. The retries per class
-(0 to 2) were 734, 548 and 407 on the hot set, 908, 699 and 508 on the wide
-set, 2,962, 2,196 and 1,708 in the convoy and 722, 591 and 388 in
-perf_retry_top. In perf_mem_hit only 60 hits of the reading clusters were
-not retried, and the 1,905 retried hits waited up to 643 cycles, for the
-reason given at the end of this section.
+Class-3 requests were retried only in perf_retry_top, where 461 of them
+waited at most 139 cycles, inside the 200-cycle target. That workload keeps
+two class-3 requests open per cluster, beyond the one of interface section
+9.3, so that 64 of them compete for the 32 reserved trackers. With one per
+cluster every class-3 request fits in the reservation and is retried only in
+the rare cases of interface section 7.3. The hot set, the wide set and the
+convoy retried no class-3 request. The retries per class (0 to 2) were
+1,935, 1,486 and 1,053 on the hot set, 2,808, 2,139 and 1,616 on the wide
+set, 2,922, 2,257 and 1,724 in the convoy and 765, 532 and 341 in
+perf_retry_top. Classes 0 to 2 can hold at most 80 trackers (96 on previous
+RTL), so the hot and wide sets are retried more often and carry fewer lines
+at the requesters. The hot set carried 0.505 lines per cycle with 4,474
+RetryAcks and the wide set 0.362 with 6,563, against 0.724 with 1,689 and
+0.690 with 2,115 on previous RTL. In perf_mem_hit only 24 hits of the
+reading clusters were not retried, and the 1,910 retried hits waited up to
+695 cycles, for the reason given below for perf_mem_bound.
 
 The 50/50 mix on the hot set is limited by the rate at which the main
 pipeline launches requests, not by trackers, retries, memory or link
 credits. In the run of ``perf_mix`` (seed 61) requests wait in the mesh for
-an rx_req credit in every cycle of the window, no RetryAck is sent, 19.2 of
-128 trackers are busy on average and no downstream entry is used. P0
-launches 0.869 requests per cycle, against 0.971 on earlier RTL. The
-ingress stage is held in 12.8% of cycles by a pass to the same set in
+an rx_req credit in every cycle of the window, no RetryAck is sent in the
+window, 19.3 of 128 trackers are busy on average and no downstream entry is
+used. P0 launches 0.870 requests per cycle, against 0.971 on earlier RTL.
+The ingress stage is held in 12.7% of cycles by a pass to the same set in
 flight (0.5% on earlier RTL), 0.1% by the SLC data queue and never by a full
 tag write buffer, and replays launch 0.001 times per cycle.
 
 The memory-bound mix stays far below its Little's-law bound because every
 new request is retried once. In the run of ``perf_mem_bound`` (seed 62)
-0.295 RetryAck and 0.295 accepted requests were counted per cycle, so 1.00
-retries per accepted request (6,598 retries over 6,725 requests in the whole
-run), with 35.3 of 128 trackers busy on average (50 at most) and 31.8 of 64
-downstream entries (45 at most). The worst request took 1,068 cycles. A new
+0.296 RetryAck and 0.296 accepted requests were counted per cycle, so 1.00
+retries per accepted request (6,628 retries over 6,715 requests in the whole
+run), with 35.4 of 128 trackers busy on average (53 at most) and 31.9 of 64
+downstream entries (51 at most). The worst request took 1,094 cycles. A new
 request is retried only while its class room or the free trackers are four
 or fewer. Every request of the mix is of class 0, which may hold 64
 trackers (its reservation of 8 and the shared 56). The grant rows show
-40.3 class-0 grants awaiting their re-send on average (56 at most), so with
-the 35.3 busy trackers the class stayed at its four-tracker margin. A
-re-send reached rx_req 136.5 cycles after its grant on average. Of these,
-3.0 cycles were the response transit and 1.0 the cluster, and 132.5 were spent in the request mesh, while 39.7 new
-requests reached rx_req ahead of it. The request link carried 0.590 flits
-per cycle, half of them new requests that were retried, a request waited for
-an rx_req credit in every cycle of the window, and the receive buffer head
-was held in 41.0% of cycles. Each new request needs a RetryAck in the
-response register that the grants also use, and a tracker response waited
-for tx_rsp in 15.2% of cycles. perf_mem_hit shows the same pattern, with
-47.5 class-0 grants awaiting their re-send and 151.3 cycles from grant to
-re-send.
+24.2 class-0 grants awaiting their re-send on average (44 at most), so with
+the 35.4 busy trackers the class held 59.6 of its 64 and stayed at its
+four-tracker margin. A re-send reached rx_req 81.9 cycles after its grant on
+average. Of these, 3.0 cycles were the response transit, 1.0 the cluster
+and 77.8 the request mesh, while 23.6 new requests reached rx_req ahead of
+it. The request link carried 0.591 flits per cycle, half of them new
+requests that were retried, a request waited for an rx_req credit in every
+cycle of the window, and the receive buffer head was held in 40.9% of
+cycles. Each new request needs a RetryAck in the response register that the
+grants also use, and a tracker response waited for tx_rsp in 14.7% of
+cycles. perf_mem_hit shows the same pattern, with 31.4 class-0 grants
+awaiting their re-send and 100.6 cycles from grant to re-send.
 
 The spill mix (``perf_mix_spill``, seed 69) reached 0.708 lines per cycle
 against the 0.85 target, with no RetryAck. It is limited by the downstream
