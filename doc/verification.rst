@@ -834,7 +834,7 @@ Seed  Retried requests             Longest wait (cycles)        Wall time
 ====  ===========================  ===========================  =========
 
 No class-3 request was retried, out of 1,586, 1,501 and 1,584 sent. The
-earlier RTL, with a class-3 reservation of 16 trackers, failed on seed 721.
+previous RTL, with a class-3 reservation of 16 trackers, failed on seed 721.
 Five class-3 requests of its fifth start were retried, and each waited more
 than 200 cycles (306 at most). On that RTL seeds 720 and 722 retried no
 class-3 request, and five of seeds 730 to 737, run once outside the list,
