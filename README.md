@@ -151,7 +151,7 @@ its checks.
 | Worst slack at 2.22 ns, full build | 0 ps | +191.4 ps, TNS 0, on the same APB path as the reduced build. Inside the units the worst are th_ingress with +211.2 ps from a tracker's step register into the pool's counts, th_dbuf with +259.4 ps and th_sf with +277.8 ps from a tag bank into a flop. The worst reset path is the same as in the reduced build (+279.3 ps from `i_rst_n` to `o_irq`), this RTL | `make synth` |
 | Reduced build size | 50,000 cells per unit | 438,643 cells, 70,860 flops, 155 macros. Every unit is under the limit, the largest being th_slc (47,839 cells), th_tracker (44,923) and th_trk_store (42,344), this RTL | `make synth` (reduced build) |
 | Full build size | | 747,797 cells, 112,182 flops, 422 macros. The largest units are th_tracker (154,858 cells), th_dbuf (112,807), th_hazard (96,364) and th_snoop (86,946), this RTL | `make synth` |
-| Layout, reduced build, unit by unit | every net routed, no DRC, no negative slack at WC and BC | Clean on this RTL: th_rsp_route (2,482 cells): setup +532.0 ps, hold +41.1 ps; th_regs (8,759 cells): +142.6 ps, +20.8 ps; th_snoop (34,972 cells): +403.9 ps, +28.9 ps; th_tracker (43,966 cells): +204.3 ps, +6.0 ps; th_mem (34,735 cells, 17 macros): +120.4 ps, +1.1 ps. Clean on previous RTL and unchanged since: th_rsp_tx (483 cells): +152.4 ps, +31.2 ps; th_dat_tx (6,597 cells, die sized for its ports): +108.9 ps, +11.2 ps; th_hazard (30,277 cells): +146.8 ps, +8.4 ps; th_excl (17,489 cells): +85.9 ps, +15.1 ps. Each has TNS 0, 0 DRC and 0 unrouted nets. Clean on previous RTL and changed since, not laid out again: th_dat_route (30,996 cells): +409.9 ps, +35.6 ps; th_ingress (28,215 cells): +218.9 ps, +13.2 ps; th_atomic (40,392 cells): +166.5 ps, +27.7 ps. Four units have never been laid out clean (known issue 3) | `make pnr UNIT=...` |
+| Layout, reduced build, unit by unit | every net routed, no DRC, no negative slack at WC and BC | Clean on this RTL: th_ingress (38,817 cells, 2 macros): setup +140.8 ps, hold +7.9 ps; th_regs (8,786 cells): +129.6 ps, +25.4 ps; th_dat_route (30,951 cells): +338.4 ps, +37.2 ps; th_atomic (40,063 cells): +170.8 ps, +23.4 ps; th_trk_store (42,769 cells): +379.2 ps, +41.5 ps. Clean on previous RTL and unchanged since: th_rsp_route (2,482 cells): +532.0 ps, +41.1 ps; th_snoop (34,972 cells): +403.9 ps, +28.9 ps; th_tracker (43,966 cells): +204.3 ps, +6.0 ps; th_mem (34,735 cells, 17 macros): +120.4 ps, +1.1 ps. Clean on earlier RTL and unchanged since: th_rsp_tx (483 cells): +152.4 ps, +31.2 ps; th_dat_tx (6,597 cells, die sized for its ports): +108.9 ps, +11.2 ps; th_hazard (30,277 cells): +146.8 ps, +8.4 ps; th_excl (17,489 cells): +85.9 ps, +15.1 ps. Each has TNS 0, 0 DRC and 0 unrouted nets. th_sf, th_dbuf and th_slc have never been laid out clean (known issue 3) | `make pnr UNIT=...` |
 | Synthesized reduced netlist from X in Icarus | every control output known after reset, one transaction correct | pass after 208 cycles: ID, BUILD and CTRL registers and one ReadShared served from memory, on the netlist of this RTL's reduced build | `make gate` |
 | `make formal` | every proof and mirror passes | 8 of 8 rows pass in `.ci/run` on this RTL, every proof unbounded (the ingress pool by k-induction at k = 2, the rest by PDR), th_hazard at two trackers with the maintenance input driven and its cover reached at depth 13 | `make formal` |
 | Line and branch coverage per unit | 90% | met by every unit: lowest th_mem at 97.3% of lines and th_home at 97.7% of branches, th_tracker at 100% of lines and 99.7% of branches, in `.ci/run` on a clean clone of this RTL (413 runs: 412 passing and c3_grant_run an expected failure with its listed shortfall, known issue 5) | `make coverage` in `make ci` |
@@ -167,7 +167,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 
 1. On this RTL the reduced build meets 2,220 ps before placement by 230.1 ps and the full build by 191.4 ps, both on the APB read from `i_psel` to `o_prdata`, so the full build is short of the 200 ps aim. The margin of this path moves by up to 60 ps between syntheses of nearly the same RTL (172.0 and 179.7 ps on previous RTL). Synthesized alone with the SDC's port budgets, th_sf at the full size has +39.1 ps from `i_p0_addr` into the tag macro address on earlier RTL, because one gate drives the address pins of 20 macros with no buffer tree in the estimate, and th_ingress has +78.3 ps at the full size and +160.5 ps at the reduced size from `i_rsp_ready` through the grant into the pool's counts, this RTL.
 2. th_tracker meets the clock alone with +122.7 ps at the reduced size on earlier RTL, short of the 200 ps aim. Its first layout missed by 13.1 ps after global routing on the input-to-output path from `i_dbuf_full` to `o_mem_cmd`, so the full flags now reach the opcode from a flop copy. The full size had +60.8 ps on that path before the change and has not been synthesized alone since. With the internal tracker taken at P3 from a flop, a pass right behind a taking pass parks on trackers. perf_mix reaches 0.870 lines per cycle on this RTL against 0.975 on earlier RTL, with the ingress stage held by a pass to the same set in 12.8% of cycles (0.5% on earlier RTL), and no run separates the effect of this change. The register on the ingress head adds a cycle, so the uncontended SLC hit and the DCT snoop take 14 and 8 cycles, exactly their limits.
-3. `make pnr` has laid out nine of the sixteen units clean at both corners on RTL that has not changed since: th_rsp_route, th_regs, th_snoop, th_tracker and th_mem on this RTL, and th_rsp_tx, th_dat_tx, th_hazard and th_excl on previous RTL. th_dat_route, th_ingress and th_atomic were clean on previous RTL and have changed since. The layout of th_ingress on this RTL was stopped in detailed routing when the machine ran out of memory with a second layout routing beside it, and th_dat_route and th_atomic have not been laid out again. The first layout of th_mem on this RTL missed WC setup by 77.2 ps (TNS -201.8 ps) on the path from a write-back pool macro through the check-bit decode to `o_err`, with the macro clock 136 ps later than the flop clock that the port delays are taken from. The report now leaves from flops, and the second layout is clean with a BC hold slack of +1.1 ps. The first layout of th_trk_store (42,397 cells after synthesis, no macros in the reduced build) was stopped after 49 min of detailed routing with 2,519 violations after the first iteration and 2,153 after the second. Its read multiplexers packed 21 pins per square micrometre into the densest 5 um bins at 40% utilization and a placement density of 0.60, although global routing showed no overflow. `syn/config.mk` now gives th_trk_store 30% and 0.45 (16 pins per square micrometre at most, +366.1 ps after global routing), and detailed routing has not been run on it. The first layout of th_sf (50,947 cells after synthesis) failed in clock tree synthesis: hold repair stopped at its buffer limit after 13,283 buffers with -411.6 ps left at the write-data pins of the 256x256 tag macros. The macro placer had set the 20 macros side by side along the die edges, so many of their clock pins lay in the blocked gap between two macros, the leaf clock buffers ended tens of micrometres from those pins, and the macro clock arrived up to 350 ps after the flops that write it. `syn/config.mk` now places the macros of th_sf and th_slc in columns whose pin edges face channels of standard cells (`syn/macro_place.tcl`) and keeps each macro clock leaf within 40 um. On the placed netlist of the first layout, th_sf then ends clock tree synthesis with no violation at either corner after 3,090 hold buffers, a WC setup slack of +2.7 ps and a hold slack of 0.0 ps at BC, but it has not been routed, and the setup margin is small. th_slc has been floorplanned with the same columns but not placed, and th_dbuf has not been laid out. The reset copies of `th_reset_pipe` are placed by no layout. Detailed routing took 13.9 GB for th_snoop, 16.3 GB for th_tracker, 13.2 GB for th_mem and 13.2 GB for th_ingress when it was stopped, so only one unit of that size can route at a time on a 24 GB machine, and each took 50 to 75 minutes of its own.
+3. `make pnr` has laid out thirteen of the sixteen units clean at both corners on RTL that has not changed since (table above). th_sf, th_dbuf and th_slc have not been laid out clean, and th_sf and th_dbuf have had two attempts each. th_sf: the first layout (50,947 cells after synthesis) failed in clock tree synthesis, because the macro placer had set the 20 tag macros side by side along the die edges with their clock pins in the blocked gaps between them, and hold repair stopped at its buffer limit after 13,283 buffers with -411.6 ps left at the macro write-data pins. The second, with the macros in columns whose pin edges face channels of standard cells (`syn/macro_place.tcl`), ended clock tree synthesis with no violation (3,090 hold buffers, WC setup +2.7 ps, the best figure), but global routing still had 10,099 congested cells (16,787 tracks over capacity) after 10 of its 30 extra iterations, nearly all in the two cell channels between the macro columns, and was stopped. th_dbuf: the first layout failed hold repair at its buffer limit (9,407 buffers, -190.8 ps at the write-data pins of its 56 register-file macros). The second, with the same columns, repaired hold with 886 buffers but left WC setup at -85.5 ps on 2,019 endpoints after clock tree synthesis (the `o_full` outputs and the line check-bit registers), the best figure, and was stopped before routing. th_slc, with 60 macros in eight columns, was stopped in routability-driven global placement after about an hour, so it has had no complete attempt. The reset copies of `th_reset_pipe` are placed by no layout. Detailed routing took 11 to 16.8 GB per unit (16.8 GB for th_trk_store), so only one unit can route at a time on a 24 GB machine, and the first routing of th_trk_store on this RTL was killed by the kernel when the machine ran out of memory; the second, started again from global routing with other jobs held back, is the clean result above.
 4. A set/way command that finds its way locked holds new requests to that line at the head of the request receive buffer until it commits, and every request behind them waits too, whatever its line, re-sent retries included (design review finding R35, no fix in this release). The hold ends within 200 (C + 4) cycles of the write that starts the command, for C clusters with a request open to the line, which is 2,000 cycles at C = 6 and 7,200 at C = 32 (microarchitecture section 2.6). While it lasts, an SLC read hit that is not retried can exceed the 160-cycle bound of interface section 9.1, and a retried request the 200-cycle class-3 and 1,500-cycle bounds of sections 7.3 and 9.1, each by at most the length of the hold. The 14-cycle hit and 8-cycle DCT targets are measured on an idle slice and are not affected. maint_hold_other_line measures an SLC hit to another line queued behind a held request (176 cycles from its request on the reduced build and 144 on the full build), and maint_hold_pool_full has a command find its way locked and the pool full at once (BUSY clear 376 cycles after the write, bound 1,520).
 5. The retry bounds of interface section 7.3 cannot be shown for the worst case. Counting the waiting retries that classes 0 to 2 leave outside the 80 trackers they can hold, the hold of a granted tracker before its re-send and the PCrdGrant's own trip (review findings Q3 to Q5), the any-class arithmetic gives up to 1,647 cycles with grants in consecutive cycles and 1,822 cycles when every grant waits a cycle, over the 1,500-cycle target (review finding P2). A retried class-3 request stays under 200 cycles only while its re-send meets a run of at most 12 grants (review finding C3). c3_grant_run (full build, listed `xfail=grant_run_not_built`, which fails the line on any other check) keeps every cluster's eight requests open, two of them of class 3, so that 64 class-3 requests compete for the 32 reserved trackers, and counts the grants each re-send meets before it leaves the receive buffer. On this RTL every class met its bound (longest waits 166, 154, 159 and 148 cycles over 278, 205, 148 and 167 re-sends), but the longest run it built was 8 grants and a class-3 re-send met at most 11, so no run of more than 12 has been shown. The measured waits of every workload are in the table above.
 6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.296 lines per cycle on this RTL, because every new request is retried once (0.296 RetryAck per cycle against 0.296 lines per cycle). New requests pass waiting retries only while more than four trackers are free for their class (review finding R30). The testbench counts at the slice ports the PCrdGrants whose re-sent request has not reached rx_req. Class 0, the only class of the mix, may hold 64 trackers. On average 24.2 of them (44 at most) were held for such grants beside 35.4 busy trackers, so the class stayed near its four-tracker margin. A re-send reached rx_req 81.9 cycles after its grant on average, 77.8 of them in the request mesh, while 23.6 new requests reached rx_req ahead of it, and a request waited for an rx_req credit in every cycle of the window. perf_mem_hit shows the same pattern (31.4 class-0 grants awaiting re-send, 100.6 cycles from grant to re-send), so its retried hits waited up to 695 cycles. The spill mix (perf_mix_spill) misses its 0.85 target at 0.708 lines per cycle on this RTL, with no retry, limited by the 64-entry downstream table (62.9 entries busy on average and the downstream command held in 38.6% of cycles).
