@@ -154,9 +154,9 @@ its checks.
 | Layout, reduced build, unit by unit | every net routed, no DRC, no negative slack at WC and BC | Clean on this RTL: th_ingress (38,817 cells, 2 macros): setup +140.8 ps, hold +7.9 ps; th_regs (8,786 cells): +129.6 ps, +25.4 ps; th_dat_route (30,951 cells): +338.4 ps, +37.2 ps; th_atomic (40,063 cells): +170.8 ps, +23.4 ps; th_trk_store (42,769 cells): +379.2 ps, +41.5 ps. Clean on previous RTL and unchanged since: th_rsp_route (2,482 cells): +532.0 ps, +41.1 ps; th_snoop (34,972 cells): +403.9 ps, +28.9 ps; th_tracker (43,966 cells): +204.3 ps, +6.0 ps; th_mem (34,735 cells, 17 macros): +120.4 ps, +1.1 ps. Clean on earlier RTL and unchanged since: th_rsp_tx (483 cells): +152.4 ps, +31.2 ps; th_dat_tx (6,597 cells, die sized for its ports): +108.9 ps, +11.2 ps; th_hazard (30,277 cells): +146.8 ps, +8.4 ps; th_excl (17,489 cells): +85.9 ps, +15.1 ps. Each has TNS 0, 0 DRC and 0 unrouted nets. th_sf, th_dbuf and th_slc have never been laid out clean (known issue 3) | `make pnr UNIT=...` |
 | Synthesized reduced netlist from X in Icarus | every control output known after reset, one transaction correct | pass after 208 cycles: ID, BUILD and CTRL registers and one ReadShared served from memory, on the netlist of this RTL's reduced build | `make gate` |
 | `make formal` | every proof and mirror passes | 8 of 8 rows pass in `.ci/run` on this RTL, every proof unbounded (the ingress pool by k-induction at k = 2, the rest by PDR), th_hazard at two trackers with the maintenance input driven and its cover reached at depth 13 | `make formal` |
-| Line and branch coverage per unit | 90% | met by every unit: lowest th_mem at 97.3% of lines and th_home at 97.7% of branches, th_tracker at 100% of lines and 99.7% of branches, in `.ci/run` on a clean clone of this RTL (413 runs: 412 passing and c3_grant_run an expected failure with its listed shortfall, known issue 5) | `make coverage` in `make ci` |
+| Line and branch coverage per unit | 90% | met by every unit: lowest th_mem at 97.3% of lines and th_home at 97.7% of branches, th_tracker at 100% of lines and 99.7% of branches, in `.ci/run` on a clean clone of this RTL (416 runs: 415 passing and c3_grant_run an expected failure with its listed shortfall, known issue 5) | `make coverage` in `make ci` |
 | Mutants | every row killed or proved equivalent, at most two waived | 32 live rows on this RTL: 26 killed, 5 proved equivalent (m03, m12, m18, m22, m28), 1 waived (m04), none surviving, scored in `.ci/run` against the unmutated runs of the coverage stage. m03 and m18 are proved on th_tracker and th_hazard joined as th_home joins them. m38 and m39 restore the faults of m07 and m36, which were dropped unrun, and m37 is killed by mt_wb_park from a zero initial state. No row has been drawn in th_reset_pipe | `make ci` (`make mutants` alone runs its own baselines) |
-| `.ci/run` on a clean clone, 8-core machine | half an hour | 12 min 27 s with an empty HOME on this RTL, with the compiler cache filled by an earlier run of the same sources and only the end of one layout beside it: lint, elaboration, 413 test runs with coverage, formal and 32 mutant rows. From an empty cache the previous RTL took 28 min 30 s | `.ci/run` |
+| `.ci/run` on a clean clone, 8-core machine | half an hour | 28 min 10 s with an empty HOME on this RTL, with the compiler cache partly filled by earlier builds of the same sources: lint, elaboration, 416 test runs with coverage, formal and 32 mutant rows | `.ci/run` |
 | `.ci/run` on a 2-core machine | 120 minutes | not measured (known issue 10) | `.ci/run` |
 | Murphi models | no error, each under 300 s | not met: th_pipeline_four_lines fails with a deadlock that the specification allows (known issue 7). Whole script once, one model at a time under `nice -n 5` at load 16.35 to 21.49, 397 s in all: th_protocol 92,350 states in 2 s, th_protocol_clean 78,454 in 1 s, th_protocol_write 599,876 in 11 s, th_protocol_all (ReadUnique, CleanUnique and WriteUniqueFull together) 1,292,959 in 24 s, th_protocol_retry 474,327 in 5 s, th_protocol_retry_clean 589,941 in 6 s, th_protocol_retry_write 453,496 in 4 s, th_protocol_retry_all 1,627,418 in 20 s, th_pipeline 286,898 in 5 s, th_pipeline_one_set 676,268 in 13 s and th_pipeline_four_trackers 2,308,726 in 58 s, no error and every cover reached; th_pipeline_four_lines deadlock after 3,284,205 states in 64 s | `dv/murphi/run_models.sh build/model`, as `make model` runs it |
 
@@ -174,7 +174,7 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 7. The message model meets ReadUnique, CleanUnique and WriteUniqueFull on one line two at a time, because its two clusters hold at most two requests, and three at once would need a third cluster (`doc/protocol_model.rst` section 4). Its slowest configuration, th_protocol_all, took 103 s alone and 148 s beside another verifier at load 33 to 40, a margin of about two under the 300-second limit of `make model` on a busy machine. The pipeline model takes the victim tracker at P3 from the internal slot and models the list of passes parked on trackers, and its four-line configuration deadlocks: a woken pass keeps its reserved tracker while it waits behind its line (microarchitecture section 2.4), and the owner ahead of it then parks on trackers with that tracker the only one not held by a request, so `make model` fails (`doc/protocol_model.rst` section 6.9). With the reservation handed back when the pass links, that configuration passed with 4,990,730 states in 119 s. The same model needs the P3 re-check of a tracker park, which section 2.4 does not state (section 6.10). These are review findings C8 and C9. No simulation has built either case on the RTL, which has no change for them in this release, so the hang of C8 stands as a known risk there.
 8. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
 9. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split.
-10. `.ci/run` took 28 min 30 s on previous RTL on 8 cores from an empty compiler cache, against the half-hour aim, and 12 min 27 s on this RTL with the cache filled. It has never been run on a 2-core machine.
+10. `.ci/run` took 28 min 10 s on this RTL on 8 cores with an empty HOME and a partly filled compiler cache, close to the half-hour aim, and 28 min 30 s on earlier RTL from an empty cache. It has never been run on a 2-core machine.
 11. A few rules of interface section 4.11 have no test. A passing exclusive store answered DERR or NDERR cannot be made at the ports, because a WriteNoSnp without DWT is answered with CompDBIDResp at its pass, before the subordinate answers. A ReadNoSnp with Excl answered NDERR is not run, because the sequence checker accepts NDERR only from the error responder, although section 3.2 passes a subordinate's NDERR on. Poisoned write data (excl_monitor_poison), immediate writes with no byte enabled (excl_monitor_no_bytes), retried exclusive stores, writes and loads (excl_monitor_retry) and two exclusive loads of one LPID to different lines in flight (excl_monitor_two_lines) are tested. The last shows only that exactly one of the two lines is held, because section 4.11 leaves the order free. The cluster model keeps one non-snoopable exclusive per LPID open at a time, and excl_monitor_two_lines sends its pair as raw requests. In the random tests each exclusive load is followed by its exclusive store. On the hot set of the acceptance runs no exclusive store passed (0 of about 1,650 per shard), because each of its few lines has about 32 requests queued and a clearing write or invalidation of another cluster always comes between a load and its store. Passing exclusives at the acceptance's size are therefore shown on the wide set only.
 12. Every finding of `doc/design_review.rst` has a test or run except R40 and C6, which changed only wording, and C8 and C9 of section 6, which the pipeline model found and no RTL test has built (known issue 7). C3's directed test, c3_grant_run, has not built the case it aims at (known issue 5). Under `+SUB_WRITE_LATENCY` the subordinate model keeps its DBIDResp, Comp and ReadReceipt windows at its own ports, and the `make perf` figures, whose workloads use that switch, were taken with that timing on this RTL. By a reading of its code, not by a run, its read data still leaves one cycle later at its own ports than the latency it draws. Of the review of section 8, P1 (retry bounds with every internal tracker busy) has no fix in this release, P2 is not closed (known issue 5), and P12 has no test. Of the review of section 9, Q2 changed th_ingress and is checked by the model of tb_th_ingress in its random phases, Q1 and Q6 are stated in interface section 7.3 with no change to the design and have no test, and Q3 to Q5 and Q7 to Q10 changed only the documents (Q7's cost is known issue 15). P5 is covered by p5_overflow_no_head and P7 by cb_cmo_lost_bytes.
 13. Mutant m04 is waived: the fault moves only the cycle of the atomic result write, and the specification gives no atomic latency that a test could check.
