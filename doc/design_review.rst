@@ -772,15 +772,15 @@ Q5    R is counted from the grant, but its 12 cycles cover  medium    R is now 1
       grants to 12. Section 5 sets no time within which a
       cluster must re-send after a PCrdGrant, so R has no
       bound from the stated rules.
-Q6    The acceptance without margins rests on a flag of     medium    Not changed. Interface  none
-      the cycle before and cannot see a free in its own               7.3 now states the
-      cycle. Take the full build at the floors. In the                case
-      cycle before t classes 0 to 2 each hold their
-      reservation, the shared part is full and every one
-      of them has retries waiting, so no waiting class may
-      take a tracker. Class 3 holds 20 and has no retry.
-      Internal flows hold every free tracker except the
-      fresh candidate, and one internal slot is empty
+Q6    The acceptance without margins rests on a flag of     medium    Not changed. Interface  ingress_pass_grant
+      the cycle before and cannot see a free in its own               7.3 now states the      unit test at both
+      cycle. Take the full build at the floors. In the                case                    sizes: the grant waits
+      cycle before t classes 0 to 2 each hold their                                           for the next free
+      reservation, the shared part is full and every one                                      outside the internal
+      of them has retries waiting, so no waiting class may                                    slots, placed 101
+      take a tracker. Class 3 holds 20 and has no retry.                                      cycles after the pass,
+      Internal flows hold every free tracker except the                                       and follows it by 3
+      fresh candidate, and one internal slot is empty                                         cycles
       because a back-invalidation has just taken it. In
       cycle t a class-3 request is accepted without the
       margins and takes the fresh candidate. In the same

@@ -12,7 +12,8 @@ module tb_th_ingress
     parameter int unsigned QOS_FLOOR_2       = 1,
     parameter int unsigned QOS_FLOOR_3       = 2,
     parameter int unsigned PHASE_CYCLES      = 20000,
-    parameter bit          DUE_GRANTS_ONLY   = 0
+    parameter bit          DUE_GRANTS_ONLY   = 0,
+    parameter bit          PASS_GRANT_ONLY   = 0
 );
 
   localparam int EXTERNAL = int'(NUM_TRACKERS - INTERNAL_TRACKERS);
@@ -680,8 +681,9 @@ module tb_th_ingress
       k = cluster_ok ? int'(head.flit.src_id) : 0;
       legal = request_legal(head.flit);
       head_error = !cluster_ok || !legal || (!head.flit.allow_retry && granted[c][k] == 0);
-      new_ok = may_take(c) && (!retry_waiting() || open_prev[c] ||
-                               (in_reserve(c) && !class_waiting(c) && (reserve_open_prev || !grant_due())));
+      new_ok = may_take(c) &&
+          (!retry_waiting() || open_prev[c] ||
+           (in_reserve(c) && !class_waiting(c) && (reserve_open_prev || !grant_due())));
     end
 
     // A grant carries the choice made one cycle earlier, which must still be
@@ -959,6 +961,7 @@ module tb_th_ingress
 
   int rogue_rate;  // per mille per cycle
   int rsp_ready_rate = 75;  // percent of cycles tx_rsp takes a flit
+  int int_takes_left;  // internal takes owed to a directed case, whatever int_rate is
   bit rsp_alternate;  // tx_rsp takes a flit in every other cycle
 
   task automatic drive();
@@ -984,10 +987,12 @@ module tb_th_ingress
       end
     end
 
-    int_take = int_avail && ($urandom_range(99) < int_rate) && !(req_valid && req_trk == int_trk);
+    int_take = int_avail && ($urandom_range(99) < int_rate || int_takes_left > 0) &&
+        !(req_valid && req_trk == int_trk);
+    if (int_take && int_takes_left > 0) int_takes_left--;
 
     err_dat_valid = 0;
-    err_dat_src = '0;
+    err_dat_src   = '0;
     if (err_data_due == cycle) begin
       err_dat_valid = 1;
       err_dat_src   = err_data_src;
@@ -1056,6 +1061,7 @@ module tb_th_ingress
     trk_free_valid = 0;
     trk_free = '0;
     int_take = 0;
+    int_takes_left = 0;
     rsp_ready = 0;
     rsp_alternate = 0;
     rsp_hold = 0;
@@ -1118,8 +1124,9 @@ module tb_th_ingress
   // Cycle process
   // ---------------------------------------------------------------------------
 
-  int reset_cycles;
-  bit first_after_reset;
+  int   reset_cycles;
+  bit   first_after_reset;
+  event stepped;  // model step and drive of the cycle are done
 
   initial begin
     rst_n = 0;
@@ -1139,6 +1146,7 @@ module tb_th_ingress
         if (!first_after_reset) model_step();
         first_after_reset = 0;
         drive();
+        ->stepped;
       end
     end
   end
@@ -1529,6 +1537,236 @@ module tb_th_ingress
   endtask
 
   // ---------------------------------------------------------------------------
+  // Reservation pass beside a free that refills an internal slot
+  // ---------------------------------------------------------------------------
+
+  // A free on i_trk_free is registered, counted by the pool in the next
+  // cycle and placed in the fresh candidate in the one after, so the grant
+  // it allows is loaded three cycles after the free.
+  localparam int GRANT_DELAY = 3;
+  localparam int PASS_AGE_LIMIT = 40;
+  // Cycles after the pass at which the head internal slot is taken, an
+  // internal tracker frees into the emptied slot, and one more frees
+  localparam int SLOT_TAKE_AT = 20;
+  localparam int SLOT_FREE_AT = 40;
+  localparam int GRANT_FREE_AT = 100;
+
+  function automatic int class_tracker(int class_index);
+    for (int t = 0; t < int'(NUM_TRACKERS); t++) begin
+      if (trk_use[t] == 1 && trk_class[t] == class_index && !free_sent[t]) return t;
+    end
+    return -1;
+  endfunction
+
+  function automatic int unused_other_than(int tracker);
+    for (int t = 0; t < int'(NUM_TRACKERS); t++) if (trk_use[t] == 0 && t != tracker) return t;
+    return -1;
+  endfunction
+
+  task automatic send_class(int class_index, int count);
+    for (int i = 0; i < count; i++) send_new(class_index);
+  endtask
+
+  // Trackers that P0 took for the class-3 pass and for the re-send
+  int pass_trk;
+  int resend_trk;
+
+  task automatic pass_step();
+    @(stepped);
+    if (prev_req_valid && prev_req_ready) begin
+      if (prev_req.allow_retry && prev_req.qos[3:2] == 2'd3) pass_trk = int'(prev_req_trk);
+      if (!prev_req.allow_retry) resend_trk = int'(prev_req_trk);
+    end
+  endtask
+
+  function automatic int class_grants(int c);
+    int total;
+    total = 0;
+    for (int k = 0; k < CLUSTERS; k++) total += grants_sent[c][k];
+    return total;
+  endfunction
+
+  // Classes 0 to 2 hold their reservations and the shared part and have
+  // retries waiting, so none of them may take a tracker. A class-3 request
+  // passes them by its reservation and takes the fresh candidate while a
+  // class-1 free, counted in the same cycle, refills the empty internal slot.
+  // Class 0 is chosen next with no tracker left, and its grant must wait for
+  // a free that the internal slots do not take.
+  task automatic grant_behind_reserve_pass();
+    int class3_held;
+    int slot_tracker;
+    int fresh_tracker;
+    int shared_tracker;
+    int refill_tracker;
+    int grant_tracker;
+    int flit_cycle;
+    int pass_cycle;
+    int take_cycle;
+    int takes;
+    int refill_free_cycle;
+    int grant_free_cycle;
+    int grant_cycle;
+    int accepted_start;
+    int passes_start;
+    int grants_start;
+    int class_grants_start;
+    int retries_start;
+    bit built;
+    bit shown[2];
+
+    set_config(0, 0, 0, 0, PASS_AGE_LIMIT);
+    set_load(0, 0, 0, 100000, 100000, 0);
+    traffic_on     = 0;
+    rsp_ready_rate = 100;
+    next_sender    = 0;
+    class3_held    = reserve[3] * 5 / 8;
+
+    // class 3 below its reservation, class 1 across the shared part
+    send_class(3, class3_held);
+    send_class(0, reserve[0]);
+    send_class(2, reserve[2]);
+    send_class(1, reserve[1] + shared_cap);
+    wait_cycles(2 * EXTERNAL + 40);
+    if (used[0] != reserve[0] || used[1] != reserve[1] + shared_cap || used[2] != reserve[2] ||
+        used[3] != class3_held || retry_waiting()) begin
+      $fatal(1, "tb_th_ingress: pass case requests not all accepted");
+    end
+
+    // internal flows take every tracker but the fresh one
+    int_rate = 100;
+    wait_cycles(2 * int'(NUM_TRACKERS) + 20);
+    int_rate = 0;
+    wait_cycles(10);
+    if (unused_trackers() != 1) $fatal(1, "tb_th_ingress: pass case trackers left free");
+
+    // both slots refilled, then a back-invalidation empties one
+    for (int i = 0; i < 2; i++) begin
+      free_due[busy_tracker(2)] = cycle;
+      wait_cycles(3);
+    end
+    wait_cycles(10);
+    int_takes_left = 1;
+    wait_cycles(10);
+    if (unused_trackers() != 2 || !int_avail || trk_use[int_trk] != 0) begin
+      $fatal(1, "tb_th_ingress: pass case internal slots not built");
+    end
+    slot_tracker  = int'(int_trk);
+    fresh_tracker = unused_other_than(slot_tracker);
+
+    // retries in classes 0, 1 and 2, the oldest in class 0
+    for (int c = 0; c < 3; c++) begin
+      send_new(c);
+      wait_cycles(4);
+    end
+    wait_cycles(PASS_AGE_LIMIT + 20);
+    built = !grant_due() && !class_waiting(3) && in_reserve(3) && may_take(3);
+    for (int c = 0; c < 3; c++) built &= class_waiting(c);
+    if (!built) $fatal(1, "tb_th_ingress: pass case classes not built");
+
+    // class-3 flit and class-1 free on the ports together
+    shared_tracker     = class_tracker(1);
+    accepted_start     = stat_accepted;
+    passes_start       = stat_reserve_passes;
+    grants_start       = stat_grants;
+    class_grants_start = class_grants(0);
+    retries_start      = stat_retries;
+    pass_trk           = -1;
+    resend_trk         = -1;
+    @(stepped);
+    send_new(3);
+    free_due[shared_tracker] = cycle + 1;
+    pass_step();
+    flit_cycle = cycle;
+    if (!rx_flitv || rx_flit.qos[3:2] != 2'd3 || sent_q.size() != 1 || !trk_free_valid ||
+        int'(trk_free) != shared_tracker) begin
+      $fatal(1, "tb_th_ingress: pass case flit and free not in one cycle");
+    end
+
+    // The request is decided one cycle after its flit, when the pool counts
+    // the free. The model sees each cycle one step later.
+    pass_step();
+    if (stat_accepted != accepted_start || grant_due()) begin
+      $fatal(1, "tb_th_ingress: pass case state before the pass wrong");
+    end
+    pass_step();
+    pass_cycle = cycle - 1;
+    if (pass_cycle != flit_cycle + 1 || stat_accepted != accepted_start + 1 ||
+        stat_reserve_passes != passes_start + 1) begin
+      $fatal(1, "tb_th_ingress: pass case request not accepted by its reservation");
+    end
+    pass_step();
+    if (!may_take(0) || !pick_valid || pick_class != 0 || !pick_aged) begin
+      $fatal(1, "tb_th_ingress: pass case aged class-0 head not chosen after the pass");
+    end
+
+    // Take the head slot, free an internal tracker into it, free one more
+    // for the grant, and take the next slot once the grant is out. The slot
+    // behind each take must hold the tracker freed into it.
+    refill_tracker = -1;
+    grant_tracker = -1;
+    take_cycle = -1;
+    takes = 0;
+    refill_free_cycle = -1;
+    grant_free_cycle = -1;
+    grant_cycle = -1;
+    shown = '{0, 0};
+    while (cycle < pass_cycle + GRANT_FREE_AT + 60) begin
+      pass_step();
+      if (cycle == pass_cycle + SLOT_TAKE_AT || cycle == pass_cycle + GRANT_FREE_AT + 30) begin
+        int_takes_left = 1;
+      end
+      if (cycle == pass_cycle + SLOT_FREE_AT) begin
+        refill_tracker = busy_tracker(2);
+        free_due[refill_tracker] = cycle + 1;
+      end
+      if (cycle == pass_cycle + GRANT_FREE_AT) begin
+        grant_tracker = busy_tracker(2);
+        free_due[grant_tracker] = cycle + 1;
+      end
+
+      if (prev_int_take) begin
+        if (takes > 1 || int'(prev_int_trk) != (takes == 0 ? slot_tracker : shared_tracker)) begin
+          $fatal(1, "tb_th_ingress: pass case internal take %0d of tracker %0d", takes,
+                 prev_int_trk);
+        end
+        takes++;
+        take_cycle = cycle;
+      end
+      if (takes > 0 && cycle > take_cycle && int_avail) begin
+        if (int'(int_trk) == (takes == 1 ? shared_tracker : refill_tracker)) shown[takes-1] = 1;
+      end
+      if (trk_free_valid && int'(trk_free) == refill_tracker) refill_free_cycle = cycle;
+      if (trk_free_valid && int'(trk_free) == grant_tracker) grant_free_cycle = cycle;
+      if (stat_grants != grants_start && grant_cycle < 0) grant_cycle = cycle - 1;
+    end
+
+    if (!shown[0] || !shown[1] || refill_free_cycle < 0 || grant_free_cycle < 0) begin
+      $fatal(1, "tb_th_ingress: pass case slots held %0b%0b, trackers %0d and %0d", shown[0],
+             shown[1], shared_tracker, refill_tracker);
+    end
+    if (pass_trk != fresh_tracker) begin
+      $fatal(1, "tb_th_ingress: pass took tracker %0d, fresh candidate was %0d", pass_trk,
+             fresh_tracker);
+    end
+    if (grant_cycle <= grant_free_cycle || grant_cycle > grant_free_cycle + GRANT_DELAY) begin
+      $fatal(1, "tb_th_ingress: pass case grant in cycle %0d, free for it in cycle %0d",
+             grant_cycle - pass_cycle, grant_free_cycle - pass_cycle);
+    end
+    if (resend_trk != grant_tracker || stat_grants != grants_start + 1 || class_grants(
+            0
+        ) != class_grants_start + 1 || stat_retries != retries_start ||
+            stat_accepted != accepted_start + 2) begin
+      $fatal(1, "tb_th_ingress: pass case %0d grants, %0d retries, re-send on tracker %0d",
+             stat_grants - grants_start, stat_retries - retries_start, resend_trk);
+    end
+    rsp_ready_rate = 75;
+    $display("tb_th_ingress: pass on tracker %0d in cycle %0d, tracker %0d to the slot", pass_trk,
+             pass_cycle, shared_tracker);
+    $display("tb_th_ingress: grant %0d cycles after the choice, %0d after tracker %0d freed",
+             grant_cycle - pass_cycle - 1, grant_cycle - grant_free_cycle, grant_tracker);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Directed error cases
   // ---------------------------------------------------------------------------
 
@@ -1659,9 +1897,17 @@ module tb_th_ingress
         "overflow": retry_overflow();
         "reserve_passes": reserve_passes();
         "oversubscribed": oversubscribed_reserve();
+        "pass_grant": grant_behind_reserve_pass();
         default: $fatal(1, "tb_th_ingress: unknown phase %s", only_phase);
       endcase
       drain(only_phase);
+      $display("PASS tb_th_ingress");
+      $finish;
+    end
+
+    if (PASS_GRANT_ONLY) begin
+      grant_behind_reserve_pass();
+      drain("pass grant");
       $display("PASS tb_th_ingress");
       $finish;
     end
