@@ -394,8 +394,12 @@ candidate and the pool room for a grant in the next cycle, as for the flag
 per class. The pool margin is needed when the reservations add up to more
 than the pool, because every take then uses room that another class could
 be granted. Both margins apply only while a class with a waiting retry may
-take a tracker. While none may, no grant can follow in the next cycle, and
-the request is accepted without them. Without this, the last class-3
+take a tracker. While none may, the request is accepted without them.
+The flag is registered, so it cannot see a tracker that frees in the cycle
+of the acceptance. When that free gives a waiting class room and refills an
+internal slot, the grant chosen in the next cycle finds no tracker and waits
+for the next free that internal flows do not take (interface section 7.3).
+Without the acceptance, the last class-3
 requests of a slice whose other classes fill their share would be retried
 while the class-3 reservation still had room.
 
