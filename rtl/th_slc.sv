@@ -415,17 +415,27 @@ module th_slc
     p3_sfv_dirty_r <= |(sfv_match & p2_way_dirty_r);
   end
 
-  assign o_p3_sfv_hit = p3_sfv_hit_r;
-  assign o_p3_sfv_way = p3_sfv_way_r;
+  assign o_p3_sfv_hit   = p3_sfv_hit_r;
+  assign o_p3_sfv_way   = p3_sfv_way_r;
   assign o_p3_sfv_dirty = p3_sfv_dirty_r;
 
   // ---------------------------------------------------------------------------
   // P2: set/way read
   // ---------------------------------------------------------------------------
 
-  assign o_p2_read_valid = p2_way_valid_r[i_p2_read_way];
-  assign o_p2_read_dirty = p2_way_dirty_r[i_p2_read_way];
-  assign o_p2_read_addr = {p2_row_r.ways[i_p2_read_way].data.tag, p2_addr_r[SET_W-1:0]};
+  // The way is registered a cycle ahead of its use, so the select runs from
+  // flops and no path crosses the unit from port to port. A set/way command
+  // holds its way from acceptance to its end, and th_tracker checks that the
+  // way has not moved when the command's pass reaches P2.
+  way_t p2_read_way_r;
+
+  always_ff @(posedge i_clk) begin
+    p2_read_way_r <= i_p2_read_way;
+  end
+
+  assign o_p2_read_valid = p2_way_valid_r[p2_read_way_r];
+  assign o_p2_read_dirty = p2_way_dirty_r[p2_read_way_r];
+  assign o_p2_read_addr  = {p2_row_r.ways[p2_read_way_r].data.tag, p2_addr_r[SET_W-1:0]};
 
   // ---------------------------------------------------------------------------
   // P3: commit

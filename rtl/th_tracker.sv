@@ -1004,6 +1004,13 @@ module th_tracker
   a_one_launch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(launch_ing && launch_rpl));
 
+  // th_slc registers the set/way read way a cycle before the pass's P2
+  a_read_way_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_r.valid && p2_r.maint |-> $stable(
+      o_slc_p2_read_way
+  ))
+  else $error("th_tracker: set/way read way moved under a maintenance pass");
+
   // The same-set interlock on the live pipeline and write buffers
   function automatic logic blocked(line_addr_t addr);
     logic                 hit;
