@@ -681,14 +681,14 @@ findings are given in the following table, with severity as in section 1.
 ====  ====================================================  ========  ======================  ======================
 ID    Failing case                                          Severity  Fix or reason for none  Coverage
 ====  ====================================================  ========  ======================  ======================
-Q1    A cluster's next class-3 request can reach the slice  high      Not changed. Interface  c3_idle_starts retried
-      while the tracker of its last one still counts for              7.3 now lists the case  no class-3 request on
-      class 3. Take the full build at the floors under the            among those in which a  seeds 720 to 722
-      wide-set mix with the QoS mix of section 9.3.                   class-3 request is      (README known issue
-      Classes 0 to 2 hold their 24 reserved and all 56                retried                 14)
-      shared trackers and have retries waiting. Class 3
-      holds 32 trackers, one of them cluster 5's
-      WriteUniqueFull (ExpCompAck 0, no snoops, line not
+Q1    A cluster's next class-3 request can reach the slice  high      Not changed. Interface  c3_behind_own_write
+      while the tracker of its last one still counts for              7.3 now lists the case  builds the write case
+      class 3. Take the full build at the floors under the            among those in which a  (retried, accepted 35
+      wide-set mix with the QoS mix of section 9.3.                   class-3 request is      cycles after its
+      Classes 0 to 2 hold their 24 reserved and all 56                retried                 RetryAck). The
+      shared trackers and have retries waiting. Class 3                                       ReadShared case is
+      holds 32 trackers, one of them cluster 5's                                              not built (README
+      WriteUniqueFull (ExpCompAck 0, no snoops, line not                                      known issue 14)
       in the SLC). In cycle 0 the CompDBIDResp leaves on
       tx_rsp. In cycle 2 cluster 5 sends its data, and the
       request is complete at the cluster. In cycle 3

@@ -768,6 +768,14 @@ c3_idle_starts            The retry mix over 50,000 lines (below), started     f
                           acceptance against 200 cycles, the other classes
                           against 1,500, the SF at every idle point and the
                           memory image at the end
+c3_behind_own_write       At the full build's floors, with class 3 holding 31  full      723
+                          trackers and classes 0 to 2 holding 80 with
+                          retries waiting, cluster 5's class-3 WriteUniqueFull
+                          (no snoop, no DWT) completes at the cluster and its
+                          next class-3 request is retried while the write's
+                          tracker still waits for the subordinate. The grant
+                          after that tracker frees, the re-send and the waits
+                          against section 7.3 of the interface specification
 c7_copy_back_owner        Combined copy-backs from a sharer and from the SD    reduced   678
                           owner with the CMO class on, and a WriteBackFull
                           from the owner, then reads that show the SF

@@ -439,7 +439,7 @@ function automatic string q1_at(longint at);
   return at < 0 ? "never" : $sformatf("%0d", at - q1_comp_dbid_at);
 endfunction
 
-task automatic test_q1_c3_previous_write();
+task automatic test_c3_behind_own_write();
   longint     start;
   longint     sent;
   longint     accepted_at;
@@ -581,15 +581,15 @@ task automatic test_q1_c3_previous_write();
   tag    = "";
   missed = "";
   if (q1_down_data_at < 0 || q1_grant_at <= q1_down_data_at) begin
-    tag    = "q1_early_grant";
+    tag    = "c3_early_grant";
     missed = $sformatf("%s PCrdGrant before the write data went down.", missed);
   end
   if (granted > Q1_HOLD) begin
-    if (tag == "") tag = "q1_late_grant";
+    if (tag == "") tag = "c3_late_grant";
     missed = $sformatf("%s PCrdGrant %0d cycles after the RetryAck.", missed, granted);
   end
   if (waited > bound) begin
-    if (tag == "") tag = "q1_c3_wait";
+    if (tag == "") tag = "c3_wait";
     missed = $sformatf("%s Accepted %0d cycles after the RetryAck.", missed, waited);
   end
 
@@ -601,6 +601,6 @@ task automatic test_q1_c3_previous_write();
 endtask
 
 initial begin
-  select_test("q1_c3_previous_write");
-  test_q1_c3_previous_write();
+  select_test("c3_behind_own_write");
+  test_c3_behind_own_write();
 end
