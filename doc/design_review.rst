@@ -531,13 +531,20 @@ C7    The owner condition for allocation is  low       RTL unchanged, it already
 C8    A woken pass keeps its reserved        high      Not changed in this release.   th_pipeline_four_lines fails
       tracker while it waits behind its                The proposed fix hands the     with a deadlock. With the
       line. The owner ahead of it then                 reservation back when the      proposed fix it passed,
-      needs a victim tracker, parks on                 pass links behind its line,    4,990,730 states. No RTL test
-      trackers, and nothing frees                      as a commit without a victim   (README known issue 7)
-                                                       already does
+      needs a victim tracker, parks on                 pass links behind its line,    4,990,730 states.
+      trackers, and nothing frees                      as a commit without a victim   pipe_reserved_owner (reduced)
+                                                       already does                   is listed xfail. Nine reads of
+                                                                                      one line stop, with the owner
+                                                                                      parked on trackers and six
+                                                                                      waiters behind it holding
+                                                                                      reserved trackers. They move
+                                                                                      again only when other traffic
+                                                                                      frees trackers (README known
+                                                                                      issue 7)
 C9    Section 2.4 does not say that a pass   medium    The pipeline model re-checks   The pipeline model without the
       that decides at P2 to park on                    at P3, as for the other        re-check fails an invariant.
-      trackers re-checks at P3. Without it,            resources. Microarchitecture   No RTL test
-      two trackers that free before its P3             2.4 is not yet changed
+      trackers re-checks at P3. Without it,            resources. Microarchitecture   No RTL test (verification
+      two trackers that free before its P3             2.4 is not yet changed         section 8)
       go to th_ingress and the pass parks
       with nothing left to free it
 ====  =====================================  ========  =============================  ==============================

@@ -803,10 +803,14 @@ pass that waits behind the parked pass is busy but never frees, and the
 last deadlock-freedom rule of section 5, because the reservation makes the
 owner of the line wait on its own waiter.
 
-In the full build the deadlock needs every tracker held this way: the 112
-that requests may hold all waiting in such chains or parked, and the
-internal trackers reserved for the waiters or sitting in the two slots,
-which the list does not take. It is unlikely but not excluded.
+While requests keep arriving, the deadlock in the full build needs every
+tracker held this way: the 112 that requests may hold all waiting in such
+chains or parked, and the internal trackers reserved for the waiters or
+sitting in the two slots, which the list does not take. Once requests stop,
+it needs only the trackers of the chain, because a parked pass is given only
+trackers that free and never those idle in th_ingress (microarchitecture
+section 2.5). The directed test pipe_reserved_owner stops the reduced build
+in this way with 15 of its 32 trackers busy (README known issue 7).
 
 Proposed change, for the specification to decide: a woken pass that links
 behind its line hands its reservation back at that P3, as a commit without
@@ -889,8 +893,9 @@ shown to fail by a planted fault.
 =================
 
 Each counterexample of sections 6.1 to 6.8 becomes a top-level directed
-test. Those of sections 6.9 and 6.10 have none yet, because the
-specification has not decided on them. The stimulus and expected outcome
+test. Section 6.9 is built by pipe_reserved_owner, which fails on the RTL
+and is listed as a known issue, and section 6.10 has no test, because the
+specification has not decided on it. The stimulus and expected outcome
 of each are listed below, with lines X and Y in one SF set
 and one SLC set. Where a test needs a full set, the other ways are filled
 with lines that other clusters hold, and a way is kept locked by holding its

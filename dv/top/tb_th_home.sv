@@ -1824,5 +1824,6 @@ module tb_th_home
 `include "th_tests_selftest.svh"
 `include "th_tests_route.svh"
 `include "th_tests_c3.svh"
+`include "th_tests_pipeline.svh"
 
 endmodule
