@@ -739,8 +739,8 @@ model_bi_serial           Twenty SLC hits into full SF sets sent together,     r
                           each needing a back-invalidation. A hit that is
                           not retried completes within 160 cycles, and a
                           retry within the retry bound
-pipe_reserved_owner       Review finding C8. Three reads into full SF sets     reduced   730,
-                          start the list of passes parked on trackers, eight             731
+pipe_reserved_owner       Review finding C8. Three reads into full SF sets     reduced   730 to
+                          start the list of passes parked on trackers, eight             732
                           reads of a line L park behind them, and a
                           copy-back sends L to the write-back pool with a
                           ninth read of L waiting behind the entry. L is
@@ -749,12 +749,14 @@ pipe_reserved_owner       Review finding C8. Three reads into full SF sets     r
                           memory reads 1,500 more. Every request must
                           complete within a bound from these delays (9,500
                           cycles with eight readers), then the copies, SF
-                          and image are checked. Seed 730 is listed xfail
-                          (``reserved_owner_hang``): when the bound expires,
-                          reads of other lines are sent one at a time until
-                          no pass is parked, and the end checks follow.
-                          Seed 731 runs four readers, which the frees in
-                          flight outnumber
+                          and image are checked. Seeds 730 and 732 are
+                          listed xfail (``reserved_owner_hang``): when the
+                          bound expires, reads of other lines are sent one
+                          at a time until no pass is parked, and the end
+                          checks follow. Seed 732 holds the write-back
+                          2,500 cycles, so the readers take their reserved
+                          trackers before the owner parks. Seed 731 runs
+                          four readers, which the frees in flight outnumber
 r37_snoop_txn_ids         Two back-invalidations in flight at once, then a     reduced   675
                           stash snoop after Comp and a forwarding snoop of
                           the requester's next request on the same TxnID.
