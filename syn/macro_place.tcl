@@ -28,6 +28,40 @@ foreach inst [$block getInsts] {
 }
 set macros [lsort -dictionary -index 0 $macros]
 
+# With MACRO_STACK_BY_SLICE set, the macros that hold the same bits of every
+# bank are stacked together, one slice per pair of columns around a channel,
+# and the largest array comes first. The bank select of a slice's read data
+# is then placed beside its own macros, and only the selected bits cross the
+# die. Without it, every bank's read data meets in the middle of the die.
+# Each array starts a column, and the largest one does at each slice.
+set by_slice [expr {[info exists ::env(MACRO_STACK_BY_SLICE)] && $::env(MACRO_STACK_BY_SLICE)}]
+if {$by_slice} {
+  set counts [dict create]
+  set keyed  {}
+  foreach macro $macros {
+    set name [lindex $macro 0]
+    if {[regexp {^(.*)g_bank\\?\[([0-9]+)\\?\](.*)g_col\\?\[([0-9]+)\\?\]} $name -> array bank - slice]} {
+      dict incr counts $array
+      lappend keyed [list $array $slice $bank $name [lindex $macro 1]]
+    } else {
+      dict incr counts $name
+      lappend keyed [list $name 0 0 $name [lindex $macro 1]]
+    }
+  }
+  set macros {}
+  foreach entry [lsort -command {apply {{a b} {
+    upvar 1 counts counts
+    set count_a [dict get $counts [lindex $a 0]]
+    set count_b [dict get $counts [lindex $b 0]]
+    if {$count_a != $count_b} { return [expr {$count_b - $count_a}] }
+    if {[lindex $a 0] ne [lindex $b 0]} { return [string compare [lindex $a 0] [lindex $b 0]] }
+    if {[lindex $a 1] != [lindex $b 1]} { return [expr {[lindex $a 1] - [lindex $b 1]}] }
+    return [expr {[lindex $a 2] - [lindex $b 2]}]
+  }}} $keyed] {
+    lappend macros [list [lindex $entry 3] [lindex $entry 4] [lindex $entry 0] [lindex $entry 1]]
+  }
+}
+
 set master [[lindex $macros 0 1] getMaster]
 set width  [expr {double([$master getWidth]) / $dbu}]
 foreach macro $macros {
@@ -59,9 +93,20 @@ set gap_y [expr {2 * $halo_y}]
 set stacks  {}
 set stack   {}
 set stack_h 0.0
+set last    {}
 foreach macro $macros {
   set height [expr {double([[[lindex $macro 1] getMaster] getHeight]) / $dbu}]
-  if {[llength $stack] > 0 && $stack_h + $gap_y + $height > $core_h - $gap_y} {
+  set full   [expr {$stack_h + $gap_y + $height > $core_h - $gap_y}]
+  set next   0
+  if {$by_slice} {
+    lassign $macro - - array slice
+    if {[llength $last] > 0} {
+      set next [expr {$array ne [lindex $last 0] ||
+                      ($array eq [lindex $macros 0 2] && $slice != [lindex $last 1])}]
+    }
+    set last [list $array $slice]
+  }
+  if {[llength $stack] > 0 && ($full || $next)} {
     lappend stacks [list $stack_h $stack]
     set stack   {}
     set stack_h 0.0
