@@ -528,24 +528,22 @@ C7    The owner condition for allocation is  low       RTL unchanged, it already
                                                                                       ReadShared is an unsnooped SLC
                                                                                       hit and a ReadUnique snoops
                                                                                       only the sharers
-C8    A woken pass keeps its reserved        high      Not changed in this release.   th_pipeline_four_lines fails
-      tracker while it waits behind its                The proposed fix hands the     with a deadlock. With the
-      line. The owner ahead of it then                 reservation back when the      proposed fix it passed,
-      needs a victim tracker, parks on                 pass links behind its line,    4,990,730 states.
-      trackers, and nothing frees                      as a commit without a victim   pipe_reserved_owner (reduced)
-                                                       already does                   is listed xfail. Nine reads of
-                                                                                      one line stop, with the owner
+C8    A woken pass keeps its reserved        high      A pass that links behind its   th_pipeline_four_lines failed
+      tracker while it waits behind its                line now hands its             with a deadlock and passes
+      line. The owner ahead of it then                 reservation back at that P3,   with the change (4,990,730
+      needs a victim tracker, parks on                 as a commit without a victim   states). pipe_reserved_owner
+      trackers, and nothing frees                      does (th_trk_table,            (reduced) stopped nine reads
+                                                       microarchitecture 2.4)         of one line on the RTL before
+                                                                                      the change, with the owner
                                                                                       parked on trackers and six
-                                                                                      waiters behind it holding
-                                                                                      reserved trackers. They move
-                                                                                      again only when other traffic
-                                                                                      frees trackers (README known
-                                                                                      issue 7)
-C9    Section 2.4 does not say that a pass   medium    The pipeline model re-checks   The pipeline model without the
-      that decides at P2 to park on                    at P3, as for the other        re-check fails an invariant.
-      trackers re-checks at P3. Without it,            resources. Microarchitecture   No RTL test (verification
-      two trackers that free before its P3             2.4 is not yet changed         section 8)
-      go to th_ingress and the pass parks
+                                                                                      waiters holding reserved
+                                                                                      trackers, and completes with
+                                                                                      it
+C9    Section 2.4 does not say that a pass   medium    The pipeline model and the     The pipeline model without the
+      that decides at P2 to park on                    RTL re-check at P3, as for     re-check fails an invariant.
+      trackers re-checks at P3. Without it,            the other resources, and       No RTL test (verification
+      two trackers that free before its P3             microarchitecture 2.4 now      section 8)
+      go to th_ingress and the pass parks              says so
       with nothing left to free it
 ====  =====================================  ========  =============================  ==============================
 

@@ -267,6 +267,9 @@ A pass that lacks an internal tracker, a write-back entry, an unlocked SF
 way or an atomic slot parks on that resource's list without writing any
 state. A released write-back entry, SF way or atomic slot wakes every pass
 parked on it, and a woken pass that still finds nothing parks again. A pass
+that decided at P2 to park replays instead at P3 when its resource was
+released after its P1, trackers included, so that a release it did not see
+cannot leave it parked with nothing left to wake it. A pass
 that sees a nonzero syndrome in any tag word writes the corrected row back
 and replays. The replay carries a flag and decides on the corrected words
 even if the syndrome repeats, which is then logged as a hard error, so a
@@ -283,17 +286,21 @@ list is served in order. th_ingress counts the tracker as busy until it is
 freed to th_ingress, so a request tracker handed on in this way stays
 counted against its class.
 
-A woken pass keeps its reservation through every outcome that does not
-commit (a wait behind its line, a park on another resource or a scrub
-replay) and uses it as the victim tracker at the P3 commit that takes a
-victim. A pass that commits without a victim, because a way was freed or
-its line entered the SF while it waited, hands the reservation back. The
+A woken pass keeps its reservation through a park on another resource or
+a scrub replay, and uses it as the victim tracker at the P3 commit that
+takes a victim. A pass that commits without a victim, because a way was
+freed or its line entered the SF while it waited, hands the reservation
+back, and so does a pass that links behind its line (``rsv_return``). The
 reserved tracker is loaded at that P3 with no steps and no line
 (``unused_rsv_hit``), so the free pick releases it a few cycles later to the
 next parked pass or to th_ingress. A reserved tracker is therefore never
-lost. A pass parks on trackers only when the pass ahead of it has just taken
-one, when every tracker is busy or when the list already holds a pass, so a
-tracker that will free is always in flight and the list is always woken.
+lost. A waiter must not keep one, because the owner ahead of it may be the
+pass parked for that very tracker, and neither would move again. A pass
+parks on trackers only when the pass ahead of it has just taken one, when
+every tracker is busy or when the list already holds a pass, so that a
+tracker that will free is in flight. The pipeline model checks that the
+list is always woken with these rules (``doc/protocol_model.rst`` section
+6.9).
 
 2.5 Ingress
 -----------

@@ -294,9 +294,9 @@ under ``nice -n 5`` and with a virtual memory limit of 3 GB (``ulimit -v``,
 because rumur has no memory option). The load average, sampled every 10 s,
 was 16.35 to 21.49 during the run, and the run took 397 s including the
 generation and compilation of every verifier. The states and seconds are
-those that the script printed. For th_pipeline_four_lines they are the
-states explored when the deadlock was found, which vary from run to run
-with the order of the eight threads.
+those that the script printed. The row of th_pipeline_four_lines is from
+a later run of that configuration alone (``MODEL_ONLY``), after the change
+of section 6.9, with the other models of the script running beside it.
 
 =========================  ===========  ===========  ========  ======
 Model                      States       Rules fired  Time (s)  Result
@@ -311,20 +311,15 @@ th_protocol_retry_write        453,496    1,558,629  4         pass
 th_protocol_retry_all        1,627,418    5,651,033  20        pass
 th_pipeline                    286,898      964,517  5         pass
 th_pipeline_one_set            676,268    2,504,402  13        pass
-th_pipeline_four_lines       3,284,205   12,447,167  64        fail
+th_pipeline_four_lines       4,990,730   20,172,002  134       pass
 th_pipeline_four_trackers    2,308,726    8,951,229  58        pass
 =========================  ===========  ===========  ========  ======
 
-th_pipeline_four_lines fails with a deadlock that the specification allows
-(section 6.9). With the change proposed there, a woken pass that links
-behind its line handing its reservation back, it was run by hand with the
-same options: it passed with 4,990,730 states in 119 s, every liveness
-constraint proved, with a one-minute load average of 17.14 at its end, and
-it reached every cover except the one for a wait behind a line with a
-reservation, which that change removes.
+Before the change of section 6.9, th_pipeline_four_lines failed with the
+deadlock described there, after 3,284,205 states in 64 s.
 
-The four-line configuration will have the least margin once it passes, at
-119 s in that run. In an earlier run of the message model under a load
+The four-line configuration has the least margin, at 134 s in the run
+above. In an earlier run of the message model under a load
 average of 33 to 40, th_protocol_all took 103 s alone and 148 s beside
 th_protocol_retry_all, where it was given less than one core for its eight
 threads (98 s of processor time).
@@ -405,11 +400,10 @@ tracker, was reached in th_protocol_all. It is not kept, because
 th_protocol_retry_all cannot reach it.
 
 The pipeline model carries the cover properties listed in the following
-table. A configuration too small for a cover reaches it trivially. The
-four-line configuration stops at its deadlock before the covers are
-counted, so its column gives the covers reached in the run with deadlock
-detection off (section 2), and the run with the change of section 6.9
-reached the same covers except the wait with a reservation.
+table. A configuration too small for a cover reaches it trivially. A
+waiter that links behind its line hands its reservation back (section
+6.9), which the model also checks as the invariant "a waiter holds no
+reservation".
 
 ==============================================  ================================
 Cover                                           Reached in
@@ -423,8 +417,8 @@ counted
 A reserved tracker becomes the victim tracker   th_pipeline_four_lines
 at P3
 A reservation handed back unused                th_pipeline_four_lines
-A woken pass waits behind its line with its     th_pipeline_four_lines
-reservation
+A woken pass hands its reservation back as it   th_pipeline_four_lines
+links behind its line
 A woken pass parks on another resource with     th_pipeline_four_lines
 its reservation
 A pass that decided to park on trackers finds   th_pipeline_four_lines
@@ -627,8 +621,7 @@ named rule removed, at the sizes that the models had before the cut
 described in section 2. Section 6.9 is a counterexample against the
 specification, found with every rule in place, and section 6.10 one found
 with rule 10 removed for trackers. The final models contain every rule and
-pass, except th_pipeline_four_lines, which fails with the deadlock of
-section 6.9. At the present sizes, rule 12 removed makes the one-set
+the change of section 6.9, and pass. At the present sizes, rule 12 removed makes the one-set
 configuration fail with "SF victim is a line in use" after 97,577 states,
 and rule 9 removed makes the main configuration fail "every chain has an
 owner" after 677 states. Rule 10 removed for the write-back entry makes the
@@ -809,13 +802,14 @@ chains or parked, and the internal trackers reserved for the waiters or
 sitting in the two slots, which the list does not take. Once requests stop,
 it needs only the trackers of the chain, because a parked pass is given only
 trackers that free and never those idle in th_ingress (microarchitecture
-section 2.5). The directed test pipe_reserved_owner stops the reduced build
-in this way with 15 of its 32 trackers busy (README known issue 7).
+section 2.5). Before the change below, the directed test pipe_reserved_owner
+stopped the reduced build in this way with 15 of its 32 trackers busy.
 
-Proposed change, for the specification to decide: a woken pass that links
-behind its line hands its reservation back at that P3, as a commit without
-a victim does. With that change the four-line configuration passes
-(section 2). The model is not changed until the specification is.
+Change made in the specification, the model and the RTL: a woken pass that
+links behind its line hands its reservation back at that P3, as a commit
+without a victim does (microarchitecture section 2.4). With it the
+four-line configuration passes (section 2), and pipe_reserved_owner
+completes on the RTL.
 
 6.10 Parking on trackers after the last free
 --------------------------------------------
@@ -840,7 +834,8 @@ Expected: a tracker that will free is in flight (section 2.4). Seen: the
 invariant "no tracker is idle while a pass is parked on trackers" fails
 after 65,688 states, and with that invariant removed rumur reports a
 deadlock. Fix: rule 10 for trackers, which the model has and which section
-2.4 should state. In the RTL every other tracker would have to free in the
+2.4 now states. The RTL re-checks at P3 for trackers as for the other
+resources. In the RTL every other tracker would have to free in the
 cycles between the P2 and P3 of the pass, so the case needs a nearly idle
 slice.
 
@@ -893,9 +888,10 @@ shown to fail by a planted fault.
 =================
 
 Each counterexample of sections 6.1 to 6.8 becomes a top-level directed
-test. Section 6.9 is built by pipe_reserved_owner, which fails on the RTL
-and is listed as a known issue, and section 6.10 has no test, because the
-specification has not decided on it. The stimulus and expected outcome
+test. Section 6.9 is built by pipe_reserved_owner, which stopped the RTL
+before the change of that section and completes since, and section 6.10
+has no test, because no stimulus at the ports has been found that frees
+every busy tracker between a pass's P2 and P3. The stimulus and expected outcome
 of each are listed below, with lines X and Y in one SF set
 and one SLC set. Where a test needs a full set, the other ways are filled
 with lines that other clusters hold, and a way is kept locked by holding its

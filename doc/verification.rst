@@ -741,22 +741,22 @@ model_bi_serial           Twenty SLC hits into full SF sets sent together,     r
                           retry within the retry bound
 pipe_reserved_owner       Review finding C8. Three reads into full SF sets     reduced   730 to
                           start the list of passes parked on trackers, eight             732
-                          reads of a line L park behind them, and a
-                          copy-back sends L to the write-back pool with a
-                          ninth read of L waiting behind the entry. L is
-                          dirty in the SLC and absent from its full SF set,
-                          snoops take 300 to 400 cycles and the takers'
-                          memory reads 1,500 more. Every request must
-                          complete within a bound from these delays (9,500
-                          cycles with eight readers), then the copies, SF
-                          and image are checked. Seeds 730 and 732 are
-                          listed xfail (``reserved_owner_hang``): when the
-                          bound expires, reads of other lines are sent one
-                          at a time until no pass is parked, and the end
-                          checks follow. Seed 732 holds the write-back
-                          2,500 cycles, so the readers take their reserved
-                          trackers before the owner parks. Seed 731 runs
-                          four readers, which the frees in flight outnumber
+                          reads of a line L park behind them, and a copy-back
+                          sends L to the write-back pool with a ninth read of
+                          L waiting behind the entry. L is dirty in the SLC
+                          and absent from its full SF set, snoops take 300 to
+                          400 cycles and the takers' memory reads 1,500 more.
+                          Every request must complete within a bound from
+                          these delays (9,500 cycles with eight readers),
+                          then the copies, SF and image are checked. Seed 732
+                          holds the write-back 2,500 cycles, so the readers
+                          take their reserved trackers before the owner
+                          parks. Seed 731 runs four readers, which the frees
+                          in flight outnumber. Seeds 730 and 732 stopped on
+                          RTL in which a waiter kept its reservation. Should
+                          the bound expire, the test sends reads of other
+                          lines one at a time until no pass is parked, runs
+                          the end checks and reports a shortfall
 r37_snoop_txn_ids         Two back-invalidations in flight at once, then a     reduced   675
                           stash snoop after Comp and a forwarding snoop of
                           the requester's next request on the same TxnID.
@@ -1799,7 +1799,8 @@ The following are not covered by a test yet:
   bound and directed checks (section 9.3), and the sequence checker alone
   has fault traces of its own (section 3.5).
 * Review finding C9, a pass that decides at P2 to park on trackers while
-  every busy tracker frees before its P3. A pass parks at P2 only one cycle
+  every busy tracker frees before its P3, which the RTL's P3 re-check
+  handles (microarchitecture section 2.4). A pass parks at P2 only one cycle
   behind a take, whose victim tracker is still busy at its P3, or while
   every tracker is busy or the list holds a pass, and no sequence at the
   ports has been found that frees every busy tracker within that cycle.

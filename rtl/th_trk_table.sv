@@ -690,8 +690,15 @@ module th_trk_table
   logic [N-1:0] victim_hit;
   logic [N-1:0] unused_rsv_hit;
   logic         p3_commit;
+  logic         rsv_return;
 
   assign p3_commit = i_p3_valid && (i_p3_dec.outcome == OUT_COMMIT);
+
+  // A pass that links behind its line also hands its reserve back. Kept,
+  // the reserve can be the tracker that the line's owner is parked for, and
+  // the owner never finishes to wake the waiter.
+  assign rsv_return = i_p3_valid && i_p3_rsv_valid
+                      && ((p3_commit && !i_p3_dec.victim) || (i_p3_dec.outcome == OUT_WAIT));
 
   always_comb begin
     for (int index = 0; index < N; index++) begin
@@ -700,8 +707,7 @@ module th_trk_table
       pass_hit[index] = i_p3_valid && (i_p3_trk == trk_idx_t'(index));
       victim_hit[index] = p3_commit && i_p3_dec.victim && (i_p3_victim_trk == trk_idx_t'(index));
       // a tracker held for a pass that no longer needs a victim goes back
-      unused_rsv_hit[index] = p3_commit && i_p3_rsv_valid && !i_p3_dec.victim
-                              && (i_p3_rsv_trk == trk_idx_t'(index));
+      unused_rsv_hit[index] = rsv_return && (i_p3_rsv_trk == trk_idx_t'(index));
     end
   end
 
@@ -841,7 +847,8 @@ module th_trk_table
             end
             OUT_WAIT: begin
               state_nxt = ST_WAITER;
-              owns_r[index] <= 1'b1;
+              rsv_valid_r[index] <= 1'b0;
+              owns_r[index]      <= 1'b1;
             end
             OUT_SCRUB: begin
               state_nxt = ST_REPLAY;
@@ -916,7 +923,7 @@ module th_trk_table
       if (i_p3_dec.outcome == OUT_COMMIT) begin
         plan_r[i_p3_trk] <= i_p3_dec.plan;
       end
-      if (i_p3_dec.outcome == OUT_COMMIT && i_p3_rsv_valid && !i_p3_dec.victim) begin
+      if (rsv_return) begin
         plan_r[i_p3_rsv_trk] <= '0;
       end
       if (i_p3_dec.outcome == OUT_PARK) park_r[i_p3_trk] <= i_p3_dec.park;

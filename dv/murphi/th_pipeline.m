@@ -636,6 +636,8 @@ begin
       haz[t].sf_rec   := false;
       haz[t].slc_rec  := false;
       trk[t].state := TWaiting;
+      -- a waiter keeps no reservation, which the owner ahead may need
+      HandBack(t);
     else
       PushReplay(t);
     end;
@@ -1074,9 +1076,12 @@ cover "a reservation handed back unused"
   SET0_LINES < 4
   | exists x : Tracker do trk[x].state = TActive & trk[x].kind = Unused end;
 
-cover "a woken pass waits behind its line with its reservation"
+cover "a woken pass hands its reservation back as it links behind its line"
   SET0_LINES < 4
-  | exists t : Tracker do trk[t].state = TWaiting & trk[t].has_rsv end;
+  | (p3.valid & p3.action = Link & trk[p3.trk].has_rsv);
+
+invariant "a waiter holds no reservation"
+  forall t : Tracker do trk[t].state = TWaiting -> !trk[t].has_rsv end;
 
 cover "a woken pass parks on another resource with its reservation"
   SET0_LINES < 4

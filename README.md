@@ -171,12 +171,12 @@ xfail in `dv/tests/cases/top_tests.txt` with its reason.
 4. A set/way command that finds its way locked holds new requests to that line at the head of the request receive buffer until it commits, and every request behind them waits too, whatever its line, re-sent retries included (design review finding R35, no fix in this release). The hold ends within 200 (C + 4) cycles of the write that starts the command, for C clusters with a request open to the line, which is 2,000 cycles at C = 6 and 7,200 at C = 32 (microarchitecture section 2.6). While it lasts, an SLC read hit that is not retried can exceed the 160-cycle bound of interface section 9.1, and a retried request the 200-cycle class-3 and 1,500-cycle bounds of sections 7.3 and 9.1, each by at most the length of the hold. The 14-cycle hit and 8-cycle DCT targets are measured on an idle slice and are not affected. maint_hold_other_line measures an SLC hit to another line queued behind a held request (176 cycles from its request on the reduced build and 144 on the full build), and maint_hold_pool_full has a command find its way locked and the pool full at once (BUSY clear 376 cycles after the write, bound 1,520).
 5. The retry bounds of interface section 7.3 cannot be shown for the worst case. Counting the waiting retries that classes 0 to 2 leave outside the 80 trackers they can hold, the hold of a granted tracker before its re-send and the PCrdGrant's own trip (review findings Q3 to Q5), the any-class arithmetic gives up to 1,647 cycles with grants in consecutive cycles and 1,822 cycles when every grant waits a cycle, over the 1,500-cycle target (review finding P2). A retried class-3 request stays under 200 cycles only while its re-send meets a run of at most 12 grants (review finding C3). c3_grant_run (full build, listed `xfail=grant_run_not_built`, which fails the line on any other check) keeps every cluster's eight requests open, two of them of class 3, so that 64 class-3 requests compete for the 32 reserved trackers, and counts the grants each re-send meets before it leaves the receive buffer. On this RTL every class met its bound (longest waits 166, 154, 159 and 148 cycles over 278, 205, 148 and 167 re-sends), but the longest run it built was 8 grants and a class-3 re-send met at most 11, so no run of more than 12 has been shown. The measured waits of every workload are in the table above.
 6. The memory-bound mix (perf_mem_bound) stays far below its 0.71 bound at 0.296 lines per cycle on this RTL, because every new request is retried once (0.296 RetryAck per cycle against 0.296 lines per cycle). New requests pass waiting retries only while more than four trackers are free for their class (review finding R30). The testbench counts at the slice ports the PCrdGrants whose re-sent request has not reached rx_req. Class 0, the only class of the mix, may hold 64 trackers. On average 24.2 of them (44 at most) were held for such grants beside 35.4 busy trackers, so the class stayed near its four-tracker margin. A re-send reached rx_req 81.9 cycles after its grant on average, 77.8 of them in the request mesh, while 23.6 new requests reached rx_req ahead of it, and a request waited for an rx_req credit in every cycle of the window. perf_mem_hit shows the same pattern (31.4 class-0 grants awaiting re-send, 100.6 cycles from grant to re-send), so its retried hits waited up to 695 cycles. The spill mix (perf_mix_spill) misses its 0.85 target at 0.708 lines per cycle on this RTL, with no retry, limited by the 64-entry downstream table (62.9 entries busy on average and the downstream command held in 38.6% of cycles).
-7. The message model meets ReadUnique, CleanUnique and WriteUniqueFull on one line two at a time, because its two clusters hold at most two requests, and three at once would need a third cluster (`doc/protocol_model.rst` section 4). Its slowest configuration, th_protocol_all, took 103 s alone and 148 s beside another verifier at load 33 to 40, a margin of about two under the 300-second limit of `make model` on a busy machine. The pipeline model takes the victim tracker at P3 from the internal slot and models the list of passes parked on trackers, and its four-line configuration deadlocks: a woken pass keeps its reserved tracker while it waits behind its line (microarchitecture section 2.4), and the owner ahead of it then parks on trackers with that tracker the only one not held by a request, so `make model` fails (`doc/protocol_model.rst` section 6.9). With the reservation handed back when the pass links, that configuration passed with 4,990,730 states in 119 s. The same model needs the P3 re-check of a tracker park, which section 2.4 does not state (section 6.10). These are review findings C8 and C9, and the RTL has no change for them in this release. pipe_reserved_owner (reduced build, listed `xfail=reserved_owner_hang`) builds C8 on the RTL. Three reads into full SF sets start the list of passes parked on trackers, eight reads of a line L that is dirty in the SLC and absent from its full SF set park behind them, and a copy-back then sends L to the write-back pool with a ninth read of L waiting behind the entry. Once the one parked taker is served, the ninth read becomes owner when the entry drains, needs a victim tracker and parks behind the eight readers (cycle 2,196). Each of the six trackers that free afterwards goes to a reader, which then waits behind the ninth read and keeps the tracker reserved, and two readers stay parked ahead of it. No flit crosses a slice port after cycle 3,606, and the nine reads stay open past the 9,500-cycle bound with 3 passes parked, 6 trackers reserved and 15 of the 32 trackers busy, so once requests stop the case needs only the trackers of the chain. With the write-back held 2,500 cycles instead of 200 (seed 732, also listed), the six readers take their reserved trackers behind the ninth read first, and it parks when the entry drains, as in the model. In both runs three reads of other lines, sent one at a time after the bound, each freed a tracker to the list, and all nine reads then completed with the end checks passing. In other runs the slice stopped in the same way: with eight readers on seeds 731 to 736, with six, seven and twelve readers, with two and with five takers, with snoop delays of 30 and 100 cycles, with the write-back held 1 cycle, with the ninth read sent 0 or 30 cycles after the copy-back and with the takers' reads held 100 cycles. With one taker no pass parked, and with snoop delays of 2 to 6 cycles only seven passes, fewer than the eight readers, were parked when the copy-back was due, so neither run built the case, and the test fails both as not reached. With four or five readers the frees in flight outnumber them and every read completed (seed 731 runs four). No test has built C9. A pass parks at P2 only one cycle behind a take, whose victim tracker is still busy at its P3, or while every tracker is busy or the list holds a pass, and no sequence at the ports has been found that frees every busy tracker between its P2 and P3.
+7. The message model meets ReadUnique, CleanUnique and WriteUniqueFull on one line two at a time, because its two clusters hold at most two requests, and three at once would need a third cluster (`doc/protocol_model.rst` section 4). Its slowest configurations took 103 s (th_protocol_all, alone) and 134 s (th_pipeline_four_lines, beside other models), and th_protocol_all took 148 s beside another verifier at load 33 to 40, a margin of about two under the 300-second limit of `make model` on a busy machine. No test has built review finding C9 on the RTL, because no sequence at the ports has been found that frees every busy tracker between the P2 and P3 of a pass that parks on trackers. The RTL re-checks at P3 for that case, as the pipeline model does.
 8. A cancel started by a subordinate is not tested, because the specification gives a subordinate no message to start one. The cancel that a subordinate reports in its Comp is tested (flow_wns_dwt_cancel_full and flow_wns_dwt_cancel_ptl).
 9. th_trk_table and th_tracker each hold a little over 600 lines of logic, the size at which a module is split.
 10. `.ci/run` took 28 min 10 s on this RTL on 8 cores with an empty HOME and a partly filled compiler cache, close to the half-hour aim, and 28 min 30 s on earlier RTL from an empty cache. It has never been run on a 2-core machine.
 11. A few rules of interface section 4.11 have no test. A passing exclusive store answered DERR or NDERR cannot be made at the ports, because a WriteNoSnp without DWT is answered with CompDBIDResp at its pass, before the subordinate answers. A ReadNoSnp with Excl answered NDERR is not run, because the sequence checker accepts NDERR only from the error responder, although section 3.2 passes a subordinate's NDERR on. Poisoned write data (excl_monitor_poison), immediate writes with no byte enabled (excl_monitor_no_bytes), retried exclusive stores, writes and loads (excl_monitor_retry) and two exclusive loads of one LPID to different lines in flight (excl_monitor_two_lines) are tested. The last shows only that exactly one of the two lines is held, because section 4.11 leaves the order free. The cluster model keeps one non-snoopable exclusive per LPID open at a time, and excl_monitor_two_lines sends its pair as raw requests. In the random tests each exclusive load is followed by its exclusive store. On the hot set of the acceptance runs no exclusive store passed (0 of about 1,650 per shard), because each of its few lines has about 32 requests queued and a clearing write or invalidation of another cluster always comes between a load and its store. Passing exclusives at the acceptance's size are therefore shown on the wide set only.
-12. Every finding of `doc/design_review.rst` has a test or run except R40 and C6, which changed only wording, and C9 of section 6, which the pipeline model found and no RTL test has built. C8's test, pipe_reserved_owner, fails as listed (known issue 7). C3's directed test, c3_grant_run, has not built the case it aims at (known issue 5). Under `+SUB_WRITE_LATENCY` the subordinate model keeps its DBIDResp, Comp and ReadReceipt windows at its own ports, and the `make perf` figures, whose workloads use that switch, were taken with that timing on this RTL. By a reading of its code, not by a run, its read data still leaves one cycle later at its own ports than the latency it draws. Of the review of section 8, P1 (retry bounds with every internal tracker busy) has no fix in this release, P2 is not closed (known issue 5), and P12 has no test. Of the review of section 9, Q2 changed th_ingress and is checked by the model of tb_th_ingress in its random phases, Q1 and Q6 are stated in interface section 7.3 with no change to the design and have no test, and Q3 to Q5 and Q7 to Q10 changed only the documents (Q7's cost is known issue 15). P5 is covered by p5_overflow_no_head and P7 by cb_cmo_lost_bytes.
+12. Every finding of `doc/design_review.rst` has a test or run except R40 and C6, which changed only wording, and C9 of section 6, which the pipeline model found and no RTL test has built (known issue 7). C8 is built by pipe_reserved_owner, which stopped the RTL before its fix. C3's directed test, c3_grant_run, has not built the case it aims at (known issue 5). Under `+SUB_WRITE_LATENCY` the subordinate model keeps its DBIDResp, Comp and ReadReceipt windows at its own ports, and the `make perf` figures, whose workloads use that switch, were taken with that timing on this RTL. By a reading of its code, not by a run, its read data still leaves one cycle later at its own ports than the latency it draws. Of the review of section 8, P1 (retry bounds with every internal tracker busy) has no fix in this release, P2 is not closed (known issue 5), and P12 has no test. Of the review of section 9, Q2 changed th_ingress and is checked by the model of tb_th_ingress in its random phases, Q1 and Q6 are stated in interface section 7.3 with no change to the design, Q6 is built by the th_ingress unit test ingress_pass_grant at both sizes, and the WriteUniqueFull case of Q1 by c3_behind_own_write (its ReadShared case is not built), and Q3 to Q5 and Q7 to Q10 changed only the documents (Q7's cost is known issue 15). P5 is covered by p5_overflow_no_head and P7 by cb_cmo_lost_bytes.
 13. Mutant m04 is waived: the fault moves only the cycle of the atomic result write, and the specification gives no atomic latency that a test could check.
-14. Under the workloads of interface section 9.3, with at most one class-3 request per cluster, a class-3 request is retried only in the three cases that section 7.3 lists (a waiting class about to take one of the last free trackers, free trackers all held by internal flows, and the class-3 reservation full while a cluster's previous class-3 tracker finishes or a freed class-3 tracker serves a back-invalidation). For such a retry the 200-cycle bound cannot be shown while rx_req is the bottleneck, because its re-send waits in the request mesh behind every flit sent before it. c3_idle_starts (full build, `make test`) starts the retry mix over 50,000 lines from idle 24 times and checks every class-3 wait against 200 cycles. On seeds 720 to 722 it sent 1,501 to 1,586 class-3 requests and retried none, while classes 0 to 2 waited up to 641 cycles. On previous RTL, whose class-3 reservation was 16, seed 721 retried five class-3 requests at the start of one mix and they waited up to 306 cycles, and five of eight further seeds missed with 278 to 299 cycles. None of the three cases has been built on purpose by a test.
+14. Under the workloads of interface section 9.3, with at most one class-3 request per cluster, a class-3 request is retried only in the three cases that section 7.3 lists (a waiting class about to take one of the last free trackers, free trackers all held by internal flows, and the class-3 reservation full while a cluster's previous class-3 tracker finishes or a freed class-3 tracker serves a back-invalidation). For such a retry the 200-cycle bound cannot be shown while rx_req is the bottleneck, because its re-send waits in the request mesh behind every flit sent before it. c3_idle_starts (full build, `make test`) starts the retry mix over 50,000 lines from idle 24 times and checks every class-3 wait against 200 cycles. On seeds 720 to 722 it sent 1,501 to 1,586 class-3 requests and retried none, while classes 0 to 2 waited up to 641 cycles. On previous RTL, whose class-3 reservation was 16, seed 721 retried five class-3 requests at the start of one mix and they waited up to 306 cycles, and five of eight further seeds missed with 278 to 299 cycles. c3_behind_own_write (full build) builds the third case at the floors: cluster 5's next class-3 request is retried while the tracker of its WriteUniqueFull still waits for the subordinate, and with no flit ahead of its re-send it is accepted 35 cycles after its RetryAck. The other two cases have not been built on purpose by a test.
 15. The class-3 reservation of one tracker per cluster leaves classes 0 to 2 at most 80 of the 112 pool trackers (96 with the earlier class-3 floor of 16), and one of them at most 64 at the floors. Under the retry workloads, where granted trackers wait about 140 cycles for their re-sends, this costs throughput that no target covers. On this RTL perf_retry_wide carries 0.362 lines per cycle at the requesters with 6,563 RetryAcks, against 0.690 and 2,115 on previous RTL, and perf_retry_hot 0.505 with 4,474 RetryAcks against 0.724 and 1,689. Their longest class-0 waits grew from 170 to 554 and from 155 to 475 cycles, inside the 1,500-cycle target. perf_mix, perf_mix_spill, perf_mem_bound, perf_mem_hit and perf_copy_back carry the same lines per cycle as before, within 0.003. Programming QOS_RESERVE cannot return the trackers, because a reservation is never below its floor.
