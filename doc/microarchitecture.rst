@@ -233,7 +233,11 @@ The worst paths run from ``i_p3_wb_valid`` to ``o_p3_victim_waits`` in
 th_hazard, from ``i_p0_addr`` to a tag macro's address in th_sf and from
 ``i_p2_read_way`` to ``o_p2_read_addr`` in th_slc. The th_sf path ends on the
 20 macros of one tag bank, which the estimate drives from a single gate with
-no buffer tree.
+no buffer tree. The th_slc path no longer exists: th_slc now registers the
+set/way read way a cycle before the pass's P2, because th_tracker holds the
+way of a set/way command from its acceptance (th_tracker asserts that it is
+stable at P2), and the select runs from flops. The table is from the RTL
+before that change.
 
 A valid SF victim is given an internal tracker by the P2 decision, and
 th_tracker takes it at P3 (section 2.5), where it becomes owner of the
