@@ -920,22 +920,17 @@ A write runs in three stages:
 
 * W0, the cycle the write is presented. The line's codes and flags are
   selected by the line index, the take mask is formed and the new codes and
-  flags are written to the flip-flops at the end of the cycle. The new code
-  of a byte is the larger of its stored code and the ranks written to it,
-  which is the code the take mask leaves, so the codes are formed without
-  the rank compare. Each code bit keeps its value, takes port 1's new line
-  or takes port 2's new line, and reset and clear fold into those three
-  selects, so every code bit is one AND-OR cell and a flip-flop. Port 2's
-  new line is taken only when port 1 writes another line, so it leaves out
-  the shared case. The full flag of each line is formed from that line's
-  own codes and the byte enables of the ports that name it, because a byte
-  enabled at a rank above memory is valid after the write whether it is
-  taken or already holds a higher rank. Data, poison (spread to one bit per
-  byte), take mask and line index are registered.
+  flags are written to the flip-flops at the end of the cycle. Each code bit
+  keeps its value, takes port 1's new line or takes port 2's new line, and
+  reset and clear fold into those three selects, so every code bit is one
+  AND-OR cell and a flip-flop. The full flag is formed beside the take
+  mask rather than from it, because a byte enabled at a rank above memory
+  is valid after the write whether it is taken or already holds a higher
+  rank. Data, poison (spread to one bit per byte), take mask and line index
+  are registered.
 * W1. Parity is formed, and both copies of the writer's plane are written at
   the line's row with the take mask spread to bit enables. A write that
-  takes no byte writes no macro. The write enable is formed from the
-  registered take mask.
+  takes no byte writes no macro.
 * W2. The data and poison of W1 are kept one more cycle for the read bypass
   of section 3.4.
 
@@ -1119,52 +1114,31 @@ flip-flops counted among the cells and the macros counted apart. Most of the
 cells hold and select the merge state. The 4,096 code bits of the reduced
 build take one flip-flop and one AND-OR cell each, and each of the four code
 selects (two write ports, two read ports) is an AND-OR of 128 bits across 32
-lines. Each line also forms its own full flag, an AND across its 64 bytes.
-The W1 and W2 registers, the parity trees and the byte select make up most
-of the rest.
+lines. The W1 and W2 registers, the parity trees and the byte select make up
+most of the rest.
 
-th_dbuf was synthesized alone with ``syn/synth.sh`` at both sizes, with
-``SYN_PARAMS="-G NUM_TRACKERS=32"`` and ``SYN_PARAMS="-G NUM_TRACKERS=128"``.
-The results are given in the following table. The slacks are pre-placement
-estimates at the slow corner with the port budgets of
-``syn/constraints.sdc``.
-
-========================================  =============  =============
-Result                                    Reduced build  Full build
-========================================  =============  =============
-Cells, macros included                    44,174         135,220
-Flip-flops                                6,917          19,793
-Register-file macros                      56 (32x46)     40 (128x64)
-Worst slack, flip-flop to flip-flop       +940 ps        +1,086 ps
-Worst slack, input port to flip-flop      +566 ps        +408 ps
-Worst slack, flip-flop to output port     +606 ps        +582 ps
-========================================  =============  =============
-
-The worst paths run from the line index of a write port through the code
-select, or the select of the line's source, into the new codes. The full
-build holds 16,384 code flip-flops and selects among 128 lines, and it has
-no cell limit.
-
-The reduced build of th_dbuf was also placed and its clock tree built with
-the stock flow (``make cts`` with ``UNIT=th_dbuf``, 40% utilization). Setup
-at the slow corner after clock tree synthesis is given in the following
-table.
+th_dbuf was synthesized alone with ``syn/synth.sh`` at the reduced size,
+with ``SYN_PARAMS="-G NUM_TRACKERS=32"``. The results are given in the
+following table. The slacks are pre-placement estimates at the slow corner
+with the port budgets of ``syn/constraints.sdc``.
 
 ========================================  =============
 Result                                    Reduced build
 ========================================  =============
-Cells after synthesis                     46,063
-Worst setup slack before repair           -26.6 ps
-Endpoints below zero before repair        1 (``o_full[19]``)
-Worst setup slack after repair            +23.2 ps
-Total negative slack after repair         0 ps
+Cells, macros included                    38,048
+Flip-flops                                6,918
+Register-file macros                      56 (32x46)
+Worst slack, flip-flop to flip-flop       +1,162 ps
+Worst slack, input port to flip-flop      +386 ps
+Worst slack, flip-flop to output port     +563 ps
 ========================================  =============
 
-The closest endpoints after clock tree synthesis are the full flags, the
-code flip-flops and the take mask, all reached from the line index of a
-write port. The margin is small because the index bits fan out to every
-line, and the line decode reaches the 64 bytes of each full flag at the
-inputs of its AND. The layout has not been routed.
+The worst path runs from the line index of a write port through the code
+select and the rank compare to the take mask. The full build holds 16,384
+code flip-flops and selects among 128 lines, and it has no cell limit. It
+has not been synthesized alone since the full flag was moved beside the take
+mask. Before that change it took 105,691 cells and 40 macros (128x64), and
+its worst slack was +16 ps.
 
 3.9 Worked examples
 -------------------
@@ -1237,8 +1211,8 @@ a_memory_whole_line        A memory write has every byte enable set
 a_one_requester_source     Requester bytes come from one source per line
 a_read_not_cleared         No read meets a clear or zero fill of its line
 a_alloc_empty              An allocated line holds no valid byte
-a_full_matches_codes       Every line's full flag equals the one formed
-                           from its codes, memory flag and zero source
+a_full_matches_codes       The full flag of a write equals the one formed
+                           from its new codes and memory flag
 a_write_allocated          Writes and zero fills name allocated lines
 a_index_range              Line indices stay below NUM_TRACKERS
 a_addr_range               ``th_ram_1r1w`` addresses stay below DEPTH

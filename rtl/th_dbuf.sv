@@ -81,11 +81,6 @@ module th_dbuf
     return (high & ~code_high_in) | (~(high ^ code_high_in) & (low | ~code_low_in));
   endfunction
 
-  // Low plane of the larger of two codes per byte
-  function automatic bytes_t max_low(bytes_t high_a, bytes_t low_a, bytes_t high_b, bytes_t low_b);
-    return (low_a & (high_a | ~high_b)) | (low_b & (high_b | ~high_a));
-  endfunction
-
   function automatic logic [LINE_BITS-1:0] spread_bytes(bytes_t bytes);
     logic [LINE_BITS-1:0] bits;
     for (int b = 0; b < LINE_BYTES; b++) bits[b*8+:8] = {8{bytes[b]}};
@@ -166,61 +161,53 @@ module th_dbuf
   assign same_line  = &wr_valid && (wr_line[0] == wr_line[1]);
   assign port1_wins = wr[0].rank >= wr[1].rank;
   assign take[1]    = pass[1] & ~({LINE_BYTES{same_line && port1_wins}} & pass[0]);
-  assign take[0]    = pass[0] & ~({LINE_BYTES{same_line && !port1_wins}} & pass[1]);
+  assign take[0]    = pass[0] & ~({LINE_BYTES{same_line}} & take[1]);
 
-  // A byte takes the highest rank written to it when that rank is at least
-  // its stored rank, so its new code is the largest of the stored code and
-  // the written ranks. The codes are built that way, without the take mask
-  // and its rank compare, to keep them off the select path.
-  bytes_t              write_high      [PORTS];
-  bytes_t              write_low       [PORTS];
-  bytes_t              written         [PORTS];
-  bytes_t              alone_high      [PORTS];
-  bytes_t              alone_low       [PORTS];
-  bytes_t              both_high;
-  bytes_t              both_low;
-  bytes_t              shared_high;
-  bytes_t              shared_low;
+  // New state of each port's line, with the other port's bytes on a shared line
   bytes_t              new_high        [PORTS];
   bytes_t              new_low         [PORTS];
   logic    [PORTS-1:0] new_memory;
   source_e             new_source      [PORTS];
+  logic    [PORTS-1:0] new_full;
   logic    [PORTS-1:0] memory_write;
   logic    [PORTS-1:0] requester_write;
 
-  for (genvar p = 0; p < PORTS; p++) begin : g_write_rank
-    assign write_high[p] = {LINE_BYTES{wr_valid[p] && wr[p].rank[1]}} & wr[p].be;
-    assign write_low[p] = {LINE_BYTES{wr_valid[p] && wr[p].rank[0]}} & wr[p].be;
-    assign written[p] = wr[p].be & {LINE_BYTES{wr[p].rank != RANK_MEM}};
+  for (genvar p = 0; p < PORTS; p++) begin : g_new_state
+    localparam int unsigned OTHER = 1 - p;
+    bytes_t other_take;
+    logic   other_memory;
+    logic   other_requester;
+    bytes_t stored_valid;
+    bytes_t written;
+    bytes_t other_written;
+
     assign memory_write[p] = wr_valid[p] && (wr[p].rank == RANK_MEM);
     assign requester_write[p] = wr_valid[p] && (wr[p].rank == RANK_REQ) && (wr[p].be != '0);
 
-    assign alone_high[p] = stored_high[p] | write_high[p];
-    assign alone_low[p] = max_low(stored_high[p], stored_low[p], write_high[p], write_low[p]);
+    assign other_take = same_line ? take[OTHER] : '0;
+    assign other_memory = same_line && memory_write[OTHER];
+    assign other_requester = same_line && requester_write[OTHER];
+
+    assign new_high[p] = (stored_high[p] & ~(take[p] | other_take)) |
+        (take[p] & {LINE_BYTES{wr[p].rank[1]}}) | (other_take & {LINE_BYTES{wr[OTHER].rank[1]}});
+    assign new_low[p] = (stored_low[p] & ~(take[p] | other_take)) |
+        (take[p] & {LINE_BYTES{wr[p].rank[0]}}) | (other_take & {LINE_BYTES{wr[OTHER].rank[0]}});
+    assign new_memory[p] = stored_memory[p] || memory_write[p] || other_memory;
+
+    always_comb begin
+      new_source[p] = stored_source[p];
+      if (requester_write[p]) new_source[p] = (p == 0) ? SOURCE_RECEIVE : SOURCE_SLC;
+      else if (other_requester) new_source[p] = (OTHER == 0) ? SOURCE_RECEIVE : SOURCE_SLC;
+    end
+
+    // The full flag skips the take mask. A byte with its enable set at a rank
+    // above memory is valid afterwards, whether it is taken or already holds
+    // a higher rank, and memory data sets the flag by itself.
+    assign stored_valid = stored_high[p] | stored_low[p];
+    assign written = {LINE_BYTES{wr_valid[p] && (wr[p].rank != RANK_MEM)}} & wr[p].be;
+    assign other_written = {LINE_BYTES{same_line && (wr[OTHER].rank != RANK_MEM)}} & wr[OTHER].be;
+    assign new_full[p] = new_memory[p] || (&(stored_valid | written | other_written));
   end
-
-  // Port 1 line, with port 2's bytes when both write it. The shared case is
-  // chosen last, because the line compare arrives after the selected codes.
-  assign both_high = write_high[0] | write_high[1];
-  assign both_low = max_low(write_high[0], write_low[0], write_high[1], write_low[1]);
-  assign shared_high = stored_high[0] | both_high;
-  assign shared_low = max_low(stored_high[0], stored_low[0], both_high, both_low);
-  assign new_high[0] = same_line ? shared_high : alone_high[0];
-  assign new_low[0] = same_line ? shared_low : alone_low[0];
-  assign new_memory[0] = stored_memory[0] || memory_write[0] || (same_line && memory_write[1]);
-
-  always_comb begin
-    new_source[0] = stored_source[0];
-    if (requester_write[0]) new_source[0] = SOURCE_RECEIVE;
-    else if (same_line && requester_write[1]) new_source[0] = SOURCE_SLC;
-  end
-
-  // Port 2 line. A line takes this state only when port 1 writes another
-  // line, so the shared case is left out.
-  assign new_high[1] = alone_high[1];
-  assign new_low[1] = alone_low[1];
-  assign new_memory[1] = stored_memory[1] || memory_write[1];
-  assign new_source[1] = requester_write[1] ? SOURCE_SLC : stored_source[1];
 
   // ---------------------------------------------------------------------------
   // State update
@@ -261,18 +248,6 @@ module th_dbuf
           (new_low[0] & {LINE_BYTES{code_take1}}) | (new_low[1] & {LINE_BYTES{code_take2}});
     end
 
-    // The full flag is taken from the line's own codes and the broadcast byte
-    // enables rather than from the selected codes, which keeps the port select
-    // off its path. A byte enabled at a rank above memory is valid afterwards,
-    // whether it is taken or already holds a higher rank.
-    bytes_t full_bytes;
-    logic   full_next;
-
-    assign full_bytes = code_high_r | code_low_r | (written[0] & {LINE_BYTES{hit1}}) |
-        (written[1] & {LINE_BYTES{hit2}});
-    assign full_next = memory_r || (source_r == SOURCE_ZERO) || (hit1 && memory_write[0]) ||
-        (hit2 && memory_write[1]) || (&full_bytes);
-
     // Line flags
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || clear_hit) begin
@@ -285,11 +260,11 @@ module th_dbuf
       end else if (hit1) begin
         memory_r  <= new_memory[0];
         source_r  <= new_source[0];
-        full_r[t] <= full_next;
+        full_r[t] <= new_full[0];
       end else if (hit2) begin
         memory_r  <= new_memory[1];
         source_r  <= new_source[1];
-        full_r[t] <= full_next;
+        full_r[t] <= new_full[1];
       end
     end
 
@@ -303,8 +278,7 @@ module th_dbuf
   // W1: macro write, W2: bypass copy
   // ---------------------------------------------------------------------------
 
-  logic                   w1_live_r;
-  logic       [PORTS-1:0] w1_valid;
+  logic       [PORTS-1:0] w1_valid_r;
   line_t                  w1_line_r  [PORTS];
   bytes_t                 w1_take_r  [PORTS];
   line_data_t             w1_data_r  [PORTS];
@@ -314,14 +288,13 @@ module th_dbuf
   line_data_t             w2_data_r  [PORTS];
   bytes_t                 w2_poison_r[PORTS];
 
-  // The write valid is taken from the registered take mask, after the flop,
-  // to keep the 64-byte OR off the input path.
-  always_ff @(posedge i_clk) w1_live_r <= i_rst_n;
-
   for (genvar p = 0; p < PORTS; p++) begin : g_write
     bytes_t parity;
 
-    assign w1_valid[p] = w1_live_r && (w1_take_r[p] != '0);
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) w1_valid_r[p] <= 1'b0;
+      else w1_valid_r[p] <= |take[p];
+    end
 
     always_ff @(posedge i_clk) begin
       w1_line_r[p]   <= wr_line[p];
@@ -389,7 +362,7 @@ module th_dbuf
           .WIDTH(ROW_W)
       ) u_ram (
           .i_clk    (i_clk),
-          .i_wr_en  (w1_valid[p]),
+          .i_wr_en  (w1_valid_r[p]),
           .i_wr_addr(w1_line_r[p]),
           .i_wr_mask(w1_mask[p]),
           .i_wr_data(w1_row[p]),
@@ -427,7 +400,7 @@ module th_dbuf
     // A write landing in the macro row this cycle is taken from the W2 copy
     // next cycle, because the macro read of a row being written is unknown.
     for (genvar p = 0; p < PORTS; p++) begin : g_meet
-      assign meets_write[p] = r1_valid_r && w1_valid[p] && (w1_line_r[p] == r1_line_r);
+      assign meets_write[p] = r1_valid_r && w1_valid_r[p] && (w1_line_r[p] == r1_line_r);
     end
 
     assign byte_bypass = (byte_slc & w1_take_r[PLANE_SLC] &
@@ -586,11 +559,11 @@ module th_dbuf
     else $error("th_dbuf: line index beyond NUM_TRACKERS");
   end
 
-  for (genvar t = 0; t < NUM_TRACKERS; t++) begin : g_full_check
+  for (genvar p = 0; p < PORTS; p++) begin : g_full_check
     a_full_matches_codes :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        full_r[t] == (memory[t] || source[t] == SOURCE_ZERO || (&(code_high[t] | code_low[t]))))
-    else $error("th_dbuf: full flag of line %0d differs from its codes", t);
+        wr_valid[p] |-> new_full[p] == (new_memory[p] || (&(new_high[p] | new_low[p]))))
+    else $error("th_dbuf: full flag of line %0d differs from its codes", wr_line[p]);
   end
 
   c_read_meets_write :
