@@ -57,6 +57,12 @@ MACRO_TCL_th_sf   = $(SYN_DIR)/macro_place.tcl
 MACRO_TCL_th_slc  = $(SYN_DIR)/macro_place.tcl
 MACRO_TCL_th_dbuf = $(SYN_DIR)/macro_place.tcl
 
+# th_slc reads one of 16 banks of three macros each, so every bank's read data
+# meets at the bank select. Its macros are stacked by bit slice, so that the
+# select of a slice sits in the channel of its own macros.
+STACK_BY_SLICE_th_slc = 1
+export MACRO_STACK_BY_SLICE = $(STACK_BY_SLICE_$(UNIT))
+
 ifneq ($(MACRO_TCL_$(UNIT)),)
   export MACRO_PLACEMENT_TCL = $(MACRO_TCL_$(UNIT))
   export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
@@ -99,7 +105,15 @@ UTILIZATION_th_dat_tx = 30
 UTILIZATION_th_trk_store   = 30
 PLACE_DENSITY_th_trk_store = 0.45
 
+# th_slc holds 60 macros and few cells. Its die is sized for two columns of
+# eight data macros per bit slice with 127 um channels, and its placement
+# skips the routability passes, which ran for over two hours on this die and
+# still left global routing congested.
+UTILIZATION_th_slc = 28
+ROUTABILITY_th_slc = 0
+
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
+export GPL_ROUTABILITY_DRIVEN = $(or $(ROUTABILITY_$(UNIT)),1)
 export PLACE_DENSITY    = $(or $(PLACE_DENSITY_$(UNIT)),0.60)
 export NUM_CORES        = $(shell nproc)
 

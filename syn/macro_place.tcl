@@ -34,7 +34,8 @@ set macros [lsort -dictionary -index 0 $macros]
 # is then placed beside its own macros, and only the selected bits cross the
 # die. Without it, every bank's read data meets in the middle of the die.
 # Each array starts a column, and the largest one does at each slice.
-set by_slice [expr {[info exists ::env(MACRO_STACK_BY_SLICE)] && $::env(MACRO_STACK_BY_SLICE)}]
+set by_slice [expr {[info exists ::env(MACRO_STACK_BY_SLICE)] &&
+                    [string is true -strict $::env(MACRO_STACK_BY_SLICE)]}]
 if {$by_slice} {
   set counts [dict create]
   set keyed  {}
