@@ -854,18 +854,20 @@ following table, with the classes in the order 0, 1, 2 and 3.
 ====  ===========================  ===========================  =========
 Seed  Retried requests             Longest wait (cycles)        Wall time
 ====  ===========================  ===========================  =========
-720   6,761, 5,075, 3,973, 0       631, 629, 576, none          25 s
-721   6,849, 5,131, 3,823, 0       637, 632, 569, none          25 s
-722   6,771, 5,143, 3,871, 0       639, 641, 570, none          21 s
+720   6,711, 5,123, 3,935, 0       660, 649, 574, none          29 s
+721   6,816, 5,137, 3,898, 0       633, 630, 577, none          32 s
+722   6,837, 5,137, 3,834, 0       642, 642, 575, none          28 s
 ====  ===========================  ===========================  =========
 
-No class-3 request was retried, out of 1,586, 1,501 and 1,584 sent. The
-previous RTL, with a class-3 reservation of 16 trackers, failed on seed 721.
+No class-3 request was retried, out of 1,555, 1,598 and 1,540 sent. The
+runs are those of ``.ci/run`` on this release. An earlier RTL, with a
+class-3 reservation of 16 trackers, failed on seed 721.
 Five class-3 requests of its fifth start were retried, and each waited more
 than 200 cycles (306 at most). On that RTL seeds 720 and 722 retried no
 class-3 request, and five of seeds 730 to 737, run once outside the list,
-failed with class-3 waits of 278 to 299 cycles. All eight passed on this
-release without a class-3 retry.
+failed with class-3 waits of 278 to 299 cycles. All eight passed on the
+previous release, with the reservation of one tracker per cluster, without
+a class-3 retry.
 
 retry_store_overflow reports a hang when no RetryAck, PCrdGrant or
 completion is seen for 3,000 cycles after the reads are released. A retry
